@@ -1,6 +1,3 @@
-Unit interfaces
----------------
-
 The slice is wired in ``rtl/core/bll_slice.v``. Every net between two units
 carries the same name on both sides, so the port lists of the units are the
 reference for widths. This section gives the meaning and the timing of each
@@ -236,9 +233,12 @@ at ``cfg_rd_addr``, which answers with one ``cfg_rd_ack`` pulse and data.
 drives the WRITEBACK counter, which the egress owns. ``occ_inc`` and
 ``occ_dec`` move the OCCUPANCY counter and may come together.
 ``occupancy`` is registered, and the quota flags built from it trail the
-tagpipe's T4 decisions by two cycles. The tagpipe treats a PARTID whose count
-it changed in the last two cycles as at its ceiling and not over its
-guarantee.
+tagpipe's T4 decisions by up to two cycles. The flags are therefore built with
+a margin of two lines per slice, which covers the two decisions they may not
+yet show. ``q_at_ceiling`` is raised two lines early, and ``q_over_ceiling``
+and ``q_over_guarantee`` are raised only when the count is over by two more
+lines than the rule asks. The tagpipe uses the flags as they are and needs no
+history of its own decisions.
 
 Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full
@@ -247,7 +247,11 @@ is dropped and ``err_lost`` pulses.
 Array layout for error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbench flips bits in the simulation models of the RAMs.
+The testbench flips bits in the simulation models of the RAMs. A tag way is
+the 38-bit codeword {check[6:0], entry[30:0]}, and the entry is {valid,
+dirty, stashed, owner, tag} from bit 30 down, so the tag takes the low
+``34 - SET_W`` bits and the owner the ``PARTID_W`` bits above it. A data word
+is the 72-bit codeword {check[7:0], data[63:0]}.
 
 ========= ==================================================== ==============================
 array     instance (slice i, bank b)                           row and bits

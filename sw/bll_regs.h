@@ -11,6 +11,8 @@
 #define BLL_CONFIG_SET_BITS_LSB   16
 #define BLL_CONFIG_WORDS_LSB      24
 #define BLL_CONFIG_PCTL_BIT       28
+#define BLL_CONFIG_SRV_VALUE      0x140B2008u
+#define BLL_CONFIG_EDGE_VALUE     0x020A1004u
 #define BLL_STATUS                0x00008u
 #define BLL_STATUS_INIT_DONE      (1u << 0)
 #define BLL_STATUS_COMMIT_PENDING (1u << 1)
@@ -32,6 +34,8 @@
 #define BLL_COMMIT_ERR_GUAR_SUM   (1u << 8)
 #define BLL_COMMIT_ERR_CEIL_RANGE (1u << 9)
 #define BLL_COMMIT_ERR_OUTSTANDING (1u << 10)
+#define BLL_COMMIT_ERR_BW_RANGE   (1u << 11)
+#define BLL_COMMIT_ERR_PARTID_MASK (0x1Fu << 16)
 #define BLL_COMMIT_ERR_PARTID_LSB 16
 
 /* Maintenance */
@@ -115,6 +119,18 @@
 #define BLL_PCTL_QOS              0x00218u
 #define BLL_PCTL_SCHEDULE         0x0021Cu
 #define BLL_PCTL_CYCLES           0x00220u
+#define BLL_PCTL_CTRL_EPOCHS_RESET 16u
+#define BLL_PCTL_MARGIN_RESET     0x0CCDu
+#define BLL_PCTL_BASE_CPI_RESET   0x0100u
+#define BLL_PCTL_MISS_PENALTY_RESET 200u
+#define BLL_PCTL_STATUS_BUSY      (1u << 0)
+#define BLL_PCTL_STATUS_VALID     (1u << 1)
+#define BLL_PCTL_STATUS_TENANTS_LSB 8
+#define BLL_PCTL_STATUS_DECISIONS_LSB 16
+#define BLL_PCTL_SCHED_M_LSB      0
+#define BLL_PCTL_SCHED_N_LSB      4
+#define BLL_PCTL_SCHED_POSITION_LSB 8
+#define BLL_PCTL_SCHED_EXPANDED_LSB 16
 
 /* Retired instructions per PARTID in the last epoch */
 #define BLL_INST_COUNT_BASE       0x00400u
@@ -166,7 +182,11 @@
 #define BLL_CNT_STASH_FALLBACK    12u
 #define BLL_SLICE_STATUS          0x800u
 #define BLL_SLICE_STATUS_INIT_DONE (1u << 0)
+#define BLL_SLICE_STATUS_IDLE     (1u << 1)
 #define BLL_SLICE_UMON_BASE       0xC00u
 #define BLL_SLICE_UMON_STRIDE     0x80u
+#define BLL_UMON_SNAP_HIT_STRIDE  0x4u
+#define BLL_UMON_SNAP_MISS        0x40u
+#define BLL_UMON_SNAP_DROPPED     0x44u
 
 #endif

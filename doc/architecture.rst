@@ -1,0 +1,668 @@
+Banihal-LLC architecture
+========================
+
+Banihal-LLC is a last-level cache made of identical slices that work
+independently. A slice owns a share of the capacity, an AXI4 slave port from
+the interconnect and an AXI4 master port to memory, and it takes one lookup a
+cycle through a five-stage tag pipeline. Three paths cross the slices: the
+configuration bus from the register block, the occupancy ring that enforces
+whole-cache quotas, and the monitor read-out that feeds the partition
+controller. Everything runs on one clock near 384 MHz (2.604 ns) with one
+synchronous active-low reset.
+
+The ports, registers, ordering rules and the figures that tests check are
+given in the interface document. Here we explain how the slice gets there.
+
+
+Top level
+---------
+
+``bll_top`` instantiates ``NUM_SLICES`` copies of ``bll_slice``, one
+``bll_regs`` and, in srv only, one ``bll_pctl``. The variant is chosen by
+parameters, and srv and edge are the same RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Unit
+     - One per
+     - Job
+   * - ``bll_ingress``
+     - slice
+     - AR and AW/W skid buffers, ID slots, write buffer that gathers a burst
+       into a line request with a byte mask, read reorder buffer (ROB),
+       per-ID ordering of R and B, parked requests and their wake-up,
+       per-PARTID outstanding limits
+   * - ``bll_tagpipe``
+     - slice
+     - Tag and replacement banks with SECDED, the T0 to T4 pipeline, hit
+       detection, MSHR and write-record CAM checks, victim selection, the
+       serialization point
+   * - ``bll_mshr``
+     - slice
+     - 64 MSHRs, the line-buffer pool and target lists, the 8-entry fill
+       queue, reservations and caps, the 32-entry writeback buffer and the 64
+       write records
+   * - ``bll_data``
+     - slice
+     - Four data banks with SECDED per 64-bit word, read-modify-write,
+       correction write-back, fills and victim read-out
+   * - ``bll_egress``
+     - slice
+     - Memory AR and AW/W arbitration, token buckets, memory R and B
+       handling
+   * - ``bll_occring``
+     - slice
+     - Local occupancy counters, ring stop, quota view and flags
+   * - ``bll_umon``
+     - slice
+     - Eight utility monitors with sampled shadow tags
+   * - ``bll_stash``
+     - slice
+     - Stash quota check and stash counters
+   * - ``bll_maint``
+     - slice
+     - Maintenance walks, forced reclaim, scrubber
+   * - ``bll_regs``
+     - top, with a config stop per slice
+     - APB4 decode, shadow and active configuration, COMMIT and epochs,
+       counters read-out, error log, interrupts, instruction accumulators
+   * - ``bll_pctl``
+     - top (srv)
+     - Partition controller
+
+Library modules are shared by all units: ``bll_ram_sp`` and ``bll_ram_1r1w``
+(RAM wrappers with a behavioural model for simulation and a macro mapping for
+synthesis), a FIFO, a skid buffer, a round-robin arbiter and the SECDED
+encoder and decoder. Any array over 4,096 bits sits behind a RAM wrapper.
+
+
+The slice
+---------
+
+::
+
+         s_axi AR AW W                                      s_axi R B
+               |                                                ^
+               v                                                |
+    +----------------------------------------------------------------------+
+    | bll_ingress                                                          |
+    | skid buffers, ID slots, write buffer, ROB, parked requests           |
+    +----------------------------------------------------------------------+
+          | requests          ^ T4 responses                  ^ read beats
+          v                   |                               |
+    +-------------------------------------+  data ops  +--------------------+
+    | bll_tagpipe     T0 T1 T2 T3 T4      |----------->| bll_data           |
+    | tag and RRPV banks, CAM checks      |            | 4 banks, SECDED,   |
+    +-------------------------------------+            | RMW, victim read   |
+       | MSHR ops    ^ fill passes    ^ quota flags     +--------------------+
+       v             |                |                  ^ fill data  | victim
+    +----------------------------+  +-------------+      |            v data
+    | bll_mshr                   |  | bll_occring |      |            |
+    | MSHRs, fill queue, line    |  +-------------+      |            |
+    | buffers, writeback buffer, |    ^         v        |            |
+    | write records              |    ring in   ring out |            |
+    |                            |-----------------------+            |
+    |                            |<-----------------------------------+
+    +----------------------------+
+       | line reads, writes   ^ R, B
+       v                      |
+    +----------------------------+
+    | bll_egress  token buckets  |
+    +----------------------------+
+       |                      ^
+       v                      |
+     m_axi AR AW W          m_axi R B
+
+Not drawn are ``bll_umon``, which watches lookups of bound PARTIDs at T3,
+``bll_stash``, which answers at T4, ``bll_maint``, which feeds the tagpipe as
+a request source, and the config stop that holds the slice's shadow and active
+configuration.
+
+What passes between the units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Path
+     - Content
+   * - ingress to tagpipe
+     - One request a cycle: read or write, line address, PARTID, ID slot and
+       per-ID sequence number, a handle that names the ROB or write-buffer
+       entry, byte mask and stash hint for writes
+   * - tagpipe to ingress
+     - The T4 answer for the handle: ``ACCEPT``, ``ACCEPT_LATE`` (partial-word
+       write whose B waits for the ECC check), a NACK with its reason
+       (``NACK_MSHR``, ``NACK_TGT``, ``NACK_WBB``, ``NACK_LINE``,
+       ``NACK_ORDER``) or ``RETRY``
+   * - tagpipe to data
+     - ``READ``, ``WRITE``, ``FILL``, ``EVICT`` or ``SCRUB`` with bank, set,
+       way, word mask and the handle or buffer it reads from or writes to
+   * - tagpipe to mshr
+     - ``ALLOC_READ``, ``ALLOC_LINE``, ``ADD_READ``, ``MERGE_WRITE``,
+       ``WRITE_THRU``, ``FILL_DONE``, ``EVICT``
+   * - mshr to tagpipe
+     - CAM results for T3, fill-pass requests from the fill queue, the
+       per-PARTID "MSHR available" flags and the writeback-buffer level
+   * - data to ingress
+     - Corrected read beats with their handle, and the ECC result of a
+       partial-word write
+   * - data and mshr
+     - Line-buffer data for fills and merged writes, victim data into the
+       writeback buffer
+   * - mshr and egress
+     - Line reads and writes with PARTID and token exemption, returning R
+       beats and B responses
+   * - occring to tagpipe
+     - Registered per-PARTID flags (at ceiling, over ceiling, over
+       guarantee) and the count changes decided at T4
+   * - regs and slices
+     - A pipelined broadcast bus for configuration writes and slice-local
+       reads, the apply pulse, the epoch pulse and error log entries
+
+The exact signals and their timing are given under Unit interfaces below.
+
+
+Request flow
+------------
+
+A read enters the AR skid buffer and takes an ID slot and a ROB entry. The
+ingress issues it to the tagpipe. On a hit, T4 queues a data read whose
+corrected beats go to the ROB entry, or straight to R when the ID is at its
+head. On a miss that matches no MSHR or fill-queue entry, T4 allocates an MSHR
+with a line buffer and a target list from a shared pool, and the MSHR sends a
+line read to memory through the egress. A miss that matches one joins it as a
+target.
+
+An MSHR only tracks the memory read. At the last R beat it frees, and its line
+buffer and targets move to the fill queue. The fill-queue entry asks the
+tagpipe for a fill pass, which re-reads the set, picks the victim, writes the
+new tag, has the data unit read out a dirty victim into the writeback buffer
+and write the new line, and then serves the read targets from the line buffer.
+Freeing the MSHR at the last R beat is what lets 64 of them cover the miss
+bandwidth.
+
+A write gathers its W beats in a write-buffer entry and is issued once the
+burst is complete. A hit writes the data bank and sets the dirty bit, with a
+read-modify-write for 64-bit words that it covers only in part. A whole-line
+write miss takes a fill pass with data from the write buffer and no memory
+read. A partial write miss goes to memory as a write-through. A write that
+matches an MSHR merges its bytes into the line buffer.
+
+The tagpipe takes one request a cycle from three sources in fixed priority:
+fill passes, internal operations (ECC invalidations, later maintenance) and
+the ingress. The ingress source gets a guaranteed minimum share. Within the
+ingress, parked requests that may retry go ahead of new ones.
+
+
+The tag pipeline
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - T0
+     - Arbitration result registered. Same-set interlock against T1 to T4 and
+       against queued tag and replacement writes of the set.
+   * - T1
+     - Tag and replacement bank read
+   * - T2
+     - SECDED check and correction of all 16 ways
+   * - T3
+     - Tag compare, MSHR and fill-queue CAM, write-record CAM, monitor tap
+   * - T4
+     - Decision: hit, merge, MSHR allocation, NACK, victim, bypass. Counts
+       and flags updated, tag write queued, data and MSHR operations issued.
+
+Tag and replacement arrays are split into four banks by the low set bits, like
+the data array. The macros have one port, and a tag write takes a bank cycle
+that no lookup uses. Each bank has a write queue of four entries. Queued
+writes take the bank when the queue is half full, and a queued write to a set
+that a waiting lookup needs goes first. On random sets the pipeline sustains
+one lookup a cycle.
+
+Hit latency is planned as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Part
+     - Cycles
+   * - AR skid buffer and ingress issue
+     - 2
+   * - T0 to T4
+     - 5
+   * - Data bank arbitration, SRAM read, SECDED
+     - 3
+   * - ROB or head bypass to R
+     - 2
+   * - Planned total (2 spare against the target)
+     - 12
+
+
+Ordering and hazards
+--------------------
+
+T4 is the serialization point. Two requests to one line take effect in the
+order in which they pass T4, and everything behind T4 (data banks, line
+buffers, writeback buffer, write records) keeps that order for a line. The
+port-level outcomes that follow are tabulated in the interface document,
+Ordering and outcomes. The protocol models document describes the Murphi
+models that check these rules and what their writers had to settle.
+
+Per-ID order
+~~~~~~~~~~~~
+
+The ROB returns reads of one ID in AR order, and the ingress returns B in AW
+order. Each request carries a per-ID sequence number. When T4 refuses a
+request, it sets a blocked bit for that ID slot, and any younger request of
+the ID that reaches T4 is refused too (``NACK_ORDER``) until the oldest one
+has been accepted on retry. A ``RETRY`` of a write blocks the ID in the same
+way. Reads need no such rule, because the ROB restores their order and reads
+change no data. This keeps the order of one ID whatever the pipeline held when
+the first refusal happened.
+
+Parking and wake-up
+~~~~~~~~~~~~~~~~~~~
+
+A refused request is parked in the ingress with the reason. Wake-up is by
+level, not by event. A parked request may retry whenever the resource it
+lacked is available now, and that includes the cycle in which it is parked.
+For MSHRs the level is the per-PARTID "MSHR available" flag from ``bll_mshr``,
+and for the writeback buffer its free count. ``NACK_LINE`` and ``NACK_TGT``
+requests retry on a fill-queue retirement or after a short back-off. If a
+woken request no longer needs the resource (its line was installed meanwhile),
+the next parked request still sees the level and goes.
+
+While a PARTID has a request parked for want of an MSHR and its flag is clear,
+the ingress issues no new request of that PARTID. A tenant that has used up
+its MSHRs therefore spends no tagpipe slots on retries.
+
+Same-set interlock
+~~~~~~~~~~~~~~~~~~
+
+A request waits at T0 while an older request to the same set is in T1 to T4,
+or while a tag or replacement write to the set is still queued. There is no
+tag bypass path. Without the second condition a fill could read a stale tag
+and evict a line whose dirty bit is still in the queue.
+
+A partial-word write hit on a clean line keeps its set locked at T0 until the
+ECC check of the old words. The dirty bit is set only after a clean check. If
+the check finds an uncorrectable word, the way is invalidated and the write is
+retried, misses and goes to memory as a write-through. Because the set is
+locked, no other write can reach the line in between. On a dirty line the set
+is not locked, since the line stays whatever the check finds.
+
+Lines in flight
+~~~~~~~~~~~~~~~
+
+There is at most one MSHR or fill-queue entry per line. A lookup that misses
+the tags but matches one joins it, and read targets are served from the line
+buffer, which by then holds all writes merged before the fill.
+
+A fill-queue entry is closed to merging when its fill pass passes T4. If the
+fill installed the line, later lookups hit it. If it did not (bypass or memory
+error), later lookups of the line get ``NACK_LINE`` until the entry has
+retired, and are then retried. Without this rule a write could merge into a
+bypassed entry after its data had already gone, get OKAY and be lost.
+
+Write records and the writeback buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A writeback-buffer entry holds line data until its last W beat is sent and
+then frees. A write record (64 of them, the memory AWID is the record index)
+holds the line address from allocation until memory's B. A miss that matches
+records is decided by the youngest. If that one still holds full-line data,
+the data is copied from it, the entry is pinned until the copy ends and no
+memory read is sent. Otherwise the memory read is issued only when no record
+for the line is valid, checked at the moment of issue rather than remembered
+from a B event. Two records for one line go to memory in allocation order, the
+second after the first's B.
+
+A record or writeback entry that a miss is waiting on goes to memory without
+tokens. One tenant's regulator then cannot hold up another tenant's miss. A
+fill enters the tagpipe only with a writeback-buffer credit in hand, which it
+returns if the victim is clean, and a fill is therefore never refused.
+
+Data banks
+~~~~~~~~~~
+
+Each data bank runs its operations in serialization order. A hit read queued
+before a fill that evicts its way reads the old data.
+
+
+Partitioning
+------------
+
+A tag entry holds valid, dirty, stashed, the owner PARTID and the tag, 31 bits
+in both variants (the tag is 23 bits in srv and 24 in edge, the owner 5 or 4).
+Hits do not change the owner.
+
+Occupancy counts
+~~~~~~~~~~~~~~~~
+
+Each slice keeps an exact count of valid lines per PARTID. A count changes at
+T4, when an install, eviction or invalidation is decided, not when the tag is
+written. The quota flags are registered per PARTID, and victim selection needs
+only a 32-to-1 flag lookup per way. The flags trail T4 by up to two cycles.
+While an owner's flags trail, its lines are not offered as over ceiling or
+over guarantee, which can only protect a line. The requester's own ceiling
+test adds its in-flight count changes, so back-to-back fills of one PARTID are
+neither over-allocated nor bypassed.
+
+The ring (planned) forms one unidirectional loop with one registered hop a
+cycle. A message carries the origin slice, a PARTID and that slice's count.
+Each stop keeps the others' last counts and their sum per PARTID. Its view is
+its own count plus that sum. A stop has one message in flight, which goes
+round the loop and becomes the acknowledged count when it returns. The stop
+then publishes the PARTID whose count differs most from its acknowledged
+count, in either direction. An allocation that would move the count more than
+8 lines away from the acknowledged one is treated as at ceiling, and an
+eviction that would do so is not chosen. This bounds each view to within 8 x
+(``NUM_SLICES`` - 1) lines of the truth.
+
+In this release the ring is not built and the view is the local count shifted
+left by log2(``NUM_SLICES``). We picked the scaled local count because it
+keeps the ceiling target whatever the address spread and needs no change in
+the comparators when the ring arrives. The interface document, Quota view,
+gives the exact rule.
+
+Victim selection
+~~~~~~~~~~~~~~~~
+
+T4 builds four way masks from the owner field and the flags: invalid ways,
+owners over ceiling, owners over guarantee and the requester's own lines. A
+priority pick over the masks gives the candidate set, and SRRIP picks the way.
+Aging is done in the same replacement write that records the insertion, and a
+fill costs one replacement write. The steps and tie-breaks are in the
+interface document, Victim selection.
+
+The requester's own lines come last on purpose. Without that class a tenant
+that is within its guarantee, in a set full of protected lines, would bypass
+forever and its contents would freeze. Replacing its own line leaves its count
+unchanged, and no guarantee is reduced.
+
+MSHR reservations
+~~~~~~~~~~~~~~~~~
+
+``bll_mshr`` keeps per-PARTID counts of MSHRs in use and the total of unused
+reservations, updated incrementally on each allocation and free rather than
+summed each cycle. From these it derives the "MSHR available" flag of each
+PARTID.
+
+Outstanding limits
+~~~~~~~~~~~~~~~~~~
+
+ROB and write-buffer entries are taken before lookup. Without a limit, a
+throttled tenant could fill the ROB with parked reads and block all other
+tenants at the port. The ingress therefore counts reads and writes per PARTID
+and holds AR or AW when the PARTID at the head is at its ``OUTSTANDING``
+limit. The interconnect keeps each PARTID within its limits, and in a
+correctly configured system the port is not held for another tenant.
+
+Regulators (planned)
+~~~~~~~~~~~~~~~~~~~~
+
+Memory reads are charged to the MSHR's PARTID and writes to the PARTID in
+AWUSER. The egress keeps one token bucket per PARTID per direction and
+arbitrates round-robin over PARTIDs that have work and a token. When the
+writeback buffer is full, writebacks go out without tokens. A fill can then
+always get a credit and the cache cannot deadlock.
+
+
+Errors
+------
+
+The tag ECC check is in T2, and a correctable tag error is fixed before the
+compare and the corrected entry rides along with the tag write queue. An
+uncorrectable entry is treated as invalid at T3 and invalidated at T4.
+
+Data ECC is checked in ``bll_data`` on reads, read-modify-writes and victim
+read-outs. A correctable word is corrected on the way out and written back by
+the data unit. An uncorrectable word on a clean read hit sends an internal
+invalidation through the tagpipe, which acts only if the line is still clean,
+and the read is retried and normally misses. On a dirty line the read is
+completed with SLVERR and the line is left alone, because memory has no good
+copy. Poison goes to memory in WUSER for the bad words of a dirty victim and
+comes back in RUSER, and the slice handles a poisoned fill like a memory read
+error.
+
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Array
+     - srv slice
+     - edge slice
+     - Kind
+   * - Data
+     - 4 banks of 16,384 rows of 256 + 32 bits, a line in 2 rows
+     - 4 banks of 8,192 rows of 256 + 32 bits, a line in 2 rows
+     - single-port
+   * - Tags
+     - 4 banks of 512 rows, 16 ways of 31 + 7 bits
+     - 4 banks of 256 rows, 16 ways of 31 + 7 bits
+     - single-port
+   * - Replacement
+     - 4 banks of 512 rows of 32 bits
+     - 4 banks of 256 rows of 32 bits
+     - single-port, no ECC
+   * - Line buffers (MSHRs and fill queue)
+     - 72 lines
+     - 72 lines
+     - RAM
+   * - Writeback buffer
+     - 32 lines
+     - 32 lines
+     - RAM
+   * - Write records
+     - 64 line addresses
+     - 64 line addresses
+     - flops
+   * - Write buffer
+     - 32 lines with 64-bit byte masks
+     - 32 lines with 64-bit byte masks
+     - RAM and flops
+   * - ROB
+     - 128 lines
+     - 128 lines
+     - 1R1W
+   * - Monitor shadow tags
+     - 8 x 32 sets x 16 x 10 bits
+     - 8 x 32 sets x 16 x 10 bits
+     - RAM
+
+Edge keeps the 256-bit data row, so a line is two rows in both variants and a
+128-bit beat is half a row. A read hit reads and checks the whole line in
+either variant.
+
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Quantity
+     - Format
+     - Notes
+   * - Token rate (``RATE``)
+     - 0.16
+     - Lines per cycle, at most 65535/65536
+   * - Token bucket level
+     - 8.16
+     - Clipped at ``BURST``, one whole token per line
+   * - Thrashing margin (``PCTL_MARGIN``)
+     - 0.16
+     - Fraction of baseline throughput
+   * - Base CPI (``PCTL_BASE_CPI``)
+     - 8.8
+     -
+   * - Miss penalty
+     - 16.0
+     - Cycles per miss
+   * - Estimated cycles at capacity k
+     - 48.8
+     - Instructions x base CPI + misses(k) x miss penalty
+   * - Throughput at capacity k
+     - 8.16
+     - Instructions over estimated cycles, truncated
+   * - Speedup against baseline
+     - 8.16
+     - Truncated
+   * - Fair speedup, QoS
+     - 16.16, signed 16.16
+     - As reported in ``PCTL_FAIR_SPEEDUP`` and ``PCTL_QOS``
+
+All divisions in the controller are done by one sequential restoring divider,
+one quotient bit a cycle, and truncates. The Python model uses the same
+formats and truncation, and its results match bit for bit.
+
+
+Reset and init walk
+-------------------
+
+Reset clears all control registers in the block. After reset each slice writes
+each set of its tag and replacement banks with invalid entries and good check
+bits, one set a cycle, and clears its monitor arrays alongside. The data array
+is not cleared. A line is always written whole by a fill or a whole-line write
+before any read or read-modify-write can reach it. Stale data and check bits
+in the array are therefore not seen. The ingress holds its READY outputs low
+until the walk is done, while ``bll_regs`` serves APB from the first cycle and
+stalls only reads that need the slice.
+
+A reset in mid-traffic simply drops everything. MSHRs, records, buffers and
+the ROB are invalidated by their valid bits, and the block does not wait for
+memory to drain. The outcome seen at the ports is given in the interface
+document, Reset and initialization.
+
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Budget
+     - Figure
+     - How it is met
+   * - Hit latency
+     - 12 cycles planned
+     - Stage table above, against a target of 14
+   * - R busy on all-hit reads
+     - one line every 2 cycles in srv
+     - One lookup a cycle, four data banks, ROB head bypass
+   * - Miss bandwidth
+     - 64 / 200 = 0.32 lines a cycle
+     - MSHR freed at the last R beat, at most 3 slice cycles in its round
+       trip
+   * - Writeback bandwidth
+     - 0.32 lines a cycle
+     - 32 data entries freed at the last W beat, 64 records held until B
+   * - Tagpipe slots per miss
+     - 2
+     - Lookup and fill pass. Level wake-up and the MSHR-available flag keep
+       retries off the pipeline.
+   * - Quota overshoot
+     - 8 lines per slice
+     - Ring slack of 8 lines per slice per PARTID
+   * - Controller decision
+     - under 20,000 cycles
+     - About 150 divisions of about 34 cycles, plus read-out and the loop
+   * - Clock
+     - 2.604 ns
+     - One SRAM access or one 32-bit add per stage
+
+
+Changes after review
+--------------------
+
+The architecture as first reviewed changed in the points below. Each comes
+from a case in the design review document, which also names the test that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Change
+     - Reason
+   * - A fill-queue entry closes to merging at its fill pass, and lookups of
+       a line whose fill was not installed wait for the entry to retire
+     - A write merged after a bypass decision got OKAY and was lost (C1)
+   * - The requester replaces one of its own lines before a fill bypasses
+     - Tenants within their guarantees could not replace anything and the
+       contents froze (C2)
+   * - Parked requests wake by level instead of one per release
+     - A wake-up used by a request that no longer needed the resource left
+       another parked forever (C3)
+   * - ``MAINT_DONE`` also waits for the B of each write record valid at the
+       end of the walk, and those writes skip the regulator
+     - A throttled eviction made before the flush could still be on its way
+       to memory (C4)
+   * - Per-PARTID ``OUTSTANDING`` limits on ROB and write-buffer entries
+     - One throttled tenant could fill the ROB and block all others (C5)
+   * - B of a partial-word write hit waits for the ECC check, and a clean
+       line's set stays locked until then
+     - An uncorrectable word found after B made an acknowledged write
+       impossible to keep (C6)
+   * - An exclusive access gets OKAY and is served as a normal access
+     - The cache has no exclusive monitor, and OKAY is what AXI requires
+       from such a slave
+   * - The quota view uses the scaled local count until the ring is built
+     - It keeps the ceiling target and the comparators unchanged
+   * - COMMIT checks caps, guarantee sums, ceilings, outstanding limits and
+       regulator settings as well as reservation sums
+     - Each of these values, if accepted, can hang a tenant or break an
+       invariant
+
+
+Verification
+------------
+
+The ordering protocol is model-checked in Murphi before the RTL of
+``bll_tagpipe``, ``bll_mshr`` and ``bll_ingress`` is written. One model covers
+the messages between ingress, tagpipe, MSHRs, fill queue, write records and
+memory, and a second follows the tag pipeline cycle by cycle with its
+interlock and write queue. Both run under ``make model``, outside CI. The
+protocol models document describes them and what they leave out. Every
+counterexample they produce becomes a directed test.
+
+A transaction-level Python model, written from the interface document, holds
+the memory image, line owners and occupancy, and the controller arithmetic bit
+for bit. It checks the three invariants on each transaction: a read returns
+the last value written, the occupancy counters equal the valid lines each
+PARTID owns, and no allocation takes a line from a PARTID at or below its
+guarantee.
+
+``bll_tagpipe``, ``bll_mshr`` and ``bll_pctl`` have unit testbenches, because
+most of the hazards live in them and the controller's quality target is
+measured at unit level. Top-level tests use cocotb with pyuvm, cocotbext-axi
+(AxiMaster upstream, AxiRam with latency and backpressure downstream),
+cocotbext-apb and cocotb-coverage, on Verilator with the bound assertion
+checkers enabled. They run directed and random on fixed seeds, with
+backpressure, errors and reset under traffic, and measure the targets.
+
+Formal proofs in SymbiYosys (one MSHR per line, exactly one retirement per
+fill, bounded progress for PARTIDs with reservations) and the mutant table
+come later, with coverage. The known issues document says what does not run or
+pass yet.
+
+
+Unit interfaces
+---------------
+
+.. include:: unit_interfaces.rst

@@ -1,0 +1,1839 @@
+Banihal-LLC interface
+=====================
+
+Banihal-LLC is a shared last-level cache built from identical slices. Each
+slice has its own AXI4 slave port from the interconnect and its own AXI4
+master port to memory, and holds a fixed share of the capacity in 16 ways of
+64-byte lines. The interconnect hashes line addresses to slices upstream of
+the block, and a slice sees only the lines that hash to it. One APB4 port
+reaches the registers of the whole block, a sideband from the core clusters
+reports retired instructions per PARTID, and one level interrupt reports
+errors and events.
+
+This document specifies what is seen at the ports and registers. It is the
+reference for the transaction-level model and the tests. The microarchitecture
+behind it is described in the architecture document.
+
+
+Variants and parameters
+-----------------------
+
+Both variants come from one RTL source. The Makefile selects the parameter set
+of ``bll_top`` with ``VARIANT=srv`` or ``VARIANT=edge``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Parameter
+     - srv
+     - edge
+     - Meaning
+   * - ``NUM_SLICES``
+     - 8
+     - 4
+     - Slices, each with its own upstream and memory port
+   * - ``SET_W``
+     - 11
+     - 10
+     - Set index bits per slice (2048 or 1024 sets)
+   * - ``DATA_W``
+     - 256
+     - 128
+     - Data width of both AXI ports of a slice
+   * - ``PARTID_W``
+     - 5
+     - 4
+     - PARTID bits in use (32 or 16 PARTIDs)
+   * - ``HAS_PCTL``
+     - 1
+     - 0
+     - Partition controller present
+
+Some values follow from these and are used throughout this document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Derived value
+     - srv
+     - edge
+     - Formula
+   * - Capacity
+     - 16 MiB
+     - 4 MiB
+     - slices x sets x 16 x 64 B
+   * - Total lines
+     - 262144
+     - 65536
+     - ``NUM_SLICES`` x 2^``SET_W`` x 16
+   * - Beats per line (``BEATS``)
+     - 2
+     - 4
+     - 512 / ``DATA_W``
+   * - 64-bit words per beat (``WORDS_BEAT``)
+     - 4
+     - 2
+     - ``DATA_W`` / 64
+   * - PARTIDs (``NUM_PARTIDS``)
+     - 32
+     - 16
+     - 2^``PARTID_W``
+   * - Ring margin (``MARGIN``)
+     - 56
+     - 24
+     - 8 x (``NUM_SLICES`` - 1)
+
+``bll_top`` also has a parameter ``WORDS_BEAT`` that defaults to ``DATA_W``/64
+and must be left at that value. Addresses are 40 bits wide. Inside a slice the
+set index is taken from the address bits just above the 6-bit line offset, and
+the tag holds the remaining bits.
+
+
+Ports
+-----
+
+Each AXI signal is a vector of ``NUM_SLICES`` slices laid side by side. Slice
+``i`` uses bits ``[i*W +: W]`` of a signal whose per-slice width is ``W``. For
+example, ``s_axi_araddr[i*40 +: 40]`` is the read address of slice ``i``, and
+``s_axi_arvalid[i]`` its valid. All ports are synchronous to ``clk``.
+
+.. list-table:: Clock, reset, registers, sideband and interrupt
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``s_apb_paddr``
+     - in
+     - 20
+     - Byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - Transfer complete
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Error response
+   * - ``s_inst_valid``
+     - in
+     - 1
+     - A retired-instruction record is present
+   * - ``s_inst_partid``
+     - in
+     - 5
+     - PARTID of the record
+   * - ``s_inst_count``
+     - in
+     - 16
+     - Instructions retired by that PARTID
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+.. list-table:: Upstream port, AXI4 slave (per slice width)
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width per slice
+     - Notes
+   * - ``s_axi_awid``, ``s_axi_arid``
+     - in
+     - 8
+     -
+   * - ``s_axi_awaddr``, ``s_axi_araddr``
+     - in
+     - 40
+     -
+   * - ``s_axi_awlen``, ``s_axi_arlen``
+     - in
+     - 8
+     -
+   * - ``s_axi_awsize``, ``s_axi_arsize``
+     - in
+     - 3
+     -
+   * - ``s_axi_awburst``, ``s_axi_arburst``
+     - in
+     - 2
+     -
+   * - ``s_axi_awlock``, ``s_axi_arlock``
+     - in
+     - 1
+     - Exclusive not supported
+   * - ``s_axi_awcache``, ``s_axi_arcache``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_awprot``, ``s_axi_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axi_awqos``, ``s_axi_arqos``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_awuser``, ``s_axi_aruser``
+     - in
+     - 8
+     - PARTID and stash hint
+   * - ``s_axi_awvalid``, ``s_axi_arvalid``
+     - in
+     - 1
+     -
+   * - ``s_axi_awready``, ``s_axi_arready``
+     - out
+     - 1
+     -
+   * - ``s_axi_wdata``
+     - in
+     - ``DATA_W``
+     -
+   * - ``s_axi_wstrb``
+     - in
+     - ``DATA_W``/8
+     -
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     -
+   * - ``s_axi_wvalid``
+     - in
+     - 1
+     -
+   * - ``s_axi_wready``
+     - out
+     - 1
+     -
+   * - ``s_axi_bid``
+     - out
+     - 8
+     -
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_bvalid``
+     - out
+     - 1
+     -
+   * - ``s_axi_bready``
+     - in
+     - 1
+     -
+   * - ``s_axi_rid``
+     - out
+     - 8
+     -
+   * - ``s_axi_rdata``
+     - out
+     - ``DATA_W``
+     -
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     -
+   * - ``s_axi_rvalid``
+     - out
+     - 1
+     -
+   * - ``s_axi_rready``
+     - in
+     - 1
+     -
+
+.. list-table:: Memory port, AXI4 master (per slice width)
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width per slice
+     - Notes
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 6
+     - Write record index, MSHR index
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+     - Line aligned
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - ``BEATS`` - 1
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - 5 (srv), 4 (edge)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - INCR
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
+     - 1
+     - 0
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+     - 4'b0011
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+     - 3'b000
+   * - ``m_axi_awqos``, ``m_axi_arqos``
+     - out
+     - 4
+     - 0
+   * - ``m_axi_awuser``, ``m_axi_aruser``
+     - out
+     - 8
+     - PARTID in [4:0], [7:5] zero
+   * - ``m_axi_awvalid``, ``m_axi_arvalid``
+     - out
+     - 1
+     -
+   * - ``m_axi_awready``, ``m_axi_arready``
+     - in
+     - 1
+     -
+   * - ``m_axi_wdata``
+     - out
+     - ``DATA_W``
+     -
+   * - ``m_axi_wstrb``
+     - out
+     - ``DATA_W``/8
+     -
+   * - ``m_axi_wuser``
+     - out
+     - ``DATA_W``/64
+     - Poison, one bit per 64-bit word
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     -
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     -
+   * - ``m_axi_wready``
+     - in
+     - 1
+     -
+   * - ``m_axi_bid``
+     - in
+     - 6
+     -
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     -
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     -
+   * - ``m_axi_bready``
+     - out
+     - 1
+     -
+   * - ``m_axi_rid``
+     - in
+     - 6
+     -
+   * - ``m_axi_rdata``
+     - in
+     - ``DATA_W``
+     -
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     -
+   * - ``m_axi_ruser``
+     - in
+     - ``DATA_W``/64
+     - Poison, one bit per 64-bit word
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     -
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     -
+   * - ``m_axi_rready``
+     - out
+     - 1
+     -
+
+In srv the widest vectors are 2048 bits (``s_axi_wdata``) and 320 bits
+(``s_axi_awaddr``). Poison bit ``k`` of ``m_axi_wuser`` and ``m_axi_ruser``
+covers data bits ``[64k+63:64k]`` of the same beat. The PARTID fields at the
+ports are 5 bits wide in both variants. In edge a value of 16 or more is
+invalid, and its handling is given with the port concerned.
+
+
+Upstream port
+-------------
+
+Each slice port is an AXI4 slave. A burst is one request to the cache and is
+served as a whole.
+
+Bursts and sizes
+~~~~~~~~~~~~~~~~
+
+A burst is served by the cache when every byte it addresses lies in one
+64-byte line. This holds for:
+
+* INCR bursts of any legal size, narrow transfers included, whose last byte is
+  in the line of the start address. The start address need not be aligned to
+  the size, and the first beat then carries only the bytes from the start
+  address up to the next size boundary, as AXI defines.
+* WRAP bursts with an aligned start, a length of 2, 4, 8 or 16 beats, and a
+  wrap window of at most 64 bytes.
+* Single-beat FIXED bursts.
+
+Any other burst is an error burst. That covers INCR or WRAP bursts that leave
+the line, FIXED bursts of more than one beat, the reserved burst type, illegal
+WRAP bursts and sizes wider than ``DATA_W``. An error burst never touches the
+cache or memory and is answered in order with the other bursts of its ID:
+
+* A read gets ``len`` + 1 beats, each with RRESP SLVERR and RLAST on the
+  last. Its data is unspecified.
+* A write has all its W beats accepted and then gets one B with SLVERR.
+
+For example, with ``DATA_W`` = 256 an INCR read of 4 beats of 16 bytes at
+address 0x1030 is an error burst, because its last byte is at 0x106F. The same
+read at 0x1000 is served.
+
+Data and strobes
+~~~~~~~~~~~~~~~~
+
+A read beat carries the bytes it addresses in their AXI byte lanes. Other
+lanes are unspecified. A write stores the bytes whose WSTRB bit is set and no
+others. A master must set WSTRB only for the bytes that the beat addresses, as
+AXI requires. A write burst with no strobe set gets OKAY and changes nothing.
+
+The slice may hold WREADY low until the AW of the burst has been accepted. A
+master must therefore not wait for WREADY before presenting AW. Read data of
+different bursts is not interleaved on ``s_axi_r``. All beats of a read burst
+carry the same RRESP.
+
+Responses
+~~~~~~~~~
+
+RRESP and BRESP are OKAY or SLVERR. EXOKAY and DECERR are not used. SLVERR is
+returned for error bursts and for the data errors listed in `Errors`_. Each
+accepted burst gets one response (one R burst or one B), provided the master
+takes R and B beats and memory answers all its requests.
+
+User bits and attributes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - AxUSER bits
+     - Meaning
+   * - [4:0]
+     - PARTID of the request
+   * - [5]
+     - Stash hint (AWUSER only, ignored on AR)
+   * - [7:6]
+     - Ignored
+
+A PARTID at or above ``NUM_PARTIDS`` (16 to 31 in edge) is served as PARTID 0.
+Each such AR or AW handshake adds one to ``PARTID_ERR_COUNT`` and sets
+``IRQ_STATUS.PARTID_ERR``. In srv all PARTIDs are valid.
+
+AxCACHE, AxPROT and AxQOS are ignored. Exclusive access is not supported. An
+access with AxLOCK set is served as a normal access and gets OKAY, never
+EXOKAY, so the master sees its exclusive sequence fail, as AXI specifies for
+slaves without exclusive support. Note that an exclusive write is performed
+like any other write.
+
+Limits and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A slice holds at most 128 reads and 32 writes at a time, with at most 32
+distinct ARIDs and 32 distinct AWIDs outstanding. A read is held from its AR
+handshake to its last R handshake, and a write from its AW handshake to its B
+handshake. Error bursts count like any other.
+
+Each PARTID has its own limits per slice in ``PART_CFG.OUTSTANDING``: at most
+``READ`` reads and ``WRITE`` writes. A request that would take its PARTID over
+a limit is not accepted (ARREADY or AWREADY stays low) until that PARTID has
+dropped below it. Because this holds the port for all PARTIDs behind it, the
+interconnect must keep each PARTID within its limits. The reset values (128
+and 32) equal the slice totals and leave only the totals in force.
+
+Requests that cannot proceed for want of an internal resource (MSHR, target
+slot, writeback buffer, write record, a line being filled) wait inside the
+slice and are retried whenever the resource is available. No request waits
+while the resource it needs is free.
+
+
+Memory port
+-----------
+
+Each slice has an AXI4 master to memory, and every transfer on it is one whole
+line: INCR, full size, ``len`` = ``BEATS`` - 1, line-aligned address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Transfer
+     - ID
+     - Content
+   * - Line read (miss)
+     - MSHR index, 0-63
+     - AxUSER[4:0] is the requesting PARTID
+   * - Writeback (dirty victim, flush)
+     - Write record, 0-63
+     - WSTRB all ones, AxUSER[4:0] is the owner of the line
+   * - Write-through (partial write miss, failed fill with merged writes)
+     - Write record, 0-63
+     - WSTRB set for the written bytes only, AxUSER[4:0] is the writer's
+       PARTID (for a failed fill, the PARTID that missed)
+   * - Bypass (fill with merged writes, or whole-line write miss)
+     - Write record, 0-63
+     - WSTRB all ones, AxUSER[4:0] is the PARTID that missed
+
+``m_axi_wuser`` is zero except for words of a dirty victim that held an
+uncorrectable error. The slice presents the first W beat of a write no earlier
+than that write's AWVALID, and sends W beats in AW order. It accepts read data
+of different IDs interleaved, and may hold RREADY or BREADY low.
+
+The memory port obeys these rules, which a memory model may check:
+
+* At most one read is outstanding per ARID and per line.
+* At most one write is outstanding per line. Two writes of one line are
+  issued in the order the cache decided them, the second after the B of the
+  first.
+* A read of a line is not issued while a write of that line is outstanding, nor
+  a write of a line while a read of it is outstanding.
+
+A write is outstanding from its AW handshake to its B handshake, and a read
+from its AR handshake to its last R handshake.
+
+
+Ordering and outcomes
+---------------------
+
+Each request is decided at one point in the slice, the serialization point.
+Two requests to one line take effect in the order in which they are decided
+there, and everything later in the slice keeps that order. A burst is decided
+as a whole. A read or write burst is therefore atomic with respect to other
+bursts of the same line.
+
+The rules seen at the port are:
+
+* R bursts of one ARID return in AR order. Reads of different IDs may return
+  out of order, and a hit can overtake a miss.
+* B responses of one AWID return in AW order, and the writes of one AWID take
+  effect in AW order.
+* A read and a write that are outstanding together may be served in either
+  order.
+* A read whose AR handshake follows the B handshake of a write returns that
+  write's data, or newer data, for the bytes they share.
+* Once a read has returned a write's data, any read whose AR handshake follows
+  that read's last R handshake returns that write's data or newer.
+* B is sent once the write has been decided. A write that only partly covers
+  a 64-bit word of a line held in the cache gets its B after the ECC check of
+  the old word, so that an uncorrectable error can still turn into SLVERR or
+  an internal retry. A write is never given OKAY and then lost.
+
+The table gives the outcome wherever requests meet on one line or one
+resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two reads of one ARID
+     - R bursts in AR order.
+   * - Reads of one line from two IDs
+     - Both are served. The order between them is free. If the line is
+       missing, the second waits on the first one's memory read.
+   * - Two writes of one AWID, overlapping bytes
+     - Take effect in AW order. The later write's bytes remain. B in AW
+       order.
+   * - Two writes of different AWIDs, overlapping, both outstanding
+     - Order free. One of the two writes supplies all the bytes they share.
+   * - Write after another write's B, overlapping
+     - The later write's bytes remain.
+   * - Read and write of one line, outstanding together
+     - Order free. For the bytes they share, the read returns either all old
+       or all new values.
+   * - Write merged into a pending miss
+     - The write gets its B once merged. All read targets of that miss,
+       including reads accepted before the write, return the merged bytes.
+   * - Access to a line whose fill was decided but not installed (bypass or
+       fill error)
+     - The fill is closed to merging when its fill pass is decided. The
+       access waits inside the slice until that fill has retired and is then
+       looked up again, normally as a miss.
+   * - Partial write miss followed by a read of the line
+     - The write goes to memory as a write-through. The read's memory access
+       waits until that write has its memory B. A read accepted after the
+       write's B therefore returns the written bytes.
+   * - Write to a line whose dirty copy is being written back
+     - The write is decided after the eviction and misses. It is served as any
+       write miss. If it goes to memory, memory receives it after the
+       writeback.
+   * - Memory read error or poison on a fill with merged writes
+     - Read targets get SLVERR. Merged writes keep their OKAY and their bytes
+       go to memory as a write-through with strobes. A line that the merged
+       writes cover whole is installed dirty instead.
+   * - COMMIT applied at an epoch boundary during traffic
+     - Each decision uses either the whole old or the whole new
+       configuration. Decisions already taken are not revisited (an MSHR
+       allocated under an old cap stays until it frees).
+   * - Flush or invalidate racing a fill into its scope
+     - See `Maintenance`_. Not built in this release.
+   * - Reset during traffic
+     - All outstanding transactions are dropped. See `Reset and
+       initialization`_.
+   * - A resource is full (MSHRs, target slots, writeback buffer, write
+       records)
+     - The request waits inside the slice and is retried when the resource is
+       available. Only latency is visible.
+
+
+Allocation and replacement
+--------------------------
+
+Reads and writes
+~~~~~~~~~~~~~~~~
+
+A read hit is served from the data array. A read miss fetches the line from
+memory and installs it, subject to victim selection. Reads of a line that is
+being fetched join that fetch.
+
+A write hit updates the line and marks it dirty. A write miss that covers the
+whole line (all 64 bytes strobed) installs the line directly with no memory
+read. A partial write miss is not installed and goes to memory as a
+write-through with strobes. A write to a line that is being fetched merges its
+bytes into that fetch.
+
+A valid line records its owner, the PARTID that installed it. Hits do not
+change the owner. A write miss installed directly is owned by the writer, and
+a fetched line by the PARTID of the read that started the fetch.
+
+Replacement is 2-bit SRRIP. A new line is inserted with RRPV 2, and a hit
+(read or write) sets its RRPV to 0.
+
+Quota view
+~~~~~~~~~~
+
+Each PARTID has a whole-cache guarantee ``G`` and ceiling ``C`` in lines
+(``PART_CFG``). Each slice decides with its view ``V(p)`` of PARTID ``p``'s
+whole-cache occupancy. From the view it forms three flags:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Flag
+     - Condition
+     - Used for
+   * - At ceiling
+     - ``V(p)`` >= ``C(p)``
+     - The requester's own allocation
+   * - Over ceiling
+     - ``V(q)`` > ``C(q)``
+     - Choosing victims from other owners
+   * - Over guarantee
+     - ``V(q)`` > ``G(q)`` + ``MARGIN``
+     - Choosing victims from other owners
+
+With the occupancy ring, ``V(p)`` is the slice's own exact count plus the
+other slices' last published counts, and each slice keeps its unpublished
+change within 8 lines (``RING_SLACK``) in either direction. All views are then
+within ``MARGIN`` lines of the truth. A requester whose allocation would use
+up its slack is treated as at ceiling. These bounds give:
+
+* Whole-cache occupancy of a PARTID never exceeds its ceiling by more than
+  ``MARGIN`` lines, which is inside the target of 8 lines per slice.
+* No allocation takes a line from a PARTID whose whole-cache occupancy is at
+  or below its guarantee.
+
+In this release the ring is not built. A slice uses its local count ``L(p)``
+alone, scaled to the whole cache: ``V(p)`` = ``L(p)`` x ``NUM_SLICES``. The
+same flags and ``MARGIN`` apply. Per slice this gives ``L(p)`` <=
+ceil(``C(p)`` / ``NUM_SLICES``) for a PARTID whose ceiling was in force when
+its lines were installed. The ceiling target therefore holds whatever the
+address spread. The guarantee rule holds per slice only, with a slice taking a
+line of ``q`` only while ``L(q)`` x ``NUM_SLICES`` > ``G(q)`` + ``MARGIN``. If
+a PARTID's lines are spread unevenly over the slices, its whole-cache
+occupancy can fall below its guarantee.
+
+Counts change when the decision is taken, not when the tag is written. The
+flags are registered and can trail the slice's decisions by up to two cycles,
+during which at most two further decisions are taken. They are therefore
+formed with a margin of two lines of local count. In this release the at
+ceiling flag uses (``L(p)`` + 2) x ``NUM_SLICES`` >= ``C(p)``, and the over
+ceiling and over guarantee flags use (``L(q)`` - 2) x ``NUM_SLICES`` in place
+of ``V(q)``. A requester can so stop growing up to two lines per slice below
+its ceiling, and another owner loses lines only when it is over by a clear
+margin, which can only protect a line. Tests that expect a particular victim
+must space the fills of one set at least three cycles apart.
+
+Victim selection
+~~~~~~~~~~~~~~~~
+
+A fill of line X for requester ``p`` (a fetched line, or a whole-line write
+miss) picks its victim in set S as follows.
+
+1. If ``p`` is at ceiling, the candidates are ``p``'s own valid lines in S. If
+   there are none, the fill bypasses.
+2. Otherwise the candidates are the first non-empty class of: invalid ways,
+   lines whose owner is over ceiling, lines whose owner is over guarantee
+   (``p`` included).
+3. If all three classes are empty, the candidates are ``p``'s own lines in S,
+   so that a tenant within its guarantee can recycle its own lines. If ``p``
+   owns none, the fill bypasses.
+
+Among invalid ways the lowest-numbered way is taken. Among valid candidates
+SRRIP chooses. Let ``m`` be the highest RRPV among the candidates. All ways of
+S (candidates or not) age by 3 - ``m``, saturating at 3, and the victim is the
+lowest-numbered candidate whose RRPV was ``m``.
+
+A bypassed fill installs nothing. Its read targets are served from the fetched
+data, and if writes were merged into it, the whole line, merged bytes
+included, goes to memory as a full-line write. A bypassed whole-line write
+miss goes to memory as a full-line write in the same way. Either adds one to
+the requester's ``BYPASS`` counter.
+
+For example, with the reset configuration all guarantees are 0. An owner is
+then over guarantee once its view exceeds ``MARGIN``, and fills replace by
+SRRIP across all such owners. With PARTID 3 at a guarantee of 2048 lines and
+all other PARTIDs at 0, lines of 3 are only taken while its view is above 2048
+lines plus ``MARGIN``.
+
+MSHR reservations
+~~~~~~~~~~~~~~~~~
+
+A slice has 64 MSHRs, each tracking one line read from allocation to its last
+R beat. PARTID ``p`` may take one when ``used(p)`` < ``CAP(p)`` and either
+``used(p)`` < ``RESERVE(p)`` or the shared pool is not empty. The shared pool
+is the number of free MSHRs less the sum over all PARTIDs ``q`` of max(0,
+``RESERVE(q)`` - ``used(q)``). A PARTID with a reservation therefore always
+gets an MSHR within one MSHR lifetime.
+
+
+Errors
+------
+
+Tags carry SECDED per way entry and data carries SECDED per 64-bit word. A
+read hit checks all eight words of the line, whichever bytes it returns. A
+partial-word write checks the old value of each word it only partly covers. A
+bad word that no access checks stays unnoticed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Event
+     - Outcome
+     - Log type
+   * - Correctable tag error
+     - Corrected in flight, the entry is written back corrected.
+     - TAG_CORR
+   * - Uncorrectable tag error
+     - The way is invalidated and the lookup treats it as invalid. A dirty
+       line in that way is lost. This is a fatal error.
+     - TAG_FATAL
+   * - Correctable data error
+     - Corrected in flight, the word is written back corrected.
+     - DATA_CORR
+   * - Read, uncorrectable word, clean line
+     - The line is invalidated and the read is fetched again from memory. It
+       gets OKAY and correct data.
+     - DATA_CLEAN
+   * - Read, uncorrectable word, dirty line
+     - All beats get SLVERR. The line stays.
+     - DATA_DIRTY
+   * - Write covering an uncorrectable word whole
+     - The word is replaced. OKAY.
+     - none
+   * - Partial write onto an uncorrectable word, clean line
+     - The line is invalidated and the write is served as a partial write miss
+       (write-through). OKAY.
+     - DATA_CLEAN
+   * - Partial write onto an uncorrectable word, dirty line
+     - B is SLVERR. That word is left as it was. The write's bytes in other
+       words are written.
+     - DATA_DIRTY
+   * - Dirty victim with an uncorrectable word
+     - The line goes to memory with ``m_axi_wuser`` set for each bad word, and
+       the data of those words is unspecified.
+     - VICTIM
+   * - Dirty victim with a correctable word
+     - Corrected data goes to memory.
+     - DATA_CORR
+   * - Fill with any RUSER poison bit set
+     - Read targets get SLVERR, the line is not installed, merged writes are
+       handled as in `Ordering and outcomes`_.
+     - MEM_POISON
+   * - Fill with RRESP SLVERR or DECERR on any beat
+     - As for poison. MEM_READ is logged when both apply.
+     - MEM_READ
+   * - Memory B with BRESP SLVERR or DECERR
+     - Logged only.
+     - MEM_WRITE
+
+Memory is expected to keep poison per 64-bit word and clear it when the word
+is fully written. A read of a line that went to memory poisoned then gets
+SLVERR until the poisoned words are rewritten. A whole-line write miss
+installs without reading memory and so clears the error in the cache.
+
+After a TAG_FATAL error the owner of the lost line is not known. Its
+``OCCUPANCY`` counter stays one higher than the lines it owns until the next
+reset.
+
+Each log entry sets ``IRQ_STATUS.ERRLOG``. The fields of an entry are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Content
+   * - TYPE
+     - Log type from the table above
+   * - SLICE
+     - Slice that found the error
+   * - ADDR
+     - Line address, bits [5:0] zero. For tag errors it is the address of the
+       lookup that found the error.
+   * - PARTID
+     - Data and victim errors: owner of the line. Tag errors: PARTID of the
+       lookup. Memory errors: PARTID in the memory AxUSER.
+   * - WAY
+     - Way of the line or tag entry, zero for memory errors
+   * - SYNDROME
+     - ECC syndrome of the lowest failing word or of the tag entry, zero for
+       memory errors
+
+One event makes one entry, however many words of the line failed.
+
+A clean line found with an uncorrectable word is invalidated only if it is
+still clean when the invalidation is decided. If a write has made it dirty in
+between, the line stays and the read is looked up again. It then returns the
+data, or SLVERR if the bad word is still there.
+
+
+Reset and initialization
+------------------------
+
+The block has one clock domain (``clk``) and one synchronous active-low reset
+(``rst_n``). A reset resets the whole block.
+
+While ``rst_n`` is low no port accepts a transfer. All READY and VALID outputs
+are low, as are ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
+
+A reset drops all outstanding transactions. No R or B is sent for a request
+accepted before it, and no memory request issued before it is completed. The
+cache contents become invalid and nothing is written back. Writes that had
+their B but were still held in the cache are lost, and memory holds whatever
+writes had reached it. The upstream masters and the memory model must be reset
+with the block. A memory response that arrives after reset for a request
+issued before it is a protocol violation.
+
+Reset returns all registers to their reset values, shadow and active
+configuration included. Counters, the error log and the instruction counts are
+cleared, and the epoch counter restarts.
+
+After reset each slice runs an init walk that clears one set a cycle (2048
+cycles in srv, 1024 in edge). The walk starts in the first cycle after
+``rst_n`` rises and ends at most 8 cycles after its last set. Until a slice's
+walk ends its AWREADY, WREADY and ARREADY stay low. ``STATUS.INIT_DONE`` is
+set once all slices have finished.
+
+APB is served from the first cycle after reset. Accesses to global registers
+do not wait for the walk. Reads of slice-local registers (counters, slice
+status, monitor snapshots) wait with PREADY low until that slice's walk has
+ended.
+
+An access in the first cycle after the walk, with no register written, must
+complete with the reset configuration. The reset values are chosen for that.
+
+
+Epochs and COMMIT
+-----------------
+
+Configuration that must change in all slices at once has a shadow copy and an
+active copy. Software writes the shadow copies of ``PART_CFG`` and
+``UMON_BIND`` and then writes ``COMMIT.GO``. The active copy governs the cache
+and is read-only.
+
+The epoch counter counts cycles. An epoch boundary occurs every ``EPOCH_LEN``
+cycles (a value of 0 acts as 1), counted from the first cycle after reset or
+from the cycle in which a write to ``EPOCH_LEN`` completes. Writing
+``EPOCH_LEN`` restarts the epoch without a boundary. ``EPOCH_COUNT`` counts
+boundaries.
+
+A GO write clears ``REJECTED``, ``APPLIED`` and the reason fields of
+``COMMIT``, sets ``PENDING`` and starts a check of the whole shadow
+configuration, one PARTID a cycle. The COMMIT is rejected when any of the
+following holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Reason bit
+     - Condition
+   * - ``ERR_RES_SUM``
+     - The MSHR reservations of all PARTIDs add up to more than 64
+   * - ``ERR_RES_CAP``
+     - A PARTID's MSHR reservation exceeds its MSHR cap
+   * - ``ERR_CAP_RANGE``
+     - A PARTID's MSHR cap is 0 or more than 64
+   * - ``ERR_GUAR_CEIL``
+     - A PARTID's guarantee exceeds its ceiling
+   * - ``ERR_GUAR_SUM``
+     - The guarantees add up to more than the total lines
+   * - ``ERR_CEIL_RANGE``
+     - A PARTID's ceiling exceeds the total lines
+   * - ``ERR_OUTSTANDING``
+     - A PARTID's ``OUTSTANDING.READ`` is 0 or more than 128, or its
+       ``OUTSTANDING.WRITE`` is 0 or more than 32
+   * - ``ERR_BW_RANGE``
+     - A PARTID's ``FILL_BW`` or ``WB_BW`` has ``UNLIMITED`` clear and
+       ``RATE`` or ``BURST`` 0
+
+A rejected COMMIT clears ``PENDING`` and sets ``REJECTED``, all reason bits
+that apply anywhere in the shadow, and ``ERR_PARTID``. The checks run over
+PARTIDs 0 upward, with the sums accumulated in that order, and ``ERR_PARTID``
+is the first PARTID at which any check fails. ``IRQ_STATUS.COMMIT_REJ`` is set
+and nothing is applied. For example, reservations of 40 on PARTID 2 and 30 on
+PARTID 5 reject with ``ERR_RES_SUM`` and ``ERR_PARTID`` = 5.
+
+An accepted COMMIT keeps ``PENDING`` set (also seen as
+``STATUS.COMMIT_PENDING``). At the first epoch boundary after the check has
+ended, all slices copy shadow to active in the same cycle. ``PENDING`` then
+clears and ``APPLIED`` is set. Software therefore polls ``PENDING`` and then
+reads ``REJECTED`` or ``APPLIED``. The new configuration governs all decisions
+from that cycle on, and ``PART_ACTIVE`` reads it back.
+
+While ``PENDING`` is set, writes to the shadow registers (``PART_CFG`` and
+``UMON_BIND``) get PSLVERR and are dropped, and a further GO is ignored. A
+write to ``EPOCH_LEN`` is allowed and restarts the epoch, which delays the
+apply.
+
+The sideband accumulators follow the same epochs. See `Core-cluster
+sideband`_.
+
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+Registers are 32 bits wide at word addresses. The access types are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Meaning
+   * - RW
+     - Read and write. PSTRB is honoured. A byte lane with its strobe clear
+       keeps its value.
+   * - RO
+     - Read only. A write gets PSLVERR and has no effect.
+   * - W1C
+     - Reads the bit, writing 1 clears it. PSTRB is honoured. An event in the
+       cycle of the clear leaves the bit set.
+   * - WO
+     - Write only, the write acts on the bits written as 1 (in strobed lanes).
+       Reads return 0.
+
+Reserved bits read 0 and ignore writes, and so do registers marked reserved.
+An address with bits [1:0] not zero gets PSLVERR. An access to an address that
+is not in the map gets PSLVERR, reads return 0, and writes have no effect. In
+edge the controller registers, PARTIDs 16 to 31 and slices 4 to 7 are not in
+the map. ``s_apb_pprot`` is ignored.
+
+Once the init walks are over, any access completes within 64 cycles of PSEL.
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 10 46
+
+   * - Offset
+     - Register
+     - Type
+     - Content
+   * - 0x00000
+     - ``ID``
+     - RO
+     - 0x424C4C01
+   * - 0x00004
+     - ``CONFIG``
+     - RO
+     - Variant parameters
+   * - 0x00008
+     - ``STATUS``
+     - RO
+     - Init, commit and maintenance status
+   * - 0x00010
+     - ``EPOCH_LEN``
+     - RW
+     - Cycles per epoch
+   * - 0x00014
+     - ``EPOCH_COUNT``
+     - RO
+     - Epoch boundaries since reset
+   * - 0x00018
+     - ``COMMIT``
+     - WO/RO
+     - GO, commit status
+   * - 0x00020
+     - ``MAINT_CMD``
+     - RW
+     - Maintenance command
+   * - 0x00024
+     - ``MAINT_ADDR_LO``
+     - RW
+     - Range start [31:0]
+   * - 0x00028
+     - ``MAINT_ADDR_HI``
+     - RW
+     - Range start [39:32]
+   * - 0x0002C
+     - ``MAINT_END_LO``
+     - RW
+     - Range end [31:0]
+   * - 0x00030
+     - ``MAINT_END_HI``
+     - RW
+     - Range end [39:32]
+   * - 0x00034
+     - ``MAINT_STATUS``
+     - RO
+     - Busy and done
+   * - 0x00040
+     - ``IRQ_STATUS``
+     - W1C
+     - Interrupt causes
+   * - 0x00044
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables
+   * - 0x00050
+     - ``ERRLOG_STATUS``
+     - RO
+     - Entry count, overflow
+   * - 0x00054
+     - ``ERRLOG_INFO``
+     - RO
+     - Head entry fields
+   * - 0x00058
+     - ``ERRLOG_ADDR_LO``
+     - RO
+     - Head entry address [31:0]
+   * - 0x0005C
+     - ``ERRLOG_ADDR_HI``
+     - RO
+     - Head entry address [39:32]
+   * - 0x00060
+     - ``ERRLOG_POP``
+     - WO
+     - Pop head, clear overflow
+   * - 0x00064
+     - ``PARTID_ERR_COUNT``
+     - RO
+     - Requests with an invalid PARTID
+   * - 0x00070
+     - ``SCRUB_INTERVAL``
+     - RW
+     - Scrubber step interval
+   * - 0x00100 + 4m
+     - ``UMON_BIND[m]``, m = 0-7
+     - RW
+     - Monitor binding, shadow
+   * - 0x00180 + 4m
+     - ``UMON_BIND_ACTIVE[m]``
+     - RO
+     - Monitor binding, active
+   * - 0x00200-0x00220
+     - ``PCTL_*``
+     - see below
+     - Partition controller (srv)
+   * - 0x00400 + 4p
+     - ``INST_COUNT[p]``
+     - RO
+     - Retired instructions in the last epoch
+   * - 0x01000 + 0x20p
+     - ``PART_CFG[p]``
+     - RW
+     - Partition configuration, shadow
+   * - 0x02000 + 0x20p
+     - ``PART_ACTIVE[p]``
+     - RO
+     - Partition configuration, active
+   * - 0x10000 + 0x1000s
+     - Slice window of slice s
+     - RO
+     - Counters, slice status, monitor snapshots
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table:: ``CONFIG`` (0x00004, RO)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Value
+   * - [7:0]
+     - ``SLICES``
+     - ``NUM_SLICES``
+   * - [15:8]
+     - ``PARTIDS``
+     - ``NUM_PARTIDS``
+   * - [23:16]
+     - ``SET_BITS``
+     - ``SET_W``
+   * - [27:24]
+     - ``WORDS``
+     - 64-bit words per beat (4 srv, 2 edge)
+   * - [28]
+     - ``PCTL``
+     - ``HAS_PCTL``
+
+The whole value is 0x140B2008 in srv and 0x020A1004 in edge.
+
+.. list-table:: ``STATUS`` (0x00008, RO)
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``INIT_DONE``
+     - All slices have finished their init walks
+   * - [1]
+     - ``COMMIT_PENDING``
+     - Same as ``COMMIT.PENDING``
+   * - [2]
+     - ``MAINT_BUSY``
+     - Same as ``MAINT_STATUS.BUSY``
+
+``EPOCH_LEN`` (0x00010, RW) holds cycles per epoch in all 32 bits and resets
+to 0x00100000 (2^20). ``EPOCH_COUNT`` (0x00014, RO) counts epoch boundaries
+since reset and wraps at 32 bits.
+
+.. list-table:: ``COMMIT`` (0x00018)
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Type
+     - Meaning
+   * - [0]
+     - ``GO`` / ``PENDING``
+     - WO/RO
+     - Write 1 to check and commit the shadow. Reads 1 while a COMMIT waits
+       for its epoch boundary.
+   * - [1]
+     - ``REJECTED``
+     - RO
+     - The last GO was rejected
+   * - [2]
+     - ``APPLIED``
+     - RO
+     - The last accepted COMMIT has been applied
+   * - [4]
+     - ``ERR_RES_SUM``
+     - RO
+     - Reason bits, see `Epochs and COMMIT`_
+   * - [5]
+     - ``ERR_RES_CAP``
+     - RO
+     -
+   * - [6]
+     - ``ERR_CAP_RANGE``
+     - RO
+     -
+   * - [7]
+     - ``ERR_GUAR_CEIL``
+     - RO
+     -
+   * - [8]
+     - ``ERR_GUAR_SUM``
+     - RO
+     -
+   * - [9]
+     - ``ERR_CEIL_RANGE``
+     - RO
+     -
+   * - [10]
+     - ``ERR_OUTSTANDING``
+     - RO
+     -
+   * - [11]
+     - ``ERR_BW_RANGE``
+     - RO
+     -
+   * - [20:16]
+     - ``ERR_PARTID``
+     - RO
+     - First PARTID that failed a check
+
+A write to ``COMMIT`` is not an error even though most of it is read-only.
+Bits other than ``GO`` are ignored, and a write with ``GO`` at 0 does nothing.
+All fields reset to 0.
+
+Maintenance
+~~~~~~~~~~~
+
+.. list-table:: ``MAINT_CMD`` (0x00020, RW)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [1:0]
+     - ``OP``
+     - 1 clean, 2 invalidate, 3 clean and invalidate, 0 none
+   * - [3:2]
+     - ``SCOPE``
+     - 0 all, 1 address range, 2 PARTID, 3 way
+   * - [12:8]
+     - ``PARTID``
+     - PARTID for scope 2
+   * - [19:16]
+     - ``WAY``
+     - Way for scope 3
+   * - [31]
+     - ``GO``
+     - Write 1 to start the command. Reads 0.
+
+``MAINT_ADDR_LO`` and ``MAINT_END_LO`` hold address bits [31:6] in bits [31:6]
+(bits [5:0] read 0), and ``MAINT_ADDR_HI`` and ``MAINT_END_HI`` hold bits
+[39:32] in bits [7:0]. A range command covers the lines whose addresses lie
+between start and end, both included. All maintenance registers reset to
+0. ``MAINT_STATUS`` (0x00034, RO) has ``BUSY`` in bit 0 (a command runs) and
+``DONE`` in bit 1 (the last command has finished, cleared by the next GO).
+FLUSH_PARTID is ``OP`` 3 with ``SCOPE`` 2.
+
+One command runs at a time over all slices, concurrent with traffic. While an
+invalidating command runs, allocations within its scope bypass. Its
+completion, ``MAINT_DONE``, sets ``MAINT_STATUS.DONE`` and
+``IRQ_STATUS.MAINT_DONE`` once all of the following hold:
+
+* All slices have finished their walks.
+* Each writeback the walk caused has its memory B.
+* All MSHRs and fills in scope that were allocated before the walk ended have
+  retired.
+* Each write record that was valid at the end of the walk, or that a fill
+  counted above allocated, has its memory B. These writes go to memory without
+  waiting for tokens.
+
+After ``MAINT_DONE`` all writes in scope whose B came before the GO are in
+memory, and after an invalidating command no line in scope that was valid at
+the GO is still valid. A miss racing the command (allocated before the walk
+ended) is served, and its fill does not install a line in scope while an
+invalidating command runs.
+
+In this release the maintenance engine is not built. The maintenance registers
+are reserved, read 0 and ignore writes, except that a ``MAINT_CMD`` write with
+``GO`` set gets PSLVERR. ``MAINT_DONE`` is not raised.
+
+``SCRUB_INTERVAL`` (0x00070, RW, reset 0) is the number of cycles between two
+scrubber steps, with 0 turning the scrubber off. The scrubber is not built in
+this release, and the register reads 0 and ignores writes.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is the registered OR of ``IRQ_STATUS`` & ``IRQ_ENABLE`` and follows a
+change of either register one cycle later. Both registers reset to 0.
+
+.. list-table:: ``IRQ_STATUS`` (0x00040, W1C) and ``IRQ_ENABLE`` (0x00044, RW)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - ``ERRLOG``
+     - An entry is pushed to the error log
+   * - 1
+     - ``MAINT_DONE``
+     - A maintenance command completes
+   * - 2
+     - ``COMMIT_REJ``
+     - A COMMIT is rejected
+   * - 3
+     - ``PCTL_DONE``
+     - The controller finishes a decision (srv, reserved in edge)
+   * - 4
+     - ``PARTID_ERR``
+     - A request arrives with an invalid PARTID
+   * - 5
+     - ``LOG_OVF``
+     - An entry is dropped because the error log is full
+
+Error log
+~~~~~~~~~
+
+The error log is a 16-entry FIFO for the whole block. It takes at most one
+entry a cycle, from the slices in round-robin order. An entry that finds the
+log full, or that is lost on its way from a slice, is dropped, and
+``OVERFLOW`` and ``IRQ_STATUS.LOG_OVF`` are set. ``ERRLOG_INFO``,
+``ERRLOG_ADDR_LO`` and ``ERRLOG_ADDR_HI`` show the oldest entry and read 0
+when the log is empty.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+   :widths: 28 12 18 42
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``ERRLOG_STATUS`` (0x00050, RO)
+     - [4:0]
+     - ``COUNT``
+     - Entries held, 0 to 16
+   * -
+     - [8]
+     - ``OVERFLOW``
+     - An entry was dropped
+   * - ``ERRLOG_INFO`` (0x00054, RO)
+     - [3:0]
+     - ``TYPE``
+     - 1 TAG_CORR, 2 TAG_FATAL, 3 DATA_CORR, 4 DATA_CLEAN, 5 DATA_DIRTY,
+       6 VICTIM, 7 MEM_READ, 8 MEM_WRITE, 9 MEM_POISON
+   * -
+     - [6:4]
+     - ``SLICE``
+     -
+   * -
+     - [12:8]
+     - ``PARTID``
+     -
+   * -
+     - [19:16]
+     - ``WAY``
+     -
+   * -
+     - [31:24]
+     - ``SYNDROME``
+     - 8 bits for data, 7 bits for tags
+   * - ``ERRLOG_ADDR_LO`` (0x00058, RO)
+     - [31:0]
+     - ``ADDR``
+     - Address bits [31:0]
+   * - ``ERRLOG_ADDR_HI`` (0x0005C, RO)
+     - [7:0]
+     - ``ADDR``
+     - Address bits [39:32]
+   * - ``ERRLOG_POP`` (0x00060, WO)
+     - [0]
+     - ``POP_HEAD``
+     - Remove the oldest entry (no effect when empty)
+   * -
+     - [1]
+     - ``CLEAR_OVF``
+     - Clear ``OVERFLOW``
+
+``PARTID_ERR_COUNT`` (0x00064, RO) counts AR and AW handshakes with an invalid
+PARTID over all slices, counting each one even when several fall in one cycle.
+It wraps at 32 bits and resets to 0.
+
+Monitor bindings
+~~~~~~~~~~~~~~~~
+
+.. list-table:: ``UMON_BIND[m]`` and ``UMON_BIND_ACTIVE[m]``
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [4:0]
+     - ``PARTID``
+     - PARTID watched by monitor m. In edge a value of 16 or more matches no
+       request.
+   * - [31]
+     - ``ENABLE``
+     - The monitor counts
+
+Both reset to 0. A binding takes effect through COMMIT. Two monitors may watch
+one PARTID.
+
+Partition controller
+~~~~~~~~~~~~~~~~~~~~
+
+These registers exist in srv only. Fixed-point values are unsigned unless
+marked signed, written as integer bits and fraction bits (8.8 has 8 of each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 14 8 12 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Meaning
+   * - ``PCTL_CTRL`` (0x00200)
+     - [0]
+     - ``ENABLE``
+     - RW
+     - 0
+     - Run a decision every ``EPOCHS`` epochs
+   * -
+     - [15:8]
+     - ``EPOCHS``
+     - RW
+     - 16
+     - Epochs between decisions, 0 acts as 1
+   * - ``PCTL_MARGIN`` (0x00204)
+     - [15:0]
+     - ``MARGIN``
+     - RW
+     - 0x0CCD
+     - Thrashing test margin, 0.16 fraction of baseline throughput (0.05)
+   * - ``PCTL_BASE_CPI`` (0x00208)
+     - [15:0]
+     - ``CPI``
+     - RW
+     - 0x0100
+     - Cycles per instruction without misses, 8.8 (1.0)
+   * - ``PCTL_MISS_PENALTY`` (0x0020C)
+     - [15:0]
+     - ``CYCLES``
+     - RW
+     - 200
+     - Cycles charged per miss, integer
+   * - ``PCTL_STATUS`` (0x00210)
+     - [0]
+     - ``BUSY``
+     - RO
+     - 0
+     - A decision is running
+   * -
+     - [1]
+     - ``VALID``
+     - RO
+     - 0
+     - A decision has completed since reset
+   * -
+     - [11:8]
+     - ``TENANTS``
+     - RO
+     - 0
+     - Tenants in the last decision
+   * -
+     - [31:16]
+     - ``DECISIONS``
+     - RO
+     - 0
+     - Decisions completed, wrapping
+   * - ``PCTL_FAIR_SPEEDUP`` (0x00214)
+     - [31:0]
+     - ``FS``
+     - RO
+     - 0
+     - Estimated fair speedup of the schedule, 16.16
+   * - ``PCTL_QOS`` (0x00218)
+     - [31:0]
+     - ``QOS``
+     - RO
+     - 0
+     - Estimated QoS, signed 16.16
+   * - ``PCTL_SCHEDULE`` (0x0021C)
+     - [3:0]
+     - ``M``
+     - RO
+     - 0
+     - Partitioned epochs per round
+   * -
+     - [7:4]
+     - ``N``
+     - RO
+     - 0
+     - Epochs per round
+   * -
+     - [11:8]
+     - ``POSITION``
+     - RO
+     - 0
+     - Current epoch within the round
+   * -
+     - [23:16]
+     - ``EXPANDED``
+     - RO
+     - 0
+     - Expanded tenants, one bit per monitor
+   * - ``PCTL_CYCLES`` (0x00220)
+     - [31:0]
+     - ``CYCLES``
+     - RO
+     - 0
+     - Cycles taken by the last decision
+
+The fair speedup of a schedule is the tenant count divided by the sum over
+tenants of baseline throughput over scheduled throughput. QoS is the sum over
+tenants of min(0, scheduled throughput over baseline throughput - 1). The
+baseline is the equal share of the cache.
+
+In this release the controller is not built. Its registers are reserved for
+the controller, read 0 and ignore writes, and ``IRQ_STATUS.PCTL_DONE`` stays
+0.
+
+Retired instructions
+~~~~~~~~~~~~~~~~~~~~
+
+``INST_COUNT[p]`` (0x00400 + 4p, RO, reset 0) holds the instructions that the
+sideband reported for PARTID ``p`` during the last complete epoch. It wraps at
+32 bits, which with the reset epoch of 2^20 cycles takes an average above 4096
+instructions a cycle.
+
+Partition configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``PART_CFG[p]`` is the shadow copy (RW) and ``PART_ACTIVE[p]`` the active copy
+(RO) of PARTID ``p``'s configuration. Both have the layout below and the same
+reset values. Offsets are from the PARTID's base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 14 42
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``GUARANTEE`` (+0x00)
+     - [18:0]
+     - ``LINES``
+     - 0
+     - Whole-cache guarantee in lines
+   * - ``CEILING`` (+0x04)
+     - [18:0]
+     - ``LINES``
+     - total lines
+     - Whole-cache ceiling in lines (262144 srv, 65536 edge)
+   * - ``MSHR`` (+0x08)
+     - [6:0]
+     - ``RESERVE``
+     - 0
+     - MSHRs reserved per slice
+   * -
+     - [14:8]
+     - ``CAP``
+     - 64
+     - Most MSHRs held per slice
+   * - ``FILL_BW`` (+0x0C)
+     - [15:0]
+     - ``RATE``
+     - 0
+     - Line reads per cycle per slice, 0.16
+   * -
+     - [23:16]
+     - ``BURST``
+     - 16
+     - Bucket depth in lines
+   * -
+     - [31]
+     - ``UNLIMITED``
+     - 1
+     - No regulation
+   * - ``WB_BW`` (+0x10)
+     - [15:0], [23:16], [31]
+     - as ``FILL_BW``
+     - as ``FILL_BW``
+     - Line writes per cycle per slice
+   * - ``STASH_QUOTA`` (+0x14)
+     - [15:0]
+     - ``LINES``
+     - 0
+     - Stashed lines per slice
+   * - ``WEIGHT`` (+0x18)
+     - [7:0]
+     - ``WEIGHT``
+     - 1
+     - Controller priority weight
+   * - ``OUTSTANDING`` (+0x1C)
+     - [7:0]
+     - ``READ``
+     - 128
+     - Most reads (ROB entries) held per slice
+   * -
+     - [21:16]
+     - ``WRITE``
+     - 32
+     - Most writes (write-buffer entries) held per slice
+
+As whole words the reset values are 0x00004000 for ``MSHR``, 0x80100000 for
+``FILL_BW`` and ``WB_BW``, 0x00000001 for ``WEIGHT`` and 0x00200080 for
+``OUTSTANDING``.
+
+The token buckets work per PARTID, per direction and per slice. A bucket holds
+up to ``BURST`` tokens in 8.16 fixed point and gains ``RATE`` each cycle. It
+starts full after reset, and an apply clips it to the new ``BURST``. A line
+read (``FILL_BW``) or line write (``WB_BW``) can be issued when its PARTID's
+bucket holds at least one whole token, and takes one. The memory AR and AW
+arbiters go round-robin over PARTIDs that have both work and a token. Reads
+are charged to the PARTID of the MSHR and writes to the PARTID in AWUSER. When
+the writeback buffer is full, and for a write that a miss is waiting on or
+that a maintenance command waits for, writes go out without a token. For
+example, ``RATE`` 0x0CCD with ``BURST`` 4 allows one line every 20 cycles on
+average and bursts of up to 4 lines. In this release the regulators are not
+built and all PARTIDs are served as ``UNLIMITED``.
+
+The stash quota counts lines marked stashed in the slice. In this release
+stashing is not built, the stash hint is ignored, and a stash write is served
+as an ordinary write.
+
+Slice windows
+~~~~~~~~~~~~~
+
+Slice ``s`` has a read-only window at 0x10000 + 0x1000s. Reads in it wait for
+the slice's init walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Offset in window
+     - Content
+   * - 0x40p + 4c
+     - Counter ``c`` (0 to 12) of PARTID ``p``
+   * - 0x800
+     - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``
+   * - 0xC00 + 0x80m
+     - Snapshot of monitor ``m``
+
+``IDLE`` is set once no transaction has been outstanding or requested on
+the slice's upstream port or its memory port for 64 cycles in a row. Every
+internal operation that follows a transaction ends within that time, so the
+slice then holds no request, MSHR, fill, write record, writeback or queued tag
+write. Counter slots 13 to 15 and any offset not
+listed are not in the map.
+
+Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
+to 0. Requests are counted once, when they are accepted at the serialization
+point. A refused request is not counted again when it is retried. A request
+served again after an uncorrectable error on a clean line (refetch or
+write-through) is counted a second time, normally as a miss. Error bursts are
+not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - c
+     - Counter
+     - Counts
+   * - 0
+     - ``OCCUPANCY``
+     - Valid lines that the PARTID owns in this slice (a level, not an event)
+   * - 1
+     - ``READ_HIT``
+     - Read bursts that hit
+   * - 2
+     - ``READ_MISS``
+     - Read bursts that missed, including those that joined a pending fetch
+   * - 3
+     - ``WRITE_HIT``
+     - Write bursts that hit
+   * - 4
+     - ``WRITE_MISS``
+     - Write bursts that missed, including merges into a pending fetch
+   * - 5
+     - ``FILL``
+     - Lines installed for the PARTID
+   * - 6
+     - ``BYPASS``
+     - Fills of the PARTID that installed nothing for want of a victim
+   * - 7
+     - ``WRITEBACK``
+     - Line writes to memory charged to the PARTID (writebacks,
+       write-throughs and bypass writes, by AWUSER)
+   * - 8
+     - ``NACK``
+     - Refusals of the PARTID's requests at the serialization point, each
+       refusal counted
+   * - 9
+     - ``EVICTED``
+     - Lines owned by the PARTID replaced by a fill
+   * - 10
+     - ``STASH_HIT``
+     - Read hits on a stashed line (reads 0 in this release)
+   * - 11
+     - ``STASH_UNREAD``
+     - Stashed lines evicted unread (reads 0 in this release)
+   * - 12
+     - ``STASH_FALLBACK``
+     - Stash writes sent to memory (reads 0 in this release)
+
+``OCCUPANCY`` changes when a fill or invalidation is decided, which can be a
+few cycles before the tag array is written. When ``SLICE_STATUS.IDLE`` is set
+it equals the valid lines the PARTID owns in that slice, apart from the
+TAG_FATAL case in `Errors`_.
+
+A monitor snapshot holds the monitor's counters from the last complete epoch:
+hits at stack position ``d`` at +4d (d = 0 to 15), misses at +0x40 and samples
+dropped at +0x44, each 32 bits and saturating. A hit at position ``d`` is one
+that a cache of ``d`` + 1 ways would also have caught. In this release the
+monitors are not built, and the snapshot offsets read 0.
+
+
+Core-cluster sideband
+---------------------
+
+In each cycle with ``s_inst_valid`` high, ``s_inst_count`` is added to the
+accumulator of PARTID ``s_inst_partid``. At each epoch boundary each
+``INST_COUNT[p]`` takes its accumulator's value, including a record in the
+boundary cycle, and the accumulators restart from 0. A write to ``EPOCH_LEN``
+restarts the epoch but touches neither the accumulators nor ``INST_COUNT``. In
+edge a record with a PARTID of 16 or more is dropped. The sideband is ignored
+during reset.
+
+
+Targets
+-------
+
+These are the block's targets. They are fixed, and the tests measure them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Target
+     - Figure
+     - Measured as
+   * - Hit latency
+     - at most 14 cycles
+     - Unloaded read hit, from the AR handshake cycle to the cycle in which
+       the first R beat is valid
+   * - R channel use on hits
+     - at least 90% per srv slice
+     - All-hit full-line reads over 16 IDs with RREADY high, cycles with an R
+       handshake over all cycles of the measured window
+   * - Miss bandwidth
+     - 0.32 lines a cycle per slice
+     - Read misses to distinct lines, with a 200-cycle loaded memory latency,
+       lines filled per cycle
+   * - Isolation
+     - hit rate within 2 percentage points, mean read latency within 15%
+     - A PARTID with a 2 MiB guarantee running a reuse-heavy stream next to a
+       streaming aggressor at full miss bandwidth, against its solo run
+   * - Quotas
+     - ceiling exceeded by at most 8 lines per slice
+     - Whole-cache occupancy of each PARTID (sum of ``OCCUPANCY``) at each
+       sample, against the ceiling in force
+   * - Controller quality
+     - 95% of the exhaustive fair speedup, QoS no worse than -5% on 95% of
+       mixes
+     - 40 generated mixes of 4 to 8 tenants at unit level
+   * - Controller time
+     - 20,000 cycles per decision
+     - Cycles from the start of a decision to ``PCTL_DONE``
+
+We take the memory latency of the miss-bandwidth target as the round trip that
+an MSHR sees, from allocation to the last R beat. It includes up to 3 cycles
+spent in the slice. The memory model therefore answers 197 cycles after the AR
+handshake.
+
+
+Not built in this release
+-------------------------
+
+The following parts are specified above but not built in this release. The
+known issues document lists them with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Behaviour in this release
+   * - Occupancy ring
+     - Quota views come from the local count scaled by ``NUM_SLICES``
+   * - Utility monitors
+     - Bindings are stored and committed, and snapshots read 0
+   * - Partition controller
+     - Its registers read 0 and ignore writes
+   * - Stash
+     - The stash hint is ignored, stash counters read 0
+   * - Maintenance and scrubber
+     - Their registers read 0, and ``MAINT_CMD.GO`` gets PSLVERR
+   * - Forced reclaim
+     - A lowered ceiling only stops growth, a PARTID above it replaces its own
+       lines
+   * - Token-bucket regulators
+     - All PARTIDs are served as ``UNLIMITED``
