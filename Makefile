@@ -1,0 +1,108 @@
+# Banihal-LLC build entry points
+
+VARIANT ?= srv
+TOP ?= bll_top
+TESTS ?=
+SEED ?= 1
+BUILD_DIR ?= build
+PYTHON ?= python3
+
+ifeq ($(filter $(VARIANT),srv edge),)
+$(error VARIANT must be srv or edge)
+endif
+
+# Variant parameters come from the shared definitions
+DEFS := rtl/include/bll_defs.vh
+VARIANT_KEY := $(if $(filter srv,$(VARIANT)),SRV,EDGE)
+define_value = $(shell awk '$$2 == "BLL_$(VARIANT_KEY)_$(1)" { print $$3 }' $(DEFS))
+TOP_PARAMS := NUM_SLICES=$(call define_value,NUM_SLICES) \
+	SET_W=$(call define_value,SET_W) \
+	DATA_W=$(call define_value,DATA_W) \
+	PARTID_W=$(call define_value,PARTID_W) \
+	HAS_PCTL=$(call define_value,HAS_PCTL)
+
+RTL_LIST := rtl/bll_rtl.f
+SVA_LIST := rtl/bll_sva.f
+RTL_FILES = $(shell grep -E '^rtl/' $(RTL_LIST))
+TOP_PRESENT = $(shell grep -lE '^\s*module\s+$(TOP)\b' $(RTL_FILES) /dev/null)
+TOP_UNLISTED = $(if $(TOP_PRESENT),,$(wildcard rtl/core/$(TOP).v))
+
+LIB_MODULES := bll_ram_sp bll_ram_1r1w bll_fifo bll_skid bll_rr_arb bll_secded_enc bll_secded_dec
+
+# Library shapes for elab, chosen to reach every macro tiling branch
+ELAB_LIB := \
+	bll_ram_sp:DEPTH=64,WIDTH=32 \
+	bll_ram_sp:DEPTH=2048,WIDTH=38 \
+	bll_ram_sp:DEPTH=512,WIDTH=144 \
+	bll_ram_sp:DEPTH=100,WIDTH=256 \
+	bll_ram_1r1w:DEPTH=32,WIDTH=64 \
+	bll_ram_1r1w:DEPTH=128,WIDTH=72 \
+	bll_ram_1r1w:DEPTH=48,WIDTH=100 \
+	bll_fifo:DEPTH=5,WIDTH=8 \
+	bll_fifo:DEPTH=8,WIDTH=8 \
+	bll_skid:WIDTH=8 \
+	bll_rr_arb:N=1 \
+	bll_rr_arb:N=5 \
+	bll_secded_enc:DATA_W=31 \
+	bll_secded_dec:DATA_W=31 \
+	bll_secded_enc:DATA_W=64 \
+	bll_secded_dec:DATA_W=64
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall -f $(RTL_LIST) -f $(SVA_LIST)
+SLANG_LINT := slang -q -Werror -f $(RTL_LIST) -f $(SVA_LIST)
+
+.PHONY: lint test elab model mutants
+
+lint:
+	@set -e; \
+	if [ -n "$(TOP_UNLISTED)" ]; then echo "ERROR: $(TOP_UNLISTED) is not in $(RTL_LIST)"; exit 1; fi; \
+	if [ -n "$(TOP_PRESENT)" ]; then \
+	  echo "lint $(TOP) ($(VARIANT))"; \
+	  $(VERILATOR_LINT) --top-module $(TOP) $(addprefix -G,$(TOP_PARAMS)); \
+	  $(SLANG_LINT) --top $(TOP) $(addprefix -G ,$(TOP_PARAMS)); \
+	else \
+	  echo "NOTE: $(TOP) is not in $(RTL_LIST) yet, linting library modules only"; \
+	fi; \
+	for module in $(LIB_MODULES); do \
+	  echo "lint $$module"; \
+	  $(VERILATOR_LINT) --top-module $$module; \
+	  $(SLANG_LINT) --top $$module; \
+	done
+
+elab:
+	@set -e; \
+	if [ -n "$(TOP_UNLISTED)" ]; then echo "ERROR: $(TOP_UNLISTED) is not in $(RTL_LIST)"; exit 1; fi; \
+	mkdir -p $(BUILD_DIR)/elab; \
+	files="-f $(RTL_LIST)"; \
+	if [ -n "$(TOP_PRESENT)" ]; then \
+	  echo "elab $(TOP) ($(VARIANT))"; \
+	  ELAB_TOP=$(TOP) ELAB_PARAMS="$(TOP_PARAMS)" ELAB_FILES="$$files" \
+	    yosys -q -l $(BUILD_DIR)/elab/$(TOP)_$(VARIANT).log -c syn/elab.tcl > /dev/null; \
+	else \
+	  echo "NOTE: $(TOP) is not in $(RTL_LIST) yet, elaborating library modules only"; \
+	fi; \
+	for shape in $(ELAB_LIB); do \
+	  module=$${shape%%:*}; params=$$(echo $${shape#*:} | tr , ' '); \
+	  echo "elab $$module $$params"; \
+	  ELAB_TOP=$$module ELAB_PARAMS="$$params" ELAB_FILES="$$files" \
+	    yosys -q -l $(BUILD_DIR)/elab/$$module.log -c syn/elab.tcl > /dev/null; \
+	done
+
+test:
+	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --build-dir $(BUILD_DIR)/sim
+
+model:
+	@set -e; models="$(wildcard model/*.m)"; \
+	if [ -z "$$models" ]; then echo "ERROR: no Murphi model in model/"; exit 1; fi; \
+	mkdir -p $(BUILD_DIR)/model; \
+	for source in $$models; do \
+	  name=$$(basename $$source .m); \
+	  echo "model $$name"; \
+	  rumur --output $(BUILD_DIR)/model/$$name.c $$source; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
+	  $(BUILD_DIR)/model/$$name; \
+	done
+
+mutants:
+	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }
+	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py

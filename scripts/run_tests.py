@@ -1,0 +1,333 @@
+#!/usr/bin/env python3
+"""Build and run the cocotb test areas on Verilator."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import signal
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DEFS = ROOT / "rtl" / "include" / "bll_defs.vh"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+VARIANT_KEYS = ("NUM_SLICES", "SET_W", "DATA_W", "PARTID_W", "HAS_PCTL")
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    # Warnings are gated by make lint with -Wall on the shipped RTL. The
+    # simulation build also reads testbench wrappers that lint does not cover,
+    # so warnings there must not stop a test run.
+    "-Wno-fatal",
+]
+PLUSARGS = ["+verilator+rand+reset+2"]
+
+
+def variant_parameters(variant):
+    values = {}
+    pattern = re.compile(r"`define\s+BLL_(SRV|EDGE)_(\w+)\s+(\d+)")
+    for line in DEFS.read_text().splitlines():
+        match = pattern.match(line.strip())
+        if match and match.group(1) == variant.upper():
+            values[match.group(2)] = int(match.group(3))
+    return {key: values[key] for key in VARIANT_KEYS}
+
+
+def read_sources(entries):
+    sources = []
+    includes = []
+    for entry in entries:
+        path = ROOT / entry
+        if path.suffix != ".f":
+            sources.append(str(path))
+            continue
+        for line in path.read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("+incdir+"):
+                includes.extend(str(ROOT / item) for item in line[8:].split("+") if item)
+            elif line.startswith("-f "):
+                more_sources, more_includes = read_sources([line[3:].strip()])
+                sources.extend(more_sources)
+                includes.extend(more_includes)
+            else:
+                sources.append(str(ROOT / line))
+    return sources, includes
+
+
+def test_functions(module_path):
+    """Names of the cocotb and pyuvm tests in a module, in file order."""
+    pattern = re.compile(
+        r"^@(?:cocotb|pyuvm)\.test\b.*\n(?:@.*\n)*(?:async\s+def|class)\s+(\w+)", re.MULTILINE
+    )
+    return pattern.findall(module_path.read_text())
+
+
+def load_areas():
+    """Read every dv/unit/*/manifest.py and dv/top/manifest.py.
+
+    A manifest defines BUILDS, a list of dicts with the keys name, toplevel,
+    sources (files or .f lists from the repository root), parameters, tests
+    (test module names in that folder) and optionally variant, which adds the
+    bll_top parameter set of the chosen VARIANT and builds once per variant.
+    """
+    manifests = sorted(ROOT.glob("dv/unit/*/manifest.py"))
+    top_manifest = ROOT / "dv" / "top" / "manifest.py"
+    if top_manifest.exists():
+        manifests.append(top_manifest)
+    areas = []
+    for manifest in manifests:
+        scope = {}
+        exec(compile(manifest.read_text(), str(manifest), "exec"), scope)
+        areas.append((manifest.parent, scope["BUILDS"]))
+    return areas
+
+
+def read_known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def child_main(request):
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    if request["action"] == "build":
+        runner.build(
+            sources=request["sources"],
+            includes=request["includes"],
+            parameters=request["parameters"],
+            hdl_toplevel=request["toplevel"],
+            build_args=BUILD_ARGS,
+            build_dir=request["build_dir"],
+            log_file=request["log"],
+        )
+    else:
+        runner.test(
+            test_module=request["module"],
+            hdl_toplevel=request["toplevel"],
+            hdl_toplevel_lang="verilog",
+            build_dir=request["build_dir"],
+            test_dir=request["test_dir"],
+            testcase=request["testcase"],
+            seed=request["seed"],
+            plusargs=PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"])],
+            extra_env={"PYTHONPATH": python_path(request["area"])},
+            results_xml=request["results"],
+            log_file=request["log"],
+        )
+
+
+def python_path(area):
+    """Test folder first, then dv/ for the shared env and model packages."""
+    paths = [area, str(ROOT / "dv"), str(ROOT)]
+    if os.environ.get("PYTHONPATH"):
+        paths.append(os.environ["PYTHONPATH"])
+    return os.pathsep.join(paths)
+
+
+def run_child(request, timeout):
+    command = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(request)]
+    env = dict(os.environ)
+    env["PYTHONPATH"] = python_path(request["area"])
+
+    # Own process group, so a hung simulator is killed with its parent
+    process = subprocess.Popen(
+        command,
+        cwd=ROOT,
+        env=env,
+        stdout=subprocess.DEVNULL,
+        stderr=subprocess.STDOUT,
+        start_new_session=True,
+    )
+    try:
+        return process.wait(timeout=timeout), ""
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return -1, "timed out after %d s" % timeout
+
+
+def parse_results(results_path):
+    outcomes = {}
+    if not results_path.exists():
+        return outcomes
+    try:
+        tree = ElementTree.parse(results_path)
+    except ElementTree.ParseError:
+        return outcomes
+    for case in tree.iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        outcomes[case.get("name")] = not (failed or skipped)
+    return outcomes
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--variant", default="srv", choices=("srv", "edge"))
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build-dir", default="build/sim")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
+    parser.add_argument("--child")
+    args = parser.parse_args()
+
+    if args.child:
+        child_main(json.loads(args.child))
+        return 0
+
+    build_root = (ROOT / args.build_dir).resolve()
+    selected = [name.strip() for name in args.tests.split(",") if name.strip()]
+    matched = set()
+    builds = []
+    runs = []
+    results = []
+
+    # Select builds and test modules
+    for area, entries in load_areas():
+        for entry in entries:
+            parameters = dict(entry.get("parameters", {}))
+            build_dir = build_root / area.relative_to(ROOT / "dv") / entry["name"]
+            if entry.get("variant"):
+                parameters.update(variant_parameters(args.variant))
+                build_dir = build_dir / args.variant
+            jobs = []
+            for module in entry["tests"]:
+                module_path = area / (module + ".py")
+                if not module_path.exists():
+                    if not selected or module in selected:
+                        matched.add(module)
+                        label = "%s/%s/%s" % (area.name, entry["name"], module)
+                        results.append((label, module, False, "test module not found"))
+                    continue
+                functions = test_functions(module_path)
+                if not selected or module in selected:
+                    matched.add(module)
+                    chosen = functions
+                    testcase = None
+                else:
+                    chosen = [name for name in functions if name in selected]
+                    matched.update(chosen)
+                    testcase = ",".join(chosen) if chosen else None
+                if chosen or testcase is None and (not selected or module in selected):
+                    jobs.append((module, chosen, testcase))
+            if not jobs:
+                continue
+            sources, includes = read_sources(entry["sources"])
+            build = {
+                "action": "build",
+                "area": str(area),
+                "sources": sources,
+                "includes": includes,
+                "parameters": parameters,
+                "toplevel": entry["toplevel"],
+                "build_dir": str(build_dir),
+                "log": str(build_dir / "build.log"),
+                "label": "%s/%s" % (area.name, entry["name"]),
+            }
+            builds.append(build)
+            for module, chosen, testcase in jobs:
+                runs.append((build, module, chosen, testcase))
+
+    missing = [name for name in selected if name not in matched]
+    if missing:
+        print("ERROR: no test named %s" % ", ".join(missing))
+        print("0 passed, %d failed" % len(missing))
+        return 1
+
+    # Build every selected area once
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {}
+        for build in builds:
+            Path(build["build_dir"]).mkdir(parents=True, exist_ok=True)
+            futures[pool.submit(run_child, build, args.timeout)] = build
+        for future in concurrent.futures.as_completed(futures):
+            build = futures[future]
+            code, message = future.result()
+            built[build["label"]] = code == 0
+            if code != 0:
+                print("BUILD FAILED %s %s (see %s)" % (build["label"], message, build["log"]))
+
+    # Run test modules
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for build, module, chosen, testcase in runs:
+            label = "%s/%s" % (build["label"], module)
+            if not built[build["label"]]:
+                results.extend((label, name, False, "build failed") for name in chosen)
+                continue
+            test_dir = Path(build["build_dir"]) / ("run_" + module)
+            test_dir.mkdir(parents=True, exist_ok=True)
+            request = {
+                "action": "test",
+                "area": build["area"],
+                "module": module,
+                "toplevel": build["toplevel"],
+                "build_dir": build["build_dir"],
+                "test_dir": str(test_dir),
+                "testcase": testcase,
+                "seed": args.seed,
+                "results": str(test_dir / "results.xml"),
+                "log": str(test_dir / "test.log"),
+            }
+            futures[pool.submit(run_child, request, args.timeout)] = (label, chosen, request)
+        for future in concurrent.futures.as_completed(futures):
+            label, chosen, request = futures[future]
+            code, message = future.result()
+            outcomes = parse_results(Path(request["results"]))
+            expected = list(chosen)
+            if request["testcase"] is None:
+                expected += [name for name in outcomes if name not in expected]
+            if not expected:
+                expected = [request["module"]]
+            for name in expected:
+                if name in outcomes:
+                    reason = "" if outcomes[name] else "see " + request["log"]
+                    results.append((label, name, outcomes[name], reason))
+                else:
+                    reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
+                    results.append((label, name, False, reason))
+
+    # Report
+    known = read_known_failures()
+    passed = 0
+    failed = 0
+    known_failed = []
+    for label, name, ok, reason in sorted(results):
+        listed = name in known or "%s.%s" % (label.split("/")[-1], name) in known
+        if ok:
+            passed += 1
+            note = "  (listed as a known failure but passed)" if listed else ""
+            print("PASS   %s::%s%s" % (label, name, note))
+        elif listed:
+            known_failed.append(name)
+            print("KNOWN  %s::%s  %s" % (label, name, reason))
+        else:
+            failed += 1
+            print("FAIL   %s::%s  %s" % (label, name, reason))
+    if known_failed:
+        print("%d known failures: %s" % (len(known_failed), ", ".join(known_failed)))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
