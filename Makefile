@@ -105,4 +105,4 @@ model:
 
 mutants:
 	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }
-	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py
+	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py run --variant $(VARIANT)

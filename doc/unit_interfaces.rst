@@ -253,12 +253,15 @@ dirty, stashed, owner, tag} from bit 30 down, so the tag takes the low
 ``34 - SET_W`` bits and the owner the ``PARTID_W`` bits above it. A data word
 is the 72-bit codeword {check[7:0], data[63:0]}.
 
-========= ==================================================== ==============================
-array     instance (slice i, bank b)                           row and bits
-========= ==================================================== ==============================
-data      ``g_slice[i].u_slice.u_data.g_bank[b].u_ram.mem``    row {set[SET_W-1:2], way,
-                                                               beat}, word w at
-                                                               [w*72 +: 72]
-tag       ``g_slice[i].u_slice.u_tagpipe.g_bank[b].u_tag_ram   row set[SET_W-1:2], way w at
-          .mem``                                               [w*38 +: 38]
-========= ==================================================== ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instance (slice i, bank b)
+     - Row and bits
+   * - data
+     - ``g_slice[i].u_slice.u_data.g_bank[b].u_ram.g_flops.mem``
+     - row {set[SET_W-1:2], way, beat}, word w at [w*72 +: 72]
+   * - tag
+     - ``g_slice[i].u_slice.u_tagpipe.g_bank[b].u_tag_ram.g_flops.mem``
+     - row set[SET_W-1:2], way w at [w*38 +: 38]
