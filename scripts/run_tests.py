@@ -127,7 +127,7 @@ def child_main(request):
             testcase=request["testcase"],
             seed=request["seed"],
             plusargs=PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"])],
-            extra_env={"PYTHONPATH": python_path(request["area"])},
+            extra_env={"PYTHONPATH": python_path(request["area"]), "BLL_VARIANT": request["variant"]},
             results_xml=request["results"],
             log_file=request["log"],
         )
@@ -285,6 +285,7 @@ def main():
                 "test_dir": str(test_dir),
                 "testcase": testcase,
                 "seed": args.seed,
+                "variant": args.variant,
                 "results": str(test_dir / "results.xml"),
                 "log": str(test_dir / "test.log"),
             }
