@@ -82,7 +82,10 @@ line buffer of the entry, which is its handle in every later message.
 this fill, so a fill pass is never refused for want of a credit. ``dirty``
 says that writes were merged into the line buffer, ``full`` that they cover
 the whole line, ``err`` that memory returned an error or poison. A fill with
-``err`` and ``full`` is treated as a good, dirty fill.
+``err`` and ``full`` is treated as a good, dirty fill. A MERGE_WRITE into the
+same entry can still pass T4 after the fill request was taken and before the
+fill pass reaches T1, so at T4 the tagpipe adds the effect of the merges it
+issued for that entry in the meantime to ``dirty`` and ``full``.
 
 Internal operations
 ~~~~~~~~~~~~~~~~~~~
@@ -163,8 +166,9 @@ FILL_DONE    The fill pass of entry ``lb`` is decided and the entry closes.
              ``installed`` with ``way``. With ``victim_dirty`` the fill's
              credit ``wbb`` becomes the writeback of ``victim_line`` owned by
              ``victim_partid`` and the data unit fills it. Without it the
-             credit returns. A fill that is not installed writes merged bytes
-             to memory on its credit, with strobes.
+             credit returns. A bypassed fill with merged writes sends the
+             whole line (memory data under the merged bytes) to memory on its
+             credit. A failed fill sends only the merged bytes, with strobes.
 EVICT        Maintenance eviction of dirty ``victim_line`` into ``wbb``.
 ============ ==============================================================
 

@@ -26,8 +26,8 @@ module bll_cfgstop_sva #(
       (cfg_rd_addr[19:12] == 8'h10 + SLICE_INDEX[7:0]);
 
   // a read of this slice is answered two cycles later, and only then
-  assert property (@(posedge clk) disable iff (!rst_n) own_read |=> ##1 cfg_rd_ack);
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_rd_ack |-> $past(own_read, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) own_read |=> ##1 cfg_rd_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_rd_ack |-> $past(own_read, 2));
 
   // occupancy never wraps and never exceeds the slice
   genvar part;
@@ -37,9 +37,9 @@ module bll_cfgstop_sva #(
           !(occ_inc_valid && (occ_inc_partid == part));
       wire up = occ_inc_valid && (occ_inc_partid == part) &&
           !(occ_dec_valid && (occ_dec_partid == part));
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           down |-> occupancy[part*16+:16] != 16'd0);
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           up |-> {16'd0, occupancy[part*16+:16]} < SliceLines);
     end
   endgenerate

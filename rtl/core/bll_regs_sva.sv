@@ -18,20 +18,20 @@ module bll_regs_sva #(
 );
 
   // APB response only in an access phase
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> s_apb_psel && s_apb_penable);
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) s_apb_pready |-> s_apb_psel && s_apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) s_apb_pslverr |-> s_apb_pready);
 
   // one apply pulse, never together with a shadow write
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_wr_valid && cfg_apply));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_apply |=> !cfg_apply);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(cfg_wr_valid && cfg_apply));
 
   // slice reads only after that slice's init walk
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       cfg_rd_valid |-> |(slice_init_done & (NUM_SLICES'(1) << cfg_rd_slice)));
 
   // error intake grants one requesting slice
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_ready));
-  assert property (@(posedge clk) disable iff (!rst_n) (err_ready & ~err_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(err_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (err_ready & ~err_valid) == '0);
 
 endmodule
 

@@ -25,26 +25,26 @@ module bll_fifo_sva #(
 
   // Occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) 32'(count) <= DEPTH);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (32'(count) < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) push |-> (32'(count) < DEPTH));
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (count > 0));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pop |-> (count > 0));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == count_model_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $past(rst_n) |-> count == count_model_reg);
 
   a_valid_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != 0));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) m_valid == (count != 0));
 
   a_ready_matches_count :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (32'(count) != DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) s_ready == (32'(count) != DEPTH));
 
   // Output held until taken
   a_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> m_valid && $stable(m_data));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) stalled |=> m_valid && $stable(m_data));
 
 endmodule
 

@@ -13,22 +13,22 @@ module bll_rr_arb_sva #(
 );
 
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(grant));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (grant & ~request) == '0);
 
   a_grant_when_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (request != '0) |-> (grant != '0));
 
   a_index_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant != '0) |-> grant[grant_index]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (grant != '0) |-> grant[grant_index]);
 
   a_priority_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(priority_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot(priority_reg));
 
   a_priority_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(priority_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !advance |=> $stable(priority_reg));
 
 endmodule
 

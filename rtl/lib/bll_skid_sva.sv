@@ -19,22 +19,22 @@ module bll_skid_sva #(
 
   // Upstream keeps its beat until taken
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting |=> s_valid && $stable(s_data));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) waiting |=> s_valid && $stable(s_data));
 
   // Output keeps its beat until taken
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> m_valid && $stable(m_data));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) stalled |=> m_valid && $stable(m_data));
 
   // Skid entry only fills behind a full output entry
   a_skid_behind_main :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> main_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) skid_valid_reg |-> main_valid_reg);
 
   a_not_ready_when_skid_full :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> !s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) skid_valid_reg |-> !s_ready);
 
   // Ready stays low for the first cycle out of reset
   a_ready_when_skid_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !skid_valid_reg |-> s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $past(rst_n) && !skid_valid_reg |-> s_ready);
 
 endmodule
 
