@@ -1,0 +1,20 @@
+# bll_data unit builds, one per variant
+
+SOURCES = ["dv/unit/data/bll_data.f"]
+
+BUILDS = [
+    {
+        "name": "data_srv",
+        "toplevel": "bll_data",
+        "sources": SOURCES,
+        "parameters": {"SET_W": 11, "DATA_W": 256, "PARTID_W": 5},
+        "tests": ["test_bll_data"],
+    },
+    {
+        "name": "data_edge",
+        "toplevel": "bll_data",
+        "sources": SOURCES,
+        "parameters": {"SET_W": 10, "DATA_W": 128, "PARTID_W": 4},
+        "tests": ["test_bll_data"],
+    },
+]

@@ -1,0 +1,517 @@
+"""bll_data against the reference model in data_model.py."""
+
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from data_model import WORD_MASK, WORDS, DataModel, codeword
+
+DOP_READ = 0
+DOP_WRITE = 1
+DOP_FILL = 2
+DOP_EVICT = 3
+DOP_SCRUB = 4
+IOP_ECC_INVAL = 0
+BANKS = 4
+WAYS = 16
+IDLE_CYCLES = 40
+
+
+def random_words():
+    return [random.getrandbits(64) for _ in range(WORDS)]
+
+
+class Bench:
+    """Drives operations, plays the line buffer and collects every output."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.data_w = int(dut.DATA_W.value)
+        self.set_w = int(dut.SET_W.value)
+        self.partid_w = int(dut.PARTID_W.value)
+        self.model = DataModel(self.data_w)
+        self.beats = self.model.beats
+        self.words_beat = self.model.words_beat
+        self.beat_w = 2 if self.beats > 2 else 1
+        self.cycle = 0
+        self.pending = []
+        self.line_buffers = {}
+        self.lb_request = None
+        self.iop_ready_rate = 1.0
+        self.stages = []
+        self.tagpipe_depth = 0
+        self.last_activity = 0
+        self.sent = []
+        self.expect = []
+        self.clear_outputs()
+
+    def clear_outputs(self):
+        self.rd_beats = []
+        self.wdone = []
+        self.rmw = []
+        self.iop = []
+        self.logs = []
+        self.wbb_rows = []
+        self.fill_done = []
+        self.lb_reads = []
+
+    # RAM backdoor
+    def ram(self, bank):
+        return self.dut.g_bank[bank].u_ram.g_flops.mem
+
+    def row_index(self, set_index, way, beat):
+        return (((set_index >> 2) << 4 | way) << self.beat_w) | beat
+
+    def poke_line(self, set_index, way):
+        stored = self.model.lines[(set_index, way)]
+        ram = self.ram(set_index % BANKS)
+        for beat in range(self.beats):
+            value = 0
+            for lane in range(self.words_beat):
+                value |= stored[beat * self.words_beat + lane] << (72 * lane)
+            ram[self.row_index(set_index, way, beat)].value = value
+
+    def peek_line(self, set_index, way):
+        ram = self.ram(set_index % BANKS)
+        words = []
+        for beat in range(self.beats):
+            value = int(ram[self.row_index(set_index, way, beat)].value)
+            for lane in range(self.words_beat):
+                words.append((value >> (72 * lane)) & ((1 << 72) - 1))
+        return words
+
+    def install(self, set_index, way, words=None):
+        self.model.install(set_index, way, words if words is not None else random_words())
+        self.poke_line(set_index, way)
+
+    def flip(self, set_index, way, word, bits):
+        stored = self.model.lines[(set_index, way)]
+        for bit in bits:
+            stored[word] ^= 1 << bit
+        self.poke_line(set_index, way)
+
+    def line_of(self, set_index, tag):
+        return (tag << self.set_w) | set_index
+
+    # Operations
+    def queue(self, op, set_index, way, **fields):
+        fields.setdefault("line", self.line_of(set_index, random.getrandbits(10)))
+        fields.setdefault("partid", random.getrandbits(self.partid_w))
+        fields.setdefault("handle", 0)
+        fields.setdefault("mask", 0)
+        fields.setdefault("wdata", 0)
+        fields.setdefault("clean", 1)
+        fields.setdefault("lb", 0)
+        fields.setdefault("wbb", 0)
+        fields.setdefault("victim_dirty", 0)
+        fields.setdefault("victim_line", self.line_of(set_index, random.getrandbits(10)))
+        fields.setdefault("victim_partid", random.getrandbits(self.partid_w))
+        fields.update(op=op, set=set_index, way=way)
+        m = self.model
+        if op == DOP_READ or op == DOP_SCRUB:
+            result = m.read(set_index, way, fields["line"], fields["partid"], fields["handle"],
+                            fields["clean"], scrub=(op == DOP_SCRUB))
+        elif op == DOP_WRITE:
+            result = m.write(set_index, way, fields["line"], fields["partid"], fields["handle"],
+                             fields["mask"], fields["wdata"], fields["clean"])
+        elif op == DOP_FILL:
+            result = m.fill(set_index, way, fields["lb"], self.line_buffers[fields["lb"]],
+                            fields["victim_dirty"], fields["victim_line"], fields["victim_partid"])
+        else:
+            result = m.evict(set_index, way, fields["victim_line"], fields["victim_partid"])
+        fields["result"] = result
+        self.pending.append(fields)
+        self.expect.append(fields)
+        return fields
+
+    # Clock loop
+    async def start(self):
+        dut = self.dut
+        # Reset is applied before the first clock edge, so the checkers never
+        # see random state out of reset
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk, 10, unit="ns").start()
+        self.drive_idle()
+        dut.dt_iop_ready.value = 0
+        dut.lb_rd_data.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.dop_valid.value = 0
+        for name in ("op", "set", "way", "line", "partid", "handle", "mask", "wdata", "clean",
+                     "lb", "wbb", "victim_dirty", "victim_line", "victim_partid"):
+            getattr(dut, "dop_" + name).value = 0
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.sample()
+
+            # Line buffer answers one cycle after the request
+            if self.lb_request is not None:
+                lb, beat = self.lb_request
+                words = self.line_buffers[lb]
+                dut.lb_rd_data.value = self.model.beat_data(words, beat)
+            self.lb_request = None
+            if int(dut.lb_rd_valid.value):
+                self.lb_request = (int(dut.lb_rd_lb.value), int(dut.lb_rd_beat.value))
+                self.lb_reads.append((self.cycle,) + self.lb_request)
+
+            # Next operation. It passes T0 only while its bank is not nearly
+            # full and then spends tagpipe_depth more cycles before arriving.
+            afull = int(dut.dt_bank_afull.value)
+            entering = None
+            if self.pending and not (afull >> (self.pending[0]["set"] % BANKS)) & 1:
+                entering = self.pending.pop(0)
+            self.stages.append(entering)
+            arriving = self.stages.pop(0) if len(self.stages) > self.tagpipe_depth else None
+            if arriving is not None:
+                for name, value in arriving.items():
+                    if name != "result":
+                        getattr(dut, "dop_" + name).value = int(value)
+                dut.dop_valid.value = 1
+                arriving["cycle"] = self.cycle
+                self.sent.append(arriving)
+                self.last_activity = self.cycle
+            else:
+                dut.dop_valid.value = 0
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        active = False
+        if int(dut.dt_rd_valid.value):
+            self.rd_beats.append((cycle, int(dut.dt_rd_handle.value), int(dut.dt_rd_beat.value),
+                                  int(dut.dt_rd_data.value), int(dut.dt_rd_err.value)))
+            active = True
+        if int(dut.dt_wdone_valid.value):
+            self.wdone.append((int(dut.dt_wdone_handle.value), bool(int(dut.dt_wdone_err.value))))
+            active = True
+        if int(dut.dt_rmw_valid.value):
+            self.rmw.append((int(dut.dt_rmw_set.value), int(dut.dt_rmw_way.value),
+                             bool(int(dut.dt_rmw_bad.value))))
+            active = True
+        # Ready is chosen now for the coming edge, so a valid seen now with it
+        # is a handshake
+        ready = random.random() < self.iop_ready_rate
+        if int(dut.dt_iop_valid.value):
+            active = True
+            if ready:
+                assert int(dut.dt_iop_op.value) == IOP_ECC_INVAL
+                assert int(dut.dt_iop_write.value) == 0
+                self.iop.append((int(dut.dt_iop_line.value), int(dut.dt_iop_way.value),
+                                 int(dut.dt_iop_handle.value)))
+        dut.dt_iop_ready.value = int(ready)
+        if int(dut.err_valid.value):
+            self.logs.append((int(dut.err_type.value), int(dut.err_line.value),
+                              int(dut.err_partid.value), int(dut.err_way.value),
+                              int(dut.err_syndrome.value)))
+            active = True
+        if int(dut.wbb_wr_valid.value):
+            self.wbb_rows.append((cycle, int(dut.wbb_wr_idx.value), int(dut.wbb_wr_beat.value),
+                                  int(dut.wbb_wr_data.value), int(dut.wbb_wr_poison.value),
+                                  bool(int(dut.wbb_wr_last.value))))
+            active = True
+        if int(dut.dt_fill_done_valid.value):
+            self.fill_done.append(int(dut.dt_fill_done_lb.value))
+            active = True
+        if active or int(dut.lb_rd_valid.value):
+            self.last_activity = cycle
+
+    async def drain(self, limit=20000):
+        start = self.cycle
+        while (self.pending or any(self.stages)
+               or self.cycle - self.last_activity < IDLE_CYCLES):
+            await FallingEdge(self.dut.clk)
+            assert self.cycle - start < limit, "unit did not go idle"
+
+    # Checks
+    def check(self):
+        """Compare everything collected since the last check with the model."""
+        expect = self.expect
+        self.expect = []
+
+        # Hit lines: whole, in beat order, one beat a cycle
+        lines = {}
+        for cycle, handle, beat, data, err in self.rd_beats:
+            lines.setdefault(handle, []).append((cycle, beat, data, err))
+        wanted = {f["result"].read[0]: f["result"].read for f in expect if f["result"].read}
+        assert set(lines) == set(wanted), "returned handles %s, expected %s" % (
+            sorted(lines), sorted(wanted))
+        for handle, beats in lines.items():
+            _, data, err = wanted[handle]
+            assert [b[1] for b in beats] == list(range(self.beats)), "beat order"
+            assert [b[0] - beats[0][0] for b in beats] == list(range(self.beats)), "beats not back to back"
+            assert [b[2] for b in beats] == data, "read data of handle %d" % handle
+            assert all(b[3] == int(err) for b in beats), "dt_rd_err of handle %d" % handle
+
+        def multiset(values):
+            return Counter(values)
+
+        assert multiset(self.wdone) == multiset(f["result"].wdone for f in expect if f["result"].wdone)
+        assert multiset(self.rmw) == multiset(f["result"].rmw for f in expect if f["result"].rmw)
+        assert multiset(self.iop) == multiset(f["result"].iop for f in expect if f["result"].iop)
+        assert multiset(self.logs) == multiset(f["result"].log for f in expect if f["result"].log), (
+            "log entries %s, expected %s" % (self.logs, [f["result"].log for f in expect if f["result"].log]))
+        assert multiset(self.fill_done) == multiset(
+            f["result"].fill_done for f in expect if f["result"].fill_done is not None)
+
+        # Victim rows: every entry complete, in beat order, last on the final row
+        rows = {}
+        for _, index, beat, data, poison, last in self.wbb_rows:
+            rows.setdefault(index, []).append((beat, data, poison, last))
+        wanted_rows = {f["wbb"]: f["result"].victim for f in expect if f["result"].victim}
+        assert set(rows) == set(wanted_rows), "writeback entries written"
+        for index, got in rows.items():
+            assert got == wanted_rows[index], "victim rows of entry %d" % index
+
+        # Line-buffer reads: beats in order per fill
+        fills = [f for f in expect if f["op"] == DOP_FILL]
+        reads = [(lb, beat) for _, lb, beat in self.lb_reads]
+        assert Counter(reads) == Counter((f["lb"], b) for f in fills for b in range(self.beats))
+
+        # Stored lines
+        for (set_index, way), stored in self.model.lines.items():
+            got = self.peek_line(set_index, way)
+            assert got == stored, "stored line set %d way %d differs in words %s" % (
+                set_index, way, [i for i in range(WORDS) if got[i] != stored[i]])
+
+        self.clear_outputs()
+        self.sent = []
+
+
+def pick_lines(bench, count):
+    used = set()
+    lines = []
+    while len(lines) < count:
+        key = (random.randrange(1 << bench.set_w), random.randrange(WAYS))
+        if key not in used:
+            used.add(key)
+            lines.append(key)
+    return lines
+
+
+def partial_mask(word, low, high):
+    mask = 0
+    for byte in range(low, high):
+        mask |= 1 << (word * 8 + byte)
+    return mask
+
+
+async def setup(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await FallingEdge(dut.clk)
+    return bench
+
+
+@cocotb.test()
+async def test_read_hit(dut):
+    """Clean hit reads on every bank, with the op-to-first-beat latency."""
+    bench = await setup(dut)
+    keys = [(bank + 4 * random.randrange(1, 100), random.randrange(WAYS)) for bank in range(BANKS)]
+    for key in keys:
+        bench.install(*key)
+
+    # One read on an idle unit
+    op = bench.queue(DOP_READ, *keys[0], handle=5)
+    await bench.drain()
+    first = bench.rd_beats[0][0]
+    latency = first - op["cycle"]
+    dut._log.info("READ latency: dop_valid to first dt_rd beat = %d cycles (%d beats a line)",
+                  latency, bench.beats)
+    assert latency <= 4 + (bench.beats - 2), "hit latency %d cycles" % latency
+    bench.check()
+
+    # Back-to-back reads over all banks
+    handle = 0
+    for _ in range(40):
+        bench.queue(DOP_READ, *random.choice(keys), handle=handle, clean=random.getrandbits(1))
+        handle += 1
+    await bench.drain()
+    beats = len(bench.rd_beats)
+    span = bench.rd_beats[-1][0] - bench.rd_beats[0][0] + 1
+    dut._log.info("40 reads: %d beats in %d cycles", beats, span)
+    bench.check()
+
+
+@cocotb.test()
+async def test_read_errors(dut):
+    """Correctable and uncorrectable words under hit reads."""
+    bench = await setup(dut)
+    clean_key = (4 * 7 + 1, 3)
+    dirty_key = (4 * 9 + 2, 5)
+    corr_key = (4 * 11 + 3, 6)
+    for key in (clean_key, dirty_key, corr_key):
+        bench.install(*key)
+
+    # Correctable: data bit in word 5, check bit in word 0
+    bench.flip(*corr_key, 5, [17])
+    bench.flip(*corr_key, 0, [66])
+    bench.queue(DOP_READ, *corr_key, handle=1)
+    await bench.drain()
+    assert any(log[0] == 3 for log in bench.logs), "no DATA_CORR entry"
+    bench.check()
+
+    # Uncorrectable on a clean line: no beat, ECC_INVAL
+    bench.flip(*clean_key, 6, [3, 40])
+    bench.iop_ready_rate = 0.3
+    bench.queue(DOP_READ, *clean_key, handle=2, clean=1)
+    # Uncorrectable on a dirty line: every beat flagged
+    bench.flip(*dirty_key, 1, [0, 70])
+    bench.queue(DOP_READ, *dirty_key, handle=3, clean=0)
+    await bench.drain()
+    assert len(bench.iop) == 1 and not any(b[1] == 2 for b in bench.rd_beats)
+    bench.check()
+
+
+@cocotb.test()
+async def test_partial_write(dut):
+    """Partial writes over good, correctable and bad words, on clean and dirty lines."""
+    bench = await setup(dut)
+    keys = [(4 * 5 + bank, 2 + bank) for bank in range(BANKS)]
+    for key in keys:
+        bench.install(*key)
+    wdata = random.getrandbits(512)
+
+    # Whole words only, then a partial word over a good word
+    bench.queue(DOP_WRITE, *keys[0], handle=10, mask=0xFF << 16, wdata=wdata, clean=1)
+    bench.queue(DOP_WRITE, *keys[0], handle=11, mask=partial_mask(3, 2, 5), wdata=wdata, clean=1)
+    # Correctable old word under a partial write
+    bench.flip(*keys[1], 2, [9])
+    bench.queue(DOP_WRITE, *keys[1], handle=12, mask=partial_mask(2, 0, 1) | (0xFF << 56),
+                wdata=wdata, clean=0)
+    await bench.drain()
+    bench.check()
+
+    # Clean line, bad word 3 under a partial write, with whole words elsewhere:
+    # nothing is written and no dt_wdone
+    bench.flip(*keys[2], 3, [1, 2])
+    before = list(bench.model.lines[keys[2]])
+    bench.queue(DOP_WRITE, *keys[2], handle=13,
+                mask=partial_mask(3, 0, 4) | (0xFF << 0) | (0xFF << 48), wdata=wdata, clean=1)
+    # Dirty line, same shape: good bytes written, bad word kept, dt_wdone with error
+    bench.flip(*keys[3], 3, [10, 50])
+    bad_word = bench.model.lines[keys[3]][3]
+    bench.queue(DOP_WRITE, *keys[3], handle=14,
+                mask=partial_mask(3, 0, 4) | (0xFF << 0) | partial_mask(6, 1, 2), wdata=wdata,
+                clean=0)
+    await bench.drain()
+    assert bench.peek_line(*keys[2]) == before, "aborted write changed the line"
+    assert bench.peek_line(*keys[3])[3] == bad_word, "bad word not kept"
+    assert (keys[2][0], keys[2][1], True) in bench.rmw
+    assert (14, True) in bench.wdone and all(h != 13 for h, _ in bench.wdone)
+    bench.check()
+
+
+@cocotb.test()
+async def test_fill_dirty_victim(dut):
+    """Fill over a dirty victim with a poisoned and a corrected word, and an eviction."""
+    bench = await setup(dut)
+    key = (4 * 20 + 1, 9)
+    other = (4 * 21 + 2, 4)
+    bench.install(*key)
+    bench.install(*other)
+    bench.flip(*key, 4, [5, 6])
+    bench.flip(*key, 7, [60])
+    bench.line_buffers[17] = random_words()
+    bench.queue(DOP_FILL, *key, lb=17, wbb=3, victim_dirty=1)
+    bench.flip(*other, 1, [33])
+    bench.queue(DOP_EVICT, *other, wbb=4)
+    bench.queue(DOP_READ, *key, handle=8)
+    await bench.drain()
+    poison = [row for row in bench.wbb_rows if row[1] == 3 and row[4]]
+    assert poison, "no poisoned victim row"
+    assert any(log[0] == 6 for log in bench.logs), "no VICTIM entry"
+    bench.check()
+
+
+@cocotb.test()
+async def test_bank_order(dut):
+    """A read queued before a fill of its way returns the old line."""
+    bench = await setup(dut)
+    key = (4 * 30 + 2, 11)
+    bench.install(*key)
+    old = list(bench.model.lines[key])
+    bench.line_buffers[40] = random_words()
+    bench.queue(DOP_READ, *key, handle=20)
+    bench.queue(DOP_FILL, *key, lb=40, wbb=1, victim_dirty=1)
+    bench.queue(DOP_READ, *key, handle=21)
+    await bench.drain()
+    first = [b[3] for b in bench.rd_beats if b[1] == 20]
+    assert first == [bench.model.beat_data([w & WORD_MASK for w in old], b)
+                     for b in range(bench.beats)], "read before the fill saw new data"
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random operations and injected errors on a small pool of lines."""
+    bench = await setup(dut)
+    keys = pick_lines(bench, 16)
+    for key in keys:
+        bench.install(*key)
+    seen = Counter()
+    for phase in range(16):
+        bench.iop_ready_rate = random.choice([1.0, 0.5, 0.1])
+        # T0 to T4 of the tagpipe in odd phases
+        bench.tagpipe_depth = 4 * (phase % 2)
+        # Errors go into words that are still good
+        for _ in range(random.randrange(2, 9)):
+            key = random.choice(keys)
+            word = random.randrange(WORDS)
+            stored = bench.model.lines[key][word]
+            if stored != codeword(stored & WORD_MASK):
+                continue
+            bits = random.sample(range(72), random.choice([1, 2]))
+            bench.flip(*key, word, bits)
+
+        handle = 0
+        wbb = 0
+        lb = 0
+        for _ in range(60):
+            key = random.choice(keys)
+            choice = random.random()
+            if choice < 0.45:
+                bench.queue(DOP_READ, *key, handle=handle, clean=random.getrandbits(1))
+            elif choice < 0.75:
+                mask = 0
+                for word in range(WORDS):
+                    kind = random.random()
+                    if kind < 0.3:
+                        mask |= 0xFF << (8 * word)
+                    elif kind < 0.55:
+                        low = random.randrange(8)
+                        mask |= partial_mask(word, low, random.randrange(low, 8) + 1)
+                bench.queue(DOP_WRITE, *key, handle=handle, mask=mask,
+                            wdata=random.getrandbits(512), clean=random.getrandbits(1))
+            elif choice < 0.85 and wbb < 32:
+                bench.queue(DOP_EVICT, *key, wbb=wbb)
+                wbb += 1
+            elif choice < 0.95 and wbb < 32:
+                bench.line_buffers[lb] = random_words()
+                bench.queue(DOP_FILL, *key, lb=lb, wbb=wbb, victim_dirty=random.getrandbits(1))
+                wbb += 1
+                lb += 1
+            else:
+                bench.queue(DOP_SCRUB, *key)
+            handle += 1
+        await bench.drain()
+        seen.update(log[0] for log in bench.logs)
+        seen["iop"] += len(bench.iop)
+        seen["rmw_bad"] += sum(1 for r in bench.rmw if r[2])
+        seen["wdone_err"] += sum(1 for w in bench.wdone if w[1])
+        bench.check()
+    dut._log.info("random mix covered %s", dict(seen))
+    for name in (3, 4, 5, 6, "iop", "rmw_bad", "wdone_err"):
+        assert seen[name] > 0, "random mix never produced %s" % name

@@ -1,0 +1,20 @@
+# bll_egress unit builds, one per variant
+
+SOURCES = ["dv/unit/egress/bll_egress.f"]
+
+BUILDS = [
+    {
+        "name": "egress_srv",
+        "toplevel": "bll_egress",
+        "sources": SOURCES,
+        "parameters": {"DATA_W": 256, "PARTID_W": 5},
+        "tests": ["test_bll_egress"],
+    },
+    {
+        "name": "egress_edge",
+        "toplevel": "bll_egress",
+        "sources": SOURCES,
+        "parameters": {"DATA_W": 128, "PARTID_W": 4},
+        "tests": ["test_bll_egress"],
+    },
+]

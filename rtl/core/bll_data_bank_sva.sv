@@ -1,0 +1,145 @@
+// Sequencer and queue checks for bll_data_bank
+module bll_data_bank_sva #(
+    parameter integer BEATS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [2:0] state_reg,
+    input wire op_valid,
+    input wire queue_ready,
+    input wire head_valid,
+    input wire head_pop,
+    input wire drain,
+    input wire seq_read,
+    input wire seq_write,
+    input wire [BEATS-1:0] fix_pending_reg,
+    input wire err_push,
+    input wire err_ready_in,
+    input wire iop_push,
+    input wire iop_ready_in,
+    input wire wres_push,
+    input wire wres_ready_in,
+    input wire fill_done_push,
+    input wire fill_done_ready_in,
+    input wire slot_alloc,
+    input wire slot_free,
+    input wire [1:0] open_ops_reg,
+    input wire ret_valid,
+    input wire ret_done,
+    input wire lb_rd_valid,
+    input wire lb_grant,
+    input wire victim_grant,
+    input wire victim_request,
+    input wire lb_request,
+    input wire ram_en,
+    input wire ram_we
+);
+
+  // Checks start after time zero. The simulator's random start state can
+  // show a clock edge there with rst_n high, before any reset was applied.
+  wire checking = rst_n && ($time != 0);
+
+  localparam [2:0] S_WRITE = 3'd3;
+  localparam [2:0] S_VICTIM = 3'd4;
+  localparam [2:0] S_FILL = 3'd6;
+
+  // Queues never overflow
+  a_op_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) op_valid |-> queue_ready);
+
+  a_err_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) err_push |-> err_ready_in);
+
+  a_iop_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) iop_push |-> iop_ready_in);
+
+  a_wres_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) wres_push |-> wres_ready_in);
+
+  a_fill_done_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) fill_done_push |-> fill_done_ready_in);
+
+  a_pop_needs_head :
+  assert property (@(posedge clk) disable iff (!checking) head_pop |-> head_valid);
+
+  // One RAM access a cycle, and fixes never meet a locked phase
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!checking) !(drain && (seq_read || seq_write)));
+
+  a_no_fix_in_locked_phase :
+  assert property (@(posedge clk) disable iff (!checking)
+      drain |-> (state_reg != S_WRITE && state_reg != S_VICTIM && state_reg != S_FILL));
+
+  a_one_fix :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(fix_pending_reg));
+
+  a_ram_enable :
+  assert property (@(posedge clk) disable iff (!checking) ram_en == (drain || seq_read || seq_write));
+
+  a_ram_write :
+  assert property (@(posedge clk) disable iff (!checking) ram_we == (drain || seq_write));
+
+  // Locked phases run one row a cycle
+  a_victim_streams :
+  assert property (@(posedge clk) disable iff (!checking) state_reg == S_VICTIM |-> seq_read);
+
+  a_fill_streams :
+  assert property (@(posedge clk) disable iff (!checking) state_reg == S_FILL |-> seq_write);
+
+  a_lb_read_owner :
+  assert property (@(posedge clk) disable iff (!checking)
+      lb_rd_valid |-> (state_reg == S_FILL || lb_grant));
+
+  a_lb_grant_requested :
+  assert property (@(posedge clk) disable iff (!checking) lb_grant |-> lb_request);
+
+  a_victim_grant_requested :
+  assert property (@(posedge clk) disable iff (!checking) victim_grant |-> victim_request);
+
+  // Return slots
+  a_slot_alloc_free :
+  assert property (@(posedge clk) disable iff (!checking) slot_alloc |-> slot_free);
+
+  a_ret_done_ready :
+  assert property (@(posedge clk) disable iff (!checking) ret_done |-> ret_valid);
+
+  a_open_ops_bound :
+  assert property (@(posedge clk) disable iff (!checking) open_ops_reg <= 2'd2);
+
+endmodule
+
+bind bll_data_bank bll_data_bank_sva #(
+    .BEATS(BEATS)
+) u_bll_data_bank_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_reg(state_reg),
+    .op_valid(op_valid),
+    .queue_ready(queue_ready),
+    .head_valid(head_valid),
+    .head_pop(head_pop),
+    .drain(drain),
+    .seq_read(seq_read),
+    .seq_write(seq_write),
+    .fix_pending_reg(fix_pending_reg),
+    .err_push(err_push),
+    .err_ready_in(err_ready_in),
+    .iop_push(iop_push),
+    .iop_ready_in(iop_ready_in),
+    .wres_push(wres_push),
+    .wres_ready_in(wres_ready_in),
+    .fill_done_push(fill_done_push),
+    .fill_done_ready_in(fill_done_ready_in),
+    .slot_alloc(slot_alloc),
+    .slot_free(slot_free),
+    .open_ops_reg(open_ops_reg),
+    .ret_valid(ret_valid),
+    .ret_done(ret_done),
+    .lb_rd_valid(lb_rd_valid),
+    .lb_grant(lb_grant),
+    .victim_grant(victim_grant),
+    .victim_request(victim_request),
+    .lb_request(lb_request),
+    .ram_en(ram_en),
+    .ram_we(ram_we)
+);

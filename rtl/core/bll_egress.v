@@ -1,0 +1,452 @@
+`include "bll_defs.vh"
+
+// Memory master of a slice. Line reads and line writes are picked round-robin
+// over the PARTIDs that have work, one AR or AW at a time from a holding
+// register. W beats of a write follow its AW handshake, read row by row from
+// the writeback buffer into a small beat queue. R and B are always taken.
+module bll_egress #(
+    parameter integer DATA_W      = 256,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
+    parameter integer WORDS_BEAT  = DATA_W / 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // memory AXI4 master
+    output wire [  `BLL_MEM_ID_W-1:0] m_axi_awid,
+    output wire [    `BLL_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awlock,
+    output wire [                3:0] m_axi_awcache,
+    output wire [                2:0] m_axi_awprot,
+    output wire [                3:0] m_axi_awqos,
+    output wire [`BLL_AXI_USER_W-1:0] m_axi_awuser,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [         DATA_W-1:0] m_axi_wdata,
+    output wire [       DATA_W/8-1:0] m_axi_wstrb,
+    output wire [     WORDS_BEAT-1:0] m_axi_wuser,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [  `BLL_MEM_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    output wire [  `BLL_MEM_ID_W-1:0] m_axi_arid,
+    output wire [    `BLL_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arlock,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
+    output wire [                3:0] m_axi_arqos,
+    output wire [`BLL_AXI_USER_W-1:0] m_axi_aruser,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `BLL_MEM_ID_W-1:0] m_axi_rid,
+    input  wire [         DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire [     WORDS_BEAT-1:0] m_axi_ruser,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+
+    // memory reads from the MSHR unit
+    input  wire [    NUM_PARTIDS-1:0] mr_pending,
+    output wire                       mr_take,
+    output wire [       PARTID_W-1:0] mr_take_partid,
+    input  wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
+    input  wire [    `BLL_LINE_W-1:0] mr_line,
+
+    // memory writes from the MSHR unit
+    input  wire [    NUM_PARTIDS-1:0] mw_pending,
+    input  wire [    NUM_PARTIDS-1:0] mw_urgent,
+    output wire                       mw_take,
+    output wire [       PARTID_W-1:0] mw_take_partid,
+    input  wire [`BLL_WREC_IDX_W-1:0] mw_wrec,
+    input  wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
+    input  wire [    `BLL_LINE_W-1:0] mw_line,
+    input  wire [`BLL_LINE_BYTES-1:0] mw_mask,
+
+    // W data from the writeback buffer
+    output wire                      wbb_rd_valid,
+    output wire [`BLL_WBB_IDX_W-1:0] wbb_rd_idx,
+    output wire [        BEAT_W-1:0] wbb_rd_beat,
+    input  wire [        DATA_W-1:0] wbb_rd_data,
+    input  wire [    WORDS_BEAT-1:0] wbb_rd_poison,
+    output wire                      wbb_release_valid,
+    output wire [`BLL_WBB_IDX_W-1:0] wbb_release_idx,
+
+    // memory responses to the MSHR unit
+    output wire                       mem_r_valid,
+    output wire [`BLL_MSHR_IDX_W-1:0] mem_r_mshr,
+    output wire [         BEAT_W-1:0] mem_r_beat,
+    output wire [         DATA_W-1:0] mem_r_data,
+    output wire [     WORDS_BEAT-1:0] mem_r_poison,
+    output wire                       mem_r_err,
+    output wire                       mem_r_last,
+    output wire                       mem_b_valid,
+    output wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
+    output wire                       mem_b_err,
+
+    // writeback counter event
+    output wire                ev_writeback_valid,
+    output wire [PARTID_W-1:0] ev_writeback_partid
+);
+
+  localparam integer STRB_W = DATA_W / 8;
+  localparam integer ADDR_PAD_W = `BLL_ADDR_W - `BLL_LINE_W;
+  localparam integer USER_PAD_W = `BLL_AXI_USER_W - PARTID_W;
+  localparam integer LAST_BEAT_VALUE = BEATS - 1;
+  localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_VALUE[BEAT_W-1:0];
+  localparam [7:0] BURST_LEN = LAST_BEAT_VALUE[7:0];
+  localparam integer SIZE_VALUE = $clog2(STRB_W);
+  localparam [2:0] BURST_SIZE = SIZE_VALUE[2:0];
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [3:0] CACHE_ATTR = 4'b0011;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam integer NUM_IDS = 1 << `BLL_MEM_ID_W;
+
+  // Write jobs wait here from the AW handshake until their last row is read
+  localparam integer JOB_DEPTH = 4;
+  localparam integer JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam integer JOB_W = `BLL_WBB_IDX_W + `BLL_LINE_BYTES;
+
+  // W beats between the writeback buffer and the W channel. Three entries
+  // cover the read in flight, so rows stream at one a cycle.
+  localparam integer BEAT_DEPTH = 3;
+  localparam integer BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam integer W_BEAT_W = DATA_W + STRB_W + WORDS_BEAT + 1 + `BLL_WBB_IDX_W;
+
+  // Every PARTID has tokens until the regulators are built
+  wire [NUM_PARTIDS-1:0] read_tokens = {NUM_PARTIDS{1'b1}};
+  wire [NUM_PARTIDS-1:0] write_tokens = {NUM_PARTIDS{1'b1}};
+
+  // Read arbitration
+  reg ar_valid_reg;
+  reg [`BLL_MEM_ID_W-1:0] ar_id_reg;
+  reg [`BLL_LINE_W-1:0] ar_line_reg;
+  reg [PARTID_W-1:0] ar_partid_reg;
+
+  wire [NUM_PARTIDS-1:0] read_request = mr_pending & read_tokens;
+  // The takes follow the grant index, so the one-hot grants stay unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PARTIDS-1:0] read_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PARTID_W-1:0] read_grant_index;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire read_take = ar_free && (read_request != {NUM_PARTIDS{1'b0}});
+
+  bll_rr_arb #(
+      .N(NUM_PARTIDS)
+  ) u_read_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .advance(read_take),
+      .grant(read_grant),
+      .grant_index(read_grant_index)
+  );
+
+  assign mr_take = read_take;
+  assign mr_take_partid = read_grant_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+    end else if (read_take) begin
+      ar_valid_reg <= 1'b1;
+    end else if (m_axi_arready) begin
+      ar_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_take) begin
+      ar_id_reg <= mr_mshr;
+      ar_line_reg <= mr_line;
+      ar_partid_reg <= read_grant_index;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid = ar_id_reg;
+  assign m_axi_araddr = {ar_line_reg, {ADDR_PAD_W{1'b0}}};
+  assign m_axi_arlen = BURST_LEN;
+  assign m_axi_arsize = BURST_SIZE;
+  assign m_axi_arburst = BURST_INCR;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = CACHE_ATTR;
+  assign m_axi_arprot = 3'b000;
+  assign m_axi_arqos = 4'b0000;
+  assign m_axi_aruser = {{USER_PAD_W{1'b0}}, ar_partid_reg};
+
+  // Write arbitration, writes that a miss waits on go first
+  reg aw_valid_reg;
+  reg [`BLL_WREC_IDX_W-1:0] aw_id_reg;
+  reg [`BLL_LINE_W-1:0] aw_line_reg;
+  reg [PARTID_W-1:0] aw_partid_reg;
+  reg [`BLL_WBB_IDX_W-1:0] aw_wbb_reg;
+  reg [`BLL_LINE_BYTES-1:0] aw_mask_reg;
+
+  wire [JOB_COUNT_W-1:0] job_count;
+  wire [NUM_PARTIDS-1:0] urgent_request = mw_pending & mw_urgent;
+  wire any_urgent = (urgent_request != {NUM_PARTIDS{1'b0}});
+  wire [NUM_PARTIDS-1:0] write_request = any_urgent ? urgent_request : (mw_pending & write_tokens);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PARTIDS-1:0] write_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PARTID_W-1:0] write_grant_index;
+  wire aw_handshake = aw_valid_reg && m_axi_awready;
+  wire aw_free = !aw_valid_reg || m_axi_awready;
+
+  // The write in the AW register and the one taken now both need a job slot
+  wire job_room = ({{(32 - JOB_COUNT_W) {1'b0}}, job_count} + {31'd0, aw_valid_reg}) < JOB_DEPTH;
+  wire write_take = aw_free && job_room && (write_request != {NUM_PARTIDS{1'b0}});
+
+  bll_rr_arb #(
+      .N(NUM_PARTIDS)
+  ) u_write_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(write_request),
+      .advance(write_take),
+      .grant(write_grant),
+      .grant_index(write_grant_index)
+  );
+
+  assign mw_take = write_take;
+  assign mw_take_partid = write_grant_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+    end else if (write_take) begin
+      aw_valid_reg <= 1'b1;
+    end else if (m_axi_awready) begin
+      aw_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_take) begin
+      aw_id_reg <= mw_wrec;
+      aw_line_reg <= mw_line;
+      aw_partid_reg <= write_grant_index;
+      aw_wbb_reg <= mw_wbb;
+      aw_mask_reg <= mw_mask;
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awid = aw_id_reg;
+  assign m_axi_awaddr = {aw_line_reg, {ADDR_PAD_W{1'b0}}};
+  assign m_axi_awlen = BURST_LEN;
+  assign m_axi_awsize = BURST_SIZE;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = CACHE_ATTR;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_awqos = 4'b0000;
+  assign m_axi_awuser = {{USER_PAD_W{1'b0}}, aw_partid_reg};
+
+  // Writeback counter
+  reg writeback_valid_reg;
+  reg [PARTID_W-1:0] writeback_partid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writeback_valid_reg <= 1'b0;
+    end else begin
+      writeback_valid_reg <= aw_handshake;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_handshake) begin
+      writeback_partid_reg <= aw_partid_reg;
+    end
+  end
+
+  assign ev_writeback_valid  = writeback_valid_reg;
+  assign ev_writeback_partid = writeback_partid_reg;
+
+  // Write jobs in AW order
+  wire job_valid;
+  wire job_pop;
+  wire [JOB_W-1:0] job_data;
+  wire [`BLL_WBB_IDX_W-1:0] job_wbb;
+  wire [`BLL_LINE_BYTES-1:0] job_mask;
+
+  // job_room keeps the job queue from overflowing, checked by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire job_ready;
+  wire beat_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bll_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH(JOB_W)
+  ) u_job_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(aw_handshake),
+      .s_ready(job_ready),
+      .s_data({aw_wbb_reg, aw_mask_reg}),
+      .m_valid(job_valid),
+      .m_ready(job_pop),
+      .m_data(job_data),
+      .count(job_count)
+  );
+
+  assign {job_wbb, job_mask} = job_data;
+
+  // Row reads, one a cycle while the beat queue has room
+  reg [BEAT_W-1:0] row_reg;
+  reg fetch_valid_reg;
+  reg [`BLL_WBB_IDX_W-1:0] fetch_wbb_reg;
+  reg [STRB_W-1:0] fetch_strb_reg;
+  reg fetch_last_reg;
+
+  wire [BEAT_COUNT_W-1:0] beat_count;
+  wire beat_room = ({{(32 - BEAT_COUNT_W) {1'b0}}, beat_count} + {31'd0, fetch_valid_reg}) <
+      BEAT_DEPTH;
+  wire fetch = job_valid && beat_room;
+  wire fetch_last = (row_reg == LAST_BEAT);
+
+  assign job_pop = fetch && fetch_last;
+  assign wbb_rd_valid = fetch;
+  assign wbb_rd_idx = job_wbb;
+  assign wbb_rd_beat = row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_reg <= {BEAT_W{1'b0}};
+      fetch_valid_reg <= 1'b0;
+    end else begin
+      fetch_valid_reg <= fetch;
+      if (fetch) begin
+        row_reg <= fetch_last ? {BEAT_W{1'b0}} : row_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch) begin
+      fetch_wbb_reg  <= job_wbb;
+      fetch_strb_reg <= job_mask[row_reg*STRB_W+:STRB_W];
+      fetch_last_reg <= fetch_last;
+    end
+  end
+
+  // W beats
+  wire w_valid;
+  wire [W_BEAT_W-1:0] w_data;
+  wire [`BLL_WBB_IDX_W-1:0] w_wbb;
+  wire w_handshake = w_valid && m_axi_wready;
+
+  bll_fifo #(
+      .DEPTH(BEAT_DEPTH),
+      .WIDTH(W_BEAT_W)
+  ) u_beat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(fetch_valid_reg),
+      .s_ready(beat_ready),
+      .s_data({wbb_rd_data, fetch_strb_reg, wbb_rd_poison, fetch_last_reg, fetch_wbb_reg}),
+      .m_valid(w_valid),
+      .m_ready(m_axi_wready),
+      .m_data(w_data),
+      .count(beat_count)
+  );
+
+  assign {m_axi_wdata, m_axi_wstrb, m_axi_wuser, m_axi_wlast, w_wbb} = w_data;
+  assign m_axi_wvalid = w_valid;
+
+  // Release the buffer entry after its last beat
+  reg release_valid_reg;
+  reg [`BLL_WBB_IDX_W-1:0] release_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_reg <= 1'b0;
+    end else begin
+      release_valid_reg <= w_handshake && m_axi_wlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_handshake && m_axi_wlast) begin
+      release_idx_reg <= w_wbb;
+    end
+  end
+
+  assign wbb_release_valid = release_valid_reg;
+  assign wbb_release_idx   = release_idx_reg;
+
+  // Responses, beats numbered per read ID
+  reg [BEAT_W-1:0] rid_beat_reg[0:NUM_IDS-1];
+  reg r_valid_reg;
+  reg [`BLL_MSHR_IDX_W-1:0] r_mshr_reg;
+  reg [BEAT_W-1:0] r_beat_reg;
+  reg [DATA_W-1:0] r_data_reg;
+  reg [WORDS_BEAT-1:0] r_poison_reg;
+  reg r_err_reg;
+  reg r_last_reg;
+  reg b_valid_reg;
+  reg [`BLL_WREC_IDX_W-1:0] b_wrec_reg;
+  reg b_err_reg;
+  integer id_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+      for (id_index = 0; id_index < NUM_IDS; id_index = id_index + 1) begin
+        rid_beat_reg[id_index] <= {BEAT_W{1'b0}};
+      end
+    end else begin
+      r_valid_reg <= m_axi_rvalid;
+      b_valid_reg <= m_axi_bvalid;
+      if (m_axi_rvalid) begin
+        rid_beat_reg[m_axi_rid] <= m_axi_rlast ? {BEAT_W{1'b0}} : rid_beat_reg[m_axi_rid] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      r_mshr_reg <= m_axi_rid;
+      r_beat_reg <= rid_beat_reg[m_axi_rid];
+      r_data_reg <= m_axi_rdata;
+      r_poison_reg <= m_axi_ruser;
+      r_err_reg <= (m_axi_rresp != RESP_OKAY);
+      r_last_reg <= m_axi_rlast;
+    end
+    if (m_axi_bvalid) begin
+      b_wrec_reg <= m_axi_bid;
+      b_err_reg  <= (m_axi_bresp != RESP_OKAY);
+    end
+  end
+
+  assign m_axi_rready = 1'b1;
+  assign m_axi_bready = 1'b1;
+  assign mem_r_valid = r_valid_reg;
+  assign mem_r_mshr = r_mshr_reg;
+  assign mem_r_beat = r_beat_reg;
+  assign mem_r_data = r_data_reg;
+  assign mem_r_poison = r_poison_reg;
+  assign mem_r_err = r_err_reg;
+  assign mem_r_last = r_last_reg;
+  assign mem_b_valid = b_valid_reg;
+  assign mem_b_wrec = b_wrec_reg;
+  assign mem_b_err = b_err_reg;
+
+endmodule

@@ -1,0 +1,341 @@
+`include "bll_defs.vh"
+
+// AXI and queue checks for bll_egress
+module bll_egress_sva #(
+    parameter integer DATA_W      = 256,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
+    parameter integer WORDS_BEAT  = DATA_W / 64
+)
+// The checker takes every port of the unit, and some are not checked
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [  `BLL_MEM_ID_W-1:0] m_axi_awid,
+    input wire [    `BLL_ADDR_W-1:0] m_axi_awaddr,
+    input wire [                7:0] m_axi_awlen,
+    input wire [                2:0] m_axi_awsize,
+    input wire [                1:0] m_axi_awburst,
+    input wire                       m_axi_awlock,
+    input wire [                3:0] m_axi_awcache,
+    input wire [                2:0] m_axi_awprot,
+    input wire [                3:0] m_axi_awqos,
+    input wire [`BLL_AXI_USER_W-1:0] m_axi_awuser,
+    input wire                       m_axi_awvalid,
+    input wire                       m_axi_awready,
+    input wire [         DATA_W-1:0] m_axi_wdata,
+    input wire [       DATA_W/8-1:0] m_axi_wstrb,
+    input wire [     WORDS_BEAT-1:0] m_axi_wuser,
+    input wire                       m_axi_wlast,
+    input wire                       m_axi_wvalid,
+    input wire                       m_axi_wready,
+    input wire [  `BLL_MEM_ID_W-1:0] m_axi_bid,
+    input wire [                1:0] m_axi_bresp,
+    input wire                       m_axi_bvalid,
+    input wire                       m_axi_bready,
+    input wire [  `BLL_MEM_ID_W-1:0] m_axi_arid,
+    input wire [    `BLL_ADDR_W-1:0] m_axi_araddr,
+    input wire [                7:0] m_axi_arlen,
+    input wire [                2:0] m_axi_arsize,
+    input wire [                1:0] m_axi_arburst,
+    input wire                       m_axi_arlock,
+    input wire [                3:0] m_axi_arcache,
+    input wire [                2:0] m_axi_arprot,
+    input wire [                3:0] m_axi_arqos,
+    input wire [`BLL_AXI_USER_W-1:0] m_axi_aruser,
+    input wire                       m_axi_arvalid,
+    input wire                       m_axi_arready,
+    input wire [  `BLL_MEM_ID_W-1:0] m_axi_rid,
+    input wire [         DATA_W-1:0] m_axi_rdata,
+    input wire [                1:0] m_axi_rresp,
+    input wire [     WORDS_BEAT-1:0] m_axi_ruser,
+    input wire                       m_axi_rlast,
+    input wire                       m_axi_rvalid,
+    input wire                       m_axi_rready,
+    input wire [    NUM_PARTIDS-1:0] mr_pending,
+    input wire                       mr_take,
+    input wire [       PARTID_W-1:0] mr_take_partid,
+    input wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
+    input wire [    `BLL_LINE_W-1:0] mr_line,
+    input wire [    NUM_PARTIDS-1:0] mw_pending,
+    input wire [    NUM_PARTIDS-1:0] mw_urgent,
+    input wire                       mw_take,
+    input wire [       PARTID_W-1:0] mw_take_partid,
+    input wire [`BLL_WREC_IDX_W-1:0] mw_wrec,
+    input wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
+    input wire [    `BLL_LINE_W-1:0] mw_line,
+    input wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    input wire                       wbb_rd_valid,
+    input wire [ `BLL_WBB_IDX_W-1:0] wbb_rd_idx,
+    input wire [         BEAT_W-1:0] wbb_rd_beat,
+    input wire [         DATA_W-1:0] wbb_rd_data,
+    input wire [     WORDS_BEAT-1:0] wbb_rd_poison,
+    input wire                       wbb_release_valid,
+    input wire [ `BLL_WBB_IDX_W-1:0] wbb_release_idx,
+    input wire                       mem_r_valid,
+    input wire [`BLL_MSHR_IDX_W-1:0] mem_r_mshr,
+    input wire [         BEAT_W-1:0] mem_r_beat,
+    input wire [         DATA_W-1:0] mem_r_data,
+    input wire [     WORDS_BEAT-1:0] mem_r_poison,
+    input wire                       mem_r_err,
+    input wire                       mem_r_last,
+    input wire                       mem_b_valid,
+    input wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
+    input wire                       mem_b_err,
+    input wire                       ev_writeback_valid,
+    input wire [       PARTID_W-1:0] ev_writeback_partid,
+    input wire                       job_ready,
+    input wire                       beat_ready,
+    input wire                       fetch_valid_reg
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Checks start after time zero. The simulator's random start state can
+  // show a clock edge there with rst_n high, before any reset was applied.
+  wire checking = rst_n && ($time != 0);
+
+  localparam integer LAST_BEAT_VALUE = BEATS - 1;
+  localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_VALUE[BEAT_W-1:0];
+  localparam integer COUNT_W = 8;
+
+  wire ar_handshake = m_axi_arvalid && m_axi_arready;
+  wire aw_handshake = m_axi_awvalid && m_axi_awready;
+  wire w_handshake = m_axi_wvalid && m_axi_wready;
+
+  // Payloads held until taken
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
+       m_axi_arcache, m_axi_arprot, m_axi_arqos, m_axi_aruser}
+  ));
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
+       m_axi_awcache, m_axi_awprot, m_axi_awqos, m_axi_awuser}
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wuser, m_axi_wlast}
+  ));
+
+  a_responses_taken :
+  assert property (@(posedge clk) disable iff (!checking) m_axi_rready && m_axi_bready);
+
+  // Takes only of PARTIDs with work, urgent writes first
+  a_read_take_pending :
+  assert property (@(posedge clk) disable iff (!checking) mr_take |-> mr_pending[mr_take_partid]);
+
+  a_write_take_pending :
+  assert property (@(posedge clk) disable iff (!checking) mw_take |-> mw_pending[mw_take_partid]);
+
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!checking)
+      mw_take && (mw_pending & mw_urgent) != '0 |-> mw_urgent[mw_take_partid]);
+
+  // One AR per take, carrying the taken request
+  a_ar_from_take :
+  assert property (@(posedge clk) disable iff (!checking)
+      mr_take |=> m_axi_arvalid && m_axi_arid == $past(
+      mr_mshr
+  ) && m_axi_araddr == {$past(
+      mr_line
+  ), 6'b0} && m_axi_aruser == `BLL_AXI_USER_W'($past(
+      mr_take_partid
+  )));
+
+  a_aw_from_take :
+  assert property (@(posedge clk) disable iff (!checking)
+      mw_take |=> m_axi_awvalid && m_axi_awid == $past(
+      mw_wrec
+  ) && m_axi_awaddr == {$past(
+      mw_line
+  ), 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
+      mw_take_partid
+  )));
+
+  logic [COUNT_W-1:0] ar_owed_reg;
+  logic [COUNT_W-1:0] aw_owed_reg;
+  logic [COUNT_W-1:0] w_owed_reg;
+  logic [COUNT_W-1:0] release_owed_reg;
+  logic [ BEAT_W-1:0] w_beat_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_owed_reg <= '0;
+      aw_owed_reg <= '0;
+      w_owed_reg <= '0;
+      release_owed_reg <= '0;
+      w_beat_reg <= '0;
+    end else begin
+      ar_owed_reg <= ar_owed_reg + COUNT_W'(mr_take) - COUNT_W'(ar_handshake);
+      aw_owed_reg <= aw_owed_reg + COUNT_W'(mw_take) - COUNT_W'(aw_handshake);
+      w_owed_reg <= w_owed_reg + COUNT_W'(aw_handshake) - COUNT_W'(w_handshake && m_axi_wlast);
+      release_owed_reg <= release_owed_reg + COUNT_W'(w_handshake && m_axi_wlast) -
+          COUNT_W'(wbb_release_valid);
+      if (w_handshake) w_beat_reg <= m_axi_wlast ? '0 : w_beat_reg + 1'b1;
+    end
+  end
+
+  a_ar_one_per_take :
+  assert property (@(posedge clk) disable iff (!checking)
+      ar_owed_reg <= 1 && m_axi_arvalid == (ar_owed_reg == 1));
+
+  a_aw_one_per_take :
+  assert property (@(posedge clk) disable iff (!checking)
+      aw_owed_reg <= 1 && m_axi_awvalid == (aw_owed_reg == 1));
+
+  // W beats only after their AW handshake, in order, WLAST on the last
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!checking) m_axi_wvalid |-> w_owed_reg != '0);
+
+  a_wlast_position :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_wvalid |-> m_axi_wlast == (w_beat_reg == LAST_BEAT));
+
+  a_release_after_last :
+  assert property (@(posedge clk) disable iff (!checking)
+      w_handshake && m_axi_wlast |=> wbb_release_valid);
+
+  a_release_owed :
+  assert property (@(posedge clk) disable iff (!checking)
+      wbb_release_valid |-> release_owed_reg != '0);
+
+  a_writeback_event :
+  assert property (@(posedge clk) disable iff (!checking)
+      aw_handshake |=> ev_writeback_valid &&
+      `BLL_AXI_USER_W'(ev_writeback_partid) == $past(
+      m_axi_awuser
+  ));
+
+  a_writeback_per_aw :
+  assert property (@(posedge clk) disable iff (!checking) ev_writeback_valid |-> $past(
+      aw_handshake
+  ));
+
+  // Internal queues never overflow
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!checking) aw_handshake |-> job_ready);
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!checking) fetch_valid_reg |-> beat_ready);
+
+  // Responses pass through a cycle later
+  a_r_forwarded :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid |=> mem_r_valid && mem_r_mshr == $past(
+      m_axi_rid
+  ) && mem_r_last == $past(
+      m_axi_rlast
+  ) && mem_r_err == ($past(
+      m_axi_rresp
+  ) != 2'b00));
+
+  a_r_last_beat :
+  assert property (@(posedge clk) disable iff (!checking)
+      mem_r_valid && mem_r_last |-> mem_r_beat == LAST_BEAT);
+
+  a_b_forwarded :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_bvalid |=> mem_b_valid && mem_b_wrec == $past(
+      m_axi_bid
+  ) && mem_b_err == ($past(
+      m_axi_bresp
+  ) != 2'b00));
+
+endmodule
+
+bind bll_egress bll_egress_sva #(
+    .DATA_W(DATA_W),
+    .PARTID_W(PARTID_W),
+    .NUM_PARTIDS(NUM_PARTIDS),
+    .BEATS(BEATS),
+    .BEAT_W(BEAT_W),
+    .WORDS_BEAT(WORDS_BEAT)
+) u_bll_egress_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock(m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_awqos(m_axi_awqos),
+    .m_axi_awuser(m_axi_awuser),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wuser(m_axi_wuser),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock(m_axi_arlock),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
+    .m_axi_arqos(m_axi_arqos),
+    .m_axi_aruser(m_axi_aruser),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rdata(m_axi_rdata),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_ruser(m_axi_ruser),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .mr_pending(mr_pending),
+    .mr_take(mr_take),
+    .mr_take_partid(mr_take_partid),
+    .mr_mshr(mr_mshr),
+    .mr_line(mr_line),
+    .mw_pending(mw_pending),
+    .mw_urgent(mw_urgent),
+    .mw_take(mw_take),
+    .mw_take_partid(mw_take_partid),
+    .mw_wrec(mw_wrec),
+    .mw_wbb(mw_wbb),
+    .mw_line(mw_line),
+    .mw_mask(mw_mask),
+    .wbb_rd_valid(wbb_rd_valid),
+    .wbb_rd_idx(wbb_rd_idx),
+    .wbb_rd_beat(wbb_rd_beat),
+    .wbb_rd_data(wbb_rd_data),
+    .wbb_rd_poison(wbb_rd_poison),
+    .wbb_release_valid(wbb_release_valid),
+    .wbb_release_idx(wbb_release_idx),
+    .mem_r_valid(mem_r_valid),
+    .mem_r_mshr(mem_r_mshr),
+    .mem_r_beat(mem_r_beat),
+    .mem_r_data(mem_r_data),
+    .mem_r_poison(mem_r_poison),
+    .mem_r_err(mem_r_err),
+    .mem_r_last(mem_r_last),
+    .mem_b_valid(mem_b_valid),
+    .mem_b_wrec(mem_b_wrec),
+    .mem_b_err(mem_b_err),
+    .ev_writeback_valid(ev_writeback_valid),
+    .ev_writeback_partid(ev_writeback_partid),
+    .job_ready(job_ready),
+    .beat_ready(beat_ready),
+    .fetch_valid_reg(fetch_valid_reg)
+);
