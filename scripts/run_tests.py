@@ -203,6 +203,9 @@ def main():
     # Select builds and test modules
     for area, entries in load_areas():
         for entry in entries:
+            # A build made for one variant runs only in that variant's pass
+            if entry.get("only", args.variant) != args.variant:
+                continue
             parameters = dict(entry.get("parameters", {}))
             build_dir = build_root / area.relative_to(ROOT / "dv") / entry["name"]
             if entry.get("variant"):

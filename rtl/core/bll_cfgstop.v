@@ -314,57 +314,65 @@ module bll_cfgstop #(
   assign cfg_rd_ack  = ack_reg;
   assign cfg_rd_data = ack_data_reg;
 
-  // Error queues, one per source, drained lowest source first
-  wire [2:0] queue_ready;
-  wire [2:0] queue_valid;
-  wire [ErrW-1:0] queue_data[0:2];
-  wire [2:0] queue_pop;
-  reg [2:0] lost_sources;
+  // Error queue in arrival order, the sources of one cycle in index order
+  reg [ErrW-1:0] queue_reg[0:3];
+  reg [1:0] head_reg;
+  reg [2:0] count_reg;
+  reg lost_reg;
+  wire [ErrW-1:0] source_entry[0:2];
+  wire pop = err_valid && err_ready;
 
+  genvar source;
   generate
-    for (index = 0; index < 3; index = index + 1) begin : g_err_queue
-      bll_fifo #(
-          .DEPTH(2),
-          .WIDTH(ErrW)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(src_err_valid[index]),
-          .s_ready(queue_ready[index]),
-          .s_data({
-            src_err_type[index*`BLL_ERR_W+:`BLL_ERR_W],
-            src_err_line[index*`BLL_LINE_W+:`BLL_LINE_W],
-            src_err_partid[index*PARTID_W+:PARTID_W],
-            src_err_way[index*`BLL_WAY_W+:`BLL_WAY_W],
-            src_err_syndrome[index*8+:8]
-          }),
-          .m_valid(queue_valid[index]),
-          .m_ready(queue_pop[index]),
-          .m_data(queue_data[index]),
-          // verilator lint_off PINCONNECTEMPTY
-          // The fill level is not needed, s_ready says when an entry is lost.
-          .count()
-          // verilator lint_on PINCONNECTEMPTY
-      );
+    for (source = 0; source < 3; source = source + 1) begin : g_source
+      assign source_entry[source] = {
+        src_err_type[source*`BLL_ERR_W+:`BLL_ERR_W],
+        src_err_line[source*`BLL_LINE_W+:`BLL_LINE_W],
+        src_err_partid[source*PARTID_W+:PARTID_W],
+        src_err_way[source*`BLL_WAY_W+:`BLL_WAY_W],
+        src_err_syndrome[source*8+:8]
+      };
     end
   endgenerate
 
-  assign queue_pop[0] = err_ready && queue_valid[0];
-  assign queue_pop[1] = err_ready && !queue_valid[0] && queue_valid[1];
-  assign queue_pop[2] = err_ready && !queue_valid[0] && !queue_valid[1] && queue_valid[2];
-  wire [ErrW-1:0] head_entry = queue_valid[0] ? queue_data[0] :
-      queue_valid[1] ? queue_data[1] : queue_data[2];
+  // Room counts the entry leaving this cycle
+  wire [2:0] room = 3'd4 - count_reg + {2'd0, pop};
+  wire [2:0] before_one = {2'd0, src_err_valid[0] && (room != 3'd0)};
+  wire take_one = src_err_valid[1] && (before_one < room);
+  wire [2:0] before_two = before_one + {2'd0, take_one};
+  wire take_two = src_err_valid[2] && (before_two < room);
+  wire [2:0] taken = before_two + {2'd0, take_two};
+  wire [1:0] tail = head_reg + count_reg[1:0];
 
-  assign err_valid = |queue_valid;
-  assign {err_type, err_line, err_partid, err_way, err_syndrome} = head_entry;
+  always @(posedge clk) begin
+    if (before_one != 3'd0) begin
+      queue_reg[tail] <= source_entry[0];
+    end
+    if (take_one) begin
+      queue_reg[tail+before_one[1:0]] <= source_entry[1];
+    end
+    if (take_two) begin
+      queue_reg[tail+before_two[1:0]] <= source_entry[2];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lost_sources <= 3'd0;
+      head_reg  <= 2'd0;
+      count_reg <= 3'd0;
+      lost_reg  <= 1'b0;
     end else begin
-      lost_sources <= src_err_valid & ~queue_ready;
+      if (pop) begin
+        head_reg <= head_reg + 2'd1;
+      end
+      count_reg <= count_reg + taken - {2'd0, pop};
+      lost_reg  <= ({2'd0, src_err_valid[0]} + {2'd0, src_err_valid[1]} +
+                   {2'd0, src_err_valid[2]}) != taken;
     end
   end
-  assign err_lost = |lost_sources;
+
+  assign err_valid = count_reg != 3'd0;
+  assign {err_type, err_line, err_partid, err_way, err_syndrome} = queue_reg[head_reg];
+  assign err_lost = lost_reg;
 
 endmodule

@@ -75,6 +75,10 @@ module bll_regs #(
     3'd0, HAS_PCTL[0], WordsBeat[3:0], SET_W[7:0], PartCount[7:0], SliceCount[7:0]
   };
 
+  // PCTL_DONE is reserved without the controller
+  localparam [`BLL_IRQ_W-1:0] EnableMask = (HAS_PCTL != 0) ? {`BLL_IRQ_W{1'b1}} :
+      ~(`BLL_IRQ_W'(1) << `BLL_IRQ_PCTL_DONE);
+
   // APB states
   localparam [1:0] StateIdle = 2'd0;
   localparam [1:0] StateSlice = 2'd1;
@@ -310,7 +314,7 @@ module bll_regs #(
               rd_addr_reg <= addr;
               state_reg <= StateSlice;
             end else begin
-              rdata_reg  <= s_apb_pwrite ? 32'd0 : read_value;
+              rdata_reg  <= (s_apb_pwrite || !aligned) ? 32'd0 : read_value;
               slverr_reg <= s_apb_pwrite ? write_error : (read_error || !aligned);
               state_reg  <= StateDone;
             end
@@ -424,7 +428,7 @@ module bll_regs #(
           epoch_len_reg <= strobe_merge(epoch_len_reg, s_apb_pwdata, s_apb_pstrb);
         end
         if (addr == 20'h00044) begin
-          irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0];
+          irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0] & EnableMask;
         end
       end
 

@@ -5,6 +5,7 @@ SOURCES = ["dv/unit/egress/bll_egress.f"]
 BUILDS = [
     {
         "name": "egress_srv",
+        "only": "srv",
         "toplevel": "bll_egress",
         "sources": SOURCES,
         "parameters": {"DATA_W": 256, "PARTID_W": 5},
@@ -12,6 +13,7 @@ BUILDS = [
     },
     {
         "name": "egress_edge",
+        "only": "edge",
         "toplevel": "bll_egress",
         "sources": SOURCES,
         "parameters": {"DATA_W": 128, "PARTID_W": 4},
