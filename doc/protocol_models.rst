@@ -1,0 +1,310 @@
+Protocol models
+===============
+
+The ordering and replay rules of a slice are checked in two Murphi models
+before the RTL of bll_tagpipe, bll_mshr and bll_ingress is written. The
+message model (``model/bll_protocol.m``) treats T4 as one atomic decision and
+looks at everything around it: the ingress with its per-ID order and retries,
+the MSHRs and fill queue, the writeback buffer and write records, and a memory
+whose read and write channels reorder freely. The pipeline model
+(``model/bll_tagpipe.m``) runs the tagpipe cycle by cycle for one set, with
+the tag array, the bank's tag-write queue and the tables that T3 and T4 read.
+Both are built at the smallest size at which requests collide.
+
+``make model`` generates C with rumur, compiles it with ``cc -O2 -mcx16`` and
+runs it. A model exits non-zero on a failed invariant or assertion, a read of
+an undefined value, or a deadlock, and zero when clean.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - message model
+     - pipeline model
+   * - AXI IDs, requests per ID
+     - 2, 2
+     - 2, 2
+   * - PARTIDs
+     - 2 (one per ID), MSHR cap 1 each
+     - 2 (one per ID), no cap
+   * - lines, sets, ways
+     - 2, 1, 2
+     - 2, 1, 2
+   * - MSHRs, targets per entry
+     - 2, 2
+     - 2, 2
+   * - fill-queue entries
+     - 1
+     - 1
+   * - writeback entries, write records
+     - 2, 2
+     - records only, 2
+   * - tagpipe
+     - two requests in flight between ingress and T4
+     - T0 to T4, tag-write queue of 4, priority at 2
+   * - data
+     - two words a line, each holding the serial number of the last write
+     - one serial number a line
+
+Requests are made up as the check runs: each ID issues two requests, each a
+read, a full-line write or a partial write (one word) to either line. IDs and
+lines are scalarsets, so states that differ only by their names are counted
+once. When every request has completed and every table is empty, the model
+starts over, so a state with nothing left to do is not taken for a deadlock.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - time (8 threads)
+   * - message model
+     - 11,936,206
+     - 43,004,241
+     - 61 s
+   * - pipeline model
+     - 437,246
+     - 1,097,226
+     - 2 s
+
+The message model
+-----------------
+
+A request passes through these steps: the ingress issues it into the tagpipe,
+T4 decides it, and the ingress returns its response in ID order. T4 does what
+the architecture document lists in Request flow and Ordering and hazards: hit,
+merge into an MSHR or an open fill-queue entry, MSHR allocation, full-line
+allocation with a victim, write-through, bypass or NACK. The victim is any way
+of the set, or a bypass when the requester owns no way of the set, so every
+quota outcome is covered without modelling the quotas.
+
+Behind T4, an MSHR either copies the youngest matching write record (while
+its writeback entry still holds a full line, pinning it) or waits until no
+record for the line is valid and then reads memory. Memory answers with data
+or with an error. A fill takes a writeback credit, makes its pass through T4,
+installs or bypasses, and retires after serving its read targets. A write
+record goes to memory behind any older record of its line, and its writeback
+entry frees when the W data is sent.
+
+ECC is a free choice at the point where the data unit would find it: a read
+hit may see an uncorrectable word, and so may the old word under a partial
+write to a clean line. The first sends the read back to retry and queues an
+invalidate pass, the second locks the set until its check ends.
+
+The pipeline model
+------------------
+
+One rule is a clock edge. In each cycle T4 decides from the tag view its
+request read at T1, T4's tag or replacement write goes into the tag-write
+queue, the bank is given to the queue or to the lookup waiting at T0, and the
+stages shift. T0 waits while T1 to T4 hold a request of the set, while the
+queue holds a write for the set, and while a partial write to a clean line
+waits for its old-word check. A queued write takes the bank when the queue is
+half full or when the lookup at T0 is waiting for it. Between edges the
+ingress or the fill queue may load T0 (a ready fill goes first), memory may
+answer, and the data unit may finish a check. The MSHR, fill-queue and record
+tables are read at T4, which is safe because the same-set interlock keeps a
+second request of the line out of T1 to T4.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - message model
+     - pipeline model
+   * - at most one valid copy of a line in the tags
+     - invariant
+     - invariant on the tags with queued writes applied
+   * - at most one MSHR or open fill-queue entry per line, and none while the
+       line is cached
+     - invariant
+     - invariant
+   * - occupancy counters equal the valid lines each PARTID owns
+     - not modelled
+     - invariant
+   * - a read returns data written to its bytes, no older than the data
+       serialized before its T4 pass and no newer than the data serialized so far
+     - assertion at every read response
+     - assertion at every read response
+   * - a hit reads or writes the line its tag names; a clean victim holds no
+       data newer than memory
+     - covered by the read check
+     - assertions at T4
+   * - writes of one ID to one line take effect in AW order
+     - assertion when each write is serialized
+     - assertion when each write is serialized
+   * - reads return in AR order and B in AW order per ID
+     - by construction of the ingress
+     - not modelled
+   * - every request completes
+     - deadlock check
+     - deadlock check
+
+The read check covers the rule that a read whose AR follows a B for the same
+bytes returns that write's data or newer, because such a read passes T4 after
+the write. Progress is checked with rumur's deadlock detection over the finite
+request set: a state from which no rule leads anywhere else, including a
+parked request that can never be woken, is an error. We tried a liveness
+property as well, but rumur's liveness pass was far too slow on the message
+model's state space.
+
+What was decided
+----------------
+
+These rules were not settled by the architecture document and are fixed here.
+Each one marked with a constant can be switched off in the model (set it to 0)
+to replay its counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - constant
+   * - A copy from a pinned writeback entry finishes into the MSHR's line
+       buffer and unpins the entry without waiting for a fill-queue entry. The
+       last R beat of a memory read is always accepted. The MSHR frees when its
+       line moves into the fill queue, which is at the last R beat unless the
+       fill queue is full.
+     - ``FIX_COPY_DECOUPLED``
+   * - A retry after a failed old-word check is reported as NACK reason RETRY
+       and sets the ID's blocked bit, like a NACK at T4. A read retried after an
+       uncorrectable word on a clean line does the same.
+     - ``FIX_RETRY_BLOCKS``
+   * - The invalidate that follows a read's uncorrectable word on a clean line
+       is its own tagpipe pass, and it invalidates only if the way still holds
+       that line clean.
+     - ``FIX_INVAL_CHECK``
+   * - A closed fill-queue entry whose fill installed the line matches no
+       lookup, because the tags decide from then on. Only a closed entry that
+       did not install (bypass, or a memory error without a whole line of
+       merged writes) NACKs lookups with reason LINE.
+     -
+   * - Read targets of a fill-queue entry are served at retirement from the
+       line buffer, which cannot change after the fill pass.
+     -
+   * - A parked request may retry whenever its resource is free, and a retry
+       that loses the race parks again without using anything up. The oldest
+       parked request of an ID retries first, younger ones may follow it into
+       the pipe, and no new request of the ID is issued while one is parked.
+     -
+
+The rules of the architecture document that the models confirm, each needed
+because its counterexample comes back without it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (architecture document)
+     - constant, model
+   * - T0 interlock against queued tag and replacement writes (Ordering and
+       hazards)
+     - ``FIX_QUEUE_INTERLOCK``, pipeline
+   * - set locked at T0 while a partial write to a clean line waits for its
+       check
+     - ``FIX_ECC_LOCK``, pipeline
+   * - per-ID blocked bit at T4 (Ordering and hazards)
+     - ``FIX_BLOCKED_BIT``, both
+   * - fill-queue entry closed at its fill pass, NACK reason LINE after a
+       bypass
+     - ``FIX_FILL_CLOSE``, both
+   * - youngest matching write record decides (Ordering and hazards)
+     - ``FIX_YOUNGEST_RECORD``, message
+   * - merged writes go to memory with strobes after a memory read error
+       (Memory errors)
+     - ``FIX_ERROR_WRITE_THROUGH``, message
+
+What was found
+--------------
+
+Each counterexample below is the shortest the model found. The lines are A
+and B in one set, and every test case is written out in the verification
+test cases (protocol counterexamples).
+
+*Copy waits for the fill queue* (``FIX_COPY_DECOUPLED``, with ``NUM_WBB``
+set to 1). ID 0 and ID 1 read B and share an MSHR. ID 0 writes A whole, which
+bypasses and holds the only writeback entry. ID 1 reads A, and its MSHR starts
+copying from that entry, pinning it. B's data returns and takes the only
+fill-queue entry, which waits for a writeback credit. The copy waits for the
+fill-queue entry, so nothing moves. The fix is the first decided rule above.
+
+*Retry does not re-block* (``FIX_RETRY_BLOCKS``). ID 0 issues a partial write
+and then a full-line write to A. The partial write hits A clean and is
+accepted, which clears the blocked bit. Its old word is uncorrectable, so the
+way is invalidated and the write retried. The full-line write then passes T4
+first, and the retried partial write lands on top of it.
+
+*Blind invalidate* (``FIX_INVAL_CHECK``). B is clean in the cache. A read of B
+by ID 1 finds an uncorrectable word and is retried. Before the invalidate pass
+reaches T4, ID 0 writes B whole, which hits and makes it dirty. The
+invalidate then drops the dirty line, and the retried read refetches the old
+data from memory.
+
+*Queued write ignored at T0* (``FIX_QUEUE_INTERLOCK``, pipeline). B is clean
+in the cache. ID 1's partial write hits B and locks the set for its check, and
+ID 0's full-line write to A waits at T0. The check passes and B's dirty-bit
+write is queued. With only T1 to T4 interlocked, the write to A reads the old
+tag the next cycle, evicts B as clean and loses the partial write. A second
+trace loses a retried partial write to a way whose invalidation is still
+queued.
+
+*Lookup during the check* (``FIX_ECC_LOCK``, pipeline). A full-line write to A
+reads the tags while a partial write to A waits for its check. The check
+fails and invalidates the way, and the full-line write's dirty-bit write,
+decided on the old view, makes the way valid again, so the tags and the
+occupancy counter disagree.
+
+*Same-ID writes reordered* (``FIX_BLOCKED_BIT``). Two reads of B miss and
+B's fill bypasses. ID 0 then issues two full-line writes to B back to back.
+The first reaches T4 while the bypassed entry is still there and is NACKed
+with reason LINE. The entry retires, and the second, already behind it, misses
+and is accepted, so the retry of the first overwrites it. Both models find
+this trace. With one writeback entry, the message model finds the same
+reordering with the first write NACKed for want of a writeback credit.
+
+*Write merged after a bypass* (``FIX_FILL_CLOSE``). Two reads of B miss and
+B's fill bypasses. A full-line write to B arrives just after the fill pass,
+merges into the closed entry and gets B OKAY. Nothing writes it to memory, so
+a later read of B returns the old data.
+
+*Older record copied* (``FIX_YOUNGEST_RECORD``, needs two writeback
+entries). Two full-line writes to A bypass, one from each ID, and leave two
+records of A in the writeback buffer, the second waiting behind the first. A
+read of A copies the older record and misses the newer write.
+
+*Merged write dropped on a memory error* (``FIX_ERROR_WRITE_THROUGH``). A
+partial write merges into B's MSHR and gets B OKAY, and memory answers the
+read with SLVERR. Without the write-through, the merged bytes never reach
+memory.
+
+What the models leave out
+-------------------------
+
+Quotas, guarantees, ring slack, token buckets, stash, maintenance walks and
+the scrubber are not modelled. Victim choice is free instead, which covers
+every outcome of the quota rules. RRPV values are left out, but replacement
+writes still enter the tag-write queue and take part in the interlock.
+
+An uncorrectable old word under a partial write to a dirty line, poison in
+WUSER and RUSER, tag ECC errors and memory BRESP errors are not modelled. A
+read of a dirty line may return SLVERR, and the data check skips it.
+
+The pipeline model has one set, so the blocked bit is checked in every
+alignment one set allows (the younger request waiting at T0 or in the
+ingress). The alignment where the younger request of the ID is already in
+T1 to T3 for another set is covered by the message model, where two requests
+of one ID can be in flight behind each other. The pipeline model writes memory
+at the T4 decision and keeps only the record addresses, since the record
+hazards are the message model's job. It does not model per-PARTID MSHR caps.
+
+The message model serves a hit's data at T4, which is exact because every
+data bank runs its operations in serialization order. It frees a write
+record and applies its data to memory in one step when memory returns B,
+because no read of the line can reach memory while the record is valid.
+Reads and writes of one ID share one ordering slot in both models.

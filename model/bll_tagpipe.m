@@ -1,0 +1,929 @@
+-- Banihal-LLC tagpipe, one set, cycle by cycle
+
+const
+  NUM_IDS: 2;
+  NUM_SEQ: 2;
+  NUM_LINES: 2;
+  NUM_WAYS: 2;
+  NUM_MSHRS: 2;
+  NUM_TARGETS: 2;
+  NUM_RECORDS: 2;
+  QUEUE_DEPTH: 4;
+  QUEUE_PRIORITY: 2;
+  MAX_VERSION: 4;
+
+  -- Each rule the model needs can be switched off (0) to replay its
+  -- counterexample.
+  FIX_QUEUE_INTERLOCK: 1;
+  FIX_BLOCKED_BIT: 1;
+  FIX_FILL_CLOSE: 1;
+  FIX_ECC_LOCK: 1;
+
+type
+  IdT: scalarset(NUM_IDS);
+  SeqT: 0..NUM_SEQ-1;
+  CountT: 0..NUM_SEQ;
+  LineT: scalarset(NUM_LINES);
+  WayT: 0..NUM_WAYS-1;
+  WayChoiceT: 0..NUM_WAYS;
+  VerT: 0..MAX_VERSION;
+  MshrT: 0..NUM_MSHRS-1;
+  MshrChoiceT: 0..NUM_MSHRS;
+  RecT: 0..NUM_RECORDS-1;
+  QueueT: 0..QUEUE_DEPTH-1;
+  QueueCountT: 0..QUEUE_DEPTH;
+  StageT: 0..4;
+  SmallCountT: 0..8;
+
+  TargetSet: array [IdT] of array [SeqT] of boolean;
+
+  OpT: enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART };
+  ReqStateT: enum { REQ_IDLE, REQ_PIPE, REQ_PARKED, REQ_WAIT, REQ_DONE };
+  NackT: enum { NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER, NACK_RETRY };
+
+  Request: record
+    state: ReqStateT;
+    op: OpT;
+    line: LineT;
+    reason: NackT;
+    version: VerT;
+    floor: VerT;
+  end;
+
+  Tag: record
+    valid: boolean;
+    dirty: boolean;
+    owner: IdT;
+    line: LineT;
+  end;
+
+  TagView: array [WayT] of Tag;
+
+  StageKindT: enum { STAGE_EMPTY, STAGE_REQUEST, STAGE_FILL };
+
+  Stage: record
+    kind: StageKindT;
+    id: IdT;
+    seq: SeqT;
+    view: TagView;
+  end;
+
+  QueueKindT: enum { QUEUE_TAG, QUEUE_REPL };
+
+  QueueEntry: record
+    kind: QueueKindT;
+    way: WayT;
+    tag: Tag;
+  end;
+
+  Cell: record
+    line: LineT;
+    version: VerT;
+  end;
+
+  MshrStateT: enum { MSHR_FREE, MSHR_WAIT, MSHR_READ };
+
+  Mshr: record
+    state: MshrStateT;
+    line: LineT;
+    owner: IdT;
+    merged: boolean;
+    version: VerT;
+    targets: TargetSet;
+  end;
+
+  FillStateT: enum { FILL_FREE, FILL_CREDIT, FILL_READY, FILL_PIPE, FILL_INSTALLED, FILL_BYPASSED };
+
+  Fill: record
+    state: FillStateT;
+    line: LineT;
+    owner: IdT;
+    merged: boolean;
+    version: VerT;
+    targets: TargetSet;
+    credit: RecT;
+  end;
+
+  RecStateT: enum { REC_FREE, REC_RESERVED, REC_LIVE };
+
+  WriteRecord: record
+    state: RecStateT;
+    line: LineT;
+  end;
+
+  EccLock: record
+    active: boolean;
+    id: IdT;
+    seq: SeqT;
+    way: WayT;
+  end;
+
+var
+  req: array [IdT] of array [SeqT] of Request;
+  issued: array [IdT] of CountT;
+  blocked: array [IdT] of boolean;
+  blocked_seq: array [IdT] of SeqT;
+
+  stage: array [StageT] of Stage;
+  tags: array [WayT] of Tag;
+  queue: array [QueueT] of QueueEntry;
+  queue_count: QueueCountT;
+  lock: EccLock;
+
+  mshr: array [MshrT] of Mshr;
+  fill: Fill;
+  records: array [RecT] of WriteRecord;
+
+  -- data by way, memory, and ghosts
+  cells: array [WayT] of Cell;
+  memory: array [LineT] of VerT;
+  latest: array [LineT] of VerT;
+  last_version: VerT;
+  occupancy: array [IdT] of SmallCountT;
+
+-- Architectural tags: the array with queued writes applied in order
+
+function ArchTag(w: WayT): Tag;
+var result: Tag;
+begin
+  result := tags[w];
+  for q: QueueT do
+    if q < queue_count & queue[q].way = w & queue[q].kind = QUEUE_TAG then
+      result := queue[q].tag;
+    endif;
+  endfor;
+  return result;
+end;
+
+function ArchValid(w: WayT): boolean;
+var tag: Tag;
+begin
+  tag := ArchTag(w);
+  return tag.valid;
+end;
+
+function ArchLine(w: WayT): LineT;
+var tag: Tag;
+begin
+  tag := ArchTag(w);
+  return tag.line;
+end;
+
+function ArchOwnedBy(w: WayT; owner: IdT): boolean;
+var tag: Tag;
+begin
+  tag := ArchTag(w);
+  return tag.valid & tag.owner = owner;
+end;
+
+function ViewHit(view: TagView; line: LineT): WayChoiceT;
+var result: WayChoiceT;
+begin
+  result := NUM_WAYS;
+  for w: WayT do
+    if view[w].valid & view[w].line = line then
+      result := w;
+    endif;
+  endfor;
+  return result;
+end;
+
+function MshrFor(line: LineT): MshrChoiceT;
+var result: MshrChoiceT;
+begin
+  result := NUM_MSHRS;
+  for m: MshrT do
+    if mshr[m].state != MSHR_FREE & mshr[m].line = line then
+      result := m;
+    endif;
+  endfor;
+  return result;
+end;
+
+function FillOpen(line: LineT): boolean;
+begin
+  if fill.state = FILL_FREE | fill.state = FILL_INSTALLED then
+    return false;
+  endif;
+  if fill.state = FILL_BYPASSED & FIX_FILL_CLOSE = 1 then
+    return false;
+  endif;
+  return fill.line = line;
+end;
+
+function FillBypassed(line: LineT): boolean;
+begin
+  return fill.state = FILL_BYPASSED & fill.line = line;
+end;
+
+function TargetCount(targets: TargetSet): SmallCountT;
+var count: SmallCountT;
+begin
+  count := 0;
+  for i: IdT do
+    for s: SeqT do
+      if targets[i][s] then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+function FreeRecordExists(): boolean;
+begin
+  return exists r: RecT do records[r].state = REC_FREE endexists;
+end;
+
+function FreeRecord(): RecT;
+begin
+  for r: RecT do
+    if records[r].state = REC_FREE then
+      return r;
+    endif;
+  endfor;
+  error "no free write record";
+end;
+
+function LineHasRecord(line: LineT): boolean;
+begin
+  return exists r: RecT do records[r].state = REC_LIVE & records[r].line = line endexists;
+end;
+
+function HasParked(id: IdT): boolean;
+begin
+  return exists s: SeqT do req[id][s].state = REQ_PARKED endexists;
+end;
+
+function OlderParked(id: IdT; seq: SeqT): boolean;
+begin
+  return exists s: SeqT do s < seq & req[id][s].state = REQ_PARKED endexists;
+end;
+
+function TargetsFull(line: LineT): boolean;
+var m: MshrChoiceT;
+begin
+  m := MshrFor(line);
+  if m != NUM_MSHRS then
+    return TargetCount(mshr[m].targets) = NUM_TARGETS;
+  endif;
+  if FillOpen(line) then
+    return TargetCount(fill.targets) = NUM_TARGETS;
+  endif;
+  return false;
+end;
+
+function WakeLevel(id: IdT; seq: SeqT): boolean;
+begin
+  switch req[id][seq].reason
+  case NACK_MSHR:
+    return exists m: MshrT do mshr[m].state = MSHR_FREE endexists;
+  case NACK_TGT:
+    return !TargetsFull(req[id][seq].line);
+  case NACK_WBB:
+    return FreeRecordExists();
+  case NACK_LINE:
+    return !FillBypassed(req[id][seq].line);
+  else
+    return true;
+  endswitch;
+end;
+
+function PipeEmpty(): boolean;
+begin
+  return forall s: StageT do stage[s].kind = STAGE_EMPTY endforall;
+end;
+
+function AllIdle(): boolean;
+begin
+  return (forall i: IdT do issued[i] = NUM_SEQ
+            & forall s: SeqT do req[i][s].state = REQ_DONE endforall
+          endforall)
+       & PipeEmpty()
+       & queue_count = 0
+       & !lock.active
+       & fill.state = FILL_FREE
+       & (forall m: MshrT do mshr[m].state = MSHR_FREE endforall)
+       & (forall r: RecT do records[r].state = REC_FREE endforall);
+end;
+
+-- Resets
+
+procedure ClearStage(s: StageT);
+begin
+  undefine stage[s];
+  stage[s].kind := STAGE_EMPTY;
+end;
+
+procedure ClearTargets(var targets: TargetSet);
+begin
+  for i: IdT do
+    for s: SeqT do
+      targets[i][s] := false;
+    endfor;
+  endfor;
+end;
+
+procedure ClearFill();
+begin
+  undefine fill;
+  fill.state := FILL_FREE;
+end;
+
+procedure Init();
+begin
+  for i: IdT do
+    for s: SeqT do
+      undefine req[i][s];
+      req[i][s].state := REQ_IDLE;
+    endfor;
+    issued[i] := 0;
+    blocked[i] := false;
+    undefine blocked_seq[i];
+    occupancy[i] := 0;
+  endfor;
+  for s: StageT do
+    ClearStage(s);
+  endfor;
+  for w: WayT do
+    undefine tags[w];
+    tags[w].valid := false;
+    undefine cells[w];
+  endfor;
+  undefine queue;
+  queue_count := 0;
+  undefine lock;
+  lock.active := false;
+  for m: MshrT do
+    undefine mshr[m];
+    mshr[m].state := MSHR_FREE;
+  endfor;
+  ClearFill();
+  for r: RecT do
+    undefine records[r];
+    records[r].state := REC_FREE;
+  endfor;
+  for l: LineT do
+    memory[l] := 0;
+    latest[l] := 0;
+  endfor;
+  last_version := 0;
+end;
+
+-- Tag-write queue
+
+procedure QueueTag(w: WayT; tag: Tag);
+begin
+  assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
+  queue[queue_count].kind := QUEUE_TAG;
+  queue[queue_count].way := w;
+  queue[queue_count].tag := tag;
+  queue_count := queue_count + 1;
+end;
+
+procedure QueueRepl(w: WayT);
+begin
+  assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
+  queue[queue_count].kind := QUEUE_REPL;
+  queue[queue_count].way := w;
+  undefine queue[queue_count].tag;
+  queue_count := queue_count + 1;
+end;
+
+procedure QueueDrain();
+begin
+  if queue[0].kind = QUEUE_TAG then
+    tags[queue[0].way] := queue[0].tag;
+  endif;
+  for q: QueueT do
+    if q + 1 < queue_count then
+      queue[q] := queue[q + 1];
+    endif;
+  endfor;
+  queue_count := queue_count - 1;
+  undefine queue[queue_count];
+end;
+
+-- Ingress side of T4
+
+procedure Nack(id: IdT; seq: SeqT; reason: NackT);
+begin
+  req[id][seq].state := REQ_PARKED;
+  req[id][seq].reason := reason;
+  undefine req[id][seq].floor;
+  if FIX_BLOCKED_BIT = 1 then
+    if !blocked[id] then
+      blocked[id] := true;
+      blocked_seq[id] := seq;
+    elsif seq < blocked_seq[id] then
+      blocked_seq[id] := seq;
+    endif;
+  endif;
+end;
+
+procedure Accept(id: IdT; seq: SeqT);
+begin
+  if blocked[id] & blocked_seq[id] = seq then
+    blocked[id] := false;
+    undefine blocked_seq[id];
+  endif;
+end;
+
+procedure Done(id: IdT; seq: SeqT);
+begin
+  undefine req[id][seq];
+  req[id][seq].state := REQ_DONE;
+end;
+
+procedure SerializeWrite(id: IdT; seq: SeqT);
+var line: LineT;
+begin
+  line := req[id][seq].line;
+  for s: SeqT do
+    if s < seq & req[id][s].state != REQ_DONE & req[id][s].state != REQ_IDLE then
+      if req[id][s].op != OP_READ & req[id][s].line = line then
+        assert !isundefined(req[id][s].version)
+          "writes of one ID took effect out of AW order";
+      endif;
+    endif;
+  endfor;
+  last_version := last_version + 1;
+  req[id][seq].version := last_version;
+  latest[line] := last_version;
+end;
+
+procedure ReadResult(id: IdT; seq: SeqT; version: VerT);
+begin
+  assert version >= req[id][seq].floor "read returned data older than its serialization";
+  assert version <= latest[req[id][seq].line] "read returned data not yet written";
+  Done(id, seq);
+end;
+
+-- A victim is evicted on the T1 view. Data leaves for memory only when the
+-- view says dirty.
+procedure Evict(view: TagView; w: WayT; credit: boolean; rec: RecT);
+begin
+  if view[w].valid then
+    occupancy[view[w].owner] := occupancy[view[w].owner] - 1;
+    if view[w].dirty then
+      assert credit "dirty victim without a writeback credit";
+      memory[view[w].line] := cells[w].version;
+      records[rec].state := REC_LIVE;
+      records[rec].line := view[w].line;
+    else
+      assert cells[w].line != view[w].line | cells[w].version = memory[view[w].line]
+        "clean victim holds data newer than memory";
+    endif;
+  endif;
+end;
+
+procedure Install(w: WayT; line: LineT; owner: IdT; dirty: boolean; version: VerT);
+var tag: Tag;
+begin
+  tag.valid := true;
+  tag.dirty := dirty;
+  tag.owner := owner;
+  tag.line := line;
+  QueueTag(w, tag);
+  cells[w].line := line;
+  cells[w].version := version;
+  occupancy[owner] := occupancy[owner] + 1;
+end;
+
+function OwnsWay(view: TagView; owner: IdT): boolean;
+begin
+  return exists w: WayT do view[w].valid & view[w].owner = owner endexists;
+end;
+
+function NeedsVictim(s: Stage): boolean;
+var m: MshrChoiceT;
+begin
+  if s.kind = STAGE_FILL then
+    return true;
+  endif;
+  if s.kind = STAGE_EMPTY then
+    return false;
+  endif;
+  alias r: req[s.id][s.seq] do
+    if r.op != OP_WRITE_FULL | ViewHit(s.view, r.line) != NUM_WAYS then
+      return false;
+    endif;
+    m := MshrFor(r.line);
+    return m = NUM_MSHRS & !FillOpen(r.line) & !FillBypassed(r.line)
+         & !(FIX_BLOCKED_BIT = 1 & blocked[s.id] & blocked_seq[s.id] != s.seq);
+  endalias;
+end;
+
+function VictimLegal(s: Stage; victim: WayChoiceT): boolean;
+begin
+  if !NeedsVictim(s) then
+    return victim = 0;
+  endif;
+  if victim != NUM_WAYS then
+    return true;
+  endif;
+  if s.kind = STAGE_FILL then
+    return !OwnsWay(s.view, fill.owner);
+  endif;
+  return !OwnsWay(s.view, s.id);
+end;
+
+procedure DecideRequest(id: IdT; seq: SeqT; view: TagView; victim: WayChoiceT);
+var hit: WayChoiceT;
+    m: MshrChoiceT;
+    rec: RecT;
+    tag: Tag;
+begin
+  rec := 0;
+  alias r: req[id][seq] do
+
+  if FIX_BLOCKED_BIT = 1 & blocked[id] & seq != blocked_seq[id] then
+    Nack(id, seq, NACK_ORDER);
+    return;
+  endif;
+
+  hit := ViewHit(view, r.line);
+
+  -- hit
+  if hit != NUM_WAYS then
+    Accept(id, seq);
+    switch r.op
+    case OP_READ:
+      assert cells[hit].line = r.line "read hit a way that holds another line";
+      r.floor := latest[r.line];
+      ReadResult(id, seq, cells[hit].version);
+      QueueRepl(hit);
+    case OP_WRITE_FULL:
+      SerializeWrite(id, seq);
+      assert cells[hit].line = r.line "write hit a way that holds another line";
+      cells[hit].version := r.version;
+      if view[hit].dirty then
+        QueueRepl(hit);
+      else
+        tag := view[hit];
+        tag.dirty := true;
+        QueueTag(hit, tag);
+      endif;
+      Done(id, seq);
+    case OP_WRITE_PART:
+      if view[hit].dirty then
+        SerializeWrite(id, seq);
+        assert cells[hit].line = r.line "write hit a way that holds another line";
+        cells[hit].version := r.version;
+        QueueRepl(hit);
+        Done(id, seq);
+      else
+        lock.active := true;
+        lock.id := id;
+        lock.seq := seq;
+        lock.way := hit;
+        r.state := REQ_WAIT;
+      endif;
+    endswitch;
+    return;
+  endif;
+
+  if FIX_FILL_CLOSE = 1 & FillBypassed(r.line) then
+    Nack(id, seq, NACK_LINE);
+    return;
+  endif;
+
+  -- merge
+  m := MshrFor(r.line);
+  if m != NUM_MSHRS | FillOpen(r.line) then
+    if r.op = OP_READ then
+      if m != NUM_MSHRS & TargetCount(mshr[m].targets) < NUM_TARGETS then
+        mshr[m].targets[id][seq] := true;
+      elsif m = NUM_MSHRS & TargetCount(fill.targets) < NUM_TARGETS then
+        fill.targets[id][seq] := true;
+      else
+        Nack(id, seq, NACK_TGT);
+        return;
+      endif;
+      Accept(id, seq);
+      r.floor := latest[r.line];
+      r.state := REQ_WAIT;
+    else
+      Accept(id, seq);
+      SerializeWrite(id, seq);
+      if m != NUM_MSHRS then
+        mshr[m].merged := true;
+        mshr[m].version := r.version;
+      else
+        fill.merged := true;
+        fill.version := r.version;
+      endif;
+      Done(id, seq);
+    endif;
+    return;
+  endif;
+
+  -- miss
+  switch r.op
+  case OP_READ:
+    if !exists i: MshrT do mshr[i].state = MSHR_FREE endexists then
+      Nack(id, seq, NACK_MSHR);
+      return;
+    endif;
+    Accept(id, seq);
+    for i: MshrT do
+      if mshr[i].state = MSHR_FREE & m = NUM_MSHRS then
+        m := i;
+      endif;
+    endfor;
+    mshr[m].state := MSHR_WAIT;
+    mshr[m].line := r.line;
+    mshr[m].owner := id;
+    mshr[m].merged := false;
+    undefine mshr[m].version;
+    ClearTargets(mshr[m].targets);
+    mshr[m].targets[id][seq] := true;
+    r.floor := latest[r.line];
+    r.state := REQ_WAIT;
+  case OP_WRITE_FULL:
+    if victim = NUM_WAYS | (view[victim].valid & view[victim].dirty) then
+      if !FreeRecordExists() then
+        Nack(id, seq, NACK_WBB);
+        return;
+      endif;
+      rec := FreeRecord();
+    endif;
+    Accept(id, seq);
+    SerializeWrite(id, seq);
+    if victim = NUM_WAYS then
+      records[rec].state := REC_LIVE;
+      records[rec].line := r.line;
+      memory[r.line] := r.version;
+    else
+      Evict(view, victim, true, rec);
+      Install(victim, r.line, id, true, r.version);
+    endif;
+    Done(id, seq);
+  case OP_WRITE_PART:
+    if !FreeRecordExists() then
+      Nack(id, seq, NACK_WBB);
+      return;
+    endif;
+    Accept(id, seq);
+    SerializeWrite(id, seq);
+    rec := FreeRecord();
+    records[rec].state := REC_LIVE;
+    records[rec].line := r.line;
+    memory[r.line] := r.version;
+    Done(id, seq);
+  endswitch;
+
+  endalias;
+end;
+
+procedure DecideFill(view: TagView; victim: WayChoiceT);
+var used: boolean;
+begin
+  used := false;
+  if victim = NUM_WAYS then
+    if fill.merged then
+      records[fill.credit].state := REC_LIVE;
+      records[fill.credit].line := fill.line;
+      memory[fill.line] := fill.version;
+      used := true;
+    endif;
+    fill.state := FILL_BYPASSED;
+  else
+    if view[victim].valid & view[victim].dirty then
+      used := true;
+    endif;
+    Evict(view, victim, true, fill.credit);
+    Install(victim, fill.line, fill.owner, fill.merged, fill.version);
+    fill.state := FILL_INSTALLED;
+  endif;
+  if !used then
+    undefine records[fill.credit];
+    records[fill.credit].state := REC_FREE;
+  endif;
+  undefine fill.credit;
+end;
+
+-- One clock cycle of the tagpipe. T0 is loaded by the rules after this one,
+-- between clock edges.
+
+ruleset victim: WayChoiceT do
+  rule "clock"
+    VictimLegal(stage[4], victim)
+  ==>
+  var stall: boolean;
+      advance: boolean;
+      want: boolean;
+      interlock: boolean;
+  begin
+    -- T4 decision, stalled only by a full tag-write queue
+    stall := stage[4].kind != STAGE_EMPTY & queue_count = QUEUE_DEPTH;
+    if !stall then
+      if stage[4].kind = STAGE_REQUEST then
+        DecideRequest(stage[4].id, stage[4].seq, stage[4].view, victim);
+      elsif stage[4].kind = STAGE_FILL then
+        DecideFill(stage[4].view, victim);
+      endif;
+    endif;
+
+    -- bank arbitration and the T0 interlock
+    interlock := stage[1].kind != STAGE_EMPTY | stage[2].kind != STAGE_EMPTY
+               | stage[3].kind != STAGE_EMPTY | stage[4].kind != STAGE_EMPTY
+               | (FIX_QUEUE_INTERLOCK = 1 & queue_count > 0)
+               | (FIX_ECC_LOCK = 1 & lock.active);
+    want := stage[0].kind != STAGE_EMPTY & !interlock & !stall;
+    advance := false;
+    if queue_count > 0
+     & (!want | queue_count >= QUEUE_PRIORITY
+        | (stage[0].kind != STAGE_EMPTY & FIX_QUEUE_INTERLOCK = 1)) then
+      QueueDrain();
+    elsif want then
+      advance := true;
+    endif;
+
+    -- shift
+    if !stall then
+      stage[4] := stage[3];
+      stage[3] := stage[2];
+      stage[2] := stage[1];
+      ClearStage(1);
+      if advance then
+        stage[1] := stage[0];
+        for w: WayT do
+          stage[1].view[w] := tags[w];
+        endfor;
+        ClearStage(0);
+      endif;
+    endif;
+  endrule;
+endruleset;
+
+rule "fill enters T0"
+  stage[0].kind = STAGE_EMPTY & fill.state = FILL_READY
+==>
+begin
+  stage[0].kind := STAGE_FILL;
+  fill.state := FILL_PIPE;
+endrule;
+
+-- A fill that is ready goes into T0 ahead of the ingress.
+
+ruleset id: IdT; op: OpT; line: LineT do
+  rule "ingress issues a new request into T0"
+    stage[0].kind = STAGE_EMPTY & fill.state != FILL_READY
+    & issued[id] < NUM_SEQ & !HasParked(id)
+  ==>
+  var seq: SeqT;
+  begin
+    seq := issued[id];
+    issued[id] := issued[id] + 1;
+    req[id][seq].state := REQ_PIPE;
+    req[id][seq].op := op;
+    req[id][seq].line := line;
+    stage[0].kind := STAGE_REQUEST;
+    stage[0].id := id;
+    stage[0].seq := seq;
+  endrule;
+endruleset;
+
+ruleset id: IdT; seq: SeqT do
+  rule "ingress retries a parked request into T0"
+    stage[0].kind = STAGE_EMPTY & fill.state != FILL_READY
+    & req[id][seq].state = REQ_PARKED & !OlderParked(id, seq) & WakeLevel(id, seq)
+  ==>
+  begin
+    req[id][seq].state := REQ_PIPE;
+    undefine req[id][seq].reason;
+    stage[0].kind := STAGE_REQUEST;
+    stage[0].id := id;
+    stage[0].seq := seq;
+  endrule;
+endruleset;
+
+-- Data unit check of the old word under a partial write to a clean line
+
+ruleset bad: boolean do
+  rule "data unit checks the old word"
+    lock.active & queue_count < QUEUE_DEPTH
+  ==>
+  var id: IdT;
+      seq: SeqT;
+      tag: Tag;
+  begin
+    id := lock.id;
+    seq := lock.seq;
+    tag := ArchTag(lock.way);
+    assert tag.valid & tag.line = req[id][seq].line
+      "line lost while its partial write waits for the check";
+    if bad then
+      occupancy[tag.owner] := occupancy[tag.owner] - 1;
+      undefine tag;
+      tag.valid := false;
+      QueueTag(lock.way, tag);
+      Nack(id, seq, NACK_RETRY);
+    else
+      SerializeWrite(id, seq);
+      assert cells[lock.way].line = req[id][seq].line "partial write hit a way that holds another line";
+      cells[lock.way].version := req[id][seq].version;
+      tag.dirty := true;
+      QueueTag(lock.way, tag);
+      Done(id, seq);
+    endif;
+    undefine lock;
+    lock.active := false;
+  endrule;
+endruleset;
+
+-- MSHRs, fill queue, memory
+
+ruleset m: MshrT do
+  rule "MSHR issues its memory read"
+    mshr[m].state = MSHR_WAIT & !LineHasRecord(mshr[m].line)
+  ==>
+  begin
+    mshr[m].state := MSHR_READ;
+  endrule;
+
+  rule "memory returns the last R beat"
+    mshr[m].state = MSHR_READ & fill.state = FILL_FREE
+  ==>
+  begin
+    fill.state := FILL_CREDIT;
+    fill.line := mshr[m].line;
+    fill.owner := mshr[m].owner;
+    fill.merged := mshr[m].merged;
+    if mshr[m].merged then
+      fill.version := mshr[m].version;
+    else
+      fill.version := memory[mshr[m].line];
+    endif;
+    fill.targets := mshr[m].targets;
+    undefine mshr[m];
+    mshr[m].state := MSHR_FREE;
+  endrule;
+endruleset;
+
+rule "fill takes a writeback credit"
+  fill.state = FILL_CREDIT & FreeRecordExists()
+==>
+begin
+  fill.credit := FreeRecord();
+  records[fill.credit].state := REC_RESERVED;
+  fill.state := FILL_READY;
+endrule;
+
+rule "fill-queue entry serves its targets and retires"
+  fill.state = FILL_INSTALLED | fill.state = FILL_BYPASSED
+==>
+begin
+  for i: IdT do
+    for s: SeqT do
+      if fill.targets[i][s] then
+        ReadResult(i, s, fill.version);
+      endif;
+    endfor;
+  endfor;
+  ClearFill();
+endrule;
+
+ruleset r: RecT do
+  rule "memory returns B"
+    records[r].state = REC_LIVE
+  ==>
+  begin
+    undefine records[r];
+    records[r].state := REC_FREE;
+  endrule;
+endruleset;
+
+-- Starting over when everything is idle leaves rumur's deadlock check to
+-- flag only states that still have work.
+rule "all traffic done, start over"
+  AllIdle()
+==>
+begin
+  Init();
+endrule;
+
+startstate "reset"
+begin
+  Init();
+endstartstate;
+
+-- Ownership and occupancy on the architectural tags
+
+invariant "at most one valid copy of a line"
+  forall a: WayT do forall b: WayT do
+    a = b | !ArchValid(a) | !ArchValid(b) | ArchLine(a) != ArchLine(b)
+  endforall endforall;
+
+invariant "occupancy matches the tags"
+  forall i: IdT do
+    occupancy[i] = (ArchOwnedBy(0, i) ? 1 : 0) + (ArchOwnedBy(1, i) ? 1 : 0)
+  endforall;
+
+invariant "a cached line has no MSHR or open fill"
+  forall w: WayT do
+    !ArchValid(w)
+    | (MshrFor(ArchLine(w)) = NUM_MSHRS & !FillOpen(ArchLine(w))
+       & !FillBypassed(ArchLine(w)))
+  endforall;
