@@ -48,7 +48,9 @@ ACCEPT          Read: all beats will arrive on ``dt_rd`` or ``fq_rd`` with
 ACCEPT_LATE     Write only. Its data has been taken, but B waits for
                 ``dt_wdone`` (which carries the response) or for a later
                 ``RETRY``. Keep the write-buffer entry until then.
-NACK_MSHR       Park until ``mshr_alloc_ok[partid]`` is set.
+NACK_MSHR       Park until ``mshr_alloc_ok[partid]`` is set (a read), or
+                until ``mshr_fq_ok`` is set (a whole-line write that found
+                no fill-queue entry).
 NACK_TGT        Park until ``mshr_line_event`` or a back-off of 32 cycles.
 NACK_WBB        Park until ``mshr_wbb_ok`` is set.
 NACK_LINE       Park until ``mshr_line_event`` or a back-off of 32 cycles.
@@ -63,8 +65,8 @@ Every NACK sets the blocked bit of the request's {write, slot} with its
 sequence number. While the bit is set, a request of that slot that reaches T4
 with another sequence number is answered NACK_ORDER. The request with the
 recorded sequence number is processed normally, and the bit clears when it is
-accepted. A ``RETRY`` of a write also sets the blocked bit. A ``RETRY`` of a
-read does not, because reads of one ID may be served in any order.
+accepted. A ``RETRY`` sets the blocked bit too, for reads as well as writes,
+so one rule covers every late refusal.
 
 The ingress retries the parked requests of a slot in sequence order and
 issues no new request of a slot that has parked requests. It also issues no
