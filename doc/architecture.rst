@@ -264,11 +264,11 @@ The ROB returns reads of one ID in AR order, and the ingress returns B in AW
 order. Each request carries a per-ID sequence number. When T4 refuses a
 request, it sets a blocked bit for that ID slot, and any younger request of
 the ID that reaches T4 is refused too (``NACK_ORDER``) until the oldest one
-has been accepted on retry. A ``RETRY`` blocks the ID in the same way, for a
-read as well as a write. Reads would not need it, because the ROB restores
-their order and reads change no data, but one rule for every late refusal is
-simpler to check. This keeps the order of one ID whatever the pipeline held
-when the first refusal happened.
+has been accepted on retry. A ``RETRY`` of a write blocks the ID in the same
+way. A read retried after an uncorrectable word does not block its ID,
+because the ROB restores the order of reads and reads change no data. This
+keeps the order of one ID whatever the pipeline held when the first refusal
+happened.
 
 Parking and wake-up
 ~~~~~~~~~~~~~~~~~~~

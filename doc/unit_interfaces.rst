@@ -65,8 +65,10 @@ Every NACK sets the blocked bit of the request's {write, slot} with its
 sequence number. While the bit is set, a request of that slot that reaches T4
 with another sequence number is answered NACK_ORDER. The request with the
 recorded sequence number is processed normally, and the bit clears when it is
-accepted. A ``RETRY`` sets the blocked bit too, for reads as well as writes,
-so one rule covers every late refusal.
+accepted. A ``RETRY`` of a write sets the blocked bit too. A ``RETRY`` of a
+read after ``ECC_INVAL`` does not, because that path carries no sequence
+number and reads of one ID may be served in any order. The ingress still
+parks the read and retries it in sequence order within its slot.
 
 The ingress retries the parked requests of a slot in sequence order and
 issues no new request of a slot that has parked requests. It also issues no

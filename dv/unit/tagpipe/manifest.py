@@ -1,0 +1,20 @@
+# bll_tagpipe unit builds, one per variant geometry
+
+TESTS = ["test_bll_tagpipe", "test_same_set", "test_order"]
+
+BUILDS = [
+    {
+        "name": "tagpipe_srv",
+        "toplevel": "bll_tagpipe",
+        "sources": ["dv/unit/tagpipe/tagpipe.f"],
+        "parameters": {"SET_W": 11, "PARTID_W": 5},
+        "tests": TESTS,
+    },
+    {
+        "name": "tagpipe_edge",
+        "toplevel": "bll_tagpipe",
+        "sources": ["dv/unit/tagpipe/tagpipe.f"],
+        "parameters": {"SET_W": 10, "PARTID_W": 4},
+        "tests": TESTS,
+    },
+]

@@ -1,0 +1,420 @@
+"""Reference model of the tag pipeline's decisions and tag state.
+
+The model is written from the unit interface description and the victim
+selection rules of the specification. It is driven by the environment with
+one call per decision, in the order the decisions leave the pipeline, and
+returns the outputs that decision must produce.
+"""
+
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "lib"))
+
+import secded_model  # noqa: E402
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+
+
+def read_defines():
+    values = {}
+    pattern = re.compile(r"`define\s+BLL_(\w+)\s+(\d+)'([dbh])(\w+)|`define\s+BLL_(\w+)\s+(\d+)\s*$")
+    with open(os.path.join(ROOT, "rtl", "include", "bll_defs.vh")) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            match = pattern.match(line)
+            if not match:
+                continue
+            if match.group(1):
+                base = {"d": 10, "b": 2, "h": 16}[match.group(3)]
+                values[match.group(1)] = int(match.group(4), base)
+            else:
+                values[match.group(5)] = int(match.group(6))
+    return values
+
+
+DEFS = read_defines()
+
+WAYS = DEFS["WAYS"]
+ENTRY_W = DEFS["TAG_ENTRY_W"]
+CODE_W = DEFS["TAG_CODE_W"]
+LINE_W = DEFS["LINE_W"]
+
+RSP = {name: DEFS["RSP_" + name] for name in
+       ("ACCEPT", "ACCEPT_LATE", "NACK_MSHR", "NACK_TGT", "NACK_WBB", "NACK_LINE", "NACK_ORDER", "RETRY")}
+RSP_NAME = {value: name for name, value in RSP.items()}
+MOP = {name: DEFS["MOP_" + name] for name in
+       ("ALLOC_READ", "ALLOC_LINE", "ADD_READ", "MERGE_WRITE", "WRITE_THRU", "FILL_DONE", "EVICT")}
+MOP_NAME = {value: name for name, value in MOP.items()}
+DOP = {name: DEFS["DOP_" + name] for name in ("READ", "WRITE", "FILL", "EVICT", "SCRUB")}
+DOP_NAME = {value: name for name, value in DOP.items()}
+IOP = {name: DEFS["IOP_" + name] for name in ("ECC_INVAL", "SCRUB", "CLEAN", "INVAL", "CLEAN_INVAL")}
+CNT = {name: DEFS["CNT_" + name] for name in
+       ("OCCUPANCY", "READ_HIT", "READ_MISS", "WRITE_HIT", "WRITE_MISS", "FILL", "BYPASS", "WRITEBACK",
+        "NACK", "EVICTED")}
+CNT_NAME = {value: name for name, value in CNT.items()}
+ERR = {"TAG_CORR": DEFS["ERR_TAG_CORR"], "TAG_FATAL": DEFS["ERR_TAG_FATAL"]}
+
+FULL_MASK = (1 << 64) - 1
+SEQ_MASK = (1 << DEFS["SEQ_W"]) - 1
+
+
+def partly_written(mask):
+    """True when some 64-bit word has a byte mask that is neither empty nor full."""
+    for word in range(8):
+        byte_mask = (mask >> (8 * word)) & 0xFF
+        if byte_mask not in (0, 0xFF):
+            return True
+    return False
+
+
+class Geometry:
+    def __init__(self, set_w, partid_w):
+        self.set_w = set_w
+        self.partid_w = partid_w
+        self.tag_w = LINE_W - set_w
+        self.sets = 1 << set_w
+        self.rows = self.sets >> 2
+        self.partids = 1 << partid_w
+
+    def set_of(self, line):
+        return line & (self.sets - 1)
+
+    def tag_of(self, line):
+        return line >> self.set_w
+
+    def line_of(self, tag, set_index):
+        return (tag << self.set_w) | set_index
+
+    def bank_row(self, set_index):
+        return set_index & 3, set_index >> 2
+
+
+class Entry:
+    __slots__ = ("valid", "dirty", "stashed", "owner", "tag")
+
+    def __init__(self, valid=0, dirty=0, stashed=0, owner=0, tag=0):
+        self.valid = valid
+        self.dirty = dirty
+        self.stashed = stashed
+        self.owner = owner
+        self.tag = tag
+
+    def copy(self):
+        return Entry(self.valid, self.dirty, self.stashed, self.owner, self.tag)
+
+    def pack(self, geometry):
+        return ((self.valid << 30) | (self.dirty << 29) | (self.stashed << 28)
+                | (self.owner << geometry.tag_w) | self.tag)
+
+    @staticmethod
+    def unpack(value, geometry):
+        return Entry((value >> 30) & 1, (value >> 29) & 1, (value >> 28) & 1,
+                     (value >> geometry.tag_w) & ((1 << geometry.partid_w) - 1),
+                     value & ((1 << geometry.tag_w) - 1))
+
+    def __repr__(self):
+        return "Entry(v=%d d=%d o=%d t=%#x)" % (self.valid, self.dirty, self.owner, self.tag)
+
+
+def codeword(data):
+    return (secded_model.encode(data, ENTRY_W) << ENTRY_W) | data
+
+
+class Decision:
+    """Outputs expected from one decision. None means the group stays quiet."""
+
+    def __init__(self):
+        self.rsp = None      # (write, handle, code)
+        self.mop = None      # dict of fields, op included
+        self.dop = None
+        self.occ_inc = None  # partid
+        self.occ_dec = None
+        self.events = {}     # counter -> partid
+        self.err = None      # dict type, line, partid, way, syndrome
+        self.note = ""
+        self.lock = False
+
+
+class TagModel:
+    def __init__(self, geometry):
+        self.geometry = geometry
+        self.entries = {}
+        self.rrpv = {}
+        self.faults = {}      # (set, way) -> flipped codeword
+        self.blocked = {}     # (write, slot) -> seq
+        self.stats = {}
+
+    # Tag state
+    def row(self, set_index):
+        if set_index not in self.entries:
+            self.entries[set_index] = [Entry() for _ in range(WAYS)]
+            self.rrpv[set_index] = [0] * WAYS
+        return self.entries[set_index], self.rrpv[set_index]
+
+    def touched_sets(self):
+        return sorted(self.entries)
+
+    def count(self, name):
+        self.stats[name] = self.stats.get(name, 0) + 1
+
+    def inject(self, set_index, way, flip):
+        """Remember a codeword with flipped bits, as the testbench wrote it."""
+        entries, _ = self.row(set_index)
+        self.faults[(set_index, way)] = codeword(entries[way].pack(self.geometry)) ^ flip
+
+    def check_row(self, set_index, decision, line, partid):
+        """Apply the ECC result of a lookup of set_index and log one entry."""
+        entries, _ = self.row(set_index)
+        fatal = []
+        corrected = []
+        for way in range(WAYS):
+            flipped = self.faults.pop((set_index, way), None)
+            if flipped is None:
+                continue
+            data = flipped & ((1 << ENTRY_W) - 1)
+            check = flipped >> ENTRY_W
+            fixed, syndrome, single, double = secded_model.decode(data, check, ENTRY_W)
+            if double or (not single and syndrome):
+                fatal.append((way, syndrome))
+                entries[way] = Entry()
+            elif single:
+                assert fixed == entries[way].pack(self.geometry)
+                corrected.append((way, syndrome))
+        chosen = None
+        if fatal:
+            chosen = ("TAG_FATAL", fatal[0])
+        elif corrected:
+            chosen = ("TAG_CORR", corrected[0])
+        if chosen:
+            self.count(chosen[0])
+            decision.err = {"type": ERR[chosen[0]], "line": line, "partid": partid,
+                            "way": chosen[1][0], "syndrome": chosen[1][1]}
+
+    def lookup(self, line):
+        set_index = self.geometry.set_of(line)
+        tag = self.geometry.tag_of(line)
+        entries, _ = self.row(set_index)
+        hits = [way for way in range(WAYS) if entries[way].valid and entries[way].tag == tag]
+        assert len(hits) <= 1, "model holds a line twice"
+        return hits[0] if hits else None
+
+    # Blocked bits
+    def block(self, key, seq):
+        """Record the oldest refused sequence number of a slot (8-bit, wrapping)."""
+        held = self.blocked.get(key)
+        if held is None or ((seq - held) & SEQ_MASK) > SEQ_MASK >> 1:
+            self.blocked[key] = seq
+
+    def nack(self, decision, request, code):
+        self.block((request.write, request.slot), request.seq)
+        decision.rsp = (request.write, request.handle, RSP[code])
+        decision.events[CNT["NACK"]] = request.partid
+        self.count(code)
+
+    def accept(self, decision, request, code):
+        key = (request.write, request.slot)
+        if self.blocked.get(key) == request.seq:
+            del self.blocked[key]
+        decision.rsp = (request.write, request.handle, RSP[code])
+
+    # Ingress requests
+    def request(self, request, cam, levels):
+        """cam: dict from the CAM answer, levels: dict of MSHR levels in the T4 cycle."""
+        decision = Decision()
+        geometry = self.geometry
+        set_index = geometry.set_of(request.line)
+        self.check_row(set_index, decision, request.line, request.partid)
+        key = (request.write, request.slot)
+        if key in self.blocked and self.blocked[key] != request.seq:
+            self.nack(decision, request, "NACK_ORDER")
+            return decision
+        entries, rrpv = self.row(set_index)
+        way = self.lookup(request.line)
+        if way is not None:
+            entry = entries[way]
+            rrpv[way] = 0
+            dop = {"op": DOP["READ"], "set": set_index, "way": way, "line": request.line,
+                   "handle": request.handle, "partid": entry.owner}
+            if not request.write:
+                decision.dop = dop
+                decision.events[CNT["READ_HIT"]] = request.partid
+                self.accept(decision, request, "ACCEPT")
+                self.count("read_hit")
+                return decision
+            dop.update({"op": DOP["WRITE"], "mask": request.mask, "wdata": request.wdata,
+                        "clean": 0 if entry.dirty else 1})
+            decision.dop = dop
+            decision.events[CNT["WRITE_HIT"]] = request.partid
+            if not partly_written(request.mask):
+                entry.dirty = 1
+                self.accept(decision, request, "ACCEPT")
+                self.count("write_hit_full_words")
+            else:
+                self.accept(decision, request, "ACCEPT_LATE")
+                decision.lock = not entry.dirty
+                self.count("write_hit_partial_clean" if decision.lock else "write_hit_partial_dirty")
+            return decision
+        if cam["lb_hit"] and cam["lb_closed"]:
+            self.nack(decision, request, "NACK_LINE")
+            return decision
+        mop = {"line": request.line, "partid": request.partid, "handle": request.handle}
+        if not request.write:
+            if cam["lb_hit"]:
+                if cam["tgt_full"]:
+                    self.nack(decision, request, "NACK_TGT")
+                    return decision
+                mop.update({"op": MOP["ADD_READ"], "lb": cam["lb_idx"]})
+            elif levels["alloc_ok"] >> request.partid & 1:
+                copy = 1 if (cam["wrec_hit"] and cam["wrec_full"]) else 0
+                mop.update({"op": MOP["ALLOC_READ"], "copy": copy})
+                if copy:
+                    mop["copy_wbb"] = cam["wrec_wbb"]
+            else:
+                self.nack(decision, request, "NACK_MSHR")
+                return decision
+            decision.mop = mop
+            decision.events[CNT["READ_MISS"]] = request.partid
+            self.accept(decision, request, "ACCEPT")
+            self.count(MOP_NAME[mop["op"]])
+            return decision
+        mop.update({"mask": request.mask, "wdata": request.wdata})
+        if cam["lb_hit"]:
+            mop.update({"op": MOP["MERGE_WRITE"], "lb": cam["lb_idx"]})
+        elif request.mask == FULL_MASK and levels["fq_ok"]:
+            mop["op"] = MOP["ALLOC_LINE"]
+        elif levels["wbb_ok"]:
+            mop["op"] = MOP["WRITE_THRU"]
+        else:
+            self.nack(decision, request, "NACK_WBB")
+            return decision
+        decision.mop = mop
+        decision.events[CNT["WRITE_MISS"]] = request.partid
+        self.accept(decision, request, "ACCEPT")
+        self.count(MOP_NAME[mop["op"]])
+        return decision
+
+    # Victim selection
+    def choose_victim(self, set_index, partid, quota):
+        """quota: per-PARTID flag lists as the T3 stage saw them.
+
+        Returns (way or None, class name, aged RRPV list or None).
+        """
+        entries, rrpv = self.row(set_index)
+        own = [way for way in range(WAYS) if entries[way].valid and entries[way].owner == partid]
+        if quota["at_ceiling"][partid] or quota["alloc_blocked"][partid]:
+            candidates, name = own, "own_at_ceiling"
+        else:
+            invalid = [way for way in range(WAYS) if not entries[way].valid]
+            if invalid:
+                return invalid[0], "invalid", None
+
+            def evictable(flag, way):
+                owner = entries[way].owner
+                return quota[flag][owner] and not quota["evict_blocked"][owner]
+
+            over_ceiling = [way for way in range(WAYS) if evictable("over_ceiling", way)]
+            over_guarantee = [way for way in range(WAYS) if evictable("over_guarantee", way)]
+            if over_ceiling:
+                candidates, name = over_ceiling, "over_ceiling"
+            elif over_guarantee:
+                candidates, name = over_guarantee, "over_guarantee"
+            else:
+                candidates, name = own, "own_recycle"
+        if not candidates:
+            return None, name + "_bypass", None
+        highest = max(rrpv[way] for way in candidates)
+        victim = min(way for way in candidates if rrpv[way] == highest)
+        aged = [min(3, value + 3 - highest) for value in rrpv]
+        return victim, name, aged
+
+    def fill(self, fill, quota):
+        decision = Decision()
+        geometry = self.geometry
+        set_index = geometry.set_of(fill.line)
+        self.check_row(set_index, decision, fill.line, fill.partid)
+        entries, rrpv = self.row(set_index)
+        assert self.lookup(fill.line) is None, "fill pass for a line already held"
+        mop = {"op": MOP["FILL_DONE"], "lb": fill.lb, "wbb": fill.wbb, "installed": 0, "victim_dirty": 0}
+        decision.mop = mop
+        dirty = fill.dirty or fill.merged
+        full = fill.full or fill.merged_full
+        if fill.err and not full:
+            self.count("fill_error")
+            decision.note = "error"
+            return decision
+        way, name, aged = self.choose_victim(set_index, fill.partid, quota)
+        decision.note = name
+        self.count("victim_" + name)
+        if way is None:
+            decision.events[CNT["BYPASS"]] = fill.partid
+            return decision
+        old = entries[way]
+        if aged is not None:
+            rrpv[:] = aged
+        rrpv[way] = 2
+        entries[way] = Entry(1, 1 if (dirty or (fill.err and full)) else 0, 0, fill.partid,
+                             geometry.tag_of(fill.line))
+        victim = {"victim_dirty": 1 if (old.valid and old.dirty) else 0}
+        if victim["victim_dirty"]:
+            victim["victim_line"] = geometry.line_of(old.tag, set_index)
+            victim["victim_partid"] = old.owner
+        mop.update({"installed": 1, "way": way})
+        mop.update(victim)
+        decision.dop = {"op": DOP["FILL"], "set": set_index, "way": way, "line": fill.line,
+                        "partid": fill.partid, "lb": fill.lb, "wbb": fill.wbb}
+        decision.dop.update(victim)
+        decision.events[CNT["FILL"]] = fill.partid
+        decision.occ_inc = fill.partid
+        if old.valid:
+            decision.events[CNT["EVICTED"]] = old.owner
+            decision.occ_dec = old.owner
+        return decision
+
+    # Internal operations
+    def ecc_inval(self, operation):
+        decision = Decision()
+        set_index = self.geometry.set_of(operation.line)
+        self.check_row(set_index, decision, operation.line, 0)
+        entries, _ = self.row(set_index)
+        entry = entries[operation.way]
+        if entry.valid and not entry.dirty and entry.tag == self.geometry.tag_of(operation.line):
+            decision.occ_dec = entry.owner
+            entries[operation.way] = Entry()
+            self.count("ecc_inval_done")
+        else:
+            self.count("ecc_inval_skipped")
+        if operation.respond:
+            decision.rsp = (operation.write, operation.handle, RSP["RETRY"])
+        return decision
+
+    def scrub(self, operation):
+        """A maintenance pass that only checks and corrects the tag row."""
+        decision = Decision()
+        self.check_row(self.geometry.set_of(operation.line), decision, operation.line, 0)
+        return decision
+
+    def rmw_good(self, set_index, way):
+        entries, _ = self.row(set_index)
+        if entries[way].valid:
+            entries[way].dirty = 1
+
+    def rmw_bad(self, request, set_index, way):
+        decision = Decision()
+        self.check_row(set_index, decision, request.line, request.partid)
+        entries, _ = self.row(set_index)
+        if entries[way].valid:
+            decision.occ_dec = entries[way].owner
+            entries[way] = Entry()
+        self.block((1, request.slot), request.seq)
+        decision.rsp = (1, request.handle, RSP["RETRY"])
+        self.count("rmw_bad")
+        return decision
+
+    # Memory image
+    def image(self, set_index):
+        """Expected tag codewords and RRPV row of a set."""
+        entries, rrpv = self.row(set_index)
+        tags = [codeword(entry.pack(self.geometry)) for entry in entries]
+        return tags, list(rrpv)

@@ -1,0 +1,89 @@
+"""Same-set hazards against queued tag writes under bank pressure."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import tagpipe_model as tm
+from tagpipe_env import TagpipeEnv
+from tagpipe_model import WAYS, Entry
+
+
+@cocotb.test()
+async def test_same_set_write_fill_read(dut):
+    """Write hit, fill and read of one set back to back while the bank's write queue is busy."""
+    env = TagpipeEnv(dut, 21)
+    await env.start()
+    await env.wait_init()
+    rng = random.Random(21)
+    geometry = env.geometry
+    partids = geometry.partids
+    env.guarantee = [0] * partids
+    p = 1
+
+    # bank 0 sets: one victim set per alignment, the rest carry background hits
+    victim_sets = [4 * (16 + index) for index in range(48)]
+    background_sets = [4 * (100 + index) for index in range(64)]
+    for set_index in victim_sets:
+        entries = [Entry(1, 0, 0, p if way == 0 else 2, 0x300 + way) for way in range(WAYS)]
+        env.preload(set_index, entries, [3] * WAYS)
+    for set_index in background_sets:
+        env.preload(set_index, [Entry(1, 0, 0, 3, 0x500 + way) for way in range(WAYS)], [3] * WAYS)
+    await env.cycles(4)
+
+    alignments = []
+    index = 0
+    for fill_offset in range(-2, 6):
+        for read_gap in range(0, 3):
+            set_index = victim_sets[index]
+            index += 1
+            line_a = geometry.line_of(0x300, set_index)
+            start = env.cycle + 2
+            for _ in range(3):
+                background = rng.choice(background_sets)
+                request = env.read(geometry.line_of(0x500 + rng.randrange(WAYS), background), 3)
+                request.wake = start
+            write = env.write(line_a, p, mask=tm.FULL_MASK)
+            write.wake = start
+            for _ in range(read_gap):
+                background = rng.choice(background_sets)
+                request = env.write(geometry.line_of(0x500 + rng.randrange(WAYS), background), 3,
+                                    mask=tm.FULL_MASK)
+                request.wake = start
+            read = env.read(line_a, p)
+            read.wake = start
+            for _ in range(3):
+                background = rng.choice(background_sets)
+                request = env.read(geometry.line_of(0x500 + rng.randrange(WAYS), background), 3)
+                request.wake = start
+            fill = env.fill(geometry.line_of(0x3F0, set_index), p, delay=0)
+            fill.wake = start + 3 + fill_offset
+            await env.drain()
+            alignments.append((fill_offset, read_gap, write.final_cycle, fill.decision_cycle, read.final_cycle,
+                               fill.decision.mop.get("way"), fill.decision.mop["victim_dirty"]))
+
+    # two fills into the last invalid way of a set, back to back
+    twin_set = 4 * 200
+    env.preload(twin_set, [Entry(1, 0, 0, 2, 0x600 + way) for way in range(WAYS - 1)] + [Entry()], [3] * WAYS)
+    env.guarantee = [1 << 20] * partids
+    await env.cycles(4)
+    first = env.fill(geometry.line_of(0x6F0, twin_set), 2)
+    second = env.fill(geometry.line_of(0x6F1, twin_set), 2)
+    await env.drain()
+
+    env.check_image()
+    owned = env.owned_lines()
+    for fill_offset, read_gap, write_cycle, fill_cycle, read_cycle, way, victim_dirty in alignments:
+        order = "".join(name for _, name in sorted([(write_cycle, "W"), (fill_cycle, "F"), (read_cycle, "R")]))
+        env.log.info("fill offset %+d, read gap %d: T4 order %s (write %d, fill %d, read %d), fill took way %s, "
+                     "victim dirty %d", fill_offset, read_gap, order, write_cycle, fill_cycle, read_cycle, way,
+                     victim_dirty)
+    env.log.info("twin fills: first %s way %s, second %s way %s", first.decision.note,
+                 first.decision.mop.get("way"), second.decision.note, second.decision.mop.get("way"))
+    env.log.info("R1: %s", env.summary())
+    assert first.decision.mop.get("way") != second.decision.mop.get("way")
+    write_first = sum(1 for item in alignments if item[2] < item[3])
+    assert write_first >= 3, "only %d alignments put the write hit ahead of the fill" % write_first
+    assert env.occ == owned, "occupancy %s, lines held %s" % (env.occ[:4], owned[:4])
+    env.check_errors()

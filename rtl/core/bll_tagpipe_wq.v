@@ -1,0 +1,109 @@
+`include "bll_defs.vh"
+
+// Tag and replacement write queue of one bank. The tagpipe only lets one write
+// per set into the queue (same-set interlock), so slots drain in any order.
+module bll_tagpipe_wq #(
+    parameter integer SET_W      = 11,
+    parameter integer TAG_ROW_W  = `BLL_WAYS * `BLL_TAG_CODE_W,
+    parameter integer RRPV_ROW_W = `BLL_WAYS * `BLL_RRPV_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // new write from the wr stage
+    input wire                  push_valid,
+    input wire [     SET_W-1:0] push_set,
+    input wire [ TAG_ROW_W-1:0] push_tag_row,
+    input wire [RRPV_ROW_W-1:0] push_rrpv_row,
+
+    // bank arbitration
+    input  wire [`BLL_TAG_WQ_DEPTH-1:0] needed,
+    input  wire                         lookup_busy,
+    output wire                         force_write,
+    output wire                         write_go,
+    output wire [            SET_W-3:0] write_row,
+    output wire [        TAG_ROW_W-1:0] write_tag_row,
+    output wire [       RRPV_ROW_W-1:0] write_rrpv_row,
+
+    // occupancy for the interlock and the credits
+    output wire [      `BLL_TAG_WQ_DEPTH-1:0] slot_valid,
+    output wire [`BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set,
+    output wire [                        2:0] count
+);
+
+  localparam integer DEPTH = `BLL_TAG_WQ_DEPTH;
+  localparam integer INDEX_W = 2;
+  localparam integer HALF_VALUE = DEPTH / 2;
+  localparam [2:0] HALF_FULL = HALF_VALUE[2:0];
+
+  reg [DEPTH-1:0] valid_reg;
+  reg [SET_W-1:0] set_reg[0:DEPTH-1];
+  reg [TAG_ROW_W-1:0] tag_row_reg[0:DEPTH-1];
+  reg [RRPV_ROW_W-1:0] rrpv_row_reg[0:DEPTH-1];
+
+  reg [INDEX_W-1:0] pick;
+  reg [INDEX_W-1:0] free_slot;
+  reg [2:0] count_value;
+  integer slot;
+
+  // Slot choice
+  always @(*) begin
+    pick = {INDEX_W{1'b0}};
+    free_slot = {INDEX_W{1'b0}};
+    count_value = 3'd0;
+    for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
+      if (valid_reg[slot]) begin
+        pick = slot[INDEX_W-1:0];
+      end
+      if (!valid_reg[slot]) begin
+        free_slot = slot[INDEX_W-1:0];
+      end
+    end
+    for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
+      if (valid_reg[slot] && needed[slot]) begin
+        pick = slot[INDEX_W-1:0];
+      end
+    end
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      count_value = count_value + {2'd0, valid_reg[slot]};
+    end
+  end
+
+  assign force_write = (count_value >= HALF_FULL) || |(valid_reg & needed);
+  assign write_go = |valid_reg && (force_write || !lookup_busy);
+  assign write_row = set_reg[pick][SET_W-1:2];
+  assign write_tag_row = tag_row_reg[pick];
+  assign write_rrpv_row = rrpv_row_reg[pick];
+  assign slot_valid = valid_reg;
+  assign count = count_value;
+
+  genvar index;
+  generate
+    for (index = 0; index < DEPTH; index = index + 1) begin : g_slot_set
+      assign slot_set[index*SET_W+:SET_W] = set_reg[index];
+    end
+  endgenerate
+
+  // Slot state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      if (write_go) begin
+        valid_reg[pick] <= 1'b0;
+      end
+      if (push_valid) begin
+        valid_reg[free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_valid) begin
+      set_reg[free_slot] <= push_set;
+      tag_row_reg[free_slot] <= push_tag_row;
+      rrpv_row_reg[free_slot] <= push_rrpv_row;
+    end
+  end
+
+endmodule
