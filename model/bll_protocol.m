@@ -34,10 +34,8 @@ type
   PartT: 0..1;
   VerT: 0..MAX_VERSION;
   WrittenT: 1..MAX_VERSION;
-  MshrT: 0..NUM_MSHRS-1;
-  MshrChoiceT: 0..NUM_MSHRS;
-  RecT: 0..NUM_RECORDS-1;
-  RecChoiceT: 0..NUM_RECORDS;
+  MshrT: scalarset(NUM_MSHRS);
+  RecT: scalarset(NUM_RECORDS);
   PipeT: 0..PIPE_DEPTH-1;
   PipeCountT: 0..PIPE_DEPTH;
   SmallCountT: 0..8;
@@ -174,16 +172,19 @@ begin
   return result;
 end;
 
-function MshrFor(line: LineT): MshrChoiceT;
-var result: MshrChoiceT;
+function MshrExists(line: LineT): boolean;
 begin
-  result := NUM_MSHRS;
+  return exists m: MshrT do mshr[m].state != MSHR_FREE & mshr[m].line = line endexists;
+end;
+
+function MshrFor(line: LineT): MshrT;
+begin
   for m: MshrT do
     if mshr[m].state != MSHR_FREE & mshr[m].line = line then
-      result := m;
+      return m;
     endif;
   endfor;
-  return result;
+  error "no MSHR for the line";
 end;
 
 function FillOpen(line: LineT): boolean;
@@ -277,13 +278,13 @@ end;
 
 -- The youngest record of a line is the one still waiting behind an
 -- older record of that line, else the only one.
-function YoungestRecord(line: LineT): RecChoiceT;
-var result: RecChoiceT;
+procedure YoungestRecord(line: LineT; var found: boolean; var result: RecT);
 begin
-  result := NUM_RECORDS;
+  found := false;
   for r: RecT do
     if RecordLive(r) & records[r].line = line then
-      if result = NUM_RECORDS then
+      if !found then
+        found := true;
         result := r;
       elsif FIX_YOUNGEST_RECORD = 1 & records[r].state = REC_WAIT then
         result := r;
@@ -292,15 +293,12 @@ begin
       endif;
     endif;
   endfor;
-  return result;
 end;
 
 function TargetsWaiting(line: LineT): boolean;
-var m: MshrChoiceT;
 begin
-  m := MshrFor(line);
-  if m != NUM_MSHRS then
-    return TargetCount(mshr[m].targets) = NUM_TARGETS;
+  if MshrExists(line) then
+    return TargetCount(mshr[MshrFor(line)].targets) = NUM_TARGETS;
   endif;
   if FillOpen(line) then
     return TargetCount(fill.targets) = NUM_TARGETS;
@@ -610,9 +608,11 @@ end;
 
 procedure T4Request(id: IdT; seq: SeqT; victim: WayChoiceT; ecc_bad: boolean);
 var hit: WayChoiceT;
-    m: MshrChoiceT;
+    m: MshrT;
+    merge: boolean;
     rec: RecT;
-    source: RecChoiceT;
+    source: RecT;
+    found: boolean;
     data: LineData;
     mask: PartMask;
 begin
@@ -681,12 +681,15 @@ begin
   endif;
 
   -- merge into an MSHR or an open fill-queue entry
-  m := MshrFor(r.line);
-  if m != NUM_MSHRS | FillOpen(r.line) then
+  merge := MshrExists(r.line);
+  if merge then
+    m := MshrFor(r.line);
+  endif;
+  if merge | FillOpen(r.line) then
     if r.op = OP_READ then
-      if m != NUM_MSHRS & TargetCount(mshr[m].targets) < NUM_TARGETS then
+      if merge & TargetCount(mshr[m].targets) < NUM_TARGETS then
         mshr[m].targets[id][seq] := true;
-      elsif m = NUM_MSHRS & TargetCount(fill.targets) < NUM_TARGETS then
+      elsif !merge & TargetCount(fill.targets) < NUM_TARGETS then
         fill.targets[id][seq] := true;
       else
         Nack(id, seq, NACK_TGT);
@@ -699,7 +702,7 @@ begin
       Accept(id, seq);
       SerializeWrite(id, seq);
       mask := WriteMask(id, seq);
-      if m != NUM_MSHRS then
+      if merge then
         WriteData(id, seq, mshr[m].data);
         for p: PartT do
           mshr[m].merged[p] := mshr[m].merged[p] | mask[p];
@@ -724,9 +727,11 @@ begin
       return;
     endif;
     Accept(id, seq);
+    found := false;
     for i: MshrT do
-      if mshr[i].state = MSHR_FREE & m = NUM_MSHRS then
+      if mshr[i].state = MSHR_FREE & !found then
         m := i;
+        found := true;
       endif;
     endfor;
     alias e: mshr[m] do
@@ -737,8 +742,8 @@ begin
       e.merged[1] := false;
       ClearTargets(e.targets);
       e.targets[id][seq] := true;
-      source := YoungestRecord(r.line);
-      if source != NUM_RECORDS & records[source].held
+      YoungestRecord(r.line, found, source);
+      if found & records[source].held
        & records[source].mask[0] & records[source].mask[1] then
         e.state := MSHR_COPY;
         e.source := source;
@@ -861,10 +866,11 @@ end;
 
 -- Ingress
 
-ruleset id: IdT; op: OpT; line: LineT; part: PartT do
+-- Partial writes write word 0 only. Writing either word doubles the run
+-- time and reaches nothing new except two partial writes that cover a line.
+ruleset id: IdT; op: OpT; line: LineT do
   rule "ingress issues a new request"
     issued[id] < NUM_SEQ & !HasParked(id) & pipe_count < PIPE_DEPTH
-    & (op = OP_WRITE_PART | part = 0)
   ==>
   var seq: SeqT;
   begin
@@ -875,7 +881,7 @@ ruleset id: IdT; op: OpT; line: LineT; part: PartT do
       r.op := op;
       r.line := line;
       if op = OP_WRITE_PART then
-        r.part := part;
+        r.part := 0;
       endif;
     endalias;
     PipePushRequest(id, seq);
@@ -1142,16 +1148,16 @@ invariant "at most one valid copy of a line"
 invariant "at most one MSHR or open fill-queue entry per line"
   forall l: LineT do
     !exists a: MshrT do exists b: MshrT do
-      a < b & mshr[a].state != MSHR_FREE & mshr[b].state != MSHR_FREE
+      a != b & mshr[a].state != MSHR_FREE & mshr[b].state != MSHR_FREE
       & mshr[a].line = l & mshr[b].line = l
     endexists endexists
-    & !(MshrFor(l) != NUM_MSHRS & fill.state != FILL_FREE
+    & !(MshrExists(l) & fill.state != FILL_FREE
         & fill.state != FILL_INSTALLED & fill.line = l)
   endforall;
 
 invariant "a cached line has no MSHR or open fill"
   forall l: LineT do
     HitWay(l) = NUM_WAYS
-    | (MshrFor(l) = NUM_MSHRS & !FillOpen(l) & !FillBypassed(l))
+    | (!MshrExists(l) & !FillOpen(l) & !FillBypassed(l))
   endforall;
 

@@ -344,6 +344,20 @@ module bll_slice #(
     end
   endgenerate
 
+  // Configuration for the regulators, stash, monitors and controller, which
+  // are not built yet, and the tagpipe's unused writeback counter slot
+  wire unused_config = &{
+    1'b0,
+    act_fill_bw,
+    act_wb_bw,
+    act_stash_quota,
+    act_weight,
+    act_umon_bind,
+    mt_iop_ready,
+    tp_ev_valid[`BLL_CNT_WRITEBACK],
+    tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W]
+  };
+
   // Port activity, for SLICE_STATUS.IDLE
   reg [8:0] up_reads_reg;
   reg [8:0] up_writes_reg;

@@ -5,6 +5,7 @@ TESTS = ["test_bll_tagpipe", "test_same_set", "test_order"]
 BUILDS = [
     {
         "name": "tagpipe_srv",
+        "only": "srv",
         "toplevel": "bll_tagpipe",
         "sources": ["dv/unit/tagpipe/tagpipe.f"],
         "parameters": {"SET_W": 11, "PARTID_W": 5},
@@ -12,6 +13,7 @@ BUILDS = [
     },
     {
         "name": "tagpipe_edge",
+        "only": "edge",
         "toplevel": "bll_tagpipe",
         "sources": ["dv/unit/tagpipe/tagpipe.f"],
         "parameters": {"SET_W": 10, "PARTID_W": 4},
