@@ -43,17 +43,19 @@ Sizes
      - 2, 2
      - records only, 2
    * - tagpipe
-     - two requests in flight between ingress and T4
+     - up to two requests in flight between ingress and T4
      - T0 to T4, tag-write queue of 4, priority at 2
    * - data
      - two words a line, each holding the serial number of the last write
      - one serial number a line
 
 Requests are made up as the check runs: each ID issues two requests, each a
-read, a full-line write or a partial write (one word) to either line. IDs and
-lines are scalarsets, so states that differ only by their names are counted
-once. When every request has completed and every table is empty, the model
-starts over, so a state with nothing left to do is not taken for a deadlock.
+read, a full-line write or a partial write to either line. In the message
+model a partial write writes word 0. IDs and lines, and in the message model
+MSHRs and write records too, are scalarsets, so states that differ only by
+their names are counted once. When every request has completed and every
+table is empty, the model starts over, so a state with nothing left to do is
+not taken for a deadlock.
 
 .. list-table:: Results
    :header-rows: 1
@@ -63,13 +65,17 @@ starts over, so a state with nothing left to do is not taken for a deadlock.
      - rules fired
      - time (8 threads)
    * - message model
-     - 11,936,206
-     - 43,004,241
-     - 61 s
+     - 3,661,479
+     - 13,350,551
+     - 95 s
    * - pipeline model
      - 437,246
      - 1,097,226
-     - 2 s
+     - 2 s idle, 10 s loaded
+
+The times were taken on an 8-thread machine that other builds kept at a load
+average near 30, apart from the 2 s run of the pipeline model on an idle
+machine. Expect them to vary by a factor of five with the load.
 
 The message model
 -----------------
@@ -260,23 +266,26 @@ fails and invalidates the way, and the full-line write's dirty-bit write,
 decided on the old view, makes the way valid again, so the tags and the
 occupancy counter disagree.
 
-*Same-ID writes reordered* (``FIX_BLOCKED_BIT``). Two reads of B miss and
-B's fill bypasses. ID 0 then issues two full-line writes to B back to back.
-The first reaches T4 while the bypassed entry is still there and is NACKed
-with reason LINE. The entry retires, and the second, already behind it, misses
-and is accepted, so the retry of the first overwrites it. Both models find
-this trace. With one writeback entry, the message model finds the same
-reordering with the first write NACKed for want of a writeback credit.
+*Same-ID writes reordered* (``FIX_BLOCKED_BIT``). ID 0 issues two full-line
+writes to B back to back, and the first is NACKed while the second is already
+behind it. The second is accepted, and the retry of the first overwrites it.
+In the message model the first is NACKed for want of a writeback credit (both
+writeback entries hold ID 1's write-throughs of B) and the second takes an
+invalid way, which needs no credit. In the pipeline model the first is NACKed
+with reason LINE behind a bypassed fill, and the second misses and is
+accepted once the fill-queue entry has retired.
 
 *Write merged after a bypass* (``FIX_FILL_CLOSE``). Two reads of B miss and
 B's fill bypasses. A full-line write to B arrives just after the fill pass,
 merges into the closed entry and gets B OKAY. Nothing writes it to memory, so
 a later read of B returns the old data.
 
-*Older record copied* (``FIX_YOUNGEST_RECORD``, needs two writeback
-entries). Two full-line writes to A bypass, one from each ID, and leave two
-records of A in the writeback buffer, the second waiting behind the first. A
-read of A copies the older record and misses the newer write.
+*Older record copied* (``FIX_YOUNGEST_RECORD``). A full-line write to B
+bypasses and leaves a full-line record of B in the writeback buffer. A later
+write to B goes through to memory too and leaves a second record waiting
+behind the first. A read of B copies the older record and misses the newer
+write. The shortest trace has a partial write as the second record, and with
+both words allowed the model also found it with two full-line writes.
 
 *Merged write dropped on a memory error* (``FIX_ERROR_WRITE_THROUGH``). A
 partial write merges into B's MSHR and gets B OKAY, and memory answers the
@@ -285,6 +294,14 @@ memory.
 
 What the models leave out
 -------------------------
+
+Both models were cut to stay well under five minutes. In the message model a
+partial write writes word 0 only. With either word allowed it had 11,936,206
+states and ran clean in 61 s on an idle machine, but took more than seven
+minutes under load, so two partial writes that together cover a line are not
+reached (a merged full-line write still covers the install-dirty path). The
+pipeline model with three requests per ID was stopped after ten minutes at
+51.9 million states without an error, so it runs with two.
 
 Quotas, guarantees, ring slack, token buckets, stash, maintenance walks and
 the scrubber are not modelled. Victim choice is free instead, which covers
