@@ -286,6 +286,20 @@ While a PARTID has a request parked for want of an MSHR and its flag is clear,
 the ingress issues no new request of that PARTID. A tenant that has used up
 its MSHRs therefore spends no tagpipe slots on retries.
 
+Rules settled by the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Murphi models added four rules that the plan left open. A copy from a
+pinned writeback entry finishes into the MSHR's own line buffer and unpins the
+entry at once, and only then does the MSHR wait for a fill-queue entry.
+Otherwise a full fill queue waiting for writeback credits and a copy waiting
+for the fill queue hold each other. A partial write retried after a bad ECC
+check sets its ID's blocked bit again, so a younger write of the ID cannot
+overtake it. The ECC invalidation after a read hit on a bad clean line is its
+own pass and invalidates only if the way still holds that line clean. A closed
+fill-queue entry whose fill installed the line matches no lookup, and the tags
+decide from then on.
+
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~
 

@@ -13,3 +13,30 @@ rtl/lib/bll_secded_enc.v
 rtl/lib/bll_secded_dec.v
 
 // Units, one line per rtl/core file, bll_top last
+rtl/core/bll_ingress_idtab.v
+rtl/core/bll_ingress_decode.v
+rtl/core/bll_ingress_step.v
+rtl/core/bll_ingress_read.v
+rtl/core/bll_ingress_write.v
+rtl/core/bll_ingress_issue.v
+rtl/core/bll_ingress.v
+rtl/core/bll_tagpipe_wq.v
+rtl/core/bll_tagpipe_locks.v
+rtl/core/bll_tagpipe_victim.v
+rtl/core/bll_tagpipe_decide.v
+rtl/core/bll_tagpipe.v
+rtl/core/bll_mshr_alloc.v
+rtl/core/bll_mshr_table.v
+rtl/core/bll_mshr_lb.v
+rtl/core/bll_mshr_wbb.v
+rtl/core/bll_mshr.v
+rtl/core/bll_data_merge.v
+rtl/core/bll_data_slots.v
+rtl/core/bll_data_codec.v
+rtl/core/bll_data_bank.v
+rtl/core/bll_data.v
+rtl/core/bll_egress.v
+rtl/core/bll_cfgstop.v
+rtl/core/bll_slice.v
+rtl/core/bll_regs.v
+rtl/core/bll_top.v

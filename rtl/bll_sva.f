@@ -10,3 +10,13 @@ rtl/lib/bll_secded_enc_sva.sv
 rtl/lib/bll_secded_dec_sva.sv
 
 // Units, one line per rtl/core checker
+rtl/core/bll_ingress_sva.sv
+rtl/core/bll_tagpipe_sva.sv
+rtl/core/bll_mshr_sva.sv
+rtl/core/bll_data_merge_sva.sv
+rtl/core/bll_data_slots_sva.sv
+rtl/core/bll_data_bank_sva.sv
+rtl/core/bll_data_sva.sv
+rtl/core/bll_egress_sva.sv
+rtl/core/bll_cfgstop_sva.sv
+rtl/core/bll_regs_sva.sv

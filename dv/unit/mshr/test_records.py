@@ -1,0 +1,141 @@
+"""Write records against misses: youngest record decides, B and release around a match."""
+
+import cocotb
+
+from mshr_env import ALLOC_READ, ERR_MEM_POISON, EVICT, MshrEnv
+
+
+async def new_env(dut, seed):
+    env = MshrEnv(dut, seed * 1000003 + cocotb.RANDOM_SEED)
+    await env.start()
+    await env.run(5)
+    env.p_install = 1.0
+    return env
+
+
+async def evicted(env, line, owner, value):
+    """Make line dirty in the cache stand-in and evict it into a full-line record."""
+    env.preload(line, owner, True, value)
+    env.evict(line)
+    await env.run_until(lambda: env.live_records(line), 20, "the eviction")
+    await env.run_until(lambda: env.data_job is None and not env.data_jobs, 40, "victim rows")
+    await env.run(2)
+    return env.live_records(line)[-1]
+
+
+@cocotb.test()
+async def test_youngest_record_decides(dut):
+    """Dirty B evicted to E1, partial write P2 written through, then a read of B."""
+    env = await new_env(dut, 41)
+    line = 0x700
+    env.mw_enable = False
+    victim_value = env.rng.getrandbits(512)
+    await evicted(env, line, 2, victim_value)
+    mask = 0x0000FFFF00000000
+    env.write(line, 3, mask, env.rng.getrandbits(512))
+    await env.run_until(lambda: len(env.live_records(line)) == 2, 20, "the write-through")
+    read = env.read(line, 1)
+    await env.run(60)
+    cam = read["cam"]
+    assert cam["wrec_hit"], "read missed the write records"
+    assert not cam["wrec_full"], "read offered a copy of E1 although P2 is younger"
+    assert not any(entry[1] == line for entry in env.ar_log), "memory read before the records cleared"
+    env.mw_enable = True
+    await env.drain()
+    b_cycles = [cycle for cycle, b_line in env.b_log if b_line == line]
+    ar_cycles = [cycle for cycle, ar_line, _ in env.ar_log if ar_line == line]
+    assert len(b_cycles) == 2 and ar_cycles and ar_cycles[0] > max(b_cycles)
+    env.check_final()
+
+    # Without P2 the same read copies E1 and sends no memory read
+    line = 0x710
+    env.mw_enable = False
+    await evicted(env, line, 2, env.rng.getrandbits(512))
+    read = env.read(line, 1)
+    await env.run(30)
+    assert read["cam"]["wrec_full"], "full record not offered for a copy"
+    env.mw_enable = True
+    await env.drain()
+    assert not any(entry[1] == line for entry in env.ar_log), "memory read sent although the line was copied"
+    env.check_final()
+
+
+@cocotb.test()
+async def test_b_around_match(dut):
+    """Release and B of the matched record in each cycle around the match."""
+    env = await new_env(dut, 43)
+    offsets = {}
+    for b_delay, partial in ((1, False), (1, True), (4, False), (4, True)):
+        env.b_latency = (b_delay, b_delay)
+        for offset in range(-5, 7):
+            base = (0x40 if partial else 0) + (0x80 if b_delay > 1 else 0) + offset + 8
+            line = 0x800 + base
+            rival = 0xA00 + base
+            env.mw_enable = False
+            if partial:
+                env.write(line, 2, 0xFF00, env.rng.getrandbits(512))
+                await env.run_until(lambda: env.live_records(line), 20, "the write-through")
+                await env.run(4)
+            else:
+                await evicted(env, line, 2, env.rng.getrandbits(512))
+            env.preload(rival, 3, True, env.rng.getrandbits(512))
+
+            # The read enters T2 at start, T3 is start + 1. The egress takes
+            # the record at take, W data returns over the following cycles and
+            # the release pulse follows the last beat.
+            start = env.cycle + 12
+            read = env.read(line, 1, not_before=start)
+            env.evict(rival, not_before=start + 1)
+            take = start + 1 + offset - env.beats - 2
+            env.mw_enable_at = take
+            await env.run_until(lambda: read.get("t2_cycle") is not None, 40, "the read lookup")
+            await env.drain()
+            releases = [cycle for cycle, _ in env.release_log if cycle >= take]
+            b_cycles = [cycle for cycle, b_line in env.b_log if b_line == line]
+            t3 = read["t2_cycle"] + 1
+            offsets[(b_delay, partial, offset)] = (releases[0] - t3 if releases else None, b_cycles[-1] - t3, read["cam"])
+
+            # A copy source must not be handed to the rival eviction
+            copies = [(cycle, fields) for cycle, op, fields in env.mop_log
+                      if op == ALLOC_READ and fields["line"] == line and fields["copy"]]
+            if copies:
+                cycle, fields = copies[-1]
+                rivals = [c for c, op, f in env.mop_log
+                          if op == EVICT and f["victim_line"] == rival and f["wbb"] == fields["copy_wbb"]
+                          and cycle - 2 <= c <= cycle + 2]
+                assert not rivals, "pinned entry %d reused by a new victim" % fields["copy_wbb"]
+            env.check_final()
+    for key, value in sorted(offsets.items()):
+        dut._log.info("partial %d: release %+d, B %+d after T3, wrec_hit %d wrec_full %d",
+                      key[1], value[0], value[1], value[2]["wrec_hit"], value[2]["wrec_full"])
+    for partial in (False, True):
+        released = {value[0] for key, value in offsets.items() if key[1] == partial}
+        answered = {value[1] for key, value in offsets.items() if key[1] == partial}
+        for want in range(-2, 5):
+            assert want in released, "no run with the release %+d cycles after T3" % want
+            assert want in answered, "no run with B %+d cycles after T3" % want
+    assert any(value[2]["wrec_full"] for key, value in offsets.items() if not key[1]), "no run copied"
+
+
+@cocotb.test()
+async def test_copy_poisoned_entry(dut):
+    """A read copying a victim with a bad word gets SLVERR, and so does a read from memory."""
+    env = await new_env(dut, 47)
+    line = 0x900
+    env.mw_enable = False
+    env.preload(line, 2, True, env.rng.getrandbits(512), poison=0x04)
+    env.evict(line)
+    await env.run_until(lambda: env.live_records(line), 20, "the eviction")
+    await env.run_until(lambda: env.data_job is None and not env.data_jobs, 40, "victim rows")
+    await env.run(2)
+    read = env.read(line, 1)
+    await env.run(30)
+    assert read["cam"]["wrec_full"], "poisoned victim not offered for a copy"
+    env.mw_enable = True
+    await env.drain()
+    assert (ERR_MEM_POISON, line, 1) in env.errors_seen, "copy of a poisoned entry not logged"
+    assert env.mem_poison.get(line) == 0x04, "poison did not reach memory"
+    env.read(line, 3)
+    await env.drain()
+    assert env.errors_seen.count((ERR_MEM_POISON, line, 3)) == 1, "read of a poisoned line not logged"
+    env.check_final()

@@ -1,0 +1,151 @@
+`include "bll_defs.vh"
+
+// MSHR counts per PARTID against the reservation and cap rule. We keep the
+// total of unused reservations incrementally, since at most one MSHR is taken
+// and one freed per cycle. After an apply the total is rebuilt one PARTID a
+// cycle, and until it is whole the shared pool counts as empty.
+module bll_mshr_alloc #(
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [NUM_PARTIDS*7-1:0] cfg_mshr_reserve,
+    input wire [NUM_PARTIDS*7-1:0] cfg_mshr_cap,
+    input wire                     cfg_apply,
+
+    input wire                alloc_valid,
+    input wire [PARTID_W-1:0] alloc_partid,
+    input wire                free_valid,
+    input wire [PARTID_W-1:0] free_partid,
+
+    output wire [NUM_PARTIDS-1:0] alloc_ok
+);
+
+  localparam integer CountW = 7;
+  localparam integer UnusedW = 12;
+  localparam [CountW-1:0] NumMshr = `BLL_NUM_MSHR;
+  localparam integer LastPartidValue = NUM_PARTIDS - 1;
+  localparam [PARTID_W-1:0] LastPartid = LastPartidValue[PARTID_W-1:0];
+
+  reg [NUM_PARTIDS*CountW-1:0] used_reg;
+  reg [NUM_PARTIDS*CountW-1:0] used_next;
+  reg [CountW-1:0] total_reg;
+  reg [CountW-1:0] total_next;
+  reg [UnusedW-1:0] unused_reg;
+  reg [UnusedW-1:0] unused_next;
+  reg scan_reg;
+  reg scan_next;
+  reg [PARTID_W-1:0] scan_index_reg;
+  reg [PARTID_W-1:0] scan_index_next;
+  reg [UnusedW-1:0] scan_sum_reg;
+  reg [UnusedW-1:0] scan_sum_next;
+  reg [NUM_PARTIDS-1:0] alloc_ok_reg;
+  reg [NUM_PARTIDS-1:0] alloc_ok_next;
+
+  wire [CountW-1:0] alloc_used = used_reg[alloc_partid*CountW+:CountW];
+  wire [CountW-1:0] alloc_reserve = cfg_mshr_reserve[alloc_partid*CountW+:CountW];
+  wire [CountW-1:0] free_used = used_reg[free_partid*CountW+:CountW];
+  wire [CountW-1:0] free_reserve = cfg_mshr_reserve[free_partid*CountW+:CountW];
+  wire same_partid = alloc_valid && free_valid && (alloc_partid == free_partid);
+
+  // Taking an MSHR inside the reservation uses up one reserved entry, and
+  // freeing one at or below it gives one back.
+  wire alloc_takes_reserved = alloc_valid && !same_partid && (alloc_used < alloc_reserve);
+  wire free_returns_reserved = free_valid && !same_partid && (free_used <= free_reserve);
+
+  // During a rebuild only PARTIDs already summed may move the partial sum
+  wire alloc_counts = alloc_takes_reserved && (!scan_reg || (alloc_partid < scan_index_reg));
+  wire free_counts = free_returns_reserved && (!scan_reg || (free_partid < scan_index_reg));
+
+  wire [CountW-1:0] scan_used = used_next[scan_index_reg*CountW+:CountW];
+  wire [CountW-1:0] scan_reserve = cfg_mshr_reserve[scan_index_reg*CountW+:CountW];
+  wire [CountW-1:0] scan_unused = (scan_reserve > scan_used) ? scan_reserve - scan_used : {CountW{1'b0}};
+
+  wire [CountW:0] free_next = {1'b0, NumMshr} - {1'b0, total_next};
+  wire pool_open = !scan_next && ({{(UnusedW - CountW - 1) {1'b0}}, free_next} > unused_next);
+
+
+  // Counts
+  always @(*) begin
+    used_next  = used_reg;
+    total_next = total_reg;
+    if (alloc_valid) begin
+      used_next[alloc_partid*CountW+:CountW] = alloc_used + 1'b1;
+      total_next = total_next + 1'b1;
+    end
+    if (free_valid) begin
+      used_next[free_partid*CountW+:CountW] = used_next[free_partid*CountW+:CountW] - 1'b1;
+      total_next = total_next - 1'b1;
+    end
+  end
+
+  // Unused reservations and the rebuild after an apply
+  always @(*) begin
+    unused_next = unused_reg;
+    scan_next = scan_reg;
+    scan_index_next = scan_index_reg;
+    scan_sum_next = scan_sum_reg;
+    if (alloc_counts) begin
+      unused_next = unused_next - 1'b1;
+    end
+    if (free_counts) begin
+      unused_next = unused_next + 1'b1;
+    end
+
+    if (cfg_apply) begin
+      scan_next = 1'b1;
+      scan_index_next = {PARTID_W{1'b0}};
+      scan_sum_next = {UnusedW{1'b0}};
+    end else if (scan_reg) begin
+      scan_sum_next = scan_sum_reg + {{(UnusedW - CountW) {1'b0}}, scan_unused};
+      if (alloc_counts) begin
+        scan_sum_next = scan_sum_next - 1'b1;
+      end
+      if (free_counts) begin
+        scan_sum_next = scan_sum_next + 1'b1;
+      end
+      scan_index_next = scan_index_reg + 1'b1;
+      if (scan_index_reg == LastPartid) begin
+        scan_next   = 1'b0;
+        unused_next = scan_sum_next;
+      end
+    end
+  end
+
+  // Flags for the next cycle
+  always @(*) begin : b_flags
+    integer partid;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      alloc_ok_next[partid] = (total_next < NumMshr)
+          && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
+          && ((used_next[partid*CountW+:CountW] < cfg_mshr_reserve[partid*CountW+:CountW])
+              || pool_open);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {(NUM_PARTIDS * CountW) {1'b0}};
+      total_reg <= {CountW{1'b0}};
+      unused_reg <= {UnusedW{1'b0}};
+      scan_reg <= 1'b0;
+      scan_index_reg <= {PARTID_W{1'b0}};
+      scan_sum_reg <= {UnusedW{1'b0}};
+      alloc_ok_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      used_reg <= used_next;
+      total_reg <= total_next;
+      unused_reg <= unused_next;
+      scan_reg <= scan_next;
+      scan_index_reg <= scan_index_next;
+      scan_sum_reg <= scan_sum_next;
+      alloc_ok_reg <= alloc_ok_next;
+    end
+  end
+
+  assign alloc_ok = alloc_ok_reg;
+
+endmodule

@@ -1,0 +1,538 @@
+`include "bll_defs.vh"
+
+// The 72 line buffers with their byte masks and read-target lists. Memory and
+// copy data go to a fill RAM by beat, merged writes to a line-wide merge RAM,
+// and every read picks each byte from one of them by the mask. The merge RAM is
+// kept three times so that the merge read-modify-write, the data unit port and
+// the target and write-through port each own a read port.
+module bll_mshr_lb #(
+    parameter integer DATA_W     = 256,
+    parameter integer PARTID_W   = 5,
+    parameter integer BEATS      = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W     = (BEATS > 2) ? 2 : 1,
+    parameter integer WORDS_BEAT = DATA_W / 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // T4 operations
+    input wire                       alloc_read_valid,
+    input wire                       alloc_line_valid,
+    input wire [  `BLL_LB_IDX_W-1:0] alloc_lb,
+    input wire                       add_read_valid,
+    input wire                       merge_valid,
+    input wire [  `BLL_LB_IDX_W-1:0] mop_lb,
+    input wire [  `BLL_HANDLE_W-1:0] mop_handle,
+    input wire [       PARTID_W-1:0] mop_partid,
+    input wire [`BLL_LINE_BYTES-1:0] mop_mask,
+    input wire [ `BLL_LINE_BITS-1:0] mop_wdata,
+
+    // state of one line buffer for the fill pass and for FILL_DONE
+    input  wire [  `BLL_LB_IDX_W-1:0] req_lb,
+    output wire                       req_dirty,
+    output wire                       req_full,
+    output wire                       req_err,
+    output wire                       fd_dirty,
+    output wire                       fd_full,
+    output wire                       fd_err,
+    output wire [`BLL_LINE_BYTES-1:0] fd_mask,
+    output wire [       PARTID_W-1:0] fd_writer,
+    output wire [    `BLL_NUM_LB-1:0] lb_tgt_full,
+    output wire [    `BLL_NUM_LB-1:0] lb_tgt_empty,
+    input  wire [  `BLL_LB_IDX_W-1:0] poison_lb,
+    output wire                       poison_seen,
+
+    // memory R beats
+    input  wire                     mem_r_valid,
+    input  wire [`BLL_LB_IDX_W-1:0] r_lb,
+    input  wire [       BEAT_W-1:0] mem_r_beat,
+    input  wire [       DATA_W-1:0] mem_r_data,
+    input  wire [   WORDS_BEAT-1:0] mem_r_poison,
+    input  wire                     mem_r_err,
+    output wire                     r_read_err,
+    output wire                     r_poison,
+
+    // copy data from the writeback buffer
+    input  wire                     copy_wr_valid,
+    output wire                     copy_wr_ready,
+    input  wire [`BLL_LB_IDX_W-1:0] copy_wr_lb,
+    input  wire [       BEAT_W-1:0] copy_wr_beat,
+    input  wire [       DATA_W-1:0] copy_wr_data,
+    input  wire [   WORDS_BEAT-1:0] copy_wr_poison,
+
+    // data unit port
+    input  wire                     lb_rd_valid,
+    input  wire [`BLL_LB_IDX_W-1:0] lb_rd_lb,
+    input  wire [       BEAT_W-1:0] lb_rd_beat,
+    output wire [       DATA_W-1:0] lb_rd_data,
+
+    // read targets
+    input  wire [              `BLL_NUM_FQ-1:0] fq_serve,
+    input  wire [`BLL_NUM_FQ*`BLL_LB_IDX_W-1:0] fq_lb_flat,
+    output wire                                 fq_rd_valid,
+    input  wire                                 fq_rd_ready,
+    output wire [            `BLL_HANDLE_W-1:0] fq_rd_handle,
+    output wire [                   BEAT_W-1:0] fq_rd_beat,
+    output wire [                   DATA_W-1:0] fq_rd_data,
+    output wire                                 fq_rd_err,
+    output wire                                 target_event,
+
+    // write-through copies into the writeback buffer
+    input  wire                      wt_req_valid,
+    output wire                      wt_req_ready,
+    input  wire [ `BLL_LB_IDX_W-1:0] wt_req_lb,
+    input  wire [`BLL_WBB_IDX_W-1:0] wt_req_wbb,
+    input  wire [ `BLL_FQ_IDX_W-1:0] wt_req_fq,
+    output wire                      wt_wr_valid,
+    input  wire                      wt_wr_ready,
+    output wire [`BLL_WBB_IDX_W-1:0] wt_wr_wbb,
+    output wire [`BLL_LINE_BITS-1:0] wt_wr_data,
+    output wire                      wt_done_valid,
+    output wire [ `BLL_FQ_IDX_W-1:0] wt_done_fq
+);
+
+  localparam integer NumLb = `BLL_NUM_LB;
+  localparam integer NumFq = `BLL_NUM_FQ;
+  localparam integer NumTargets = `BLL_NUM_TARGETS;
+  localparam integer LbW = `BLL_LB_IDX_W;
+  localparam integer FqW = `BLL_FQ_IDX_W;
+  localparam integer HandleW = `BLL_HANDLE_W;
+  localparam integer WbbW = `BLL_WBB_IDX_W;
+  localparam integer LineBits = `BLL_LINE_BITS;
+  localparam integer LineBytes = `BLL_LINE_BYTES;
+  localparam integer BeatBytes = DATA_W / 8;
+  localparam integer CountW = 4;
+  localparam integer RowW = LbW + BEAT_W;
+  localparam integer FifoDepth = 4;
+  localparam integer FifoW = HandleW + BEAT_W + DATA_W + 1;
+  localparam integer FifoCountW = $clog2(FifoDepth + 1);
+  localparam [FifoCountW:0] FifoLimit = FifoDepth[FifoCountW:0];
+  localparam [CountW-1:0] FullCount = NumTargets[CountW-1:0];
+  localparam integer LastBeatValue = BEATS - 1;
+  localparam [BEAT_W-1:0] LastBeat = LastBeatValue[BEAT_W-1:0];
+
+  // Per line buffer state
+  reg [LineBytes-1:0] mask_reg[0:NumLb-1];
+  reg [HandleW-1:0] target_reg[0:NumLb*NumTargets-1];
+  reg [CountW-1:0] count_reg[0:NumLb-1];
+  reg [NumLb-1:0] read_err_reg;
+  reg [NumLb-1:0] poison_reg;
+  reg [PARTID_W-1:0] writer_reg[0:NumLb-1];
+
+
+  function automatic [DATA_W-1:0] pick_bytes;
+    input [BeatBytes-1:0] select;
+    input [DATA_W-1:0] when_set;
+    input [DATA_W-1:0] when_clear;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < BeatBytes; byte_index = byte_index + 1) begin
+        pick_bytes[byte_index*8+:8] = select[byte_index] ? when_set[byte_index*8+:8]
+            : when_clear[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  function automatic [LineBits-1:0] merge_line;
+    input [LineBytes-1:0] select;
+    input [LineBits-1:0] when_set;
+    input [LineBits-1:0] when_clear;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < LineBytes; byte_index = byte_index + 1) begin
+        merge_line[byte_index*8+:8] = select[byte_index] ? when_set[byte_index*8+:8]
+            : when_clear[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  // Flags
+  genvar lb_index;
+  generate
+    for (lb_index = 0; lb_index < NumLb; lb_index = lb_index + 1) begin : g_flags
+      assign lb_tgt_full[lb_index]  = (count_reg[lb_index] == FullCount);
+      assign lb_tgt_empty[lb_index] = (count_reg[lb_index] == {CountW{1'b0}});
+    end
+  endgenerate
+
+  wire [LineBytes-1:0] req_mask = mask_reg[req_lb];
+  assign req_dirty = |req_mask;
+  assign req_full = &req_mask;
+  assign req_err = read_err_reg[req_lb] || poison_reg[req_lb];
+
+  assign fd_mask = mask_reg[mop_lb];
+  assign fd_dirty = |fd_mask;
+  assign fd_full = &fd_mask;
+  assign fd_err = read_err_reg[mop_lb] || poison_reg[mop_lb];
+  assign fd_writer = writer_reg[mop_lb];
+  assign poison_seen = poison_reg[poison_lb];
+
+  assign r_read_err = read_err_reg[r_lb] || mem_r_err;
+  assign r_poison = poison_reg[r_lb] || (|mem_r_poison);
+
+  // Merge pipeline. The merge RAM is read in the operation's cycle and
+  // written one cycle later, so a merge right behind another one to the same
+  // buffer takes the line from the forwarding register.
+  reg merge_s1_reg;
+  reg merge_s1_alloc_reg;
+  reg [LbW-1:0] merge_s1_lb_reg;
+  reg [LineBytes-1:0] merge_s1_mask_reg;
+  reg [LineBits-1:0] merge_s1_data_reg;
+  reg [PARTID_W-1:0] merge_s1_partid_reg;
+  reg last_valid_reg;
+  reg [LbW-1:0] last_lb_reg;
+  reg [LineBits-1:0] last_line_reg;
+
+  // RAM enables from internal state are gated by reset, because the RAM
+  // wrapper checkers also run while reset is asserted.
+  wire merge_write = rst_n && merge_s1_reg;
+  wire [LineBits-1:0] merge_old_data;
+  wire use_last = last_valid_reg && (last_lb_reg == merge_s1_lb_reg);
+  wire [LineBits-1:0] merge_base = use_last ? last_line_reg : merge_old_data;
+  wire [LineBits-1:0] merge_result = merge_s1_alloc_reg ? merge_s1_data_reg : merge_line(
+      merge_s1_mask_reg, merge_s1_data_reg, merge_base
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_s1_reg   <= 1'b0;
+      last_valid_reg <= 1'b0;
+    end else begin
+      merge_s1_reg   <= merge_valid || alloc_line_valid;
+      last_valid_reg <= merge_s1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    merge_s1_alloc_reg <= alloc_line_valid;
+    merge_s1_lb_reg <= alloc_line_valid ? alloc_lb : mop_lb;
+    merge_s1_mask_reg <= mop_mask;
+    merge_s1_data_reg <= mop_wdata;
+    merge_s1_partid_reg <= mop_partid;
+    last_lb_reg <= merge_s1_lb_reg;
+    last_line_reg <= merge_result;
+  end
+
+  bll_ram_1r1w #(
+      .DEPTH(NumLb),
+      .WIDTH(LineBits)
+  ) u_merge_ram (
+      .clk  (clk),
+      .we   (merge_write),
+      .waddr(merge_s1_lb_reg),
+      .wdata(merge_result),
+      .re   (merge_valid),
+      .raddr(mop_lb),
+      .rdata(merge_old_data)
+  );
+
+  // Line buffer state updates
+  wire copy_write = rst_n && copy_wr_valid && !mem_r_valid;
+  wire serve_target_done;
+  wire [CountW-1:0] serve_count;
+  wire [LbW-1:0] serve_lb;
+
+  always @(posedge clk) begin : b_counts
+    integer index;
+
+    if (!rst_n) begin
+      for (index = 0; index < NumLb; index = index + 1) begin
+        count_reg[index] <= {CountW{1'b0}};
+      end
+    end else begin
+      if (alloc_read_valid) begin
+        count_reg[alloc_lb] <= {{(CountW - 1) {1'b0}}, 1'b1};
+      end
+      if (alloc_line_valid) begin
+        count_reg[alloc_lb] <= {CountW{1'b0}};
+      end
+      if (add_read_valid) begin
+        count_reg[mop_lb] <= count_reg[mop_lb] + 1'b1;
+      end
+      if (serve_target_done) begin
+        count_reg[serve_lb] <= serve_count - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_read_valid) begin
+      target_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_handle;
+      mask_reg[alloc_lb] <= {LineBytes{1'b0}};
+      writer_reg[alloc_lb] <= mop_partid;
+      read_err_reg[alloc_lb] <= 1'b0;
+      poison_reg[alloc_lb] <= 1'b0;
+    end
+    if (alloc_line_valid) begin
+      writer_reg[alloc_lb]   <= mop_partid;
+      read_err_reg[alloc_lb] <= 1'b0;
+      poison_reg[alloc_lb]   <= 1'b0;
+    end
+    if (add_read_valid) begin
+      target_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_handle;
+    end
+    if (merge_s1_reg) begin
+      mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}}
+          : (mask_reg[merge_s1_lb_reg] | merge_s1_mask_reg);
+      writer_reg[merge_s1_lb_reg] <= merge_s1_partid_reg;
+    end
+    if (mem_r_valid) begin
+      read_err_reg[r_lb] <= r_read_err;
+      poison_reg[r_lb]   <= r_poison;
+    end
+    if (copy_write) begin
+      poison_reg[copy_wr_lb] <= poison_reg[copy_wr_lb] || (|copy_wr_poison);
+    end
+  end
+
+  // Fill RAM writes, memory beats first
+  wire fill_we = mem_r_valid || copy_write;
+  wire [RowW-1:0] fill_waddr = mem_r_valid ? {r_lb, mem_r_beat} : {copy_wr_lb, copy_wr_beat};
+  wire [DATA_W-1:0] fill_wdata = mem_r_valid ? mem_r_data : copy_wr_data;
+
+  assign copy_wr_ready = !mem_r_valid;
+
+  // Data unit port
+  wire [DATA_W-1:0] port_l_fill;
+  wire [LineBits-1:0] port_l_merge;
+  reg [BEAT_W-1:0] port_l_beat_reg;
+  reg [BeatBytes-1:0] port_l_mask_reg;
+  wire [LineBytes-1:0] lb_rd_mask = mask_reg[lb_rd_lb];
+
+  always @(posedge clk) begin
+    if (lb_rd_valid) begin
+      port_l_beat_reg <= lb_rd_beat;
+      port_l_mask_reg <= lb_rd_mask[lb_rd_beat*BeatBytes+:BeatBytes];
+    end
+  end
+
+  bll_ram_1r1w #(
+      .DEPTH(NumLb * BEATS),
+      .WIDTH(DATA_W)
+  ) u_fill_ram_l (
+      .clk  (clk),
+      .we   (fill_we),
+      .waddr(fill_waddr),
+      .wdata(fill_wdata),
+      .re   (lb_rd_valid),
+      .raddr({lb_rd_lb, lb_rd_beat}),
+      .rdata(port_l_fill)
+  );
+
+  bll_ram_1r1w #(
+      .DEPTH(NumLb),
+      .WIDTH(LineBits)
+  ) u_merge_ram_l (
+      .clk  (clk),
+      .we   (merge_write),
+      .waddr(merge_s1_lb_reg),
+      .wdata(merge_result),
+      .re   (lb_rd_valid),
+      .raddr(lb_rd_lb),
+      .rdata(port_l_merge)
+  );
+
+  assign lb_rd_data = pick_bytes(
+      port_l_mask_reg, port_l_merge[port_l_beat_reg*DATA_W+:DATA_W], port_l_fill
+  );
+
+  // Target and write-through port. A write-through copy reads every beat of
+  // its line and then writes the assembled line in one go.
+  reg wt_busy_reg;
+  reg wt_read_done_reg;
+  reg wt_writing_reg;
+  reg [BEAT_W-1:0] wt_beat_reg;
+  reg [LbW-1:0] wt_lb_reg;
+  reg [WbbW-1:0] wt_wbb_reg;
+  reg [FqW-1:0] wt_fq_reg;
+  reg [LineBits-1:0] wt_line_reg;
+  reg wt_done_reg;
+
+  reg serve_active_reg;
+  reg [LbW-1:0] serve_lb_reg;
+  reg [BEAT_W-1:0] serve_beat_reg;
+
+  reg q_valid_reg;
+  reg q_serve_reg;
+  reg q_last_reg;
+  reg [BEAT_W-1:0] q_beat_reg;
+  reg [HandleW-1:0] q_handle_reg;
+  reg q_err_reg;
+  reg [BeatBytes-1:0] q_mask_reg;
+
+  wire [DATA_W-1:0] port_q_fill;
+  wire [LineBits-1:0] port_q_merge;
+  wire [DATA_W-1:0] port_q_data = pick_bytes(
+      q_mask_reg, port_q_merge[q_beat_reg*DATA_W+:DATA_W], port_q_fill
+  );
+
+  wire [FifoCountW-1:0] fifo_count;
+  wire fifo_ready;
+  wire [FifoCountW:0] fifo_used = {1'b0, fifo_count} + {{FifoCountW{1'b0}}, q_valid_reg};
+  wire fifo_room = (fifo_used < FifoLimit) && fifo_ready;
+
+  // Serve the first closed entry that still has targets, one target at a time
+  reg [FqW:0] serve_pick_comb;
+  reg [LbW-1:0] serve_pick_lb;
+
+  always @(*) begin : b_serve_pick
+    integer index;
+
+    serve_pick_comb = {1'b0, {FqW{1'b0}}};
+    serve_pick_lb   = {LbW{1'b0}};
+    for (index = NumFq - 1; index >= 0; index = index - 1) begin
+      if (fq_serve[index] && (count_reg[fq_lb_flat[index*LbW+:LbW]] != {CountW{1'b0}})) begin
+        serve_pick_comb = {1'b1, index[FqW-1:0]};
+        serve_pick_lb   = fq_lb_flat[index*LbW+:LbW];
+      end
+    end
+  end
+
+  wire wt_read = wt_busy_reg && !wt_read_done_reg;
+  wire serve_has_work = serve_active_reg || serve_pick_comb[FqW];
+  assign serve_lb = serve_active_reg ? serve_lb_reg : serve_pick_lb;
+  wire serve_read = !wt_read && serve_has_work && fifo_room;
+  assign serve_count = count_reg[serve_lb];
+  assign serve_target_done = serve_read && (serve_beat_reg == LastBeat);
+  wire [LineBytes-1:0] serve_mask = mask_reg[serve_lb];
+  wire [LineBytes-1:0] wt_mask = mask_reg[wt_lb_reg];
+  wire [LbW-1:0] port_q_lb = wt_read ? wt_lb_reg : serve_lb;
+  wire [BEAT_W-1:0] port_q_beat = wt_read ? wt_beat_reg : serve_beat_reg;
+  wire port_q_read = rst_n && (wt_read || serve_read);
+  wire [LineBytes-1:0] port_q_mask = wt_read ? wt_mask : serve_mask;
+  wire [`BLL_TARGET_IDX_W-1:0] serve_slot = serve_count[`BLL_TARGET_IDX_W-1:0] - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      serve_active_reg <= 1'b0;
+      serve_beat_reg <= {BEAT_W{1'b0}};
+      q_valid_reg <= 1'b0;
+    end else begin
+      q_valid_reg <= port_q_read;
+      if (serve_read) begin
+        serve_beat_reg   <= serve_beat_reg + 1'b1;
+        serve_active_reg <= !serve_target_done;
+        if (serve_target_done) begin
+          serve_beat_reg <= {BEAT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (serve_read && !serve_active_reg) begin
+      serve_lb_reg <= serve_pick_lb;
+    end
+    if (port_q_read) begin
+      q_serve_reg <= !wt_read;
+      q_beat_reg <= port_q_beat;
+      q_last_reg <= (port_q_beat == LastBeat);
+      q_handle_reg <= target_reg[{serve_lb, serve_slot}];
+      q_err_reg <= (read_err_reg[serve_lb] || poison_reg[serve_lb]) && !(&serve_mask);
+      q_mask_reg <= port_q_mask[port_q_beat*BeatBytes+:BeatBytes];
+    end
+  end
+
+  bll_ram_1r1w #(
+      .DEPTH(NumLb * BEATS),
+      .WIDTH(DATA_W)
+  ) u_fill_ram_q (
+      .clk  (clk),
+      .we   (fill_we),
+      .waddr(fill_waddr),
+      .wdata(fill_wdata),
+      .re   (port_q_read),
+      .raddr({port_q_lb, port_q_beat}),
+      .rdata(port_q_fill)
+  );
+
+  bll_ram_1r1w #(
+      .DEPTH(NumLb),
+      .WIDTH(LineBits)
+  ) u_merge_ram_q (
+      .clk  (clk),
+      .we   (merge_write),
+      .waddr(merge_s1_lb_reg),
+      .wdata(merge_result),
+      .re   (port_q_read),
+      .raddr(port_q_lb),
+      .rdata(port_q_merge)
+  );
+
+  // Read target beats
+  wire fifo_push = q_valid_reg && q_serve_reg;
+  wire [FifoW-1:0] fifo_out;
+
+  bll_fifo #(
+      .DEPTH(FifoDepth),
+      .WIDTH(FifoW)
+  ) u_rd_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(fifo_push),
+      .s_ready(fifo_ready),
+      .s_data({q_handle_reg, q_beat_reg, q_err_reg, port_q_data}),
+      .m_valid(fq_rd_valid),
+      .m_ready(fq_rd_ready),
+      .m_data(fifo_out),
+      .count(fifo_count)
+  );
+
+  assign fq_rd_handle = fifo_out[FifoW-1-:HandleW];
+  assign fq_rd_beat = fifo_out[DATA_W+1+:BEAT_W];
+  assign fq_rd_err = fifo_out[DATA_W];
+  assign fq_rd_data = fifo_out[DATA_W-1:0];
+  assign target_event = serve_target_done;
+
+  // Write-through copy
+  wire wt_capture = q_valid_reg && !q_serve_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wt_busy_reg <= 1'b0;
+      wt_read_done_reg <= 1'b0;
+      wt_writing_reg <= 1'b0;
+      wt_beat_reg <= {BEAT_W{1'b0}};
+      wt_done_reg <= 1'b0;
+    end else begin
+      wt_done_reg <= 1'b0;
+      if (wt_req_valid && !wt_busy_reg) begin
+        wt_busy_reg <= 1'b1;
+        wt_read_done_reg <= 1'b0;
+        wt_writing_reg <= 1'b0;
+        wt_beat_reg <= {BEAT_W{1'b0}};
+      end
+      if (wt_read) begin
+        wt_beat_reg <= wt_beat_reg + 1'b1;
+        wt_read_done_reg <= (wt_beat_reg == LastBeat);
+      end
+      if (wt_capture && q_last_reg) begin
+        wt_writing_reg <= 1'b1;
+      end
+      if (wt_writing_reg && wt_wr_ready) begin
+        wt_busy_reg <= 1'b0;
+        wt_writing_reg <= 1'b0;
+        wt_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wt_req_valid && !wt_busy_reg) begin
+      wt_lb_reg  <= wt_req_lb;
+      wt_wbb_reg <= wt_req_wbb;
+      wt_fq_reg  <= wt_req_fq;
+    end
+    if (wt_capture) begin
+      wt_line_reg[q_beat_reg*DATA_W+:DATA_W] <= port_q_data;
+    end
+  end
+
+  assign wt_req_ready = !wt_busy_reg;
+  assign wt_wr_valid = wt_writing_reg;
+  assign wt_wr_wbb = wt_wbb_reg;
+  assign wt_wr_data = wt_line_reg;
+  assign wt_done_valid = wt_done_reg;
+  assign wt_done_fq = wt_fq_reg;
+
+endmodule

@@ -1,0 +1,292 @@
+`include "bll_defs.vh"
+
+// Checker for bll_mshr, bound with the internal state it needs
+module bll_mshr_sva #(
+    parameter integer DATA_W      = 256,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [NUM_PARTIDS*7-1:0] cfg_mshr_cap,
+    input wire [NUM_PARTIDS*7-1:0] cfg_mshr_reserve,
+    input wire                     cfg_apply,
+
+    input wire                      mop_valid,
+    input wire [    `BLL_MOP_W-1:0] mop_op,
+    input wire [   `BLL_LINE_W-1:0] mop_line,
+    input wire [      PARTID_W-1:0] mop_partid,
+    input wire [ `BLL_LB_IDX_W-1:0] mop_lb,
+    input wire                      mop_installed,
+    input wire [`BLL_WBB_IDX_W-1:0] mop_wbb,
+    input wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire                      mshr_fq_ok,
+    input wire                      mshr_wbb_ok,
+    input wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
+
+    input wire                      fq_req_valid,
+    input wire                      fq_req_ready,
+    input wire [ `BLL_LB_IDX_W-1:0] fq_req_lb,
+    input wire [   `BLL_LINE_W-1:0] fq_req_line,
+    input wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
+
+    input wire                     fq_rd_valid,
+    input wire                     fq_rd_ready,
+    input wire [`BLL_HANDLE_W-1:0] fq_rd_handle,
+    input wire [       BEAT_W-1:0] fq_rd_beat,
+    input wire [       DATA_W-1:0] fq_rd_data,
+
+    input wire [    NUM_PARTIDS-1:0] mr_pending,
+    input wire                       mr_take,
+    input wire [       PARTID_W-1:0] mr_take_partid,
+    input wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
+    input wire [    `BLL_LINE_W-1:0] mr_line,
+    input wire [    NUM_PARTIDS-1:0] mw_pending,
+    input wire                       mw_take,
+    input wire [       PARTID_W-1:0] mw_take_partid,
+    input wire                       mem_r_valid,
+    input wire [`BLL_MSHR_IDX_W-1:0] mem_r_mshr,
+    input wire                       wbb_release_valid,
+    input wire [ `BLL_WBB_IDX_W-1:0] wbb_release_idx,
+    input wire                       mem_b_valid,
+    input wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
+
+    // internal state
+    input wire [               2:0] mshr_state         [0:`BLL_NUM_MSHR-1],
+    input wire [   `BLL_LINE_W-1:0] mshr_line          [0:`BLL_NUM_MSHR-1],
+    input wire [   `BLL_NUM_FQ-1:0] fq_busy,
+    input wire [   `BLL_NUM_FQ-1:0] fq_closed,
+    input wire [   `BLL_NUM_FQ-1:0] fq_installed,
+    input wire [   `BLL_NUM_FQ-1:0] fq_retire,
+    input wire [   `BLL_NUM_FQ-1:0] fq_fill_done_hit,
+    input wire [   `BLL_LINE_W-1:0] fq_line            [  0:`BLL_NUM_FQ-1],
+    input wire [   `BLL_NUM_LB-1:0] lb_busy,
+    input wire [   `BLL_NUM_LB-1:0] lb_tgt_full,
+    input wire [ `BLL_LB_IDX_W-1:0] alloc_lb,
+    input wire                      fd_err,
+    input wire                      fd_full,
+    input wire [ NUM_PARTIDS*7-1:0] used,
+    input wire [              11:0] unused_total,
+    input wire                      scanning,
+    input wire [               1:0] rec_state          [0:`BLL_NUM_WREC-1],
+    input wire [   `BLL_LINE_W-1:0] rec_line           [0:`BLL_NUM_WREC-1],
+    input wire [  `BLL_NUM_WBB-1:0] wbb_busy,
+    input wire [  `BLL_NUM_WBB-1:0] wbb_released,
+    input wire [  `BLL_NUM_WBB-1:0] pinned,
+    input wire                      credit_grant,
+    input wire [`BLL_WBB_IDX_W-1:0] credit_wbb,
+    input wire                      new_record_from_mop,
+    input wire [`BLL_WBB_IDX_W-1:0] new_wbb
+);
+
+  localparam integer NumMshr = `BLL_NUM_MSHR;
+  localparam integer NumFq = `BLL_NUM_FQ;
+  localparam integer NumWrec = `BLL_NUM_WREC;
+  localparam [2:0] MshrFree = 3'd0;
+  localparam [2:0] MshrIssued = 3'd2;
+  localparam [1:0] RecFree = 2'd0;
+  localparam [1:0] RecSent = 2'd3;
+
+  wire alloc_read = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
+  wire alloc_line = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
+  wire add_read = mop_valid && (mop_op == `BLL_MOP_ADD_READ);
+  wire fill_done = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
+  wire evict = mop_valid && (mop_op == `BLL_MOP_EVICT);
+  wire write_thru = mop_valid && (mop_op == `BLL_MOP_WRITE_THRU);
+
+  // Line and entry summaries
+  reg [NumMshr-1:0] mshr_has_line;
+  reg [NumFq-1:0] fq_has_line;
+  reg [NumWrec-1:0] rec_has_mr_line;
+  reg [NumMshr-1:0] mshr_busy;
+  reg [11:0] unused_sum;
+  integer index;
+
+  always @(*) begin
+    for (index = 0; index < NumMshr; index = index + 1) begin
+      mshr_busy[index] = (mshr_state[index] != MshrFree);
+      mshr_has_line[index] = mshr_busy[index] && (mshr_line[index] == mop_line);
+    end
+    for (index = 0; index < NumFq; index = index + 1) begin
+      fq_has_line[index] = fq_busy[index] && !(fq_closed[index] && fq_installed[index])
+          && (fq_line[index] == mop_line);
+    end
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      rec_has_mr_line[index] = rec_state[index][1] && (rec_line[index] == mr_line);
+    end
+    unused_sum = 12'd0;
+    for (index = 0; index < NUM_PARTIDS; index = index + 1) begin
+      if (cfg_mshr_reserve[index*7+:7] > used[index*7+:7]) begin
+        unused_sum = unused_sum + {5'd0, cfg_mshr_reserve[index*7+:7] - used[index*7+:7]};
+      end
+    end
+  end
+
+  wire [6:0] used_of_mop = used[mop_partid*7+:7];
+  wire [6:0] cap_of_mop = cfg_mshr_cap[mop_partid*7+:7];
+
+  // One MSHR or open fill-queue entry per line
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_read || alloc_line) |-> (mshr_has_line == '0) && (fq_has_line == '0));
+
+  // Exactly one retirement per fill: FILL_DONE finds one entry, and only a
+  // busy entry retires
+  a_fill_done_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> $onehot(fq_fill_done_hit));
+  a_retire_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (fq_retire & ~(fq_busy & fq_closed)) == '0);
+
+  // Counts within caps
+  a_alloc_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_read |-> (used_of_mop < cap_of_mop));
+  a_unused_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!scanning && !cfg_apply) |-> (unused_total == unused_sum));
+
+  // Operations only when the levels allowed them
+  a_alloc_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_read |-> mshr_alloc_ok[mop_partid]);
+  a_fq_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_line |-> mshr_fq_ok);
+  a_wbb_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_thru || evict) |-> mshr_wbb_ok);
+  a_evict_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) evict |-> (mop_wbb == mshr_wbb_free));
+  a_add_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) add_read |-> !lb_tgt_full[mop_lb] && lb_busy[mop_lb]);
+  a_fill_done_good :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_done && mop_installed) |-> !(fd_err && !fd_full));
+  a_new_lb_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_read || alloc_line) |-> !lb_busy[alloc_lb]);
+
+  // No memory read while a write record of the line is valid
+  a_read_after_records :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> (rec_has_mr_line == '0));
+
+  // Egress and memory handshakes
+  a_mr_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mr_pending[mr_take_partid]);
+  a_mw_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) mw_take |-> mw_pending[mw_take_partid]);
+  a_r_for_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_r_valid |-> (mshr_state[mem_r_mshr] == MshrIssued));
+  a_mr_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mshr_busy[mr_mshr]);
+  a_b_for_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> (rec_state[mem_b_wrec] == RecSent));
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbb_release_valid |-> wbb_busy[wbb_release_idx] && !wbb_released[wbb_release_idx]);
+
+  // Pinned or busy entries are never handed out again
+  a_credit_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_grant |-> !wbb_busy[credit_wbb] && !pinned[credit_wbb]);
+  a_op_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_record_from_mop |-> !wbb_busy[new_wbb] && !pinned[new_wbb]);
+  a_entries_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (credit_grant && new_record_from_mop) |-> (credit_wbb != new_wbb));
+  a_record_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> (rec_state[mem_b_wrec] != RecFree));
+
+  // Valid/ready channels hold their payload
+  a_fq_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fq_req_valid && !fq_req_ready) |=> fq_req_valid && $stable(
+      fq_req_lb
+  ) && $stable(
+      fq_req_line
+  ) && $stable(
+      fq_req_wbb
+  ));
+  a_fq_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fq_rd_valid && !fq_rd_ready) |=> fq_rd_valid && $stable(
+      fq_rd_handle
+  ) && $stable(
+      fq_rd_beat
+  ) && $stable(
+      fq_rd_data
+  ));
+
+endmodule
+
+bind bll_mshr bll_mshr_sva #(
+    .DATA_W(DATA_W),
+    .PARTID_W(PARTID_W),
+    .NUM_PARTIDS(NUM_PARTIDS),
+    .BEATS(BEATS),
+    .BEAT_W(BEAT_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_mshr_cap(cfg_mshr_cap),
+    .cfg_mshr_reserve(cfg_mshr_reserve),
+    .cfg_apply(cfg_apply),
+    .mop_valid(mop_valid),
+    .mop_op(mop_op),
+    .mop_line(mop_line),
+    .mop_partid(mop_partid),
+    .mop_lb(mop_lb),
+    .mop_installed(mop_installed),
+    .mop_wbb(mop_wbb),
+    .mshr_alloc_ok(mshr_alloc_ok),
+    .mshr_fq_ok(mshr_fq_ok),
+    .mshr_wbb_ok(mshr_wbb_ok),
+    .mshr_wbb_free(mshr_wbb_free),
+    .fq_req_valid(fq_req_valid),
+    .fq_req_ready(fq_req_ready),
+    .fq_req_lb(fq_req_lb),
+    .fq_req_line(fq_req_line),
+    .fq_req_wbb(fq_req_wbb),
+    .fq_rd_valid(fq_rd_valid),
+    .fq_rd_ready(fq_rd_ready),
+    .fq_rd_handle(fq_rd_handle),
+    .fq_rd_beat(fq_rd_beat),
+    .fq_rd_data(fq_rd_data),
+    .mr_pending(mr_pending),
+    .mr_take(mr_take),
+    .mr_take_partid(mr_take_partid),
+    .mr_mshr(mr_mshr),
+    .mr_line(mr_line),
+    .mw_pending(mw_pending),
+    .mw_take(mw_take),
+    .mw_take_partid(mw_take_partid),
+    .mem_r_valid(mem_r_valid),
+    .mem_r_mshr(mem_r_mshr),
+    .wbb_release_valid(wbb_release_valid),
+    .wbb_release_idx(wbb_release_idx),
+    .mem_b_valid(mem_b_valid),
+    .mem_b_wrec(mem_b_wrec),
+    .mshr_state(u_table.mshr_state_reg),
+    .mshr_line(u_table.mshr_line_reg),
+    .fq_busy(u_table.fq_busy_reg),
+    .fq_closed(u_table.fq_closed_vec),
+    .fq_installed(u_table.fq_installed_reg),
+    .fq_retire(u_table.fq_retire_vec),
+    .fq_fill_done_hit(u_table.fq_fill_done_hit),
+    .fq_line(u_table.fq_line_reg),
+    .lb_busy(u_table.lb_busy_reg),
+    .lb_tgt_full(lb_tgt_full),
+    .alloc_lb(alloc_lb),
+    .fd_err(fd_err),
+    .fd_full(fd_full),
+    .used(u_alloc.used_reg),
+    .unused_total(u_alloc.unused_reg),
+    .scanning(u_alloc.scan_reg),
+    .rec_state(u_wbb.rec_state_reg),
+    .rec_line(u_wbb.rec_line_reg),
+    .wbb_busy(u_wbb.wbb_busy_reg),
+    .wbb_released(u_wbb.wbb_released_reg),
+    .pinned(u_wbb.pinned_vec),
+    .credit_grant(credit_grant),
+    .credit_wbb(credit_wbb),
+    .new_record_from_mop(u_wbb.new_record_from_mop),
+    .new_wbb(u_wbb.new_wbb)
+);

@@ -1,0 +1,653 @@
+`include "bll_defs.vh"
+
+// The 32-entry writeback buffer and the 64 write records. A buffer entry holds
+// line data until the egress releases it after the last W beat, and its record
+// holds the line address until memory's B. Records of one line go to memory in
+// allocation order, and a miss waits on every record of its line that was valid
+// when it was allocated, which is a level that a B simply clears.
+module bll_mshr_wbb #(
+    parameter integer DATA_W      = 256,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
+    parameter integer WORDS_BEAT  = DATA_W / 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CAM query (T2) and registered result (T3)
+    input  wire                      cam_valid,
+    input  wire [   `BLL_LINE_W-1:0] cam_line,
+    output wire                      cam_wrec_hit,
+    output wire                      cam_wrec_full,
+    output wire [`BLL_WBB_IDX_W-1:0] cam_wrec_wbb,
+
+    // T4 operations
+    input wire                       write_thru_valid,
+    input wire                       evict_valid,
+    input wire                       alloc_read_valid,
+    input wire                       alloc_read_copy,
+    input wire [`BLL_MSHR_IDX_W-1:0] alloc_mshr,
+    input wire [    `BLL_LINE_W-1:0] mop_line,
+    input wire [       PARTID_W-1:0] mop_partid,
+    input wire [`BLL_LINE_BYTES-1:0] mop_mask,
+    input wire [ `BLL_LINE_BITS-1:0] mop_wdata,
+    input wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
+    input wire [ `BLL_WBB_IDX_W-1:0] mop_wbb,
+    input wire [    `BLL_LINE_W-1:0] mop_victim_line,
+    input wire [       PARTID_W-1:0] mop_victim_partid,
+
+    // levels
+    output wire                      mshr_wbb_ok,
+    output wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
+    output wire [ `BLL_NUM_MSHR-1:0] mshr_blocked,
+
+    // fill credits
+    input  wire                       credit_req,
+    output wire                       credit_grant,
+    output wire [ `BLL_WBB_IDX_W-1:0] credit_wbb,
+    output wire [`BLL_WREC_IDX_W-1:0] credit_wrec,
+    input  wire                       conv_valid,
+    input  wire [                1:0] conv_kind,
+    input  wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
+    input  wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
+    input  wire [    `BLL_LINE_W-1:0] conv_line,
+    input  wire [       PARTID_W-1:0] conv_partid,
+    input  wire [`BLL_LINE_BYTES-1:0] conv_mask,
+
+    // write-through lines from the line buffers
+    input  wire                      wt_wr_valid,
+    output wire                      wt_wr_ready,
+    input  wire [`BLL_WBB_IDX_W-1:0] wt_wr_wbb,
+    input  wire [`BLL_LINE_BITS-1:0] wt_wr_data,
+
+    // victim rows from the data unit
+    input wire                      wbb_wr_valid,
+    input wire [`BLL_WBB_IDX_W-1:0] wbb_wr_idx,
+    input wire [        BEAT_W-1:0] wbb_wr_beat,
+    input wire [        DATA_W-1:0] wbb_wr_data,
+    input wire [    WORDS_BEAT-1:0] wbb_wr_poison,
+    input wire                      wbb_wr_last,
+
+    // memory writes
+    output wire [    NUM_PARTIDS-1:0] mw_pending,
+    output wire [    NUM_PARTIDS-1:0] mw_urgent,
+    input  wire                       mw_take,
+    input  wire [       PARTID_W-1:0] mw_take_partid,
+    output wire [`BLL_WREC_IDX_W-1:0] mw_wrec,
+    output wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
+    output wire [    `BLL_LINE_W-1:0] mw_line,
+    output wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    input  wire                       wbb_rd_valid,
+    input  wire [ `BLL_WBB_IDX_W-1:0] wbb_rd_idx,
+    input  wire [         BEAT_W-1:0] wbb_rd_beat,
+    output wire [         DATA_W-1:0] wbb_rd_data,
+    output wire [     WORDS_BEAT-1:0] wbb_rd_poison,
+    input  wire                       wbb_release_valid,
+    input  wire [ `BLL_WBB_IDX_W-1:0] wbb_release_idx,
+    input  wire                       mem_b_valid,
+    input  wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
+    input  wire                       mem_b_err,
+    output wire                       b_err_valid,
+    output wire [    `BLL_LINE_W-1:0] b_err_line,
+    output wire [       PARTID_W-1:0] b_err_partid,
+
+    // copies into the line buffers
+    input  wire                       copy_req_valid,
+    output wire                       copy_req_ready,
+    input  wire [`BLL_MSHR_IDX_W-1:0] copy_req_mshr,
+    input  wire [  `BLL_LB_IDX_W-1:0] copy_req_lb,
+    input  wire [ `BLL_WBB_IDX_W-1:0] copy_req_wbb,
+    output wire                       copy_done_valid,
+    output wire [`BLL_MSHR_IDX_W-1:0] copy_done_mshr,
+    output wire [  `BLL_LB_IDX_W-1:0] copy_done_lb,
+    output wire                       copy_wr_valid,
+    input  wire                       copy_wr_ready,
+    output wire [  `BLL_LB_IDX_W-1:0] copy_wr_lb,
+    output wire [         BEAT_W-1:0] copy_wr_beat,
+    output wire [         DATA_W-1:0] copy_wr_data,
+    output wire [     WORDS_BEAT-1:0] copy_wr_poison
+);
+
+  localparam integer NumWbb = `BLL_NUM_WBB;
+  localparam integer NumWrec = `BLL_NUM_WREC;
+  localparam integer NumMshr = `BLL_NUM_MSHR;
+  localparam integer WbbW = `BLL_WBB_IDX_W;
+  localparam integer WrecW = `BLL_WREC_IDX_W;
+  localparam integer MshrW = `BLL_MSHR_IDX_W;
+  localparam integer LbW = `BLL_LB_IDX_W;
+  localparam integer LineW = `BLL_LINE_W;
+  localparam integer LineBits = `BLL_LINE_BITS;
+  localparam integer LineBytes = `BLL_LINE_BYTES;
+  localparam integer VictimW = DATA_W + WORDS_BEAT;
+  localparam integer LastBeatValue = BEATS - 1;
+  localparam [BEAT_W-1:0] LastBeat = LastBeatValue[BEAT_W-1:0];
+
+  localparam [1:0] RecFree = 2'd0;
+  localparam [1:0] RecReserved = 2'd1;
+  localparam [1:0] RecLive = 2'd2;
+  localparam [1:0] RecSent = 2'd3;
+
+  localparam [1:0] ConvReturn = 2'd0;
+  localparam [1:0] ConvVictim = 2'd1;
+  localparam [1:0] ConvMerged = 2'd3;
+
+  // Write records
+  reg [1:0] rec_state_reg[0:NumWrec-1];
+  reg [LineW-1:0] rec_line_reg[0:NumWrec-1];
+  reg [PARTID_W-1:0] rec_partid_reg[0:NumWrec-1];
+  reg [WbbW-1:0] rec_wbb_reg[0:NumWrec-1];
+  reg [WrecW-1:0] rec_older_reg[0:NumWrec-1];
+  reg [MshrW-1:0] rec_link_mshr_reg[0:NumWrec-1];
+  reg [NumWrec-1:0] rec_has_data_reg;
+  reg [NumWrec-1:0] rec_waits_reg;
+  reg [NumWrec-1:0] rec_superseded_reg;
+  reg [NumWrec-1:0] rec_link_reg;
+
+  // Writeback buffer entries
+  reg [NumWbb-1:0] wbb_busy_reg;
+  reg [NumWbb-1:0] wbb_ready_reg;
+  reg [NumWbb-1:0] wbb_from_line_reg;
+  reg [NumWbb-1:0] wbb_released_reg;
+  reg [NumWbb-1:0] wbb_copy_pin_reg;
+  reg [LineBytes-1:0] wbb_mask_reg[0:NumWbb-1];
+  reg [WrecW-1:0] wbb_rec_reg[0:NumWbb-1];
+
+  // Copy engine and read port
+  reg copy_busy_reg;
+  reg copy_wait_reg;
+  reg copy_hold_reg;
+  reg copy_done_reg;
+  reg [BEAT_W-1:0] copy_beat_reg;
+  reg [MshrW-1:0] copy_mshr_reg;
+  reg [LbW-1:0] copy_lb_reg;
+  reg [WbbW-1:0] copy_wbb_reg;
+  reg [DATA_W-1:0] copy_data_reg;
+  reg [WORDS_BEAT-1:0] copy_poison_reg;
+  reg read_from_line_reg;
+  reg [BEAT_W-1:0] read_beat_reg;
+
+
+  function automatic [WbbW:0] first_wbb;
+    input [NumWbb-1:0] vector;
+    integer bit_index;
+    begin
+      first_wbb = {1'b0, {WbbW{1'b0}}};
+      for (bit_index = NumWbb - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vector[bit_index]) begin
+          first_wbb = {1'b1, bit_index[WbbW-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  function automatic [WrecW:0] first_wrec;
+    input [NumWrec-1:0] vector;
+    integer bit_index;
+    begin
+      first_wrec = {1'b0, {WrecW{1'b0}}};
+      for (bit_index = NumWrec - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vector[bit_index]) begin
+          first_wrec = {1'b1, bit_index[WrecW-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Record and entry vectors
+  reg [NumWrec-1:0] rec_free_vec;
+  reg [NumWrec-1:0] rec_live_vec;
+  reg [NumWrec-1:0] rec_b_vec;
+  reg [NumWrec-1:0] cam_match_vec;
+  reg [NumWrec-1:0] op_match_vec;
+  reg [NumWrec-1:0] send_vec;
+  reg [NumWrec-1:0] urgent_vec;
+  reg [NumWrec-1:0] take_vec;
+  reg [NumWrec-1:0] take_urgent_vec;
+  reg [NumMshr-1:0] blocked_vec;
+  reg [NUM_PARTIDS-1:0] pending_vec;
+  reg [NUM_PARTIDS-1:0] urgent_partid_vec;
+  reg [NumWbb-1:0] pinned_vec;
+  reg [NumWbb-1:0] wbb_free_now_vec;
+  reg [NumWbb-1:0] wbb_busy_next;
+  reg [NumWrec-1:0] rec_free_next;
+
+  reg pin_t4_valid_reg;
+  reg [WbbW-1:0] pin_t4_wbb_reg;
+  reg cam_hit_reg;
+  reg cam_full_reg;
+  reg [WbbW-1:0] cam_wbb_reg;
+
+  wire wbb_full = &wbb_busy_reg;
+  wire release_now = wbb_release_valid;
+
+  // Operation key for the T4 record CAM. One operation a cycle uses it.
+  wire new_record_from_mop = write_thru_valid || evict_valid;
+  wire new_record_from_conv = conv_valid && (conv_kind != ConvReturn);
+  wire [LineW-1:0] op_key = evict_valid ? mop_victim_line : (conv_valid ? conv_line : mop_line);
+  wire link_read = alloc_read_valid && !alloc_read_copy;
+
+  always @(*) begin : b_vectors
+    integer index;
+
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      rec_free_vec[index] = (rec_state_reg[index] == RecFree);
+      rec_live_vec[index] = rec_state_reg[index][1];
+      rec_b_vec[index] = mem_b_valid && (mem_b_wrec == index[WrecW-1:0]);
+      cam_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == cam_line);
+      op_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == op_key);
+      send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
+          && wbb_ready_reg[rec_wbb_reg[index]];
+      urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full);
+    end
+
+    blocked_vec = {NumMshr{1'b0}};
+    pending_vec = {NUM_PARTIDS{1'b0}};
+    urgent_partid_vec = {NUM_PARTIDS{1'b0}};
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      if (rec_live_vec[index] && rec_link_reg[index]) begin
+        blocked_vec[rec_link_mshr_reg[index]] = 1'b1;
+      end
+      if (send_vec[index]) begin
+        pending_vec[rec_partid_reg[index]] = 1'b1;
+      end
+      if (urgent_vec[index]) begin
+        urgent_partid_vec[rec_partid_reg[index]] = 1'b1;
+      end
+    end
+  end
+
+  // Kept apart from the pending vectors, which must not depend on the take
+  always @(*) begin : b_take
+    integer index;
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      take_vec[index] = send_vec[index] && (rec_partid_reg[index] == mw_take_partid);
+      take_urgent_vec[index] = take_vec[index] && urgent_vec[index];
+    end
+  end
+
+  assign mshr_blocked = blocked_vec;
+  assign mw_pending = pending_vec;
+  assign mw_urgent = urgent_partid_vec;
+
+  // Memory write take, combinational on mw_take_partid, urgent records first
+  wire [WrecW:0] take_any = first_wrec(take_vec);
+  wire [WrecW:0] take_urgent = first_wrec(take_urgent_vec);
+  wire [WrecW-1:0] take_index = take_urgent[WrecW] ? take_urgent[WrecW-1:0] : take_any[WrecW-1:0];
+  wire take_valid = mw_take && take_any[WrecW];
+
+  assign mw_wrec = take_index;
+  assign mw_wbb  = rec_wbb_reg[take_index];
+  assign mw_line = rec_line_reg[take_index];
+  assign mw_mask = wbb_mask_reg[rec_wbb_reg[take_index]];
+
+  // Youngest record of the CAM line and whether it still holds a whole line
+  wire [WrecW:0] cam_young = first_wrec(cam_match_vec & ~rec_superseded_reg);
+  wire [WrecW-1:0] cam_young_index = cam_young[WrecW-1:0];
+  wire [WbbW-1:0] cam_young_wbb = rec_wbb_reg[cam_young_index];
+  wire cam_young_full = cam_young[WrecW] && rec_has_data_reg[cam_young_index]
+      && wbb_ready_reg[cam_young_wbb] && (&wbb_mask_reg[cam_young_wbb])
+      && !(release_now && (wbb_release_idx == cam_young_wbb));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cam_hit_reg <= 1'b0;
+      cam_full_reg <= 1'b0;
+      cam_wbb_reg <= {WbbW{1'b0}};
+      pin_t4_valid_reg <= 1'b0;
+      pin_t4_wbb_reg <= {WbbW{1'b0}};
+    end else begin
+      cam_hit_reg <= cam_valid && (|cam_match_vec);
+      cam_full_reg <= cam_valid && cam_young_full;
+      cam_wbb_reg <= cam_young_wbb;
+      pin_t4_valid_reg <= cam_full_reg;
+      pin_t4_wbb_reg <= cam_wbb_reg;
+    end
+  end
+
+  assign cam_wrec_hit  = cam_hit_reg;
+  assign cam_wrec_full = cam_full_reg;
+  assign cam_wrec_wbb  = cam_wbb_reg;
+
+  // An entry reported as a copy source stays put through T3 and T4, and a
+  // copy in progress keeps it until the copy ends.
+  always @(*) begin : b_pins
+    integer index;
+
+    for (index = 0; index < NumWbb; index = index + 1) begin
+      pinned_vec[index] = wbb_copy_pin_reg[index]
+          || (cam_full_reg && (cam_wbb_reg == index[WbbW-1:0]))
+          || (pin_t4_valid_reg && (pin_t4_wbb_reg == index[WbbW-1:0]));
+      wbb_free_now_vec[index] = wbb_busy_reg[index] && !pinned_vec[index]
+          && (wbb_released_reg[index] || (release_now && (wbb_release_idx == index[WbbW-1:0])));
+    end
+  end
+
+  // Allocation: an operation takes the first free entry and record, a fill
+  // credit the first or, when an operation takes that one, the second.
+  reg wbb_first_valid_reg;
+  reg [WbbW-1:0] wbb_first_reg;
+  reg wbb_second_valid_reg;
+  reg [WbbW-1:0] wbb_second_reg;
+  reg rec_first_valid_reg;
+  reg [WrecW-1:0] rec_first_reg;
+  reg rec_second_valid_reg;
+  reg [WrecW-1:0] rec_second_reg;
+  reg wbb_ok_reg;
+
+  wire grant_wbb_valid = new_record_from_mop ? wbb_second_valid_reg : wbb_first_valid_reg;
+  wire grant_rec_valid = new_record_from_mop ? rec_second_valid_reg : rec_first_valid_reg;
+  assign credit_grant = credit_req && grant_wbb_valid && grant_rec_valid;
+  assign credit_wbb   = new_record_from_mop ? wbb_second_reg : wbb_first_reg;
+  assign credit_wrec  = new_record_from_mop ? rec_second_reg : rec_first_reg;
+
+  wire [WbbW-1:0] new_wbb = evict_valid ? mop_wbb : wbb_first_reg;
+  wire [WrecW-1:0] new_rec = new_record_from_mop ? rec_first_reg : conv_wrec;
+  wire new_record = new_record_from_mop || new_record_from_conv;
+
+  // The new record waits for the youngest live record of its line
+  wire [WrecW:0] op_young = first_wrec(op_match_vec & ~rec_superseded_reg);
+
+  always @(*) begin
+    wbb_busy_next = (wbb_busy_reg & ~wbb_free_now_vec);
+    rec_free_next = rec_free_vec | rec_b_vec;
+    if (new_record_from_mop) begin
+      wbb_busy_next[new_wbb] = 1'b1;
+      rec_free_next[rec_first_reg] = 1'b0;
+    end
+    if (credit_grant) begin
+      wbb_busy_next[credit_wbb]  = 1'b1;
+      rec_free_next[credit_wrec] = 1'b0;
+    end
+    if (conv_valid && (conv_kind == ConvReturn)) begin
+      wbb_busy_next[conv_wbb]  = 1'b0;
+      rec_free_next[conv_wrec] = 1'b1;
+    end
+  end
+
+  wire [WbbW:0] wbb_first_next = first_wbb(~wbb_busy_next);
+  wire [WbbW:0] wbb_second_next = first_wbb(
+      ~wbb_busy_next & ~({{(NumWbb - 1) {1'b0}}, 1'b1} << wbb_first_next[WbbW-1:0])
+  );
+  wire [WrecW:0] rec_first_next = first_wrec(rec_free_next);
+  wire [WrecW:0] rec_second_next = first_wrec(
+      rec_free_next & ~({{(NumWrec - 1) {1'b0}}, 1'b1} << rec_first_next[WrecW-1:0])
+  );
+
+  // A fill waiting for a credit keeps the last entry for itself
+  wire enough_for_op = wbb_first_next[WbbW] && rec_first_next[WrecW]
+      && (!credit_req || (wbb_second_next[WbbW] && rec_second_next[WrecW]));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wbb_first_valid_reg <= 1'b0;
+      wbb_second_valid_reg <= 1'b0;
+      rec_first_valid_reg <= 1'b0;
+      rec_second_valid_reg <= 1'b0;
+      wbb_ok_reg <= 1'b0;
+    end else begin
+      wbb_first_valid_reg <= wbb_first_next[WbbW];
+      wbb_second_valid_reg <= wbb_second_next[WbbW];
+      rec_first_valid_reg <= rec_first_next[WrecW];
+      rec_second_valid_reg <= rec_second_next[WrecW];
+      wbb_ok_reg <= enough_for_op;
+    end
+    wbb_first_reg  <= wbb_first_next[WbbW-1:0];
+    wbb_second_reg <= wbb_second_next[WbbW-1:0];
+    rec_first_reg  <= rec_first_next[WrecW-1:0];
+    rec_second_reg <= rec_second_next[WrecW-1:0];
+  end
+
+  assign mshr_wbb_ok   = wbb_ok_reg;
+  assign mshr_wbb_free = wbb_first_reg;
+
+  // Record state
+  always @(posedge clk) begin : b_records
+    integer index;
+
+    if (!rst_n) begin
+      for (index = 0; index < NumWrec; index = index + 1) begin
+        rec_state_reg[index] <= RecFree;
+      end
+      rec_link_reg <= {NumWrec{1'b0}};
+      rec_waits_reg <= {NumWrec{1'b0}};
+      rec_has_data_reg <= {NumWrec{1'b0}};
+      rec_superseded_reg <= {NumWrec{1'b0}};
+    end else begin
+      for (index = 0; index < NumWrec; index = index + 1) begin
+        if (rec_waits_reg[index] && mem_b_valid && (rec_older_reg[index] == mem_b_wrec)) begin
+          rec_waits_reg[index] <= 1'b0;
+        end
+        if (link_read && op_match_vec[index]) begin
+          rec_link_reg[index] <= 1'b1;
+        end
+      end
+      if (new_record && op_young[WrecW]) begin
+        rec_superseded_reg[op_young[WrecW-1:0]] <= 1'b1;
+      end
+      if (take_valid) begin
+        rec_state_reg[take_index] <= RecSent;
+      end
+      if (mem_b_valid) begin
+        rec_state_reg[mem_b_wrec] <= RecFree;
+        rec_link_reg[mem_b_wrec]  <= 1'b0;
+      end
+      if (release_now && (rec_wbb_reg[wbb_rec_reg[wbb_release_idx]] == wbb_release_idx)) begin
+        rec_has_data_reg[wbb_rec_reg[wbb_release_idx]] <= 1'b0;
+      end
+      if (credit_grant) begin
+        rec_state_reg[credit_wrec] <= RecReserved;
+        rec_link_reg[credit_wrec] <= 1'b0;
+        rec_waits_reg[credit_wrec] <= 1'b0;
+        rec_superseded_reg[credit_wrec] <= 1'b0;
+        rec_has_data_reg[credit_wrec] <= 1'b0;
+      end
+      if (conv_valid && (conv_kind == ConvReturn)) begin
+        rec_state_reg[conv_wrec] <= RecFree;
+      end
+      if (new_record) begin
+        rec_state_reg[new_rec] <= RecLive;
+        rec_link_reg[new_rec] <= 1'b0;
+        rec_waits_reg[new_rec] <= op_young[WrecW];
+        rec_superseded_reg[new_rec] <= 1'b0;
+        rec_has_data_reg[new_rec] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_record_fields
+    integer index;
+
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      if (link_read && op_match_vec[index]) begin
+        rec_link_mshr_reg[index] <= alloc_mshr;
+      end
+    end
+    if (new_record) begin
+      rec_line_reg[new_rec] <= op_key;
+      rec_partid_reg[new_rec] <= new_record_from_mop ?
+          (evict_valid ? mop_victim_partid : mop_partid) : conv_partid;
+      rec_older_reg[new_rec] <= op_young[WrecW-1:0];
+    end
+    if (new_record_from_mop) begin
+      rec_wbb_reg[new_rec] <= new_wbb;
+    end
+    if (credit_grant) begin
+      rec_wbb_reg[credit_wrec] <= credit_wbb;
+    end
+  end
+
+  // Writeback buffer entries
+  wire line_ram_mop_write = write_thru_valid;
+  assign wt_wr_ready = !line_ram_mop_write;
+  wire line_ram_wt_write = wt_wr_valid && !line_ram_mop_write;
+
+  always @(posedge clk) begin : b_entries
+    integer index;
+
+    if (!rst_n) begin
+      wbb_busy_reg <= {NumWbb{1'b0}};
+      wbb_ready_reg <= {NumWbb{1'b0}};
+      wbb_released_reg <= {NumWbb{1'b0}};
+      wbb_copy_pin_reg <= {NumWbb{1'b0}};
+    end else begin
+      wbb_busy_reg <= wbb_busy_next;
+      for (index = 0; index < NumWbb; index = index + 1) begin
+        if (wbb_free_now_vec[index]) begin
+          wbb_released_reg[index] <= 1'b0;
+          wbb_ready_reg[index] <= 1'b0;
+        end
+      end
+      if (release_now && pinned_vec[wbb_release_idx]) begin
+        wbb_released_reg[wbb_release_idx] <= 1'b1;
+      end
+      if (wbb_wr_valid && wbb_wr_last) begin
+        wbb_ready_reg[wbb_wr_idx] <= 1'b1;
+      end
+      if (line_ram_wt_write) begin
+        wbb_ready_reg[wt_wr_wbb] <= 1'b1;
+      end
+      if (alloc_read_valid && alloc_read_copy) begin
+        wbb_copy_pin_reg[mop_copy_wbb] <= 1'b1;
+      end
+      if (copy_done_valid) begin
+        wbb_copy_pin_reg[copy_wbb_reg] <= 1'b0;
+      end
+      if (credit_grant) begin
+        wbb_ready_reg[credit_wbb] <= 1'b0;
+        wbb_released_reg[credit_wbb] <= 1'b0;
+      end
+      if (new_record_from_mop) begin
+        wbb_ready_reg[new_wbb] <= write_thru_valid;
+        wbb_released_reg[new_wbb] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_record_from_mop) begin
+      wbb_mask_reg[new_wbb] <= write_thru_valid ? mop_mask : {LineBytes{1'b1}};
+      wbb_from_line_reg[new_wbb] <= write_thru_valid;
+      wbb_rec_reg[new_wbb] <= new_rec;
+    end
+    if (new_record_from_conv) begin
+      wbb_mask_reg[conv_wbb] <= (conv_kind == ConvMerged) ? conv_mask : {LineBytes{1'b1}};
+      wbb_from_line_reg[conv_wbb] <= (conv_kind != ConvVictim);
+      wbb_rec_reg[conv_wbb] <= conv_wrec;
+    end
+  end
+
+  // Data: victim rows by beat with their poison bits, whole lines from the
+  // tagpipe and the line buffers in a line-wide RAM. The egress reads first.
+
+  wire copy_read = copy_busy_reg && !copy_wait_reg && !copy_hold_reg && !wbb_rd_valid;
+  wire read_valid = wbb_rd_valid || copy_read;
+  wire [WbbW-1:0] read_wbb = wbb_rd_valid ? wbb_rd_idx : copy_wbb_reg;
+  wire [BEAT_W-1:0] read_beat = wbb_rd_valid ? wbb_rd_beat : copy_beat_reg;
+  wire [VictimW-1:0] victim_rdata;
+  wire [LineBits-1:0] line_rdata;
+
+  always @(posedge clk) begin
+    if (read_valid) begin
+      read_from_line_reg <= wbb_from_line_reg[read_wbb];
+      read_beat_reg <= read_beat;
+    end
+  end
+
+  bll_ram_1r1w #(
+      .DEPTH(NumWbb * BEATS),
+      .WIDTH(VictimW)
+  ) u_victim_ram (
+      .clk  (clk),
+      .we   (wbb_wr_valid),
+      .waddr({wbb_wr_idx, wbb_wr_beat}),
+      .wdata({wbb_wr_poison, wbb_wr_data}),
+      .re   (read_valid),
+      .raddr({read_wbb, read_beat}),
+      .rdata(victim_rdata)
+  );
+
+  bll_ram_1r1w #(
+      .DEPTH(NumWbb),
+      .WIDTH(LineBits)
+  ) u_line_ram (
+      .clk  (clk),
+      .we   (line_ram_mop_write || line_ram_wt_write),
+      .waddr(line_ram_mop_write ? wbb_first_reg : wt_wr_wbb),
+      .wdata(line_ram_mop_write ? mop_wdata : wt_wr_data),
+      .re   (read_valid),
+      .raddr(read_wbb),
+      .rdata(line_rdata)
+  );
+
+  wire [DATA_W-1:0] read_data = read_from_line_reg ? line_rdata[read_beat_reg*DATA_W+:DATA_W]
+      : victim_rdata[DATA_W-1:0];
+  wire [WORDS_BEAT-1:0] read_poison = read_from_line_reg ? {WORDS_BEAT{1'b0}}
+      : victim_rdata[DATA_W+:WORDS_BEAT];
+
+  assign wbb_rd_data = read_data;
+  assign wbb_rd_poison = read_poison;
+
+  // Copy engine: one beat at a time, read, then write into the line buffer
+  assign copy_req_ready = !copy_busy_reg;
+  wire copy_start = copy_req_valid && !copy_busy_reg;
+  wire copy_write_done = copy_hold_reg && copy_wr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_busy_reg <= 1'b0;
+      copy_wait_reg <= 1'b0;
+      copy_hold_reg <= 1'b0;
+      copy_done_reg <= 1'b0;
+      copy_beat_reg <= {BEAT_W{1'b0}};
+    end else begin
+      copy_done_reg <= 1'b0;
+      if (copy_start) begin
+        copy_busy_reg <= 1'b1;
+        copy_beat_reg <= {BEAT_W{1'b0}};
+      end
+      copy_wait_reg <= copy_read;
+      if (copy_wait_reg) begin
+        copy_hold_reg <= 1'b1;
+      end
+      if (copy_write_done) begin
+        copy_hold_reg <= 1'b0;
+        copy_beat_reg <= copy_beat_reg + 1'b1;
+        if (copy_beat_reg == LastBeat) begin
+          copy_busy_reg <= 1'b0;
+          copy_done_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (copy_start) begin
+      copy_mshr_reg <= copy_req_mshr;
+      copy_lb_reg   <= copy_req_lb;
+      copy_wbb_reg  <= copy_req_wbb;
+    end
+    if (copy_wait_reg) begin
+      copy_data_reg   <= read_data;
+      copy_poison_reg <= read_poison;
+    end
+  end
+
+  assign copy_wr_valid = copy_hold_reg;
+  assign copy_wr_lb = copy_lb_reg;
+  assign copy_wr_beat = copy_beat_reg;
+  assign copy_wr_data = copy_data_reg;
+  assign copy_wr_poison = copy_poison_reg;
+  assign copy_done_valid = copy_done_reg;
+  assign copy_done_mshr = copy_mshr_reg;
+  assign copy_done_lb = copy_lb_reg;
+
+  // Memory B errors
+  assign b_err_valid = mem_b_valid && mem_b_err;
+  assign b_err_line = rec_line_reg[mem_b_wrec];
+  assign b_err_partid = rec_partid_reg[mem_b_wrec];
+
+endmodule
