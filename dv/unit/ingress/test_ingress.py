@@ -1,0 +1,416 @@
+"""bll_ingress against the tagpipe and data-side model in ingress_model.py."""
+
+import cocotb
+
+from ingress_model import (
+    ACCEPT,
+    ACCEPT_LATE,
+    FIXED,
+    INCR,
+    LINE_BYTES,
+    NACK_LINE,
+    NACK_MSHR,
+    NACK_TGT,
+    NACK_WBB,
+    WRAP,
+    Bench,
+    error_burst,
+)
+
+
+def legal_burst(rng, bus_bytes, full_line=False):
+    """A burst that stays in its line: (offset, length, size, burst)."""
+    max_size = bus_bytes.bit_length() - 1
+    if full_line:
+        return 0, LINE_BYTES // bus_bytes, max_size, INCR
+    size = rng.randint(0, max_size)
+    step = 1 << size
+    kind = rng.choice((INCR, INCR, WRAP, FIXED))
+    if kind == FIXED:
+        return rng.randrange(0, LINE_BYTES, step), 1, size, FIXED
+    if kind == WRAP:
+        lengths = [n for n in (2, 4, 8, 16) if n * step <= LINE_BYTES]
+        if lengths:
+            return rng.randrange(0, LINE_BYTES, step), rng.choice(lengths), size, WRAP
+    offset = rng.randrange(0, LINE_BYTES)
+    room = (LINE_BYTES - (offset - offset % step)) // step
+    return offset, rng.randint(1, room), size, INCR
+
+
+def error_kind(rng, bus_bytes):
+    """A burst that must get SLVERR: (offset, length, size, burst)."""
+    max_size = bus_bytes.bit_length() - 1
+    choice = rng.randrange(5)
+    if choice == 0:
+        return 0x30, 4, 4 if bus_bytes >= 16 else 3, INCR
+    if choice == 1:
+        return 0, rng.randint(2, 4), 0, FIXED
+    if choice == 2:
+        return 8, 3, 3, WRAP
+    if choice == 3:
+        return 0, 1, max_size + 1, INCR
+    return 0, rng.randint(1, 3), 0, 3
+
+
+def spread_line(index, stride=0x1000):
+    return (0x40000 + index * stride) // LINE_BYTES * LINE_BYTES
+
+
+async def finish(bench, limit=30000):
+    await bench.run_until_idle(limit)
+    bench.report()
+
+
+def mixed_policy(miss_rate=0.3, error_lines=(), late_rate=0.0):
+    def policy(bench, req):
+        rng = bench.rng
+        if req["write"]:
+            if rng.random() < late_rate:
+                return ACCEPT_LATE, "error" if req["line"] in bench.late_error_lines else "ok"
+            return ACCEPT, "hit"
+        if req["line"] in error_lines:
+            return ACCEPT, "error"
+        return ACCEPT, "miss" if rng.random() < miss_rate else "hit"
+
+    return policy
+
+
+@cocotb.test()
+async def test_read_bursts_in_order(dut):
+    """Narrow, unaligned, WRAP and FIXED reads from 8 IDs return in AR order with the right lanes."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    rng = bench.rng
+    bench.r_ready_rate = 0.7
+    bench.req_ready_rate = 0.8
+    bench.ar_rate = 0.8
+    bench.policy = mixed_policy(miss_rate=0.3)
+    for index in range(600):
+        arid = rng.randrange(8)
+        offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+        line = spread_line(rng.randrange(64))
+        bench.read(arid, line + offset, length, size, burst, partid=rng.randrange(bench.num_partids))
+    await finish(bench)
+    assert bench.reads_done == 600
+
+
+@cocotb.test()
+async def test_error_bursts(dut):
+    """Bursts that leave the line get SLVERR on every beat or one B, in order with their ID."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    rng = bench.rng
+    bench.r_ready_rate = 0.6
+    bench.b_ready_rate = 0.6
+    bench.policy = mixed_policy(miss_rate=0.5)
+    errors = 0
+    for index in range(300):
+        arid = rng.randrange(4)
+        if rng.random() < 0.3:
+            offset, length, size, burst = error_kind(rng, bench.bus_bytes)
+            assert error_burst(offset, length, size, burst, bench.bus_bytes)
+            errors += 1
+        else:
+            offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+        line = spread_line(index % 16)
+        bench.read(arid, line + offset, length, size, burst)
+    bench.read(5, spread_line(1) + 0x10, 256, 0, INCR)
+    for index in range(120):
+        awid = rng.randrange(4)
+        if rng.random() < 0.3:
+            offset, length, size, burst = error_kind(rng, bench.bus_bytes)
+        else:
+            offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+        bench.write(awid, spread_line(100 + awid) + offset, length, size, burst)
+    await finish(bench)
+    assert errors > 50
+    assert bench.reads_done == 301
+    assert bench.writes_done == 120
+    for request in bench.requests:
+        if request["write"]:
+            assert request["mask"] != 0
+
+
+@cocotb.test()
+async def test_write_merge(dut):
+    """W beats and strobes merge into one line request, ACCEPT_LATE waits for dt_wdone."""
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    rng = bench.rng
+    bench.w_rate = 0.7
+    bench.b_ready_rate = 0.7
+    bench.req_ready_rate = 0.7
+    bench.late_error_lines = {spread_line(200 + k) // LINE_BYTES for k in range(2)}
+    bench.policy = mixed_policy(late_rate=0.4)
+    lines = []
+    for index in range(300):
+        awid = rng.randrange(8)
+        line = spread_line(200 + awid * 4 + rng.randrange(4))
+        offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+        strobe_rate = rng.choice((1.0, 0.5, 0.0)) if rng.random() < 0.2 else 1.0
+        record = bench.write(awid, line + offset, length, size, burst, stash=rng.getrandbits(1), strobe_rate=strobe_rate)
+        if line // LINE_BYTES in bench.late_error_lines:
+            record["expect_slverr_if_late"] = True
+        lines.append(line)
+    bench.checks.append(mark_late_errors)
+    await finish(bench)
+    assert bench.writes_done == 300
+
+    # model memory against bytes expected from the AXI bursts
+    for line in sorted(set(lines)):
+        address = line // LINE_BYTES
+        if address in bench.late_error_lines:
+            continue
+        assert bench.line_data(bench.mem, address) == bench.line_data(bench.expected_mem, address), hex(line)
+
+    # stash hint follows AWUSER[5]
+    stashed = [r for r in bench.requests if r["write"] and r["stash"]]
+    assert stashed, "no write carried the stash hint"
+
+    # read every line back through the port
+    bench.policy = mixed_policy(miss_rate=0.5)
+    for line in sorted(set(lines)):
+        if line // LINE_BYTES not in bench.late_error_lines:
+            bench.read(1, line, LINE_BYTES // bench.bus_bytes)
+    await finish(bench)
+
+
+def mark_late_errors(bench, out):
+    """Writes of lines with a late error get SLVERR when they were answered late with an error."""
+    if bench.wdone_now is not None and bench.wdone_now[1]:
+        handle = bench.wdone_now[0]
+        req = bench.late_writes.pop(handle, None)
+        if req is None:
+            return
+        for queue in bench.writes_pending.values():
+            for record in queue:
+                if (
+                    record.get("expect_slverr_if_late")
+                    and record["addr"] // LINE_BYTES == req["line"]
+                    and not record.get("expect_slverr")
+                    and record_matches(bench, record, req)
+                ):
+                    record["expect_slverr"] = True
+                    return
+
+
+def record_matches(bench, record, req):
+    mask = 0
+    for byte_addr in record["effect"]:
+        mask |= 1 << (byte_addr % LINE_BYTES)
+    return mask == req["mask"]
+
+
+@cocotb.test()
+async def test_nack_retry_order(dut):
+    """Parked requests retry in sequence order per slot, with level wake-up, and nothing is lost."""
+    bench = Bench(dut, seed=14)
+    await bench.start()
+    rng = bench.rng
+    bench.r_ready_rate = 0.8
+    bench.b_ready_rate = 0.8
+    bench.req_ready_rate = 0.9
+    bench.line_event_rate = 0.01
+    bench.miss_delay = (10, 40)
+
+    def levels(bench):
+        if bench.cycle % 40 == 0:
+            for part in range(bench.num_partids):
+                bench.alloc_ok[part] = int(bench.rng.random() < 0.6)
+            bench.fq_ok = int(bench.rng.random() < 0.6)
+            bench.wbb_ok = int(bench.rng.random() < 0.6)
+
+    bench.level_hook = levels
+    full = LINE_BYTES // bench.bus_bytes
+
+    def policy(bench, req):
+        rng = bench.rng
+        if req["write"]:
+            if req["mask"] == (1 << LINE_BYTES) - 1:
+                if not bench.fq_ok:
+                    return NACK_MSHR, None
+            elif not bench.wbb_ok:
+                return NACK_WBB, None
+            if rng.random() < 0.1:
+                return NACK_LINE, None
+            if rng.random() < 0.15:
+                return ACCEPT_LATE, "retry" if rng.random() < 0.5 else "ok"
+            return ACCEPT, "hit"
+        missing = (req["line"] >> 6) & 1
+        if missing and not bench.alloc_ok[req["partid"]]:
+            return NACK_MSHR, None
+        if rng.random() < 0.08:
+            return rng.choice((NACK_TGT, NACK_LINE)), None
+        if rng.random() < 0.05:
+            return ACCEPT, "ecc"
+        return ACCEPT, "miss" if missing else "hit"
+
+    bench.policy = policy
+
+    # reads of one ID to odd (missing) and even (hit) lines, writes of one ID to one line
+    for index in range(500):
+        arid = rng.randrange(6)
+        line = spread_line(rng.randrange(40))
+        offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+        bench.read(arid, line + offset, length, size, burst, partid=arid % 3)
+    for index in range(200):
+        awid = rng.randrange(4)
+        line = spread_line(300 + awid)
+        if rng.random() < 0.4:
+            bench.write(awid, line, full, partid=awid % 2)
+        else:
+            offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+            bench.write(awid, line + offset, length, size, burst, partid=awid % 2)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 500
+    assert bench.writes_done == 200
+    assert bench.nack_count > 50, bench.nack_count
+    assert bench.order_count > 0, "no NACK_ORDER was exercised"
+    for code in (NACK_MSHR, NACK_TGT, NACK_LINE, NACK_WBB):
+        assert bench.code_count.get(code, 0) > 5, (code, bench.code_count)
+    assert bench.late_retries > 5, bench.late_retries
+    for awid in range(4):
+        address = spread_line(300 + awid) // LINE_BYTES
+        assert bench.line_data(bench.mem, address) == bench.line_data(bench.expected_mem, address)
+
+
+@cocotb.test()
+async def test_partid_caps(dut):
+    """A PARTID never holds more reads or writes than its OUTSTANDING limits."""
+    bench = Bench(dut, seed=15)
+    bench.read_cap[3] = 4
+    bench.write_cap[3] = 2
+    bench.read_cap[1] = 9
+    await bench.start()
+    rng = bench.rng
+    bench.miss_delay = (30, 80)
+    bench.policy = mixed_policy(miss_rate=0.9)
+    peak = {}
+
+    def watch(bench, out):
+        for part in (1, 3):
+            peak[part] = max(peak.get(part, 0), bench.read_out[part])
+        peak["w3"] = max(peak.get("w3", 0), bench.write_out[3])
+
+    bench.checks.append(watch)
+    for index in range(200):
+        part = rng.choice((1, 3, 5))
+        bench.read(rng.randrange(8), spread_line(index % 50), LINE_BYTES // bench.bus_bytes, partid=part)
+    for index in range(40):
+        bench.write(rng.randrange(4), spread_line(400 + index), 1, 0, INCR, partid=3)
+    await finish(bench, limit=60000)
+    assert peak[3] == 4, peak
+    assert peak[1] <= 9, peak
+    assert peak["w3"] == 2, peak
+
+
+@cocotb.test()
+async def test_hit_latency(dut):
+    """AR to tagpipe in 2 cycles, dt_rd to R in 2, AR to first R beat within 14."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    await bench.run(5)
+    marks = {}
+
+    def watch(bench, out):
+        if bench.ar_current is None and "ar" not in marks and bench.reads_pending.get(3):
+            marks["ar"] = bench.reads_pending[3][0]["start"]
+        if bench.requests and "req" not in marks:
+            marks["req"] = bench.requests[0]["cycle"]
+        if int(bench.dut.dt_rd_valid.value) and "dt" not in marks:
+            marks["dt"] = bench.cycle
+        if out["s_axi_rvalid"] and "r" not in marks:
+            marks["r"] = bench.cycle
+
+    bench.checks.append(watch)
+    bench.read(3, spread_line(7), LINE_BYTES // bench.bus_bytes)
+    await finish(bench)
+    dut._log.info("latency marks %s", marks)
+    assert marks["req"] - marks["ar"] <= 2, marks
+    assert marks["r"] - marks["dt"] <= 2, marks
+    assert bench.latencies_first_beat[0] <= 14, bench.latencies_first_beat
+
+
+@cocotb.test()
+async def test_hit_throughput(dut):
+    """All-hit full-line reads over 16 IDs keep R at least 90% busy."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    rng = bench.rng
+    count = 1500
+    for index in range(count):
+        bench.read(index % 16, spread_line(rng.randrange(256)), LINE_BYTES // bench.bus_bytes)
+    await finish(bench)
+    busy = [k for k, value in enumerate(bench.r_busy_log) if value]
+    window = bench.r_busy_log[busy[100] : busy[-100]]
+    ratio = sum(window) / len(window)
+    dut._log.info("R busy %.3f over %d cycles", ratio, len(window))
+    assert ratio >= 0.9, ratio
+
+
+@cocotb.test()
+async def test_partid_range(dut):
+    """PARTIDs at or above NUM_PARTIDS are served as 0 and pulse partid_err once per handshake."""
+    bench = Bench(dut, seed=18)
+    await bench.start()
+    rng = bench.rng
+    for index in range(60):
+        user = rng.randrange(32)
+        bench.read(rng.randrange(4), spread_line(index), 1, 0, INCR, user_partid=user)
+        bench.write(rng.randrange(4), spread_line(500 + index), 1, 0, INCR, user_partid=rng.randrange(32))
+    await finish(bench)
+    assert bench.partid_err_seen == bench.partid_err_expected
+    if bench.num_partids < 32:
+        assert bench.partid_err_expected > 0
+    for request in bench.requests:
+        assert request["partid"] < bench.num_partids
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A reset in mid-traffic drops everything, and the port works again after init_done."""
+    bench = Bench(dut, seed=19)
+    await bench.start()
+    bench.policy = mixed_policy(miss_rate=0.5)
+    for index in range(40):
+        bench.read(index % 4, spread_line(index), LINE_BYTES // bench.bus_bytes)
+        bench.write(index % 4, spread_line(600 + index), 1, 0, INCR)
+    await bench.run(60)
+
+    # everything in flight is dropped with the reset
+    fresh = Bench(dut, seed=20)
+    await fresh.start(init_delay=10, clock=False)
+    for index in range(40):
+        fresh.read(index % 4, spread_line(index), LINE_BYTES // fresh.bus_bytes)
+        fresh.write(index % 4, spread_line(700 + index), 1, 0, INCR)
+    await finish(fresh)
+    assert fresh.reads_done == 40 and fresh.writes_done == 40
+
+
+@cocotb.test()
+async def test_new_not_starved(dut):
+    """Retries go first, but new requests of another PARTID still get through."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    bench.line_event_rate = 1.0
+    refuse_until = 3000
+
+    def policy(bench, req):
+        if req["partid"] == 1 and bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    for arid in range(16):
+        bench.read(arid, spread_line(arid), LINE_BYTES // bench.bus_bytes, partid=1)
+    for index in range(200):
+        bench.read(20 + index % 4, spread_line(100 + index % 50), LINE_BYTES // bench.bus_bytes, partid=2)
+    while bench.cycle < refuse_until - 100:
+        await bench.step()
+    retries = bench.code_count.get(NACK_TGT, 0)
+    served = sum(len(queue) for arid, queue in bench.reads_pending.items() if arid >= 20)
+    dut._log.info("retries %d, PARTID 2 reads left %d at cycle %d", retries, served, bench.cycle)
+    assert retries > 1000, retries
+    assert served == 0 and not bench.ar_queue, served
+    await finish(bench)
+    assert bench.reads_done == 216

@@ -1,0 +1,190 @@
+"""bll_ingress_read on its own, with the testbench taking the issue side."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from ingress_model import INCR, LINE_BYTES, OKAY, SLVERR, burst_beats, error_burst
+from test_ingress import error_kind, legal_burst
+
+
+async def reset(dut):
+    dut.init_done.value = 0
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    Clock(dut.clk, 10, unit="ns").start()
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    dut.init_done.value = 1
+
+
+def line_bytes(memory, line):
+    if line not in memory:
+        seed = random.Random(line)
+        memory[line] = bytes(seed.getrandbits(8) for _ in range(LINE_BYTES))
+    return memory[line]
+
+
+async def read_traffic(dut, count, ready_rate, ids, full_line=False, miss_rate=0.3, error_rate=0.1, seed=1):
+    """AR bursts in, line beats from the 'tagpipe' on every allocation, R checked per ID."""
+    rng = random.Random(seed * 1000003 + cocotb.RANDOM_SEED)
+    bus_bytes = int(dut.DATA_W.value) // 8
+    beats = 64 // bus_bytes
+    partids = 1 << int(dut.PARTID_W.value)
+    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new"):
+        getattr(dut, name).value = 0
+    dut.ar_user_partid.value = 0
+    dut.cfg_read_cap.value = sum(128 << (8 * part) for part in range(partids))
+    await reset(dut)
+
+    bursts = deque()
+    for _ in range(count):
+        if full_line:
+            shape = (0, beats, bus_bytes.bit_length() - 1, INCR)
+        elif rng.random() < error_rate:
+            shape = error_kind(rng, bus_bytes)
+        else:
+            shape = legal_burst(rng, bus_bytes)
+        offset, length, size, burst = shape
+        addr = 0x1000 * rng.randrange(64) + offset
+        bursts.append(dict(id=rng.randrange(ids), addr=addr, len=length - 1, size=size, burst=burst))
+
+    memory = {}
+    pending = {}
+    taken = deque()
+    current = None
+    hit_beats = deque()
+    fill_beats = deque()
+    fill_current = None
+    busy = []
+    errors = []
+    done = 0
+    open_burst = None
+    cycle = 0
+    quiet = 0
+    while quiet < 50 and cycle < 200000 and len(errors) < 10:
+        await FallingEdge(dut.clk)
+        cycle += 1
+        arready = int(dut.s_axi_arready.value)
+        rvalid = int(dut.s_axi_rvalid.value)
+        fill_ready = int(dut.fq_rd_ready.value)
+        alloc = int(dut.alloc_valid.value)
+
+        # drive
+        if current is None and bursts:
+            current = bursts.popleft()
+        dut.s_axi_arvalid.value = int(current is not None)
+        if current is not None:
+            dut.s_axi_arid.value = current["id"]
+            dut.s_axi_araddr.value = current["addr"]
+            dut.s_axi_arlen.value = current["len"]
+            dut.s_axi_arsize.value = current["size"]
+            dut.s_axi_arburst.value = current["burst"]
+        ready = int(rng.random() < ready_rate)
+        dut.s_axi_rready.value = ready
+        if hit_beats and hit_beats[0][0] <= cycle:
+            _, handle, beat, data = hit_beats.popleft()
+            dut.dt_rd_valid.value = 1
+            dut.dt_rd_handle.value = handle
+            dut.dt_rd_beat.value = beat
+            dut.dt_rd_data.value = data
+            dut.dt_rd_err.value = 0
+        else:
+            dut.dt_rd_valid.value = 0
+        if fill_current is None and fill_beats and fill_beats[0][0] <= cycle:
+            fill_current = fill_beats.popleft()
+        dut.fq_rd_valid.value = int(fill_current is not None)
+        if fill_current is not None:
+            _, handle, beat, data = fill_current
+            dut.fq_rd_handle.value = handle
+            dut.fq_rd_beat.value = beat
+            dut.fq_rd_data.value = data
+            dut.fq_rd_err.value = 0
+
+        # handshakes
+        if current is not None and arready:
+            record = dict(current)
+            record["error"] = error_burst(
+                record["addr"], record["len"] + 1, record["size"], record["burst"], bus_bytes
+            )
+            pending.setdefault(record["id"], deque()).append(record)
+            taken.append(record)
+            current = None
+        if alloc:
+            record = taken.popleft()
+            if int(dut.alloc_issue.value) != int(not record["error"]):
+                errors.append("%d: alloc_issue wrong for %x" % (cycle, record["addr"]))
+            if not record["error"]:
+                handle = int(dut.alloc_index.value)
+                data = line_bytes(memory, record["addr"] // LINE_BYTES)
+                if rng.random() < miss_rate:
+                    start = cycle + rng.randint(10, 40)
+                    queue = fill_beats
+                else:
+                    start = max(cycle + 8, hit_beats[-1][0] + 1 if hit_beats else 0)
+                    queue = hit_beats
+                for beat in range(beats):
+                    value = int.from_bytes(data[beat * bus_bytes : (beat + 1) * bus_bytes], "little")
+                    queue.append((start + beat, handle, beat, value))
+        if fill_current is not None and fill_ready:
+            fill_current = None
+
+        busy.append(int(rvalid and ready))
+        if rvalid and ready:
+            arid = int(dut.s_axi_rid.value)
+            queue = pending.get(arid)
+            if not queue:
+                errors.append("%d: R for ID %d with nothing outstanding" % (cycle, arid))
+                continue
+            record = queue[0]
+            if open_burst is not None and open_burst is not record:
+                errors.append("%d: R bursts interleaved" % cycle)
+            open_burst = record
+            index = record.setdefault("sent", 0)
+            length = record["len"] + 1
+            if int(dut.s_axi_rlast.value) != int(index == length - 1):
+                errors.append("%d: RLAST wrong on beat %d of %d" % (cycle, index, length))
+            resp = int(dut.s_axi_rresp.value)
+            if resp != (SLVERR if record["error"] else OKAY):
+                errors.append("%d: RRESP %d" % (cycle, resp))
+            if not record["error"]:
+                data = int(dut.s_axi_rdata.value)
+                line = line_bytes(memory, record["addr"] // LINE_BYTES)
+                lanes = burst_beats(record["addr"], length, record["size"], record["burst"], bus_bytes)[index]
+                for byte_addr, lane in lanes:
+                    if (data >> (8 * lane)) & 0xFF != line[byte_addr % LINE_BYTES]:
+                        errors.append("%d: ID %d beat %d lane %d wrong" % (cycle, arid, index, lane))
+                        break
+            record["sent"] = index + 1
+            if index == length - 1:
+                queue.popleft()
+                open_burst = None
+                done += 1
+        idle = not bursts and current is None and not any(pending.values())
+        quiet = quiet + 1 if idle else 0
+
+    assert not errors, "\n".join(errors)
+    assert done == count, (done, count)
+    return busy
+
+
+@cocotb.test()
+async def test_read_side_random(dut):
+    """Every burst shape, hits and fills, random R back-pressure."""
+    await read_traffic(dut, 800, 0.7, ids=6)
+
+
+@cocotb.test()
+async def test_read_side_rate(dut):
+    """Back-to-back line beats keep R busy with full-line bursts over 16 IDs."""
+    busy = await read_traffic(dut, 1000, 1.0, ids=16, full_line=True, miss_rate=0.0, error_rate=0.0)
+    moving = [cycle for cycle, value in enumerate(busy) if value]
+    window = busy[moving[50] : moving[-50]]
+    ratio = sum(window) / len(window)
+    dut._log.info("R busy %.3f", ratio)
+    assert ratio >= 0.9, ratio

@@ -1,0 +1,749 @@
+`include "bll_defs.vh"
+
+// Read side of the ingress: AR skid, reorder buffer and the R channel.
+// Every accepted burst takes one ROB entry and is linked behind the other
+// reads of its ID. Line beats from the data unit or the fill queue are written
+// into the ROB RAM, and the head read of an ID is sent burst by burst from
+// there, or straight from the incoming beat when the R path is waiting for it.
+module bll_ingress_read #(
+    parameter integer DATA_W      = 256,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
+
+    // AR and R
+    input  wire [     `BLL_AXI_ID_W-1:0] s_axi_arid,
+    input  wire [       `BLL_ADDR_W-1:0] s_axi_araddr,
+    input  wire [                   7:0] s_axi_arlen,
+    input  wire [                   2:0] s_axi_arsize,
+    input  wire [                   1:0] s_axi_arburst,
+    input  wire [`BLL_USER_PARTID_W-1:0] ar_user_partid,
+    input  wire                          s_axi_arvalid,
+    output wire                          s_axi_arready,
+    output wire [     `BLL_AXI_ID_W-1:0] s_axi_rid,
+    output wire [            DATA_W-1:0] s_axi_rdata,
+    output wire [                   1:0] s_axi_rresp,
+    output wire                          s_axi_rlast,
+    output wire                          s_axi_rvalid,
+    input  wire                          s_axi_rready,
+
+    // limits
+    input  wire [NUM_PARTIDS*8-1:0] cfg_read_cap,
+    output wire                     partid_error,
+
+    // line data
+    input  wire                     dt_rd_valid,
+    input  wire [`BLL_HANDLE_W-1:0] dt_rd_handle,
+    input  wire [       BEAT_W-1:0] dt_rd_beat,
+    input  wire [       DATA_W-1:0] dt_rd_data,
+    input  wire                     dt_rd_err,
+    input  wire                     fq_rd_valid,
+    output wire                     fq_rd_ready,
+    input  wire [`BLL_HANDLE_W-1:0] fq_rd_handle,
+    input  wire [       BEAT_W-1:0] fq_rd_beat,
+    input  wire [       DATA_W-1:0] fq_rd_data,
+    input  wire                     fq_rd_err,
+
+    // entries for the issue side
+    output wire                                   alloc_valid,
+    output wire [             `BLL_ROB_IDX_W-1:0] alloc_index,
+    output wire [              `BLL_IDSLOT_W-1:0] alloc_slot,
+    output wire [                   PARTID_W-1:0] alloc_partid,
+    output wire                                   alloc_issue,
+    output wire [`BLL_NUM_ROB*`BLL_ROB_IDX_W-1:0] entry_next,
+    output wire [               `BLL_NUM_ROB-1:0] entry_has_next,
+    output wire                                   release_valid,
+    output wire [             `BLL_ROB_IDX_W-1:0] release_index,
+    input  wire                                   fetch_valid,
+    input  wire [             `BLL_ROB_IDX_W-1:0] fetch_index,
+    input  wire                                   fetch_new,
+    output wire [                `BLL_LINE_W-1:0] fetch_line,
+    output wire                                   fill_throttle
+);
+
+  localparam integer NumRob = `BLL_NUM_ROB;
+  localparam integer RobW = `BLL_ROB_IDX_W;
+  localparam integer NumSlots = `BLL_NUM_IDSLOT;
+  localparam integer SlotW = `BLL_IDSLOT_W;
+  localparam integer IdW = `BLL_AXI_ID_W;
+  localparam integer LineW = `BLL_LINE_W;
+  localparam integer OffsetW = `BLL_OFFSET_W;
+  localparam integer HandleW = `BLL_HANDLE_W;
+  localparam integer RowLsb = $clog2(DATA_W / 8);
+  localparam integer RowAddrW = RobW + BEAT_W;
+  localparam integer ArW = IdW + LineW + OffsetW + 8 + 3 + 2 + 1 + PARTID_W;
+  localparam integer FillW = HandleW + BEAT_W + DATA_W + 1;
+  localparam integer RDepth = 4;
+  localparam integer RCountW = $clog2(RDepth + 1);
+  localparam [RCountW:0] RLimit = RDepth[RCountW:0];
+  localparam integer RW = RobW + 1 + 2 + IdW + DATA_W;
+  localparam integer StallLimit = 15;
+  localparam [RobW:0] RobLimit = NumRob[RobW:0];
+  localparam [6:0] SlotLimit = NumSlots[6:0];
+  localparam [1:0] RespOkay = 2'b00;
+  localparam [1:0] RespSlverr = 2'b10;
+  localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
+
+  integer entry;
+  integer candidate;
+  integer cleared;
+  integer slot;
+  integer part;
+  integer counter;
+
+  // AR skid with the burst decoded in front of it
+  wire [PARTID_W-1:0] ar_partid_in;
+  wire ar_partid_bad;
+  wire ar_burst_error;
+  wire ar_room;
+  wire ar_push_valid = s_axi_arvalid && init_done && ar_room;
+  wire ar_skid_ready;
+  wire [ArW-1:0] ar_skid_in;
+  wire ar_head_valid;
+  wire [ArW-1:0] ar_head;
+  wire ar_accept;
+
+  bll_ingress_decode #(
+      .DATA_W(DATA_W)
+  ) u_decode (
+      .offset(s_axi_araddr[OffsetW-1:0]),
+      .len   (s_axi_arlen),
+      .size  (s_axi_arsize),
+      .burst (s_axi_arburst),
+      .error (ar_burst_error)
+  );
+
+  generate
+    if (NUM_PARTIDS < 32) begin : g_partid_check
+      assign ar_partid_bad = (ar_user_partid >= PartidLimit);
+    end else begin : g_partid_full
+      assign ar_partid_bad = 1'b0;
+    end
+  endgenerate
+  assign ar_partid_in = ar_partid_bad ? {PARTID_W{1'b0}} : ar_user_partid[PARTID_W-1:0];
+  assign ar_skid_in = {
+    s_axi_arid,
+    s_axi_araddr[`BLL_ADDR_W-1:OffsetW],
+    s_axi_araddr[OffsetW-1:0],
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    ar_burst_error,
+    ar_partid_in
+  };
+
+  bll_skid #(
+      .WIDTH(ArW)
+  ) u_ar_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ar_push_valid),
+      .s_ready(ar_skid_ready),
+      .s_data (ar_skid_in),
+      .m_valid(ar_head_valid),
+      .m_ready(ar_accept),
+      .m_data (ar_head)
+  );
+
+  assign s_axi_arready = ar_skid_ready && init_done && ar_room;
+  assign partid_error  = s_axi_arvalid && s_axi_arready && ar_partid_bad;
+
+  wire [        IdW-1:0] head_id = ar_head[ArW-1-:IdW];
+  wire [      LineW-1:0] head_line = ar_head[ArW-IdW-1-:LineW];
+  wire [    OffsetW-1:0] head_offset = ar_head[PARTID_W+14+:OffsetW];
+  wire [            7:0] head_len = ar_head[PARTID_W+6+:8];
+  wire [            2:0] head_size = ar_head[PARTID_W+3+:3];
+  wire [            1:0] head_burst = ar_head[PARTID_W+1+:2];
+  wire                   head_error = ar_head[PARTID_W];
+  wire [   PARTID_W-1:0] head_partid = ar_head[PARTID_W-1:0];
+
+  // Entry state
+  reg  [     NumRob-1:0] valid_reg;
+  reg  [     NumRob-1:0] head_reg;
+  reg  [     NumRob-1:0] started_reg;
+  reg  [     NumRob-1:0] has_next_reg;
+  reg  [     NumRob-1:0] burst_error_reg;
+  reg  [     NumRob-1:0] data_error_reg;
+  reg  [      BEATS-1:0] present_reg                                 [     0:NumRob-1];
+  reg  [      SlotW-1:0] slot_reg                                    [     0:NumRob-1];
+  reg  [   PARTID_W-1:0] partid_reg                                  [     0:NumRob-1];
+  reg  [    OffsetW-1:0] offset_reg                                  [     0:NumRob-1];
+  reg  [            7:0] len_reg                                     [     0:NumRob-1];
+  reg  [            2:0] size_reg                                    [     0:NumRob-1];
+  reg  [            1:0] burst_reg                                   [     0:NumRob-1];
+  reg  [       RobW-1:0] next_reg                                    [     0:NumRob-1];
+
+  // Slot lists and PARTID counts
+  reg  [       RobW-1:0] tail_reg                                    [   0:NumSlots-1];
+  reg  [         RobW:0] unsent_reg                                  [   0:NumSlots-1];
+  reg  [            7:0] partid_count_reg                            [0:NUM_PARTIDS-1];
+  reg  [NUM_PARTIDS-1:0] at_cap_reg;
+
+  // Free entry
+  reg  [       RobW-1:0] free_index;
+  reg                    free_found;
+  always @(*) begin
+    free_index = {RobW{1'b0}};
+    free_found = 1'b0;
+    for (entry = NumRob - 1; entry >= 0; entry = entry - 1) begin
+      if (!valid_reg[entry]) begin
+        free_index = entry[RobW-1:0];
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  // ID slot
+  wire                    lookup_hit;
+  wire [             5:0] used_count;
+  wire [       SlotW-1:0] lookup_slot;
+  wire                    slot_free_any;
+  wire [       SlotW-1:0] slot_free;
+  wire [NumSlots*IdW-1:0] slot_id;
+  wire                    release_fire;
+  wire [        RobW-1:0] release_entry;
+  wire [       SlotW-1:0] release_slot = slot_reg[release_entry];
+  wire [       SlotW-1:0] accept_slot = lookup_hit ? lookup_slot : slot_free;
+
+  assign ar_accept = ar_head_valid && free_found && (lookup_hit || slot_free_any);
+
+  bll_ingress_idtab #(
+      .COUNT_W(RobW + 1)
+  ) u_idtab (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_id    (head_id),
+      .lookup_hit   (lookup_hit),
+      .lookup_slot  (lookup_slot),
+      .free_any     (slot_free_any),
+      .free_slot    (slot_free),
+      .alloc_valid  (ar_accept),
+      .alloc_slot   (accept_slot),
+      .alloc_id     (head_id),
+      .release_valid(release_fire),
+      .release_slot (release_slot),
+      .used_count   (used_count),
+      .slot_id      (slot_id)
+  );
+
+
+  // Incoming line beats, the data unit first
+  wire             fill_valid;
+  wire [FillW-1:0] fill_beat;
+  wire             fill_take = fill_valid && !dt_rd_valid;
+
+  bll_skid #(
+      .WIDTH(FillW)
+  ) u_fill_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fq_rd_valid),
+      .s_ready(fq_rd_ready),
+      .s_data ({fq_rd_handle, fq_rd_beat, fq_rd_err, fq_rd_data}),
+      .m_valid(fill_valid),
+      .m_ready(fill_take),
+      .m_data (fill_beat)
+  );
+
+  wire in_valid = dt_rd_valid || fill_valid;
+  wire [RobW-1:0] in_index = dt_rd_valid ? dt_rd_handle[RobW-1:0] : fill_beat[FillW-1-:RobW];
+  wire [BEAT_W-1:0] in_beat = dt_rd_valid ? dt_rd_beat : fill_beat[DATA_W+1+:BEAT_W];
+  wire in_error = dt_rd_valid ? dt_rd_err : fill_beat[DATA_W];
+  wire [DATA_W-1:0] in_data = dt_rd_valid ? dt_rd_data : fill_beat[DATA_W-1:0];
+
+  // A waiting fill beat holds back new reads until it gets a ROB write cycle,
+  // because hit data can otherwise take every write cycle for as long as hits
+  // keep coming.
+  reg [3:0] fill_stall_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_stall_reg <= 4'd0;
+    end else if (!fill_valid || fill_take) begin
+      fill_stall_reg <= 4'd0;
+    end else if (fill_stall_reg != StallLimit[3:0]) begin
+      fill_stall_reg <= fill_stall_reg + 4'd1;
+    end
+  end
+  assign fill_throttle = (fill_stall_reg == StallLimit[3:0]);
+
+  // ROB data, one row per beat
+  wire rob_read;
+  wire [RowAddrW-1:0] rob_read_row;
+  wire [DATA_W-1:0] rob_rdata;
+
+  bll_ram_1r1w #(
+      .DEPTH(NumRob * BEATS),
+      .WIDTH(DATA_W)
+  ) u_rob_ram (
+      .clk  (clk),
+      .we   (in_valid),
+      .waddr({in_index, in_beat}),
+      .wdata(in_data),
+      .re   (rob_read),
+      .raddr(rob_read_row),
+      .rdata(rob_rdata)
+  );
+
+  // Line addresses for issue and retry
+  reg fetch_ram_reg;
+  reg [LineW-1:0] fetch_line_reg;
+  wire [LineW-1:0] line_rdata;
+
+  bll_ram_1r1w #(
+      .DEPTH(NumRob),
+      .WIDTH(LineW)
+  ) u_line_ram (
+      .clk  (clk),
+      .we   (ar_accept),
+      .waddr(free_index),
+      .wdata(head_line),
+      .re   (fetch_valid),
+      .raddr(fetch_index),
+      .rdata(line_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_ram_reg <= 1'b0;
+    end else if (fetch_valid) begin
+      fetch_ram_reg <= 1'b1;
+    end else if (fetch_new) begin
+      fetch_ram_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_new) begin
+      fetch_line_reg <= head_line;
+    end
+  end
+
+  assign fetch_line = fetch_ram_reg ? line_rdata : fetch_line_reg;
+
+  // R burst in progress and the one picked to follow it
+  reg cur_valid_reg;
+  reg [RobW-1:0] cur_index_reg;
+  reg [OffsetW-1:0] cur_offset_reg;
+  reg [7:0] cur_left_reg;
+  reg [7:0] cur_len_reg;
+  reg [2:0] cur_size_reg;
+  reg [1:0] cur_burst_reg;
+  reg cur_error_reg;
+  reg [IdW-1:0] cur_id_reg;
+  reg nxt_valid_reg;
+  reg [RobW-1:0] nxt_index_reg;
+  reg [OffsetW-1:0] nxt_offset_reg;
+  reg [7:0] nxt_len_reg;
+  reg [2:0] nxt_size_reg;
+  reg [1:0] nxt_burst_reg;
+  reg nxt_error_reg;
+  reg [IdW-1:0] nxt_id_reg;
+
+  // A burst may start from an incoming beat when nothing else is queued
+  wire in_first = (in_beat == offset_reg[in_index][OffsetW-1:RowLsb]);
+  wire in_start = in_valid && valid_reg[in_index] && head_reg[in_index] &&
+      !started_reg[in_index] && !burst_error_reg[in_index] && in_first;
+  wire use_cur = cur_valid_reg;
+  wire use_nxt = !cur_valid_reg && nxt_valid_reg;
+  wire use_in = !cur_valid_reg && !nxt_valid_reg && in_start;
+  wire active_valid = use_cur || use_nxt || use_in;
+
+  reg [RobW-1:0] active_index;
+  reg [OffsetW-1:0] active_offset;
+  reg [7:0] active_left;
+  reg [7:0] active_len;
+  reg [2:0] active_size;
+  reg [1:0] active_burst;
+  reg active_error;
+  reg [IdW-1:0] active_id;
+
+  always @(*) begin
+    if (use_cur) begin
+      active_index = cur_index_reg;
+      active_offset = cur_offset_reg;
+      active_left = cur_left_reg;
+      active_len = cur_len_reg;
+      active_size = cur_size_reg;
+      active_burst = cur_burst_reg;
+      active_error = cur_error_reg;
+      active_id = cur_id_reg;
+    end else if (use_nxt) begin
+      active_index = nxt_index_reg;
+      active_offset = nxt_offset_reg;
+      active_left = nxt_len_reg;
+      active_len = nxt_len_reg;
+      active_size = nxt_size_reg;
+      active_burst = nxt_burst_reg;
+      active_error = nxt_error_reg;
+      active_id = nxt_id_reg;
+    end else begin
+      active_index = in_index;
+      active_offset = offset_reg[in_index];
+      active_left = len_reg[in_index];
+      active_len = len_reg[in_index];
+      active_size = size_reg[in_index];
+      active_burst = burst_reg[in_index];
+      active_error = 1'b0;
+      active_id = slot_id[slot_reg[in_index]*IdW+:IdW];
+    end
+  end
+
+  wire [BEAT_W-1:0] active_row = active_offset[OffsetW-1:RowLsb];
+  wire active_present = present_reg[active_index][active_row];
+  wire active_bypass = in_valid && (in_index == active_index) && (in_beat == active_row);
+  wire active_last = (active_left == 8'd0);
+  wire [OffsetW-1:0] active_next_offset;
+
+  bll_ingress_step u_step (
+      .offset     (active_offset),
+      .len        (active_len[3:0]),
+      .size       (active_size),
+      .burst      (active_burst),
+      .next_offset(active_next_offset)
+  );
+
+  // The R queue takes a beat only if it has room for every beat in flight
+  wire [RCountW-1:0] r_count;
+  reg r1_valid_reg;
+  wire r_room = ({1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg}) < RLimit;
+  wire active_data_error = data_error_reg[active_index] ||
+      (active_bypass && !active_present && in_error);
+  wire beat_fire = active_valid && r_room && (active_error || active_present || active_bypass);
+  wire burst_done = beat_fire && active_last;
+
+  assign rob_read = beat_fire && !active_error && active_present;
+  assign rob_read_row = {active_index, active_row};
+
+  // Beat stage in front of the R queue. A beat that needs no ROB read goes
+  // straight into the queue when the stage is empty, which saves a cycle of
+  // hit latency. Behind a ROB read it takes the stage to stay in order.
+  wire direct = beat_fire && !active_present && !r1_valid_reg;
+  wire [1:0] active_resp = (active_error || active_data_error) ? RespSlverr : RespOkay;
+  reg r1_bypass_reg;
+  reg [DATA_W-1:0] r1_data_reg;
+  reg [RobW-1:0] r1_index_reg;
+  reg r1_last_reg;
+  reg [1:0] r1_resp_reg;
+  reg [IdW-1:0] r1_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= beat_fire && !direct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      r1_bypass_reg <= !active_present;
+      r1_index_reg <= active_index;
+      r1_last_reg <= active_last;
+      r1_resp_reg <= active_resp;
+      r1_id_reg <= active_id;
+    end
+    if (beat_fire && !active_present) begin
+      r1_data_reg <= in_data;
+    end
+  end
+
+  wire [DATA_W-1:0] r1_data = r1_bypass_reg ? r1_data_reg : rob_rdata;
+  wire [RW-1:0] r_queue_in = direct ?
+      {active_index, active_last, active_resp, active_id, in_data} :
+      {r1_index_reg, r1_last_reg, r1_resp_reg, r1_id_reg, r1_data};
+  // The credit check in r_room keeps the queue from overflowing, so its ready
+  // is left to the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire r_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_out_valid;
+  wire [RW-1:0] r_out;
+
+  bll_fifo #(
+      .DEPTH(RDepth),
+      .WIDTH(RW)
+  ) u_r_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(r1_valid_reg || direct),
+      .s_ready(r_queue_ready),
+      .s_data (r_queue_in),
+      .m_valid(r_out_valid),
+      .m_ready(s_axi_rready),
+      .m_data (r_out),
+      .count  (r_count)
+  );
+
+  assign s_axi_rvalid = r_out_valid;
+  assign s_axi_rid = r_out[DATA_W+:IdW];
+  assign s_axi_rdata = r_out[DATA_W-1:0];
+  assign s_axi_rresp = r_out[DATA_W+IdW+:2];
+  assign s_axi_rlast = r_out[DATA_W+IdW+2];
+  assign release_fire = r_out_valid && s_axi_rready && s_axi_rlast;
+  assign release_entry = r_out[RW-1-:RobW];
+  assign release_valid = release_fire;
+  assign release_index = release_entry;
+
+  // Next burst, picked one cycle ahead among heads whose first row is here
+  reg [NumRob-1:0] startable;
+  wire pick_open = !nxt_valid_reg || use_nxt;
+  // Only the index of the grant is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NumRob-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RobW-1:0] pick_index;
+  wire pick_valid = pick_open && (|startable);
+
+  always @(*) begin
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      startable[candidate] = valid_reg[candidate] && head_reg[candidate] && !started_reg[candidate] &&
+          (burst_error_reg[candidate] ||
+           present_reg[candidate][offset_reg[candidate][OffsetW-1:RowLsb]]);
+    end
+    if (use_in) begin
+      startable[in_index] = 1'b0;
+    end
+  end
+
+  bll_rr_arb #(
+      .N(NumRob)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (startable),
+      .advance    (pick_valid),
+      .grant      (pick_grant),
+      .grant_index(pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid_reg <= 1'b0;
+      nxt_valid_reg <= 1'b0;
+    end else begin
+      if (burst_done) begin
+        cur_valid_reg <= 1'b0;
+      end else if (active_valid) begin
+        cur_valid_reg <= 1'b1;
+      end
+      if (pick_valid) begin
+        nxt_valid_reg <= 1'b1;
+      end else if (use_nxt) begin
+        nxt_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active_valid) begin
+      cur_index_reg <= active_index;
+      cur_len_reg <= active_len;
+      cur_size_reg <= active_size;
+      cur_burst_reg <= active_burst;
+      cur_error_reg <= active_error;
+      cur_id_reg <= active_id;
+      if (beat_fire) begin
+        cur_offset_reg <= active_next_offset;
+        cur_left_reg   <= active_left - 8'd1;
+      end else begin
+        cur_offset_reg <= active_offset;
+        cur_left_reg   <= active_left;
+      end
+    end
+    if (pick_valid) begin
+      nxt_index_reg <= pick_index;
+      nxt_offset_reg <= offset_reg[pick_index];
+      nxt_len_reg <= len_reg[pick_index];
+      nxt_size_reg <= size_reg[pick_index];
+      nxt_burst_reg <= burst_reg[pick_index];
+      nxt_error_reg <= burst_error_reg[pick_index];
+      nxt_id_reg <= slot_id[slot_reg[pick_index]*IdW+:IdW];
+    end
+  end
+
+  // The data unit and the fill queue send every row of the line, also rows
+  // that the burst does not read. An entry whose R burst has ended is kept
+  // until its last row has arrived, so that a late row never lands in a
+  // reused entry.
+  reg [NumRob-1:0] draining_reg;
+  reg [ BEATS-1:0] in_present;
+  always @(*) begin
+    in_present = present_reg[in_index];
+    in_present[in_beat] = 1'b1;
+  end
+  wire drain_done = in_valid && draining_reg[in_index] && (&in_present);
+  wire release_complete = burst_error_reg[release_entry] || (&present_reg[release_entry]) ||
+      (in_valid && (in_index == release_entry) && (&in_present));
+
+  // List links. A new read becomes the head of its ID when no older read of
+  // that ID still has beats to send.
+  wire [SlotW-1:0] done_slot = slot_reg[active_index];
+  wire link_tail = lookup_hit && !(release_fire && (release_entry == tail_reg[accept_slot]));
+  wire [RobW:0] unsent_after = unsent_reg[accept_slot] -
+      {{RobW{1'b0}}, burst_done && (done_slot == accept_slot)};
+  wire new_head = (unsent_after == {(RobW + 1) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {NumRob{1'b0}};
+      draining_reg <= {NumRob{1'b0}};
+      head_reg <= {NumRob{1'b0}};
+      started_reg <= {NumRob{1'b0}};
+      has_next_reg <= {NumRob{1'b0}};
+      data_error_reg <= {NumRob{1'b0}};
+      burst_error_reg <= {NumRob{1'b0}};
+      for (cleared = 0; cleared < NumRob; cleared = cleared + 1) begin
+        present_reg[cleared] <= {BEATS{1'b0}};
+      end
+    end else begin
+      if (in_valid) begin
+        present_reg[in_index][in_beat] <= 1'b1;
+        if (in_error) begin
+          data_error_reg[in_index] <= 1'b1;
+        end
+      end
+      if (use_in) begin
+        started_reg[in_index] <= 1'b1;
+      end
+      if (pick_valid) begin
+        started_reg[pick_index] <= 1'b1;
+      end
+      if (burst_done) begin
+        head_reg[active_index] <= 1'b0;
+        if (has_next_reg[active_index]) begin
+          head_reg[next_reg[active_index]] <= 1'b1;
+        end
+      end
+      if (release_fire) begin
+        if (release_complete) begin
+          valid_reg[release_entry] <= 1'b0;
+        end else begin
+          draining_reg[release_entry] <= 1'b1;
+        end
+      end
+      if (drain_done) begin
+        valid_reg[in_index] <= 1'b0;
+        draining_reg[in_index] <= 1'b0;
+      end
+      if (ar_accept) begin
+        valid_reg[free_index] <= 1'b1;
+        head_reg[free_index] <= new_head;
+        started_reg[free_index] <= 1'b0;
+        has_next_reg[free_index] <= 1'b0;
+        data_error_reg[free_index] <= 1'b0;
+        burst_error_reg[free_index] <= head_error;
+        present_reg[free_index] <= {BEATS{1'b0}};
+        if (link_tail) begin
+          has_next_reg[tail_reg[accept_slot]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_accept) begin
+      slot_reg[free_index] <= accept_slot;
+      partid_reg[free_index] <= head_partid;
+      offset_reg[free_index] <= head_offset;
+      len_reg[free_index] <= head_len;
+      size_reg[free_index] <= head_size;
+      burst_reg[free_index] <= head_burst;
+      if (link_tail) begin
+        next_reg[tail_reg[accept_slot]] <= free_index;
+      end
+      tail_reg[accept_slot] <= free_index;
+    end
+  end
+
+  // Unsent reads per slot and ROB entries per PARTID
+  wire [PARTID_W-1:0] release_partid = partid_reg[release_entry];
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < NumSlots; slot = slot + 1) begin
+      if (!rst_n) begin
+        unsent_reg[slot] <= {(RobW + 1) {1'b0}};
+      end else if (ar_accept && (accept_slot == slot[SlotW-1:0])) begin
+        if (!(burst_done && (done_slot == slot[SlotW-1:0]))) begin
+          unsent_reg[slot] <= unsent_reg[slot] + {{RobW{1'b0}}, 1'b1};
+        end
+      end else if (burst_done && (done_slot == slot[SlotW-1:0])) begin
+        unsent_reg[slot] <= unsent_reg[slot] - {{RobW{1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // Limits are checked at the port. A read counts from its AR handshake, so
+  // the two reads a skid can hold are included, and a read whose PARTID is at
+  // its cap sees ARREADY low.
+  wire ar_take = ar_push_valid && ar_skid_ready;
+  reg [RobW:0] held_reg;
+  reg [1:0] waiting_reg;
+  reg [7:0] partid_count_next[0:NUM_PARTIDS-1];
+  reg [NUM_PARTIDS-1:0] at_cap_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {(RobW + 1) {1'b0}};
+      waiting_reg <= 2'd0;
+    end else begin
+      held_reg <= held_reg + {{RobW{1'b0}}, ar_take} - {{RobW{1'b0}}, release_fire};
+      waiting_reg <= waiting_reg + {1'b0, ar_take} - {1'b0, ar_accept};
+    end
+  end
+
+  wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
+  assign ar_room = !at_cap_reg[ar_partid_in] && (held_reg != RobLimit) &&
+      (slots_claimed < SlotLimit);
+
+  always @(*) begin
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
+      partid_count_next[part] = partid_count_reg[part];
+      if (ar_take && (ar_partid_in == part[PARTID_W-1:0])) begin
+        partid_count_next[part] = partid_count_next[part] + 8'd1;
+      end
+      if (release_fire && (release_partid == part[PARTID_W-1:0])) begin
+        partid_count_next[part] = partid_count_next[part] - 8'd1;
+      end
+      at_cap_next[part] = (partid_count_next[part] >= cfg_read_cap[part*8+:8]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (counter = 0; counter < NUM_PARTIDS; counter = counter + 1) begin
+      if (!rst_n) begin
+        partid_count_reg[counter] <= 8'd0;
+      end else begin
+        partid_count_reg[counter] <= partid_count_next[counter];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_cap_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      at_cap_reg <= at_cap_next;
+    end
+  end
+
+  // Outputs to the issue side
+  assign alloc_valid  = ar_accept;
+  assign alloc_index  = free_index;
+  assign alloc_slot   = accept_slot;
+  assign alloc_partid = head_partid;
+  assign alloc_issue  = !head_error;
+
+  genvar link;
+  generate
+    for (link = 0; link < NumRob; link = link + 1) begin : g_link
+      assign entry_next[link*RobW+:RobW] = next_reg[link];
+    end
+  endgenerate
+  assign entry_has_next = has_next_reg;
+
+endmodule
