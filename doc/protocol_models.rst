@@ -292,6 +292,19 @@ partial write merges into B's MSHR and gets B OKAY, and memory answers the
 read with SLVERR. Without the write-through, the merged bytes never reach
 memory.
 
+*Order lost with three requests of one ID* (found by the ingress unit
+testbench, not by a model). The models let a parked request retry when no
+older request of its ID is parked, and let a new request issue when none is
+parked. With three requests in flight this loses write order: W1 is retried
+after a bad ECC check, W2 comes back NACK_ORDER while W3 is still in the pipe,
+and a new W4 issues because nothing is parked at that moment. W3 is refused at
+T4, retried, and lands after W4 on the same line. The models keep two
+sequence numbers per ID and cannot reach this. The ingress therefore issues a
+slot strictly in sequence order after any refusal, waiting at a request still
+in flight until its response has arrived, so every request of one ID passes T4
+in sequence order. Adding a third sequence number to the message model would
+show the trace, at a state count we did not try.
+
 What the models leave out
 -------------------------
 
