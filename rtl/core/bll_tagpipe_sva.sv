@@ -67,12 +67,13 @@ module bll_tagpipe_sva #(
   localparam [2:0] CODE_FILL = 3'd1;
   localparam [2:0] CODE_IG = 3'd4;
 
-  // With random initial values rst_n can look high at time 0, so checks start
-  // one cycle later
-  reg checking;
+  // Checks run outside reset. A registered copy of rst_n also keeps them off
+  // in the first cycle after reset, when the state before reset still shows.
+  reg reset_seen_reg;
   always @(posedge clk) begin
-    checking <= rst_n && ($time != 0);
+    reset_seen_reg <= rst_n;
   end
+  wire checking = rst_n && reset_seen_reg && ($time != 0);
 
   // Nothing is taken before the init walk ends
   a_no_take_before_init :
