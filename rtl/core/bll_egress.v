@@ -405,6 +405,11 @@ module bll_egress #(
   reg b_err_reg;
   integer id_index;
 
+  // R and B are always taken, except in reset
+  wire response_ready = rst_n;
+  wire r_take = m_axi_rvalid && response_ready;
+  wire b_take = m_axi_bvalid && response_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
@@ -413,16 +418,16 @@ module bll_egress #(
         rid_beat_reg[id_index] <= {BEAT_W{1'b0}};
       end
     end else begin
-      r_valid_reg <= m_axi_rvalid;
-      b_valid_reg <= m_axi_bvalid;
-      if (m_axi_rvalid) begin
+      r_valid_reg <= r_take;
+      b_valid_reg <= b_take;
+      if (r_take) begin
         rid_beat_reg[m_axi_rid] <= m_axi_rlast ? {BEAT_W{1'b0}} : rid_beat_reg[m_axi_rid] + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (m_axi_rvalid) begin
+    if (r_take) begin
       r_mshr_reg <= m_axi_rid;
       r_beat_reg <= rid_beat_reg[m_axi_rid];
       r_data_reg <= m_axi_rdata;
@@ -430,14 +435,14 @@ module bll_egress #(
       r_err_reg <= (m_axi_rresp != RESP_OKAY);
       r_last_reg <= m_axi_rlast;
     end
-    if (m_axi_bvalid) begin
+    if (b_take) begin
       b_wrec_reg <= m_axi_bid;
       b_err_reg  <= (m_axi_bresp != RESP_OKAY);
     end
   end
 
-  assign m_axi_rready = 1'b1;
-  assign m_axi_bready = 1'b1;
+  assign m_axi_rready = response_ready;
+  assign m_axi_bready = response_ready;
   assign mem_r_valid = r_valid_reg;
   assign mem_r_mshr = r_mshr_reg;
   assign mem_r_beat = r_beat_reg;

@@ -230,7 +230,7 @@ module bll_egress_sva #(
   // Responses pass through a cycle later
   a_r_forwarded :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_rvalid |=> mem_r_valid && mem_r_mshr == $past(
+      m_axi_rvalid && m_axi_rready |=> mem_r_valid && mem_r_mshr == $past(
       m_axi_rid
   ) && mem_r_last == $past(
       m_axi_rlast
@@ -244,7 +244,7 @@ module bll_egress_sva #(
 
   a_b_forwarded :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_bvalid |=> mem_b_valid && mem_b_wrec == $past(
+      m_axi_bvalid && m_axi_bready |=> mem_b_valid && mem_b_wrec == $past(
       m_axi_bid
   ) && mem_b_err == ($past(
       m_axi_bresp
