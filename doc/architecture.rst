@@ -551,7 +551,10 @@ Reset and init walk
 
 Reset clears all control registers in the block. After reset each slice writes
 each set of its tag and replacement banks with invalid entries and good check
-bits, one set a cycle, and clears its monitor arrays alongside. The data array
+bits, one set in each of the four banks a cycle (512 cycles in srv, 256 in
+edge), and clears its monitor arrays alongside. The plan walked one set a
+cycle, and walking the banks in parallel only shortens the time the ports stay
+closed. The data array
 is not cleared. A line is always written whole by a fill or a whole-line write
 before any read or read-modify-write can reach it. Stale data and check bits
 in the array are therefore not seen. The ingress holds its READY outputs low

@@ -897,8 +897,9 @@ Reset returns all registers to their reset values, shadow and active
 configuration included. Counters, the error log and the instruction counts are
 cleared, and the epoch counter restarts.
 
-After reset each slice runs an init walk that clears one set a cycle (2048
-cycles in srv, 1024 in edge). The walk starts in the first cycle after
+After reset each slice runs an init walk that clears one set in each of its
+four tag banks a cycle (512 cycles in srv, 256 in edge). The walk starts in the
+first cycle after
 ``rst_n`` rises and ends at most 8 cycles after its last set. Until a slice's
 walk ends its AWREADY, WREADY and ARREADY stay low. ``STATUS.INIT_DONE`` is
 set once all slices have finished.
