@@ -1,8 +1,10 @@
-# Library unit builds
+# Library unit builds, run in the srv pass only because they do not depend
+# on the variant
 
 BUILDS = [
     {
         "name": "ram_sp",
+        "only": "srv",
         "toplevel": "bll_ram_sp",
         "sources": ["rtl/lib/bll_ram_sp.v", "rtl/lib/bll_ram_sp_sva.sv"],
         "parameters": {"DEPTH": 48, "WIDTH": 40},
@@ -10,6 +12,7 @@ BUILDS = [
     },
     {
         "name": "ram_1r1w",
+        "only": "srv",
         "toplevel": "bll_ram_1r1w",
         "sources": ["rtl/lib/bll_ram_1r1w.v", "rtl/lib/bll_ram_1r1w_sva.sv"],
         "parameters": {"DEPTH": 48, "WIDTH": 20},
@@ -17,6 +20,7 @@ BUILDS = [
     },
     {
         "name": "fifo_depth5",
+        "only": "srv",
         "toplevel": "bll_fifo",
         "sources": ["rtl/lib/bll_fifo.v", "rtl/lib/bll_fifo_sva.sv"],
         "parameters": {"DEPTH": 5, "WIDTH": 16},
@@ -24,6 +28,7 @@ BUILDS = [
     },
     {
         "name": "fifo_depth4",
+        "only": "srv",
         "toplevel": "bll_fifo",
         "sources": ["rtl/lib/bll_fifo.v", "rtl/lib/bll_fifo_sva.sv"],
         "parameters": {"DEPTH": 4, "WIDTH": 16},
@@ -31,6 +36,7 @@ BUILDS = [
     },
     {
         "name": "skid",
+        "only": "srv",
         "toplevel": "bll_skid",
         "sources": ["rtl/lib/bll_skid.v", "rtl/lib/bll_skid_sva.sv"],
         "parameters": {"WIDTH": 16},
@@ -38,6 +44,7 @@ BUILDS = [
     },
     {
         "name": "rr_arb",
+        "only": "srv",
         "toplevel": "bll_rr_arb",
         "sources": ["rtl/lib/bll_rr_arb.v", "rtl/lib/bll_rr_arb_sva.sv"],
         "parameters": {"N": 5},
@@ -45,6 +52,7 @@ BUILDS = [
     },
     {
         "name": "secded_31",
+        "only": "srv",
         "toplevel": "tb_secded",
         "sources": [
             "rtl/lib/bll_secded_enc.v",
@@ -58,6 +66,7 @@ BUILDS = [
     },
     {
         "name": "secded_64",
+        "only": "srv",
         "toplevel": "tb_secded",
         "sources": [
             "rtl/lib/bll_secded_enc.v",
