@@ -1786,9 +1786,15 @@ These are the block's targets. They are fixed, and the tests measure them.
      - All-hit full-line reads over 16 IDs with RREADY high, cycles with an R
        handshake over all cycles of the measured window
    * - Miss bandwidth
-     - 0.32 lines a cycle per slice
+     - 0.32 lines a cycle per srv slice
      - Read misses to distinct lines, with a 200-cycle loaded memory latency,
-       lines filled per cycle
+       lines filled per cycle. An edge slice's 128-bit memory port carries at
+       most 0.25 lines a cycle, so edge has no figure here and its rate is
+       reported only
+   * - Writeback bandwidth
+     - 0.32 lines a cycle per srv slice
+     - Read misses that each evict a dirty line, lines written to memory per
+       cycle, under the same memory latency. Edge is reported only, as above
    * - Isolation
      - hit rate within 2 percentage points, mean read latency within 15%
      - A PARTID with a 2 MiB guarantee running a reuse-heavy stream next to a
