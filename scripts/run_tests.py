@@ -104,12 +104,34 @@ def read_known_failures():
 
 
 def child_main(request):
-    from cocotb_tools.runner import get_runner
+    from cocotb_tools.runner import Verilator
 
-    runner = get_runner("verilator")
+    class PortsPublic(Verilator):
+        """Verilator runner that makes only the toplevel's own signals public.
+
+        The stock runner makes every signal public, which multiplies build
+        time and slows the simulation several times over. A build that sets
+        ports_public reaches only the toplevel's ports and the RAM arrays,
+        which the RAM wrappers mark public themselves.
+        """
+
+        def _build_command(self):
+            commands = super()._build_command()
+            if request.get("ports_public"):
+                commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            return commands
+
+    runner = PortsPublic()
     if request["action"] == "build":
+        sources = list(request["sources"])
+        if request.get("ports_public"):
+            control = Path(request["build_dir"]) / "ports_public.vlt"
+            control.write_text(
+                "`verilator_config\npublic_flat_rw -module \"%s\" -var \"*\"\n" % request["toplevel"]
+            )
+            sources.insert(0, str(control))
         runner.build(
-            sources=request["sources"],
+            sources=sources,
             includes=request["includes"],
             parameters=request["parameters"],
             hdl_toplevel=request["toplevel"],
@@ -241,6 +263,7 @@ def main():
                 "includes": includes,
                 "parameters": parameters,
                 "toplevel": entry["toplevel"],
+                "ports_public": bool(entry.get("ports_public")),
                 "build_dir": str(build_dir),
                 "log": str(build_dir / "build.log"),
                 "label": "%s/%s" % (area.name, entry["name"]),

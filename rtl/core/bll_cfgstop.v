@@ -6,7 +6,6 @@
 // register reads. Error entries of the slice's units are queued here and
 // forwarded to the register block one at a time.
 module bll_cfgstop #(
-    parameter integer SLICE_INDEX = 0,
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
@@ -14,6 +13,7 @@ module bll_cfgstop #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [2:0] slice_id,
 
     // configuration bus from the register block
     input  wire                       cfg_wr_valid,
@@ -76,8 +76,6 @@ module bll_cfgstop #(
   localparam [3:0] LastKind = `BLL_CNT_STASH_FALLBACK;
   localparam integer UsedKinds = {28'd0, LastKind} + 1;
   localparam integer ErrW = `BLL_ERR_W + `BLL_LINE_W + PARTID_W + `BLL_WAY_W + 8;
-  localparam integer SliceBaseValue = 'h10000 + SLICE_INDEX * 'h1000;
-  localparam [`BLL_APB_ADDR_W-1:0] SliceBase = SliceBaseValue[`BLL_APB_ADDR_W-1:0];
   localparam integer PartCount = NUM_PARTIDS;
   localparam [5:0] NumParts = PartCount[5:0];
   localparam [`BLL_APB_ADDR_W-1:0] PartBase = `BLL_APB_ADDR_W'h01000;
@@ -272,8 +270,9 @@ module bll_cfgstop #(
   reg [11:0] read_offset_reg;
   reg ack_reg;
   reg [31:0] ack_data_reg;
-  wire read_hit = cfg_rd_valid && (cfg_rd_slice == SLICE_INDEX[2:0]) &&
-      (cfg_rd_addr[`BLL_APB_ADDR_W-1:12] == SliceBase[`BLL_APB_ADDR_W-1:12]);
+  // The slice number comes in as a port, so all slices share one module
+  wire read_hit = cfg_rd_valid && (cfg_rd_slice == slice_id) &&
+      (cfg_rd_addr[`BLL_APB_ADDR_W-1:12] == {5'h02, slice_id});
   wire [PARTID_W-1:0] read_part = read_offset_reg[6+:PARTID_W];
   wire [3:0] read_kind = read_offset_reg[5:2];
   wire read_part_ok = ({1'b0, read_offset_reg[10:6]} < NumParts);

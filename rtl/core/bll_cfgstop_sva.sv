@@ -1,12 +1,12 @@
 // Checkers for the configuration stop
 module bll_cfgstop_sva #(
-    parameter integer SLICE_INDEX = 0,
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [2:0] slice_id,
     input wire cfg_rd_valid,
     input wire [2:0] cfg_rd_slice,
     input wire [19:0] cfg_rd_addr,
@@ -22,12 +22,14 @@ module bll_cfgstop_sva #(
 
   wire unused_offset = &{1'b0, cfg_rd_addr[11:0]};
 
-  wire own_read = cfg_rd_valid && (cfg_rd_slice == SLICE_INDEX[2:0]) &&
-      (cfg_rd_addr[19:12] == 8'h10 + SLICE_INDEX[7:0]);
+  wire own_read = cfg_rd_valid && (cfg_rd_slice == slice_id) &&
+      (cfg_rd_addr[19:12] == {5'h02, slice_id});
 
   // a read of this slice is answered two cycles later, and only then
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) own_read |=> ##1 cfg_rd_ack);
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_rd_ack |-> $past(own_read, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_rd_ack |-> $past(
+      own_read, 2
+  ));
 
   // occupancy never wraps and never exceeds the slice
   genvar part;
@@ -47,12 +49,12 @@ module bll_cfgstop_sva #(
 endmodule
 
 bind bll_cfgstop bll_cfgstop_sva #(
-    .SLICE_INDEX(SLICE_INDEX),
     .SET_W(SET_W),
     .PARTID_W(PARTID_W)
 ) u_cfgstop_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .slice_id(slice_id),
     .cfg_rd_valid(cfg_rd_valid),
     .cfg_rd_slice(cfg_rd_slice),
     .cfg_rd_addr(cfg_rd_addr),

@@ -4,7 +4,6 @@
 // memory egress and the slice's configuration stop. Until the occupancy ring
 // exists, the quota status flags come from this slice's own counts.
 module bll_slice #(
-    parameter integer SLICE_INDEX = 0,
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
     parameter integer DATA_W      = 256,
@@ -16,6 +15,7 @@ module bll_slice #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [2:0] slice_id,
 
     // upstream AXI4 slave
     input  wire [  `BLL_AXI_ID_W-1:0] s_axi_awid,
@@ -887,13 +887,13 @@ module bll_slice #(
   );
 
   bll_cfgstop #(
-      .SLICE_INDEX(SLICE_INDEX),
       .NUM_SLICES(NUM_SLICES),
       .SET_W(SET_W),
       .PARTID_W(PARTID_W)
   ) u_cfgstop (
       .clk(clk),
       .rst_n(rst_n),
+      .slice_id(slice_id),
       .cfg_wr_valid(cfg_wr_valid),
       .cfg_wr_addr(cfg_wr_addr),
       .cfg_wr_data(cfg_wr_data),

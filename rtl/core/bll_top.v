@@ -140,8 +140,8 @@ module bll_top #(
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_slice
+      localparam [2:0] SliceId = slice;
       bll_slice #(
-          .SLICE_INDEX(slice),
           .NUM_SLICES(NUM_SLICES),
           .SET_W(SET_W),
           .DATA_W(DATA_W),
@@ -149,6 +149,7 @@ module bll_top #(
       ) u_slice (
           .clk(clk),
           .rst_n(rst_n),
+          .slice_id(SliceId),
           .s_axi_awid(s_axi_awid[slice*(`BLL_AXI_ID_W)+:(`BLL_AXI_ID_W)]),
           .s_axi_awaddr(s_axi_awaddr[slice*(`BLL_ADDR_W)+:(`BLL_ADDR_W)]),
           .s_axi_awlen(s_axi_awlen[slice*(8)+:(8)]),

@@ -148,14 +148,15 @@ module bll_regs_harness #(
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_stop
+      localparam [2:0] SliceId = slice;
       bll_cfgstop #(
-          .SLICE_INDEX(slice),
           .NUM_SLICES (NUM_SLICES),
           .SET_W      (SET_W),
           .PARTID_W   (PARTID_W)
       ) u_cfgstop (
           .clk             (clk),
           .rst_n           (rst_n),
+          .slice_id        (SliceId),
           .cfg_wr_valid    (cfg_wr_valid),
           .cfg_wr_addr     (cfg_wr_addr),
           .cfg_wr_data     (cfg_wr_data),

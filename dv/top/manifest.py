@@ -1,0 +1,21 @@
+# Top-level build, one per variant
+
+BUILDS = [
+    {
+        "name": "top",
+        "toplevel": "bll_top",
+        "sources": ["rtl/bll_rtl.f", "rtl/bll_sva.f"],
+        "variant": True,
+        "ports_public": True,
+        "tests": [
+            "test_directed",
+            "test_errors",
+            "test_registers",
+            "test_reset",
+            "test_random",
+            "test_performance",
+            "test_review",
+            "test_protocol_cases",
+        ],
+    },
+]
