@@ -10,6 +10,7 @@ the mutant. A build error or a wall-clock time-out does not.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -21,6 +22,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+DISPOSITIONS = ROOT / "dv" / "mutants" / "dispositions.tsv"
+MAX_WAIVED = 2
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py",
     "# plants in a copy of the RTL, never in the product, to check that the named",
@@ -185,7 +188,7 @@ def run_row(row, variant):
             return "no test"
         result = subprocess.run(
             [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-             "--build-dir", "build/mutant"],
+             "--build-dir", "build/mutant", "--jobs", "2"],
             cwd=copy, capture_output=True, text=True,
         )
         output = result.stdout
@@ -200,7 +203,7 @@ def run_row(row, variant):
         return "survived"
 
 
-def run(ids, ci_only, variant):
+def run(ids, ci_only, variant, jobs):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
@@ -214,16 +217,36 @@ def run(ids, ci_only, variant):
         print("no mutant rows selected")
         print("0 passed, 1 failed")
         return 1
+    # Rows proved equivalent or waived are reported, not run
+    settled = {}
+    if DISPOSITIONS.exists():
+        for line in DISPOSITIONS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                row_id, kind, reason = line.split("\t")[:3]
+                settled[row_id] = (kind, reason)
+    waived = [row_id for row_id, (kind, _) in settled.items() if kind == "waived"]
+    if len(waived) > MAX_WAIVED:
+        print("ERROR: %d rows waived, at most %d allowed" % (len(waived), MAX_WAIVED))
+        print("0 passed, 1 failed")
+        return 1
+    pending = [row for row in rows if row["id"] not in settled]
     killed = 0
     others = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = dict(zip([row["id"] for row in pending],
+                            pool.map(lambda row: run_row(row, variant), pending)))
     for row in rows:
-        outcome = run_row(row, variant)
+        if row["id"] in settled:
+            kind, reason = settled[row["id"]]
+            outcome = kind
+        else:
+            outcome = outcomes[row["id"]]
         print("%-4s %-10s %-16s %s:%s" % (row["id"], row["unit"], outcome, row["file"], row["line"]))
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent", "waived"):
             killed += 1
         else:
             others += 1
-    print("%d killed, %d not killed" % (killed, others))
+    print("%d killed or settled, %d not killed" % (killed, others))
     print("%d passed, %d failed" % (killed, others))
     return 0 if others == 0 else 1
 
@@ -237,12 +260,13 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--variant", default="srv")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
         return 0
     ids = [item for item in args.ids.split(",") if item]
-    return run(ids, args.ci, args.variant)
+    return run(ids, args.ci, args.variant, args.jobs)
 
 
 if __name__ == "__main__":

@@ -414,3 +414,56 @@ async def test_new_not_starved(dut):
     assert served == 0 and not bench.ar_queue, served
     await finish(bench)
     assert bench.reads_done == 216
+
+
+@cocotb.test()
+async def test_mshr_hold_same_cycle(dut):
+    """A read answered NACK_MSHR holds its PARTID from the response cycle while mshr_alloc_ok is clear."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    rng = bench.rng
+    held_part = 2
+    state = {"held_from": None, "presented": None, "seen": set(), "violations": [], "holds": 0}
+
+    def policy(bench, req):
+        if req["partid"] == held_part and not bench.alloc_ok[held_part]:
+            return NACK_MSHR, None
+        return ACCEPT, "hit"
+
+    # The hold starts in the cycle of the first NACK_MSHR, so a new request of
+    # the PARTID first presented in the next cycle was already picked illegally.
+    def watch(bench, out):
+        rsp = bench.rsp_now
+        if bench.alloc_ok[held_part]:
+            state["held_from"] = None
+        elif rsp is not None and rsp[2] == NACK_MSHR and not rsp[0] and state["held_from"] is None:
+            state["held_from"] = bench.cycle
+            state["holds"] += 1
+        request = out.get("req")
+        if out["ig_req_valid"] and state["presented"] is None:
+            ident = (request["write"], request["slot"], request["seq"])
+            since = state["held_from"]
+            new = ident not in state["seen"]
+            if new and request["partid"] == held_part and since is not None and since < bench.cycle:
+                state["violations"].append((bench.cycle, since, request["slot"], request["seq"]))
+            state["seen"].add(ident)
+        state["presented"] = request if out["ig_req_valid"] and not bench.req_ready else None
+
+    bench.policy = policy
+    bench.checks.append(watch)
+    full = LINE_BYTES // bench.bus_bytes
+    for round_index in range(12):
+        # slots and sequence numbers start again once the port is idle
+        state["seen"].clear()
+        bench.alloc_ok[held_part] = 0
+        for index in range(12):
+            bench.read(index, spread_line(round_index * 16 + index), full, partid=held_part)
+        await bench.run(rng.randint(60, 90))
+        bench.alloc_ok[held_part] = 1
+        await bench.run_until_idle(5000)
+    bench.report()
+    dut._log.info("%d holds, violations %s", state["holds"], state["violations"][:4])
+    assert state["holds"] == 12, state["holds"]
+    assert not state["violations"], "new request of PARTID %d picked after its NACK_MSHR: %s" % (
+        held_part, state["violations"][:4])
+    assert bench.reads_done == 144

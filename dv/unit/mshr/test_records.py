@@ -139,3 +139,29 @@ async def test_copy_poisoned_entry(dut):
     await env.drain()
     assert env.errors_seen.count((ERR_MEM_POISON, line, 3)) == 1, "read of a poisoned line not logged"
     env.check_final()
+
+
+@cocotb.test()
+async def test_released_record_not_copied(dut):
+    """A record whose entry went to memory and was reused holds no data, so a read of its line is not copied."""
+    env = await new_env(dut, 53)
+    env.b_latency = (400, 400)
+    line = 0xB00
+    other = 0xC00
+    env.write(line, 2, 0x00FF00FF00000000, env.rng.getrandbits(512))
+    await env.run_until(lambda: env.live_records(line), 20, "the write-through")
+    record = env.live_records(line)[0]
+    await env.run_until(lambda: any(wbb == record.wbb for _, wbb in env.release_log), 60, "the release")
+
+    # B of the write-through is still out, and its entry now takes a whole victim line
+    env.mw_enable = False
+    victim = await evicted(env, other, 3, env.rng.getrandbits(512))
+    assert victim.wbb == record.wbb, "victim took entry %d, released entry was %d" % (victim.wbb, record.wbb)
+    assert env.live_records(line), "B of the write-through came back too early"
+    read = env.read(line, 1)
+    await env.run_until(lambda: read.get("cam") is not None, 40, "the read lookup")
+    assert read["cam"]["wrec_hit"], "read missed the write record still waiting for B"
+    assert not read["cam"]["wrec_full"], "entry %d offered for a copy after its record was released" % victim.wbb
+    env.mw_enable = True
+    await env.drain()
+    env.check_final()

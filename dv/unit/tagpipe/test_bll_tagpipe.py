@@ -461,6 +461,7 @@ async def test_random_traffic(dut):
     issued = 0
     iops = 0
     target = 2500
+    stalled = 0
     while issued < target:
         if len(env.to_issue) < 6:
             set_index = rng.choice(sets)
@@ -472,6 +473,7 @@ async def test_random_traffic(dut):
                 request = env.write(line, partid, slot=rng.randrange(8), mask=rng.choice(masks))
             if request is not None:
                 issued += 1
+                stalled = 0
         if rng.random() < 0.01 and not env.iop_queue and env.free_handles[0]:
             set_index = rng.choice(sets)
             entries = env.model.entries.get(set_index)
@@ -481,6 +483,12 @@ async def test_random_traffic(dut):
                 iops += 1
         await FallingEdge(dut.clk)
         env.check_errors()
+
+        # a stuck pipe never frees the request queue, so bound the wait
+        stalled += 1
+        if stalled > 4000:
+            raise CheckError("no request issued for %d cycles, %d of %d sent, %s" % (
+                stalled, issued, target, env.summary()))
     await env.drain(limit=40000)
     env.check_image()
     env.check_write_order()

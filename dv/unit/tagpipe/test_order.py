@@ -36,9 +36,12 @@ async def test_same_id_refusal_alignment(dut):
                 second = env.read(line_b, 1, slot=slot)
             first.wake = start
             second.wake = start + distance
-            while not first.responses:
+            for _ in range(2000):
+                if first.responses:
+                    break
                 await env.cycles(1)
                 env.check_errors()
+            assert first.responses, "%s, distance %d: first request never answered" % (kind, distance)
             await env.cycles(8)
             refuse["wbb"] = False
             refuse["alloc"] = False
