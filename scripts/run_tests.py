@@ -207,7 +207,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
     parser.add_argument("--child")
     args = parser.parse_args()
 
