@@ -3,7 +3,8 @@
 // MSHR counts per PARTID against the reservation and cap rule. We keep the
 // total of unused reservations incrementally, since at most one MSHR is taken
 // and one freed per cycle. After an apply the total is rebuilt one PARTID a
-// cycle, and until it is whole the shared pool counts as empty.
+// cycle, and until it is whole we keep deciding with the previous reservations
+// and caps and their own running total.
 module bll_mshr_alloc #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -43,12 +44,18 @@ module bll_mshr_alloc #(
   reg [UnusedW-1:0] scan_sum_next;
   reg [NUM_PARTIDS-1:0] alloc_ok_reg;
   reg [NUM_PARTIDS-1:0] alloc_ok_next;
+  reg [NUM_PARTIDS*CountW-1:0] prior_reserve_reg;
+  reg [NUM_PARTIDS*CountW-1:0] prior_cap_reg;
+  reg [UnusedW-1:0] prior_unused_reg;
+  reg [UnusedW-1:0] prior_unused_next;
 
   wire [CountW-1:0] alloc_used = used_reg[alloc_partid*CountW+:CountW];
   wire [CountW-1:0] alloc_reserve = cfg_mshr_reserve[alloc_partid*CountW+:CountW];
   wire [CountW-1:0] free_used = used_reg[free_partid*CountW+:CountW];
   wire [CountW-1:0] free_reserve = cfg_mshr_reserve[free_partid*CountW+:CountW];
   wire same_partid = alloc_valid && free_valid && (alloc_partid == free_partid);
+  wire [CountW-1:0] alloc_prior_reserve = prior_reserve_reg[alloc_partid*CountW+:CountW];
+  wire [CountW-1:0] free_prior_reserve = prior_reserve_reg[free_partid*CountW+:CountW];
 
   // Taking an MSHR inside the reservation uses up one reserved entry, and
   // freeing one at or below it gives one back.
@@ -64,7 +71,28 @@ module bll_mshr_alloc #(
   wire [CountW-1:0] scan_unused = (scan_reserve > scan_used) ? scan_reserve - scan_used : {CountW{1'b0}};
 
   wire [CountW:0] free_next = {1'b0, NumMshr} - {1'b0, total_next};
-  wire pool_open = !scan_next && ({{(UnusedW - CountW - 1) {1'b0}}, free_next} > unused_next);
+  wire pool_open = {{(UnusedW - CountW - 1) {1'b0}}, free_next} > unused_next;
+  wire prior_pool_open = {{(UnusedW - CountW - 1) {1'b0}}, free_next} > prior_unused_next;
+
+  // The active values change with the apply pulse, so the copy taken in the
+  // cycle before it is the previous configuration.
+  wire prior_track = !scan_reg && !cfg_apply;
+  wire prior_alloc_counts = alloc_valid && !same_partid && (alloc_used < alloc_prior_reserve);
+  wire prior_free_counts = free_valid && !same_partid && (free_used <= free_prior_reserve);
+
+  always @(*) begin
+    prior_unused_next = prior_unused_reg;
+    if (prior_track) begin
+      prior_unused_next = unused_next;
+    end else begin
+      if (prior_alloc_counts) begin
+        prior_unused_next = prior_unused_next - 1'b1;
+      end
+      if (prior_free_counts) begin
+        prior_unused_next = prior_unused_next + 1'b1;
+      end
+    end
+  end
 
 
   // Counts
@@ -119,10 +147,17 @@ module bll_mshr_alloc #(
     integer partid;
 
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
-      alloc_ok_next[partid] = (total_next < NumMshr)
-          && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
-          && ((used_next[partid*CountW+:CountW] < cfg_mshr_reserve[partid*CountW+:CountW])
-              || pool_open);
+      if (scan_next) begin
+        alloc_ok_next[partid] = (total_next < NumMshr)
+            && (used_next[partid*CountW+:CountW] < prior_cap_reg[partid*CountW+:CountW])
+            && ((used_next[partid*CountW+:CountW] < prior_reserve_reg[partid*CountW+:CountW])
+                || prior_pool_open);
+      end else begin
+        alloc_ok_next[partid] = (total_next < NumMshr)
+            && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
+            && ((used_next[partid*CountW+:CountW] < cfg_mshr_reserve[partid*CountW+:CountW])
+                || pool_open);
+      end
     end
   end
 
@@ -135,6 +170,7 @@ module bll_mshr_alloc #(
       scan_index_reg <= {PARTID_W{1'b0}};
       scan_sum_reg <= {UnusedW{1'b0}};
       alloc_ok_reg <= {NUM_PARTIDS{1'b0}};
+      prior_unused_reg <= {UnusedW{1'b0}};
     end else begin
       used_reg <= used_next;
       total_reg <= total_next;
@@ -143,6 +179,14 @@ module bll_mshr_alloc #(
       scan_index_reg <= scan_index_next;
       scan_sum_reg <= scan_sum_next;
       alloc_ok_reg <= alloc_ok_next;
+      prior_unused_reg <= prior_unused_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prior_track) begin
+      prior_reserve_reg <= cfg_mshr_reserve;
+      prior_cap_reg <= cfg_mshr_cap;
     end
   end
 

@@ -71,6 +71,7 @@ module bll_mshr_sva #(
     input wire [ NUM_PARTIDS*7-1:0] used,
     input wire [              11:0] unused_total,
     input wire                      scanning,
+    input wire [ NUM_PARTIDS*7-1:0] prior_cap,
     input wire [               1:0] rec_state          [0:`BLL_NUM_WREC-1],
     input wire [   `BLL_LINE_W-1:0] rec_line           [0:`BLL_NUM_WREC-1],
     input wire [  `BLL_NUM_WBB-1:0] wbb_busy,
@@ -126,7 +127,9 @@ module bll_mshr_sva #(
   end
 
   wire [6:0] used_of_mop = used[mop_partid*7+:7];
-  wire [6:0] cap_of_mop = cfg_mshr_cap[mop_partid*7+:7];
+  // caps of the previous configuration stay in force while the total is rebuilt
+  wire [6:0] cap_of_mop = (scanning || cfg_apply) ? prior_cap[mop_partid*7+:7] :
+      cfg_mshr_cap[mop_partid*7+:7];
 
   // One MSHR or open fill-queue entry per line
   a_one_entry_per_line :
@@ -280,6 +283,7 @@ bind bll_mshr bll_mshr_sva #(
     .used(u_alloc.used_reg),
     .unused_total(u_alloc.unused_reg),
     .scanning(u_alloc.scan_reg),
+    .prior_cap(u_alloc.prior_cap_reg),
     .rec_state(u_wbb.rec_state_reg),
     .rec_line(u_wbb.rec_line_reg),
     .wbb_busy(u_wbb.wbb_busy_reg),
