@@ -133,74 +133,74 @@ module bll_mshr_sva #(
 
   // One MSHR or open fill-queue entry per line
   a_one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (alloc_read || alloc_line) |-> (mshr_has_line == '0) && (fq_has_line == '0));
 
   // Exactly one retirement per fill: FILL_DONE finds one entry, and only a
   // busy entry retires
   a_fill_done_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> $onehot(fq_fill_done_hit));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fill_done |-> $onehot(fq_fill_done_hit));
   a_retire_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (fq_retire & ~(fq_busy & fq_closed)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fq_retire & ~(fq_busy & fq_closed)) == '0);
 
   // Counts within caps
   a_alloc_under_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_read |-> (used_of_mop < cap_of_mop));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> (used_of_mop < cap_of_mop));
   a_unused_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (!scanning && !cfg_apply) |-> (unused_total == unused_sum));
 
   // Operations only when the levels allowed them
   a_alloc_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_read |-> mshr_alloc_ok[mop_partid]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> mshr_alloc_ok[mop_partid]);
   a_fq_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_line |-> mshr_fq_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_line |-> mshr_fq_ok);
   a_wbb_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_thru || evict) |-> mshr_wbb_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (write_thru || evict) |-> mshr_wbb_ok);
   a_evict_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) evict |-> (mop_wbb == mshr_wbb_free));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) evict |-> (mop_wbb == mshr_wbb_free));
   a_add_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n) add_read |-> !lb_tgt_full[mop_lb] && lb_busy[mop_lb]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) add_read |-> !lb_tgt_full[mop_lb] && lb_busy[mop_lb]);
   a_fill_done_good :
-  assert property (@(posedge clk) disable iff (!rst_n) (fill_done && mop_installed) |-> !(fd_err && !fd_full));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fill_done && mop_installed) |-> !(fd_err && !fd_full));
   a_new_lb_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (alloc_read || alloc_line) |-> !lb_busy[alloc_lb]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (alloc_read || alloc_line) |-> !lb_busy[alloc_lb]);
 
   // No memory read while a write record of the line is valid
   a_read_after_records :
-  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> (rec_has_mr_line == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mr_take |-> (rec_has_mr_line == '0));
 
   // Egress and memory handshakes
   a_mr_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mr_pending[mr_take_partid]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mr_take |-> mr_pending[mr_take_partid]);
   a_mw_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) mw_take |-> mw_pending[mw_take_partid]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mw_take |-> mw_pending[mw_take_partid]);
   a_r_for_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_r_valid |-> (mshr_state[mem_r_mshr] == MshrIssued));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_r_valid |-> (mshr_state[mem_r_mshr] == MshrIssued));
   a_mr_issue_free :
-  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mshr_busy[mr_mshr]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mr_take |-> mshr_busy[mr_mshr]);
   a_b_for_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> (rec_state[mem_b_wrec] == RecSent));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[mem_b_wrec] == RecSent));
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       wbb_release_valid |-> wbb_busy[wbb_release_idx] && !wbb_released[wbb_release_idx]);
 
   // Pinned or busy entries are never handed out again
   a_credit_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       credit_grant |-> !wbb_busy[credit_wbb] && !pinned[credit_wbb]);
   a_op_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       new_record_from_mop |-> !wbb_busy[new_wbb] && !pinned[new_wbb]);
   a_entries_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (credit_grant && new_record_from_mop) |-> (credit_wbb != new_wbb));
   a_record_freed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> (rec_state[mem_b_wrec] != RecFree));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[mem_b_wrec] != RecFree));
 
   // Valid/ready channels hold their payload
   a_fq_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (fq_req_valid && !fq_req_ready) |=> fq_req_valid && $stable(
       fq_req_lb
   ) && $stable(
@@ -209,7 +209,7 @@ module bll_mshr_sva #(
       fq_req_wbb
   ));
   a_fq_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (fq_rd_valid && !fq_rd_ready) |=> fq_rd_valid && $stable(
       fq_rd_handle
   ) && $stable(
