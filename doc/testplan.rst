@@ -1,0 +1,389 @@
+Banihal-LLC top-level test plan
+===============================
+
+The top-level testbench drives ``bll_top`` through its ports, as the
+interconnect, the memory controllers and software would. It is written from the
+interface specification and never looks inside the RTL, except for two
+backdoors that the architecture document provides for the purpose: bit flips in
+the RAM models for error injection, and a read of the tag arrays at quiet
+points for the ownership check. Every expected value comes from the Python
+reference model in ``dv/model``.
+
+Testbench
+---------
+
+The bench is a pyuvm test (``BllTest``) with one environment (``BllEnv``) and
+one scoreboard component. It is built for each test from ``dv/env/bench.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - Upstream ports
+     - One cocotbext-axi ``AxiMaster`` on each slice port that the test uses.
+       PARTID and stash hint go in AxUSER. Ports a test leaves idle are held
+       with VALID low and READY high.
+   * - Memory ports
+     - One slave per used slice, built from the cocotbext-axi channel drivers
+       and a shared byte image. Each read waits its own latency, so many can be
+       outstanding (``AxiRam`` serves one burst at a time). Latency, random
+       stalls on all five channels, RRESP and BRESP errors per line, and poison
+       per 64-bit word (stored from WUSER, returned on RUSER) are set by the
+       test. A latency of 197 gives the first R beat 197 cycles after the AR
+       handshake.
+   * - Registers
+     - cocotbext-apb ``ApbMaster``. Every address is taken from
+       ``sw/bll_regs.h``, parsed at run time, so a name missing from the header
+       fails the test that needs it.
+   * - Monitor
+     - One sampler that wakes every clock, reads the valid and ready vectors of
+       all slices and decodes only the channels that fired. It rebuilds each
+       upstream read and write with its handshake cycles and checks the memory
+       port rules.
+   * - Backdoor
+     - Tag and data RAM rows at the paths in the architecture document
+       (error injection table). A tag codeword is {check[6:0], entry[30:0]},
+       the entry {valid, dirty, stashed, owner, tag} from bit 30 down.
+   * - Watchdog
+     - Every test has a cycle budget. Exceeding it fails the test.
+
+Flattened ports are split per slice by ``dv/env/signals.py``, which keeps a
+Python copy of every slice's inputs and always writes the whole vector. The
+testbench interconnect hashes a line to slice ``tag mod NUM_SLICES``, with the
+tag being the address bits above the set index, so that every set and bank of a
+slice is reachable. The variant comes from ``BLL_VARIANT`` and is checked
+against ``CONFIG`` at the start of every test.
+
+Reference model
+---------------
+
+The model (``dv/model``) keeps the state the specification makes observable.
+Later features extend the same classes: ``ConfigModel`` takes the quota and
+regulator fields, ``ExactSlice`` the victim rules, and ``LlcModel`` the
+expected responses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Content
+   * - ``OrderingScoreboard``
+     - Every upstream write with its start, B cycle and bytes, and the memory
+       image before any of them. Checks every byte of every OKAY read.
+   * - ``OwnershipModel``
+     - For each line and slice, the PARTIDs that sent a request able to
+       install it (a read, or a write covering the whole line) and whether a
+       write reached it.
+   * - ``ExactSlice``
+     - Tags, owners, dirty bits, RRPVs, local counts and all event counters of
+       one slice, following the victim rules and quota flags of the
+       specification. Exact while the slice sees one request at a time.
+   * - ``ConfigModel``
+     - Shadow and active ``PART_CFG`` with field masks, PSTRB merging and the
+       COMMIT checks in PARTID order.
+   * - ``LlcModel``
+     - AxUSER decoding, error bursts, expected RRESP and BRESP per line, and the
+       reset rules.
+
+Checks and their limits
+-----------------------
+
+Read data
+  For each byte a read may return the value of a write that no settled write
+  is known to follow, or the value before all of them. A write is settled for
+  a read when its B came before the read's AR, or when an earlier read that
+  ended before this AR returned data only that write could supply. One write
+  follows another when it started after the other's B, or when it has the same
+  AWID and a later AW. A read that shows one write's data in one byte must not
+  show older data in another byte of that write (bursts are atomic). The check
+  is per byte. When two overlapping writes carry the same value in a byte it
+  cannot tell them apart, and it does not enforce one serialization order
+  across bytes that no single read covers together.
+
+Responses
+  Error bursts (a burst leaving its line, FIXED over one beat, illegal WRAP,
+  size above ``DATA_W``) must get SLVERR on every beat, touch neither cache
+  nor memory and are not counted. All other responses are OKAY unless a test
+  declares a line's expected error. Every beat of a burst carries the same
+  RRESP, R beats of different bursts never interleave, RLAST sits on beat
+  ``len`` + 1, and R and B follow AR and AW order per ID.
+
+Memory port
+  Every transfer is one full-line INCR burst with fixed attributes and
+  AxUSER[7:5] zero, the line belongs to the slice, at most one read per ARID
+  and per line and one write per AWID and per line is outstanding, and no read
+  and write of one line are outstanding together. No W beat comes before its
+  AWVALID. Every byte written to memory, outside words marked poison, must be
+  a value some upstream write gave that byte or the value memory started with.
+  The PARTID in AxUSER must be one that requested the line. Which of those
+  PARTIDs it is cannot be predicted when several requested it.
+
+Ownership and occupancy
+  At quiet points (all upstream and memory transactions done, then
+  ``SLICE_STATUS.IDLE`` of every used slice) the tag arrays of all slices are
+  decoded. Each valid line must belong to its slice, be unique in its set, have
+  been requested by its owner with an installing request, and be dirty only if
+  a write reached it. No PARTID may own more lines than it could have
+  installed. ``OCCUPANCY`` of every PARTID in every used slice must equal the
+  valid lines it owns in the tag array, plus one for a line lost to a
+  ``TAG_FATAL`` error. Slices that carried no traffic must hold no valid line.
+  While ``ExactSlice`` is exact, the tag array must match it entry for entry
+  and every counter but ``NACK`` must match too. ``NACK`` is left out because a
+  lookup that meets a fill still retiring is refused, and that depends on
+  pipeline timing. The exact-occupancy bound is skipped once a ceiling is below
+  the whole cache, since a PARTID at its ceiling replaces its own lines before
+  its sets are full. Under concurrent traffic the model cannot
+  know the decision order, so only the bounds above apply. The replacement
+  array is not read, so RRPVs are checked only through the victims they
+  choose.
+
+Registers
+  Reset values, field masks, PSTRB, access types, reserved and unmapped
+  addresses, the COMMIT checks and their ``ERR_PARTID``, the apply at the first
+  epoch boundary after the check, ``INST_COUNT``, the error log and the
+  interrupt. The epoch boundary is checked to within 8 cycles, because an APB
+  poll takes several cycles.
+
+Reset
+  While ``rst_n`` is low (from the second clock of the reset on) every READY
+  and VALID output, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` must be
+  low. Upstream READY may rise no earlier than ``2^SET_W`` cycles and no later
+  than ``2^SET_W`` + 10 cycles after the release. After a reset the memory
+  image becomes the reference, since the cache loses its contents.
+
+Cover points
+------------
+
+The cover points are sampled with cocotb-coverage. With ``BLL_COVERAGE_DIR``
+set, each test writes its coverage database there as YAML.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Bins
+   * - ``top.read.burst`` x ``top.read.narrow``
+     - FIXED, INCR, WRAP, each full size and narrow (FIXED narrow ignored)
+   * - ``top.read.resp``, ``top.write.resp``
+     - OKAY, SLVERR
+   * - ``top.write.kind``
+     - whole line, whole words, partial word, wrap
+   * - ``top.read_write_overlap``
+     - read during a write of the same line, read after its B
+   * - ``top.memory.write_strobes``
+     - full line, byte strobes
+   * - ``top.memory.write_poison``
+     - clean, poisoned words
+   * - ``top.memory.read_error``
+     - RRESP error, poison
+   * - ``top.ecc.injected``
+     - tag correctable and uncorrectable, data correctable, uncorrectable on a
+       clean line, on a dirty line, and on a dirty victim
+   * - ``top.config.commit``
+     - applied, rejected, applied under traffic
+   * - ``top.reset``
+     - idle, mid-traffic, first access after the walk
+   * - ``top.partid``
+     - every PARTID value in AxUSER[4:0]
+
+Tests
+-----
+
+All tests run in both variants on fixed seeds (the runner's ``SEED``).
+
+.. list-table:: ``test_directed``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_read_write_hit_miss``
+     - Read miss and hit (no memory read on the hit), write hit, partial write
+       hits inside and across words, whole-line write miss installed without a
+       memory read
+   * - ``test_eviction_writeback``
+     - 18 lines in one set, some dirty, hits steering SRRIP. The written-back
+       lines must be exactly the model's dirty victims, and victims read back
+       from memory
+   * - ``test_partial_write_miss``
+     - Write-through with the exact byte strobes and the writer's PARTID, then
+       a read of the bytes
+   * - ``test_wrap_and_narrow``
+     - Every legal WRAP window from each start, narrow INCR of every size,
+       aligned and not
+   * - ``test_merge_into_pending_miss``
+     - A write merges into a slow miss. The miss's read target and a later read
+       return the merged bytes, and the line is fetched once
+   * - ``test_hit_under_miss``
+     - A hit of another ID finishes before a slow miss
+   * - ``test_same_id_order_miss_first``
+     - Same ARID miss then hit, same AWID write-through then write hit, in
+       order
+   * - ``test_error_bursts``
+     - Line-crossing INCR, FIXED of 16 beats, WRAP over 64 bytes, unaligned
+       WRAP, read and write. No memory traffic
+   * - ``test_exclusive_and_partid``
+     - AxLOCK gets OKAY. PARTID 31 counts a PARTID error in edge only
+   * - ``test_same_line_many_ids``
+     - Reads and writes of one line from 12 IDs at once
+
+.. list-table:: ``test_errors``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_tag_correctable``
+     - One tag bit flipped. Entry written back corrected, ``TAG_CORR`` with the
+       lookup's PARTID and way
+   * - ``test_tag_uncorrectable``
+     - Two tag bits. Line fetched again, ``TAG_FATAL``, ``OCCUPANCY`` one high
+   * - ``test_data_correctable``
+     - One data bit. Word written back corrected, ``DATA_CORR``. A read of
+       another beat still finds it
+   * - ``test_data_uncorrectable_clean``
+     - Two bits on a clean line. OKAY with correct data after a refetch,
+       ``DATA_CLEAN``
+   * - ``test_data_uncorrectable_dirty``
+     - Two bits on a dirty line. SLVERR, line kept, ``DATA_DIRTY``. A
+       whole-word write repairs it
+   * - ``test_memory_read_error``
+     - RRESP SLVERR and RUSER poison on fills. SLVERR, not installed,
+       ``MEM_READ`` and ``MEM_POISON``. A whole-line write clears the poison
+   * - ``test_memory_write_error``
+     - BRESP SLVERR on a write-through. Upstream keeps OKAY, ``MEM_WRITE``
+   * - ``test_error_log_and_interrupts``
+     - 17 events overflow the 16-entry log. Order, fields, ``OVERFLOW``,
+       ``LOG_OVF``, ``CLEAR_OVF``, W1C, ``irq`` against ``IRQ_ENABLE``
+
+.. list-table:: ``test_registers``, ``test_reset``, ``test_random``, ``test_performance``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_identity_and_reset_values``
+     - ``CONFIG``, every reset value, reserved registers, PSLVERR for unmapped,
+       misaligned and read-only addresses and for ``MAINT_CMD.GO``
+   * - ``test_shadow_and_strobes``
+     - Field masks, PSTRB, active copies unchanged without COMMIT
+   * - ``test_commit_mid_traffic``
+     - COMMIT with traffic running and 700-cycle epochs. ``PENDING`` until the
+       boundary after the check, ``APPLIED`` after, shadow writes refused and a
+       second GO ignored while pending, ``PART_ACTIVE``, ``EPOCH_COUNT``
+   * - ``test_commit_rejected``
+     - Every reason bit, ``ERR_PARTID``, ``COMMIT_REJ`` interrupt, nothing
+       applied
+   * - ``test_sideband_counts``
+     - Instruction records summed per PARTID into ``INST_COUNT`` at the
+       boundary
+   * - ``test_reset_mid_traffic``
+     - Reset with reads, writes and memory requests in flight. Registers back
+       at reset values, then traffic against the memory image
+   * - ``test_apb_during_init``
+     - Global registers answer during the walk, slice-local reads wait for it,
+       every access then within 64 cycles
+   * - ``test_random_one_slice``, ``test_random_several_slices``
+     - Mixed legal and error bursts from 8 IDs (or 4 IDs on each of several
+       slices) and 6 PARTIDs, random latency and stalls on all ten channels,
+       a quiet-point check halfway, and a final read of every line touched
+   * - ``test_hit_latency``
+     - Unloaded hit latency, AR handshake to first R valid, at most 14 cycles
+   * - ``test_r_busy_all_hits``
+     - 384 full-line hits over 16 IDs. R handshakes over the window, at least
+       90% in srv (reported only in edge)
+
+``test_review`` holds the design review tests under the names of the review
+table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
+``test_quota_cut_under_misses``, ``test_stash_to_evicted_line`` and
+``test_set_held_by_guarantees``. ``test_protocol_cases`` holds one test per
+counterexample of the protocol models in ``dv/tests/cases``.
+
+.. list-table:: ``test_protocol_cases``
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Test
+     - Notes
+   * - ``test_ce1_victim_after_queued_dirty_bit``
+     - Gaps 0 to 8, one set and one PARTID per gap. The ceiling of 1 line is
+       committed after B is resident, because with the two-line flag margin a
+       PARTID with that ceiling cannot install B in the first place
+   * - ``test_ce2_partial_write_meets_invalidate``
+     - Occupancy drops by one, write-through in memory, no ``DATA_DIRTY``
+   * - ``test_ce3a_same_id_nack_writeback_credit``
+     - Gaps 0 to 6, memory AWREADY held for 200 cycles
+   * - ``test_ce3b_same_id_nack_line``
+     - First write 0 to 20 cycles after the last memory R beat in steps of 4,
+       second 0, 3 or 6 cycles later
+   * - ``test_ce4_write_merged_after_bypass``
+     - Write from 5 cycles before to 20 after the last memory R beat, in
+       steps of 3
+   * - ``test_ce5_younger_record_decides``
+     - Two memory writes of B in order, the second 0x77
+   * - ``test_ce6_read_error_with_merged_write``
+     - Partial and whole-line merge
+   * - ``test_ce7_pinned_copies_fill_queue_full``
+     - Stash is not built, so the stash writes install as ordinary writes and
+       the writeback buffer does not fill as the case intends
+   * - ``test_ce8_failed_check_blocks_same_id`` to ``test_ce10_lookup_while_check_pending``
+     - Gaps 0 to 6, a fresh line per gap
+
+In the "bypass set-up" PARTID 1 gets a guarantee of 4096 lines and keeps the
+reset ceiling. A 16-line ceiling, as the case text has it, would put PARTID 1
+at its ceiling before its first fill and leave set 0 empty.
+
+Measured targets
+----------------
+
+Each is printed with its figure and fails below its target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Target
+     - Figure
+     - Test
+   * - Hit latency
+     - at most 14 cycles
+     - ``test_hit_latency``
+   * - R busy on hits (srv)
+     - at least 90%
+     - ``test_r_busy_all_hits``
+   * - Miss bandwidth
+     - 0.32 lines a cycle
+     - ``test_miss_bandwidth``, 320 single-beat misses, memory at 197 cycles
+   * - Writeback bandwidth
+     - 0.32 lines a cycle
+     - ``test_writeback_bandwidth``, 256 dirty victims, memory B at 197 cycles
+   * - Isolation
+     - 2 points, 15%
+     - ``test_isolation_stream``, a short run on one slice
+
+The isolation test runs 400 victim reads on 16 sets of one slice, far shorter
+than a statistical run, and is a regression check rather than a measurement of
+the target.
+
+Not covered
+-----------
+
+The maintenance engine, scrubber, stash, monitors, controller, regulators and
+occupancy ring are not built in this release. Their tests (C4, the flush race
+and the controller targets) are not written. The stash test checks only that a
+stash write is served as an ordinary write. Quota ceilings are checked through
+``test_quota_cut_under_misses`` (occupancy never grows after a ceiling cut)
+and the exact model. The per-slice ceiling target under the ring needs the
+ring.
+
+Running
+-------
+
+``make test VARIANT=srv TESTS=test_directed SEED=11`` runs one module and
+``TESTS=test_hit_latency`` one test. The whole top-level suite is sized to run
+in a few minutes per variant. ``BLL_LONG_RUNS=1`` makes the random tests ten
+times longer. CI does not set it.

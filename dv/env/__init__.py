@@ -1,0 +1,1 @@
+"""Top-level testbench of Banihal-LLC."""

@@ -1,0 +1,454 @@
+"""Reference model of the cache as software and the interconnect see it.
+
+The model keeps the byte image through the ordering scoreboard, who may own
+each line, the expected responses and the register state. It cannot predict
+replacement, so ownership is checked as a set of possible owners per line.
+"""
+
+from dataclasses import dataclass, field
+
+from . import axi
+from .scoreboard import OrderingScoreboard
+from .variant import LINE_BYTES, WAYS
+
+
+@dataclass
+class LineHistory:
+    allocators: set = field(default_factory=set)
+    accessors: set = field(default_factory=set)
+    written: bool = False
+
+
+@dataclass
+class TagEntry:
+    slice_index: int
+    set_index: int
+    way: int
+    valid: bool
+    dirty: bool
+    stashed: bool
+    owner: int
+    tag: int
+
+
+class OwnershipModel:
+    """Possible owners per line and the occupancy bounds that follow."""
+
+    def __init__(self, variant):
+        self.variant = variant
+        self.lines = [dict() for _ in range(variant.num_slices)]
+        self.disturbed = [False] * variant.num_slices
+
+    def reset(self):
+        self.lines = [dict() for _ in range(self.variant.num_slices)]
+        self.disturbed = [False] * self.variant.num_slices
+
+    def _line(self, addr):
+        slice_index = self.variant.slice_of(addr)
+        return self.lines[slice_index].setdefault(addr // LINE_BYTES, LineHistory())
+
+    def access(self, addr, partid, allocating, writes):
+        history = self._line(addr)
+        history.accessors.add(partid)
+        if allocating:
+            history.allocators.add(partid)
+        if writes:
+            history.written = True
+
+    def disturb(self, slice_index):
+        """Something the model cannot follow exactly happened (errors, bypass)."""
+        self.disturbed[slice_index] = True
+
+    def exact_occupancy(self, slice_index, config=None):
+        """Per-PARTID line counts when no eviction can have happened, else None.
+        A ceiling below the whole cache makes a PARTID replace its own lines early,
+        so the counts are only exact with every ceiling at its reset value."""
+        if self.disturbed[slice_index]:
+            return None
+        if config is not None and any(p["CEILING"] < config.total_lines for p in config.active):
+            return None
+        per_set = {}
+        counts = {}
+        for line, history in self.lines[slice_index].items():
+            if not history.allocators:
+                continue
+            if len(history.allocators) != 1:
+                return None
+            set_index = line % self.variant.sets
+            per_set[set_index] = per_set.get(set_index, 0) + 1
+            if per_set[set_index] > WAYS:
+                return None
+            (owner,) = history.allocators
+            counts[owner] = counts.get(owner, 0) + 1
+        return counts
+
+    def check_tags(self, slice_index, entries):
+        """Problems found in one slice's decoded tag entries, and owner counts."""
+        problems = []
+        counts = {}
+        seen = {}
+        for entry in entries:
+            if not entry.valid:
+                continue
+            line_addr = self.variant.line_address(slice_index, entry.set_index, entry.tag)
+            line = line_addr // LINE_BYTES
+            where = f"slice {slice_index} set {entry.set_index} way {entry.way} line 0x{line_addr:x}"
+            counts[entry.owner] = counts.get(entry.owner, 0) + 1
+            key = (entry.set_index, entry.tag)
+            if key in seen:
+                problems.append(f"{where}: same tag also valid in way {seen[key]}")
+            seen[key] = entry.way
+            if self.variant.slice_of(line_addr) != slice_index:
+                problems.append(f"{where}: valid line does not belong to this slice")
+                continue
+            history = self.lines[slice_index].get(line)
+            if history is None or not history.allocators:
+                problems.append(f"{where}: valid line was never allocated by any request")
+                continue
+            if entry.owner not in history.allocators:
+                problems.append(f"{where}: owner {entry.owner} not among allocating PARTIDs "
+                                f"{sorted(history.allocators)}")
+            if entry.dirty and not history.written:
+                problems.append(f"{where}: dirty line that no write reached")
+        possible = {}
+        for history in self.lines[slice_index].values():
+            for partid in history.allocators:
+                possible[partid] = possible.get(partid, 0) + 1
+        for partid, count in counts.items():
+            if count > possible.get(partid, 0):
+                problems.append(f"slice {slice_index}: PARTID {partid} owns {count} lines "
+                                f"but allocated at most {possible.get(partid, 0)}")
+        return problems, counts
+
+
+COUNTERS = ("OCCUPANCY", "READ_HIT", "READ_MISS", "WRITE_HIT", "WRITE_MISS", "FILL", "BYPASS",
+            "WRITEBACK", "NACK", "EVICTED", "STASH_HIT", "STASH_UNREAD", "STASH_FALLBACK")
+
+
+@dataclass
+class Way:
+    valid: bool = False
+    dirty: bool = False
+    owner: int = 0
+    tag: int = 0
+    rrpv: int = 0
+
+
+class ExactSlice:
+    """Replacement and counters of one slice, exact while it sees one request at a time.
+
+    Decisions follow the victim rules of the specification with the quota view of
+    this release (local count times NUM_SLICES). Any concurrency, error injection or
+    other event it does not model turns it off for the rest of the test.
+    """
+
+    def __init__(self, variant, config, index):
+        self.variant = variant
+        self.config = config
+        self.index = index
+        self.sets = {}
+        self.local = {}
+        self.counters = {}
+        self.writebacks = []
+        self.enabled = True
+        self.reason = ""
+
+    def disable(self, reason):
+        if self.enabled:
+            self.enabled = False
+            self.reason = reason
+
+    def ways(self, set_index):
+        return self.sets.setdefault(set_index, [Way() for _ in range(WAYS)])
+
+    def count(self, partid, name, amount=1):
+        key = (partid, name)
+        self.counters[key] = self.counters.get(key, 0) + amount
+
+    def counter(self, partid, name):
+        if name == "OCCUPANCY":
+            return self.local.get(partid, 0)
+        return self.counters.get((partid, name), 0)
+
+    def _flags(self, partid):
+        """(at ceiling, over ceiling, over guarantee), each with the two-line margin
+        that covers the flags trailing the decisions."""
+        cfg = self.config.active[partid]
+        local = self.local.get(partid, 0)
+        slices = self.variant.num_slices
+        margin = 8 * (slices - 1)
+        return ((local + 2) * slices >= cfg["CEILING"], (local - 2) * slices > cfg["CEILING"],
+                (local - 2) * slices > cfg["GUARANTEE"] + margin)
+
+    def _victim(self, ways, requester):
+        at_ceiling = self._flags(requester)[0]
+        own = [k for k, w in enumerate(ways) if w.valid and w.owner == requester]
+        if at_ceiling:
+            candidates = own
+        else:
+            candidates = [k for k, w in enumerate(ways) if not w.valid]
+            if candidates:
+                return candidates[0]
+            over_ceiling = [k for k, w in enumerate(ways) if self._flags(w.owner)[1]]
+            over_guarantee = [k for k, w in enumerate(ways) if self._flags(w.owner)[2]]
+            candidates = over_ceiling or over_guarantee or own
+        if not candidates:
+            return None
+        highest = max(ways[k].rrpv for k in candidates)
+        for w in ways:
+            w.rrpv = min(3, w.rrpv + 3 - highest)
+        return min(k for k in candidates if ways[k].rrpv == 3)
+
+    def _lookup(self, addr):
+        v = self.variant
+        ways = self.ways(v.set_of(addr))
+        tag = v.tag_of(addr)
+        for k, w in enumerate(ways):
+            if w.valid and w.tag == tag:
+                return ways, k
+        return ways, None
+
+    def _fill(self, ways, addr, requester, dirty):
+        victim = self._victim(ways, requester)
+        if victim is None:
+            self.count(requester, "BYPASS")
+            if dirty:
+                self.count(requester, "WRITEBACK")
+            return False
+        w = ways[victim]
+        if w.valid:
+            self.count(w.owner, "EVICTED")
+            self.local[w.owner] -= 1
+            if w.dirty:
+                self.count(w.owner, "WRITEBACK")
+                self.writebacks.append(self.variant.line_address(self.index,
+                                                                 self.variant.set_of(addr), w.tag))
+        ways[victim] = Way(True, dirty, requester, self.variant.tag_of(addr), 2)
+        self.local[requester] = self.local.get(requester, 0) + 1
+        self.count(requester, "FILL")
+        return True
+
+    def read(self, addr, partid):
+        ways, hit = self._lookup(addr)
+        if hit is not None:
+            ways[hit].rrpv = 0
+            self.count(partid, "READ_HIT")
+            return True
+        self.count(partid, "READ_MISS")
+        self._fill(ways, addr, partid, dirty=False)
+        return False
+
+    def write(self, addr, partid, full_line, any_strobe=True):
+        ways, hit = self._lookup(addr)
+        if hit is not None:
+            ways[hit].rrpv = 0
+            if any_strobe:
+                ways[hit].dirty = True
+            self.count(partid, "WRITE_HIT")
+            return True
+        self.count(partid, "WRITE_MISS")
+        if full_line:
+            self._fill(ways, addr, partid, dirty=True)
+        elif any_strobe:
+            self.count(partid, "WRITEBACK")
+        return False
+
+    def entries(self):
+        """Expected valid tag entries as (set, way) -> (dirty, owner, tag)."""
+        result = {}
+        for set_index, ways in self.sets.items():
+            for k, w in enumerate(ways):
+                if w.valid:
+                    result[(set_index, k)] = (w.dirty, w.owner, w.tag)
+        return result
+
+
+class ConfigModel:
+    """Shadow and active PART_CFG with the COMMIT checks."""
+
+    FIELDS = ("GUARANTEE", "CEILING", "MSHR", "FILL_BW", "WB_BW", "STASH_QUOTA", "WEIGHT",
+              "OUTSTANDING")
+    MASKS = {"GUARANTEE": 0x0007FFFF, "CEILING": 0x0007FFFF, "MSHR": 0x00007F7F,
+             "FILL_BW": 0x80FFFFFF, "WB_BW": 0x80FFFFFF, "STASH_QUOTA": 0x0000FFFF,
+             "WEIGHT": 0x000000FF, "OUTSTANDING": 0x003F00FF}
+
+    def __init__(self, variant, regs):
+        self.variant = variant
+        self.regs = regs
+        self.reset()
+
+    @property
+    def total_lines(self):
+        return self.variant.total_lines
+
+    def reset_value(self, field_name):
+        r = self.regs
+        values = {
+            "GUARANTEE": 0,
+            "CEILING": self.total_lines,
+            "MSHR": r.PART_MSHR_RESET,
+            "FILL_BW": r.PART_BW_RESET,
+            "WB_BW": r.PART_BW_RESET,
+            "STASH_QUOTA": 0,
+            "WEIGHT": r.PART_WEIGHT_RESET,
+            "OUTSTANDING": r.PART_OUTSTANDING_RESET,
+        }
+        return values[field_name]
+
+    def reset(self):
+        self.shadow = [{f: self.reset_value(f) for f in self.FIELDS}
+                       for _ in range(self.variant.num_partids)]
+        self.active = [dict(p) for p in self.shadow]
+        self.pending = False
+
+    def write(self, partid, field_name, value, strobe=0xF):
+        """Apply an APB write to a shadow field, honouring PSTRB."""
+        lanes = sum(0xFF << (8 * k) for k in range(4) if (strobe >> k) & 1)
+        old = self.shadow[partid][field_name]
+        merged = (old & ~lanes) | (value & lanes)
+        self.shadow[partid][field_name] = merged & self.MASKS[field_name]
+
+    def check(self):
+        """(reason bits, first failing PARTID) for a GO now; (0, None) when accepted."""
+        r = self.regs
+        reasons = 0
+        first = None
+        reserve_sum = 0
+        guarantee_sum = 0
+        for partid, cfg in enumerate(self.shadow):
+            failed = 0
+            reserve = cfg["MSHR"] & 0x7F
+            cap = (cfg["MSHR"] >> 8) & 0x7F
+            reserve_sum += reserve
+            guarantee_sum += cfg["GUARANTEE"]
+            if reserve_sum > 64:
+                failed |= r.COMMIT_ERR_RES_SUM
+            if reserve > cap:
+                failed |= r.COMMIT_ERR_RES_CAP
+            if cap == 0 or cap > 64:
+                failed |= r.COMMIT_ERR_CAP_RANGE
+            if cfg["GUARANTEE"] > cfg["CEILING"]:
+                failed |= r.COMMIT_ERR_GUAR_CEIL
+            if guarantee_sum > self.total_lines:
+                failed |= r.COMMIT_ERR_GUAR_SUM
+            if cfg["CEILING"] > self.total_lines:
+                failed |= r.COMMIT_ERR_CEIL_RANGE
+            reads = cfg["OUTSTANDING"] & 0xFF
+            writes = (cfg["OUTSTANDING"] >> 16) & 0x3F
+            if reads == 0 or reads > 128 or writes == 0 or writes > 32:
+                failed |= r.COMMIT_ERR_OUTSTANDING
+            for field_name in ("FILL_BW", "WB_BW"):
+                value = cfg[field_name]
+                if not value & r.PART_BW_UNLIMITED and (value & 0xFFFF == 0 or (value >> 16) & 0xFF == 0):
+                    failed |= r.COMMIT_ERR_BW_RANGE
+            if failed and first is None:
+                first = partid
+            reasons |= failed
+        return reasons, first
+
+    def expected_commit_status(self):
+        """COMMIT value once PENDING has cleared after a GO, and whether it was accepted."""
+        r = self.regs
+        reasons, first = self.check()
+        if reasons:
+            return r.COMMIT_REJECTED | reasons | (first << r.COMMIT_ERR_PARTID_LSB), False
+        return r.COMMIT_APPLIED, True
+
+    def apply(self):
+        self.active = [dict(p) for p in self.shadow]
+        self.pending = False
+
+
+class LlcModel:
+    """Everything the top-level checks compare against."""
+
+    def __init__(self, variant, regs, initial):
+        self.variant = variant
+        self.regs = regs
+        self.scoreboard = OrderingScoreboard(initial)
+        self.ownership = OwnershipModel(variant)
+        self.config = ConfigModel(variant, regs)
+        self.exact = [ExactSlice(variant, self.config, i) for i in range(variant.num_slices)]
+        self.read_error_lines = {}
+        self.write_error_lines = {}
+        self.partid_errors = 0
+
+    # Request decoding
+    def partid_of(self, user):
+        partid = user & 0x1F
+        if partid >= self.variant.num_partids:
+            return 0, True
+        return partid, False
+
+    @staticmethod
+    def stash_of(user):
+        return bool((user >> 5) & 1)
+
+    def protocol_error(self, txn):
+        return axi.error_burst(txn.addr, txn.length, txn.size, txn.burst,
+                               self.variant.beat_bytes, LINE_BYTES)
+
+    # Expectations
+    def expected_read_resps(self, txn):
+        if self.protocol_error(txn):
+            return {axi.SLVERR}
+        line = txn.addr // LINE_BYTES
+        if line in self.read_error_lines:
+            return set(self.read_error_lines[line])
+        return {axi.OKAY}
+
+    def expected_write_resps(self, txn):
+        if self.protocol_error(txn):
+            return {axi.SLVERR}
+        line = txn.addr // LINE_BYTES
+        if line in self.write_error_lines:
+            return set(self.write_error_lines[line])
+        return {axi.OKAY}
+
+    def expect_read_error(self, addr, resps=(axi.SLVERR,)):
+        self.read_error_lines[addr // LINE_BYTES] = set(resps)
+
+    def expect_write_error(self, addr, resps=(axi.SLVERR,)):
+        self.write_error_lines[addr // LINE_BYTES] = set(resps)
+
+    def clear_expectation(self, addr):
+        self.read_error_lines.pop(addr // LINE_BYTES, None)
+        self.write_error_lines.pop(addr // LINE_BYTES, None)
+
+    # Observations
+    def on_read_request(self, txn, concurrent=False):
+        partid, error = self.partid_of(txn.user)
+        self.partid_errors += error
+        if self.protocol_error(txn):
+            return
+        self.ownership.access(txn.addr, partid, allocating=True, writes=False)
+        exact = self.exact[txn.port]
+        if concurrent:
+            exact.disable("concurrent requests")
+        if exact.enabled:
+            exact.read(txn.addr, partid)
+
+    def on_write_request(self, txn, concurrent=False):
+        partid, error = self.partid_of(txn.user)
+        self.partid_errors += error
+        if self.protocol_error(txn):
+            return
+        self.ownership.access(txn.addr, partid, allocating=txn.full_line(), writes=bool(txn.data))
+        exact = self.exact[txn.port]
+        if concurrent:
+            exact.disable("concurrent requests")
+        if exact.enabled:
+            exact.write(txn.addr, partid, txn.full_line(), bool(txn.data))
+
+    def disturb(self, slice_index, reason):
+        """An event the exact model does not follow (error injection, reset in traffic)."""
+        self.ownership.disturb(slice_index)
+        self.exact[slice_index].disable(reason)
+
+    def on_reset(self, snapshot):
+        self.scoreboard.rebase(snapshot)
+        self.ownership.reset()
+        self.config.reset()
+        self.exact = [ExactSlice(self.variant, self.config, i) for i in range(self.variant.num_slices)]
+        self.read_error_lines = {}
+        self.write_error_lines = {}

@@ -1,0 +1,410 @@
+"""Counterexamples of the protocol models, one test each (dv/tests/cases).
+
+Lines A, B and the fillers S2 to S17 share set 0 of slice 0 as in the cases,
+with tags chosen so the testbench hash sends them to slice 0.
+"""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env.bench import run  # noqa: E402
+from dv.model import axi  # noqa: E402
+
+
+def line(bench, tag_index, set_index=0):
+    return bench.address(0, set_index, tag_index)
+
+
+def fill(value):
+    return bytes([value]) * 64
+
+
+def memory_line(bench, addr):
+    return bytes(bench.store.line(addr // 64))
+
+
+async def configure(bench, **partids):
+    await bench.set_epoch(64)
+    for key, fields in partids.items():
+        await bench.configure(int(key[1:]), **fields)
+    await bench.commit()
+
+
+async def bypass_setup(bench):
+    """Set 0 full of PARTID 1 lines within its guarantee, so PARTID 2 has no victim there.
+
+    The guarantee is large and the ceiling stays at reset: a 16-line ceiling with the
+    two-line flag margin would stop PARTID 1 from installing its own lines."""
+    await configure(bench, p1=dict(guarantee=4096))
+    for k in range(2, 18):
+        await bench.ports[0].read(line(bench, k), 64, arid=9, partid=1)
+    await bench.wait_quiet()
+
+
+def aw_of(bench, addr, after=0):
+    """Newest upstream write of addr whose AW came at or after cycle `after`."""
+    for txn in reversed(bench.monitor.aw_log):
+        if txn.addr == addr and txn.aw_cycle >= after:
+            return txn
+    return None
+
+
+def write_data_done(bench, addr, after=0):
+    txn = aw_of(bench, addr, after)
+    return txn is not None and txn.last_w_cycle is not None
+
+
+def memory_read_of(bench, addr, after=0):
+    for request in reversed(bench.memory_read_log):
+        if request["addr"] == addr and request["cycle"] >= after:
+            return request
+    return None
+
+
+# CE1
+async def ce1_victim_after_queued_dirty_bit(bench):
+    port = bench.ports[0]
+    gaps = range(0, 9)
+    for gap in gaps:
+        await port.read(line(bench, 1, gap), 64, arid=1, partid=1 + gap)
+    await configure(bench, **{f"p{1 + gap}": dict(ceiling=1) for gap in gaps})
+
+    for gap in gaps:
+        partid = 1 + gap
+        a, b = line(bench, 0, gap), line(bench, 1, gap)
+        start = bench.cycle()
+        partial = port.start_write(b, fill(0x11)[:8], awid=1, partid=partid)
+        await bench.until(lambda: write_data_done(bench, b, start), what="last W beat of the partial write")
+        await bench.cycles(gap)
+        full = port.start_write(a, fill(0x22), awid=2, partid=partid)
+        await partial.wait()
+        await full.wait()
+        bench.expect(partial.data.resp == axi.OKAY and full.data.resp == axi.OKAY, f"gap {gap}: B not OKAY")
+        result = await port.read(a, 64, arid=3, partid=partid)
+        bench.expect(result.data == fill(0x22), f"gap {gap}: A does not read 0x22")
+        result = await port.read(b, 64, arid=3, partid=partid)
+        bench.expect(result.data[:8] == fill(0x11)[:8], f"gap {gap}: B lost the partial write")
+    await bench.wait_quiet()
+    await bench.wait_idle([0])
+    for gap in gaps:
+        value = await bench.apb.counter(0, 1 + gap, "OCCUPANCY")
+        bench.expect(value == 1, f"gap {gap}: PARTID {1 + gap} occupancy {value}, expected 1")
+
+
+@cocotb.test()
+async def test_ce1_victim_after_queued_dirty_bit(dut):
+    await run(dut, ce1_victim_after_queued_dirty_bit, budget=40000)
+
+
+# CE2
+async def ce2_partial_write_meets_invalidate(bench):
+    port = bench.ports[0]
+    b = line(bench, 1)
+    await port.read(b, 64, arid=1, partid=0)
+    await bench.wait_quiet()
+    await bench.wait_idle([0])
+    before = await bench.apb.counter(0, 0, "OCCUPANCY")
+    bench.backdoor.flip_data(b, [3, 40], word=0)
+    bench.model.disturb(0, "uncorrectable word")
+    result = await port.write(b, fill(0x33)[:8], awid=3, partid=0)
+    bench.expect(result.resp == axi.OKAY, f"partial write got {result.resp}")
+    await bench.wait_quiet()
+    await bench.wait_idle([0])
+    after = await bench.apb.counter(0, 0, "OCCUPANCY")
+    bench.expect(after == before - 1, f"PARTID 0 occupancy {before} -> {after}, the line must be invalidated")
+    bench.expect(memory_line(bench, b)[:8] == fill(0x33)[:8], "write-through did not reach memory")
+    result = await port.read(b, 64, arid=1, partid=0)
+    bench.expect(result.data[:8] == fill(0x33)[:8], "read of B misses the written word")
+    await bench.wait_quiet()
+    while (entry := await bench.pop_log()) is not None:
+        bench.expect(entry["type"] != bench.regs.ERR_DATA_DIRTY, f"dirty-line data error logged: {entry}")
+
+
+@cocotb.test()
+async def test_ce2_partial_write_meets_invalidate(dut):
+    await run(dut, ce2_partial_write_meets_invalidate, budget=20000)
+
+
+# CE3
+async def same_id_pair(bench, first_data, first_offset, second_data, addr, gap, awid=5, partid=0):
+    """Two writes of one AWID, the second AW `gap` cycles after the first AW handshake."""
+    port = bench.ports[0]
+    start = bench.cycle()
+    first = port.start_write(addr + first_offset, first_data, awid=awid, partid=partid)
+    await bench.until(lambda: aw_of(bench, addr + first_offset, start) is not None, what="first AW")
+    await bench.cycles(gap)
+    second = port.start_write(addr, second_data, awid=awid, partid=partid)
+    return first, second
+
+
+async def ce3a_same_id_nack_writeback_credit(bench):
+    port = bench.ports[0]
+    memory = bench.memory[0]
+    for gap in range(0, 7):
+        a = line(bench, 0, 1 + gap)
+        memory.hold_writes(True)
+        events = [port.start_write(0x10_0000_0000 + 64 * k, fill(0x70 + k)[:8], awid=7, partid=0)
+                  for k in range(32)]
+
+        # some of the 32 may wait for a writeback entry until memory takes writes again
+        await bench.until(lambda: len([t for t in bench.monitor.aw_log if t.awid == 7]) >= 32 * (gap + 1),
+                          limit=2000, what="AW of the 32 write-throughs")
+        await bench.cycles(50)
+        first, second = await same_id_pair(bench, fill(0x11)[:8], 0, fill(0x22), a, gap)
+        await bench.cycles(200)
+        memory.hold_writes(False)
+        for event in events:
+            await event.wait()
+        await first.wait()
+        await second.wait()
+        bench.expect(first.data.resp == axi.OKAY and second.data.resp == axi.OKAY, f"gap {gap}: B not OKAY")
+        result = await port.read(a, 64, arid=1, partid=0)
+        bench.expect(result.data == fill(0x22), f"gap {gap}: A does not read 0x22")
+
+
+@cocotb.test()
+async def test_ce3a_same_id_nack_writeback_credit(dut):
+    await run(dut, ce3a_same_id_nack_writeback_credit, budget=40000)
+
+
+async def ce3b_same_id_nack_line(bench):
+    port = bench.ports[0]
+    await bypass_setup(bench)
+    iteration = 0
+    for first_gap in range(0, 21, 4):
+        for second_gap in (0, 3, 6):
+            b = line(bench, 100 + iteration)
+            iteration += 1
+            bench.memory[0].line_latency[b // 64] = 100
+            original = memory_line(bench, b)
+            start = bench.cycle()
+            reads = [port.start_read(b, 64, arid=1 + k, partid=2) for k in range(2)]
+            await bench.until(lambda: (memory_read_of(bench, b, start) or {}).get("last_r_cycle"),
+                              limit=2000, what="last memory R beat of B")
+            await bench.cycles(first_gap)
+            first, second = await same_id_pair(bench, fill(0x33), 0, fill(0x44), b, second_gap, partid=2)
+            for event in reads:
+                await event.wait()
+                bench.expect(event.data.data == original, f"gaps {first_gap}/{second_gap}: read of B not D(B)")
+            await first.wait()
+            await second.wait()
+            bench.expect(first.data.resp == axi.OKAY and second.data.resp == axi.OKAY, "B not OKAY")
+            result = await port.read(b, 64, arid=3, partid=2)
+            bench.expect(result.data == fill(0x44), f"gaps {first_gap}/{second_gap}: B does not read 0x44")
+
+
+@cocotb.test()
+async def test_ce3b_same_id_nack_line(dut):
+    await run(dut, ce3b_same_id_nack_line, budget=60000)
+
+
+# CE4
+async def ce4_write_merged_after_bypass(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    await bypass_setup(bench)
+    for k, offset in enumerate(range(-5, 21, 3)):
+        b = line(bench, 200 + k)
+        bench.memory[0].line_latency[b // 64] = 100
+        start = bench.cycle()
+        reads = [port.start_read(b, 64, arid=1 + j, partid=2) for j in range(2)]
+        await bench.until(lambda: memory_read_of(bench, b, start) is not None, what="memory AR of B")
+        last_beat = memory_read_of(bench, b, start)["cycle"] + 100 + v.beats - 1
+        await bench.until(lambda: bench.cycle() >= last_beat + offset, limit=400, what="write slot")
+        written = await port.write(b, fill(0x55), awid=3, partid=2)
+        bench.expect(written.resp == axi.OKAY, f"offset {offset}: write got {written.resp}")
+        for event in reads:
+            await event.wait()
+        result = await port.read(b, 64, arid=1, partid=2)
+        bench.expect(result.data == fill(0x55), f"offset {offset}: B does not read 0x55 after the write's B")
+        await bench.wait_quiet()
+        bench.expect(memory_line(bench, b) == fill(0x55), f"offset {offset}: memory's B is not 0x55")
+
+
+@cocotb.test()
+async def test_ce4_write_merged_after_bypass(dut):
+    await run(dut, ce4_write_merged_after_bypass, budget=40000)
+
+
+# CE5
+async def ce5_younger_record_decides(bench):
+    port = bench.ports[0]
+    memory = bench.memory[0]
+    await bypass_setup(bench)
+    b = line(bench, 1)
+    memory.hold_writes(True)
+    memory.line_latency[b // 64] = 100
+    reader = port.start_read(b, 64, arid=1, partid=2)
+    await bench.cycles(20)
+    await port.write(b, fill(0x66)[:8], awid=2, partid=2)
+    await reader.wait()
+    await port.write(b, fill(0x77), awid=2, partid=2)
+    later = port.start_read(b, 64, arid=3, partid=2)
+    await bench.cycles(300)
+    memory.hold_writes(False)
+    await later.wait()
+    bench.expect(later.data.data == fill(0x77), "read after the second record does not return 0x77")
+    await bench.wait_quiet()
+    writes = [w for w in bench.memory_writes if w["addr"] == b]
+    bench.expect(len(writes) == 2, f"{len(writes)} memory writes of B, expected 2")
+    if len(writes) == 2:
+        last = b"".join(beat.to_bytes(bench.variant.beat_bytes, "little") for beat in writes[1]["data"])
+        bench.expect(last == fill(0x77), "memory writes of B out of order")
+    bench.expect(memory_line(bench, b) == fill(0x77), "memory's B does not end as 0x77")
+
+
+@cocotb.test()
+async def test_ce5_younger_record_decides(dut):
+    await run(dut, ce5_younger_record_decides, budget=30000)
+
+
+# CE6
+async def ce6_read_error_with_merged_write(bench):
+    port = bench.ports[0]
+    types = bench.regs
+    for full, value in ((False, 0x88), (True, 0x89)):
+        b = line(bench, 1 + int(full))
+        original = memory_line(bench, b)
+        bench.memory[0].line_latency[b // 64] = 100
+        bench.memory[0].inject_read_error(b, axi.SLVERR)
+        bench.model.disturb(0, "memory read error")
+        bench.model.expect_read_error(b)
+        start = bench.cycle()
+        reader = port.start_read(b, 64, arid=1, partid=0)
+        await bench.until(lambda: any(t.addr == b and t.ar_cycle >= start for t in bench.read_log), what="AR of B")
+        await bench.cycles(10)
+        data = fill(value) if full else fill(value)[:8]
+        written = await port.write(b, data, awid=2, partid=0)
+        await reader.wait()
+        bench.expect(reader.data.resp == axi.SLVERR, f"read with a memory error got {reader.data.resp}")
+        bench.expect(written.resp == axi.OKAY, f"merged write got {written.resp}")
+        bench.model.clear_expectation(b)
+        await bench.wait_quiet()
+        if full:
+            entry = bench.backdoor.find(b)
+            bench.expect(entry is not None and entry.dirty, "whole-line merge not installed dirty")
+            reads = len(bench.memory_reads)
+            result = await port.read(b, 64, arid=1, partid=0)
+            bench.expect(result.data == fill(value) and len(bench.memory_reads) == reads,
+                         "installed line does not hit with 0x89")
+        else:
+            bench.expect(memory_line(bench, b) == fill(value)[:8] + original[8:],
+                         "memory does not hold D(B) with word 0 written")
+            result = await port.read(b, 64, arid=1, partid=0)
+            bench.expect(result.data == fill(value)[:8] + original[8:], "later read of B differs")
+        await bench.expect_log(types.ERR_MEM_READ, slice_index=0, addr=b)
+        await bench.expect_log_empty()
+
+
+@cocotb.test()
+async def test_ce6_read_error_with_merged_write(dut):
+    await run(dut, ce6_read_error_with_merged_write, budget=30000)
+
+
+# CE7
+async def ce7_pinned_copies_fill_queue_full(bench):
+    port = bench.ports[0]
+    memory = bench.memory[0]
+    memory.hold_writes(True)
+    memory.set_latency(read=(20, 20))
+    values = {}
+    for k in range(32):
+        addr = 0x20_0000_0000 + 64 * k
+        values[addr] = fill(0xE0 + k % 16)
+        await port.write(addr, values[addr], awid=1, partid=0, stash=True)
+    others = [port.start_read(0x30_0000_0000 + 64 * j, 64, arid=2, partid=0) for j in range(8)]
+    mine = [port.start_read(addr, 64, arid=3, partid=0) for addr in values]
+    await bench.cycles(500)
+    memory.hold_writes(False)
+    release = bench.cycle()
+    for event in others + mine:
+        await event.wait()
+    bench.expect(bench.cycle() - release <= 20000, "reads did not finish within 20,000 cycles")
+    for event, addr in zip(mine, values):
+        bench.expect(event.data.data == values[addr], f"read of {addr:#x} lost its stash write")
+
+
+@cocotb.test()
+async def test_ce7_pinned_copies_fill_queue_full(dut):
+    await run(dut, ce7_pinned_copies_fill_queue_full, budget=40000)
+
+
+# CE8
+async def ce8_failed_check_blocks_same_id(bench):
+    port = bench.ports[0]
+    for gap in range(0, 7):
+        a = line(bench, gap)
+        await port.read(a, 64, arid=1, partid=0)
+        await bench.wait_quiet()
+        bench.backdoor.flip_data(a, [0, 9], word=0)
+        bench.model.disturb(0, "uncorrectable word")
+        first, second = await same_id_pair(bench, fill(0x99)[:8], 0, fill(0xAA), a, gap, awid=4)
+        await first.wait()
+        await second.wait()
+        bench.expect(first.data.resp == axi.OKAY and second.data.resp == axi.OKAY, f"gap {gap}: B not OKAY")
+        result = await port.read(a, 64, arid=1, partid=0)
+        bench.expect(result.data == fill(0xAA), f"gap {gap}: A does not read 0xAA")
+
+
+@cocotb.test()
+async def test_ce8_failed_check_blocks_same_id(dut):
+    await run(dut, ce8_failed_check_blocks_same_id, budget=30000)
+
+
+# CE9
+async def ce9_invalidate_spares_dirty_line(bench):
+    port = bench.ports[0]
+    for gap in range(0, 7):
+        b = line(bench, 1 + gap)
+        await port.read(b, 64, arid=1, partid=0)
+        await bench.wait_quiet()
+        bench.backdoor.flip_data(b, [5, 50], word=1)
+        bench.model.disturb(0, "uncorrectable word")
+        start = bench.cycle()
+        reader = port.start_read(b, 64, arid=1, partid=0)
+        await bench.until(lambda: any(t.addr == b and t.ar_cycle >= start for t in bench.read_log), what="AR of B")
+        await bench.cycles(gap)
+        written = await port.write(b, fill(0xBB), awid=2, partid=0)
+        await reader.wait()
+        bench.expect(reader.data.resp == axi.OKAY and written.resp == axi.OKAY, f"gap {gap}: not OKAY")
+        result = await port.read(b, 64, arid=1, partid=0)
+        bench.expect(result.data == fill(0xBB), f"gap {gap}: B does not read 0xBB after the write")
+
+
+@cocotb.test()
+async def test_ce9_invalidate_spares_dirty_line(dut):
+    await run(dut, ce9_invalidate_spares_dirty_line, budget=30000)
+
+
+# CE10
+async def ce10_lookup_while_check_pending(bench):
+    port = bench.ports[0]
+    for gap in range(0, 7):
+        a = line(bench, gap)
+        await port.read(a, 64, arid=1, partid=1)
+        await bench.wait_quiet()
+        bench.backdoor.flip_data(a, [2, 11], word=0)
+        bench.model.disturb(0, "uncorrectable word")
+        start = bench.cycle()
+        first = port.start_write(a, fill(0xCC)[:8], awid=1, partid=1)
+        await bench.until(lambda: write_data_done(bench, a, start), what="last W beat of the partial write")
+        await bench.cycles(gap)
+        second = port.start_write(a, fill(0xDD), awid=2, partid=1)
+        await first.wait()
+        await second.wait()
+        bench.expect(first.data.resp == axi.OKAY and second.data.resp == axi.OKAY, f"gap {gap}: B not OKAY")
+        allowed = (fill(0xDD), fill(0xCC)[:8] + fill(0xDD)[8:])
+        seen = []
+        for _ in range(2):
+            result = await port.read(a, 64, arid=1, partid=1)
+            seen.append(result.data)
+        bench.expect(seen[0] in allowed and seen[0] == seen[1], f"gap {gap}: A reads {seen[0][:9].hex()}...")
+
+
+@cocotb.test()
+async def test_ce10_lookup_while_check_pending(dut):
+    await run(dut, ce10_lookup_while_check_pending, budget=30000)

@@ -1,0 +1,126 @@
+"""Random mixed traffic with backpressure on every side.
+
+BLL_LONG_RUNS=1 runs ten times as many transactions (not set in CI).
+"""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env.bench import run  # noqa: E402
+from dv.env.memory import random_pause  # noqa: E402
+from dv.model import axi  # noqa: E402
+
+SCALE = 10 if os.environ.get("BLL_LONG_RUNS") else 1
+
+
+def random_request(bench, rng, slice_index, hot_sets):
+    """One legal or error burst as keyword arguments for UpstreamPort."""
+    v = bench.variant
+    if rng.random() < 0.7:
+        set_index = rng.choice(hot_sets)
+        tag = rng.randrange(20)
+    else:
+        set_index = rng.randrange(v.sets)
+        tag = rng.randrange(4)
+    line = bench.address(slice_index, set_index, tag)
+    kind = rng.random()
+    if kind < 0.35:
+        return dict(addr=line, length=64, size=v.size_full, burst=axi.INCR)
+    if kind < 0.6:
+        offset = rng.randrange(64)
+        return dict(addr=line + offset, length=rng.randint(1, 64 - offset), size=v.size_full,
+                    burst=axi.INCR)
+    if kind < 0.8:
+        size = rng.randrange(v.size_full + 1)
+        offset = rng.randrange(0, 64, 1 << size)
+        beats = rng.randint(1, (64 - offset) >> size)
+        return dict(addr=line + offset, length=beats << size, size=size, burst=axi.INCR)
+    if kind < 0.95:
+        size = rng.randrange(3, v.size_full + 1)
+        lengths = [n for n in (2, 4, 8, 16) if v.beat_bytes <= (n << size) <= 64]
+        if lengths:
+            length = rng.choice(lengths)
+            window = length << size
+            start = rng.randrange(0, window, 1 << size)
+            # AxiMaster splits what it sees as a linear burst at 4 KB, so keep
+            # wrapped bursts of the last line of a page aligned.
+            if line % 4096 == 4096 - 64:
+                start = 0
+            return dict(addr=line + start, length=window, size=size, burst=axi.WRAP)
+        return dict(addr=line, length=64, size=v.size_full, burst=axi.INCR)
+    offset = rng.randrange(33, 64)
+    return dict(addr=line + offset, length=rng.randint(64 - offset + 1, 64), size=v.size_full,
+                burst=axi.INCR)
+
+
+async def random_traffic(bench, slice_indices, ids_per_port, transactions, partids):
+    rng = bench.rng
+    hot_sets = [rng.randrange(bench.variant.sets) for _ in range(4)]
+
+    # backpressure and latency everywhere
+    for slice_index in slice_indices:
+        bench.memory[slice_index].set_latency(read=(8, 160), write=(4, 120))
+        bench.memory[slice_index].set_backpressure(0.25)
+        master = bench.ports[slice_index].master
+        master.read_if.r_channel.set_pause_generator(random_pause(random.Random(rng.random()), 0.2))
+        master.write_if.b_channel.set_pause_generator(random_pause(random.Random(rng.random()), 0.2))
+
+    async def worker(slice_index, worker_id, count):
+        port = bench.ports[slice_index]
+        for _ in range(count):
+            request = random_request(bench, rng, slice_index, hot_sets)
+            partid = rng.choice(partids)
+            lock = int(rng.random() < 0.05)
+            if rng.random() < 0.45:
+                await port.write(request["addr"], bench.random_bytes(request["length"]),
+                                 awid=worker_id, partid=partid, burst=request["burst"],
+                                 size=request["size"], lock=lock)
+            else:
+                await port.read(request["addr"], request["length"], arid=worker_id, partid=partid,
+                                burst=request["burst"], size=request["size"], lock=lock)
+
+    # two halves with a quiet-point check between them
+    per_worker = max(1, transactions // (len(slice_indices) * ids_per_port) // 2)
+    for _ in range(2):
+        tasks = [cocotb.start_soon(worker(s, 16 + k * 5, per_worker))
+                 for s in slice_indices for k in range(ids_per_port)]
+        for task in tasks:
+            await task
+        await bench.check_occupancy()
+
+    # read back every line written, with no backpressure left
+    for slice_index in slice_indices:
+        bench.memory[slice_index].set_backpressure(0)
+        master = bench.ports[slice_index].master
+        for channel in (master.read_if.r_channel, master.write_if.b_channel):
+            channel.clear_pause_generator()
+            channel.pause = False
+    for slice_index in slice_indices:
+        for line in sorted(bench.model.ownership.lines[slice_index]):
+            await bench.ports[slice_index].read(line * 64, 64, arid=1, partid=0)
+
+
+async def random_one_slice(bench):
+    partids = [0, 3, 7, 12, 21, 31] if bench.variant.num_partids == 32 else [0, 3, 7, 12, 15, 20]
+    await random_traffic(bench, [0], 8, 400 * SCALE, partids)
+
+
+@cocotb.test()
+async def test_random_one_slice(dut):
+    await run(dut, random_one_slice, budget=120000 * SCALE)
+
+
+async def random_several_slices(bench):
+    await random_traffic(bench, list(bench.slices), 4, 400 * SCALE, [1, 2, 5, 9])
+
+
+@cocotb.test()
+async def test_random_several_slices(dut):
+    slices = (0, 1, 2) if len(dut.s_axi_arvalid) == 8 else (0, 1, 2, 3)
+    await run(dut, random_several_slices, budget=120000 * SCALE, slices=slices)

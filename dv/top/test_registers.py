@@ -1,0 +1,287 @@
+"""Register map, shadow and COMMIT, epochs and the sideband."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env import coverage  # noqa: E402
+from dv.env.bench import run  # noqa: E402
+from dv.model.llc_model import ConfigModel  # noqa: E402
+
+FIELDS = ConfigModel.FIELDS
+
+
+async def identity_and_reset_values(bench):
+    r = bench.regs
+    v = bench.variant
+    config = await bench.apb.read(r.CONFIG)
+    expected = r.CONFIG_SRV_VALUE if v.name == "srv" else r.CONFIG_EDGE_VALUE
+    bench.expect(config == expected, f"CONFIG {config:#x}, expected {expected:#x}")
+    status = await bench.apb.read(r.STATUS)
+    bench.expect(status == r.STATUS_INIT_DONE, f"STATUS {status:#x} after the init walk")
+    epoch = await bench.apb.read(r.EPOCH_LEN)
+    bench.expect(epoch == r.EPOCH_LEN_RESET, f"EPOCH_LEN resets to {epoch:#x}")
+    for name in ("COMMIT", "MAINT_CMD", "MAINT_STATUS", "IRQ_STATUS", "IRQ_ENABLE", "ERRLOG_STATUS",
+                 "ERRLOG_INFO", "PARTID_ERR_COUNT", "SCRUB_INTERVAL"):
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == 0, f"{name} resets to {value:#x}")
+
+    # PART_CFG and PART_ACTIVE of every PARTID
+    model = ConfigModel(v, r)
+    for partid in range(v.num_partids):
+        for field in FIELDS:
+            for active in (False, True):
+                value = await bench.apb.part_cfg(partid, field, active)
+                wanted = model.reset_value(field)
+                bench.expect(value == wanted, f"PART_{'ACTIVE' if active else 'CFG'}[{partid}].{field} "
+                                              f"resets to {value:#x}, expected {wanted:#x}")
+    for monitor in range(r.UMON_COUNT):
+        value = await bench.apb.read(r.umon_bind(monitor))
+        bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
+
+    # reserved in this release: controller (srv), maintenance and scrubber read 0, ignore writes
+    reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
+                "MAINT_STATUS", "SCRUB_INTERVAL"]
+    if v.has_pctl:
+        reserved += ["PCTL_CTRL", "PCTL_MARGIN", "PCTL_BASE_CPI", "PCTL_MISS_PENALTY", "PCTL_STATUS",
+                     "PCTL_FAIR_SPEEDUP", "PCTL_QOS", "PCTL_SCHEDULE", "PCTL_CYCLES"]
+    else:
+        await bench.apb.read(r.PCTL_CTRL, error_expected=True)
+    for name in reserved:
+        await bench.apb.write(getattr(r, name), 0x0000FFFF)
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == 0, f"reserved {name} reads {value:#x} after a write")
+    for monitor in range(r.UMON_COUNT):
+        value = await bench.apb.read(r.SLICE_BASE + r.SLICE_UMON_BASE + monitor * r.SLICE_UMON_STRIDE)
+        bench.expect(value == 0, f"monitor {monitor} snapshot reads {value:#x}")
+
+    # unmapped and read-only addresses
+    await bench.apb.read(0x00F00, error_expected=True)
+    await bench.apb.write(r.ID, 0, error_expected=True)
+    await bench.apb.write(r.part_cfg(0, "CEILING", active=True), 5, error_expected=True)
+    await bench.apb.write(r.counter(0, 0, "OCCUPANCY"), 5, error_expected=True)
+    if v.num_partids < 32:
+        await bench.apb.read(r.part_cfg(v.num_partids, "CEILING"), error_expected=True)
+    if v.num_slices < 8:
+        await bench.apb.read(r.counter(v.num_slices, 0, "OCCUPANCY"), error_expected=True)
+    await bench.apb.write(r.MAINT_CMD, r.MAINT_GO | r.MAINT_OP_CLEAN, error_expected=True)
+    await bench.apb.read(r.ID + 2, error_expected=True)
+    await bench.apb.write(r.IRQ_ENABLE + 1, 1, error_expected=True)
+    await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 13 * 4, error_expected=True)
+
+
+@cocotb.test()
+async def test_identity_and_reset_values(dut):
+    await run(dut, identity_and_reset_values, budget=30000)
+
+
+async def shadow_and_strobes(bench):
+    r = bench.regs
+    model = bench.model.config
+    partid = bench.variant.num_partids - 1
+
+    # masked fields, byte strobes, active copy untouched
+    writes = {"GUARANTEE": 0xFFFFFFFF, "CEILING": 0x12345678, "MSHR": 0xFFFFFFFF,
+              "FILL_BW": 0x7FFFFFFF, "WB_BW": 0xFFFFFFFF, "STASH_QUOTA": 0xABCDEF01,
+              "WEIGHT": 0x1FF, "OUTSTANDING": 0xFFFFFFFF}
+    for field, value in writes.items():
+        await bench.apb.write(r.part_cfg(partid, field), value)
+        model.write(partid, field, value)
+    await bench.apb.write(r.part_cfg(partid, "CEILING"), 0x00AA0000, strobe=0b0100)
+    model.write(partid, "CEILING", 0x00AA0000, strobe=0b0100)
+    for field in writes:
+        value = await bench.apb.part_cfg(partid, field)
+        bench.expect(value == model.shadow[partid][field],
+                     f"PART_CFG[{partid}].{field} reads {value:#x}, expected {model.shadow[partid][field]:#x}")
+        active = await bench.apb.part_cfg(partid, field, active=True)
+        bench.expect(active == model.active[partid][field], f"PART_ACTIVE[{partid}].{field} changed "
+                                                            f"without a COMMIT")
+
+    # monitor bindings are shadowed like PART_CFG
+    await bench.apb.write(r.umon_bind(3), r.UMON_BIND_ENABLE | 7)
+    value = await bench.apb.read(r.umon_bind(3))
+    bench.expect(value == r.UMON_BIND_ENABLE | 7, f"UMON_BIND[3] reads {value:#x}")
+    active = await bench.apb.read(r.umon_bind(3, active=True))
+    bench.expect(active == 0, "UMON_BIND_ACTIVE changed without a COMMIT")
+    await bench.apb.write(r.umon_bind(3), 0)
+
+    # IRQ_ENABLE honours PSTRB; PCTL_DONE is reserved in edge
+    implemented = 0x3F if bench.variant.has_pctl else 0x3F & ~r.IRQ_PCTL_DONE
+    await bench.apb.write(r.IRQ_ENABLE, 0x3F)
+    await bench.apb.write(r.IRQ_ENABLE, 0x00, strobe=0b0010)
+    value = await bench.apb.read(r.IRQ_ENABLE)
+    bench.expect(value == implemented, f"IRQ_ENABLE {value:#x} after a write with lane 0 strobed off, "
+                                       f"expected {implemented:#x}")
+    await bench.apb.write(r.IRQ_ENABLE, 0)
+
+    # restore a legal shadow so the end-of-test state is usable
+    for field in writes:
+        value = model.reset_value(field)
+        await bench.apb.write(r.part_cfg(partid, field), value)
+        model.write(partid, field, value)
+
+
+@cocotb.test()
+async def test_shadow_and_strobes(dut):
+    await run(dut, shadow_and_strobes, budget=20000)
+
+
+async def commit_mid_traffic(bench):
+    r = bench.regs
+    port = bench.ports[0]
+    length = 700
+    await bench.set_epoch(length)
+    epoch_start = bench.cycle()
+
+    # background traffic
+    stop = []
+
+    async def traffic():
+        k = 0
+        while not stop:
+            addr = bench.address(0, 300 + k % 40, k % 3)
+            if k % 4 == 0:
+                await port.write(addr + 8 * (k % 8), bench.random_bytes(8), awid=k % 8, partid=3)
+            else:
+                await port.read(addr, 64, arid=k % 8, partid=3)
+            k += 1
+
+    task = cocotb.start_soon(traffic())
+    await bench.cycles(150)
+
+    # new shadow for two PARTIDs, GO, then PENDING until the first boundary after the check
+    await bench.configure(3, mshr=(16 << 8) | 4, guarantee=1024, ceiling=8192)
+    await bench.configure(5, outstanding=(8 << 16) | 32, weight=3)
+    _, accepted = bench.model.config.expected_commit_status()
+    bench.expect(accepted, "test configuration should be accepted")
+    await bench.apb.write(r.COMMIT, r.COMMIT_GO)
+    checked = bench.cycle() + bench.variant.num_partids
+    boundary = epoch_start + ((checked - epoch_start) // length + 1) * length
+    status = await bench.apb.read(r.COMMIT)
+    bench.expect(status == r.COMMIT_PENDING, f"COMMIT reads {status:#x} right after GO")
+    value = await bench.apb.read(r.STATUS)
+    bench.expect(bool(value & r.STATUS_COMMIT_PENDING), "STATUS.COMMIT_PENDING not set")
+
+    # shadow writes are refused and a second GO is ignored while pending
+    await bench.apb.write(r.part_cfg(4, "WEIGHT"), 9, error_expected=True)
+    await bench.apb.write(r.COMMIT, r.COMMIT_GO)
+    while bench.cycle() < boundary - 8:
+        status = await bench.apb.read(r.COMMIT)
+        bench.expect(status == r.COMMIT_PENDING,
+                     f"COMMIT {status:#x} at cycle {bench.cycle()}, boundary expected at {boundary}")
+    while bench.cycle() < boundary + 8:
+        await RisingEdge(bench.dut.clk)
+    status = await bench.apb.read(r.COMMIT)
+    bench.expect(status == r.COMMIT_APPLIED, f"COMMIT reads {status:#x} after the boundary at {boundary}")
+    weight = await bench.apb.part_cfg(4, "WEIGHT")
+    bench.expect(weight == r.PART_WEIGHT_RESET, "shadow write while pending was not dropped")
+    bench.model.config.apply()
+    coverage.sample_commit("applied_under_traffic")
+    for partid in (3, 4, 5):
+        for field in FIELDS:
+            value = await bench.apb.part_cfg(partid, field, active=True)
+            wanted = bench.model.config.active[partid][field]
+            bench.expect(value == wanted, f"PART_ACTIVE[{partid}].{field} {value:#x}, expected {wanted:#x}")
+    before = (bench.cycle() - epoch_start - 4) // length
+    count = await bench.apb.read(r.EPOCH_COUNT)
+    after = (bench.cycle() - epoch_start + 4) // length
+    bench.expect(before <= count <= after,
+                 f"EPOCH_COUNT {count} at {bench.cycle() - epoch_start} cycles of {length}-cycle epochs")
+    stop.append(True)
+    await task
+
+
+@cocotb.test()
+async def test_commit_mid_traffic(dut):
+    await run(dut, commit_mid_traffic, budget=20000)
+
+
+async def commit_rejected(bench):
+    r = bench.regs
+    await bench.apb.write(r.IRQ_ENABLE, r.IRQ_COMMIT_REJ)
+
+    # reservations 40 + 30 reject at PARTID 5
+    await bench.configure(2, mshr=(64 << 8) | 40)
+    await bench.configure(5, mshr=(64 << 8) | 30)
+    status = await bench.commit()
+    bench.expect(status & r.COMMIT_REJECTED, "over-reserved COMMIT accepted")
+    coverage.sample_commit("rejected")
+    pending = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(bool(pending & r.IRQ_COMMIT_REJ), "IRQ_STATUS.COMMIT_REJ not set")
+    await bench.cycles(2)
+    bench.expect(int(bench.dut.irq.value) == 1, "irq low after an enabled rejection")
+    active = await bench.apb.part_cfg(2, "MSHR", active=True)
+    bench.expect(active == r.PART_MSHR_RESET, "rejected COMMIT changed PART_ACTIVE")
+
+    # every other reason, one at a time
+    cases = [
+        (7, dict(mshr=(4 << 8) | 5)),
+        (7, dict(mshr=0)),
+        (9, dict(guarantee=100, ceiling=50)),
+        (1, dict(ceiling=bench.variant.total_lines + 1)),
+        (6, dict(outstanding=0)),
+        (6, dict(outstanding=(33 << 16) | 8)),
+        (4, dict(fill_bw=16 << 16)),
+        (0, dict(guarantee=bench.variant.total_lines)),
+    ]
+    await bench.configure(2, mshr=r.PART_MSHR_RESET)
+    await bench.configure(5, mshr=r.PART_MSHR_RESET)
+    for partid, fields in cases:
+        await bench.configure(partid, **fields)
+        if "guarantee" in fields and fields["guarantee"] == bench.variant.total_lines:
+            await bench.configure(1, guarantee=1)
+        await bench.commit()
+        for name in fields:
+            await bench.configure(partid, **{name: bench.model.config.reset_value(name.upper())})
+        await bench.configure(1, guarantee=0)
+    await bench.apb.write(r.IRQ_STATUS, r.IRQ_COMMIT_REJ)
+
+
+@cocotb.test()
+async def test_commit_rejected(dut):
+    await run(dut, commit_rejected, budget=20000)
+
+
+async def sideband_counts(bench):
+    r = bench.regs
+    dut = bench.dut
+    v = bench.variant
+    length = 400
+    await bench.set_epoch(length)
+    start = bench.cycle()
+    totals = {}
+    await RisingEdge(dut.clk)
+
+    # records in the middle of the first epoch only
+    for k in range(60):
+        partid = (k * 7) % 32
+        count = 1000 + 37 * k
+        dut.s_inst_valid.value = 1
+        dut.s_inst_partid.value = partid
+        dut.s_inst_count.value = count
+        if partid < v.num_partids:
+            totals[partid] = totals.get(partid, 0) + count
+        await RisingEdge(dut.clk)
+    dut.s_inst_valid.value = 0
+    bench.expect(bench.cycle() - start < length - 20, "records ran into the epoch boundary")
+    while bench.cycle() < start + length + 10:
+        await RisingEdge(dut.clk)
+    for partid in range(v.num_partids):
+        value = await bench.apb.read(r.INST_COUNT_BASE + partid * r.INST_COUNT_STRIDE)
+        bench.expect(value == totals.get(partid, 0),
+                     f"INST_COUNT[{partid}] {value}, expected {totals.get(partid, 0)}")
+
+    # the next epoch had no records
+    while bench.cycle() < start + 2 * length + 10:
+        await RisingEdge(dut.clk)
+    value = await bench.apb.read(r.INST_COUNT_BASE)
+    bench.expect(value == 0, f"INST_COUNT[0] {value} after an empty epoch")
+
+
+@cocotb.test()
+async def test_sideband_counts(dut):
+    await run(dut, sideband_counts, budget=20000)

@@ -1,0 +1,157 @@
+"""Reset in mid-traffic and register access during the init walk."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env import coverage  # noqa: E402
+from dv.env.bench import run  # noqa: E402
+from dv.model import axi  # noqa: E402
+
+
+async def random_traffic(bench, slice_index, stop, partids=(1, 2, 3), lines=24):
+    """Reads and writes over a few sets from four IDs until stop is set."""
+    port = bench.ports[slice_index]
+    rng = bench.rng
+
+    async def worker(worker_id):
+        while not stop:
+            addr = bench.address(slice_index, 400 + rng.randrange(lines) % 8, rng.randrange(lines // 8 + 1))
+            partid = rng.choice(partids)
+            if rng.random() < 0.4:
+                offset = rng.randrange(0, 64, 8)
+                size = rng.choice((8, 16, 64 - offset))
+                await port.write(addr + offset, bench.random_bytes(min(size, 64 - offset)),
+                                 awid=worker_id, partid=partid)
+            else:
+                await port.read(addr, 64, arid=worker_id, partid=partid)
+
+    return [cocotb.start_soon(worker(k)) for k in range(4)]
+
+
+async def reset_mid_traffic(bench):
+    r = bench.regs
+    port = bench.ports[0]
+
+    # configuration that the reset must undo
+    await bench.configure(3, weight=7, ceiling=4096)
+    await bench.apb.write(r.IRQ_ENABLE, r.IRQ_ERRLOG)
+    bench.memory[0].set_latency(read=(20, 120), write=(10, 80))
+    stop = []
+    workers = await random_traffic(bench, 0, stop)
+    await bench.cycles(900)
+
+    # reset while reads, writes and memory requests are in flight
+    outstanding = bench.monitor.outstanding_reads() + bench.monitor.outstanding_writes()
+    bench.expect(outstanding > 0, "no traffic in flight at the reset")
+    coverage.sample_reset("mid_traffic")
+    stop.append(True)
+    bench.model.disturb(0, "reset")
+    await bench.reset(12)
+    for worker in workers:
+        worker.cancel()
+
+    # registers are back at reset values
+    value = await bench.apb.part_cfg(3, "WEIGHT")
+    bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} after reset")
+    value = await bench.apb.read(r.IRQ_ENABLE)
+    bench.expect(value == 0, f"IRQ_ENABLE {value:#x} after reset")
+    await bench.wait_init()
+    bench.model.config.reset()
+
+    # the cache is empty: every line comes from memory, which holds what reached it
+    for k in range(8):
+        await port.read(bench.address(0, 400 + k, 0), 64, arid=1, partid=1)
+    stop.clear()
+    workers = await random_traffic(bench, 0, stop)
+    await bench.cycles(800)
+    stop.append(True)
+    for worker in workers:
+        await worker
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    await run(dut, reset_mid_traffic, budget=30000)
+
+
+async def apb_during_init(bench):
+    r = bench.regs
+    v = bench.variant
+    dut = bench.dut
+    coverage.sample_reset("idle")
+    await bench.reset(4)
+    release = bench.cycle()
+
+    # global registers answer at once, slice-local reads wait for the walk
+    ident = await bench.apb.read(r.ID)
+    took = bench.cycle() - release
+    bench.expect(ident == r.ID_VALUE, f"ID reads {ident:#x} during the init walk")
+    bench.expect(took < 16, f"ID read took {took} cycles during the init walk")
+    status = await bench.apb.read(r.STATUS)
+    bench.expect(not status & r.STATUS_INIT_DONE, "STATUS.INIT_DONE set during the walk")
+    await bench.apb.counter(0, 0, "OCCUPANCY")
+    took = bench.cycle() - release
+    bench.expect(took >= v.init_cycles, f"slice-local read completed {took} cycles after reset, "
+                                        f"before the {v.init_cycles}-cycle walk ended")
+    bench.expect(took <= v.init_cycles + 8 + 64, f"slice-local read took {took} cycles")
+    status = await bench.apb.read(r.STATUS)
+    bench.expect(bool(status & r.STATUS_INIT_DONE), "STATUS.INIT_DONE clear after the walk")
+
+    # every access completes within 64 cycles once the walk is over
+    for addr in (r.ID, r.CONFIG, r.counter(v.num_slices - 1, 1, "READ_HIT"), r.part_cfg(2, "MSHR"),
+                 r.slice_status(0), r.ERRLOG_INFO, r.INST_COUNT_BASE):
+        start = bench.cycle()
+        await bench.apb.read(addr)
+        bench.expect(bench.cycle() - start <= 66, f"read of {addr:#x} took {bench.cycle() - start} cycles")
+    await RisingEdge(dut.clk)
+    await bench.ports[0].read(bench.address(0, 1, 0), 64, arid=0, partid=0)
+
+
+@cocotb.test()
+async def test_apb_during_init(dut):
+    await run(dut, apb_during_init, budget=20000)
+
+
+async def first_access(bench, after_traffic):
+    """AR and AW held from the first cycle after reset, with no register written."""
+    port = bench.ports[0]
+    v = bench.variant
+    if after_traffic:
+        stop = []
+        workers = await random_traffic(bench, 0, stop)
+        await bench.cycles(600)
+        stop.append(True)
+        bench.model.disturb(0, "reset")
+        bench.dut.rst_n.value = 0
+        await bench.cycles(10)
+        for worker in workers:
+            worker.cancel()
+    else:
+        bench.dut.rst_n.value = 0
+        await bench.cycles(10)
+    coverage.sample_reset("first_access")
+
+    # requests are queued before rst_n rises, so VALID is up in the first cycle after it
+    a = bench.address(0, 7, 0)
+    b = bench.address(0, 8, 0)
+    data = bench.random_bytes(64)
+    bench.dut.rst_n.value = 1
+    await RisingEdge(bench.dut.clk)
+    release = bench.cycle()
+    read = cocotb.start_soon(port.read(a, 64, arid=3, partid=0))
+    write = cocotb.start_soon(port.write(b, data, awid=4, partid=0))
+    first = await read
+    await write
+    ar = [txn for txn in bench.read_log if txn.addr == a]
+    bench.expect(first is not None and first.resp == axi.OKAY, "first access after reset failed")
+    if ar:
+        accepted = ar[-1].ar_cycle - release
+        bench.expect(v.init_cycles <= accepted <= v.init_cycles + 8 + 2,
+                     f"AR accepted {accepted} cycles after reset, the walk takes {v.init_cycles} + 8")
+    back = await port.read(b, 64, arid=3, partid=0)
+    bench.expect(back.data == data, "write accepted right after the walk was lost")

@@ -1,0 +1,670 @@
+"""Tests named in the design review table and the requirement corner cases."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env import coverage  # noqa: E402
+from dv.env.bench import PERIOD_PS, run  # noqa: E402
+from dv.model import axi  # noqa: E402
+from test_reset import first_access  # noqa: E402
+
+MISS_BANDWIDTH_TARGET = 0.32
+WRITEBACK_BANDWIDTH_TARGET = 0.32
+MEMORY_LATENCY = 197
+
+
+def report(bench, text):
+    bench.log.info(text)
+    print(text)
+
+
+def margin(bench):
+    return 8 * (bench.variant.num_slices - 1)
+
+
+async def set_config(bench, epoch=64, **partids):
+    """Write PART_CFG fields per PARTID (p3=dict(guarantee=...)) and commit them."""
+    await bench.set_epoch(epoch)
+    for key, fields in partids.items():
+        await bench.configure(int(key[1:]), **fields)
+    status = await bench.commit()
+    bench.expect(status & bench.regs.COMMIT_APPLIED, f"configuration not applied, COMMIT {status:#x}")
+
+
+async def make_victim(bench, port, slice_index, set_index, victim, partid, dirty=True):
+    """Victim first in an empty set, 15 more lines that then hit, so SRRIP picks the victim.
+    Returns the address whose read evicts it."""
+    if dirty:
+        await port.write(victim, bench.random_bytes(64), awid=1, partid=partid)
+    else:
+        await port.read(victim, 64, arid=1, partid=partid)
+    others = [bench.address(slice_index, set_index, k) for k in range(1, 16)]
+    for addr in others:
+        await port.read(addr, 64, arid=1, partid=partid)
+    for addr in others:
+        await port.read(addr, 8, arid=1, partid=partid)
+    await bench.wait_quiet()
+    return bench.address(slice_index, set_index, 16)
+
+
+def owned(bench, slice_index, set_index, partid):
+    return sum(1 for e in bench.backdoor.set_entries(slice_index, set_index)
+               if e.valid and e.owner == partid)
+
+
+# R2
+async def guarantee_two_slices(bench):
+    v = bench.variant
+    q, p, r = 1, 2, 3
+    n = v.num_slices
+    guarantee = 6 * n + 8
+    floor = -(-(guarantee + margin(bench)) // n)
+    await set_config(bench, p1=dict(guarantee=guarantee), p3=dict(guarantee=4096))
+    set_index, spare_set = 700, 701
+
+    # q holds 15 lines of the set and r one, in both slices
+    for s in (0, 1):
+        for k in range(15):
+            await bench.ports[s].read(bench.address(s, set_index, k), 64, arid=1, partid=q)
+        await bench.ports[s].read(bench.address(s, set_index, 15), 64, arid=1, partid=r)
+
+    # q is not over its guarantee with its margin, so p's fills bypass
+    for s in (0, 1):
+        await bench.ports[s].read(bench.address(s, set_index, 20), 64, arid=2, partid=p)
+    await bench.wait_quiet()
+    for s in (0, 1):
+        bench.expect(owned(bench, s, set_index, q) == 15, f"slice {s}: a line of q within its guarantee was taken")
+
+    # q two lines further over; slice 0 gets racing fills, slice 1 spaced ones
+    for s in (0, 1):
+        for k in range(2):
+            await bench.ports[s].read(bench.address(s, spare_set, k), 64, arid=1, partid=q)
+    await bench.wait_quiet()
+    low = {0: 17, 1: 17}
+    stop = []
+
+    async def sample():
+        while not stop:
+            for s in (0, 1):
+                low[s] = min(low[s], await bench.apb.counter(s, q, "OCCUPANCY"))
+
+    sampler = cocotb.start_soon(sample())
+    racing = [bench.ports[0].start_read(bench.address(0, set_index, 21 + k), 64, arid=5 + k, partid=p)
+              for k in range(4)]
+    for k in range(4):
+        await bench.ports[1].read(bench.address(1, set_index, 21 + k), 64, arid=5, partid=p)
+    for event in racing:
+        await event.wait()
+    await bench.wait_quiet()
+    stop.append(True)
+    await sampler
+    for s in (0, 1):
+        value = await bench.apb.counter(s, q, "OCCUPANCY")
+        low[s] = min(low[s], value)
+        bench.expect(low[s] >= floor, f"slice {s}: q fell to {low[s]} lines, below {floor} "
+                                      f"= (G + MARGIN) / NUM_SLICES")
+
+
+@cocotb.test()
+async def test_guarantee_two_slices(dut):
+    await run(dut, guarantee_two_slices, budget=40000, slices=(0, 1))
+
+
+# R4
+async def evict_writethrough_read(bench):
+    port = bench.ports[0]
+    set_index = 710
+    b = bench.address(0, set_index, 0)
+    evictor = await make_victim(bench, port, 0, set_index, b, partid=1)
+    bench.memory[0].set_latency(read=(20, 20), write=(400, 400))
+
+    # E1 (writeback of B) waits for its B while P2 writes through and a read follows
+    await port.read(evictor, 64, arid=2, partid=1)
+    data = bench.random_bytes(8)
+    await port.write(b + 24, data, awid=3, partid=1)
+    result = await port.read(b, 64, arid=4, partid=1)
+    bench.expect(result.data[24:32] == data, "read after the write-through lost its bytes to the older writeback")
+
+
+@cocotb.test()
+async def test_evict_writethrough_read(dut):
+    await run(dut, evict_writethrough_read, budget=30000)
+
+
+# R6
+async def merged_write_on_failed_fill(bench, addr, error, write_offset, write_length):
+    port = bench.ports[0]
+    types = {"rresp": bench.regs.ERR_MEM_READ, "poison": bench.regs.ERR_MEM_POISON}
+    bench.memory[0].line_latency[addr // 64] = 300
+    if error == "rresp":
+        bench.memory[0].inject_read_error(addr, axi.SLVERR)
+    else:
+        bench.store.set_poison(addr, 1)
+    coverage.sample_memory_error(error)
+    bench.model.disturb(0, "failed fill")
+    bench.model.expect_read_error(addr)
+    reader = cocotb.start_soon(port.read(addr, 64, arid=1, partid=4))
+    await bench.cycles(60)
+    data = bench.random_bytes(write_length)
+    written = await port.write(addr + write_offset, data, awid=2, partid=5)
+    bench.expect(written.resp == axi.OKAY, f"merged write got {written.resp}")
+    result = await reader
+    bench.expect(result.resp == axi.SLVERR, f"read target of a failed fill got {result.resp}")
+    bench.model.clear_expectation(addr)
+    await bench.wait_quiet()
+    await bench.expect_log(types[error], slice_index=0, addr=addr, partid=4, way=0)
+    return data
+
+
+async def fill_error_merged_write(bench):
+    port = bench.ports[0]
+    v = bench.variant
+
+    # partial merge goes to memory with its own strobes only
+    a = bench.address(0, 720, 0)
+    data = await merged_write_on_failed_fill(bench, a, "rresp", 16, 8)
+    through = [w for w in bench.memory_writes if w["addr"] == a]
+    wanted = [0] * v.beats
+    for offset in range(16, 24):
+        wanted[offset // v.beat_bytes] |= 1 << (offset % v.beat_bytes)
+    bench.expect(len(through) == 1 and through[0]["strobes"] == wanted,
+                 f"merged bytes reached memory as {through}, expected one write with strobes {wanted}")
+    result = await port.read(a, 64, arid=3, partid=4)
+    bench.expect(result.data[16:24] == data, "merged bytes lost after a failed fill")
+
+    # poison on word 0, repaired by the merged word
+    b = bench.address(0, 721, 0)
+    data = await merged_write_on_failed_fill(bench, b, "poison", 0, 8)
+    result = await port.read(b, 64, arid=3, partid=4)
+    bench.expect(result.resp == axi.OKAY and result.data[0:8] == data, "poisoned word not repaired by the merge")
+
+    # whole-line merge installs the line dirty
+    c = bench.address(0, 722, 0)
+    data = await merged_write_on_failed_fill(bench, c, "rresp", 0, 64)
+    entry = bench.backdoor.find(c)
+    bench.expect(entry is not None and entry.dirty, f"whole-line merge not installed dirty ({entry})")
+    reads = len(bench.memory_reads)
+    result = await port.read(c, 64, arid=3, partid=4)
+    bench.expect(result.data == data and len(bench.memory_reads) == reads,
+                 "whole-line merged data not served from the cache")
+
+
+@cocotb.test()
+async def test_fill_error_merged_write(dut):
+    await run(dut, fill_error_merged_write, budget=30000)
+
+
+# R7
+async def dirty_victim_uncorrectable(bench):
+    port = bench.ports[0]
+    r = bench.regs
+    v = bench.variant
+    set_index = 730
+    a = bench.address(0, set_index, 0)
+    await bench.apb.write(r.IRQ_ENABLE, r.IRQ_ERRLOG)
+    evictor = await make_victim(bench, port, 0, set_index, a, partid=3)
+    entry = bench.backdoor.flip_data(a, [4, 33], word=2)
+    coverage.sample_ecc("victim_uncorrectable")
+    bench.model.disturb(0, "victim with an uncorrectable word")
+
+    # the writeback carries poison for word 2
+    await port.read(evictor, 64, arid=2, partid=3)
+    await bench.wait_quiet()
+    writebacks = [w for w in bench.memory_writes if w["addr"] == a]
+    bench.expect(len(writebacks) == 1, f"dirty victim written back {len(writebacks)} times")
+    if writebacks:
+        wanted = [0] * v.beats
+        wanted[2 // v.words_per_beat] = 1 << (2 % v.words_per_beat)
+        bench.expect(writebacks[0]["wuser"] == wanted and writebacks[0]["full"],
+                     f"writeback WUSER {writebacks[0]['wuser']}, expected {wanted} with all strobes")
+    await bench.expect_log(r.ERR_VICTIM, slice_index=0, addr=a, partid=3, way=entry.way)
+    pending = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(bool(pending & r.IRQ_ERRLOG) and int(bench.dut.irq.value) == 1, "no interrupt for VICTIM")
+
+    # memory now returns the poison
+    bench.model.expect_read_error(a)
+    result = await port.read(a, 64, arid=3, partid=3)
+    bench.expect(result.resp == axi.SLVERR, f"read of a poisoned line got {result.resp}")
+    await bench.wait_quiet()
+    await bench.expect_log(r.ERR_MEM_POISON, slice_index=0, addr=a, partid=3, way=0)
+
+
+@cocotb.test()
+async def test_dirty_victim_uncorrectable(dut):
+    await run(dut, dirty_victim_uncorrectable, budget=30000)
+
+
+# R8
+async def first_cycle_after_reset(bench):
+    await first_access(bench, after_traffic=False)
+    await first_access(bench, after_traffic=True)
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    await run(dut, first_cycle_after_reset, budget=30000)
+
+
+# R9
+async def isolation_stream(bench):
+    port = bench.ports[0]
+    victim, aggressor = 1, 2
+    await set_config(bench, p1=dict(guarantee=2 * 1024 * 1024 // 64))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(MEMORY_LATENCY, MEMORY_LATENCY))
+    sets = list(range(800, 816))
+    working = [bench.address(0, s, k) for s in sets for k in range(8)]
+
+    # warm the working set with many IDs
+    for k in range(0, len(working), 16):
+        events = [port.start_read(addr, 64, arid=j, partid=victim) for j, addr in enumerate(working[k:k + 16])]
+        for event in events:
+            await event.wait()
+    await bench.wait_quiet()
+
+    async def victim_run(count):
+        hits = await bench.apb.counter(0, victim, "READ_HIT")
+        misses = await bench.apb.counter(0, victim, "READ_MISS")
+        first = len(bench.read_log)
+        rng = bench.rng
+
+        async def worker(worker_id):
+            for _ in range(count // 4):
+                await port.read(rng.choice(working), 64, arid=worker_id, partid=victim)
+
+        tasks = [cocotb.start_soon(worker(40 + k)) for k in range(4)]
+        for task in tasks:
+            await task
+        mine = [t for t in bench.read_log[first:] if t.user & 0x1F == victim]
+        latency = sum(t.done_cycle - t.ar_cycle for t in mine) / len(mine)
+        hits = await bench.apb.counter(0, victim, "READ_HIT") - hits
+        misses = await bench.apb.counter(0, victim, "READ_MISS") - misses
+        return hits / max(1, hits + misses), latency
+
+    solo_rate, solo_latency = await victim_run(400)
+
+    # streaming aggressor at full miss bandwidth into the same sets
+    stop = []
+    aggressor_misses = await bench.apb.counter(0, aggressor, "READ_MISS")
+    aggressor_nacks = await bench.apb.counter(0, aggressor, "NACK")
+
+    async def stream(worker_id):
+        tag = 100 + worker_id * 1000
+        while not stop:
+            events = []
+            for _ in range(4):
+                events.append(port.start_read(bench.address(0, sets[tag % len(sets)], tag), 16,
+                                              arid=worker_id, partid=aggressor))
+                tag += 1
+            for event in events:
+                await event.wait()
+
+    streams = [cocotb.start_soon(stream(k)) for k in range(24)]
+    await bench.cycles(400)
+    mixed_rate, mixed_latency = await victim_run(400)
+    stop.append(True)
+    for task in streams:
+        await task
+    misses = await bench.apb.counter(0, aggressor, "READ_MISS") - aggressor_misses
+    nacks = await bench.apb.counter(0, aggressor, "NACK") - aggressor_nacks
+    report(bench, f"isolation: hit rate {100 * solo_rate:.1f}% solo, {100 * mixed_rate:.1f}% with the "
+                  f"aggressor (within 2 points); mean read latency {solo_latency:.1f} solo, "
+                  f"{mixed_latency:.1f} with the aggressor (within 15%); aggressor NACKs per miss "
+                  f"{nacks / max(1, misses):.2f}")
+    bench.expect(abs(solo_rate - mixed_rate) <= 0.02, "hit rate moved by more than 2 points")
+    bench.expect(mixed_latency <= 1.15 * solo_latency, "mean read latency grew by more than 15%")
+
+
+@cocotb.test()
+async def test_isolation_stream(dut):
+    await run(dut, isolation_stream, budget=60000)
+
+
+# R10
+async def miss_bandwidth(bench):
+    port = bench.ports[0]
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    count = 320
+    first = len(bench.memory_reads)
+    events = [port.start_read(bench.address(0, (k * 37) % bench.variant.sets, 1 + k // 512), 16,
+                              arid=k % 32, partid=1) for k in range(count)]
+    for event in events:
+        await event.wait()
+    done = sorted(t.done_cycle for t in bench.read_log[-count:])
+    issued = [cycle for _, _, _, cycle in bench.memory_reads[first:]]
+    window = done[-1] - done[0]
+    rate = (count - 1) / max(1, window)
+    report(bench, f"miss bandwidth {rate:.3f} lines a cycle with {MEMORY_LATENCY}-cycle memory "
+                  f"({len(issued)} line reads, target at least {MISS_BANDWIDTH_TARGET})")
+    bench.expect(rate >= MISS_BANDWIDTH_TARGET, f"miss bandwidth {rate:.3f} below {MISS_BANDWIDTH_TARGET}")
+
+
+@cocotb.test()
+async def test_miss_bandwidth(dut):
+    await run(dut, miss_bandwidth, budget=20000)
+
+
+# R11
+async def writeback_bandwidth(bench):
+    port = bench.ports[0]
+    sets = list(range(900, 932))
+
+    # dirty lines fill 32 sets by whole-line write misses
+    for k in range(16):
+        events = [port.start_write(bench.address(0, s, k), bench.random_bytes(64), awid=j % 16, partid=1)
+                  for j, s in enumerate(sets)]
+        for event in events:
+            await event.wait()
+    await bench.wait_quiet()
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(MEMORY_LATENCY, MEMORY_LATENCY))
+
+    # misses into the same sets evict one dirty line each
+    first = len(bench.memory_writes)
+    count = 256
+    events = [port.start_read(bench.address(0, sets[k % 32], 16 + k // 32), 16, arid=k % 32, partid=1)
+              for k in range(count)]
+    for event in events:
+        await event.wait()
+    await bench.wait_quiet()
+    writebacks = sorted(w["cycle"] for w in bench.memory_writes[first:] if w["full"])
+    rate = (len(writebacks) - 1) / max(1, writebacks[-1] - writebacks[0]) if len(writebacks) > 1 else 0.0
+    report(bench, f"writeback bandwidth {rate:.3f} lines a cycle ({len(writebacks)} dirty victims, "
+                  f"reported against {WRITEBACK_BANDWIDTH_TARGET})")
+    bench.expect(len(writebacks) == count, f"{len(writebacks)} writebacks for {count} dirty victims")
+    bench.expect(rate >= WRITEBACK_BANDWIDTH_TARGET, f"writeback bandwidth {rate:.3f} below "
+                                                     f"{WRITEBACK_BANDWIDTH_TARGET}")
+
+
+@cocotb.test()
+async def test_writeback_bandwidth(dut):
+    await run(dut, writeback_bandwidth, budget=40000)
+
+
+# C1
+async def merge_after_bypass(bench):
+    port = bench.ports[0]
+    owner, reader = 1, 2
+    await set_config(bench, p1=dict(guarantee=4096))
+    bench.memory[0].set_latency(read=(40, 40), write=(20, 20))
+    set_index = 740
+    for k in range(16):
+        await port.read(bench.address(0, set_index, k), 64, arid=1, partid=owner)
+
+    # eight targets of a bypassed fill, and a write landing at a sweep of delays
+    for delay in range(0, 64, 6):
+        x = bench.address(0, set_index, 100 + delay)
+        events = [port.start_read(x, 64, arid=10 + j, partid=reader) for j in range(8)]
+        await bench.cycles(38 + delay)
+        data = bench.random_bytes(16)
+        written = await port.write(x + 32, data, awid=3, partid=reader)
+        bench.expect(written.resp == axi.OKAY, f"write after a bypassed fill got {written.resp}")
+        for event in events:
+            await event.wait()
+        result = await port.read(x, 64, arid=4, partid=reader)
+        bench.expect(result.data[32:48] == data, f"write {delay} cycles into target service was lost")
+    bench.expect(owned(bench, 0, set_index, owner) == 16, "a line of the guaranteed owner was taken")
+
+
+@cocotb.test()
+async def test_merge_after_bypass(dut):
+    await run(dut, merge_after_bypass, budget=40000)
+
+
+# C2
+async def recycle_own_lines(bench):
+    port = bench.ports[0]
+    await set_config(bench, p1=dict(guarantee=4096), p2=dict(guarantee=4096), p3=dict(guarantee=4096),
+                     p4=dict(guarantee=4096))
+
+    # one tenant, 17 lines of one set
+    lines = [bench.address(0, 750, k) for k in range(17)]
+    for addr in lines:
+        await port.read(addr, 64, arid=1, partid=1)
+    bypass = await bench.apb.counter(0, 1, "BYPASS")
+    bench.expect(bypass == 0, f"tenant within its guarantee bypassed {bypass} times in its own set")
+    reads = len(bench.memory_reads)
+    await port.read(lines[16], 64, arid=1, partid=1)
+    bench.expect(len(bench.memory_reads) == reads, "the 17th line was not installed")
+
+    # four tenants share a set, tenant 1 moves to new lines
+    for tenant in range(1, 5):
+        for k in range(4):
+            await port.read(bench.address(0, 751, tenant * 10 + k), 64, arid=tenant, partid=tenant)
+    for k in range(4):
+        await port.read(bench.address(0, 751, 100 + k), 64, arid=1, partid=1)
+    reads = len(bench.memory_reads)
+    for k in range(4):
+        await port.read(bench.address(0, 751, 100 + k), 64, arid=1, partid=1)
+    bench.expect(len(bench.memory_reads) == reads, "the new working set does not hit")
+
+
+@cocotb.test()
+async def test_recycle_own_lines(dut):
+    await run(dut, recycle_own_lines, budget=30000)
+
+
+# C3
+async def wakeup_without_release(bench):
+    port = bench.ports[0]
+    await set_config(bench, p1=dict(mshr=1 << 8))
+    x = bench.address(0, 760, 0)
+    y = bench.address(0, 761, 0)
+    z = bench.address(0, 762, 0)
+    memory = bench.memory[0]
+    memory.line_latency.update({x // 64: 400, y // 64: 40, z // 64: 40})
+
+    fetch_x = cocotb.start_soon(port.read(x, 64, arid=1, partid=1))
+    await bench.cycles(20)
+    read_y = cocotb.start_soon(port.read(y, 64, arid=2, partid=1))
+    read_z = cocotb.start_soon(port.read(z, 64, arid=3, partid=1))
+    await bench.cycles(20)
+    await port.read(y, 64, arid=4, partid=2)
+    await fetch_x
+    x_done = bench.cycle()
+    await read_y
+    await read_z
+    waited = bench.cycle() - x_done
+    bench.expect(waited <= 40 + 100, f"parked read completed {waited} cycles after the MSHR was freed")
+
+
+@cocotb.test()
+async def test_wakeup_without_release(dut):
+    await run(dut, wakeup_without_release, budget=20000)
+
+
+# C5
+async def outstanding_limit(bench):
+    port = bench.ports[0]
+    tenant, other = 1, 2
+    await set_config(bench, p1=dict(outstanding=(32 << 16) | 16))
+    hot = bench.address(0, 770, 0)
+    await port.read(hot, 64, arid=30, partid=other)
+    bench.memory[0].set_latency(read=(400, 400))
+
+    # the 17th read of the tenant waits for the first to finish
+    first = len(bench.read_log)
+    events = [port.start_read(bench.address(0, 771 + k, 0), 16, arid=k, partid=tenant) for k in range(17)]
+    await bench.cycles(100)
+
+    # another PARTID still hits at unloaded latency (sent before the 17th is queued)
+    for event in events:
+        await event.wait()
+    mine = bench.read_log[first:first + 17]
+    done = min(t.done_cycle for t in mine[:16])
+    bench.expect(mine[16].ar_cycle >= done, f"17th read accepted at {mine[16].ar_cycle}, before any of "
+                                            f"the 16 finished ({done})")
+
+    # within the limit the port stays open for another tenant
+    events = [port.start_read(bench.address(0, 800 + k, 0), 16, arid=k, partid=tenant) for k in range(16)]
+    await bench.cycles(50)
+    start = len(bench.read_log)
+    await port.read(hot, 64, arid=31, partid=other)
+    latency = bench.read_log[start].beats[0][0] - bench.read_log[start].ar_cycle
+    bench.expect(latency <= 14, f"hit of another PARTID took {latency} cycles next to a tenant at its limit")
+    for event in events:
+        await event.wait()
+
+
+@cocotb.test()
+async def test_outstanding_limit(dut):
+    await run(dut, outstanding_limit, budget=30000)
+
+
+# C6
+async def partial_write_bad_clean_word(bench):
+    port = bench.ports[0]
+    r = bench.regs
+
+    # clean line: both writes survive
+    x = bench.address(0, 780, 0)
+    await port.read(x, 64, arid=1, partid=2)
+    await bench.wait_quiet()
+    bench.backdoor.flip_data(x, [1, 2], word=3)
+    bench.model.disturb(0, "uncorrectable word")
+    first = port.start_write(x + 25, b"\x5a", awid=1, partid=2)
+    second = port.start_write(x, bench.random_bytes(8), awid=2, partid=2)
+    await first.wait()
+    await second.wait()
+    bench.expect(first.data.resp == axi.OKAY and second.data.resp == axi.OKAY,
+                 "writes to a clean line with a bad word must both get OKAY")
+    await port.read(x, 64, arid=1, partid=2)
+    await bench.wait_quiet()
+    await bench.expect_log(r.ERR_DATA_CLEAN, slice_index=0, addr=x, partid=2)
+
+    # dirty line: the partial write fails and leaves the word, the other write lands
+    y = bench.address(0, 781, 0)
+    await port.write(y, bench.random_bytes(64), awid=1, partid=2)
+    await bench.wait_quiet()
+    bench.backdoor.flip_data(y, [1, 2], word=3)
+    bench.model.expect_write_error(y, (axi.OKAY, axi.SLVERR))
+    first = port.start_write(y + 25, b"\xa5", awid=1, partid=2)
+    data = bench.random_bytes(8)
+    second = port.start_write(y + 56, data, awid=2, partid=2)
+    await first.wait()
+    await second.wait()
+    bench.expect(first.data.resp == axi.SLVERR, f"partial write onto a bad dirty word got {first.data.resp}")
+    bench.expect(second.data.resp == axi.OKAY, f"write to another word got {second.data.resp}")
+    await bench.wait_quiet()
+    await bench.expect_log(r.ERR_DATA_DIRTY, slice_index=0, addr=y, partid=2)
+
+    # every read of the line fails until the bad word is rewritten whole
+    bench.model.expect_read_error(y, (axi.SLVERR,))
+    result = await port.read(y + 56, 8, arid=2, partid=2)
+    bench.expect(result.resp == axi.SLVERR, "the bad word was changed by the failed write")
+    await bench.wait_quiet()
+    while await bench.pop_log() is not None:
+        pass
+    bench.expect(word_data(bench, y, 7) == int.from_bytes(data, "little"),
+                 "the other write to the line did not land")
+    bench.model.clear_expectation(y)
+    repaired = await port.write(y + 24, bench.random_bytes(8), awid=3, partid=2)
+    bench.expect(repaired.resp == axi.OKAY, f"whole-word write onto the bad word got {repaired.resp}")
+    result = await port.read(y, 64, arid=2, partid=2)
+    bench.expect(result.resp == axi.OKAY and result.data[56:64] == data,
+                 "line not readable after the bad word was rewritten")
+
+
+def word_data(bench, addr, word):
+    """Data bits of one 64-bit word of a cached line, read through the backdoor."""
+    v = bench.variant
+    entry = bench.backdoor.find(addr)
+    if entry is None:
+        return None
+    set_index = v.set_of(addr)
+    ram = bench.backdoor.data_ram(v.slice_of(addr), set_index % 4)
+    row = int(ram[bench.backdoor.data_row_index(set_index, entry.way, word // v.words_per_beat)].value)
+    return (row >> ((word % v.words_per_beat) * 72)) & ((1 << 64) - 1)
+
+
+@cocotb.test()
+async def test_partial_write_bad_clean_word(dut):
+    await run(dut, partial_write_bad_clean_word, budget=30000)
+
+
+# Requirement corner cases
+async def quota_cut_under_misses(bench):
+    port = bench.ports[0]
+    await bench.set_epoch(200)
+    stop = []
+
+    async def misses(worker_id):
+        tag = worker_id * 10000
+        while not stop:
+            await port.read(bench.address(0, tag % 64 + 820, tag // 64 + 1), 16, arid=worker_id, partid=1)
+            tag += 1
+
+    workers = [cocotb.start_soon(misses(k)) for k in range(8)]
+    await bench.cycles(1500)
+    before = await bench.apb.counter(0, 1, "OCCUPANCY")
+    ceiling = max(8, before * bench.variant.num_slices // 2)
+    await bench.configure(1, ceiling=ceiling)
+    await bench.commit()
+    after = await bench.apb.counter(0, 1, "OCCUPANCY")
+    highest = after
+    for _ in range(40):
+        await Timer(25 * PERIOD_PS, "ps")
+        highest = max(highest, await bench.apb.counter(0, 1, "OCCUPANCY"))
+    stop.append(True)
+    for worker in workers:
+        await worker
+    report(bench, f"quota cut: {before} lines before, ceiling {ceiling} (view), {after} at the apply, "
+                  f"highest {highest} after")
+    bench.expect(highest <= after, f"occupancy grew from {after} to {highest} after the ceiling was cut")
+
+
+@cocotb.test()
+async def test_quota_cut_under_misses(dut):
+    await run(dut, quota_cut_under_misses, budget=30000)
+
+
+async def stash_to_evicted_line(bench):
+    port = bench.ports[0]
+    set_index = 830
+    x = bench.address(0, set_index, 0)
+    evictor = await make_victim(bench, port, 0, set_index, x, partid=1)
+    bench.memory[0].set_latency(read=(60, 60), write=(60, 60))
+    data = bench.random_bytes(64)
+    evicting = port.start_read(evictor, 64, arid=2, partid=1)
+    await bench.cycles(55)
+    written = await port.write(x, data, awid=3, partid=1, stash=True)
+    bench.expect(written.resp == axi.OKAY, f"stash write got {written.resp}")
+    await evicting.wait()
+    result = await port.read(x, 64, arid=4, partid=1)
+    bench.expect(result.data == data, "stash write to an evicted line was lost")
+    for name in ("STASH_HIT", "STASH_UNREAD", "STASH_FALLBACK"):
+        value = await bench.apb.counter(0, 1, name)
+        bench.expect(value == 0, f"{name} is {value}, stash is not built in this release")
+
+
+@cocotb.test()
+async def test_stash_to_evicted_line(dut):
+    await run(dut, stash_to_evicted_line, budget=30000)
+
+
+async def set_held_by_guarantees(bench):
+    port = bench.ports[0]
+    await set_config(bench, p1=dict(guarantee=4096), p2=dict(guarantee=4096))
+    set_index = 840
+    for k in range(8):
+        await port.read(bench.address(0, set_index, k), 64, arid=1, partid=1)
+        await port.read(bench.address(0, set_index, 8 + k), 64, arid=2, partid=2)
+
+    # a third tenant owning none of the set bypasses every time
+    x = bench.address(0, set_index, 50)
+    reads = len(bench.memory_reads)
+    await port.read(x, 64, arid=3, partid=3)
+    await port.read(x, 64, arid=3, partid=3)
+    bench.expect(len(bench.memory_reads) == reads + 2, "bypassed line was served from the cache")
+    bypass = await bench.apb.counter(0, 3, "BYPASS")
+    bench.expect(bypass == 2, f"BYPASS of the third tenant is {bypass}, expected 2")
+    bench.expect(owned(bench, 0, set_index, 1) == 8 and owned(bench, 0, set_index, 2) == 8,
+                 "a guaranteed line was taken")
+
+
+@cocotb.test()
+async def test_set_held_by_guarantees(dut):
+    await run(dut, set_held_by_guarantees, budget=30000)
