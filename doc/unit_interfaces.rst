@@ -86,7 +86,8 @@ line buffer of the entry, which is its handle in every later message.
 this fill, so a fill pass is never refused for want of a credit. ``dirty``
 says that writes were merged into the line buffer, ``full`` that they cover
 the whole line, ``err`` that memory returned an error or poison. A fill with
-``err`` and ``full`` is treated as a good, dirty fill. A MERGE_WRITE into the
+``err`` and ``full`` is installed as a dirty line, and its read targets still
+get SLVERR. A MERGE_WRITE into the
 same entry can still pass T4 after the fill request was taken and before the
 fill pass reaches T1, so at T4 the tagpipe adds the effect of the merges it
 issued for that entry in the meantime to ``dirty`` and ``full``.
