@@ -36,8 +36,8 @@ First review
      - The T0 interlock also covers queued tag and replacement writes of the
        set. Queues hold four writes, and a queued write to a set that a
        waiting lookup needs takes the bank first.
-     - ``dv/unit/tagpipe/test_same_set.py::test_same_set_write_fill_read``,
-       not yet written. Murphi pipeline model.
+     - ``dv/unit/tagpipe/test_same_set.py::test_same_set_write_fill_read``
+       (passes in srv and edge). Murphi pipeline model.
    * - R2
      - PARTID q holds G + 1 lines. Fills in two slices, or two fills in a row
        in one slice, both see q over its guarantee and each evict one of its
@@ -46,7 +46,7 @@ First review
      - Unpublished count changes bounded to 8 lines either way, the largest
        change published first, counts changed at T4, q over its guarantee
        only above G + 8 x (slices - 1), stale flags read as not over.
-     - ``test_guarantee_two_slices``, not yet written. The ring is not built,
+     - ``test_guarantee_two_slices`` (passes in srv and edge). The ring is not built,
        so the test checks the per-slice rule of this release.
    * - R3
      - W1 and W2 share an ID and a line. W1 is refused at T4 while W2 enters
@@ -54,8 +54,8 @@ First review
      - data corruption
      - Per-ID sequence numbers and a blocked bit per ID at T4. Younger requests
        of a refused ID are refused until the oldest is accepted.
-     - ``dv/unit/tagpipe/test_order.py::test_same_id_refusal_alignment``,
-       not yet written. Murphi message model.
+     - ``dv/unit/tagpipe/test_order.py::test_same_id_refusal_alignment``
+       (passes in srv and edge). Murphi message model.
    * - R4
      - Dirty B is evicted to full-line entry E1. A partial write to B goes
        through as P2 and gets its B. A later read of B matches both and
@@ -64,7 +64,7 @@ First review
      - The youngest matching record decides. A full-line record is copied,
        otherwise the memory read waits until no record of the line is valid.
      - ``dv/unit/mshr/test_records.py::test_youngest_record_decides`` and
-       the top-level ``test_evict_writethrough_read``, not yet written
+       the top-level ``test_evict_writethrough_read`` (passes in srv and edge)
    * - R5
      - A read matches full-line entry E at T3. Memory's B frees E a cycle
        later and E is reused before the copy, and the read gets another line.
@@ -81,7 +81,7 @@ First review
      - Read targets get SLVERR. Merged bytes go to memory as a write-through
        with strobes on the fill's writeback credit, and a line that merged
        writes cover whole is installed dirty.
-     - ``test_fill_error_merged_write``, not yet written
+     - ``test_fill_error_merged_write`` (passes in srv and edge)
    * - R7
      - Dirty A has an uncorrectable word. A fill evicts A and the bad word
        goes to memory as good data, and a later read returns it with OKAY. A
@@ -91,7 +91,7 @@ First review
      - Poison per 64-bit word in WUSER and RUSER, and a poisoned fill handled
        as a memory read error. A partial write onto a bad word of a clean
        line invalidates it and is served as a miss.
-     - ``test_dirty_victim_uncorrectable``, not yet written
+     - ``test_dirty_victim_uncorrectable`` (passes in srv and edge)
    * - R8
      - After reset all active PART_CFG values are zero. The first miss fails
        "count below cap", is refused and waits forever. A zero token rate
@@ -100,7 +100,7 @@ First review
      - Usable reset values (cap 64, reservation 0, guarantee 0, ceiling the
        whole cache, regulators unlimited). Writes a miss waits on skip the
        regulator.
-     - ``test_first_cycle_after_reset``, not yet written
+     - ``test_first_cycle_after_reset`` (passes in srv and edge)
    * - R9
      - A streaming aggressor with all 64 MSHRs busy spends three tagpipe
        slots per miss (refusal, retry, fill), 0.96 slots a cycle. The
@@ -109,15 +109,17 @@ First review
      - Refused requests are kept off the pipeline until their resource is
        free, and a PARTID with a request parked for an MSHR and no credit
        issues nothing new.
-     - ``test_isolation_stream``, reporting tagpipe slots per miss, not yet
-       written
+     - ``test_isolation_stream``, reporting tagpipe slots per miss. It fails
+       on mean read latency, listed in the known issues
    * - R10
      - An MSHR held through fill and target service lives about 212 cycles
        at a 200-cycle memory, and 64 MSHRs give 0.302 lines a cycle.
      - miss bandwidth short
      - MSHRs free at the last R beat. Line buffer and targets move to an
        8-entry fill queue that is CAM-checked like the MSHRs.
-     - ``test_miss_bandwidth``, not yet written
+     - ``test_miss_bandwidth``, which fails at 0.156 lines a cycle (srv),
+       listed in the known issues. At unit level
+       ``test_miss_bandwidth_unit`` measures 0.311 at a 200-cycle memory
    * - R11
      - Writeback entries held until memory's B live about 203 cycles, and 32 of
        them sustain only 0.158 lines a cycle of dirty evictions, and writebacks
@@ -125,7 +127,8 @@ First review
      - bandwidth and isolation
      - Data entries free at the last W beat. 64 write records (address only,
        AWID = index) stay until B for the hazard checks.
-     - ``test_writeback_bandwidth``, not yet written
+     - ``test_writeback_bandwidth``, which fails at 0.158 lines a cycle (srv),
+       listed in the known issues
 
 
 Second reading
@@ -150,7 +153,7 @@ Second reading
      - A fill-queue entry closes to merging at its fill pass. Lookups of a
        line whose fill was not installed are refused until the entry retires,
        then retried.
-     - ``test_merge_after_bypass``, not yet written
+     - ``test_merge_after_bypass`` (passes in srv and edge)
    * - C2
      - Four tenants hold their 4 MiB guarantees in a full cache. A tenant
        changing its working set finds no invalid way and nobody over a
@@ -159,7 +162,7 @@ Second reading
      - caching stops
      - The requester replaces one of its own lines in the set before
        bypassing. Its count is unchanged and no guarantee shrinks.
-     - ``test_recycle_own_lines``, not yet written
+     - ``test_recycle_own_lines`` (passes in srv and edge)
    * - C3
      - PARTID 1 has an MSHR cap of 1. Its reads of Y and Z are parked. Y is
        installed by PARTID 2, then PARTID 1's MSHR frees and wakes the read of
@@ -168,7 +171,7 @@ Second reading
      - hang
      - Wake-up by level. A parked request retries whenever its resource is
        available, including at the moment it is parked.
-     - ``test_wakeup_without_release``, not yet written
+     - ``test_wakeup_without_release`` (passes in srv and edge)
    * - C4
      - A throttled dirty eviction of PARTID 7 waits for tokens. FLUSH_PARTID 7
        does not find it in the tags, the walk ends and ``MAINT_DONE`` is
@@ -185,7 +188,7 @@ Second reading
      - isolation target missed
      - Per-PARTID ``OUTSTANDING`` limits on ROB and write-buffer entries,
        which the interconnect must respect.
-     - ``test_outstanding_limit``, not yet written
+     - ``test_outstanding_limit`` (passes in srv and edge)
    * - C6
      - Clean line X has a bad word 3. A partial write to word 3 hits, sets the
        dirty bit and gets OKAY, and a second write to word 0 also gets OKAY.
@@ -196,4 +199,4 @@ Second reading
        set stays locked until then and the dirty bit is set only after a
        clean check. On a bad word the way is invalidated and the write
        retried as a write-through.
-     - ``test_partial_write_bad_clean_word``, not yet written
+     - ``test_partial_write_bad_clean_word`` (passes in srv and edge)

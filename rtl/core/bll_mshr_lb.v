@@ -428,7 +428,7 @@ module bll_mshr_lb #(
       q_beat_reg <= port_q_beat;
       q_last_reg <= (port_q_beat == LastBeat);
       q_handle_reg <= target_reg[{serve_lb, serve_slot}];
-      q_err_reg <= (read_err_reg[serve_lb] || poison_reg[serve_lb]) && !(&serve_mask);
+      q_err_reg <= read_err_reg[serve_lb] || poison_reg[serve_lb];
       q_mask_reg <= port_q_mask[port_q_beat*BeatBytes+:BeatBytes];
     end
   end

@@ -669,7 +669,9 @@ class MshrEnv:
                 victim = self.rng.choice(same_set)
         victim_dirty = victim is not None and self.cache[victim]["dirty"]
         entry.expected = self.golden[line]
-        entry.slverr = bad
+        # read targets of a failed fill get SLVERR even when merged writes
+        # cover the line and it is installed
+        entry.slverr = entry.err
         entry.installed = install
         entry.waiting_data = install
         self.last_installed[line] = install
