@@ -37,13 +37,17 @@ Features not built
        ``UNLIMITED``.
      - Regulators follow the first complete slice. Memory bandwidth is not
        isolated between tenants.
-   * - ``make coverage``, ``make formal`` and ``make mutants``.
-     - They join once all units run at the top level.
+   * - ``make coverage`` and ``make formal``.
+     - They join once all units run at the top level. ``make mutants`` runs,
+       and CI runs the rows of every unit except ``bll_slice``.
    * - ``make synth`` and ``make pnr``.
      - They belong to a release, not to this landing.
 
-Tests not yet written
----------------------
+Targets missed
+--------------
+
+Each figure was measured by the named test with ``make test``. The figures
+are from seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -51,10 +55,89 @@ Tests not yet written
 
    * - Item
      - Reason
-   * - The tests named in the design review document for R1 to R11 and C1
-       to C6.
-     - They are specified there and wait for the units they exercise. C4
-       cannot run until maintenance and regulators exist.
+   * - Miss bandwidth is 0.156 lines a cycle per srv slice against 0.32
+       (``TESTS=test_miss_bandwidth``). Edge reports 0.150.
+     - The rate matches 32 misses in flight, one per read ID of the test,
+       while 64 MSHRs are available. The limiter at the top level has not
+       been found yet. ``bll_mshr`` alone reaches 0.311 at a 200-cycle memory
+       and 0.316 at 197 cycles (``TESTS=test_miss_bandwidth_unit``), also
+       short of 0.32 by the two cycles the unit adds to each round trip.
+   * - Writeback bandwidth is 0.158 lines a cycle per srv slice against 0.32
+       (``TESTS=test_writeback_bandwidth``). Edge reports 0.151.
+     - Limited by the same cause as the miss bandwidth.
+   * - Isolation: the protected tenant's mean read latency grows from 13.3 to
+       45.7 cycles in srv (17.2 to 22.0 in edge) beside a streaming aggressor,
+       against a limit of 15% (``TESTS=test_isolation_stream``). Its hit rate
+       stays at 100%.
+     - The aggressor's misses queue ahead of the tenant's hits at the port
+       and in the ingress, and the token-bucket regulators that would bound
+       the aggressor are not built.
+   * - Edge hit latency is 14 cycles, exactly at the target
+       (``TESTS=test_hit_latency``). Srv measures 12.
+     - An edge line is four 128-bit rows, and all of them are checked before
+       the first beat returns.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Reason
+   * - ``test_ce2_partial_write_meets_invalidate``
+     - Its stimulus writes all 8 bytes of the bad word, which the
+       specification treats as a whole-word write that replaces the word, so
+       the case it names is not reached. The test stays in the suite until
+       its stimulus is corrected.
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``,
+       ``test_isolation_stream``
+     - The missed targets above.
+
+Verification and implementation not done
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
+       race of the requirements.
+     - Maintenance and regulators are not built.
+   * - No synthesis or timing run. The long paths named by the designers
+       (the tagpipe's T0 set compare to RAM address, the ingress issue
+       arbiter over 160 entries, the AXI accept paths, which depend on
+       AxUSER) are not timed.
+     - ``make synth`` belongs to a release.
+   * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
+       retirement per fill, bounded progress) are not run. The properties run
+       as concurrent assertions in simulation only.
+     - ``make formal`` joins once all units run at the top level.
+   * - Mutant rows 22 and 26 are waived, argued equivalent but not proved.
+       Row 8 (``bll_slice``) is not run in CI, because each run needs the
+       whole top-level suite.
+     - The Yosys equivalence run on ``bll_tagpipe`` did not finish.
+   * - The protocol models keep two sequence numbers per ID. The order case
+       with three requests of one ID, found by the ingress unit testbench, is
+       fixed in the RTL but not modelled.
+     - A third sequence number was not tried, for its state count.
+   * - A read retried after ``ECC_INVAL`` does not set its ID's blocked bit,
+       unlike the protocol models' rule.
+     - The internal operation carries no sequence number. Reads of one ID may
+       be served in any order, so order at the port is kept by the ROB.
+   * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
+       630) are over the guideline of about 600 lines of logic.
+     - Most of the excess is port lists and instance connections.
+   * - The MSHR line buffers use five 72-line RAM copies, one per read port,
+       and keep 72 x 64 merge-mask bits in flops.
+     - Each reader has its own port. Area is not optimized yet.
+   * - Top-level builds take several minutes (the srv top is eight slices),
+       so CI takes longer than its ten-minute aim.
+     - The simulation build makes only the top's ports and the RAM arrays
+       public, which helped. Splitting the srv run is future work.
 
 Points settled by the specification
 -----------------------------------
