@@ -58,6 +58,39 @@ make mutants VARIANT=srv          # planted faults against their tests
 bash .ci/run                      # what CI runs: lint, test, elab for both variants
 ```
 
-## Status
+## What works on main
 
-See [doc/known_issues.rst](doc/known_issues.rst).
+- Both variants from one source: eight or four slices, each with the ingress
+  (ROB, write buffer, per-ID order, retries), the tag pipeline (SECDED tags,
+  SRRIP, partition-aware victims, same-set interlock), MSHRs with the fill
+  queue and the writeback buffer, SECDED data banks with read-modify-write,
+  and the memory egress.
+- Reads and writes, hits and misses, merges into pending misses, full-line
+  write allocation, partial-write write-through, WRAP and narrow bursts,
+  error bursts, ECC correction and the uncorrectable-error rules, memory
+  error and poison handling.
+- The register block with shadow and active configuration, COMMIT at epoch
+  boundaries with its rejection rules, per-slice counters, the error log and
+  interrupts, and the C header in `sw/bll_regs.h`.
+- Not built yet: the occupancy ring, monitors, partition controller, stash,
+  maintenance and token-bucket regulators. Quota flags come from each slice's
+  own count. See the known issues.
+
+## Measured results
+
+Seed 1, both variants unless noted.
+
+| Figure | Target | srv | edge | Measured by |
+|---|---|---|---|---|
+| Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `make test TESTS=test_hit_latency` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 98.7% | | `make test TESTS=test_r_busy_all_hits` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.156 (missed) | 0.150 | `make test TESTS=test_miss_bandwidth` |
+| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `make test TESTS=test_miss_bandwidth_unit` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.158 (missed) | 0.151 | `make test TESTS=test_writeback_bandwidth` |
+| Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
+| Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed) | 17.2 to 22.0 (missed) | `make test TESTS=test_isolation_stream` |
+| Protocol models | no error | no error | | `make model` |
+| Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
+
+The missed targets and the failing tests are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
