@@ -172,14 +172,26 @@ def draw(count):
     print("drew %d rows into %s" % (len(lines), TABLE.relative_to(ROOT)))
 
 
+def locate(lines, row):
+    """Line number of a row's old text: where it was drawn, or where it moved to."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    # Edits above the line move it; take the copy nearest to where it was
+    return min(matches, key=lambda candidate: abs(candidate - number))
+
+
 def run_row(row, variant):
     with tempfile.TemporaryDirectory(prefix="bll_mutant_") as temp:
         copy = Path(temp) / "tree"
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
         path = copy / row["file"]
         lines = path.read_text().splitlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        number = locate(lines, row)
+        if number is None:
             return "line gone"
         indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
