@@ -93,7 +93,9 @@ Failing tests
        its stimulus is corrected.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``,
        ``test_isolation_stream``
-     - The missed targets above.
+     - The missed targets above. In edge the two bandwidth tests still
+       compare against 0.32, which the specification asks of srv slices only,
+       so they fail there too until the tests report edge without a check.
 
 Verification and implementation not done
 ----------------------------------------

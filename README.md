@@ -83,7 +83,7 @@ Seed 1, both variants unless noted.
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `make test TESTS=test_hit_latency` |
-| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 98.7% | | `make test TESTS=test_r_busy_all_hits` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 98.7% | 99.2% | `make test TESTS=test_r_busy_all_hits` |
 | Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.156 (missed) | 0.150 | `make test TESTS=test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `make test TESTS=test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.158 (missed) | 0.151 | `make test TESTS=test_writeback_bandwidth` |
