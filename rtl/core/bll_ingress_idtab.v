@@ -16,6 +16,10 @@ module bll_ingress_idtab #(
     output wire                     free_any,
     output wire [`BLL_IDSLOT_W-1:0] free_slot,
 
+    // lookup of the ID at the port
+    input  wire [`BLL_AXI_ID_W-1:0] port_id,
+    output wire                     port_hit,
+
     // one request enters and one leaves per cycle
     input wire                     alloc_valid,
     input wire [`BLL_IDSLOT_W-1:0] alloc_slot,
@@ -41,6 +45,7 @@ module bll_ingress_idtab #(
   reg     [         5:0] used_next;
 
   reg     [NumSlots-1:0] match;
+  reg     [NumSlots-1:0] port_match;
   reg     [   SlotW-1:0] match_index;
   reg     [   SlotW-1:0] free_index;
   reg                    free_found;
@@ -51,11 +56,13 @@ module bll_ingress_idtab #(
   // ID match and first free slot
   always @(*) begin
     match = {NumSlots{1'b0}};
+    port_match = {NumSlots{1'b0}};
     match_index = {SlotW{1'b0}};
     free_index = {SlotW{1'b0}};
     free_found = 1'b0;
     for (slot = 0; slot < NumSlots; slot = slot + 1) begin
       match[slot] = valid_reg[slot] && (id_reg[slot] == lookup_id);
+      port_match[slot] = valid_reg[slot] && (id_reg[slot] == port_id);
       if (match[slot]) begin
         match_index = match_index | slot[SlotW-1:0];
       end
@@ -69,6 +76,7 @@ module bll_ingress_idtab #(
   end
 
   assign lookup_hit  = |match;
+  assign port_hit    = |port_match;
   assign lookup_slot = match_index;
   assign free_any    = free_found;
   assign free_slot   = free_index;

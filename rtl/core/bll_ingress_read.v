@@ -201,6 +201,7 @@ module bll_ingress_read #(
   // ID slot
   wire                    lookup_hit;
   wire [             5:0] used_count;
+  wire                    ar_id_known;
   wire [       SlotW-1:0] lookup_slot;
   wire                    slot_free_any;
   wire [       SlotW-1:0] slot_free;
@@ -222,6 +223,8 @@ module bll_ingress_read #(
       .lookup_slot  (lookup_slot),
       .free_any     (slot_free_any),
       .free_slot    (slot_free),
+      .port_id      (s_axi_arid),
+      .port_hit     (ar_id_known),
       .alloc_valid  (ar_accept),
       .alloc_slot   (accept_slot),
       .alloc_id     (head_id),
@@ -697,8 +700,10 @@ module bll_ingress_read #(
   end
 
   wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
+  // An ID that already holds a slot needs no new one. If its slot frees
+  // before the request reaches the head, the head waits for a free slot.
   assign ar_room = !at_cap_reg[ar_partid_in] && (held_reg != RobLimit) &&
-      (slots_claimed < SlotLimit);
+      ((slots_claimed < SlotLimit) || ar_id_known);
 
   always @(*) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin

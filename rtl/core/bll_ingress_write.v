@@ -196,6 +196,7 @@ module bll_ingress_write #(
   // ID slot
   wire lookup_hit;
   wire [5:0] used_count;
+  wire aw_id_known;
   wire [SlotW-1:0] lookup_slot;
   wire slot_free_any;
   wire [SlotW-1:0] slot_free;
@@ -218,6 +219,8 @@ module bll_ingress_write #(
       .lookup_slot  (lookup_slot),
       .free_any     (slot_free_any),
       .free_slot    (slot_free),
+      .port_id      (s_axi_awid),
+      .port_hit     (aw_id_known),
       .alloc_valid  (aw_accept),
       .alloc_slot   (accept_slot),
       .alloc_id     (head_id),
@@ -509,8 +512,10 @@ module bll_ingress_write #(
   end
 
   wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
+  // An ID that already holds a slot needs no new one. If its slot frees
+  // before the request reaches the head, the head waits for a free slot.
   assign aw_room = !at_cap_reg[aw_partid_in] && (held_reg != WbufLimit) &&
-      (slots_claimed < SlotLimit);
+      ((slots_claimed < SlotLimit) || aw_id_known);
 
   // Write-buffer entries per PARTID
   wire [PARTID_W-1:0] release_partid = partid_reg[release_entry];
