@@ -117,9 +117,9 @@ First review
      - miss bandwidth short
      - MSHRs free at the last R beat. Line buffer and targets move to an
        8-entry fill queue that is CAM-checked like the MSHRs.
-     - ``test_miss_bandwidth``, which fails at 0.156 lines a cycle (srv),
-       listed in the known issues. At unit level
-       ``test_miss_bandwidth_unit`` measures 0.311 at a 200-cycle memory
+     - ``test_miss_bandwidth``, 0.332 lines a cycle in srv. At unit level
+       ``test_miss_bandwidth_unit`` measures 0.311 at a 200-cycle memory,
+       listed in the known issues
    * - R11
      - Writeback entries held until memory's B live about 203 cycles, and 32 of
        them sustain only 0.158 lines a cycle of dirty evictions, and writebacks
@@ -127,8 +127,7 @@ First review
      - bandwidth and isolation
      - Data entries free at the last W beat. 64 write records (address only,
        AWID = index) stay until B for the hazard checks.
-     - ``test_writeback_bandwidth``, which fails at 0.158 lines a cycle (srv),
-       listed in the known issues
+     - ``test_writeback_bandwidth``, 0.320 lines a cycle in srv
 
 
 Second reading

@@ -55,16 +55,11 @@ are from seed 1.
 
    * - Item
      - Reason
-   * - Miss bandwidth is 0.156 lines a cycle per srv slice against 0.32
-       (``TESTS=test_miss_bandwidth``). Edge reports 0.150.
-     - The rate matches 32 misses in flight, one per read ID of the test,
-       while 64 MSHRs are available. The limiter at the top level has not
-       been found yet. ``bll_mshr`` alone reaches 0.311 at a 200-cycle memory
-       and 0.316 at 197 cycles (``TESTS=test_miss_bandwidth_unit``), also
-       short of 0.32 by the two cycles the unit adds to each round trip.
-   * - Writeback bandwidth is 0.158 lines a cycle per srv slice against 0.32
-       (``TESTS=test_writeback_bandwidth``). Edge reports 0.151.
-     - Limited by the same cause as the miss bandwidth.
+   * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
+       and 0.316 at 197 cycles (``TESTS=test_miss_bandwidth_unit``), short of
+       0.32. The whole srv slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
+     - The unit adds two cycles to each MSHR round trip, and its unit test
+       drives the fill passes and the R channel harder than the slice does.
    * - Isolation: the protected tenant's mean read latency grows from 13.3 to
        45.7 cycles in srv (17.2 to 22.0 in edge) beside a streaming aggressor,
        against a limit of 15% (``TESTS=test_isolation_stream``). Its hit rate
@@ -91,11 +86,13 @@ Failing tests
        specification treats as a whole-word write that replaces the word, so
        the case it names is not reached. The test stays in the suite until
        its stimulus is corrected.
-   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``,
-       ``test_isolation_stream``
-     - The missed targets above. In edge the two bandwidth tests still
-       compare against 0.32, which the specification asks of srv slices only,
-       so they fail there too until the tests report edge without a check.
+   * - ``test_isolation_stream``
+     - The missed isolation target above.
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
+     - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
+       compare against 0.32, which the specification asks of srv slices
+       only. An edge slice's 128-bit port carries at most 0.25 lines a cycle,
+       and edge measures 0.250 and 0.249.
 
 Verification and implementation not done
 ----------------------------------------
@@ -111,8 +108,9 @@ Verification and implementation not done
      - Maintenance and regulators are not built.
    * - No synthesis or timing run. The long paths named by the designers
        (the tagpipe's T0 set compare to RAM address, the ingress issue
-       arbiter over 160 entries, the AXI accept paths, which depend on
-       AxUSER) are not timed.
+       arbiter over 160 entries, the AXI accept paths, where ARREADY and
+       AWREADY depend on AxUSER and on the ID through a 32-entry compare) are
+       not timed.
      - ``make synth`` belongs to a release.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run

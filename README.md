@@ -84,9 +84,9 @@ Seed 1, both variants unless noted.
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `make test TESTS=test_hit_latency` |
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 98.7% | 99.2% | `make test TESTS=test_r_busy_all_hits` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.156 (missed) | 0.150 | `make test TESTS=test_miss_bandwidth` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.332 | 0.250 (port limit) | `make test TESTS=test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `make test TESTS=test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.158 (missed) | 0.151 | `make test TESTS=test_writeback_bandwidth` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.320 | 0.249 (port limit) | `make test TESTS=test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
 | Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed) | 17.2 to 22.0 (missed) | `make test TESTS=test_isolation_stream` |
 | Protocol models | no error | no error | | `make model` |
