@@ -374,7 +374,12 @@ Not covered
 
 The maintenance engine, scrubber, stash, monitors, controller, regulators and
 occupancy ring are not built in this release. Their tests (C4, the flush race
-and the controller targets) are not written. The stash test checks only that a
+and the controller targets) are not written. The C4 case is planned as
+``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
+dirty line of PARTID 7 is evicted by ordinary replacement and waits in the
+writeback buffer for tokens, and software then issues ``FLUSH_PARTID 7``. When
+``MAINT_DONE`` is raised, the line must already be in the memory model, read
+there directly without going through the cache. The stash test checks only that a
 stash write is served as an ordinary write. Quota ceilings are checked through
 ``test_quota_cut_under_misses`` (occupancy never grows after a ceiling cut)
 and the exact model. The per-slice ceiling target under the ring needs the
