@@ -135,7 +135,9 @@ Verification and implementation not done
        and keep 72 x 64 merge-mask bits in flops.
      - Each reader has its own port. Area is not optimized yet.
    * - Top-level builds take several minutes (the srv top is eight slices),
-       so CI takes longer than its ten-minute aim.
+       so CI takes longer than its ten-minute aim: ``bash .ci/run`` took 18
+       minutes on an 8-core machine, both variants and the mutant rows side by
+       side.
      - The simulation build makes only the top's ports and the RAM arrays
        public, which helped. Splitting the srv run is future work.
 
