@@ -93,8 +93,6 @@ module bll_ingress_read #(
   integer candidate;
   integer cleared;
   integer slot;
-  integer part;
-  integer counter;
 
   // AR skid with the burst decoded in front of it
   wire [PARTID_W-1:0] ar_partid_in;
@@ -181,8 +179,7 @@ module bll_ingress_read #(
   // Slot lists and PARTID counts
   reg  [       RobW-1:0] tail_reg                                    [   0:NumSlots-1];
   reg  [         RobW:0] unsent_reg                                  [   0:NumSlots-1];
-  reg  [            7:0] partid_count_reg                            [0:NUM_PARTIDS-1];
-  reg  [NUM_PARTIDS-1:0] at_cap_reg;
+  wire [NUM_PARTIDS-1:0] at_cap;
 
   // Free entry
   reg  [       RobW-1:0] free_index;
@@ -686,8 +683,6 @@ module bll_ingress_read #(
   wire ar_take = ar_push_valid && ar_skid_ready;
   reg [RobW:0] held_reg;
   reg [1:0] waiting_reg;
-  reg [7:0] partid_count_next[0:NUM_PARTIDS-1];
-  reg [NUM_PARTIDS-1:0] at_cap_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -702,39 +697,22 @@ module bll_ingress_read #(
   wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
   // An ID that already holds a slot needs no new one. If its slot frees
   // before the request reaches the head, the head waits for a free slot.
-  assign ar_room = !at_cap_reg[ar_partid_in] && (held_reg != RobLimit) &&
+  assign ar_room = !at_cap[ar_partid_in] && (held_reg != RobLimit) &&
       ((slots_claimed < SlotLimit) || ar_id_known);
 
-  always @(*) begin
-    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
-      partid_count_next[part] = partid_count_reg[part];
-      if (ar_take && (ar_partid_in == part[PARTID_W-1:0])) begin
-        partid_count_next[part] = partid_count_next[part] + 8'd1;
-      end
-      if (release_fire && (release_partid == part[PARTID_W-1:0])) begin
-        partid_count_next[part] = partid_count_next[part] - 8'd1;
-      end
-      at_cap_next[part] = (partid_count_next[part] >= cfg_read_cap[part*8+:8]);
-    end
-  end
-
-  always @(posedge clk) begin
-    for (counter = 0; counter < NUM_PARTIDS; counter = counter + 1) begin
-      if (!rst_n) begin
-        partid_count_reg[counter] <= 8'd0;
-      end else begin
-        partid_count_reg[counter] <= partid_count_next[counter];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_cap_reg <= {NUM_PARTIDS{1'b0}};
-    end else begin
-      at_cap_reg <= at_cap_next;
-    end
-  end
+  bll_ingress_cap #(
+      .PARTID_W(PARTID_W),
+      .COUNT_W (8)
+  ) u_cap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cap           (cfg_read_cap),
+      .take          (ar_take),
+      .take_partid   (ar_partid_in),
+      .release_valid (release_fire),
+      .release_partid(release_partid),
+      .at_cap        (at_cap)
+  );
 
   // Outputs to the issue side
   assign alloc_valid  = ar_accept;

@@ -90,8 +90,6 @@ module bll_ingress_write #(
   localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
 
   integer entry;
-  integer part;
-  integer counter;
   integer row;
   integer lane;
 
@@ -176,8 +174,7 @@ module bll_ingress_write #(
   reg  [  LineBytes-1:0] mask_reg                                    [    0:NumWbuf-1];
   reg  [      WbufW-1:0] next_reg                                    [    0:NumWbuf-1];
   reg  [      WbufW-1:0] tail_reg                                    [   0:NumSlots-1];
-  reg  [            5:0] partid_count_reg                            [0:NUM_PARTIDS-1];
-  reg  [NUM_PARTIDS-1:0] at_cap_reg;
+  wire [NUM_PARTIDS-1:0] at_cap;
 
   // Free entry
   reg  [      WbufW-1:0] free_index;
@@ -514,44 +511,25 @@ module bll_ingress_write #(
   wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
   // An ID that already holds a slot needs no new one. If its slot frees
   // before the request reaches the head, the head waits for a free slot.
-  assign aw_room = !at_cap_reg[aw_partid_in] && (held_reg != WbufLimit) &&
+  assign aw_room = !at_cap[aw_partid_in] && (held_reg != WbufLimit) &&
       ((slots_claimed < SlotLimit) || aw_id_known);
 
   // Write-buffer entries per PARTID
   wire [PARTID_W-1:0] release_partid = partid_reg[release_entry];
-  reg [5:0] partid_count_next[0:NUM_PARTIDS-1];
-  reg [NUM_PARTIDS-1:0] at_cap_next;
 
-  always @(*) begin
-    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
-      partid_count_next[part] = partid_count_reg[part];
-      if (aw_take && (aw_partid_in == part[PARTID_W-1:0])) begin
-        partid_count_next[part] = partid_count_next[part] + 6'd1;
-      end
-      if (release_fire && (release_partid == part[PARTID_W-1:0])) begin
-        partid_count_next[part] = partid_count_next[part] - 6'd1;
-      end
-      at_cap_next[part] = (partid_count_next[part] >= cfg_write_cap[part*6+:6]);
-    end
-  end
-
-  always @(posedge clk) begin
-    for (counter = 0; counter < NUM_PARTIDS; counter = counter + 1) begin
-      if (!rst_n) begin
-        partid_count_reg[counter] <= 6'd0;
-      end else begin
-        partid_count_reg[counter] <= partid_count_next[counter];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_cap_reg <= {NUM_PARTIDS{1'b0}};
-    end else begin
-      at_cap_reg <= at_cap_next;
-    end
-  end
+  bll_ingress_cap #(
+      .PARTID_W(PARTID_W),
+      .COUNT_W (6)
+  ) u_cap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cap           (cfg_write_cap),
+      .take          (aw_take),
+      .take_partid   (aw_partid_in),
+      .release_valid (release_fire),
+      .release_partid(release_partid),
+      .at_cap        (at_cap)
+  );
 
   // Outputs to the issue side
   assign alloc_valid  = aw_accept;

@@ -11,6 +11,7 @@ rtl/lib/bll_ram_1r1w_sva.sv
 rtl/core/bll_ingress_idtab.v
 rtl/core/bll_ingress_decode.v
 rtl/core/bll_ingress_step.v
+rtl/core/bll_ingress_cap.v
 rtl/core/bll_ingress_read.v
 rtl/core/bll_ingress_write.v
 rtl/core/bll_ingress_issue.v
