@@ -19,6 +19,7 @@ module bll_ingress_cap #(
   reg [NUM_PARTIDS-1:0] at_cap_reg;
   reg [NUM_PARTIDS-1:0] at_cap_next;
   integer part;
+  integer slot;
 
   always @(*) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
@@ -34,11 +35,11 @@ module bll_ingress_cap #(
   end
 
   always @(posedge clk) begin
-    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
+    for (slot = 0; slot < NUM_PARTIDS; slot = slot + 1) begin
       if (!rst_n) begin
-        count_reg[part] <= {COUNT_W{1'b0}};
+        count_reg[slot] <= {COUNT_W{1'b0}};
       end else begin
-        count_reg[part] <= count_next[part];
+        count_reg[slot] <= count_next[slot];
       end
     end
   end
