@@ -6,6 +6,7 @@ TESTS ?=
 SEED ?= 1
 BUILD_DIR ?= build
 PYTHON ?= python3
+JOBS ?= $(shell nproc)
 
 ifeq ($(filter $(VARIANT),srv edge),)
 $(error VARIANT must be srv or edge)
@@ -89,7 +90,7 @@ elab:
 	done
 
 test:
-	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --build-dir $(BUILD_DIR)/sim
+	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR)/sim
 
 model:
 	@set -e; models="$(wildcard model/*.m)"; \

@@ -1682,8 +1682,7 @@ the slice's init walk.
 the slice's upstream port or its memory port for 64 cycles in a row. Every
 internal operation that follows a transaction ends within that time, so the
 slice then holds no request, MSHR, fill, write record, writeback or queued tag
-write. Counter slots 13 to 15 and any offset not
-listed are not in the map.
+write. Counter slot 15 and any offset not listed are not in the map.
 
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
 to 0. Requests are counted once, when they are accepted at the serialization
@@ -1740,6 +1739,15 @@ not counted.
    * - 12
      - ``STASH_FALLBACK``
      - Stash writes sent to memory (reads 0 in this release)
+   * - 13
+     - ``VIEW``
+     - This slice's view of the PARTID's whole-cache occupancy, the value its
+       quota decisions use (a level, not an event)
+   * - 14
+     - ``UNREGULATED``
+     - Line writes charged to the PARTID that went to memory without a token
+       (writeback buffer full, a miss waiting on the write, or a maintenance
+       command waiting for it)
 
 ``OCCUPANCY`` changes when a fill or invalidation is decided, which can be a
 few cycles before the tag array is written. When ``SLICE_STATUS.IDLE`` is set

@@ -141,6 +141,8 @@
 `define BLL_CNT_STASH_HIT   4'd10
 `define BLL_CNT_STASH_UNREAD 4'd11
 `define BLL_CNT_STASH_FALLBACK 4'd12
+`define BLL_CNT_VIEW        4'd13
+`define BLL_CNT_UNREGULATED 4'd14
 `define BLL_NUM_CNT         16
 
 // IRQ_STATUS bits
