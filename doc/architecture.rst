@@ -156,9 +156,12 @@ What passes between the units
    * - mshr and egress
      - Line reads and writes with PARTID and token exemption, returning R
        beats and B responses
-   * - occring to tagpipe
-     - Registered per-PARTID flags (at ceiling, over ceiling, over
-       guarantee) and the count changes decided at T4
+   * - occring and tagpipe
+     - Registered per-PARTID flags to the tagpipe (at ceiling, over ceiling,
+       over guarantee, upward and downward slack used), and the count changes
+       decided at T4 back to the ring stop
+   * - occring to occring
+     - One ring message a cycle from each slice to the next
    * - regs and slices
      - A pipelined broadcast bus for configuration writes and slice-local
        reads, the apply pulse, the epoch pulse and error log entries
@@ -360,34 +363,50 @@ A tag entry holds valid, dirty, stashed, the owner PARTID and the tag, 31 bits
 in both variants (the tag is 23 bits in srv and 24 in edge, the owner 5 or 4).
 Hits do not change the owner.
 
-Occupancy counts
-~~~~~~~~~~~~~~~~
+Occupancy counts and the ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each slice keeps an exact count of valid lines per PARTID. A count changes at
-T4, when an install, eviction or invalidation is decided, not when the tag is
-written. The quota flags are registered per PARTID, and victim selection needs
-only a 32-to-1 flag lookup per way. The flags trail T4 by up to two cycles.
-While an owner's flags trail, its lines are not offered as over ceiling or
-over guarantee, which can only protect a line. The requester's own ceiling
-test adds its in-flight count changes, so back-to-back fills of one PARTID are
-neither over-allocated nor bypassed.
+Each slice keeps an exact count of valid lines per PARTID in its ring stop
+(``bll_occring``). A count changes at T4, when an install, eviction or
+invalidation is decided, not when the tag is written. The quota flags are
+registered per PARTID, and victim selection needs only a 32-to-1 flag lookup
+per way.
 
-The ring (planned) forms one unidirectional loop with one registered hop a
-cycle. A message carries the origin slice, a PARTID and that slice's count.
-Each stop keeps the others' last counts and their sum per PARTID. Its view is
-its own count plus that sum. A stop has one message in flight, which goes
-round the loop and becomes the acknowledged count when it returns. The stop
-then publishes the PARTID whose count differs most from its acknowledged
-count, in either direction. An allocation that would move the count more than
-8 lines away from the acknowledged one is treated as at ceiling, and an
-eviction that would do so is not chosen. This bounds each view to within 8 x
-(``NUM_SLICES`` - 1) lines of the truth.
+The stops form one unidirectional loop with one registered hop a cycle. A
+message carries the origin slice, a PARTID and that slice's count. Each stop
+keeps the others' last counts per PARTID, and a view register per PARTID that
+holds its own count plus the sum of those. Because every stop always has
+exactly one message of its own on the loop, the ring is always full and needs
+no arbitration. A stop forwards every message it receives, and when its own
+message comes back it takes it off and puts the next one in the same slot. The
+returned count becomes the acknowledged count. The next PARTID is the one
+whose count differs most from what the stop last sent for it, found by a
+three-stage maximum search (differences, a tree of 32 to 4, then 4 to 1) that
+runs all the time. A full argmax over 32 counters does not fit one cycle.
 
-In this release the ring is not built and the view is the local count shifted
-left by log2(``NUM_SLICES``). We picked the scaled local count because it
-keeps the ceiling target whatever the address spread and needs no change in
-the comparators when the ring arrives. The interface document, Quota view,
-gives the exact rule.
+Other stops may be using either the acknowledged count or the one on the
+loop, so the slack is kept against both. The stop keeps, per PARTID, the lower
+and upper of these two references, updated one cycle after each send. We
+delay them on purpose. A message takes two cycles to reach a receiving stop's
+view and two more to reach its flags, and the origin must respect the old
+acknowledged count until the last stop on the loop has stopped using it. With
+the one-cycle delay the origin drops the old reference one cycle after the
+last user, and starts respecting a new one before the first user.
+
+The flags are formed in one stage from the view, the count, registered
+thresholds and the references, and they reach T4 two cycles after the counts
+they were formed from. The stop does not know the two decisions in between,
+so it assumes the worst: the requester's tests keep 2 lines in hand against
+its ceiling and 3 against its slack, and an owner counts as over only when it
+is 2 lines beyond the threshold. The tagpipe then needs no history of its own
+decisions. The view registers add the count change of the current T4
+decision and the ring update in one step, with the three possible results
+computed in parallel and the late T4 signals picking one.
+
+An apply changes the thresholds one cycle after the new active values appear,
+so three T3 samples can still see flags formed from the old values. For those
+three cycles the stop masks the over flags, which can only protect lines. The
+interface document, Quota view, gives the rules and the bounds that follow.
 
 Victim selection
 ~~~~~~~~~~~~~~~~
@@ -640,8 +659,6 @@ covers it.
    * - An exclusive access gets OKAY and is served as a normal access
      - The cache has no exclusive monitor, and OKAY is what AXI requires
        from such a slave
-   * - The quota view uses the scaled local count until the ring is built
-     - It keeps the ceiling target and the comparators unchanged
    * - COMMIT checks caps, guarantee sums, ceilings, outstanding limits and
        regulator settings as well as reservation sums
      - Each of these values, if accepted, can hang a tenant or break an

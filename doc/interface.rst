@@ -679,57 +679,137 @@ Quota view
 ~~~~~~~~~~
 
 Each PARTID has a whole-cache guarantee ``G`` and ceiling ``C`` in lines
-(``PART_CFG``). Each slice decides with its view ``V(p)`` of PARTID ``p``'s
-whole-cache occupancy. From the view it forms three flags:
+(``PART_CFG``). A slice keeps the exact count ``L(p)`` of the valid lines that
+PARTID ``p`` owns in it (``OCCUPANCY``) and makes its quota decisions with its
+view ``V(p)`` of ``p``'s whole-cache occupancy (``VIEW``). The view is the
+slice's own ``L(p)`` plus the last counts of ``p`` that the other slices have
+sent it over the occupancy ring. A count changes when a fill, eviction or
+invalidation is decided, a few cycles before the tag array is written.
+
+**Ring.** The slices form a one-way ring with one registered hop a cycle.
+Slice ``s`` sends to slice ``s`` + 1, and the last slice sends to slice 0. A
+message carries its origin slice, a PARTID and the origin's count for it.
+Every slice has exactly one message of its own on the ring at all times. The
+message goes round the loop, every other slice takes its count in on the way,
+and it is back at its origin ``NUM_SLICES`` cycles after it was sent. The
+count it carried then becomes the slice's acknowledged count for that PARTID,
+and in the same cycle the slice sends its next message. Each slice therefore
+publishes one count every ``NUM_SLICES`` cycles.
+
+The slice publishes the PARTID whose count differs most from its acknowledged
+count, in either direction. Ties go to the lowest PARTID, and differences
+above 31 count as 31. The choice is made from the counts as they stood three
+cycles before the send, and the message carries the count of the cycle in
+which it is sent. For example, in edge a slice whose count of PARTID 5 has
+risen by 4 since its acknowledged count and whose count of PARTID 2 has fallen
+by 6 sends PARTID 2 next, and PARTID 5 four cycles later if nothing else has
+moved further.
+
+**Slack.** Another slice may be using either of two counts of ``p`` from
+slice ``s``: the acknowledged count, or the count in the message of ``s``
+while that message is on the ring and carries ``p``. Slice ``s`` keeps
+``L(p)`` within ``RING_SLACK`` = 8 lines of both, in both directions. Let
+``A_lo(p)`` and ``A_hi(p)`` be the lower and the higher of the two (both are
+the acknowledged count when no message for ``p`` is on the ring). An
+allocation that could take ``L(p)`` above ``A_lo(p)`` + 8 is handled as at
+ceiling, so ``p`` recycles its own lines. A line whose eviction could take its
+owner's count below ``A_hi(q)`` - 8 is not a candidate. The slack does not
+hold back an invalidation after an uncorrectable error.
+
+**Flags.** Every slice forms the flags below for every PARTID in every cycle.
+They are registered and are formed from the counts and the view as they stood
+two cycles before the fill decision that uses them. Up to two decisions of the
+slice are missing from them, and each flag assumes the worst of those two.
+This is why the table carries a margin of 2 lines on the view, and why the
+slack tests stop 3 lines short (the two missing decisions and the one being
+made).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 22 40 38
 
    * - Flag
      - Condition
-     - Used for
+     - Effect at a fill
    * - At ceiling
-     - ``V(p)`` >= ``C(p)``
-     - The requester's own allocation
-   * - Over ceiling
-     - ``V(q)`` > ``C(q)``
-     - Choosing victims from other owners
+     - ``V(p)`` + 2 >= ``C(p)``
+     - Requester ``p`` takes only its own lines
+   * - Upward slack used
+     - ``L(p)`` >= ``A_lo(p)`` + 6
+     - As at ceiling
    * - Over guarantee
-     - ``V(q)`` > ``G(q)`` + ``MARGIN``
-     - Choosing victims from other owners
+     - ``V(q)`` - 2 > ``G(q)`` + ``MARGIN``
+     - Lines of ``q`` are candidates in the over guarantee class
+   * - Over ceiling
+     - over guarantee, and ``V(q)`` - 2 > ``C(q)``
+     - Lines of ``q`` are candidates in the over ceiling class
+   * - Downward slack used
+     - ``L(q)`` <= ``A_hi(q)`` - 6
+     - Lines of ``q`` are not candidates in either class
 
-With the occupancy ring, ``V(p)`` is the slice's own exact count plus the
-other slices' last published counts, and each slice keeps its unpublished
-change within 8 lines (``RING_SLACK``) in either direction. All views are then
-within ``MARGIN`` lines of the truth. A requester whose allocation would use
-up its slack is treated as at ceiling. These bounds give:
+A flag that has not yet caught up with a decision therefore never counts a
+PARTID as over, which can only protect a line. Over ceiling includes over
+guarantee because a stale view can show a PARTID above its ceiling while its
+true occupancy is still at its guarantee. The requester's own lines stay
+candidates whatever its flags say, because recycling one leaves its count
+unchanged.
+
+**Bounds.** Every decision sees each other slice's count within 8 lines of its
+value after the decision, so every view is within ``MARGIN`` = 8 x
+(``NUM_SLICES`` - 1) lines of the truth. The same holds for ``VIEW`` against
+the sum of all slices' ``OCCUPANCY`` in the same cycle. From this:
 
 * Whole-cache occupancy of a PARTID never exceeds its ceiling by more than
-  ``MARGIN`` lines, which is inside the target of 8 lines per slice.
-* No allocation takes a line from a PARTID whose whole-cache occupancy is at
-  or below its guarantee.
+  ``MARGIN`` lines, inside the target of 8 lines per slice.
+* A fill takes a line of another PARTID ``q`` only while ``q``'s whole-cache
+  occupancy is above ``G(q)``, counting the fills of the other slices in the
+  same cycle as made first. A PARTID at or below its guarantee therefore never
+  loses a line to another PARTID, however many slices evict it at once.
+* Once no count has changed for (``NUM_PARTIDS`` + 2) x ``NUM_SLICES``
+  cycles, every ``VIEW`` equals the sum of ``OCCUPANCY`` over the slices.
 
-In this release the ring is not built. A slice uses its local count ``L(p)``
-alone, scaled to the whole cache: ``V(p)`` = ``L(p)`` x ``NUM_SLICES``. The
-same flags and ``MARGIN`` apply. Per slice this gives ``L(p)`` <=
-ceil(``C(p)`` / ``NUM_SLICES``) for a PARTID whose ceiling was in force when
-its lines were installed. The ceiling target therefore holds whatever the
-address spread. The guarantee rule holds per slice only, with a slice taking a
-line of ``q`` only while ``L(q)`` x ``NUM_SLICES`` > ``G(q)`` + ``MARGIN``. If
-a PARTID's lines are spread unevenly over the slices, its whole-cache
-occupancy can fall below its guarantee.
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
 
-Counts change when the decision is taken, not when the tag is written. The
-flags are registered and can trail the slice's decisions by up to two cycles,
-during which at most two further decisions are taken. They are therefore
-formed with a margin of two lines of local count. In this release the at
-ceiling flag uses (``L(p)`` + 2) x ``NUM_SLICES`` >= ``C(p)``, and the over
-ceiling and over guarantee flags use (``L(q)`` - 2) x ``NUM_SLICES`` in place
-of ``V(q)``. A requester can so stop growing up to two lines per slice below
-its ceiling, and another owner loses lines only when it is over by a clear
-margin, which can only protect a line. Tests that expect a particular victim
-must space the fills of one set at least three cycles apart.
+   * - Figure
+     - srv
+     - edge
+   * - Ring round trip, and cycles between two messages of one slice
+     - 8
+     - 4
+   * - Largest error of a view (``MARGIN``), lines
+     - 56
+     - 24
+   * - Largest ceiling overshoot, lines (target)
+     - 56 (64)
+     - 24 (32)
+   * - Quiet cycles until every view is exact
+     - 272
+     - 72
+
+Each invalidation after an uncorrectable error can widen these bounds by one
+line for its PARTID, until the slice has published that PARTID again.
+
+**Apply.** An apply does not touch the ring, the counts or the acknowledged
+counts, and a message on the ring during an apply carries on as usual. The
+flags follow the new guarantees and ceilings from the fourth cycle after the
+apply. Fill decisions in the first three cycles after it still use flags
+formed from the old values. In them no owner counts as over its ceiling or its
+guarantee, so no line of another PARTID is taken except an invalid way, and
+the requester's at ceiling test uses the old ceiling. A PARTID
+whose ceiling is lowered can so gain up to 3 lines per slice above the new
+ceiling, which stays within ``MARGIN`` when its occupancy was at or below the
+new ceiling at the apply. A ceiling lowered below the occupancy only stops
+growth (see `Victim selection`_).
+
+**Reset.** A reset clears every count, view and acknowledged count. Each slice
+leaves reset with one message of its own on the ring, for PARTID 0 with count
+0.
+
+Tests that expect a particular victim must space the fills of one set at
+least three cycles apart, and in a single-slice test the other slices' counts
+are 0, so ``V(p)`` = ``L(p)``.
 
 Victim selection
 ~~~~~~~~~~~~~~~~
@@ -737,11 +817,12 @@ Victim selection
 A fill of line X for requester ``p`` (a fetched line, or a whole-line write
 miss) picks its victim in set S as follows.
 
-1. If ``p`` is at ceiling, the candidates are ``p``'s own valid lines in S. If
-   there are none, the fill bypasses.
+1. If ``p`` is at ceiling or has used its upward slack, the candidates are
+   ``p``'s own valid lines in S. If there are none, the fill bypasses.
 2. Otherwise the candidates are the first non-empty class of: invalid ways,
    lines whose owner is over ceiling, lines whose owner is over guarantee
-   (``p`` included).
+   (``p`` included). Lines of an owner that has used its downward slack are
+   left out of both owner classes.
 3. If all three classes are empty, the candidates are ``p``'s own lines in S,
    so that a tenant within its guarantee can recycle its own lines. If ``p``
    owns none, the fill bypasses.
@@ -758,10 +839,10 @@ miss goes to memory as a full-line write in the same way. Either adds one to
 the requester's ``BYPASS`` counter.
 
 For example, with the reset configuration all guarantees are 0. An owner is
-then over guarantee once its view exceeds ``MARGIN``, and fills replace by
-SRRIP across all such owners. With PARTID 3 at a guarantee of 2048 lines and
-all other PARTIDs at 0, lines of 3 are only taken while its view is above 2048
-lines plus ``MARGIN``.
+then over guarantee once its view exceeds ``MARGIN`` + 2, and fills replace
+by SRRIP across all such owners. With PARTID 3 at a guarantee of 2048 lines
+and all other PARTIDs at 0, lines of 3 are only taken while its view is above
+2048 + ``MARGIN`` + 2 lines (2106 in srv).
 
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
@@ -1672,7 +1753,7 @@ the slice's init walk.
    * - Offset in window
      - Content
    * - 0x40p + 4c
-     - Counter ``c`` (0 to 12) of PARTID ``p``
+     - Counter ``c`` (0 to 14) of PARTID ``p``
    * - 0x800
      - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``
    * - 0xC00 + 0x80m
@@ -1741,8 +1822,9 @@ not counted.
      - Stash writes sent to memory (reads 0 in this release)
    * - 13
      - ``VIEW``
-     - This slice's view of the PARTID's whole-cache occupancy, the value its
-       quota decisions use (a level, not an event)
+     - This slice's view ``V(p)`` of the PARTID's whole-cache occupancy, from
+       which its quota flags are formed (a level, not an event). See `Quota
+       view`_
    * - 14
      - ``UNREGULATED``
      - Line writes charged to the PARTID that went to memory without a token
@@ -1752,7 +1834,10 @@ not counted.
 ``OCCUPANCY`` changes when a fill or invalidation is decided, which can be a
 few cycles before the tag array is written. When ``SLICE_STATUS.IDLE`` is set
 it equals the valid lines the PARTID owns in that slice, apart from the
-TAG_FATAL case in `Errors`_.
+TAG_FATAL case in `Errors`_. ``OCCUPANCY`` and ``VIEW`` are levels rather
+than counts of events and read in bits [18:0], the rest reading 0. ``VIEW``
+equals the sum of ``OCCUPANCY`` over all slices once counts have been still
+for the time given in `Quota view`_.
 
 A monitor snapshot holds the monitor's counters from the last complete epoch:
 hits at stack position ``d`` at +4d (d = 0 to 15), misses at +0x40 and samples
@@ -1837,8 +1922,6 @@ known issues document lists them with the reason.
 
    * - Part
      - Behaviour in this release
-   * - Occupancy ring
-     - Quota views come from the local count scaled by ``NUM_SLICES``
    * - Utility monitors
      - Bindings are stored and committed, and snapshots read 0
    * - Partition controller

@@ -239,19 +239,69 @@ active in the same cycle in every stop, and ``act_apply`` pulses when the new
 values are out. ``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register
 at ``cfg_rd_addr``, which answers with one ``cfg_rd_ack`` pulse and data.
 ``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The tagpipe never
-drives the WRITEBACK counter, which the egress owns. ``occ_inc`` and
-``occ_dec`` move the OCCUPANCY counter and may come together.
-``occupancy`` is registered, and the quota flags built from it trail the
-tagpipe's T4 decisions by up to two cycles. The flags are therefore built with
-a margin of two lines per slice, which covers the two decisions they may not
-yet show. ``q_at_ceiling`` is raised two lines early, and ``q_over_ceiling``
-and ``q_over_guarantee`` are raised only when the count is over by two more
-lines than the rule asks. The tagpipe uses the flags as they are and needs no
-history of its own decisions.
+drives the WRITEBACK counter, which the egress owns. The OCCUPANCY and VIEW
+slots read the ``occupancy`` and ``view`` levels of the ring stop.
 
 Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full
 is dropped and ``err_lost`` pulses.
+
+Occupancy ring stop
+~~~~~~~~~~~~~~~~~~~
+
+``bll_occring`` holds the slice's exact count per PARTID, its view and the
+quota flags. ``occ_inc`` and ``occ_dec`` come from T4 and may come together.
+The count changes at the end of the cycle in which they are asserted.
+
+================== ==========================================================
+port               meaning
+================== ==========================================================
+occ_inc_*          T4 decided an install for ``partid``
+occ_dec_*          T4 decided an eviction or invalidation of a line of
+                   ``partid``
+cfg_apply          the apply pulse, in the cycle the active copies change
+act_guarantee      active guarantees, 19 bits per PARTID
+act_ceiling        active ceilings, 19 bits per PARTID
+ring_in_*          message from the previous slice: ``valid``, ``origin``,
+                   ``partid``, ``count`` (16 bits)
+ring_out_*         message to the next slice, straight from a register
+q_at_ceiling       per PARTID, to the tagpipe (see below)
+q_alloc_blocked    upward slack used
+q_over_ceiling     over ceiling, over guarantee included
+q_over_guarantee   over guarantee
+q_evict_blocked    downward slack used
+occupancy          exact count per PARTID, 16 bits, registered
+view               view per PARTID, 19 bits, registered
+================== ==========================================================
+
+``bll_top`` connects the ``ring_out`` of slice ``s`` to the ``ring_in`` of
+slice ``s`` + 1 and the last slice back to slice 0. Every stop leaves reset
+with its own message (PARTID 0, count 0) in its output register, so the ring
+always carries ``NUM_SLICES`` valid messages. A stop passes on every message
+whose origin is another slice. When its own message is at ``ring_in`` in cycle
+``k`` (sent in cycle ``k`` - ``NUM_SLICES``), it takes the count as
+acknowledged and loads its next message, which is at the next stop's input in
+cycle ``k`` + 1.
+
+The cycle-level rules, with ``L(x)`` the count during cycle ``x`` (all
+decisions before ``x``):
+
+* The PARTID sent in cycle ``k`` is the one with the largest ``|L(k-3) -
+  P|``, where ``P`` is the count last sent for that PARTID, saturated at 31,
+  lowest PARTID on ties. The message carries ``L(k)``.
+* A message received in cycle ``r`` is in ``view`` from cycle ``r`` + 2.
+  ``view`` takes a T4 change in the next cycle, like ``occupancy``.
+* The flags in cycle ``x`` + 1 are formed from ``view``, ``occupancy`` and the
+  thresholds of cycle ``x``. The slack references ``A_lo`` and ``A_hi`` of a
+  send or return in cycle ``k`` are in use from cycle ``k`` + 2.
+* Thresholds follow the active values one cycle late. ``q_over_ceiling`` and
+  ``q_over_guarantee`` are held low in the apply cycle and the two after it.
+
+The tagpipe reads the flags at T3 and uses them at T4. It masks an owner's
+lines out of the over ceiling and over guarantee classes when
+``q_evict_blocked`` of the owner is set, and treats the requester as at
+ceiling when ``q_alloc_blocked`` is set. The configuration stop serves
+``occupancy`` and ``view`` as counter slots 0 and 13.
 
 Array layout for error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
