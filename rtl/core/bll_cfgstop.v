@@ -43,13 +43,10 @@ module bll_cfgstop #(
     // occupancy and event counters
     input  wire                             init_done,
     input  wire                             slice_idle,
-    input  wire                             occ_inc_valid,
-    input  wire [             PARTID_W-1:0] occ_inc_partid,
-    input  wire                             occ_dec_valid,
-    input  wire [             PARTID_W-1:0] occ_dec_partid,
     input  wire [         `BLL_NUM_CNT-1:0] ev_valid,
     input  wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
-    output wire [       NUM_PARTIDS*16-1:0] occupancy,
+    input  wire [       NUM_PARTIDS*16-1:0] occupancy,
+    input  wire [       NUM_PARTIDS*19-1:0] view,
 
     // error sources in the slice
     input wire [              2:0] src_err_valid,
@@ -217,6 +214,7 @@ module bll_cfgstop #(
   // Event counters, one per event type and PARTID
   wire [CountW-1:0] count_value[0:`BLL_NUM_CNT*NUM_PARTIDS-1];
   wire [15:0] occupancy_value[0:NUM_PARTIDS-1];
+  wire [18:0] view_value[0:NUM_PARTIDS-1];
   genvar kind;
   generate
     for (index = 0; index < NUM_PARTIDS; index = index + 1) begin : g_part_count
@@ -237,21 +235,9 @@ module bll_cfgstop #(
         end
       end
 
-      // an install and an eviction of one PARTID in the same cycle cancel
-      reg [15:0] occupancy_reg;
-      wire occupancy_up = occ_inc_valid && (occ_inc_partid == PartId);
-      wire occupancy_down = occ_dec_valid && (occ_dec_partid == PartId);
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          occupancy_reg <= 16'd0;
-        end else if (occupancy_up && !occupancy_down) begin
-          occupancy_reg <= occupancy_reg + 1'b1;
-        end else if (occupancy_down && !occupancy_up) begin
-          occupancy_reg <= occupancy_reg - 1'b1;
-        end
-      end
-      assign occupancy_value[index]  = occupancy_reg;
-      assign occupancy[index*16+:16] = occupancy_reg;
+      // the ring stop keeps the levels
+      assign occupancy_value[index] = occupancy[index*16+:16];
+      assign view_value[index] = view[index*19+:19];
     end
   endgenerate
 
@@ -284,6 +270,8 @@ module bll_cfgstop #(
       if (read_part_ok) begin
         if (read_kind == `BLL_CNT_OCCUPANCY) begin
           read_value = {16'd0, occupancy_value[read_part]};
+        end else if (read_kind == `BLL_CNT_VIEW) begin
+          read_value = {13'd0, view_value[read_part]};
         end else begin
           read_value = count_value[{read_kind, read_part}];
         end

@@ -154,7 +154,7 @@ module bll_regs #(
   wire slice_ok = addr[19:16] == 4'h1 && ({1'b0, slice_of_addr[2:0]} < NumSlices) &&
       !slice_of_addr[3];
   wire slice_counter = !addr[11] && ({1'b0, addr[10:6]} < NumParts) &&
-      (addr[5:2] <= `BLL_CNT_STASH_FALLBACK);
+      (addr[5:2] <= `BLL_CNT_UNREGULATED);
   wire in_slice = slice_ok && (slice_counter || addr[11:0] == 12'h800);
   wire aligned = (addr[1:0] == 2'b00);
 

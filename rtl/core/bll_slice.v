@@ -1,8 +1,7 @@
 `include "bll_defs.vh"
 
 // One cache slice: ingress, tag pipeline, MSHRs and fill queue, data banks,
-// memory egress and the slice's configuration stop. Until the occupancy ring
-// exists, the quota status flags come from this slice's own counts.
+// memory egress, the occupancy ring stop and the slice's configuration stop.
 module bll_slice #(
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
@@ -112,6 +111,16 @@ module bll_slice #(
     output wire                       cfg_rd_ack,
     output wire [               31:0] cfg_rd_data,
 
+    // occupancy ring
+    input  wire                ring_in_valid,
+    input  wire [         2:0] ring_in_origin,
+    input  wire [PARTID_W-1:0] ring_in_partid,
+    input  wire [        15:0] ring_in_count,
+    output wire                ring_out_valid,
+    output wire [         2:0] ring_out_origin,
+    output wire [PARTID_W-1:0] ring_out_partid,
+    output wire [        15:0] ring_out_count,
+
     // status and error entries
     output wire                   init_done,
     output wire                   partid_err,
@@ -124,9 +133,6 @@ module bll_slice #(
     output wire [ `BLL_WAY_W-1:0] err_way,
     output wire [            7:0] err_syndrome
 );
-
-  localparam integer MarginLines = `BLL_RING_SLACK * (NUM_SLICES - 1);
-  localparam [19:0] GuaranteeMargin = MarginLines[19:0];
 
   wire                             act_apply;
   wire [       NUM_PARTIDS*19-1:0] act_ceiling;
@@ -287,6 +293,7 @@ module bll_slice #(
   wire [             PARTID_W-1:0] occ_inc_partid;
   wire                             occ_inc_valid;
   wire [       NUM_PARTIDS*16-1:0] occupancy;
+  wire [       NUM_PARTIDS*19-1:0] view;
   wire [          NUM_PARTIDS-1:0] q_alloc_blocked;
   wire [          NUM_PARTIDS-1:0] q_at_ceiling;
   wire [          NUM_PARTIDS-1:0] q_evict_blocked;
@@ -407,40 +414,36 @@ module bll_slice #(
   assign src_err_way      = {ms_err_way, dt_err_way, tp_err_way};
   assign src_err_syndrome = {ms_err_syndrome, dt_err_syndrome, tp_err_syndrome};
 
-  // Quota flags from this slice's own count scaled to the whole cache. They
-  // trail the tagpipe's decisions by up to two cycles, so each compare keeps a
-  // margin of two lines of local count.
-  localparam integer SliceShift = $clog2(NUM_SLICES);
-  reg [NUM_PARTIDS-1:0] at_ceiling_reg;
-  reg [NUM_PARTIDS-1:0] over_ceiling_reg;
-  reg [NUM_PARTIDS-1:0] over_guarantee_reg;
-  genvar part;
-  generate
-    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_quota
-      wire [15:0] local_count = occupancy[part*16+:16];
-      wire [20:0] view_high = {5'd0, local_count + 16'd2} << SliceShift;
-      wire [20:0] view_low = {5'd0, local_count - 16'd2} << SliceShift;
-      wire has_margin = local_count >= 16'd2;
-      wire [20:0] ceiling = {2'd0, act_ceiling[part*19+:19]};
-      wire [20:0] guarantee_limit = {2'd0, act_guarantee[part*19+:19]} + {1'b0, GuaranteeMargin};
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          at_ceiling_reg[part]     <= 1'b0;
-          over_ceiling_reg[part]   <= 1'b0;
-          over_guarantee_reg[part] <= 1'b0;
-        end else begin
-          at_ceiling_reg[part]     <= view_high >= ceiling;
-          over_ceiling_reg[part]   <= has_margin && (view_low > ceiling);
-          over_guarantee_reg[part] <= has_margin && (view_low > guarantee_limit);
-        end
-      end
-    end
-  endgenerate
-  assign q_at_ceiling     = at_ceiling_reg;
-  assign q_over_ceiling   = over_ceiling_reg;
-  assign q_over_guarantee = over_guarantee_reg;
-  assign q_alloc_blocked  = {NUM_PARTIDS{1'b0}};
-  assign q_evict_blocked  = {NUM_PARTIDS{1'b0}};
+  bll_occring #(
+      .NUM_SLICES(NUM_SLICES),
+      .PARTID_W  (PARTID_W)
+  ) u_occring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_id(slice_id),
+      .occ_inc_valid(occ_inc_valid),
+      .occ_inc_partid(occ_inc_partid),
+      .occ_dec_valid(occ_dec_valid),
+      .occ_dec_partid(occ_dec_partid),
+      .cfg_apply(cfg_apply),
+      .act_guarantee(act_guarantee),
+      .act_ceiling(act_ceiling),
+      .ring_in_valid(ring_in_valid),
+      .ring_in_origin(ring_in_origin),
+      .ring_in_partid(ring_in_partid),
+      .ring_in_count(ring_in_count),
+      .ring_out_valid(ring_out_valid),
+      .ring_out_origin(ring_out_origin),
+      .ring_out_partid(ring_out_partid),
+      .ring_out_count(ring_out_count),
+      .q_at_ceiling(q_at_ceiling),
+      .q_over_ceiling(q_over_ceiling),
+      .q_over_guarantee(q_over_guarantee),
+      .q_alloc_blocked(q_alloc_blocked),
+      .q_evict_blocked(q_evict_blocked),
+      .occupancy(occupancy),
+      .view(view)
+  );
 
   bll_ingress #(
       .DATA_W  (DATA_W),
@@ -917,13 +920,10 @@ module bll_slice #(
       .act_umon_bind(act_umon_bind),
       .init_done(init_done),
       .slice_idle(slice_idle),
-      .occ_inc_valid(occ_inc_valid),
-      .occ_inc_partid(occ_inc_partid),
-      .occ_dec_valid(occ_dec_valid),
-      .occ_dec_partid(occ_dec_partid),
       .ev_valid(ev_valid),
       .ev_partid(ev_partid),
       .occupancy(occupancy),
+      .view(view),
       .src_err_valid(src_err_valid),
       .src_err_type(src_err_type),
       .src_err_line(src_err_line),

@@ -136,11 +136,17 @@ module bll_top #(
   wire [   NUM_SLICES*(PARTID_W)-1:0] slice_err_partid;
   wire [ NUM_SLICES*(`BLL_WAY_W)-1:0] slice_err_way;
   wire [          NUM_SLICES*(8)-1:0] slice_err_syndrome;
+  wire [              NUM_SLICES-1:0] ring_valid;
+  wire [            NUM_SLICES*3-1:0] ring_origin;
+  wire [     NUM_SLICES*PARTID_W-1:0] ring_partid;
+  wire [           NUM_SLICES*16-1:0] ring_count;
 
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_slice
       localparam [2:0] SliceId = slice;
+      // slice s hears slice s-1, slice 0 hears the last one
+      localparam integer Previous = (slice + NUM_SLICES - 1) % NUM_SLICES;
       bll_slice #(
           .NUM_SLICES(NUM_SLICES),
           .SET_W(SET_W),
@@ -239,6 +245,14 @@ module bll_top #(
           .cfg_rd_addr(cfg_rd_addr),
           .cfg_rd_ack(slice_cfg_rd_ack[slice]),
           .cfg_rd_data(slice_cfg_rd_data[slice*32+:32]),
+          .ring_in_valid(ring_valid[Previous]),
+          .ring_in_origin(ring_origin[Previous*3+:3]),
+          .ring_in_partid(ring_partid[Previous*PARTID_W+:PARTID_W]),
+          .ring_in_count(ring_count[Previous*16+:16]),
+          .ring_out_valid(ring_valid[slice]),
+          .ring_out_origin(ring_origin[slice*3+:3]),
+          .ring_out_partid(ring_partid[slice*PARTID_W+:PARTID_W]),
+          .ring_out_count(ring_count[slice*16+:16]),
           .init_done(slice_init_done[slice]),
           .partid_err(slice_partid_err[slice]),
           .err_lost(slice_err_lost[slice]),

@@ -1,6 +1,6 @@
 `include "bll_defs.vh"
 
-// Register block with one configuration stop per slice, for the unit tests
+// Register block with one configuration stop and one ring stop per slice, for the unit tests
 module bll_regs_harness #(
     parameter integer NUM_SLICES = 8,
     parameter integer SET_W      = 11,
@@ -145,10 +145,54 @@ module bll_regs_harness #(
       .err_syndrome    (err_syndrome)
   );
 
+  wire [         NUM_SLICES-1:0] ring_valid;
+  wire [       NUM_SLICES*3-1:0] ring_origin;
+  wire [NUM_SLICES*PARTID_W-1:0] ring_partid;
+  wire [      NUM_SLICES*16-1:0] ring_count;
+
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_stop
       localparam [2:0] SliceId = slice;
+      localparam integer Previous = (slice + NUM_SLICES - 1) % NUM_SLICES;
+      wire [NUM_PARTIDS*19-1:0] view;
+      wire [   NUM_PARTIDS-1:0] q_at_ceiling;
+      wire [   NUM_PARTIDS-1:0] q_over_ceiling;
+      wire [   NUM_PARTIDS-1:0] q_over_guarantee;
+      wire [   NUM_PARTIDS-1:0] q_alloc_blocked;
+      wire [   NUM_PARTIDS-1:0] q_evict_blocked;
+
+      bll_occring #(
+          .NUM_SLICES(NUM_SLICES),
+          .PARTID_W  (PARTID_W)
+      ) u_occring (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .slice_id        (SliceId),
+          .occ_inc_valid   (occ_inc_valid[slice]),
+          .occ_inc_partid  (occ_inc_partid[slice*PARTID_W+:PARTID_W]),
+          .occ_dec_valid   (occ_dec_valid[slice]),
+          .occ_dec_partid  (occ_dec_partid[slice*PARTID_W+:PARTID_W]),
+          .cfg_apply       (cfg_apply),
+          .act_guarantee   (act_guarantee[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
+          .act_ceiling     (act_ceiling[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
+          .ring_in_valid   (ring_valid[Previous]),
+          .ring_in_origin  (ring_origin[Previous*3+:3]),
+          .ring_in_partid  (ring_partid[Previous*PARTID_W+:PARTID_W]),
+          .ring_in_count   (ring_count[Previous*16+:16]),
+          .ring_out_valid  (ring_valid[slice]),
+          .ring_out_origin (ring_origin[slice*3+:3]),
+          .ring_out_partid (ring_partid[slice*PARTID_W+:PARTID_W]),
+          .ring_out_count  (ring_count[slice*16+:16]),
+          .q_at_ceiling    (q_at_ceiling),
+          .q_over_ceiling  (q_over_ceiling),
+          .q_over_guarantee(q_over_guarantee),
+          .q_alloc_blocked (q_alloc_blocked),
+          .q_evict_blocked (q_evict_blocked),
+          .occupancy       (occupancy[slice*NUM_PARTIDS*16+:NUM_PARTIDS*16]),
+          .view            (view)
+      );
+
       bll_cfgstop #(
           .NUM_SLICES (NUM_SLICES),
           .SET_W      (SET_W),
@@ -180,13 +224,10 @@ module bll_regs_harness #(
           .act_umon_bind   (act_umon_bind[slice*48+:48]),
           .init_done       (init_done[slice]),
           .slice_idle      (slice_idle[slice]),
-          .occ_inc_valid   (occ_inc_valid[slice]),
-          .occ_inc_partid  (occ_inc_partid[slice*PARTID_W+:PARTID_W]),
-          .occ_dec_valid   (occ_dec_valid[slice]),
-          .occ_dec_partid  (occ_dec_partid[slice*PARTID_W+:PARTID_W]),
           .ev_valid        (ev_valid[slice*`BLL_NUM_CNT+:`BLL_NUM_CNT]),
           .ev_partid       (ev_partid[slice*`BLL_NUM_CNT*PARTID_W+:`BLL_NUM_CNT*PARTID_W]),
           .occupancy       (occupancy[slice*NUM_PARTIDS*16+:NUM_PARTIDS*16]),
+          .view            (view),
           .src_err_valid   (src_err_valid[slice*3+:3]),
           .src_err_type    (src_err_type[slice*3*`BLL_ERR_W+:3*`BLL_ERR_W]),
           .src_err_line    (src_err_line[slice*3*`BLL_LINE_W+:3*`BLL_LINE_W]),

@@ -11,8 +11,11 @@ rtl/lib/bll_ram_1r1w_sva.sv
 rtl/lib/bll_fifo_sva.sv
 rtl/lib/bll_skid_sva.sv
 rtl/lib/bll_rr_arb_sva.sv
+rtl/core/bll_occring_pick.v
+rtl/core/bll_occring.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_regs.v
+rtl/core/bll_occring_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
 dv/unit/regs/bll_regs_harness.v

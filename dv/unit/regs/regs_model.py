@@ -4,7 +4,8 @@ from model.regmap import RegisterMap
 
 ID_VALUE = 0x424C4C01
 NUM_MONITORS = 8
-NUM_COUNTERS = 13
+NUM_COUNTERS = 15
+VIEW_COUNTER = 13
 MSHRS = 64
 READ_LIMIT = 128
 WRITE_LIMIT = 32
@@ -323,6 +324,9 @@ class RegsModel:
             return self.shadow[reg[1]][reg[2]]
         if kind == "PART_ACTIVE":
             return self.active[reg[1]][reg[2]]
+        if kind == "COUNTER" and reg[3] == VIEW_COUNTER:
+            # the whole-cache view, once the ring has settled
+            return sum(counters[reg[2]][0] for counters in self.counters) & mask(19)
         if kind == "COUNTER":
             return self.counters[reg[1]][reg[2]][reg[3]]
         if kind == "SLICE_STATUS":

@@ -613,7 +613,8 @@ async def test_slice_counters(dut):
                     dec = None
             bench.occupancy_events(slice_index, inc, dec)
         await bench.next_cycle()
-    await bench.next_cycle(4)
+    # long enough for every ring stop to publish every PARTID, so VIEW is exact
+    await bench.next_cycle((bench.np + 2) * bench.ns)
 
     for slice_index in range(bench.ns):
         for partid in range(bench.np):
@@ -622,10 +623,9 @@ async def test_slice_counters(dut):
             for counter in range(NUM_COUNTERS):
                 await bench.read_check(m.counter_addr(slice_index, partid, counter),
                                        "slice %d PARTID %d counter %d" % (slice_index, partid, counter))
-        for counter in (13, 14, 15):
-            addr = m.counter_addr(slice_index, rng.randrange(bench.np), counter)
-            data = await bench.read(addr)
-            bench.check.equal("read of counter slot %d" % counter, data, 0)
+        addr = m.counter_addr(slice_index, rng.randrange(bench.np), 15)
+        data = await bench.read(addr)
+        bench.check.equal("read of counter slot 15", data, 0)
 
     # Reads racing events stay between the counts before and after
     slice_index = rng.randrange(bench.ns)

@@ -1,0 +1,170 @@
+"""Cycle model of the ring stops of all slices, from the quota view rules."""
+
+from collections import deque
+
+SLACK = 8
+DIFF_MAX = 31
+COUNT_MASK = 0xFFFF
+
+
+class Message:
+    __slots__ = ("valid", "origin", "partid", "count")
+
+    def __init__(self, valid, origin, partid, count):
+        self.valid = valid
+        self.origin = origin
+        self.partid = partid
+        self.count = count
+
+    def key(self):
+        return (self.valid, self.origin, self.partid, self.count)
+
+
+class Stop:
+    """One slice's stop. State names follow the specification."""
+
+    def __init__(self, slice_id, num_slices, num_partids):
+        self.slice_id = slice_id
+        self.ns = num_slices
+        self.np = num_partids
+        self.count = [0] * num_partids
+        self.ack = [0] * num_partids
+        self.flight = (0, 0)
+        self.out = Message(1, slice_id, 0, 0)
+        # counts received from each other slice: as taken in, and as in the view
+        self.received = [[0] * num_partids for _ in range(num_slices)]
+        self.in_view = [[0] * num_partids for _ in range(num_slices)]
+        self.pending_view = []
+        # PARTIDs chosen by the search for this cycle and the next two
+        self.best_pipeline = deque([0, 0, 0])
+        self.references_used = self.references()
+        self.flags = {name: [0] * num_partids for name in
+                      ("at_ceiling", "over_ceiling", "over_guarantee", "alloc_blocked", "evict_blocked")}
+
+    def published(self):
+        partid, count = self.flight
+        return [count if p == partid else self.ack[p] for p in range(self.np)]
+
+    def references(self):
+        """(A_lo, A_hi) per PARTID from the acknowledged count and the count on the ring."""
+        partid, count = self.flight
+        low = list(self.ack)
+        high = list(self.ack)
+        low[partid] = min(low[partid], count)
+        high[partid] = max(high[partid], count)
+        return low, high
+
+    def view(self):
+        return [self.count[p] + sum(self.in_view[t][p] for t in range(self.ns) if t != self.slice_id)
+                for p in range(self.np)]
+
+    @staticmethod
+    def argmax(counts, published):
+        best = 0
+        best_value = -1
+        for p, (count, sent) in enumerate(zip(counts, published)):
+            value = min(abs(count - sent), DIFF_MAX)
+            if value > best_value:
+                best, best_value = p, value
+        return best
+
+
+class RingModel:
+    """All stops. step() takes the inputs of the current cycle and moves to the next."""
+
+    def __init__(self, num_slices, num_partids, total_lines):
+        self.ns = num_slices
+        self.np = num_partids
+        self.margin = SLACK * (num_slices - 1)
+        self.total_lines = total_lines
+        self.reset()
+
+    def reset(self, guarantee=None, ceiling=None):
+        self.cycle = 0
+        self.stops = [Stop(s, self.ns, self.np) for s in range(self.ns)]
+        self.guarantee = list(guarantee) if guarantee else [0] * self.np
+        self.ceiling = list(ceiling) if ceiling else [self.total_lines] * self.np
+        # thresholds follow the active values one cycle late, none out of reset
+        self.thresholds = None
+        self.apply_history = deque([0, 0], maxlen=2)
+
+    # Outputs of the current cycle
+    def ring_out(self, s):
+        return self.stops[s].out
+
+    def flag(self, name, s, p, apply_now=False):
+        """Flag output in the current cycle, with cfg_apply of this cycle."""
+        value = self.stops[s].flags[name][p]
+        if name in ("over_ceiling", "over_guarantee") and (apply_now or any(self.apply_history)):
+            return 0
+        return value
+
+    def truth(self, p):
+        return sum(stop.count[p] for stop in self.stops)
+
+    def step(self, decisions, apply=False, guarantee=None, ceiling=None):
+        """decisions[s] = (inc partid or None, dec partid or None) for this cycle.
+
+        With apply, this is the apply cycle and guarantee and ceiling are the
+        active values from the next cycle on.
+        """
+        thresholds = self.thresholds
+        for s, stop in enumerate(self.stops):
+            ring_in = self.stops[(s - 1) % self.ns].out
+            view = stop.view()
+            low, high = stop.references_used
+
+            # Flags of the next cycle
+            for p in range(self.np):
+                if thresholds is None:
+                    at, over_c, over_g = 0, 0, 0
+                else:
+                    at_limit, oc_limit, og_limit = thresholds[p]
+                    at = int(view[p] >= at_limit)
+                    over_g = int(view[p] >= og_limit)
+                    over_c = int(over_g and view[p] >= oc_limit)
+                stop.flags["at_ceiling"][p] = at
+                stop.flags["over_ceiling"][p] = over_c
+                stop.flags["over_guarantee"][p] = over_g
+                stop.flags["alloc_blocked"][p] = int(stop.count[p] >= low[p] + SLACK - 2)
+                stop.flags["evict_blocked"][p] = int(high[p] >= SLACK - 2 and
+                                                     stop.count[p] <= high[p] - (SLACK - 2))
+
+            # Ring: references in use lag the acknowledged and sent counts by one cycle
+            stop.references_used = stop.references()
+            best = stop.best_pipeline.popleft()
+            stop.best_pipeline.append(Stop.argmax(stop.count, stop.published()))
+
+            # Counts that reach the view: taken in one cycle, in the view the next
+            for t, p, c in stop.pending_view:
+                stop.in_view[t][p] = c
+            stop.pending_view = []
+            if ring_in.valid and ring_in.origin == s:
+                stop.ack[ring_in.partid] = ring_in.count
+                new_count = stop.count[best]
+                stop.next_out = Message(1, s, best, new_count)
+                stop.flight = (best, new_count)
+            else:
+                stop.next_out = Message(ring_in.valid, ring_in.origin, ring_in.partid, ring_in.count)
+                if ring_in.valid:
+                    stop.received[ring_in.origin][ring_in.partid] = ring_in.count
+                    stop.pending_view.append((ring_in.origin, ring_in.partid, ring_in.count))
+
+            # Count changes, an install and an eviction of one PARTID cancel
+            inc, dec = decisions[s] if decisions and decisions[s] else (None, None)
+            if inc is not None:
+                stop.count[inc] = (stop.count[inc] + 1) & COUNT_MASK
+            if dec is not None:
+                stop.count[dec] = (stop.count[dec] - 1) & COUNT_MASK
+
+        for stop in self.stops:
+            stop.out = stop.next_out
+
+        # Thresholds of the next cycle come from the active values of this one
+        self.thresholds = [(max(self.ceiling[p] - 2, 0), self.ceiling[p] + 3,
+                            self.guarantee[p] + self.margin + 3) for p in range(self.np)]
+        if apply:
+            self.guarantee = list(guarantee)
+            self.ceiling = list(ceiling)
+        self.apply_history.append(1 if apply else 0)
+        self.cycle += 1

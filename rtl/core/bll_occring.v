@@ -1,0 +1,345 @@
+`include "bll_defs.vh"
+
+// Occupancy ring stop of one slice. It keeps the slice's exact line count per
+// PARTID, the last counts the other slices sent round the ring, and a view per
+// PARTID that is our own count plus the sum of theirs. Our own message is
+// always on the ring, and each time it comes back we send the PARTID whose
+// count has moved furthest from what we last sent. The quota flags for the
+// tagpipe are formed from the views, with the slack kept against every count
+// of ours that another stop may still be using.
+module bll_occring #(
+    parameter integer NUM_SLICES  = 8,
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [2:0] slice_id,
+
+    // count changes decided at T4
+    input wire                occ_inc_valid,
+    input wire [PARTID_W-1:0] occ_inc_partid,
+    input wire                occ_dec_valid,
+    input wire [PARTID_W-1:0] occ_dec_partid,
+
+    // active configuration
+    input wire                      cfg_apply,
+    input wire [NUM_PARTIDS*19-1:0] act_guarantee,
+    input wire [NUM_PARTIDS*19-1:0] act_ceiling,
+
+    // ring
+    input  wire                ring_in_valid,
+    input  wire [         2:0] ring_in_origin,
+    input  wire [PARTID_W-1:0] ring_in_partid,
+    input  wire [        15:0] ring_in_count,
+    output wire                ring_out_valid,
+    output wire [         2:0] ring_out_origin,
+    output wire [PARTID_W-1:0] ring_out_partid,
+    output wire [        15:0] ring_out_count,
+
+    // quota flags to the tagpipe
+    output wire [NUM_PARTIDS-1:0] q_at_ceiling,
+    output wire [NUM_PARTIDS-1:0] q_over_ceiling,
+    output wire [NUM_PARTIDS-1:0] q_over_guarantee,
+    output wire [NUM_PARTIDS-1:0] q_alloc_blocked,
+    output wire [NUM_PARTIDS-1:0] q_evict_blocked,
+
+    // levels for the counter slots
+    output wire [NUM_PARTIDS*16-1:0] occupancy,
+    output wire [NUM_PARTIDS*19-1:0] view
+);
+
+  localparam integer SliceBits = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam integer Others = NUM_SLICES - 1;
+  localparam integer TableSize = Others * NUM_PARTIDS;
+  localparam integer DiffW = 5;
+  localparam integer Slack = `BLL_RING_SLACK;
+  localparam integer MarginLines = Slack * (NUM_SLICES - 1);
+
+  // The flags reach T4 two decisions late, so each one assumes the worst of
+  // those two: 2 lines on the view, and 3 on the slack with the decision made.
+  localparam integer SlackLimit = Slack - 2;
+  localparam integer GuaranteeLimit = MarginLines + 3;
+  localparam [16:0] SlackRoom = SlackLimit[16:0];
+  localparam [15:0] SlackFloor = SlackLimit[15:0];
+  localparam [19:0] AtCeilingRoom = 20'd2;
+  localparam [19:0] OverRoom = 20'd3;
+  localparam [19:0] GuaranteeRoom = GuaranteeLimit[19:0];
+
+  // Ring input
+  wire own_return = ring_in_valid && (ring_in_origin == slice_id);
+  wire passing = ring_in_valid && !own_return;
+  wire [SliceBits-1:0] relative = ring_in_origin[SliceBits-1:0] - slice_id[SliceBits-1:0] -
+      1'b1;
+
+  // Per-PARTID state as flat buses for the muxes below
+  wire [NUM_PARTIDS*16-1:0] count_flat;
+  wire [NUM_PARTIDS*16-1:0] ack_flat;
+  wire [NUM_PARTIDS*DiffW-1:0] diff_flat;
+  wire [PARTID_W-1:0] best_partid;
+
+  // Last counts of the other stops
+  reg [15:0] last_reg[0:TableSize-1];
+  reg update_valid_reg;
+  reg [PARTID_W-1:0] update_partid_reg;
+  reg [18:0] delta_reg;
+  reg [18:0] delta_up_reg;
+  reg [18:0] delta_down_reg;
+
+  wire [SliceBits+PARTID_W-1:0] table_index = passing ? {relative, ring_in_partid} : {
+    (SliceBits + PARTID_W) {1'b0}
+  };
+  wire [15:0] last_count = last_reg[table_index];
+  wire [18:0] incoming = {3'd0, ring_in_count};
+  wire [18:0] outgoing = {3'd0, last_count};
+
+  integer entry;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < TableSize; entry = entry + 1) begin
+        last_reg[entry] <= 16'd0;
+      end
+      update_valid_reg <= 1'b0;
+      update_partid_reg <= {PARTID_W{1'b0}};
+      delta_reg <= 19'd0;
+      delta_up_reg <= 19'd0;
+      delta_down_reg <= 19'd0;
+    end else begin
+      if (passing) begin
+        last_reg[table_index] <= ring_in_count;
+      end
+      update_valid_reg <= passing;
+      update_partid_reg <= ring_in_partid;
+      delta_reg <= incoming - outgoing;
+      delta_up_reg <= incoming + 19'd1 - outgoing;
+      delta_down_reg <= incoming - 19'd1 - outgoing;
+    end
+  end
+
+  // Own message: forward the others, replace ours when it returns
+  reg out_valid_reg;
+  reg [2:0] out_origin_reg;
+  reg [PARTID_W-1:0] out_partid_reg;
+  reg [15:0] out_count_reg;
+  reg [PARTID_W-1:0] flight_partid_reg;
+  reg [15:0] flight_count_reg;
+  wire [15:0] send_count = count_flat[best_partid*16+:16];
+  wire [15:0] send_ack = (best_partid == ring_in_partid) ? ring_in_count :
+      ack_flat[best_partid*16+:16];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b1;
+      out_origin_reg <= slice_id;
+      out_partid_reg <= {PARTID_W{1'b0}};
+      out_count_reg <= 16'd0;
+      flight_partid_reg <= {PARTID_W{1'b0}};
+      flight_count_reg <= 16'd0;
+    end else if (own_return) begin
+      out_valid_reg <= 1'b1;
+      out_origin_reg <= slice_id;
+      out_partid_reg <= best_partid;
+      out_count_reg <= send_count;
+      flight_partid_reg <= best_partid;
+      flight_count_reg <= send_count;
+    end else begin
+      out_valid_reg  <= ring_in_valid;
+      out_origin_reg <= ring_in_origin;
+      out_partid_reg <= ring_in_partid;
+      out_count_reg  <= ring_in_count;
+    end
+  end
+
+  assign ring_out_valid  = out_valid_reg;
+  assign ring_out_origin = out_origin_reg;
+  assign ring_out_partid = out_partid_reg;
+  assign ring_out_count  = out_count_reg;
+
+  // Slack references follow a send or return one cycle later
+  reg event_valid_reg;
+  reg [PARTID_W-1:0] event_return_partid_reg;
+  reg [15:0] event_return_count_reg;
+  reg [PARTID_W-1:0] event_send_partid_reg;
+  reg [15:0] event_send_count_reg;
+  reg [15:0] event_send_ack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid_reg <= 1'b0;
+      event_return_partid_reg <= {PARTID_W{1'b0}};
+      event_return_count_reg <= 16'd0;
+      event_send_partid_reg <= {PARTID_W{1'b0}};
+      event_send_count_reg <= 16'd0;
+      event_send_ack_reg <= 16'd0;
+    end else begin
+      event_valid_reg <= own_return;
+      event_return_partid_reg <= ring_in_partid;
+      event_return_count_reg <= ring_in_count;
+      event_send_partid_reg <= best_partid;
+      event_send_count_reg <= send_count;
+      event_send_ack_reg <= send_ack;
+    end
+  end
+
+  wire send_above = event_send_count_reg > event_send_ack_reg;
+  wire [15:0] send_low = send_above ? event_send_ack_reg : event_send_count_reg;
+  wire [15:0] send_high = send_above ? event_send_count_reg : event_send_ack_reg;
+
+  // Apply window, while flags from the old thresholds can still reach T4
+  reg apply_one_reg;
+  reg apply_two_reg;
+  wire apply_window = cfg_apply || apply_one_reg || apply_two_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_one_reg <= 1'b0;
+      apply_two_reg <= 1'b0;
+    end else begin
+      apply_one_reg <= cfg_apply;
+      apply_two_reg <= apply_one_reg;
+    end
+  end
+
+  genvar part;
+  generate
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_part
+      localparam [PARTID_W-1:0] PartId = part;
+
+      // Exact count and view, an install and an eviction of one PARTID cancel
+      reg [15:0] count_reg;
+      reg [18:0] view_reg;
+      wire up = occ_inc_valid && (occ_inc_partid == PartId);
+      wire down = occ_dec_valid && (occ_dec_partid == PartId);
+      wire grow = up && !down;
+      wire shrink = down && !up;
+      wire ring_hit = update_valid_reg && (update_partid_reg == PartId);
+      // the ring deltas are two's complement, so the sums wrap correctly
+      wire [18:0] step_none = ring_hit ? delta_reg : 19'd0;
+      wire [18:0] step_grow = ring_hit ? delta_up_reg : 19'd1;
+      wire [18:0] step_shrink = ring_hit ? delta_down_reg : 19'h7FFFF;
+      wire [18:0] view_none = view_reg + step_none;
+      wire [18:0] view_grow = view_reg + step_grow;
+      wire [18:0] view_shrink = view_reg + step_shrink;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg <= 16'd0;
+          view_reg  <= 19'd0;
+        end else if (grow) begin
+          count_reg <= count_reg + 16'd1;
+          view_reg  <= view_grow;
+        end else if (shrink) begin
+          count_reg <= count_reg - 16'd1;
+          view_reg  <= view_shrink;
+        end else begin
+          view_reg <= view_none;
+        end
+      end
+
+      // Acknowledged count and slack limits
+      reg [15:0] ack_reg;
+      reg [16:0] up_limit_reg;
+      reg [15:0] down_limit_reg;
+      reg down_armed_reg;
+      wire event_send = event_valid_reg && (event_send_partid_reg == PartId);
+      wire event_return = event_valid_reg && (event_return_partid_reg == PartId);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ack_reg <= 16'd0;
+          up_limit_reg <= SlackRoom;
+          down_limit_reg <= 16'd0;
+          down_armed_reg <= 1'b0;
+        end else begin
+          if (own_return && (ring_in_partid == PartId)) begin
+            ack_reg <= ring_in_count;
+          end
+          if (event_send) begin
+            up_limit_reg <= {1'b0, send_low} + SlackRoom;
+            down_limit_reg <= send_high - SlackFloor;
+            down_armed_reg <= send_high >= SlackFloor;
+          end else if (event_return) begin
+            up_limit_reg <= {1'b0, event_return_count_reg} + SlackRoom;
+            down_limit_reg <= event_return_count_reg - SlackFloor;
+            down_armed_reg <= event_return_count_reg >= SlackFloor;
+          end
+        end
+      end
+
+      // Difference from what we last sent, saturated
+      wire [15:0] published = (flight_partid_reg == PartId) ? flight_count_reg : ack_reg;
+      wire [16:0] rise = {1'b0, count_reg} - {1'b0, published};
+      wire [15:0] fall = published - count_reg;
+      wire [15:0] magnitude = rise[16] ? fall : rise[15:0];
+      assign diff_flat[part*DiffW+:DiffW] = (|magnitude[15:DiffW]) ? {DiffW{1'b1}} :
+          magnitude[DiffW-1:0];
+
+      // Thresholds, one cycle behind the active values
+      wire [18:0] ceiling = act_ceiling[part*19+:19];
+      wire [18:0] guarantee = act_guarantee[part*19+:19];
+      reg [19:0] at_ceiling_limit_reg;
+      reg [19:0] over_ceiling_limit_reg;
+      reg [19:0] over_guarantee_limit_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          at_ceiling_limit_reg <= 20'hFFFFF;
+          over_ceiling_limit_reg <= 20'hFFFFF;
+          over_guarantee_limit_reg <= 20'hFFFFF;
+        end else begin
+          at_ceiling_limit_reg <= ({1'b0, ceiling} >= AtCeilingRoom) ?
+              {1'b0, ceiling} - AtCeilingRoom : 20'd0;
+          over_ceiling_limit_reg <= {1'b0, ceiling} + OverRoom;
+          over_guarantee_limit_reg <= {1'b0, guarantee} + GuaranteeRoom;
+        end
+      end
+
+      // Flags
+      reg at_ceiling_reg;
+      reg over_ceiling_reg;
+      reg over_guarantee_reg;
+      reg alloc_blocked_reg;
+      reg evict_blocked_reg;
+      wire [19:0] view_wide = {1'b0, view_reg};
+      wire over_guarantee = view_wide >= over_guarantee_limit_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          at_ceiling_reg <= 1'b0;
+          over_ceiling_reg <= 1'b0;
+          over_guarantee_reg <= 1'b0;
+          alloc_blocked_reg <= 1'b0;
+          evict_blocked_reg <= 1'b0;
+        end else begin
+          at_ceiling_reg <= view_wide >= at_ceiling_limit_reg;
+          over_ceiling_reg <= over_guarantee && (view_wide >= over_ceiling_limit_reg);
+          over_guarantee_reg <= over_guarantee;
+          alloc_blocked_reg <= {1'b0, count_reg} >= up_limit_reg;
+          evict_blocked_reg <= down_armed_reg && (count_reg <= down_limit_reg);
+        end
+      end
+
+      assign q_at_ceiling[part] = at_ceiling_reg;
+      assign q_over_ceiling[part] = over_ceiling_reg && !apply_window;
+      assign q_over_guarantee[part] = over_guarantee_reg && !apply_window;
+      assign q_alloc_blocked[part] = alloc_blocked_reg;
+      assign q_evict_blocked[part] = evict_blocked_reg;
+
+      assign count_flat[part*16+:16] = count_reg;
+      assign ack_flat[part*16+:16] = ack_reg;
+      assign occupancy[part*16+:16] = count_reg;
+      assign view[part*19+:19] = view_reg;
+    end
+  endgenerate
+
+  bll_occring_pick #(
+      .PARTID_W(PARTID_W),
+      .DIFF_W  (DiffW)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .diff(diff_flat),
+      .best_partid(best_partid)
+  );
+
+endmodule
