@@ -41,12 +41,12 @@ module bll_cfgstop #(
     output wire [           8*6-1:0] act_umon_bind,
 
     // occupancy and event counters
-    input  wire                             init_done,
-    input  wire                             slice_idle,
-    input  wire [         `BLL_NUM_CNT-1:0] ev_valid,
-    input  wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
-    input  wire [       NUM_PARTIDS*16-1:0] occupancy,
-    input  wire [       NUM_PARTIDS*19-1:0] view,
+    input wire                             init_done,
+    input wire                             slice_idle,
+    input wire [         `BLL_NUM_CNT-1:0] ev_valid,
+    input wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
+    input wire [       NUM_PARTIDS*16-1:0] occupancy,
+    input wire [       NUM_PARTIDS*19-1:0] view,
 
     // error sources in the slice
     input wire [              2:0] src_err_valid,

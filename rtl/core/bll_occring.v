@@ -69,8 +69,7 @@ module bll_occring #(
   // Ring input
   wire own_return = ring_in_valid && (ring_in_origin == slice_id);
   wire passing = ring_in_valid && !own_return;
-  wire [SliceBits-1:0] relative = ring_in_origin[SliceBits-1:0] - slice_id[SliceBits-1:0] -
-      1'b1;
+  wire [SliceBits-1:0] relative = ring_in_origin[SliceBits-1:0] - slice_id[SliceBits-1:0] - 1'b1;
 
   // Per-PARTID state as flat buses for the muxes below
   wire [NUM_PARTIDS*16-1:0] count_flat;
@@ -255,11 +254,11 @@ module bll_occring #(
             ack_reg <= ring_in_count;
           end
           if (event_send) begin
-            up_limit_reg <= {1'b0, send_low} + SlackRoom;
+            up_limit_reg   <= {1'b0, send_low} + SlackRoom;
             down_limit_reg <= send_high - SlackFloor;
             down_armed_reg <= send_high >= SlackFloor;
           end else if (event_return) begin
-            up_limit_reg <= {1'b0, event_return_count_reg} + SlackRoom;
+            up_limit_reg   <= {1'b0, event_return_count_reg} + SlackRoom;
             down_limit_reg <= event_return_count_reg - SlackFloor;
             down_armed_reg <= event_return_count_reg >= SlackFloor;
           end
@@ -277,9 +276,9 @@ module bll_occring #(
       // Thresholds, one cycle behind the active values
       wire [18:0] ceiling = act_ceiling[part*19+:19];
       wire [18:0] guarantee = act_guarantee[part*19+:19];
-      reg [19:0] at_ceiling_limit_reg;
-      reg [19:0] over_ceiling_limit_reg;
-      reg [19:0] over_guarantee_limit_reg;
+      reg  [19:0] at_ceiling_limit_reg;
+      reg  [19:0] over_ceiling_limit_reg;
+      reg  [19:0] over_guarantee_limit_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin

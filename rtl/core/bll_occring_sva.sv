@@ -75,8 +75,13 @@ module bll_occring_sva #(
       own_return && !sent_pending_reg |->
       ring_in_partid == sent_partid_reg && ring_in_count == sent_count_reg);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      passing |=> ring_out_origin == $past(ring_in_origin) &&
-      ring_out_partid == $past(ring_in_partid) && ring_out_count == $past(ring_in_count));
+      passing |=> ring_out_origin == $past(
+      ring_in_origin
+  ) && ring_out_partid == $past(
+      ring_in_partid
+  ) && ring_out_count == $past(
+      ring_in_count
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sent_pending_reg |-> ring_out_origin == slice_id &&
       ring_out_count == occupancy_before_reg[ring_out_partid*16+:16]);
@@ -100,10 +105,8 @@ module bll_occring_sva #(
           !(occ_dec_valid && (occ_dec_partid == index));
       wire down = occ_dec_valid && (occ_dec_partid == index) &&
           !(occ_inc_valid && (occ_inc_partid == index));
-      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-          down |-> count != 16'd0);
-      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-          up |-> count != 16'hFFFF);
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0) down |-> count != 16'd0);
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0) up |-> count != 16'hFFFF);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           {16'd0, count} <= {16'd0, low} + Slack);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)

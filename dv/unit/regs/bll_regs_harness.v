@@ -194,9 +194,9 @@ module bll_regs_harness #(
       );
 
       bll_cfgstop #(
-          .NUM_SLICES (NUM_SLICES),
-          .SET_W      (SET_W),
-          .PARTID_W   (PARTID_W)
+          .NUM_SLICES(NUM_SLICES),
+          .SET_W     (SET_W),
+          .PARTID_W  (PARTID_W)
       ) u_cfgstop (
           .clk             (clk),
           .rst_n           (rst_n),
