@@ -1642,18 +1642,95 @@ As whole words the reset values are 0x00004000 for ``MSHR``, 0x80100000 for
 ``FILL_BW`` and ``WB_BW``, 0x00000001 for ``WEIGHT`` and 0x00200080 for
 ``OUTSTANDING``.
 
-The token buckets work per PARTID, per direction and per slice. A bucket holds
-up to ``BURST`` tokens in 8.16 fixed point and gains ``RATE`` each cycle. It
-starts full after reset, and an apply clips it to the new ``BURST``. A line
-read (``FILL_BW``) or line write (``WB_BW``) can be issued when its PARTID's
-bucket holds at least one whole token, and takes one. The memory AR and AW
-arbiters go round-robin over PARTIDs that have both work and a token. Reads
-are charged to the PARTID of the MSHR and writes to the PARTID in AWUSER. When
-the writeback buffer is full, and for a write that a miss is waiting on or
-that a maintenance command waits for, writes go out without a token. For
-example, ``RATE`` 0x0CCD with ``BURST`` 4 allows one line every 20 cycles on
-average and bursts of up to 4 lines. In this release the regulators are not
-built and all PARTIDs are served as ``UNLIMITED``.
+Every slice regulates its own memory port with two token buckets per PARTID,
+one for line reads (``FILL_BW``) and one for line writes (``WB_BW``). A
+bucket's level is a count of lines in 8.16 fixed point, so one token is
+0x10000. A line can be issued with a token when its PARTID's level is at least
+one whole token at the start of the cycle. The level is then updated once
+every cycle: it loses one token if a line was issued with a token in that
+cycle, gains ``RATE``, and is clipped at ``BURST`` tokens. A level therefore
+never goes below zero. For example, ``RATE`` 0x0CCD with ``BURST`` 4 allows
+one line every 20 cycles on average and bursts of up to 4 lines.
+
+After reset every bucket is full, at 16 tokens. While ``UNLIMITED`` is set
+the PARTID is served as if it always had a token, its lines take no token,
+and the level is held at ``BURST``. The reset value of every ``FILL_BW`` and
+``WB_BW`` has ``UNLIMITED`` set, so a cache that is never programmed runs at
+full memory bandwidth.
+
+The active ``RATE``, ``BURST`` and ``UNLIMITED`` govern the bucket from the
+cycle of the apply on. In that cycle a level above the new ``BURST`` drops to
+it, and a lower level is kept and grows at the new ``RATE``. A PARTID whose
+``UNLIMITED`` is cleared by an apply starts from the full bucket it held,
+clipped to the new ``BURST``. From the reset configuration it thus starts
+with the smaller of 16 and the new ``BURST`` tokens. A PARTID whose
+``UNLIMITED`` is set by an apply is unregulated from that cycle and loses its
+level, and when it is regulated again it starts full as above.
+
+Each line is charged to the PARTID in its AxUSER (see `Memory port`_):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Line
+     - Bucket
+     - PARTID charged
+   * - Line read
+     - ``FILL_BW``
+     - The PARTID of the MSHR, which is the PARTID that missed
+   * - Writeback
+     - ``WB_BW``
+     - The owner of the victim line
+   * - Write-through
+     - ``WB_BW``
+     - The writer (for a failed fill, the PARTID that missed)
+   * - Bypass write
+     - ``WB_BW``
+     - The PARTID that missed
+
+The AR arbiter takes at most one read a cycle, from the PARTIDs that have a
+read waiting for memory and either hold a token or have ``UNLIMITED`` set. It
+goes round-robin: the search starts at the PARTID after the one granted last
+(at PARTID 0 after reset) and wraps around. The AW arbiter does the same for
+writes, with its own position.
+
+A write goes to memory without a token, and takes none, in three cases:
+
+* the writeback buffer is full,
+* a later miss of the same line waits for it,
+* a maintenance command waits for its B.
+
+While any PARTID has such a write ready, the AW arbiter goes round-robin over
+those PARTIDs only and ignores tokens. Each of these writes adds one to
+``UNREGULATED`` of its PARTID (counter 14 in `Slice windows`_), whether its
+``UNLIMITED`` is set or not. We need the exemption because a full writeback
+buffer waiting for a PARTID with no tokens would hold every fill without a
+writeback credit, and the slice would stop. The same holds for a miss that
+waits on a write, which may belong to another tenant. The lowest regulated
+rate is ``RATE`` 1, and the exemption keeps such a PARTID's writes moving
+once they fill the writeback buffer.
+
+The bandwidth that a regulated PARTID ``p`` receives on one slice's memory
+port is bounded as follows. Let ``r`` be its ``RATE`` / 65536 in lines a
+cycle and ``b`` its ``BURST``, both unchanged over a window of ``W``
+consecutive cycles, and count lines at their AR or AW handshake.
+
+* At most ``r`` x ``W`` + ``b`` + 1 lines of ``p`` are issued with a token in
+  the window. This holds in every case.
+* At least ``r`` x ``W`` - 2 lines of ``p`` are issued in the window when
+  all of the following hold in every cycle of it: ``p`` has a line waiting,
+  ARREADY (for writes AWREADY and WREADY) is high, no write goes without a
+  token (for writes), ``b`` is at least 2, and ``n`` x ``c`` x ``r`` is at most
+  1. Here ``n`` is the number of PARTIDs that have lines waiting in the
+  window, and ``c`` is 1 for reads and ``BEATS`` for writes, the cycles that
+  the port needs per line.
+
+The second bound holds because the round-robin lets each other PARTID issue
+at most once between two lines of ``p``. For example, take three PARTIDs that
+saturate the read side with ``RATE`` 0x0CCD, 0x199A and 0x3333 (about 0.05,
+0.1 and 0.2 lines a cycle) and ``BURST`` 4. Over any 10,000 cycles the third
+gets at least 1998 and at most 2004 reads.
 
 The stash quota counts lines marked stashed in the slice. In this release
 stashing is not built, the stash hint is ignored, and a stash write is served
@@ -1672,14 +1749,15 @@ the slice's init walk.
    * - Offset in window
      - Content
    * - 0x40p + 4c
-     - Counter ``c`` (0 to 12) of PARTID ``p``
+     - Counter ``c`` (0 to 14) of PARTID ``p``
    * - 0x800
      - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``
    * - 0xC00 + 0x80m
      - Snapshot of monitor ``m``
 
 ``IDLE`` is set once no transaction has been outstanding or requested on
-the slice's upstream port or its memory port for 64 cycles in a row. Every
+the slice's upstream port or its memory port for 64 cycles in a row. A line
+that waits for a token counts as requested on the memory port. Every
 internal operation that follows a transaction ends within that time, so the
 slice then holds no request, MSHR, fill, write record, writeback or queued tag
 write. Counter slot 15 and any offset not listed are not in the map.
@@ -1850,5 +1928,3 @@ known issues document lists them with the reason.
    * - Forced reclaim
      - A lowered ceiling only stops growth, a PARTID above it replaces its own
        lines
-   * - Token-bucket regulators
-     - All PARTIDs are served as ``UNLIMITED``
