@@ -36,6 +36,7 @@ rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
+rtl/core/bll_egress_bucket.v
 rtl/core/bll_egress.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v

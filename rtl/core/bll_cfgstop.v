@@ -222,7 +222,8 @@ module bll_cfgstop #(
     for (index = 0; index < NUM_PARTIDS; index = index + 1) begin : g_part_count
       localparam [PARTID_W-1:0] PartId = index;
       for (kind = 0; kind < `BLL_NUM_CNT; kind = kind + 1) begin : g_kind
-        if (kind == `BLL_CNT_OCCUPANCY || kind >= UsedKinds) begin : g_unused
+        if (kind == `BLL_CNT_OCCUPANCY ||
+            (kind >= UsedKinds && kind != `BLL_CNT_UNREGULATED)) begin : g_unused
           assign count_value[kind*NUM_PARTIDS+index] = {CountW{1'b0}};
         end else begin : g_counter
           reg [CountW-1:0] count_reg;

@@ -1,9 +1,10 @@
 `include "bll_defs.vh"
 
 // Memory master of a slice. Line reads and line writes are picked round-robin
-// over the PARTIDs that have work, one AR or AW at a time from a holding
-// register. W beats of a write follow its AW handshake, read row by row from
-// the writeback buffer into a small beat queue. R and B are always taken.
+// over the PARTIDs that have work and a token, one AR or AW at a time from a
+// holding register, and writes that must not wait go first without tokens.
+// W beats of a write follow its AW handshake, read row by row from the
+// writeback buffer into a small beat queue. R and B are always taken.
 module bll_egress #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -96,9 +97,15 @@ module bll_egress #(
     output wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
     output wire                       mem_b_err,
 
-    // writeback counter event
+    // active FILL_BW and WB_BW of every PARTID
+    input wire [NUM_PARTIDS*32-1:0] act_fill_bw,
+    input wire [NUM_PARTIDS*32-1:0] act_wb_bw,
+
+    // counter events
     output wire                ev_writeback_valid,
-    output wire [PARTID_W-1:0] ev_writeback_partid
+    output wire [PARTID_W-1:0] ev_writeback_partid,
+    output wire                ev_unregulated_valid,
+    output wire [PARTID_W-1:0] ev_unregulated_partid
 );
 
   localparam integer STRB_W = DATA_W / 8;
@@ -125,9 +132,32 @@ module bll_egress #(
   localparam integer BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam integer W_BEAT_W = DATA_W + STRB_W + WORDS_BEAT + 1 + `BLL_WBB_IDX_W;
 
-  // Every PARTID has tokens until the regulators are built
-  wire [NUM_PARTIDS-1:0] read_tokens = {NUM_PARTIDS{1'b1}};
-  wire [NUM_PARTIDS-1:0] write_tokens = {NUM_PARTIDS{1'b1}};
+  // Token buckets
+  wire [NUM_PARTIDS-1:0] read_tokens;
+  wire [NUM_PARTIDS-1:0] write_tokens;
+  wire [NUM_PARTIDS-1:0] read_charge;
+  wire [NUM_PARTIDS-1:0] write_charge;
+
+  genvar part;
+  generate
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_bucket
+      bll_egress_bucket u_read_bucket (
+          .clk(clk),
+          .rst_n(rst_n),
+          .bw_config(act_fill_bw[part*32+:32]),
+          .charge(read_charge[part]),
+          .ready(read_tokens[part])
+      );
+
+      bll_egress_bucket u_write_bucket (
+          .clk(clk),
+          .rst_n(rst_n),
+          .bw_config(act_wb_bw[part*32+:32]),
+          .charge(write_charge[part]),
+          .ready(write_tokens[part])
+      );
+    end
+  endgenerate
 
   // Read arbitration
   reg ar_valid_reg;
@@ -136,10 +166,7 @@ module bll_egress #(
   reg [PARTID_W-1:0] ar_partid_reg;
 
   wire [NUM_PARTIDS-1:0] read_request = mr_pending & read_tokens;
-  // The takes follow the grant index, so the one-hot grants stay unread
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_PARTIDS-1:0] read_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [PARTID_W-1:0] read_grant_index;
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire read_take = ar_free && (read_request != {NUM_PARTIDS{1'b0}});
@@ -157,6 +184,7 @@ module bll_egress #(
 
   assign mr_take = read_take;
   assign mr_take_partid = read_grant_index;
+  assign read_charge = read_grant & {NUM_PARTIDS{read_take}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,8 +216,9 @@ module bll_egress #(
   assign m_axi_arqos = 4'b0000;
   assign m_axi_aruser = {{USER_PAD_W{1'b0}}, ar_partid_reg};
 
-  // Write arbitration, writes that a miss waits on go first
+  // Write arbitration. Urgent writes go first and take no token.
   reg aw_valid_reg;
+  reg aw_urgent_reg;
   reg [`BLL_WREC_IDX_W-1:0] aw_id_reg;
   reg [`BLL_LINE_W-1:0] aw_line_reg;
   reg [PARTID_W-1:0] aw_partid_reg;
@@ -200,9 +229,7 @@ module bll_egress #(
   wire [NUM_PARTIDS-1:0] urgent_request = mw_pending & mw_urgent;
   wire any_urgent = (urgent_request != {NUM_PARTIDS{1'b0}});
   wire [NUM_PARTIDS-1:0] write_request = any_urgent ? urgent_request : (mw_pending & write_tokens);
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_PARTIDS-1:0] write_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [PARTID_W-1:0] write_grant_index;
   wire aw_handshake = aw_valid_reg && m_axi_awready;
   wire aw_free = !aw_valid_reg || m_axi_awready;
@@ -224,6 +251,7 @@ module bll_egress #(
 
   assign mw_take = write_take;
   assign mw_take_partid = write_grant_index;
+  assign write_charge = write_grant & {NUM_PARTIDS{write_take && !any_urgent}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -240,6 +268,7 @@ module bll_egress #(
       aw_id_reg <= mw_wrec;
       aw_line_reg <= mw_line;
       aw_partid_reg <= write_grant_index;
+      aw_urgent_reg <= any_urgent;
       aw_wbb_reg <= mw_wbb;
       aw_mask_reg <= mw_mask;
     end
@@ -257,15 +286,18 @@ module bll_egress #(
   assign m_axi_awqos = 4'b0000;
   assign m_axi_awuser = {{USER_PAD_W{1'b0}}, aw_partid_reg};
 
-  // Writeback counter
+  // Writeback and unregulated counters
   reg writeback_valid_reg;
+  reg unregulated_valid_reg;
   reg [PARTID_W-1:0] writeback_partid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      writeback_valid_reg <= 1'b0;
+      writeback_valid_reg   <= 1'b0;
+      unregulated_valid_reg <= 1'b0;
     end else begin
-      writeback_valid_reg <= aw_handshake;
+      writeback_valid_reg   <= aw_handshake;
+      unregulated_valid_reg <= aw_handshake && aw_urgent_reg;
     end
   end
 
@@ -275,8 +307,10 @@ module bll_egress #(
     end
   end
 
-  assign ev_writeback_valid  = writeback_valid_reg;
+  assign ev_writeback_valid = writeback_valid_reg;
   assign ev_writeback_partid = writeback_partid_reg;
+  assign ev_unregulated_valid = unregulated_valid_reg;
+  assign ev_unregulated_partid = writeback_partid_reg;
 
   // Write jobs in AW order
   wire job_valid;

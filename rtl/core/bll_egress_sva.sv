@@ -87,6 +87,15 @@ module bll_egress_sva #(
     input wire                       mem_b_err,
     input wire                       ev_writeback_valid,
     input wire [       PARTID_W-1:0] ev_writeback_partid,
+    input wire                       ev_unregulated_valid,
+    input wire [       PARTID_W-1:0] ev_unregulated_partid,
+    input wire [ NUM_PARTIDS*32-1:0] act_fill_bw,
+    input wire [ NUM_PARTIDS*32-1:0] act_wb_bw,
+    input wire [    NUM_PARTIDS-1:0] read_tokens,
+    input wire [    NUM_PARTIDS-1:0] write_tokens,
+    input wire [    NUM_PARTIDS-1:0] read_charge,
+    input wire [    NUM_PARTIDS-1:0] write_charge,
+    input wire                       aw_urgent_reg,
     input wire                       job_ready,
     input wire                       beat_ready,
     input wire                       fetch_valid_reg
@@ -139,6 +148,54 @@ module bll_egress_sva #(
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!checking)
       mw_take && (mw_pending & mw_urgent) != '0 |-> mw_urgent[mw_take_partid]);
+
+  // Regulated takes need a token, and only they are charged
+  wire any_urgent = (mw_pending & mw_urgent) != '0;
+
+  a_read_take_token :
+  assert property (@(posedge clk) disable iff (!checking) mr_take |-> read_tokens[mr_take_partid]);
+
+  a_write_take_token :
+  assert property (@(posedge clk) disable iff (!checking)
+      mw_take && !any_urgent |-> write_tokens[mw_take_partid]);
+
+  a_read_charge :
+  assert property (@(posedge clk) disable iff (!checking)
+      read_charge == (mr_take ? NUM_PARTIDS'(1) << mr_take_partid : '0));
+
+  a_write_charge :
+  assert property (@(posedge clk) disable iff (!checking)
+      write_charge == (mw_take && !any_urgent ? NUM_PARTIDS'(1) << mw_take_partid : '0));
+
+  // Unlimited PARTIDs are never held for tokens
+  genvar part;
+  generate
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_unlimited
+      a_read_unlimited :
+      assert property (@(posedge clk) disable iff (!checking)
+          act_fill_bw[part*32+31] |-> read_tokens[part]);
+
+      a_write_unlimited :
+      assert property (@(posedge clk) disable iff (!checking)
+          act_wb_bw[part*32+31] |-> write_tokens[part]);
+    end
+  endgenerate
+
+  // Every urgent write counts once as unregulated, at its writeback event
+  a_urgent_remembered :
+  assert property (@(posedge clk) disable iff (!checking) mw_take |=> aw_urgent_reg == $past(
+      any_urgent
+  ));
+
+  a_unregulated_event :
+  assert property (@(posedge clk) disable iff (!checking)
+      aw_handshake |=> ev_unregulated_valid == $past(
+      aw_urgent_reg
+  ));
+
+  a_unregulated_partid :
+  assert property (@(posedge clk) disable iff (!checking)
+      ev_unregulated_valid |-> ev_writeback_valid && ev_unregulated_partid == ev_writeback_partid);
 
   // One AR per take, carrying the taken request
   a_ar_from_take :
@@ -335,6 +392,15 @@ bind bll_egress bll_egress_sva #(
     .mem_b_err(mem_b_err),
     .ev_writeback_valid(ev_writeback_valid),
     .ev_writeback_partid(ev_writeback_partid),
+    .ev_unregulated_valid(ev_unregulated_valid),
+    .ev_unregulated_partid(ev_unregulated_partid),
+    .act_fill_bw(act_fill_bw),
+    .act_wb_bw(act_wb_bw),
+    .read_tokens(read_tokens),
+    .write_tokens(write_tokens),
+    .read_charge(read_charge),
+    .write_charge(write_charge),
+    .aw_urgent_reg(aw_urgent_reg),
     .job_ready(job_ready),
     .beat_ready(beat_ready),
     .fetch_valid_reg(fetch_valid_reg)

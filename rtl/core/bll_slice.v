@@ -196,6 +196,8 @@ module bll_slice #(
   wire [         `BLL_NUM_CNT-1:0] ev_valid;
   wire [             PARTID_W-1:0] ev_writeback_partid;
   wire                             ev_writeback_valid;
+  wire [             PARTID_W-1:0] ev_unregulated_partid;
+  wire                             ev_unregulated_valid;
   wire [               BEAT_W-1:0] fq_rd_beat;
   wire [               DATA_W-1:0] fq_rd_data;
   wire                             fq_rd_err;
@@ -330,13 +332,16 @@ module bll_slice #(
   assign mt_iop_line  = {`BLL_LINE_W{1'b0}};
   assign mt_iop_way   = {`BLL_WAY_W{1'b0}};
 
-  // counter events, the egress owns the writeback count
+  // counter events, the egress owns the writeback and unregulated counts
   genvar cnt;
   generate
     for (cnt = 0; cnt < `BLL_NUM_CNT; cnt = cnt + 1) begin : g_event
       if (cnt == `BLL_CNT_WRITEBACK) begin : g_writeback
         assign ev_valid[cnt] = ev_writeback_valid;
         assign ev_partid[cnt*PARTID_W+:PARTID_W] = ev_writeback_partid;
+      end else if (cnt == `BLL_CNT_UNREGULATED) begin : g_unregulated
+        assign ev_valid[cnt] = ev_unregulated_valid;
+        assign ev_partid[cnt*PARTID_W+:PARTID_W] = ev_unregulated_partid;
       end else begin : g_tagpipe
         assign ev_valid[cnt] = tp_ev_valid[cnt];
         assign ev_partid[cnt*PARTID_W+:PARTID_W] = tp_ev_partid[cnt*PARTID_W+:PARTID_W];
@@ -344,18 +349,18 @@ module bll_slice #(
     end
   endgenerate
 
-  // Configuration for the regulators, stash, monitors and controller, which
-  // are not built yet, and the tagpipe's unused writeback counter slot
+  // Configuration for the stash, monitors and controller, which are not
+  // built yet, and the tagpipe's unused counter slots
   wire unused_config = &{
     1'b0,
-    act_fill_bw,
-    act_wb_bw,
     act_stash_quota,
     act_weight,
     act_umon_bind,
     mt_iop_ready,
     tp_ev_valid[`BLL_CNT_WRITEBACK],
-    tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W]
+    tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W],
+    tp_ev_valid[`BLL_CNT_UNREGULATED],
+    tp_ev_partid[`BLL_CNT_UNREGULATED*PARTID_W+:PARTID_W]
   };
 
   // Port activity, for SLICE_STATUS.IDLE
@@ -374,7 +379,8 @@ module bll_slice #(
   wire mem_write_end = m_axi_bvalid && m_axi_bready;
   wire port_requests = s_axi_arvalid || s_axi_awvalid || s_axi_wvalid || s_axi_rvalid ||
       s_axi_bvalid || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rvalid ||
-      m_axi_bvalid;
+      m_axi_bvalid || (mr_pending != {NUM_PARTIDS{1'b0}}) ||
+      (mw_pending != {NUM_PARTIDS{1'b0}});
   wire port_outstanding = (up_reads_reg != 9'd0) || (up_writes_reg != 9'd0) ||
       (mem_reads_reg != 9'd0) || (mem_writes_reg != 9'd0);
   wire slice_idle = (quiet_reg == 7'd64);
@@ -882,8 +888,12 @@ module bll_slice #(
       .mem_b_valid(mem_b_valid),
       .mem_b_wrec(mem_b_wrec),
       .mem_b_err(mem_b_err),
+      .act_fill_bw(act_fill_bw),
+      .act_wb_bw(act_wb_bw),
       .ev_writeback_valid(ev_writeback_valid),
-      .ev_writeback_partid(ev_writeback_partid)
+      .ev_writeback_partid(ev_writeback_partid),
+      .ev_unregulated_valid(ev_unregulated_valid),
+      .ev_unregulated_partid(ev_unregulated_partid)
   );
 
   bll_cfgstop #(

@@ -9,7 +9,7 @@ BUILDS = [
         "toplevel": "bll_egress",
         "sources": SOURCES,
         "parameters": {"DATA_W": 256, "PARTID_W": 5},
-        "tests": ["test_bll_egress"],
+        "tests": ["test_bll_egress", "test_regulators"],
     },
     {
         "name": "egress_edge",
@@ -17,6 +17,6 @@ BUILDS = [
         "toplevel": "bll_egress",
         "sources": SOURCES,
         "parameters": {"DATA_W": 128, "PARTID_W": 4},
-        "tests": ["test_bll_egress"],
+        "tests": ["test_bll_egress", "test_regulators"],
     },
 ]
