@@ -422,14 +422,36 @@ and holds AR or AW when the PARTID at the head is at its ``OUTSTANDING``
 limit. The interconnect keeps each PARTID within its limits, and in a
 correctly configured system the port is not held for another tenant.
 
-Regulators (planned)
-~~~~~~~~~~~~~~~~~~~~
+Regulators
+~~~~~~~~~~
 
 Memory reads are charged to the MSHR's PARTID and writes to the PARTID in
-AWUSER. The egress keeps one token bucket per PARTID per direction and
-arbitrates round-robin over PARTIDs that have work and a token. When the
-writeback buffer is full, writebacks go out without tokens. A fill can then
-always get a credit and the cache cannot deadlock.
+AWUSER. The egress keeps one token bucket per PARTID per direction
+(``bll_egress_bucket``, 64 of them per slice) and arbitrates round-robin over
+PARTIDs that have work and a token. When the writeback buffer is full,
+writebacks go out without tokens. A fill can then always get a credit and the
+cache cannot deadlock.
+
+A bucket is a 24-bit level and a token bit, both registered. Each cycle we
+compute the level plus ``RATE`` and the level plus ``RATE`` less one token,
+clip both at ``BURST`` and let the grant pick one. The add and compare
+therefore run beside the arbitration, from flops, and the arbiter only sees
+the token bit. ``RATE`` and ``BURST`` come straight from the active copy in
+the configuration stop, so an apply clips the level in the cycle it lands and
+no separate clamp is needed. While ``UNLIMITED`` is set the level is forced
+to ``BURST``.
+
+The MSHR unit marks a PARTID urgent when one of its sendable write records
+has a miss linked to it or the writeback buffer is full. While any PARTID is
+urgent, the AW arbiter serves only urgent PARTIDs, ignores tokens and charges
+nothing. The MSHR unit picks an urgent record of the granted PARTID first, so
+the write that goes out is the one that needed the exemption. Its AW carries a
+flag to the writeback event, which also counts ``UNREGULATED``.
+
+For example, with ``RATE`` 0x0CCD and ``BURST`` 4 a saturating reader takes
+four lines in four cycles after an idle spell, and then one line every 20
+cycles on average. The unit tests (``make test TESTS=test_regulators``)
+compare every take of the egress with a bucket model, cycle by cycle.
 
 
 Errors

@@ -72,8 +72,9 @@ First review
      - data corruption or hang
      - A matched entry is pinned until its copy ends. The memory read waits
        on "a record of this line is valid", checked at issue.
-     - ``dv/unit/mshr/test_records.py::test_b_around_match``, not yet
-       written. Formal progress property, later.
+     - ``test_b_around_match`` and ``test_b_each_cycle_around_match`` in
+       the MSHR unit tests, which place B in every cycle from T3 - 3 to
+       T3 + 5 (pass in srv and edge). Formal progress property, later.
    * - R6
      - R1 misses A. W2 of another ID merges and gets OKAY. Memory answers
        with an error, all targets get SLVERR and the line is dropped. W2's bytes are lost after its B.
@@ -178,8 +179,8 @@ Second reading
      - data loss
      - ``MAINT_DONE`` waits for the B of each write record valid at the end
        of the walk, and those writes skip the regulator.
-     - ``test_flush_throttled_eviction``, not yet written. Maintenance and
-       regulators are not built.
+     - ``test_flush_throttled_eviction``, not yet written. Maintenance is
+       not built.
    * - C5
      - A throttled tenant sends 200 missing reads and holds all 128 ROB
        entries. ARREADY falls and a protected tenant's hits wait hundreds of

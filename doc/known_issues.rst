@@ -33,10 +33,6 @@ Features not built
        There are no flushes, invalidations, forced reclaim or scrubbing.
      - Maintenance comes last in the build order. A lowered ceiling only
        stops growth until forced reclaim exists.
-   * - Token-bucket regulators in ``bll_egress``. All PARTIDs are served as
-       ``UNLIMITED``.
-     - Regulators follow the first complete slice. Memory bandwidth is not
-       isolated between tenants.
    * - ``make coverage`` and ``make formal``.
      - They join once all units run at the top level. ``make mutants`` runs,
        and CI runs the rows of every unit except ``bll_slice``.
@@ -65,8 +61,8 @@ are from seed 1.
        against a limit of 15% (``TESTS=test_isolation_stream``). Its hit rate
        stays at 100%.
      - The aggressor's misses queue ahead of the tenant's hits at the port
-       and in the ingress, and the token-bucket regulators that would bound
-       the aggressor are not built.
+       and in the ingress. The target runs the aggressor at full miss
+       bandwidth, so its regulators stay ``UNLIMITED`` in this test.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -105,7 +101,18 @@ Verification and implementation not done
      - Reason
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
-     - Maintenance and regulators are not built.
+     - Maintenance is not built.
+   * - The regulators are tested at unit level only
+       (``TESTS=test_regulators``). The top-level regulator tests (rates,
+       bursts, a rate change at COMMIT, the full writeback buffer) are not
+       yet written.
+     - They belong to the top-level testbench, which is written from the
+       specification apart from the design and has not yet caught up.
+   * - A writeback rate of zero is tested at unit level only
+       (``test_full_buffer_zero_rate``).
+     - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected
+       (``ERR_BW_RANGE``). The slowest rate software can set is ``RATE`` 1,
+       one line per 65536 cycles.
    * - No synthesis or timing run. The long paths named by the designers
        (the tagpipe's T0 set compare to RAM address, the ingress issue
        arbiter over 160 entries, the AXI accept paths, where ARREADY and
@@ -159,6 +166,15 @@ Points settled by the specification
        owner stays one too high until reset.
      - The owner field is part of the lost entry, and no counter can be
        corrected.
+   * - Writebacks are regulated only while the writeback buffer has room.
+       When dirty evictions outrun the writeback rates, the buffer fills and
+       every write goes out without a token, counted in ``UNREGULATED``.
+     - A full buffer must drain, or fills get no writeback credit and the
+       slice stops. Read bandwidth stays regulated.
+   * - ``SLICE_STATUS.IDLE`` waits for lines that wait for tokens. At
+       ``RATE`` 1 a PARTID's last write can hold ``IDLE`` low for up to 65536
+       cycles.
+     - ``IDLE`` promises that no writeback is left in the slice.
    * - A request held at the port by its PARTID's ``OUTSTANDING`` limit also
        holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the

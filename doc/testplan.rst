@@ -372,8 +372,8 @@ the target.
 Not covered
 -----------
 
-The maintenance engine, scrubber, stash, monitors, controller, regulators and
-occupancy ring are not built in this release. Their tests (C4, the flush race
+The maintenance engine, scrubber, stash, monitors, controller and occupancy
+ring are not built in this release. Their tests (C4, the flush race
 and the controller targets) are not written. The C4 case is planned as
 ``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
 dirty line of PARTID 7 is evicted by ordinary replacement and waits in the

@@ -223,12 +223,17 @@ now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
 ``mr_take_partid``. Writes work the same way with ``mw_*``. ``mw_urgent[p]``
 marks writes that a miss is waiting on, or a full writeback buffer, and these
-go to memory without tokens. After taking a write, the egress reads its rows
-through ``wbb_rd`` (data one cycle later), sends AW with AWID = ``mw_wrec``
-and WSTRB from ``mw_mask``, and pulses ``wbb_release`` after the last W
-handshake. RREADY and BREADY stay high. Every R beat goes to ``mem_r`` with
-its beat number counted per RID, and every B to ``mem_b``.
-``ev_writeback`` counts each memory write for its PARTID.
+go to memory without tokens. When PARTID p is granted while ``mw_urgent[p]``
+is set, the MSHR unit must hand over one of p's urgent records. The buckets
+take ``RATE``, ``BURST`` and ``UNLIMITED`` from ``act_fill_bw`` and
+``act_wb_bw`` of the configuration stop in every cycle. After taking a
+write, the egress reads its rows through ``wbb_rd`` (data one cycle later),
+sends AW with AWID = ``mw_wrec`` and WSTRB from ``mw_mask``, and pulses
+``wbb_release`` after the last W handshake. RREADY and BREADY stay high.
+Every R beat goes to ``mem_r`` with its beat number counted per RID, and
+every B to ``mem_b``.
+``ev_writeback`` counts each memory write for its PARTID, and
+``ev_unregulated`` pulses with it for a write that went without a token.
 
 Configuration stop
 ~~~~~~~~~~~~~~~~~~
@@ -239,8 +244,8 @@ active in the same cycle in every stop, and ``act_apply`` pulses when the new
 values are out. ``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register
 at ``cfg_rd_addr``, which answers with one ``cfg_rd_ack`` pulse and data.
 ``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The tagpipe never
-drives the WRITEBACK counter, which the egress owns. ``occ_inc`` and
-``occ_dec`` move the OCCUPANCY counter and may come together.
+drives the WRITEBACK and UNREGULATED counters, which the egress owns.
+``occ_inc`` and ``occ_dec`` move the OCCUPANCY counter and may come together.
 ``occupancy`` is registered, and the quota flags built from it trail the
 tagpipe's T4 decisions by up to two cycles. The flags are therefore built with
 a margin of two lines per slice, which covers the two decisions they may not

@@ -165,3 +165,68 @@ async def test_released_record_not_copied(dut):
     env.mw_enable = True
     await env.drain()
     env.check_final()
+
+
+@cocotb.test()
+async def test_b_each_cycle_around_match(dut):
+    """A read meets a full-line record whose B lands in each cycle from T3 - 3 to T3 + 5.
+
+    The record's entry is released in each cycle from T3 - 8 to T3 + 3, and a
+    dirty eviction of another line follows the read, so an entry freed under
+    the read can be taken again at once.
+    """
+    env = await new_env(dut, 59)
+    pinned = {"line": None, "b": None}
+    finish_write = env.finish_write
+
+    # Hold the record's B to the cycle the case asks for, never before the
+    # cycle after its entry's release
+    def finish_pinned(write):
+        finish_write(write)
+        if write["line"] == pinned["line"]:
+            _, wrec, rec = env.b_queue[-1]
+            env.b_queue[-1] = (max(pinned["b"], env.cycle + 2), wrec, rec)
+
+    env.finish_write = finish_pinned
+    cases = [(release, b) for release in (-8, -4, -2, -1, 0, 1, 2, 3) for b in range(-3, 6) if b > release]
+    outcomes = []
+    for index, (release, b) in enumerate(cases):
+        line = 0x1400 + index
+        rival = 0x1800 + index
+        env.mw_enable = False
+        await evicted(env, line, 2, env.rng.getrandbits(512))
+        env.preload(rival, 3, True, env.rng.getrandbits(512))
+        start = env.cycle + 24
+        t3 = start + 1
+        pinned["line"] = line
+        pinned["b"] = t3 + b
+        take = t3 + release - env.beats - 2
+        env.mw_enable_at = take
+
+        # A dirty eviction close behind the read wants a free writeback entry
+        read = env.read(line, 1, not_before=start)
+        env.evict(rival, not_before=start + index % 3)
+        await env.run_until(lambda: read.get("t2_cycle") is not None, 60, "the read lookup")
+        await env.run_until(lambda: read["handle"] is not None and read["handle"] not in env.handle_entry,
+                            800, "the read to be served (release %+d, B %+d)" % (release, b))
+        await env.drain()
+        env.check_final()
+
+        seen_t3 = read["t2_cycle"] + 1
+        released = [cycle for cycle, _ in env.release_log if cycle >= take][0]
+        b_cycle = [cycle for cycle, b_line in env.b_log if b_line == line][0]
+        assert (seen_t3, released - seen_t3, b_cycle - seen_t3) == (t3, release, b), (
+            "case release %+d B %+d ran as T3 %d, release %+d, B %+d" % (
+                release, b, seen_t3, released - seen_t3, b_cycle - seen_t3))
+        copied = any(op == ALLOC_READ and fields["line"] == line and fields["copy"]
+                     for _, op, fields in env.mop_log)
+        reads = [cycle for cycle, ar_line, _ in env.ar_log if ar_line == line]
+        if copied:
+            assert not reads, "line 0x%x copied and also read from memory" % line
+        else:
+            assert len(reads) == 1 and reads[0] > b_cycle, (
+                "memory reads of line 0x%x at %s, B at %d" % (line, reads, b_cycle))
+        outcomes.append((release, b, "copy" if copied else "read %+d" % (reads[0] - seen_t3)))
+    for release, b, outcome in outcomes:
+        dut._log.info("release %+d, B %+d after T3: %s", release, b, outcome)
+    assert any(o[2] == "copy" for o in outcomes) and any(o[2] != "copy" for o in outcomes)

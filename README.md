@@ -64,7 +64,8 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
   (ROB, write buffer, per-ID order, retries), the tag pipeline (SECDED tags,
   SRRIP, partition-aware victims, same-set interlock), MSHRs with the fill
   queue and the writeback buffer, SECDED data banks with read-modify-write,
-  and the memory egress.
+  and the memory egress with per-PARTID token buckets on line reads and
+  writes.
 - Reads and writes, hits and misses, merges into pending misses, full-line
   write allocation, partial-write write-through, WRAP and narrow bursts,
   error bursts, ECC correction and the uncorrectable-error rules, memory
@@ -72,9 +73,9 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
-- Not built yet: the occupancy ring, monitors, partition controller, stash,
-  maintenance and token-bucket regulators. Quota flags come from each slice's
-  own count. See the known issues.
+- Not built yet: the occupancy ring, monitors, partition controller, stash
+  and maintenance. Quota flags come from each slice's own count. See the
+  known issues.
 
 ## Measured results
 
