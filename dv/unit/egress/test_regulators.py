@@ -157,6 +157,7 @@ async def test_write_rates(dut):
         regulated.check_windows(regulated.write_takes, regulated.write_idle, partid, word, begin, end,
                                 (50, 200, 1000, 4000, end - begin), bench.beats * len(settings))
     assert not bench.unregulated_events, "writes went without tokens"
+    dut._log.info("cycles with a write ready and AW free but no take: %d", regulated.write_stalls)
     bench.producers.clear()
     await bench.drain()
     bench.check()
