@@ -115,7 +115,7 @@ The slice
        v                      |
      m_axi AR AW W          m_axi R B
 
-Not drawn are ``bll_umon``, which watches lookups of bound PARTIDs at T3,
+Not drawn are ``bll_umon``, which watches demand accesses decided at T4,
 ``bll_stash``, which answers at T4, ``bll_maint``, which feeds the tagpipe as
 a request source, and the config stop that holds the slice's shadow and active
 configuration.
@@ -215,10 +215,11 @@ The tag pipeline
    * - T2
      - SECDED check and correction of all 16 ways
    * - T3
-     - Tag compare, MSHR and fill-queue CAM, write-record CAM, monitor tap
+     - Tag compare, MSHR and fill-queue CAM, write-record CAM
    * - T4
      - Decision: hit, merge, MSHR allocation, NACK, victim, bypass. Counts
-       and flags updated, tag write queued, data and MSHR operations issued.
+       and flags updated, tag write queued, data and MSHR operations issued,
+       monitor tap.
 
 Tag and replacement arrays are split into four banks by the low set bits, like
 the data array. The macros have one port, and a tag write takes a bank cycle
@@ -432,6 +433,83 @@ writeback buffer is full, writebacks go out without tokens. A fill can then
 always get a credit and the cache cannot deadlock.
 
 
+Utility monitors
+----------------
+
+``bll_umon`` watches the tagpipe's T4 events. The interface document gives
+what the monitors compute (sampled sets, partial tags, stack order, counters
+and epochs). Here we describe how a slice keeps up with one sample a cycle.
+
+Shadow array
+~~~~~~~~~~~~
+
+The eight monitors' stacks live in one 1R1W RAM of 256 rows, one row per
+(monitor, sampled set) at row address ``{monitor, j}``. A row is 16 entries of
+a valid bit and a 10-bit partial tag, 176 bits, with position ``i`` at bits
+[11i+10:11i] (valid in the top bit). The array is 45,056 bits, so it sits
+behind ``bll_ram_1r1w``. Next to it we keep one row-valid flag per row in
+flops. A row whose flag is clear is read as empty whatever the RAM holds, and
+every row write sets the flag. A rebinding clears the 32 flags of its monitor
+in one cycle, which is why a COMMIT never has to walk the RAM.
+
+Update pipeline
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - tap
+     - The T4 events of the previous cycle, registered with their line, are
+       matched against the eight bindings as they stand in this cycle. A
+       sampled access is pushed into the queue, or dropped if the queue is
+       full.
+   * - U0
+     - The oldest queue entry gives its lowest remaining monitor. The row
+       is read.
+   * - U1
+     - The row is taken from U2 if U2 updates the same row in this cycle,
+       else from the last-written register if it holds the row, else from
+       the RAM (masked by the row flag). All 16 entries are compared with
+       the partial tag at once, and the hit position is encoded.
+   * - U2
+     - The new row is built by moving the hit entry, or inserting the new
+       tag, to position 0 and written back. The counter of the hit position
+       or the miss counter is incremented.
+
+Back-to-back updates of one row are forwarded, not stalled, so the pipeline
+takes a new pair every cycle. U1 takes the row from U2 when U2 holds the same
+row, because that update is not yet in the RAM. It takes it from the
+last-written register when the row was written in the cycle of its own U0
+read, because the RAM then returns the old data. A row written earlier than
+that is read correctly from the RAM.
+
+The counters are flops. One shared saturating incrementer serves the 144 hit
+and miss counters of U2, and each monitor has its own for ``DROP``, because
+one dropped access can count for several monitors in the cycle in which U2
+updates another counter. The epoch pulse copies each counter's next value,
+this cycle's increment included, into the snapshot and clears the counter.
+
+Rebinding
+~~~~~~~~~
+
+``bll_umon`` keeps a copy of the bindings from the previous cycle. In a cycle
+in which a monitor's active binding differs from that copy, the monitor's row
+flags and counters are cleared and its samples are removed from the queue
+entries, U0 and U1. The tap already matches against the new binding in that
+cycle. U2 still writes its row and counts in that cycle, because its update
+belongs to the ending epoch, and the cleared flag hides the row afterwards.
+
+Init walk
+~~~~~~~~~
+
+After reset the monitor writes every row of the shadow array empty, one row a
+cycle for 256 cycles, while the tagpipe clears its banks. The slice reports
+its walk done once both walks have ended. No sample is taken before that.
+
+
 Errors
 ------
 
@@ -494,9 +572,9 @@ Memories
      - 128 lines
      - 1R1W
    * - Monitor shadow tags
-     - 8 x 32 sets x 16 x 10 bits
-     - 8 x 32 sets x 16 x 10 bits
-     - RAM
+     - 256 rows of 16 x (1 + 10) bits
+     - 256 rows of 16 x (1 + 10) bits
+     - 1R1W
 
 Edge keeps the 256-bit data row, so a line is two rows in both variants and a
 128-bit beat is half a row. A read hit reads and checks the whole line in

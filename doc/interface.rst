@@ -900,7 +900,9 @@ cleared, and the epoch counter restarts.
 After reset each slice runs an init walk that clears one set in each of its
 four tag banks a cycle (512 cycles in srv, 256 in edge). The walk starts in the
 first cycle after
-``rst_n`` rises and ends at most 8 cycles after its last set. Until a slice's
+``rst_n`` rises and ends at most 8 cycles after its last set. The monitors'
+256 shadow rows are cleared alongside, one a cycle, within the same time.
+Until a slice's
 walk ends its AWREADY, WREADY and ARREADY stay low. ``STATUS.INIT_DONE`` is
 set once all slices have finished.
 
@@ -978,6 +980,126 @@ apply.
 
 The sideband accumulators follow the same epochs. See `Core-cluster
 sideband`_.
+
+
+Utility monitors
+----------------
+
+Each slice has eight utility monitors. Software binds a monitor to a PARTID
+with ``UMON_BIND`` and COMMIT, and the monitor then keeps an LRU stack of the
+lines that this PARTID touched in 32 sampled sets of the slice. Every access
+of the PARTID to one of those sets is looked up in the stack, and the stack
+position of the hit is counted. At each epoch boundary the counters are copied
+to a snapshot, which software (and in srv the partition controller) reads.
+Summed over the slices, the snapshots give the PARTID's miss curve in steps of
+one sixteenth of the cache.
+
+Sampled sets and partial tags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A set with index ``s`` (``SET_W`` bits) is sampled when its five low bits
+equal its five high bits and any bit between them is 0. The sampled sets are
+therefore ``65j`` in srv and ``33j`` in edge, for j = 0 to 31, and j (the
+five low bits of ``s``) is the sampled-set number. Every monitor samples the
+same 32 sets.
+
+The stack holds 10-bit partial tags, not whole tags. The tag of a line is its
+line address above the set index (address bits [39:17] in srv, [39:16] in
+edge). The partial tag is the XOR of tag bits [9:0], tag bits [19:10] and the
+remaining high tag bits, padded with zeros at the top. For example, the srv
+address 0xB3_8F0A_1040 lies in set 65 (sampled set 1) and has the tag
+0x59C785, so its partial tag is 0x385 XOR 0x271 XOR 0x5 = 0x1F1. Two lines
+whose partial tags are equal are one line to the monitor.
+
+Sampled accesses
+~~~~~~~~~~~~~~~~
+
+A monitor samples exactly the accesses that the slice counts as
+``READ_HIT``, ``READ_MISS``, ``WRITE_HIT`` or ``WRITE_MISS`` (see `Slice
+windows`_), provided the monitor is enabled, the access's PARTID equals the
+monitor's ``PARTID`` field and the line lies in a sampled set. Each such
+access is sampled once, when it is accepted at the serialization point. A
+refused access is sampled when it is finally accepted, and an access served
+again after an uncorrectable error on a clean line is sampled again, as the
+counters count it. Fills, bypasses, writebacks, ECC invalidations,
+maintenance and scrub operations and error bursts are never sampled. When two
+monitors watch one PARTID, each of them samples the access.
+
+Shadow stacks
+~~~~~~~~~~~~~
+
+For each sampled set a monitor keeps 16 entries in recency order, position 0
+being the most recent. An entry is a valid bit and a partial tag. Valid
+entries always form an unbroken run from position 0, and no two valid entries
+hold the same partial tag. A sample with partial tag ``t`` is handled as
+follows:
+
+- If a valid entry at position ``d`` holds ``t``, the sample is a hit at
+  position ``d``. That entry moves to position 0, and the entries at
+  positions 0 to ``d`` - 1 move down by one. Entries below ``d`` stay.
+- Otherwise the sample is a miss. ``t`` is inserted at position 0 as a valid
+  entry, every entry moves down by one, and the entry at position 15 is lost.
+
+A hit at position ``d`` is one that an LRU cache of ``d`` + 1 ways would also
+have caught. The stacks reflect only what the monitor sampled, and they do not
+depend on whether the access hit in the cache. For example, partial tags A,
+B, C, B, A in one set give a miss, a miss, a miss, a hit at position 1 and a
+hit at position 2, and leave the stack A, B, C.
+
+Counters and epochs
+~~~~~~~~~~~~~~~~~~~
+
+Each monitor counts hits at each position (``HIT[d]``, d = 0 to 15), misses
+(``MISS``) and dropped samples (``DROP``, see below). The counters are 32
+bits wide and saturate at 0xFFFFFFFF. Software cannot read them directly.
+
+At each epoch boundary every monitor copies its counters to its snapshot and
+clears them. The shadow stacks are kept. The snapshot is what the slice
+window shows at 0xC00 + 0x80m, and it holds the counts of the last complete
+epoch. An access decided in the boundary cycle or in the cycle before it is
+counted in the next epoch, and an access decided two or more cycles before
+the boundary is counted in the ending one. An access that waited in the
+queue behind other samples may also move to the next epoch. The
+architecture document gives the cycle rule (Unit interfaces, Utility
+monitors).
+
+With ``k`` sixteenths of the cache, the sampled accesses that would miss are
+``MISS`` plus the sum of ``HIT[d]`` for ``d`` from ``k`` to 15. For k = 16
+this is ``MISS`` alone, and for k = 0 it is every counted sample. Software
+sums the snapshots of one monitor over all slices before it builds the curve.
+
+Bindings and COMMIT
+~~~~~~~~~~~~~~~~~~~
+
+A monitor's binding is the pair (``PARTID``, ``ENABLE``) in
+``UMON_BIND_ACTIVE``. An apply that leaves a monitor's binding unchanged does
+not affect it. An apply that changes it (either field) makes the monitor
+start afresh in that cycle: every shadow entry becomes invalid, and samples
+of the old binding still waiting in the queue or the update pipeline are
+discarded, neither counted nor dropped. The apply falls on an epoch boundary,
+so the snapshot taken there holds the last epoch of the old binding, and the
+next snapshot the first epoch of the new one. A disabled monitor samples
+nothing, so its snapshot reads 0 from the second boundary after it was
+disabled.
+
+Update queue and dropped samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Samples reach the shadow stacks through a queue of four entries. An entry
+holds one sampled access together with the monitors that sample it, and the
+update pipeline takes one (access, monitor) pair a cycle from the oldest
+entry, monitors in ascending order. The entry leaves when its last monitor is
+taken. A sampled access that finds all four entries occupied is dropped, and
+``DROP`` of every monitor that would have sampled it is incremented. An entry
+that leaves in that cycle still counts as occupied.
+
+While each PARTID is watched by at most one monitor, the queue never fills
+and nothing is dropped, because at most one access is decided a cycle. Drops
+can only occur when several monitors watch one PARTID and its accesses to the
+sampled sets arrive faster than one a cycle per monitor.
+
+After reset the monitors' arrays are cleared with the init walk (see `Reset
+and initialization`_), and every counter and snapshot is 0.
 
 
 Registers
@@ -1757,8 +1879,8 @@ TAG_FATAL case in `Errors`_.
 A monitor snapshot holds the monitor's counters from the last complete epoch:
 hits at stack position ``d`` at +4d (d = 0 to 15), misses at +0x40 and samples
 dropped at +0x44, each 32 bits and saturating. A hit at position ``d`` is one
-that a cache of ``d`` + 1 ways would also have caught. In this release the
-monitors are not built, and the snapshot offsets read 0.
+that a cache of ``d`` + 1 ways would also have caught. See `Utility
+monitors`_.
 
 
 Core-cluster sideband
@@ -1839,8 +1961,6 @@ known issues document lists them with the reason.
      - Behaviour in this release
    * - Occupancy ring
      - Quota views come from the local count scaled by ``NUM_SLICES``
-   * - Utility monitors
-     - Bindings are stored and committed, and snapshots read 0
    * - Partition controller
      - Its registers read 0 and ignore writes
    * - Stash

@@ -253,6 +253,61 @@ Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full
 is dropped and ``err_lost`` pulses.
 
+Utility monitors
+~~~~~~~~~~~~~~~~
+
+``bll_umon`` taps the tagpipe's counter events. A demand access accepted at
+T4 raises one of the ``ev_valid`` bits ``READ_HIT``, ``READ_MISS``,
+``WRITE_HIT`` and ``WRITE_MISS`` with its PARTID in ``ev_partid``, and the
+tagpipe drives the line of the T4 request on ``ev_line``. At most one of the
+four bits is set in a cycle. The other event bits are ignored.
+
+The register block pulses ``cfg_epoch`` in the cycle after each epoch
+boundary cycle, which is also the cycle of ``cfg_apply`` when a COMMIT applies
+at that boundary. The stop registers it to ``act_epoch``, so the monitors see
+the pulse in the same cycle as ``act_apply`` and the new ``act_umon_bind``.
+
+Counting follows from the pipeline stages. For a T4 event in cycle ``c``:
+
+- the access is matched against the bindings of cycle ``c`` + 1, and it is
+  pushed into the queue or dropped (and ``DROP`` counted) in that cycle;
+- with no earlier sample in the queue, its hit or miss counter is updated in
+  cycle ``c`` + 4, and each sample queued ahead of it adds a cycle;
+- an ``act_epoch`` pulse in cycle ``e`` copies every counter including its
+  update in cycle ``e``.
+
+Because ``act_epoch`` comes two cycles after the boundary cycle ``b``, an
+access decided at T4 in cycle ``b`` - 2 or earlier, with an empty queue, is
+in the snapshot of the ending epoch. One decided in ``b`` - 1 or later is
+counted in the next epoch. When ``act_umon_bind`` of a monitor changes in
+cycle ``e``, its samples still in the queue, U0 or U1 are discarded. With
+an empty queue these are the accesses decided in cycles ``b`` - 1 and ``b``.
+Accesses decided from ``b`` + 1 on are matched against the new binding.
+
+Snapshots are read in two ways. The stop answers a slice-window read at
+offset 0xC00 + 0x80m + 4k from ``bll_umon``, which returns entry ``k`` of
+monitor ``m`` (address bits [9:7] and [6:2]) one cycle after ``cfg_rd_addr``.
+The register block forwards these reads like the counter reads. The
+partition controller uses the read-out bus below, which ``bll_top``
+broadcasts to every slice.
+
+======================= ======= =============================================
+signal                  width   meaning
+======================= ======= =============================================
+``umon_rd_valid``       1       request, to every slice
+``umon_rd_monitor``     3       monitor m
+``umon_rd_entry``       5       0 to 15 hits at that position, 16 misses, 17
+                                dropped samples. 18 to 31 read 0
+``umon_rd_data``        32      per slice, the snapshot value
+======================= ======= =============================================
+
+A slice answers a request of cycle ``t`` on ``umon_rd_data`` in cycle
+``t`` + 2, with no valid bit and no backpressure. A request can be made every
+cycle. The data carries no meaning in cycles that answer no request. The
+answer reflects an ``act_epoch`` pulse in cycle ``t`` or earlier, so a
+request made two or more cycles after the boundary cycle reads the snapshot
+of the epoch that has just ended.
+
 Array layout for error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
