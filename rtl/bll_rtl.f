@@ -37,6 +37,7 @@ rtl/core/bll_data_codec.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/core/bll_egress.v
+rtl/core/bll_umon.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_regs.v

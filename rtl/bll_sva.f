@@ -18,5 +18,6 @@ rtl/core/bll_data_slots_sva.sv
 rtl/core/bll_data_bank_sva.sv
 rtl/core/bll_data_sva.sv
 rtl/core/bll_egress_sva.sv
+rtl/core/bll_umon_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv

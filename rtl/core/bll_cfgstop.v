@@ -20,6 +20,7 @@ module bll_cfgstop #(
     input  wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
     input  wire [               31:0] cfg_wr_data,
     input  wire                       cfg_apply,
+    input  wire                       cfg_epoch,
     input  wire                       cfg_rd_valid,
     input  wire [                2:0] cfg_rd_slice,
     input  wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
@@ -28,6 +29,7 @@ module bll_cfgstop #(
 
     // active configuration
     output wire                      act_apply,
+    output wire                      act_epoch,
     output wire [NUM_PARTIDS*19-1:0] act_guarantee,
     output wire [NUM_PARTIDS*19-1:0] act_ceiling,
     output wire [ NUM_PARTIDS*7-1:0] act_mshr_reserve,
@@ -50,6 +52,7 @@ module bll_cfgstop #(
     input  wire [         `BLL_NUM_CNT-1:0] ev_valid,
     input  wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
     output wire [       NUM_PARTIDS*16-1:0] occupancy,
+    input  wire [                     31:0] umon_snapshot,
 
     // error sources in the slice
     input wire [              2:0] src_err_valid,
@@ -106,6 +109,7 @@ module bll_cfgstop #(
   reg [5:0] active_write_cap_reg[0:NUM_PARTIDS-1];
   reg [5:0] active_umon_reg[0:7];
   reg apply_reg;
+  reg epoch_reg;
 
   wire                       part_write = cfg_wr_valid &&
       (cfg_wr_addr[`BLL_APB_ADDR_W-1:10] == PartBase[`BLL_APB_ADDR_W-1:10]);
@@ -147,8 +151,10 @@ module bll_cfgstop #(
         active_umon_reg[mon] <= 6'd0;
       end
       apply_reg <= 1'b0;
+      epoch_reg <= 1'b0;
     end else begin
       apply_reg <= cfg_apply;
+      epoch_reg <= cfg_epoch;
 
       if (part_write && part_in_range) begin
         case (part_field)
@@ -213,6 +219,7 @@ module bll_cfgstop #(
     end
   endgenerate
   assign act_apply = apply_reg;
+  assign act_epoch = epoch_reg;
 
   // Event counters, one per event type and PARTID
   wire [CountW-1:0] count_value[0:`BLL_NUM_CNT*NUM_PARTIDS-1];
@@ -290,6 +297,8 @@ module bll_cfgstop #(
       end
     end else if (read_offset_reg == 12'h800) begin
       read_value = {30'd0, slice_idle, init_done};
+    end else if (read_offset_reg[11:10] == 2'b11) begin
+      read_value = umon_snapshot;
     end
   end
 

@@ -106,11 +106,18 @@ module bll_slice #(
     input  wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
     input  wire [               31:0] cfg_wr_data,
     input  wire                       cfg_apply,
+    input  wire                       cfg_epoch,
     input  wire                       cfg_rd_valid,
     input  wire [                2:0] cfg_rd_slice,
     input  wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
     output wire                       cfg_rd_ack,
     output wire [               31:0] cfg_rd_data,
+
+    // monitor read-out bus
+    input  wire        umon_rd_valid,
+    input  wire [ 2:0] umon_rd_monitor,
+    input  wire [ 4:0] umon_rd_entry,
+    output wire [31:0] umon_rd_data,
 
     // status and error entries
     output wire                   init_done,
@@ -129,6 +136,7 @@ module bll_slice #(
   localparam [19:0] GuaranteeMargin = MarginLines[19:0];
 
   wire                             act_apply;
+  wire                             act_epoch;
   wire [       NUM_PARTIDS*19-1:0] act_ceiling;
   wire [       NUM_PARTIDS*32-1:0] act_fill_bw;
   wire [       NUM_PARTIDS*19-1:0] act_guarantee;
@@ -299,6 +307,10 @@ module bll_slice #(
   wire [                      2:0] src_err_valid;
   wire [         3*`BLL_WAY_W-1:0] src_err_way;
   wire [          `BLL_LINE_W-1:0] tp_err_line;
+  wire [          `BLL_LINE_W-1:0] tp_ev_line;
+  wire                             tp_init_done;
+  wire                             umon_init_done;
+  wire [                     31:0] umon_snapshot;
   wire [             PARTID_W-1:0] tp_err_partid;
   wire [                      7:0] tp_err_syndrome;
   wire [           `BLL_ERR_W-1:0] tp_err_type;
@@ -352,7 +364,6 @@ module bll_slice #(
     act_wb_bw,
     act_stash_quota,
     act_weight,
-    act_umon_bind,
     mt_iop_ready,
     tp_ev_valid[`BLL_CNT_WRITEBACK],
     tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W]
@@ -532,7 +543,7 @@ module bll_slice #(
   ) u_tagpipe (
       .clk(clk),
       .rst_n(rst_n),
-      .init_done(init_done),
+      .init_done(tp_init_done),
       .ig_req_valid(ig_req_valid),
       .ig_req_ready(ig_req_ready),
       .ig_req_write(ig_req_write),
@@ -630,6 +641,7 @@ module bll_slice #(
       .occ_dec_partid(occ_dec_partid),
       .ev_valid(tp_ev_valid),
       .ev_partid(tp_ev_partid),
+      .ev_line(tp_ev_line),
       .err_valid(tp_err_valid),
       .err_type(tp_err_type),
       .err_line(tp_err_line),
@@ -886,6 +898,30 @@ module bll_slice #(
       .ev_writeback_partid(ev_writeback_partid)
   );
 
+  // the slice opens its ports once the tag and monitor walks have both ended
+  assign init_done = tp_init_done && umon_init_done;
+
+  bll_umon #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_umon (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(umon_init_done),
+      .ev_valid(tp_ev_valid),
+      .ev_partid(tp_ev_partid),
+      .ev_line(tp_ev_line),
+      .act_umon_bind(act_umon_bind),
+      .act_epoch(act_epoch),
+      .win_rd_monitor(cfg_rd_addr[9:7]),
+      .win_rd_entry(cfg_rd_addr[6:2]),
+      .win_rd_data(umon_snapshot),
+      .umon_rd_valid(umon_rd_valid),
+      .umon_rd_monitor(umon_rd_monitor),
+      .umon_rd_entry(umon_rd_entry),
+      .umon_rd_data(umon_rd_data)
+  );
+
   bll_cfgstop #(
       .NUM_SLICES(NUM_SLICES),
       .SET_W(SET_W),
@@ -898,12 +934,14 @@ module bll_slice #(
       .cfg_wr_addr(cfg_wr_addr),
       .cfg_wr_data(cfg_wr_data),
       .cfg_apply(cfg_apply),
+      .cfg_epoch(cfg_epoch),
       .cfg_rd_valid(cfg_rd_valid),
       .cfg_rd_slice(cfg_rd_slice),
       .cfg_rd_addr(cfg_rd_addr),
       .cfg_rd_ack(cfg_rd_ack),
       .cfg_rd_data(cfg_rd_data),
       .act_apply(act_apply),
+      .act_epoch(act_epoch),
       .act_guarantee(act_guarantee),
       .act_ceiling(act_ceiling),
       .act_mshr_reserve(act_mshr_reserve),
@@ -924,6 +962,7 @@ module bll_slice #(
       .ev_valid(ev_valid),
       .ev_partid(ev_partid),
       .occupancy(occupancy),
+      .umon_snapshot(umon_snapshot),
       .src_err_valid(src_err_valid),
       .src_err_type(src_err_type),
       .src_err_line(src_err_line),

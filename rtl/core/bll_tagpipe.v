@@ -135,6 +135,7 @@ module bll_tagpipe #(
     output wire [             PARTID_W-1:0] occ_dec_partid,
     output wire [         `BLL_NUM_CNT-1:0] ev_valid,
     output wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
+    output wire [          `BLL_LINE_W-1:0] ev_line,
 
     // error log
     output wire                   err_valid,
@@ -930,6 +931,7 @@ module bll_tagpipe #(
   assign dop_victim_partid = mop_victim_partid;
 
   assign occ_inc_partid = t4_payload_reg[P_PARTID+:PARTID_W];
+  assign ev_line = t4_payload_reg[P_LINE+:LINE_W];
 
   assign err_line = t4_payload_reg[P_LINE+:LINE_W];
   assign err_partid = t4_payload_reg[P_PARTID+:PARTID_W];

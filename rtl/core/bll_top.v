@@ -121,6 +121,11 @@ module bll_top #(
   wire [         `BLL_APB_ADDR_W-1:0] cfg_wr_addr;
   wire [                        31:0] cfg_wr_data;
   wire                                cfg_apply;
+  wire                                cfg_epoch;
+  wire                                umon_rd_valid;
+  wire [                         2:0] umon_rd_monitor;
+  wire [                         4:0] umon_rd_entry;
+  wire [           NUM_SLICES*32-1:0] slice_umon_rd_data;
   wire                                cfg_rd_valid;
   wire [                         2:0] cfg_rd_slice;
   wire [         `BLL_APB_ADDR_W-1:0] cfg_rd_addr;
@@ -234,11 +239,16 @@ module bll_top #(
           .cfg_wr_addr(cfg_wr_addr),
           .cfg_wr_data(cfg_wr_data),
           .cfg_apply(cfg_apply),
+          .cfg_epoch(cfg_epoch),
           .cfg_rd_valid(cfg_rd_valid),
           .cfg_rd_slice(cfg_rd_slice),
           .cfg_rd_addr(cfg_rd_addr),
           .cfg_rd_ack(slice_cfg_rd_ack[slice]),
           .cfg_rd_data(slice_cfg_rd_data[slice*32+:32]),
+          .umon_rd_valid(umon_rd_valid),
+          .umon_rd_monitor(umon_rd_monitor),
+          .umon_rd_entry(umon_rd_entry),
+          .umon_rd_data(slice_umon_rd_data[slice*32+:32]),
           .init_done(slice_init_done[slice]),
           .partid_err(slice_partid_err[slice]),
           .err_lost(slice_err_lost[slice]),
@@ -252,6 +262,14 @@ module bll_top #(
       );
     end
   endgenerate
+
+  // The register block does not send the epoch pulse yet, and the read-out
+  // bus waits for the controller. Until then the monitors take no snapshot.
+  assign cfg_epoch = 1'b0;
+  assign umon_rd_valid = 1'b0;
+  assign umon_rd_monitor = 3'd0;
+  assign umon_rd_entry = 5'd0;
+  wire unused_umon_rd_data = &{1'b0, slice_umon_rd_data};
 
   bll_regs #(
       .NUM_SLICES(NUM_SLICES),
