@@ -486,10 +486,12 @@ last-written register when the row was written in the cycle of its own U0
 read, because the RAM then returns the old data. A row written earlier than
 that is read correctly from the RAM.
 
-The counters are flops. One shared saturating incrementer serves the 144 hit
+The counters are flops. One shared saturating incrementer serves the 136 hit
 and miss counters of U2, and each monitor has its own for ``DROP``, because
 one dropped access can count for several monitors in the cycle in which U2
-updates another counter. The epoch pulse copies each counter's next value,
+updates another counter. A drop is delayed by three cycles so that it is
+counted in the U2 cycle of its access, which keeps a dropped access and a
+queued one on the same side of an epoch pulse. The epoch pulse copies each counter's next value,
 this cycle's increment included, into the snapshot and clears the counter.
 
 Rebinding
@@ -501,6 +503,7 @@ flags and counters are cleared and its samples are removed from the queue
 entries, U0 and U1. The tap already matches against the new binding in that
 cycle. U2 still writes its row and counts in that cycle, because its update
 belongs to the ending epoch, and the cleared flag hides the row afterwards.
+A discarded pair at the head of the queue still takes its U0 cycle.
 
 Init walk
 ~~~~~~~~~

@@ -19,9 +19,17 @@ Features not built
        then the guarantee invariant holds per slice only, and a PARTID whose
        lines are spread unevenly can lose lines below its whole-cache
        guarantee.
-   * - ``bll_umon``. Bindings are stored and committed, and monitor
-       snapshots read 0.
-     - Monitors come with the controller in the build order.
+   * - Monitor snapshots at the top level. ``bll_regs`` does not yet send
+       ``cfg_epoch`` or forward snapshot reads to the slices, so ``bll_top``
+       ties ``cfg_epoch`` low. The monitors sample and count, but take no
+       snapshot, and the snapshot offsets read 0 over APB.
+     - The register block is being changed together with the controller.
+       It needs an output ``cfg_epoch`` registered from the boundary cycle
+       like the apply pulse, and the snapshot offsets added to the slice
+       reads it forwards. The monitors are verified at unit level only
+       (``make test TESTS=test_bll_umon``).
+   * - The monitor read-out bus. ``bll_top`` holds ``umon_rd_valid`` low.
+     - The controller drives the bus and sums the answers once it is built.
    * - ``bll_pctl``. Its registers read 0 and ignore writes, and ``PCTL_DONE``
        is not raised.
      - The controller follows the monitors. The controller targets are not

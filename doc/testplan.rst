@@ -372,8 +372,10 @@ the target.
 Not covered
 -----------
 
-The maintenance engine, scrubber, stash, monitors, controller, regulators and
-occupancy ring are not built in this release. Their tests (C4, the flush race
+The maintenance engine, scrubber, stash, controller, regulators and
+occupancy ring are not built in this release. The monitors are built, but no
+top-level test reads their snapshots until the register block sends the epoch
+pulse to the slices. Their tests (C4, the flush race
 and the controller targets) are not written. The C4 case is planned as
 ``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
 dirty line of PARTID 7 is evicted by ordinary replacement and waits in the

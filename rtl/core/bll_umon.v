@@ -157,10 +157,10 @@ module bll_umon #(
   integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg  <= 2'd0;
+      head_reg <= 2'd0;
       queue_count_reg <= 3'd0;
     end else begin
-      head_reg  <= head_reg + {1'b0, pop};
+      head_reg <= head_reg + {1'b0, pop};
       queue_count_reg <= queue_count_reg + {2'd0, push} - {2'd0, pop};
     end
   end

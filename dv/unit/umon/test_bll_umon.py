@@ -142,9 +142,10 @@ class Bench:
             await self.step()
 
     async def epoch(self):
+        """Pulse once the pipeline is empty, then compare every snapshot."""
         await self.drain()
         await self.step(epoch=True)
-        await self.drain(4)
+        await self.check_snapshots()
 
     async def check_snapshots(self):
         """Every monitor and entry over the read-out bus and the window."""
@@ -366,6 +367,7 @@ async def test_epoch_boundary(dut):
                 await bench.step()
             await bench.step(epoch=True)
         ending = bench.snapshot(7)[MISS]
+        await bench.check_snapshots()
         await bench.epoch()
         following = bench.snapshot(7)[MISS]
         # the update lands four cycles after T4, and the pulse copies it when
@@ -485,20 +487,20 @@ async def test_random(dut):
 
 @cocotb.test()
 async def test_saturation(dut):
-    """Counters stop at 0xFFFFFFFF."""
+    """Counters stop at 0xFFFFFFFF. The counters are preset by backdoor."""
     bench = await setup(dut)
-    bench.binds[2] = (1, True)
+    for monitor in range(MONITORS):
+        bench.binds[monitor] = (1, True)
     await bench.step()
-    counter = dut.g_monitor[2].g_kind[MISS].count_reg
-    drop = dut.g_monitor[2].g_kind[DROP].count_reg
-    counter.value = 0xFFFFFFFE
-    drop.value = 0xFFFFFFFF
-    bench.model.counts[2][MISS] = 0xFFFFFFFE
-    bench.model.counts[2][DROP] = 0xFFFFFFFF
+    presets = {MISS: 0xFFFFFFFE, DROP: 0xFFFFFFFD, 0: 0x7FFFFFFF}
+    for kind, value in presets.items():
+        dut.g_monitor[2].g_kind[kind].count_reg.value = value
+        bench.model.counts[2][kind] = value
     await bench.step()
-    for tag in range(3):
-        await bench.step(bench.access(1, line_for(bench.set_w, 8, 0x40 + tag)))
+    for tag in range(12):
+        await bench.step(bench.access(1, line_for(bench.set_w, 8, 0x40 + tag % 4)))
     await bench.epoch()
     assert bench.snapshot(2)[MISS] == 0xFFFFFFFF
     assert bench.snapshot(2)[DROP] == 0xFFFFFFFF
-    await bench.check_snapshots()
+    assert bench.snapshot(2)[0] == 0x7FFFFFFF
+    assert bench.model.saturated >= 4

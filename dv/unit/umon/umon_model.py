@@ -73,6 +73,7 @@ class UmonModel:
         self.sampled = 0
         self.dropped = 0
         self.discarded = 0
+        self.saturated = 0
 
     @property
     def init_done(self):
@@ -84,6 +85,8 @@ class UmonModel:
     def bump(self, monitor, kind):
         if self.counts[monitor][kind] < SATURATE:
             self.counts[monitor][kind] += 1
+        else:
+            self.saturated += 1
 
     def step(self, event, binds, epoch):
         """One clock cycle. event is (partid, line) for a demand access

@@ -72,7 +72,10 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
-- Not built yet: the occupancy ring, monitors, partition controller, stash,
+- The utility monitors in every slice, tested at unit level
+  (`make test TESTS=test_bll_umon`). At the top level they take no snapshot
+  until the register block sends the epoch pulse.
+- Not built yet: the occupancy ring, partition controller, stash,
   maintenance and token-bucket regulators. Quota flags come from each slice's
   own count. See the known issues.
 
