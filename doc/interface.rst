@@ -1036,7 +1036,8 @@ follows:
 
 - If a valid entry at position ``d`` holds ``t``, the sample is a hit at
   position ``d``. That entry moves to position 0, and the entries at
-  positions 0 to ``d`` - 1 move down by one. Entries below ``d`` stay.
+  positions 0 to ``d`` - 1 move down by one. Entries deeper than ``d`` stay
+  where they are.
 - Otherwise the sample is a miss. ``t`` is inserted at position 0 as a valid
   entry, every entry moves down by one, and the entry at position 15 is lost.
 
@@ -1095,8 +1096,9 @@ that leaves in that cycle still counts as occupied.
 
 While each PARTID is watched by at most one monitor, the queue never fills
 and nothing is dropped, because at most one access is decided a cycle. Drops
-can only occur when several monitors watch one PARTID and its accesses to the
-sampled sets arrive faster than one a cycle per monitor.
+occur only when several monitors watch one PARTID. Each of its sampled
+accesses then takes one cycle per monitor, and the queue fills when they come
+faster than that.
 
 After reset the monitors' arrays are cleared with the init walk (see `Reset
 and initialization`_), and every counter and snapshot is 0.
