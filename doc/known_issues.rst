@@ -26,7 +26,7 @@ Features not built
      - The register block is being changed together with the controller.
        It needs an output ``cfg_epoch`` registered from the boundary cycle
        like the apply pulse, and the snapshot offsets added to the slice
-       reads it forwards. The monitors are verified at unit level only
+       reads it forwards. The monitors are tested at unit level only
        (``make test TESTS=test_bll_umon``).
    * - The monitor read-out bus. ``bll_top`` holds ``umon_rd_valid`` low.
      - The controller drives the bus and sums the answers once it is built.
