@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from umon_model import (DEMAND_KINDS, DROP, ENTRIES, KINDS, MISS, MONITORS, WALK_CYCLES,
+from umon_model import (DEMAND_KINDS, DROP, KINDS, MISS, MONITORS, WALK_CYCLES,
                         UmonModel, line_for, partial_tag, sampled_set)
 
 NUM_CNT = 16
