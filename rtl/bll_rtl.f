@@ -40,6 +40,7 @@ rtl/core/bll_egress_bucket.v
 rtl/core/bll_egress.v
 rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
+rtl/core/bll_umon.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_regs.v
