@@ -503,6 +503,139 @@ Edge keeps the 256-bit data row, so a line is two rows in both variants and a
 either variant.
 
 
+Partition controller
+--------------------
+
+``bll_pctl`` sits at the top of srv next to ``bll_regs``. It is a sequencer
+around one datapath: a summing tree for the slices' monitor answers, a
+three-stage 32 by 16 multiplier, a 64-bit adder split into two 32-bit stages,
+a 64 by 32 restoring divider and a handful of comparators. Every step of a decision reuses them in turn, and the budget
+below is met with one operation a cycle. The arithmetic itself (formats,
+rounding, saturation and tie-breaks) is defined in the interface document,
+Partition controller decisions, and the model follows that text, not this
+section.
+
+Read-out
+~~~~~~~~
+
+The controller drives the monitor read-out bus that ``bll_top`` broadcasts to
+every slice (``umon_rd_valid``, ``umon_rd_monitor``, ``umon_rd_entry``). Each
+slice answers on its own ``umon_rd_data`` a fixed ``UMON_RD_LAT`` cycles later
+without back-pressure, so the controller issues one request a cycle and
+expects the answers in the same order. A three-stage adder tree sums the eight
+answers into 35 bits. We read each tenant's entries from 16 (misses) down to
+0, which lets a running sum produce ``misses(16)``, ``misses(15)``, down to
+``misses(0)`` as the answers arrive. ``misses(k)`` (40 bits) goes into the
+curve RAM, a ``bll_ram_1r1w`` of 136 words, one per tenant and capacity.
+Entry 17 (dropped samples) is never requested.
+
+The epoch counter in ``bll_regs`` gives the controller its boundary pulse. A
+boundary during the read-out aborts the decision, because the snapshots the
+remaining requests would see belong to the next epoch.
+
+Throughput table
+~~~~~~~~~~~~~~~~
+
+For each tenant and capacity the multiplier forms ``Ms(k) * PENALTY``, the
+adder adds ``I * CPI`` (computed once per tenant) and the result is clipped to
+56 bits. C(0) is formed last, from the full suffix sum, so a tenant's
+divisions start once its shift ``sh`` is known. Each ``thr(k)`` is then one
+division, and the 136 results (24 bits) go into the throughput RAM, also a
+``bll_ram_1r1w``.
+
+The divider keeps a 64-bit remainder register and a 32-bit quotient. It loads
+in one cycle and checks for a zero divisor or an overflowing quotient
+(``dividend[63:32] >= divisor``), which return 0xFFFFFFFF at once. Otherwise
+it produces one quotient bit a cycle for 32 cycles with a 33-bit trial
+subtraction, and takes one more cycle to hand out the result, 34 cycles in
+all. The trial subtraction is the only wide carry path in the unit and fits
+one 2.604 ns stage.
+
+Decision steps
+~~~~~~~~~~~~~~
+
+Steps 3 to 6 are scans over the throughput and curve RAMs, one word a cycle.
+The capacities g, e and s come from three passes of 17 reads per tenant. The
+thrashing test needs one multiply (the loss) and two compares per tenant and
+pass. The partitions, the expanded flags and the slot assignment work on
+registers of a few bits per tenant. The sharing estimate is the costliest
+scan. For every grant it reads, per tenant, ``misses(σ)`` and then up to 16
+further words, and compares ``G * n`` products of 40 by 5 bits.
+
+The round (up to 8 positions of 8 allocations of 5 bits), the guarantees and
+the sharing estimate are kept in flops, and so are the ``PCTL_*`` registers.
+Evaluating the round takes two divisions per tenant (speedup and reciprocal)
+and one more for the fair speedup.
+
+Updates
+~~~~~~~
+
+After a decision the update engine steps through the round. For each update
+it asks ``bll_regs`` for the configuration bus, and ``bll_regs`` grants it
+when ``COMMIT.PENDING`` is clear and no APB access is in progress. The engine
+then sends its shadow writes on consecutive cycles, two per tenant, followed
+by the GO, and drops the request. ``bll_regs`` holds PREADY low on any APB
+access that arrives during the grant. The writes go through the same path as
+APB shadow writes, so the register block's shadow mirror and every slice's
+configuration stop see them alike, and the COMMIT check and apply are
+unchanged. To decide whether an update can be skipped the engine keeps the
+words of the last update it issued.
+
+Budget
+~~~~~~
+
+Worst case is eight tenants, sixteen sharing grants and eight passes of the
+thrashing test. ``UMON_RD_LAT`` is taken as at most 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Step
+     - Cycles
+     - Count
+   * - Capture of registers and bindings
+     - 2
+     -
+   * - Read-out and curves
+     - 160
+     - 136 requests, latency, adder tree
+   * - Cycle estimates C(k)
+     - 140
+     - 136 multiply-adds, pipeline fill
+   * - Throughput
+     - 4,624
+     - 136 divisions of 34 cycles
+   * - Capacities g, e, s
+     - 408
+     - 3 x 136 reads
+   * - Thrashing test
+     - 256
+     - 8 passes x 8 tenants x 4 cycles
+   * - Partitions and expanded flags
+     - 80
+     - 8 partitions x 10 cycles
+   * - Sharing estimate
+     - 2,176
+     - 16 grants x 8 tenants x 17 reads
+   * - M and slot assignment
+     - 106
+     - 1 division, 64 compares
+   * - Speedups, reciprocals, FS, QoS
+     - 658
+     - 17 divisions, 64 reads
+   * - Result registers
+     - 2
+     -
+   * - Total
+     - 8,612
+     - 154 divisions (5,236 cycles)
+
+That leaves more than half of the 20,000-cycle target free. The decision time
+does not depend on the data except through T, the number of passes, the
+sharing grants and the early exits of the divider.
+
+
 Fixed-point formats
 -------------------
 
@@ -528,22 +661,40 @@ Fixed-point formats
    * - Miss penalty
      - 16.0
      - Cycles per miss
+   * - Summed monitor counter
+     - 35.0
+     - Exact sum over eight slices
+   * - Misses at capacity k
+     - 40.0
+     - Exact, clipped to 32 bits before the multiply
    * - Estimated cycles at capacity k
      - 48.8
-     - Instructions x base CPI + misses(k) x miss penalty
+     - Instructions x base CPI + 64 x misses(k) x miss penalty, clipped at
+       2^56 - 1
    * - Throughput at capacity k
      - 8.16
-     - Instructions over estimated cycles, truncated
+     - Instructions over estimated cycles after a common shift, truncated,
+       clipped at 0xFFFFFF
+   * - Thrashing gain, loss, slack
+     - signed 8.16
+     - Held in 32 bits, the loss is at most 7 x 0xFFFFFF
+   * - Sharing gain
+     - 40.0
+     - Hits added by a grant, compared as gain x step
    * - Speedup against baseline
      - 8.16
-     - Truncated
+     - Truncated, clipped at 0xFFFFFF, 1.0 when the baseline is 0
+   * - Reciprocal speedup
+     - 16.16
+     - Truncated, 0xFFFFFFFF for a speedup of 0 or 1/65536
    * - Fair speedup, QoS
      - 16.16, signed 16.16
      - As reported in ``PCTL_FAIR_SPEEDUP`` and ``PCTL_QOS``
 
-All divisions in the controller are done by one sequential restoring divider,
-one quotient bit a cycle, and truncates. The Python model uses the same
-formats and truncation, and its results match bit for bit.
+All divisions in the controller go through one sequential restoring divider
+(64-bit dividend, 32-bit divisor, one quotient bit a cycle, truncating). A zero
+divisor or a quotient of 2^32 or more gives 0xFFFFFFFF. The Python model uses
+the same formats and truncation, and its results match bit for bit.
 
 
 Reset and init walk
@@ -598,8 +749,9 @@ Budgets
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
    * - Controller decision
-     - under 20,000 cycles
-     - About 150 divisions of about 34 cycles, plus read-out and the loop
+     - 8,612 cycles planned
+     - 154 divisions of 34 cycles, scans one word a cycle, against a
+       target of 20,000 (see Partition controller)
    * - Clock
      - 2.604 ns
      - One SRAM access or one 32-bit add per stage

@@ -1117,7 +1117,7 @@ Map
      - ``UMON_BIND_ACTIVE[m]``
      - RO
      - Monitor binding, active
-   * - 0x00200-0x00220
+   * - 0x00200-0x003FC
      - ``PCTL_*``
      - see below
      - Partition controller (srv)
@@ -1436,6 +1436,8 @@ Partition controller
 
 These registers exist in srv only. Fixed-point values are unsigned unless
 marked signed, written as integer bits and fraction bits (8.8 has 8 of each).
+How the controller uses them is described in `Partition controller
+decisions`_.
 
 .. list-table::
    :header-rows: 1
@@ -1452,7 +1454,7 @@ marked signed, written as integer bits and fraction bits (8.8 has 8 of each).
      - ``ENABLE``
      - RW
      - 0
-     - Run a decision every ``EPOCHS`` epochs
+     - Run a decision every ``EPOCHS`` epochs and apply its schedule
    * -
      - [15:8]
      - ``EPOCHS``
@@ -1489,6 +1491,25 @@ marked signed, written as integer bits and fraction bits (8.8 has 8 of each).
      - RO
      - 0
      - A decision has completed since reset
+   * -
+     - [2]
+     - ``SHORT``
+     - RO
+     - 0
+     - The last decision found fewer than four tenants and made no schedule
+   * -
+     - [3]
+     - ``ABORTED``
+     - RO
+     - 0
+     - The last decision was abandoned because an epoch boundary came
+       during its read-out
+   * -
+     - [4]
+     - ``REJECTED``
+     - RO
+     - 0
+     - A COMMIT of the controller was rejected and its schedule stopped
    * -
      - [11:8]
      - ``TENANTS``
@@ -1530,28 +1551,78 @@ marked signed, written as integer bits and fraction bits (8.8 has 8 of each).
      - ``POSITION``
      - RO
      - 0
-     - Current epoch within the round
+     - Position of the current epoch within the round
    * -
      - [23:16]
      - ``EXPANDED``
      - RO
      - 0
      - Expanded tenants, one bit per monitor
+   * -
+     - [31:24]
+     - ``THRASHING``
+     - RO
+     - 0
+     - Tenants that passed the thrashing test, one bit per monitor
    * - ``PCTL_CYCLES`` (0x00220)
      - [31:0]
      - ``CYCLES``
      - RO
      - 0
-     - Cycles taken by the last decision
+     - Cycles taken by the last completed decision
+   * - ``PCTL_TENANT[m]`` (0x00240 + 4m)
+     - [4:0]
+     - ``GUARANTEE``
+     - RO
+     - 0
+     - Guarantee capacity of the tenant of monitor ``m``, sixteenths
+   * -
+     - [12:8]
+     - ``EXPAND``
+     - RO
+     - 0
+     - Expand capacity, sixteenths
+   * -
+     - [20:16]
+     - ``SHRINK``
+     - RO
+     - 0
+     - Shrink capacity, sixteenths
+   * -
+     - [24]
+     - ``TENANT``
+     - RO
+     - 0
+     - Monitor ``m`` was a tenant in the last decision
+   * -
+     - [25]
+     - ``SUPPLIER``
+     - RO
+     - 0
+     - The tenant is a supplier
+   * - ``PCTL_ALLOC[q][m]`` (0x00300 + 0x20q + 4m)
+     - [4:0]
+     - ``SIXTEENTHS``
+     - RO
+     - 0
+     - Capacity of the tenant of monitor ``m`` at round position ``q``
+   * -
+     - [8]
+     - ``SHARING``
+     - RO
+     - 0
+     - Position ``q`` is an unconstrained sharing epoch, and ``SIXTEENTHS``
+       holds the sharing estimate
 
-The fair speedup of a schedule is the tenant count divided by the sum over
-tenants of baseline throughput over scheduled throughput. QoS is the sum over
-tenants of min(0, scheduled throughput over baseline throughput - 1). The
-baseline is the equal share of the cache.
+Every RO field above is written when a decision completes, all in the same
+cycle, except ``BUSY``, ``ABORTED``, ``REJECTED`` and ``POSITION``, which
+follow events as described in `Partition controller decisions`_. Fields of
+monitors that are not tenants and of positions at or beyond ``N`` read 0. A
+decision with ``SHORT`` set clears ``PCTL_TENANT``, ``PCTL_ALLOC``,
+``PCTL_SCHEDULE``, ``PCTL_FAIR_SPEEDUP`` and ``PCTL_QOS``.
 
-In this release the controller is not built. Its registers are reserved for
-the controller, read 0 and ignore writes, and ``IRQ_STATUS.PCTL_DONE`` stays
-0.
+The controller registers reset to the values in the table. ``q`` runs from 0
+to 7 and ``m`` from 0 to 7.
 
 Retired instructions
 ~~~~~~~~~~~~~~~~~~~~
@@ -1773,6 +1844,431 @@ edge a record with a PARTID of 16 or more is dropped. The sideband is ignored
 during reset.
 
 
+Partition controller decisions
+------------------------------
+
+In srv the partition controller turns the monitors' miss curves into a
+schedule of way partitions and applies it through the same shadow registers
+and COMMIT that software uses. We follow the cooperative scheme of the paper
+"Cooperative Cache Partitioning for Chip Multiprocessors" (its thrashing test,
+guaranteed partitions, time-sharing of several unfair partitions, and M-of-N
+weighting against LRU-style sharing). Capacity is handled in sixteenths of the
+cache. With 16 ways in every slice, k sixteenths are k ways in every slice, or
+16,384 lines. A decision runs in seven steps, and every value it computes is
+an integer or a fixed-point number defined below, so the transaction-level
+model reproduces it bit for bit. All divisions truncate.
+
+When a decision runs
+~~~~~~~~~~~~~~~~~~~~
+
+The controller counts epoch boundaries while ``PCTL_CTRL.ENABLE`` is set. A
+write that sets ``ENABLE`` from 0 clears the count. At the boundary where the
+count reaches ``EPOCHS`` (0 acts as 1), the count restarts from 0 and a
+decision starts in the next cycle. ``BUSY`` is set from that cycle until the
+decision completes. A decision boundary that arrives while a decision is still
+running is ignored. With the reset values, a decision starts at every 16th
+boundary after ``ENABLE`` is set.
+
+A decision reads the monitor snapshots and ``INST_COUNT`` of the epoch that
+just ended. It samples ``INST_COUNT``, ``PCTL_MARGIN``, ``PCTL_BASE_CPI``,
+``PCTL_MISS_PENALTY``, ``UMON_BIND_ACTIVE`` and the ``WEIGHT`` fields of
+``PART_ACTIVE`` in its first cycle, and later writes to them do not affect
+it. The monitors' shadow tags model a private 16-way cache of the sampled
+sets, so the curves do not depend on the partition in force while they were
+taken.
+
+The read-out (step 1) ends within 200 cycles. If another epoch boundary occurs
+before it ends, the snapshots have changed under it, so the decision is
+abandoned. ``BUSY`` clears, ``ABORTED`` is set and nothing else changes. A
+decision that completes clears ``ABORTED``. Decisions therefore need
+``EPOCH_LEN`` of at least 256.
+
+Clearing ``ENABLE`` abandons a running decision without any register change
+other than ``BUSY``. An update already under way (see `Configuration
+updates`_) still issues its GO, and no later update is started.
+
+Tenants
+~~~~~~~
+
+Every monitor whose ``UMON_BIND_ACTIVE`` has ``ENABLE`` set contributes a
+tenant, the PARTID it watches. When several enabled monitors watch one PARTID,
+only the lowest-numbered of them is a tenant and the others are ignored by the
+controller. Tenants are numbered t = 0 to T - 1 in ascending monitor order,
+and that order is used for every tie-break and for the circular order below.
+
+With T of 4 to 8 the decision runs as described. With fewer than four tenants
+the decision completes at once without a schedule. ``SHORT`` is set,
+``TENANTS`` reads T, the result registers read 0, ``IRQ_STATUS.PCTL_DONE`` is
+set, any schedule in force is stopped and the active configuration stays as it
+is. More than eight tenants cannot occur.
+
+Step 1: inputs
+~~~~~~~~~~~~~~
+
+For each tenant the controller reads entries 0 to 16 of its monitor over the
+monitor read-out bus and adds up the answers of all eight slices without loss
+(35 bits). ``H[d]`` is the sum of the hit counters at stack position d (entry
+d, d = 0 to 15) and ``Hm`` the sum of the miss counters (entry 16). The dropped
+count (entry 17) is not used. A hit at position d would also have been a hit
+with d + 1 ways, so with k sixteenths of the cache the tenant would have missed
+
+``misses(k) = Hm + H[k] + H[k+1] + ... + H[15]``, k = 0 to 16
+
+which is exact in 40 bits, with ``misses(16) = Hm``. The monitors sample 32 of
+the 2048 sets of a slice, so the controller multiplies sampled misses by 64.
+``I`` is ``INST_COUNT`` of the tenant's PARTID (32 bits), and ``W`` its
+``WEIGHT``, with 0 taken as 1.
+
+Step 2: throughput at each capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We use one division function throughout. ``DIV(a, b)`` takes a dividend below
+2^64 and a divisor below 2^32 and returns ``floor(a / b)`` in 32 bits. It
+returns 0xFFFFFFFF when b is 0 or when ``a >> 32`` is at least b (the quotient
+would not fit). For each tenant and each k from 0 to 16:
+
+* ``Ms(k) = min(misses(k), 2^32 - 1)``
+* ``C(k) = min(2^56 - 1, I * CPI + Ms(k) * PENALTY * 2^14)``, the estimated
+  cycles in 48.8. The factor 2^14 is the sampling factor 64 times 2^8 for the
+  fraction. ``CPI`` is ``PCTL_BASE_CPI`` (8.8), ``PENALTY`` is
+  ``PCTL_MISS_PENALTY``.
+* ``sh = max(0, bitlen(C(0)) - 32)``, where ``bitlen(0)`` is 0. C(0) is the
+  largest of the C(k), so the shift brings every divisor into 32 bits.
+* ``thr(k) = min(0xFFFFFF, DIV((I * 2^24) >> sh, C(k) >> sh))``, the
+  throughput in instructions per cycle, 8.16.
+
+Because misses(k) never grows with k, ``thr`` does not fall as k grows.
+Where ``C(k) >> sh`` is 0 the division returns 0xFFFFFFFF and ``thr(k)`` is
+0xFFFFFF. A tenant with no instructions therefore has ``thr(k)`` = 0 wherever
+it misses.
+
+Step 3: baseline and capacities
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equal share is ``E = floor(16 / T)`` (4, 3, 2, 2, 2 for T = 4 to 8), and
+``B = thr(E)`` is the tenant's baseline throughput. Each tenant gets three
+capacities in sixteenths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Capacity
+     - Definition
+   * - Guarantee ``g``
+     - Least k in 0..16 with ``thr(k) >= B``. It is at most E.
+   * - Expand ``e``
+     - Least k in 0..16 with ``thr(k) = thr(16)``, the least capacity with the
+       best throughput. It is at least g.
+   * - Shrink ``s``
+     - Least k in 0..E with ``thr(e) + thr(k) >= 2 * B``, the least capacity
+       that, alternated one to one with e, averages at least the baseline. It
+       is at most g.
+
+A tenant with ``e = g`` is a supplier. A supplier keeps its guarantee in
+every partition, since more capacity does not help it.
+
+Step 4: thrashing test
+~~~~~~~~~~~~~~~~~~~~~~
+
+The candidate set X starts as all tenants that are not suppliers, and the
+fixed set F holds the suppliers. The test runs in passes. A pass tests every
+member of X against X and F as they stood at the start of the pass, so the
+order of the tests does not matter. For tenant i in X, with ``P = |X|``:
+
+* ``avail = 16 - (sum of g over F) - (sum of s over X without i)``, the
+  capacity i would have in its own partition. It is at least E.
+* ``x = min(e, avail)``
+* ``gain = thr(x) - B`` and ``loss = (P - 1) * (B - thr(s))``, signed.
+* ``slack = (MARGIN * B) >> 16``, with ``MARGIN`` from ``PCTL_MARGIN``.
+* i passes when ``gain > loss + slack``.
+
+The speedup that i gains in its own partition must outweigh what it loses in
+the P - 1 partitions of the others, plus the margin. At the end of the pass
+every tenant that failed leaves X and joins F, with its guarantee. Passes
+repeat until a pass has no failure or X is empty. There are at most eight
+passes. The tenants left in X are the thrashing tenants, reported in
+``PCTL_SCHEDULE.THRASHING``.
+
+Step 5: partitions
+~~~~~~~~~~~~~~~~~~
+
+One partition is built for each thrashing tenant u, in ascending tenant order,
+so there are ``P = |X|`` partitions. A partition gives every tenant in F its
+g and every tenant in X its s. The spare capacity ``16 - sum`` is then handed
+out in circular tenant order starting at u (u, u + 1, ..., T - 1, 0, ..., u -
+1). Each tenant j in turn takes ``min(spare, max(0, e_j - a_j))``, enough to
+reach its expand capacity if the spare allows, and the spare shrinks by that
+amount. Whatever is left after the round goes to u. Every partition therefore
+sums to 16, and u receives x from step 4.
+
+A tenant is expanded when it is thrashing, or when it is not a supplier and
+reaches its e in at least one partition. ``PCTL_SCHEDULE.EXPANDED`` shows the
+expanded tenants.
+
+Step 6: schedule
+~~~~~~~~~~~~~~~~
+
+The schedule is a round of N epochs, repeated. The first M positions hold
+partitions and the rest are unconstrained sharing epochs. With ``Mw`` the sum
+of W over the expanded tenants and ``Nw`` the sum of W over all tenants:
+
+* With P = 0, or when the rounding below gives M = 0, the round is one
+  sharing epoch (M = 0, N = 1).
+* Otherwise N = T and ``M = DIV(2 * T * Mw + Nw, 2 * Nw)``, which is
+  ``T * Mw / Nw`` rounded half up. With equal weights M is the number of
+  expanded tenants.
+
+The M partitioned positions are assigned to partitions one at a time, in
+position order, by the highest-quotient rule. Position q takes the partition
+p with the largest ``W_u(p) / (r_p + 1)``, where ``r_p`` counts the positions
+p already holds and ``W_u(p)`` is the weight of its thrashing tenant. Partition a beats partition b when
+``W_u(a) * (r_b + 1) > W_u(b) * (r_a + 1)``, so no division is needed, and a
+tie goes to the lower partition. With equal weights the
+partitions take turns in tenant order. A partition can get no position when M
+is smaller than P.
+
+In a sharing epoch every tenant keeps its guarantee g and the ceilings are
+open. For the estimates the controller needs the capacity each tenant would
+then hold, and we model LRU-style sharing from the curves. The sharing
+estimate ``σ`` starts at g for every tenant, and the spare ``16 - sum of g``
+is handed out in grants. For a grant, every tenant j with ``σ_j < 16`` and
+every step n from 1 to ``min(16 - σ_j, spare)`` is a candidate with gain
+``G = misses(σ_j) - misses(σ_j + n)``, the hits those n sixteenths would add.
+The candidate with the largest ``G / n`` wins (compare ``G_a * n_b`` with
+``G_b * n_a``). Ties go to the lower tenant and then to the smaller step. The
+winner's ``σ_j`` grows by n and the spare shrinks by n, until the spare is 0.
+The estimate depends only on the curves, never on steps 4 to 6.
+
+Step 7: fair speedup and QoS
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A schedule is a sequence of L epochs, each with an allocation ``a`` in
+sixteenths per tenant. A sharing epoch has ``a = σ``. For each tenant:
+
+* ``S = sum over the L epochs of thr(a)`` (below 2^28)
+* ``u = 0x10000`` when B is 0, otherwise
+  ``u = min(0xFFFFFF, DIV(S * 2^16, L * B))``, the speedup over the equal
+  share in 8.16
+* ``r = DIV(2^32, u)``, the reciprocal in 16.16
+
+and then, over the tenants:
+
+* ``R = min(2^32 - 1, sum of r)``
+* ``FS = DIV(T * 2^32, R)``, the harmonic mean of the speedups in 16.16
+* ``QoS = sum of min(0, u - 0x10000)``, the summed slowdown in signed 16.16,
+  never below -8.0
+
+The controller evaluates its own round (L = N) this way and writes ``FS`` to
+``PCTL_FAIR_SPEEDUP`` and ``QoS`` to ``PCTL_QOS`` as a two's complement word.
+An equal-share static partition gives FS = 0x00010000 and QoS = 0.
+
+When the decision completes, the controller writes all its result registers
+in one cycle, increments ``DECISIONS``, sets ``VALID``, clears ``BUSY`` and
+sets ``IRQ_STATUS.PCTL_DONE``. ``PCTL_CYCLES`` holds the number of cycles from
+the boundary that started the decision to the cycle in which
+``IRQ_STATUS.PCTL_DONE`` is set.
+
+Configuration updates
+~~~~~~~~~~~~~~~~~~~~~
+
+The controller applies the round epoch by epoch. For each position it writes
+two words per tenant to the shadow ``PART_CFG`` of the tenant's PARTID, in
+ascending tenant order, ``GUARANTEE`` before ``CEILING``, and then writes
+``COMMIT.GO``. This sequence is an update. An update touches no other field
+and no other PARTID. The shadow of non-tenant PARTIDs stays as software left
+it, so software must leave their guarantees at 0 for the controller's
+COMMITs to pass the guarantee-sum check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Position
+     - ``GUARANTEE.LINES``
+     - ``CEILING.LINES``
+   * - Partition epoch
+     - ``a * 16384``
+     - ``a * 16384``
+   * - Sharing epoch
+     - ``g * 16384``
+     - 262144
+
+The first update of a new schedule is for position 0 and starts once the
+decision has completed. It is applied, under the usual COMMIT rules, at the
+first epoch boundary after its check, and from that boundary ``POSITION``
+reads 0. ``POSITION`` then advances by one at every boundary and wraps at N.
+In the cycle after each boundary the controller starts the update for the next
+position, unless that position's words equal those of the last update it
+issued, in which case nothing is written. An update that cannot start before
+the following boundary is dropped in favour of the next one. With epochs of at
+least 256 cycles and no software COMMIT pending, the allocation of position q
+is in force during every epoch in which ``POSITION`` reads q. A new decision
+does not disturb the running schedule until it completes, and then its
+position-0 update replaces the next update of the old schedule.
+
+An update starts only when ``COMMIT.PENDING`` is clear and no APB access is in
+progress. Its words and its GO reach the configuration bus in consecutive
+cycles (at most 17 cycles), and an APB access that arrives meanwhile waits
+with PREADY low until the GO has been issued. No APB access is therefore ever
+interleaved with an update. The controller's GO clears and sets the
+``COMMIT`` status fields as a software GO does.
+
+If a controller COMMIT is rejected, ``REJECTED`` in ``PCTL_STATUS`` is set,
+``IRQ_STATUS.COMMIT_REJ`` is set as for any rejection, the schedule stops and
+no further update is issued until the next decision completes. The next
+completed decision clears ``REJECTED``.
+
+Software access while enabled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ENABLE`` is set, the controller owns the ``GUARANTEE`` and ``CEILING``
+words of every PARTID that an enabled monitor in ``UMON_BIND_ACTIVE``
+watches. A software write to one of them gets PSLVERR and is dropped, even
+when its strobes cover no bits of the field. Software can write every other
+word of ``PART_CFG`` and every word of the other PARTIDs, and can write GO.
+A software GO commits the whole shadow, including the controller's last
+words, and while it is pending the controller waits. A software GO that comes
+while a controller COMMIT is pending is ignored, as any second GO is.
+
+Ownership follows the active bindings at the time of the write. A schedule
+keeps writing the PARTIDs of its own decision even when the bindings have
+changed since, until the next decision completes.
+
+Reference for the quality target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller quality target compares the controller's round with the best
+schedule of a search that the model runs on the same curves, instruction
+counts, weights and registers. Both are scored by the step 7 formulas with
+the same ``thr``, B and ``σ``, so sharing epochs are estimated by the
+curve-based sharing estimate in both. The search space contains:
+
+* Every allocation ``a`` of the 16 sixteenths among the T tenants (each
+  ``a_t`` from 0 to 16, summing to 16), held for M epochs of a round of N
+  followed by N - M sharing epochs, for every 1 <= N <= 8 and 0 <= M <= N.
+  M = N gives every static partition, and M = 0 gives pure sharing. With
+  T = 8 there are 245,157 allocations.
+* Every round that steps 5 and 6 produce when step 4's result X is replaced
+  by any subset of the non-suppliers (the other non-suppliers joining F with
+  their guarantee). The controller's own round is one of them.
+
+Rounds that rotate several partitions outside this family are not searched,
+because their number grows as a power of the allocation count. The best fair
+speedup ``FS_best`` is the largest ``FS`` in the space, without a QoS
+condition. A mix meets the fair-speedup figure when
+``100 * PCTL_FAIR_SPEEDUP >= 95 * FS_best`` and the QoS figure when
+``20 * QoS >= -65536`` (QoS as a signed value, no worse than -0.05).
+
+Worked example
+~~~~~~~~~~~~~~
+
+Four tenants run with the reset registers (CPI 1.0, penalty 200, margin 0.05)
+and weight 1, so E = 4. Their summed snapshots and instruction counts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 46 24
+
+   * - t
+     - I
+     - Hits
+     - Hm
+   * - 0
+     - 4,000,000
+     - 4000 at d = 0, 2000 at d = 1
+     - 500
+   * - 1
+     - 3,000,000
+     - 600 at each d = 0 to 7
+     - 800
+   * - 2
+     - 2,000,000
+     - 1000 at d = 0, 2500 at each d = 8 to 11
+     - 400
+   * - 3
+     - 2,500,000
+     - 2000 at each d = 6 to 9
+     - 600
+
+For tenant 2, C(0) = 2,000,000 * 256 + 11,400 * 200 * 2^14 = 37,867,520,000,
+which has 36 bits, so sh = 4. Its throughput is 0x376 at k = 0, 0x3CA from
+k = 1 to 8 (the hits at d = 0 are caught), then 0x4F7, 0x732 and 0xD16, and
+0x47E8 from k = 12 on. So B = 0x3CA, g = 1, e = 12 and s = 0. The step 3
+results are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - t
+     - B
+     - g
+     - e
+     - s
+     - Supplier
+   * - 0
+     - 0x6276
+     - 2
+     - 2
+     - 2
+     - yes
+   * - 1
+     - 0x1178
+     - 4
+     - 8
+     - 0
+     - no
+   * - 2
+     - 0x3CA
+     - 1
+     - 12
+     - 0
+     - no
+   * - 3
+     - 0x5AF
+     - 0
+     - 10
+     - 0
+     - no
+
+In the first pass X = {1, 2, 3} and P = 3. Each avail is 16 - 2 - 0 - 0 = 14.
+Tenant 1 has x = 8, gain 10,377, loss 2 * (0x1178 - 0xA48) = 3,680 and slack
+223, and passes. Tenant 2 (x = 12, gain 17,438, loss 168, slack 48) and
+tenant 3 (x = 10, gain 14,639, loss 0, slack 72) pass too, so the set is
+stable after one pass. The partitions start from (2, 0, 0, 0) with a spare of
+14:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Partition of
+     - Hand-out order
+     - Allocation (t0, t1, t2, t3)
+   * - Tenant 1
+     - t1 takes 8, t2 takes 6, t3 and t0 nothing left
+     - (2, 8, 6, 0)
+   * - Tenant 2
+     - t2 takes 12, t3 takes 2
+     - (2, 0, 12, 2)
+   * - Tenant 3
+     - t3 takes 10, t0 nothing, t1 takes 4
+     - (2, 4, 0, 10)
+
+Tenants 1, 2 and 3 are expanded, so M = DIV(2 * 4 * 3 + 4, 8) = 3 and N = 4.
+The sharing estimate starts from g = (2, 4, 1, 0) with a spare of 9. The best
+gain per sixteenth is tenant 3 taking 9 (6000 hits, 666 a sixteenth), ahead
+of tenant 1 taking 4 (2400 hits, 600 a sixteenth) and tenant 2 taking 9 (5000
+hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The round is (2, 8, 6, 0),
+(2, 0, 12, 2), (2, 4, 0, 10) and ``σ``. The speedups are 0x10000, 0x17A2C,
+0x57901 and 0x40D53, so ``PCTL_FAIR_SPEEDUP`` reads 0x0001E621 (about 1.90)
+and ``PCTL_QOS`` reads 0. In the first epoch of the round the controller
+writes ``GUARANTEE`` = ``CEILING`` = 131072 lines for the PARTID of tenant 1,
+and in the sharing epoch it writes a guarantee of 16384 lines and a ceiling of
+262144 lines for the PARTID of tenant 2.
+
+
 Targets
 -------
 
@@ -1841,8 +2337,6 @@ known issues document lists them with the reason.
      - Quota views come from the local count scaled by ``NUM_SLICES``
    * - Utility monitors
      - Bindings are stored and committed, and snapshots read 0
-   * - Partition controller
-     - Its registers read 0 and ignore writes
    * - Stash
      - The stash hint is ignored, stash counters read 0
    * - Maintenance and scrubber

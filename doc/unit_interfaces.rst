@@ -274,3 +274,54 @@ is the 72-bit codeword {check[7:0], data[63:0]}.
    * - tag
      - ``g_slice[i].u_slice.u_tagpipe.g_bank[b].u_tag_ram.g_flops.mem``
      - row set[SET_W-1:2], way w at [w*38 +: 38]
+
+Partition controller
+~~~~~~~~~~~~~~~~~~~~
+
+``bll_pctl`` is wired in ``rtl/core/bll_top.v`` (srv only). Its register
+port, its update port and its inputs come from ``bll_regs``, and its read-out
+bus goes to every slice's ``bll_umon``.
+
+=================== ==== ===================== ============================================
+port                dir  width                 meaning
+=================== ==== ===================== ============================================
+pctl_reg_valid      in   1                     APB access to 0x00200-0x003FC, one pulse
+pctl_reg_write      in   1                     the access is a write
+pctl_reg_addr       in   8                     word address, APB address bits [9:2]
+pctl_reg_wdata      in   32                    write data
+pctl_reg_strb       in   4                     write strobes
+pctl_reg_rdata      out  32                    read data, registered, in the next cycle
+pctl_reg_err        out  1                     with the data: address not in the map, or a
+                                               write to an RO register (PSLVERR)
+epoch_boundary      in   1                     the epoch counter's boundary pulse
+inst_count          in   NUM_PARTIDS x 32      ``INST_COUNT`` of every PARTID
+part_weight         in   NUM_PARTIDS x 8       active ``WEIGHT`` of every PARTID
+umon_bind_active    in   8 x 6                 ``{ENABLE, PARTID}`` of each active binding
+umon_rd_valid       out  1                     read-out request
+umon_rd_monitor     out  3                     monitor to read
+umon_rd_entry       out  5                     0-15 hits at a position, 16 misses, 17 dropped
+umon_rd_data        in   NUM_SLICES x 32       every slice's answer, ``UMON_RD_LAT`` cycles
+                                               after the request
+upd_req             out  1                     the update engine wants the configuration bus
+upd_grant           in   1                     level, the bus is the controller's from the
+                                               next cycle until ``upd_req`` falls
+upd_wr_valid        out  1                     shadow write of a full word
+upd_wr_addr         out  ``BLL_APB_ADDR_W``    APB address of a ``GUARANTEE`` or ``CEILING``
+upd_wr_data         out  32                    the word
+upd_go              out  1                     GO of the update, ``upd_req`` falls with it
+commit_pending      in   1                     ``COMMIT.PENDING``
+commit_rejected     in   1                     ``COMMIT.REJECTED``
+cfg_apply           in   1                     the apply pulse of an accepted COMMIT
+pctl_enable         out  1                     ``PCTL_CTRL.ENABLE``
+pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DONE``
+=================== ==== ===================== ============================================
+
+``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
+no APB access is in progress, and keeps it until ``upd_go``. It forwards
+``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
+as it would an APB write. The controller issues its words on
+consecutive cycles after the grant. A controller GO is known to be applied at
+the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
+``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software
+writes to the owned ``GUARANTEE`` and ``CEILING`` words. ``UMON_RD_LAT`` is
+set by the monitors in ``bll_defs.vh``.
