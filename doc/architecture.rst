@@ -564,8 +564,10 @@ further words, and compares ``G * n`` products of 40 by 5 bits.
 
 The round (up to 8 positions of 8 allocations of 5 bits), the guarantees and
 the sharing estimate are kept in flops, and so are the ``PCTL_*`` registers.
-Evaluating the round takes two divisions per tenant (speedup and reciprocal)
-and one more for the fair speedup.
+Scoring a candidate round takes two divisions per tenant (speedup and
+reciprocal) and one more for the fair speedup. There are at most ten
+candidates, because the primary round has M of at least 1 whenever the
+lengthened rounds exist.
 
 Updates
 ~~~~~~~
@@ -621,17 +623,17 @@ thrashing test. ``UMON_RD_LAT`` is taken as at most 8.
    * - M and slot assignment
      - 106
      - 1 division, 64 compares
-   * - Speedups, reciprocals, FS, QoS
-     - 658
-     - 17 divisions, 64 reads
+      * - Scoring up to ten candidate rounds
+     - 6,500
+     - 170 divisions, 640 reads, compares
    * - Result registers
      - 2
      -
-   * - Total
-     - 8,612
-     - 154 divisions (5,236 cycles)
+      * - Total
+     - 14,454
+     - 307 divisions (10,438 cycles)
 
-That leaves more than half of the 20,000-cycle target free. The decision time
+That leaves more than 5,500 cycles of the 20,000-cycle target free. The decision time
 does not depend on the data except through T, the number of passes, the
 sharing grants and the early exits of the divider.
 
@@ -748,9 +750,9 @@ Budgets
    * - Quota overshoot
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
-   * - Controller decision
-     - 8,612 cycles planned
-     - 154 divisions of 34 cycles, scans one word a cycle, against a
+      * - Controller decision
+     - 14,454 cycles planned
+     - 307 divisions of 34 cycles, scans one word a cycle, against a
        target of 20,000 (see Partition controller)
    * - Clock
      - 2.604 ns

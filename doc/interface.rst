@@ -1564,12 +1564,18 @@ decisions`_.
      - RO
      - 0
      - Tenants that passed the thrashing test, one bit per monitor
-   * - ``PCTL_CYCLES`` (0x00220)
+      * - ``PCTL_CYCLES`` (0x00220)
      - [31:0]
      - ``CYCLES``
      - RO
      - 0
      - Cycles taken by the last completed decision
+   * - ``PCTL_QOS_LIMIT`` (0x00224)
+     - [15:0]
+     - ``LIMIT``
+     - RW
+     - 0x0CCC
+     - Largest slowdown a chosen round may show, 0.16 (0.05)
    * - ``PCTL_TENANT[m]`` (0x00240 + 4m)
      - [4:0]
      - ``GUARANTEE``
@@ -1871,9 +1877,9 @@ boundary after ``ENABLE`` is set.
 
 A decision reads the monitor snapshots and ``INST_COUNT`` of the epoch that
 just ended. It samples ``INST_COUNT``, ``PCTL_MARGIN``, ``PCTL_BASE_CPI``,
-``PCTL_MISS_PENALTY``, ``UMON_BIND_ACTIVE`` and the ``WEIGHT`` fields of
-``PART_ACTIVE`` in its first cycle, and later writes to them do not affect
-it. The monitors' shadow tags model a private 16-way cache of the sampled
+``PCTL_MISS_PENALTY``, ``PCTL_QOS_LIMIT``, ``UMON_BIND_ACTIVE`` and the
+``WEIGHT`` fields of ``PART_ACTIVE`` in its first cycle, and later writes to
+them do not affect it. The monitors' shadow tags model a private 16-way cache of the sampled
 sets, so the curves do not depend on the partition in force while they were
 taken.
 
@@ -2010,7 +2016,9 @@ Step 6: schedule
 ~~~~~~~~~~~~~~~~
 
 The schedule is a round of N epochs, repeated. The first M positions hold
-partitions and the rest are unconstrained sharing epochs. With ``Mw`` the sum
+partitions and the rest are unconstrained sharing epochs. Step 6 builds the primary round. Step 7 may
+replace it by the same partitions with another number of sharing epochs, or
+by sharing alone. With ``Mw`` the sum
 of W over the expanded tenants and ``Nw`` the sum of W over all tenants:
 
 * With P = 0, or when the rounding below gives M = 0, the round is one
@@ -2059,9 +2067,21 @@ and then, over the tenants:
 * ``QoS = sum of min(0, u - 0x10000)``, the summed slowdown in signed 16.16,
   never below -8.0
 
-The controller evaluates its own round (L = N) this way and writes ``FS`` to
-``PCTL_FAIR_SPEEDUP`` and ``QoS`` to ``PCTL_QOS`` as a two's complement word.
 An equal-share static partition gives FS = 0x00010000 and QoS = 0.
+
+The controller scores these candidate rounds, in this order:
+
+1. the primary round of step 6,
+2. one sharing epoch alone (M = 0, N = 1),
+3. when the primary round has M > 0, its M partitioned positions followed by S
+   sharing epochs, for S = 0 to 8 - M in ascending order (N = M + S).
+
+It keeps the first candidate with the largest FS among those with
+``QoS >= -LIMIT`` (``PCTL_QOS_LIMIT``), and the primary round when none
+qualifies. The chosen round is the schedule. Its M and N go to
+``PCTL_SCHEDULE``, its positions to ``PCTL_ALLOC``, its FS to
+``PCTL_FAIR_SPEEDUP`` and its QoS to ``PCTL_QOS`` as a two's complement
+word. The default limit of 0x0CCC is the -0.05 of the quality target.
 
 When the decision completes, the controller writes all its result registers
 in one cycle, increments ``DECISIONS``, sets ``VALID``, clears ``BUSY`` and
@@ -2149,16 +2169,20 @@ curve-based sharing estimate in both. The search space contains:
   followed by N - M sharing epochs, for every 1 <= N <= 8 and 0 <= M <= N.
   M = N gives every static partition, and M = 0 gives pure sharing. With
   T = 8 there are 245,157 allocations.
-* Every round that steps 5 and 6 produce when step 4's result X is replaced
-  by any subset of the non-suppliers (the other non-suppliers joining F with
-  their guarantee). The controller's own round is one of them.
+* Every candidate round of step 7, built by steps 5 to 7 when step 4's result
+  X is replaced by any subset of the non-suppliers (the other non-suppliers
+  joining F with their guarantee). The controller's chosen round is one of
+  them.
 
 Rounds that rotate several partitions outside this family are not searched,
-because their number grows as a power of the allocation count. The best fair
-speedup ``FS_best`` is the largest ``FS`` in the space, without a QoS
-condition. A mix meets the fair-speedup figure when
-``100 * PCTL_FAIR_SPEEDUP >= 95 * FS_best`` and the QoS figure when
-``20 * QoS >= -65536`` (QoS as a signed value, no worse than -0.05).
+because their number grows as a power of the allocation count. A schedule meets the QoS figure when ``20 * QoS >= -65536`` (QoS as a
+signed value, no worse than -0.05). The best fair speedup ``FS_best`` is the
+largest ``FS`` among the schedules of the space that meet the QoS figure,
+because the controller is held to that figure too. Pure sharing always meets
+it, since every tenant keeps at least its guarantee. A mix meets the
+fair-speedup figure when ``100 * PCTL_FAIR_SPEEDUP >= 95 * FS_best``, and the
+QoS figure when ``PCTL_QOS`` meets it. The model also reports the largest FS
+of the space without the QoS condition, for information only.
 
 Worked example
 ~~~~~~~~~~~~~~
@@ -2260,13 +2284,16 @@ Tenants 1, 2 and 3 are expanded, so M = DIV(2 * 4 * 3 + 4, 8) = 3 and N = 4.
 The sharing estimate starts from g = (2, 4, 1, 0) with a spare of 9. The best
 gain per sixteenth is tenant 3 taking 9 (6000 hits, 666 a sixteenth), ahead
 of tenant 1 taking 4 (2400 hits, 600 a sixteenth) and tenant 2 taking 9 (5000
-hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The round is (2, 8, 6, 0),
-(2, 0, 12, 2), (2, 4, 0, 10) and ``σ``. The speedups are 0x10000, 0x17A2C,
-0x57901 and 0x40D53, so ``PCTL_FAIR_SPEEDUP`` reads 0x0001E621 (about 1.90)
-and ``PCTL_QOS`` reads 0. In the first epoch of the round the controller
-writes ``GUARANTEE`` = ``CEILING`` = 131072 lines for the PARTID of tenant 1,
-and in the sharing epoch it writes a guarantee of 16384 lines and a ceiling of
-262144 lines for the PARTID of tenant 2.
+hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The primary round is (2, 8, 6, 0), (2, 0, 12, 2), (2, 4, 0, 10) and ``σ``.
+Its speedups are 0x10000, 0x17A2C, 0x57901 and 0x40D53, which gives FS =
+0x1E621 (about 1.90) and QoS = 0. Sharing alone scores 0x134A4. The three
+partitions without a sharing epoch (S = 0) score 0x20407 (about 2.02) with
+speedups 0x10000, 0x1A2E6, 0x6F6AC and 0x45A8D, and every longer round
+scores less. So the schedule is M = 3, N = 3, ``PCTL_FAIR_SPEEDUP`` reads
+0x00020407 and ``PCTL_QOS`` reads 0. In the epoch at position 0 the PARTID of
+tenant 1 has ``GUARANTEE`` = ``CEILING`` = 131072 lines. Had the round kept
+its sharing epoch, that epoch would give the PARTID of tenant 2 a guarantee of
+16384 lines and a ceiling of 262144 lines.
 
 
 Targets
