@@ -508,12 +508,12 @@ Partition controller
 
 ``bll_pctl`` sits at the top of srv next to ``bll_regs``. It is a sequencer
 around one datapath: a summing tree for the slices' monitor answers, a
-three-stage 32 by 16 multiplier, a 64-bit adder split into two 32-bit stages,
-a 64 by 32 restoring divider and a handful of comparators. Every step of a decision reuses them in turn, and the budget
-below is met with one operation a cycle. The arithmetic itself (formats,
-rounding, saturation and tie-breaks) is defined in the interface document,
-Partition controller decisions, and the model follows that text, not this
-section.
+three-stage 32 by 16 multiplier, a 64-bit adder split into two 32-bit stages, a
+64 by 32 restoring divider and a handful of comparators. Every step of a
+decision reuses them in turn, and the budget below is met with one operation a
+cycle. The arithmetic itself (formats, rounding, saturation and tie-breaks) is
+defined in the interface document, Partition controller decisions, and the
+model follows that text, not this section.
 
 Read-out
 ~~~~~~~~
@@ -623,19 +623,19 @@ thrashing test. ``UMON_RD_LAT`` is taken as at most 8.
    * - M and slot assignment
      - 106
      - 1 division, 64 compares
-      * - Scoring up to ten candidate rounds
+   * - Scoring up to ten candidate rounds
      - 6,500
      - 170 divisions, 640 reads, compares
    * - Result registers
      - 2
      -
-      * - Total
+   * - Total
      - 14,454
      - 307 divisions (10,438 cycles)
 
-That leaves more than 5,500 cycles of the 20,000-cycle target free. The decision time
-does not depend on the data except through T, the number of passes, the
-sharing grants and the early exits of the divider.
+That leaves more than 5,500 cycles of the 20,000-cycle target free. The
+decision time does not depend on the data except through T, the number of
+passes, the sharing grants and the early exits of the divider.
 
 
 Fixed-point formats
@@ -750,7 +750,7 @@ Budgets
    * - Quota overshoot
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
-      * - Controller decision
+   * - Controller decision
      - 14,454 cycles planned
      - 307 divisions of 34 cycles, scans one word a cycle, against a
        target of 20,000 (see Partition controller)

@@ -1564,7 +1564,7 @@ decisions`_.
      - RO
      - 0
      - Tenants that passed the thrashing test, one bit per monitor
-      * - ``PCTL_CYCLES`` (0x00220)
+   * - ``PCTL_CYCLES`` (0x00220)
      - [31:0]
      - ``CYCLES``
      - RO
@@ -1879,9 +1879,9 @@ A decision reads the monitor snapshots and ``INST_COUNT`` of the epoch that
 just ended. It samples ``INST_COUNT``, ``PCTL_MARGIN``, ``PCTL_BASE_CPI``,
 ``PCTL_MISS_PENALTY``, ``PCTL_QOS_LIMIT``, ``UMON_BIND_ACTIVE`` and the
 ``WEIGHT`` fields of ``PART_ACTIVE`` in its first cycle, and later writes to
-them do not affect it. The monitors' shadow tags model a private 16-way cache of the sampled
-sets, so the curves do not depend on the partition in force while they were
-taken.
+them do not affect it. The monitors' shadow tags model a private 16-way cache
+of the sampled sets, so the curves do not depend on the partition in force
+while they were taken.
 
 The read-out (step 1) ends within 200 cycles. If another epoch boundary occurs
 before it ends, the snapshots have changed under it, so the decision is
@@ -2016,10 +2016,10 @@ Step 6: schedule
 ~~~~~~~~~~~~~~~~
 
 The schedule is a round of N epochs, repeated. The first M positions hold
-partitions and the rest are unconstrained sharing epochs. Step 6 builds the primary round. Step 7 may
-replace it by the same partitions with another number of sharing epochs, or
-by sharing alone. With ``Mw`` the sum
-of W over the expanded tenants and ``Nw`` the sum of W over all tenants:
+partitions and the rest are unconstrained sharing epochs. Step 6 builds the
+primary round. Step 7 may replace it by the same partitions with another number
+of sharing epochs, or by sharing alone. With ``Mw`` the sum of W over the
+expanded tenants and ``Nw`` the sum of W over all tenants:
 
 * With P = 0, or when the rounding below gives M = 0, the round is one
   sharing epoch (M = 0, N = 1).
@@ -2028,13 +2028,13 @@ of W over the expanded tenants and ``Nw`` the sum of W over all tenants:
   expanded tenants.
 
 The M partitioned positions are assigned to partitions one at a time, in
-position order, by the highest-quotient rule. Position q takes the partition
-p with the largest ``W_u(p) / (r_p + 1)``, where ``r_p`` counts the positions
-p already holds and ``W_u(p)`` is the weight of its thrashing tenant. Partition a beats partition b when
-``W_u(a) * (r_b + 1) > W_u(b) * (r_a + 1)``, so no division is needed, and a
-tie goes to the lower partition. With equal weights the
-partitions take turns in tenant order. A partition can get no position when M
-is smaller than P.
+position order, by the highest-quotient rule. Position q takes the partition p
+with the largest ``W_u(p) / (r_p + 1)``, where ``r_p`` counts the positions p
+already holds and ``W_u(p)`` is the weight of its thrashing tenant. Partition a
+beats partition b when ``W_u(a) * (r_b + 1) > W_u(b) * (r_a + 1)``, so no
+division is needed, and a tie goes to the lower partition. With equal weights
+the partitions take turns in tenant order. A partition can get no position when
+M is smaller than P.
 
 In a sharing epoch every tenant keeps its guarantee g and the ceilings are
 open. For the estimates the controller needs the capacity each tenant would
@@ -2175,14 +2175,15 @@ curve-based sharing estimate in both. The search space contains:
   them.
 
 Rounds that rotate several partitions outside this family are not searched,
-because their number grows as a power of the allocation count. A schedule meets the QoS figure when ``20 * QoS >= -65536`` (QoS as a
-signed value, no worse than -0.05). The best fair speedup ``FS_best`` is the
-largest ``FS`` among the schedules of the space that meet the QoS figure,
-because the controller is held to that figure too. Pure sharing always meets
-it, since every tenant keeps at least its guarantee. A mix meets the
-fair-speedup figure when ``100 * PCTL_FAIR_SPEEDUP >= 95 * FS_best``, and the
-QoS figure when ``PCTL_QOS`` meets it. The model also reports the largest FS
-of the space without the QoS condition, for information only.
+because their number grows as a power of the allocation count. A schedule meets
+the QoS figure when ``20 * QoS >= -65536`` (QoS as a signed value, no worse
+than -0.05). The best fair speedup ``FS_best`` is the largest ``FS`` among the
+schedules of the space that meet the QoS figure, because the controller is held
+to that figure too. Pure sharing always meets it, since every tenant keeps at
+least its guarantee. A mix meets the fair-speedup figure when ``100 *
+PCTL_FAIR_SPEEDUP >= 95 * FS_best``, and the QoS figure when ``PCTL_QOS`` meets
+it. The model also reports the largest FS of the space without the QoS
+condition, for information only.
 
 Worked example
 ~~~~~~~~~~~~~~
@@ -2282,18 +2283,18 @@ stable after one pass. The partitions start from (2, 0, 0, 0) with a spare of
 
 Tenants 1, 2 and 3 are expanded, so M = DIV(2 * 4 * 3 + 4, 8) = 3 and N = 4.
 The sharing estimate starts from g = (2, 4, 1, 0) with a spare of 9. The best
-gain per sixteenth is tenant 3 taking 9 (6000 hits, 666 a sixteenth), ahead
-of tenant 1 taking 4 (2400 hits, 600 a sixteenth) and tenant 2 taking 9 (5000
-hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The primary round is (2, 8, 6, 0), (2, 0, 12, 2), (2, 4, 0, 10) and ``σ``.
-Its speedups are 0x10000, 0x17A2C, 0x57901 and 0x40D53, which gives FS =
-0x1E621 (about 1.90) and QoS = 0. Sharing alone scores 0x134A4. The three
-partitions without a sharing epoch (S = 0) score 0x20407 (about 2.02) with
-speedups 0x10000, 0x1A2E6, 0x6F6AC and 0x45A8D, and every longer round
-scores less. So the schedule is M = 3, N = 3, ``PCTL_FAIR_SPEEDUP`` reads
-0x00020407 and ``PCTL_QOS`` reads 0. In the epoch at position 0 the PARTID of
-tenant 1 has ``GUARANTEE`` = ``CEILING`` = 131072 lines. Had the round kept
-its sharing epoch, that epoch would give the PARTID of tenant 2 a guarantee of
-16384 lines and a ceiling of 262144 lines.
+gain per sixteenth is tenant 3 taking 9 (6000 hits, 666 a sixteenth), ahead of
+tenant 1 taking 4 (2400 hits, 600 a sixteenth) and tenant 2 taking 9 (5000
+hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The primary round is (2, 8, 6,
+0), (2, 0, 12, 2), (2, 4, 0, 10) and ``σ``. Its speedups are 0x10000, 0x17A2C,
+0x57901 and 0x40D53, which gives FS = 0x1E621 (about 1.90) and QoS = 0. Sharing
+alone scores 0x134A4. The three partitions without a sharing epoch (S = 0)
+score 0x20407 (about 2.02) with speedups 0x10000, 0x1A2E6, 0x6F6AC and 0x45A8D,
+and every longer round scores less. So the schedule is M = 3, N = 3,
+``PCTL_FAIR_SPEEDUP`` reads 0x00020407 and ``PCTL_QOS`` reads 0. In the epoch
+at position 0 the PARTID of tenant 1 has ``GUARANTEE`` = ``CEILING`` = 131072
+lines. Had the round kept its sharing epoch, that epoch would give the PARTID
+of tenant 2 a guarantee of 16384 lines and a ceiling of 262144 lines.
 
 
 Targets
