@@ -40,4 +40,6 @@ rtl/core/bll_egress.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_regs.v
+rtl/core/bll_pctl_div.v
+rtl/core/bll_pctl.v
 rtl/core/bll_top.v

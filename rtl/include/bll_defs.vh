@@ -66,6 +66,10 @@
 `define BLL_ERRLOG_DEPTH    16
 `define BLL_RING_SLACK      8
 
+// Monitor read-out answer latency and the controller's tenant limit
+`define BLL_UMON_RD_LAT     2
+`define BLL_NUM_MONITORS    8
+
 // Tag entry {valid, dirty, stashed, owner, tag} is 31 bits in both variants
 `define BLL_TAG_ENTRY_W     31
 `define BLL_TAG_ECC_W       7

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/lib/bll_ram_1r1w_tile.v
+rtl/lib/bll_ram_1r1w.v
+rtl/lib/bll_ram_1r1w_sva.sv
+rtl/core/bll_pctl_div.v
+rtl/core/bll_pctl.v
+dv/unit/pctl/bll_pctl_harness.v
