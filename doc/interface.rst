@@ -2115,7 +2115,10 @@ COMMITs to pass the guarantee-sum check.
      - 262144
 
 The first update of a new schedule is for position 0 and starts once the
-decision has completed. It is applied, under the usual COMMIT rules, at the
+decision has completed. It is always issued, even when its words equal
+those of the last update, because ``POSITION`` counts from its apply, and it
+waits until it can start instead of being dropped. ``POSITION`` reads 0 from
+the completion of the decision until then. It is applied, under the usual COMMIT rules, at the
 first epoch boundary after its check, and from that boundary ``POSITION``
 reads 0. ``POSITION`` then advances by one at every boundary and wraps at N.
 In the cycle after each boundary the controller starts the update for the next

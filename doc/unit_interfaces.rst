@@ -325,3 +325,35 @@ the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
 ``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software
 writes to the owned ``GUARANTEE`` and ``CEILING`` words. ``UMON_RD_LAT`` is
 set by the monitors in ``bll_defs.vh``.
+
+The unit testbench drives ``bll_pctl_harness`` (``dv/unit/pctl``), which
+holds the controller and a model of the slices' read-out. The harness has
+every port of ``bll_pctl`` except ``umon_rd_data``, which it produces itself
+from a table of 8 slices by 8 monitors by 18 entries. Each slice answers a
+request from its own part of the table ``UMON_RD_LAT`` cycles later, entries
+18 to 31 read 0, and cycles that answer no request carry 0xA5A5A5A5. The test
+loads the table one word a cycle and plays the register block's side of the
+update port.
+
+============== ==== ===== ==================================================
+port           dir  width meaning
+============== ==== ===== ==================================================
+tbl_wr_valid   in   1     write one table word
+tbl_wr_slice   in   3     slice
+tbl_wr_monitor in   3     monitor
+tbl_wr_entry   in   5     entry, 0 to 17
+tbl_wr_data    in   32    the slice's snapshot value
+div_start      in   1     start a division on a second, free-standing divider
+div_dividend   in   64    dividend, taken with ``div_start``
+div_divisor    in   32    divisor, taken with ``div_start``
+div_busy       out  1     the divider is stepping
+div_done       out  1     one pulse with the quotient
+div_quotient   out  32    ``DIV(dividend, divisor)``, held until the next start
+============== ==== ===== ==================================================
+
+The divider pulses ``div_done`` one cycle after ``div_start`` when it
+saturates (zero divisor or a quotient of 2^32 or more) and 33 cycles after
+it otherwise. A start is taken only while the divider is not busy. The
+register port answers every ``pctl_reg_valid`` in the next cycle, with
+``pctl_reg_rdata`` 0 for a write, so ``PCTL_*`` reads need no other
+handshake.
