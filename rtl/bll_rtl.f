@@ -41,5 +41,10 @@ rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_regs.v
 rtl/core/bll_pctl_div.v
+rtl/core/bll_pctl_mul.v
+rtl/core/bll_pctl_curve.v
+rtl/core/bll_pctl_plan.v
+rtl/core/bll_pctl_score.v
+rtl/core/bll_pctl_update.v
 rtl/core/bll_pctl.v
 rtl/core/bll_top.v

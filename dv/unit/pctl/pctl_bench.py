@@ -16,24 +16,24 @@ NUM_MONITORS = 8
 ENTRIES = 18
 
 # Word addresses of the controller registers (APB address bits [9:2])
-PCTL_CTRL = 0x00
-PCTL_MARGIN = 0x01
-PCTL_BASE_CPI = 0x02
-PCTL_MISS_PENALTY = 0x03
-PCTL_STATUS = 0x04
-PCTL_FAIR_SPEEDUP = 0x05
-PCTL_QOS = 0x06
-PCTL_SCHEDULE = 0x07
-PCTL_CYCLES = 0x08
-PCTL_QOS_LIMIT = 0x09
+PCTL_CTRL = 0x80
+PCTL_MARGIN = 0x81
+PCTL_BASE_CPI = 0x82
+PCTL_MISS_PENALTY = 0x83
+PCTL_STATUS = 0x84
+PCTL_FAIR_SPEEDUP = 0x85
+PCTL_QOS = 0x86
+PCTL_SCHEDULE = 0x87
+PCTL_CYCLES = 0x88
+PCTL_QOS_LIMIT = 0x89
 
 
 def pctl_tenant(monitor):
-    return 0x10 + monitor
+    return 0x90 + monitor
 
 
 def pctl_alloc(position, monitor):
-    return 0x40 + 8 * position + monitor
+    return 0xC0 + 8 * position + monitor
 
 
 PART_CFG_BASE = 0x01000

@@ -126,7 +126,7 @@ async def test_register_reset_and_access(dut):
     # RO registers and holes get an error
     for addr in (PCTL_STATUS, PCTL_FAIR_SPEEDUP, PCTL_CYCLES, pctl_tenant(3), pctl_alloc(2, 5)):
         assert await bench.write(addr, 1) == 1, "write to RO %#x took no error" % addr
-    for addr in (0x0A, 0x0F, 0x18, 0x3F, 0x80, 0xFF):
+    for addr in (0x8A, 0x8F, 0x98, 0xBF, 0x00, 0x7F):
         value, error = await bench.reg_access(addr, False)
         assert error == 1 and value == 0, "hole %#x reads %#x err %d" % (addr, value, error)
     assert await bench.read(PCTL_STATUS) == 0
