@@ -20,3 +20,4 @@ rtl/core/bll_data_sva.sv
 rtl/core/bll_egress_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
+rtl/core/bll_pctl_sva.sv

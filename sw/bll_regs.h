@@ -131,6 +131,15 @@
 #define BLL_PCTL_SCHED_N_LSB      4
 #define BLL_PCTL_SCHED_POSITION_LSB 8
 #define BLL_PCTL_SCHED_EXPANDED_LSB 16
+#define BLL_PCTL_SCHED_THRASHING_LSB 24
+#define BLL_PCTL_STATUS_SHORT     (1u << 2)
+#define BLL_PCTL_STATUS_ABORTED   (1u << 3)
+#define BLL_PCTL_STATUS_REJECTED  (1u << 4)
+#define BLL_PCTL_QOS_LIMIT        0x00224u
+#define BLL_PCTL_QOS_LIMIT_RESET  0x0CCCu
+#define BLL_PCTL_TENANT_BASE      0x00240u
+#define BLL_PCTL_ALLOC_BASE       0x00300u
+#define BLL_PCTL_ALLOC_STRIDE     0x20u
 
 /* Retired instructions per PARTID in the last epoch */
 #define BLL_INST_COUNT_BASE       0x00400u

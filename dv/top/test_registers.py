@@ -15,6 +15,40 @@ from dv.model.llc_model import ConfigModel  # noqa: E402
 FIELDS = ConfigModel.FIELDS
 
 
+async def controller_registers(bench):
+    """Controller registers (srv): reset values, RW fields and RO refusals."""
+    r = bench.regs
+    resets = {
+        "PCTL_CTRL": r.PCTL_CTRL_EPOCHS_RESET << r.PCTL_CTRL_EPOCHS_LSB,
+        "PCTL_MARGIN": r.PCTL_MARGIN_RESET,
+        "PCTL_BASE_CPI": r.PCTL_BASE_CPI_RESET,
+        "PCTL_MISS_PENALTY": r.PCTL_MISS_PENALTY_RESET,
+        "PCTL_QOS_LIMIT": r.PCTL_QOS_LIMIT_RESET,
+        "PCTL_STATUS": 0, "PCTL_FAIR_SPEEDUP": 0, "PCTL_QOS": 0, "PCTL_SCHEDULE": 0, "PCTL_CYCLES": 0,
+    }
+    for name, wanted in resets.items():
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == wanted, f"{name} resets to {value:#x}, expected {wanted:#x}")
+    for monitor in (0, 7):
+        value = await bench.apb.read(r.PCTL_TENANT_BASE + 4 * monitor)
+        bench.expect(value == 0, f"PCTL_TENANT[{monitor}] resets to {value:#x}")
+        value = await bench.apb.read(r.PCTL_ALLOC_BASE + 7 * r.PCTL_ALLOC_STRIDE + 4 * monitor)
+        bench.expect(value == 0, f"PCTL_ALLOC[7][{monitor}] resets to {value:#x}")
+    # RW fields, with ENABLE left clear so that no decision starts
+    for name in ("PCTL_MARGIN", "PCTL_BASE_CPI", "PCTL_MISS_PENALTY", "PCTL_QOS_LIMIT"):
+        await bench.apb.write(getattr(r, name), 0xABCD1234)
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == 0x1234, f"{name} reads {value:#x} after a write of 0xABCD1234")
+        await bench.apb.write(getattr(r, name), resets[name])
+    await bench.apb.write(r.PCTL_CTRL, 0x0000FF00)
+    value = await bench.apb.read(r.PCTL_CTRL)
+    bench.expect(value == 0xFF00, f"PCTL_CTRL reads {value:#x} after a write of 0xFF00")
+    await bench.apb.write(r.PCTL_CTRL, resets["PCTL_CTRL"])
+    for name in ("PCTL_STATUS", "PCTL_FAIR_SPEEDUP", "PCTL_QOS", "PCTL_SCHEDULE", "PCTL_CYCLES"):
+        await bench.apb.write(getattr(r, name), 1, error_expected=True)
+    await bench.apb.read(r.PCTL_CTRL + 0x28, error_expected=True)
+
+
 async def identity_and_reset_values(bench):
     r = bench.regs
     v = bench.variant
@@ -47,8 +81,7 @@ async def identity_and_reset_values(bench):
     reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
                 "MAINT_STATUS", "SCRUB_INTERVAL"]
     if v.has_pctl:
-        reserved += ["PCTL_CTRL", "PCTL_MARGIN", "PCTL_BASE_CPI", "PCTL_MISS_PENALTY", "PCTL_STATUS",
-                     "PCTL_FAIR_SPEEDUP", "PCTL_QOS", "PCTL_SCHEDULE", "PCTL_CYCLES"]
+        await controller_registers(bench)
     else:
         await bench.apb.read(r.PCTL_CTRL, error_expected=True)
     for name in reserved:

@@ -86,6 +86,17 @@ module bll_pctl #(
     end
   endfunction
 
+  // Low half of a strobed write to a 16-bit register
+  function automatic [15:0] merged_low;
+    input [15:0] old_value;
+    begin
+      merged_low = {
+        pctl_reg_strb[1] ? pctl_reg_wdata[15:8] : old_value[15:8],
+        pctl_reg_strb[0] ? pctl_reg_wdata[7:0] : old_value[7:0]
+      };
+    end
+  endfunction
+
   // Programmable registers
   reg enable_reg;
   reg [7:0] epochs_reg;
@@ -166,6 +177,7 @@ module bll_pctl #(
   end
 
   // Decision triggers
+  wire curve_readout_busy;
   wire write_ctrl = pctl_reg_valid && pctl_reg_write && (pctl_reg_addr == AddrCtrl);
   wire [31:0] ctrl_new = strobe_merge({16'd0, epochs_reg, 7'd0, enable_reg}, pctl_reg_wdata,
                                       pctl_reg_strb);
@@ -179,7 +191,6 @@ module bll_pctl #(
   wire sub_abort = abort_decision || abandon;
 
   // Steps 1 and 2
-  wire curve_readout_busy;
   wire curve_done;
   wire plan_done;
   wire score_done;
@@ -561,11 +572,10 @@ module bll_pctl #(
           enable_reg <= ctrl_new[0];
           epochs_reg <= ctrl_new[15:8];
         end
-        AddrMargin: margin_reg <= strobe_merge({16'd0, margin_reg}, pctl_reg_wdata, pctl_reg_strb);
-        AddrBaseCpi: cpi_reg <= strobe_merge({16'd0, cpi_reg}, pctl_reg_wdata, pctl_reg_strb);
-        AddrPenalty:
-        penalty_reg <= strobe_merge({16'd0, penalty_reg}, pctl_reg_wdata, pctl_reg_strb);
-        AddrQosLimit: limit_reg <= strobe_merge({16'd0, limit_reg}, pctl_reg_wdata, pctl_reg_strb);
+        AddrMargin: margin_reg <= merged_low(margin_reg);
+        AddrBaseCpi: cpi_reg <= merged_low(cpi_reg);
+        AddrPenalty: penalty_reg <= merged_low(penalty_reg);
+        AddrQosLimit: limit_reg <= merged_low(limit_reg);
         default: begin
         end
       endcase
@@ -678,6 +688,8 @@ module bll_pctl #(
   assign pctl_enable = enable_reg;
   assign pctl_done = finish || finish_short;
 
-  wire unused_signals = &{1'b0, commit_rejected, div_busy, res_mon_tenant_reg[0], is_tenant_reg};
+  wire unused_signals = &{
+    1'b0, commit_rejected, div_busy, is_tenant_reg, ctrl_new[31:16], ctrl_new[7:1]
+  };
 
 endmodule

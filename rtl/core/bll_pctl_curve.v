@@ -230,9 +230,8 @@ module bll_pctl_curve #(
         StateDrain: begin
           wait_reg <= wait_reg - 4'd1;
           if (wait_reg == 4'd0) begin
-            state_reg <= StateInst;
+            state_reg  <= StateInst;
             tenant_reg <= 3'd0;
-            wait_reg <= 4'd2;
           end
         end
         StateInst: begin
@@ -277,11 +276,9 @@ module bll_pctl_curve #(
   end
 
   // Per-tenant operands
-  reg inst_pending_reg;
   reg [1:0] inst_wait_reg;
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      inst_pending_reg <= 1'b0;
       inst_wait_reg <= 2'd0;
     end else begin
       inst_wait_reg <= {inst_wait_reg[0], state_reg == StateInst};
@@ -337,6 +334,6 @@ module bll_pctl_curve #(
   assign readout_busy = (state_reg == StateRead) || (state_reg == StateDrain);
   assign done = (state_reg == StateDone);
 
-  wire unused_signals = &{1'b0, inst_pending_reg, wait_reg == 4'd15, shifted_cycles[55:32]};
+  wire unused_signals = &{1'b0, shifted_cycles[55:32], shift_next[5]};
 
 endmodule

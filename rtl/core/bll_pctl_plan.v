@@ -246,12 +246,12 @@ module bll_pctl_plan (
   reg [3:0] round_n_reg;
   reg [3:0] held_reg[0:7];
   reg [2:0] best_part_reg;
-  reg [2:0] slot_part_reg;
+  reg [3:0] slot_part_reg;
   wire [7:0] tenant_weight_word = tenant_weight[tenant_reg*8+:8];
-  wire [7:0] weight_slot = tenant_weight[owner_reg[slot_part_reg]*8+:8];
+  wire [7:0] weight_slot = tenant_weight[owner_reg[slot_part_reg[2:0]]*8+:8];
   wire [7:0] weight_best = tenant_weight[owner_reg[best_part_reg]*8+:8];
-  wire [11:0] slot_score = weight_slot * (held_reg[best_part_reg] + 4'd1);
-  wire [11:0] best_score = weight_best * (held_reg[slot_part_reg] + 4'd1);
+  wire [11:0] slot_score = weight_slot * {8'd0, held_reg[best_part_reg] + 4'd1};
+  wire [11:0] best_score = weight_best * {8'd0, held_reg[slot_part_reg[2:0]] + 4'd1};
 
   // Sharing estimate
   reg [39:0] share_base_reg;
@@ -461,10 +461,10 @@ module bll_pctl_plan (
           if ({1'b0, give_count_reg} == {1'b0, tenants}) begin
             // the remainder goes to the partition's owner
             for (part = 0; part < 8; part = part + 1) begin
-              alloc_reg[part_count_reg[2:0]][part] <= (part == owner_tenant_reg) ?
+              alloc_reg[part_count_reg[2:0]][part] <= (part[2:0] == owner_tenant_reg) ?
                   work_reg[part] + spare_reg : work_reg[part];
               if (!supplier_reg[part] && tenant_mask[part] &&
-                  ((part == owner_tenant_reg ? work_reg[part] + spare_reg : work_reg[part]) >=
+                  ((part[2:0] == owner_tenant_reg ? work_reg[part] + spare_reg : work_reg[part]) >=
                    expand_reg[part])) begin
                 expanded_reg[part] <= 1'b1;
               end
@@ -524,7 +524,7 @@ module bll_pctl_plan (
             end
             index_reg <= 5'd0;
             best_part_reg <= 3'd0;
-            slot_part_reg <= 3'd1;
+            slot_part_reg <= 4'd1;
             if (div_quotient == 32'd0) begin
               round_m_reg <= 4'd0;
               round_n_reg <= 4'd1;
@@ -537,20 +537,20 @@ module bll_pctl_plan (
           end
         end
         StateSlot: begin
-          if ({1'b0, slot_part_reg} >= part_count_reg) begin
+          if (slot_part_reg >= part_count_reg) begin
             position_reg[index_reg[2:0]] <= best_part_reg;
             held_reg[best_part_reg] <= held_reg[best_part_reg] + 4'd1;
             best_part_reg <= 3'd0;
-            slot_part_reg <= 3'd1;
+            slot_part_reg <= 4'd1;
             index_reg <= index_reg + 5'd1;
             if (index_reg[3:0] == round_m_reg - 4'd1) begin
               state_reg <= StateShareInit;
             end
           end else begin
             if (slot_score > best_score) begin
-              best_part_reg <= slot_part_reg;
+              best_part_reg <= slot_part_reg[2:0];
             end
-            slot_part_reg <= slot_part_reg + 3'd1;
+            slot_part_reg <= slot_part_reg + 4'd1;
           end
         end
 
@@ -703,6 +703,8 @@ module bll_pctl_plan (
   assign round_m = round_m_reg;
   assign round_n = round_n_reg;
 
-  wire unused_signals = &{1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4]};
+  wire unused_signals = &{
+    1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4], candidates_reg[3]
+  };
 
 endmodule

@@ -66,7 +66,7 @@ module bll_pctl_update (
   // Words of a position: a partition holds a, a sharing epoch g and full
   function automatic [9:0] position_words;
     input [3:0] position_index;
-    input integer tenant;
+    input [2:0] tenant;
     begin
       if (position_index < round_m_reg) begin
         position_words = {
@@ -86,7 +86,7 @@ module bll_pctl_update (
   always @(*) begin
     next_repeats = last_valid_reg;
     for (tenant = 0; tenant < 8; tenant = tenant + 1) begin
-      compare_words = position_words(next_position, tenant);
+      compare_words = position_words(next_position, tenant[2:0]);
       if ({1'b0, tenant[2:0]} < tenants_reg &&
           (compare_words != {last_guarantee_reg[tenant], last_ceiling_reg[tenant]})) begin
         next_repeats = 1'b0;
@@ -97,7 +97,7 @@ module bll_pctl_update (
   // Word being sent
   wire go_now = flight_reg && (word_reg == {tenants_reg, 1'b0});
   wire [2:0] word_tenant = word_reg[3:1];
-  wire [9:0] flight_words = position_words(flight_position_reg, {29'd0, word_tenant});
+  wire [9:0] flight_words = position_words(flight_position_reg, word_tenant);
   wire [4:0] word_sixteenths = word_reg[0] ? flight_words[4:0] : flight_words[9:5];
   wire start_flight = want_reg && running_reg && !flight_reg && upd_grant;
 
@@ -158,7 +158,7 @@ module bll_pctl_update (
         last_valid_reg <= 1'b1;
         for (tenant = 0; tenant < 8; tenant = tenant + 1) begin
           {last_guarantee_reg[tenant], last_ceiling_reg[tenant]} <=
-              position_words(flight_position_reg, tenant);
+              position_words(flight_position_reg, tenant[2:0]);
         end
       end else if (flight_reg) begin
         word_reg <= word_reg + 5'd1;

@@ -59,7 +59,30 @@ module bll_regs #(
     input  wire [NUM_SLICES*`BLL_LINE_W-1:0] err_line,
     input  wire [   NUM_SLICES*PARTID_W-1:0] err_partid,
     input  wire [ NUM_SLICES*`BLL_WAY_W-1:0] err_way,
-    input  wire [          NUM_SLICES*8-1:0] err_syndrome
+    input  wire [          NUM_SLICES*8-1:0] err_syndrome,
+
+    // partition controller
+    output wire                       pctl_reg_valid,
+    output wire                       pctl_reg_write,
+    output wire [                7:0] pctl_reg_addr,
+    output wire [               31:0] pctl_reg_wdata,
+    output wire [                3:0] pctl_reg_strb,
+    input  wire [               31:0] pctl_reg_rdata,
+    input  wire                       pctl_reg_err,
+    output wire                       epoch_pulse,
+    output wire [ NUM_PARTIDS*32-1:0] inst_count,
+    output wire [  NUM_PARTIDS*8-1:0] part_weight,
+    output wire [               47:0] umon_bind_active,
+    input  wire                       upd_req,
+    output wire                       upd_grant,
+    input  wire                       upd_wr_valid,
+    input  wire [`BLL_APB_ADDR_W-1:0] upd_wr_addr,
+    input  wire [               31:0] upd_wr_data,
+    input  wire                       upd_go,
+    output wire                       commit_pending,
+    output wire                       commit_rejected,
+    input  wire                       pctl_enable,
+    input  wire                       pctl_done
 );
 
   localparam integer TotalLinesValue = NUM_SLICES * (1 << SET_W) * `BLL_WAYS;
@@ -138,7 +161,9 @@ module bll_regs #(
   reg [`BLL_APB_ADDR_W-1:0] rd_addr_reg;
   reg rd_valid_reg;
 
-  wire access = s_apb_psel && s_apb_penable && (state_reg == StateIdle);
+  reg grant_reg;
+  reg pctl_wait_reg;
+  wire access = s_apb_psel && s_apb_penable && (state_reg == StateIdle) && !grant_reg;
   wire [`BLL_APB_ADDR_W-1:0] addr = s_apb_paddr;
 
   // Address decode
@@ -221,9 +246,9 @@ module bll_regs #(
 
   // Registers of features not built in this release read 0
   wire maint_space = (addr >= 20'h00020) && (addr <= 20'h00034);
-  wire pctl_space = (HAS_PCTL != 0) && (addr >= 20'h00200) && (addr <= 20'h00220);
+  wire pctl_space = (HAS_PCTL != 0) && (addr[19:10] == 10'd0) && (addr[9]);
   wire snapshot_space = slice_ok && (addr[11:10] == 2'b11) && (addr[6:2] <= 5'd17);
-  wire reserved = maint_space || pctl_space || (addr == 20'h00070) || snapshot_space;
+  wire reserved = maint_space || (addr == 20'h00070) || snapshot_space;
 
   // Read value of a global or mirrored register
   reg [31:0] read_value;
@@ -276,8 +301,22 @@ module bll_regs #(
   wire write_global = (addr == 20'h00010) || (addr == 20'h00018) || (addr == 20'h00040) ||
       (addr == 20'h00044) || (addr == 20'h00060);
   wire shadow_refused = (write_part || write_umon) && commit_busy;
+
+  // While the controller is enabled it owns GUARANTEE and CEILING of watched PARTIDs
+  reg owned_part;
+  integer owner;
+  always @(*) begin
+    owned_part = 1'b0;
+    for (owner = 0; owner < 8; owner = owner + 1) begin
+      if (umon_active_reg[owner][5] && umon_active_reg[owner][4:0] == part_of_addr) begin
+        owned_part = 1'b1;
+      end
+    end
+  end
+  wire owned_refused = write_part && (field_of_addr[2:1] == 2'b00) && owned_part && pctl_enable &&
+      (HAS_PCTL != 0);
   wire maint_go = (addr == 20'h00020) && s_apb_pstrb[3] && s_apb_pwdata[31];
-  wire write_error = !aligned || shadow_refused || maint_go ||
+  wire write_error = !aligned || shadow_refused || owned_refused || maint_go ||
       !(write_part || write_umon || write_global || (reserved && !snapshot_space));
 
   wire [31:0] part_old = shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
@@ -293,7 +332,11 @@ module bll_regs #(
       {{(32 - `BLL_IRQ_W) {1'b0}}, irq_enable_reg}, s_apb_pwdata, s_apb_pstrb
   );
   wire do_write = access && s_apb_pwrite && !write_error;
-  wire start_commit = do_write && (addr == 20'h00018) && write_word[0] && !commit_busy;
+  wire pctl_access = access && pctl_space && aligned;
+  wire upd_write = grant_reg && upd_wr_valid;
+  wire upd_commit = grant_reg && upd_go;
+  wire start_commit = (do_write && (addr == 20'h00018) && write_word[0] && !commit_busy) ||
+      (upd_commit && !commit_busy);
 
   // APB state machine
   always @(posedge clk) begin
@@ -304,12 +347,26 @@ module bll_regs #(
       slice_sel_reg <= 3'd0;
       rd_addr_reg <= {`BLL_APB_ADDR_W{1'b0}};
       rd_valid_reg <= 1'b0;
+      pctl_wait_reg <= 1'b0;
+      grant_reg <= 1'b0;
     end else begin
+      // the controller takes the bus between APB accesses while no COMMIT is pending
+      if (grant_reg) begin
+        if (!upd_req || upd_go) begin
+          grant_reg <= 1'b0;
+        end
+      end else if (upd_req && (HAS_PCTL != 0) && !commit_busy && state_reg == StateIdle &&
+                   !(s_apb_psel && s_apb_penable)) begin
+        grant_reg <= 1'b1;
+      end
       rd_valid_reg <= 1'b0;
       case (state_reg)
         StateIdle: begin
           if (access) begin
-            if (!s_apb_pwrite && in_slice && aligned) begin
+            if (pctl_access) begin
+              pctl_wait_reg <= 1'b1;
+              state_reg <= StateWait;
+            end else if (!s_apb_pwrite && in_slice && aligned) begin
               slice_sel_reg <= slice_of_addr[2:0];
               rd_addr_reg <= addr;
               state_reg <= StateSlice;
@@ -328,7 +385,12 @@ module bll_regs #(
           end
         end
         StateWait: begin
-          if (cfg_rd_ack[slice_sel_reg[IndexW-1:0]]) begin
+          if (pctl_wait_reg) begin
+            pctl_wait_reg <= 1'b0;
+            rdata_reg <= pctl_reg_rdata;
+            slverr_reg <= pctl_reg_err;
+            state_reg <= StateDone;
+          end else if (cfg_rd_ack[slice_sel_reg[IndexW-1:0]]) begin
             rdata_reg  <= cfg_rd_data[slice_sel_reg[IndexW-1:0]*32+:32];
             slverr_reg <= 1'b0;
             state_reg  <= StateDone;
@@ -344,6 +406,10 @@ module bll_regs #(
   assign s_apb_pready  = (state_reg == StateDone);
   assign s_apb_prdata  = rdata_reg;
   assign s_apb_pslverr = (state_reg == StateDone) && slverr_reg;
+
+  // Controller words land only in PART_CFG
+  wire upd_in_part = (upd_wr_addr[19:10] == 10'h004) &&
+      ({1'b0, upd_wr_addr[9:5]} < NumParts);
 
   // Register writes, commit check and epochs
   integer entry;
@@ -430,6 +496,13 @@ module bll_regs #(
         if (addr == 20'h00044) begin
           irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0] & EnableMask;
         end
+      end else if (upd_write && upd_in_part) begin
+        shadow_reg[{upd_wr_addr[5+:PARTID_W], upd_wr_addr[4:2]}] <= upd_wr_data & part_mask(
+            upd_wr_addr[4:2]
+        );
+        bus_wr_valid_reg <= 1'b1;
+        bus_wr_addr_reg <= upd_wr_addr;
+        bus_wr_data_reg <= upd_wr_data & part_mask(upd_wr_addr[4:2]);
       end
 
       // commit check, one PARTID a cycle
@@ -504,6 +577,27 @@ module bll_regs #(
   assign cfg_rd_slice = slice_sel_reg;
   assign cfg_rd_addr  = rd_addr_reg;
 
+  // Controller side
+  assign pctl_reg_valid = pctl_access;
+  assign pctl_reg_write = s_apb_pwrite;
+  assign pctl_reg_addr = addr[9:2];
+  assign pctl_reg_wdata = s_apb_pwdata;
+  assign pctl_reg_strb = s_apb_pstrb;
+  assign epoch_pulse = epoch_boundary && !(do_write && addr == 20'h00010);
+  assign upd_grant = grant_reg;
+  assign commit_pending = commit_busy;
+  assign commit_rejected = rejected_reg;
+  genvar out_part;
+  generate
+    for (out_part = 0; out_part < NUM_PARTIDS; out_part = out_part + 1) begin : g_pctl_out
+      assign inst_count[out_part*32+:32] = inst_count_reg[out_part];
+      assign part_weight[out_part*8+:8] = active_reg[out_part*8+6][7:0];
+    end
+    for (out_part = 0; out_part < 8; out_part = out_part + 1) begin : g_bind_out
+      assign umon_bind_active[out_part*6+:6] = umon_active_reg[out_part];
+    end
+  endgenerate
+
   // Error log intake, round robin over slices
   wire [NUM_SLICES-1:0] grant;
   wire [IndexW-1:0] grant_index;
@@ -558,7 +652,7 @@ module bll_regs #(
   assign irq_events[`BLL_IRQ_MAINT_DONE] = 1'b0;
   assign irq_events[`BLL_IRQ_COMMIT_REJ] = checking_reg && last_check &&
       ((|reasons_reg) || (|check_errors));
-  assign irq_events[`BLL_IRQ_PCTL_DONE] = 1'b0;
+  assign irq_events[`BLL_IRQ_PCTL_DONE] = pctl_done && (HAS_PCTL != 0);
   assign irq_events[`BLL_IRQ_PARTID_ERR] = |slice_partid_err;
   assign irq_events[`BLL_IRQ_LOG_OVF] = log_dropped;
 

@@ -1,6 +1,7 @@
 `include "bll_defs.vh"
 
-// Banihal-LLC top level: NUM_SLICES cache slices and the register block.
+// Banihal-LLC top level: NUM_SLICES cache slices, the register block and,
+// in srv, the partition controller.
 // The variant is chosen by the parameters (srv 8/11/256/5/1, edge 4/10/128/4/0).
 module bll_top #(
     parameter integer NUM_SLICES = `BLL_SRV_NUM_SLICES,
@@ -136,6 +137,36 @@ module bll_top #(
   wire [   NUM_SLICES*(PARTID_W)-1:0] slice_err_partid;
   wire [ NUM_SLICES*(`BLL_WAY_W)-1:0] slice_err_way;
   wire [          NUM_SLICES*(8)-1:0] slice_err_syndrome;
+
+  // Controller side of the register block
+  localparam integer NumPartids = 1 << PARTID_W;
+  wire                                pctl_reg_valid;
+  wire                                pctl_reg_write;
+  wire [                         7:0] pctl_reg_addr;
+  wire [                        31:0] pctl_reg_wdata;
+  wire [                         3:0] pctl_reg_strb;
+  wire [                        31:0] pctl_reg_rdata;
+  wire                                pctl_reg_err;
+  wire                                epoch_pulse;
+  wire [           NumPartids*32-1:0] inst_count;
+  wire [            NumPartids*8-1:0] part_weight;
+  wire [                        47:0] umon_bind_active;
+  wire                                upd_req;
+  wire                                upd_grant;
+  wire                                upd_wr_valid;
+  wire [         `BLL_APB_ADDR_W-1:0] upd_wr_addr;
+  wire [                        31:0] upd_wr_data;
+  wire                                upd_go;
+  wire                                commit_pending;
+  wire                                commit_rejected;
+  wire                                pctl_enable;
+  wire                                pctl_done;
+  wire                                umon_rd_valid;
+  wire [                         2:0] umon_rd_monitor;
+  wire [                         4:0] umon_rd_entry;
+
+  // Monitor answers: the slices have no monitors yet, so every snapshot reads 0
+  wire [           NUM_SLICES*32-1:0] slice_umon_rd_data = {NUM_SLICES * 32{1'b0}};
 
   genvar slice;
   generate
@@ -294,7 +325,101 @@ module bll_top #(
       .err_line(slice_err_line),
       .err_partid(slice_err_partid),
       .err_way(slice_err_way),
-      .err_syndrome(slice_err_syndrome)
+      .err_syndrome(slice_err_syndrome),
+      .pctl_reg_valid(pctl_reg_valid),
+      .pctl_reg_write(pctl_reg_write),
+      .pctl_reg_addr(pctl_reg_addr),
+      .pctl_reg_wdata(pctl_reg_wdata),
+      .pctl_reg_strb(pctl_reg_strb),
+      .pctl_reg_rdata(pctl_reg_rdata),
+      .pctl_reg_err(pctl_reg_err),
+      .epoch_pulse(epoch_pulse),
+      .inst_count(inst_count),
+      .part_weight(part_weight),
+      .umon_bind_active(umon_bind_active),
+      .upd_req(upd_req),
+      .upd_grant(upd_grant),
+      .upd_wr_valid(upd_wr_valid),
+      .upd_wr_addr(upd_wr_addr),
+      .upd_wr_data(upd_wr_data),
+      .upd_go(upd_go),
+      .commit_pending(commit_pending),
+      .commit_rejected(commit_rejected),
+      .pctl_enable(pctl_enable),
+      .pctl_done(pctl_done)
   );
+
+  // Partition controller, srv only
+  generate
+    if (HAS_PCTL != 0) begin : g_pctl
+      bll_pctl #(
+          .NUM_SLICES(NUM_SLICES),
+          .PARTID_W  (PARTID_W)
+      ) u_pctl (
+          .clk(clk),
+          .rst_n(rst_n),
+          .pctl_reg_valid(pctl_reg_valid),
+          .pctl_reg_write(pctl_reg_write),
+          .pctl_reg_addr(pctl_reg_addr),
+          .pctl_reg_wdata(pctl_reg_wdata),
+          .pctl_reg_strb(pctl_reg_strb),
+          .pctl_reg_rdata(pctl_reg_rdata),
+          .pctl_reg_err(pctl_reg_err),
+          .epoch_boundary(epoch_pulse),
+          .inst_count(inst_count),
+          .part_weight(part_weight),
+          .umon_bind_active(umon_bind_active),
+          .umon_rd_valid(umon_rd_valid),
+          .umon_rd_monitor(umon_rd_monitor),
+          .umon_rd_entry(umon_rd_entry),
+          .umon_rd_data(slice_umon_rd_data),
+          .upd_req(upd_req),
+          .upd_grant(upd_grant),
+          .upd_wr_valid(upd_wr_valid),
+          .upd_wr_addr(upd_wr_addr),
+          .upd_wr_data(upd_wr_data),
+          .upd_go(upd_go),
+          .commit_pending(commit_pending),
+          .commit_rejected(commit_rejected),
+          .cfg_apply(cfg_apply),
+          .pctl_enable(pctl_enable),
+          .pctl_done(pctl_done)
+      );
+    end else begin : g_no_pctl
+      assign pctl_reg_rdata = 32'd0;
+      assign pctl_reg_err = 1'b1;
+      assign umon_rd_valid = 1'b0;
+      assign umon_rd_monitor = 3'd0;
+      assign umon_rd_entry = 5'd0;
+      assign upd_req = 1'b0;
+      assign upd_wr_valid = 1'b0;
+      assign upd_wr_addr = {`BLL_APB_ADDR_W{1'b0}};
+      assign upd_wr_data = 32'd0;
+      assign upd_go = 1'b0;
+      assign pctl_enable = 1'b0;
+      assign pctl_done = 1'b0;
+    end
+  endgenerate
+
+  // Read-out requests go to the monitors once the slices have them
+  wire unused_pctl = &{
+    1'b0,
+    pctl_reg_valid,
+    pctl_reg_write,
+    pctl_reg_addr,
+    pctl_reg_wdata,
+    pctl_reg_strb,
+    epoch_pulse,
+    inst_count,
+    part_weight,
+    umon_bind_active,
+    upd_grant,
+    commit_pending,
+    commit_rejected,
+    umon_rd_valid,
+    umon_rd_monitor,
+    umon_rd_entry,
+    slice_umon_rd_data
+  };
 
 endmodule

@@ -8,7 +8,7 @@ records the controller's shadow writes and applies a GO at the next boundary.
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 
 NUM_SLICES = 8
 NUM_PARTIDS = 32
@@ -160,11 +160,20 @@ class PctlBench:
             dut.cfg_apply.value = 0
 
     async def commit_model(self):
-        """Grants the bus, records the update words and checks a GO."""
+        """Grants the bus, records the update words and checks a GO.
+
+        Like the register block, the model answers from registers: what it
+        samples in one cycle is driven for the next.
+        """
         dut = self.dut
         granted = False
+        drive_pending = None
         while True:
             await RisingEdge(dut.clk)
+            dut.upd_grant.value = int(granted)
+            if drive_pending is not None:
+                dut.commit_pending.value = drive_pending
+                drive_pending = None
             await ReadOnly()
             req = int(dut.upd_req.value)
             wr_valid = int(dut.upd_wr_valid.value)
@@ -175,37 +184,30 @@ class PctlBench:
                 data = int(dut.upd_wr_data.value)
                 self.shadow[addr] = data
                 self.current_update.append((addr, data))
-            go_seen = False
             if go:
                 assert granted, "update GO without a grant"
                 self.updates.append(list(self.current_update))
                 self.current_update = []
-                go_seen = True
-            grant_next = granted
-            if go_seen:
-                grant_next = False
-            elif req and not granted and not self.pending and self.grant_enabled and not self.apb_busy:
-                grant_next = True
-            granted = grant_next
-            await Timer(1, unit="ns")
-            dut.upd_grant.value = int(granted)
-            if go_seen:
+                granted = False
                 if self.reject_next:
                     self.reject_next = False
                     self.rejected = True
-                    dut.commit_rejected.value = 1
-                    dut.commit_pending.value = 1
+                    drive_pending = 1
                     cocotb.start_soon(self.reject_later())
                 else:
                     self.rejected = False
-                    dut.commit_rejected.value = 0
                     self.pending = True
-                    dut.commit_pending.value = 1
+                    drive_pending = 1
+            elif granted and not req:
+                granted = False
+            elif req and not granted and not self.pending and self.grant_enabled and not self.apb_busy:
+                granted = True
 
     async def reject_later(self):
         dut = self.dut
         for _ in range(4):
             await RisingEdge(dut.clk)
+        dut.commit_rejected.value = 1
         dut.commit_pending.value = 0
 
     async def divide(self, dividend, divisor):

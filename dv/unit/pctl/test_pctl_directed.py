@@ -268,3 +268,52 @@ async def test_rejected_commit_stops_schedule(dut):
         for _ in range(50):
             await RisingEdge(dut.clk)
     assert len(bench.updates) == count, "updates went on after a rejection"
+
+
+@cocotb.test()
+async def test_eight_thrashing_tenants(dut):
+    """Eight tenants that all pass the thrashing test, one partition each.
+
+    Tenant t has no hits below position 8 and 4000 + 100t hits at each of four
+    positions from 8 + t % 4, so thr is flat up to 8 sixteenths: g = 0, s = 0
+    and e = 12 + t % 4. Every partition gives its owner e and the next tenant
+    in circular order the remaining 16 - e.
+    """
+    bench = PctlBench(dut)
+    await bench.start()
+    monitors = list(range(8))
+    partids = [3 + 3 * t for t in range(8)]
+    for t in range(8):
+        hits = {d: 4000 + 100 * t for d in range(8 + t % 4, min(16, 12 + t % 4))}
+        sums = [hits.get(d, 0) for d in range(16)] + [1000, 0]
+        await bench.load_curve(monitors[t], sums)
+        bench.inst[partids[t]] = 10000000 + 1000000 * t
+        bench.weight[partids[t]] = 1 + t % 3
+        bench.bind[monitors[t]] = (1, partids[t])
+    bench.drive_inputs()
+    await run_decision(bench)
+
+    status = await bench.read(PCTL_STATUS)
+    assert status & 0x1F == 0x2 and (status >> 8) & 0xF == 8, "STATUS %#x" % status
+    for t in range(8):
+        value = await bench.read(pctl_tenant(t))
+        want = (12 + t % 4) << 8 | 1 << 24
+        assert value == want, "PCTL_TENANT[%d] %#x, expected %#x" % (t, value, want)
+    schedule = await bench.read(PCTL_SCHEDULE)
+    assert schedule >> 16 == 0xFFFF, "SCHEDULE %#x: all expanded and thrashing" % schedule
+    m_count, n_count = schedule & 0xF, (schedule >> 4) & 0xF
+    partitions = []
+    for owner in range(8):
+        row = [0] * 8
+        row[owner] = 12 + owner % 4
+        row[(owner + 1) % 8] = 16 - row[owner]
+        partitions.append(row)
+    for position in range(n_count):
+        row = [await bench.read(pctl_alloc(position, t)) for t in range(8)]
+        if position < m_count:
+            assert row in partitions, "position %d holds %s" % (position, row)
+        else:
+            assert all(value & 0x100 for value in row), "position %d is not sharing" % position
+    taken = await bench.read(PCTL_CYCLES)
+    dut._log.info("eight tenants: M %d N %d, PCTL_CYCLES %d", m_count, n_count, taken)
+    assert taken <= DECISION_LIMIT, "PCTL_CYCLES %d" % taken

@@ -1,6 +1,7 @@
 `include "bll_defs.vh"
 
-// Register block with one configuration stop per slice, for the unit tests
+// Register block with one configuration stop per slice, for the unit tests.
+// The controller port answers every access with 0 and no error.
 module bll_regs_harness #(
     parameter integer NUM_SLICES = 8,
     parameter integer SET_W      = 11,
@@ -142,7 +143,28 @@ module bll_regs_harness #(
       .err_line        (err_line),
       .err_partid      (err_partid),
       .err_way         (err_way),
-      .err_syndrome    (err_syndrome)
+      .err_syndrome    (err_syndrome),
+      .pctl_reg_valid  (),
+      .pctl_reg_write  (),
+      .pctl_reg_addr   (),
+      .pctl_reg_wdata  (),
+      .pctl_reg_strb   (),
+      .pctl_reg_rdata  (32'd0),
+      .pctl_reg_err    (1'b0),
+      .epoch_pulse     (),
+      .inst_count      (),
+      .part_weight     (),
+      .umon_bind_active(),
+      .upd_req         (1'b0),
+      .upd_grant       (),
+      .upd_wr_valid    (1'b0),
+      .upd_wr_addr     ({`BLL_APB_ADDR_W{1'b0}}),
+      .upd_wr_data     (32'd0),
+      .upd_go          (1'b0),
+      .commit_pending  (),
+      .commit_rejected (),
+      .pctl_enable     (1'b0),
+      .pctl_done       (1'b0)
   );
 
   genvar slice;

@@ -194,11 +194,9 @@ class RegsModel:
         }
         if addr in globals_:
             return globals_[addr]
-        if v.has_pctl:
-            if addr in (h.PCTL_CTRL, h.PCTL_MARGIN, h.PCTL_BASE_CPI, h.PCTL_MISS_PENALTY):
-                return ("PCTL_RW",)
-            if addr in (h.PCTL_STATUS, h.PCTL_FAIR_SPEEDUP, h.PCTL_QOS, h.PCTL_SCHEDULE, h.PCTL_CYCLES):
-                return ("PCTL_RO",)
+        if v.has_pctl and h.PCTL_CTRL <= addr < h.PCTL_CTRL + 0x200 and addr % 4 == 0:
+            # Forwarded to the controller port, which the harness answers with 0 and no error
+            return ("PCTL_RW",)
         for base, name in ((h.UMON_BIND_BASE, "UMON_BIND"), (h.UMON_BIND_ACTIVE_BASE, "UMON_BIND_ACTIVE")):
             index, rest = divmod(addr - base, h.UMON_STRIDE)
             if addr >= base and rest == 0 and index < NUM_MONITORS:
