@@ -508,12 +508,31 @@ Partition controller
 
 ``bll_pctl`` sits at the top of srv next to ``bll_regs``. It is a sequencer
 around one datapath: a summing tree for the slices' monitor answers, a
-three-stage 32 by 16 multiplier, a 64-bit adder split into two 32-bit stages, a
-64 by 32 restoring divider and a handful of comparators. Every step of a
-decision reuses them in turn, and the budget below is met with one operation a
-cycle. The arithmetic itself (formats, rounding, saturation and tie-breaks) is
-defined in the interface document, Partition controller decisions, and the
-model follows that text, not this section.
+two-stage 32 by 16 multiplier, a 64-bit adder split into two stages of at most
+25 bits, a 64 by 32 restoring divider and a handful of comparators. Every step
+of a decision reuses them in turn, one operation a cycle. The arithmetic itself
+(formats, rounding, saturation and tie-breaks) is defined in the interface
+document, Partition controller decisions, and the model follows that text, not
+this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Job
+   * - ``bll_pctl``
+     - Registers, decision start and abort, tenant capture, result registers
+   * - ``bll_pctl_curve``
+     - Steps 1 and 2, the curve RAM and the throughput RAM
+   * - ``bll_pctl_plan``
+     - Steps 3 to 6 and the sharing estimate
+   * - ``bll_pctl_score``
+     - Step 7, the candidate rounds and the choice
+   * - ``bll_pctl_update``
+     - Updates of the round, epoch by epoch
+   * - ``bll_pctl_mul``, ``bll_pctl_div``
+     - The shared multiplier and divider
 
 Read-out
 ~~~~~~~~
@@ -522,72 +541,92 @@ The controller drives the monitor read-out bus that ``bll_top`` broadcasts to
 every slice (``umon_rd_valid``, ``umon_rd_monitor``, ``umon_rd_entry``). Each
 slice answers on its own ``umon_rd_data`` a fixed ``UMON_RD_LAT`` cycles later
 without back-pressure, so the controller issues one request a cycle and
-expects the answers in the same order. A three-stage adder tree sums the eight
-answers into 35 bits. We read each tenant's entries from 16 (misses) down to
-0, which lets a running sum produce ``misses(16)``, ``misses(15)``, down to
-``misses(0)`` as the answers arrive. ``misses(k)`` (40 bits) goes into the
-curve RAM, a ``bll_ram_1r1w`` of 136 words, one per tenant and capacity.
-Entry 17 (dropped samples) is never requested.
+expects the answers in the same order. A three-stage adder tree inside the
+controller sums the eight answers into 35 bits. We read each tenant's entries
+from 16 (misses) down to 0, which lets a running sum produce ``misses(16)``,
+``misses(15)``, down to ``misses(0)`` as the answers arrive. ``misses(k)`` (40
+bits) goes into the curve RAM, a ``bll_ram_1r1w`` of 136 words at address
+``17 * t + k``. Entry 17 (dropped samples) is never requested.
 
-The epoch counter in ``bll_regs`` gives the controller its boundary pulse. A
-boundary during the read-out aborts the decision, because the snapshots the
-remaining requests would see belong to the next epoch.
+The decision starts in the cycle after the boundary, captures its inputs in
+that cycle and sends its first request two cycles after the boundary, when the
+slices already show the new snapshots. ``bll_regs`` gives the controller its
+boundary pulse (``epoch_pulse``), which leaves out the restart caused by an
+``EPOCH_LEN`` write. A boundary from the decision's first cycle until the
+read-out pipeline has drained (at most 150 cycles) aborts the decision,
+because the snapshots the remaining requests would see belong to the next
+epoch.
 
 Throughput table
 ~~~~~~~~~~~~~~~~
 
-For each tenant and capacity the multiplier forms ``Ms(k) * PENALTY``, the
-adder adds ``I * CPI`` (computed once per tenant) and the result is clipped to
-56 bits. C(0) is formed last, from the full suffix sum, so a tenant's
-divisions start once its shift ``sh`` is known. Each ``thr(k)`` is then one
-division, and the 136 results (24 bits) go into the throughput RAM, also a
-``bll_ram_1r1w``.
+Once all curves are in the RAM we go tenant by tenant. The multiplier forms
+``I * CPI`` once, then for each capacity ``Ms(k) * PENALTY``, and the adder
+adds the two in a 24-bit and a 25-bit stage and clips the sum to 56 bits. C(0)
+comes first, because it sets the shift ``sh`` and the numerator ``I << (24 -
+sh)``. Each C(k) is then formed again, shifted and divided, and ``thr(k)``
+(24 bits) goes into the throughput RAM, also a ``bll_ram_1r1w`` of 136 words.
+The estimate of the next capacity is not overlapped with the running
+division, which costs 7 cycles per capacity and keeps the sequencer simple.
 
-The divider keeps a 64-bit remainder register and a 32-bit quotient. It loads
-in one cycle and checks for a zero divisor or an overflowing quotient
-(``dividend[63:32] >= divisor``), which return 0xFFFFFFFF at once. Otherwise
-it produces one quotient bit a cycle for 32 cycles with a 33-bit trial
-subtraction, and takes one more cycle to hand out the result, 34 cycles in
-all. The trial subtraction is the only wide carry path in the unit and fits
-one 2.604 ns stage.
+The divider keeps a 32-bit partial remainder, the dividend bits still to come
+and a 32-bit quotient. It loads in one cycle and checks for a zero divisor or
+an overflowing quotient (``dividend[63:32] >= divisor``), which return
+0xFFFFFFFF in the next cycle. Otherwise it produces one quotient bit a cycle
+for 32 cycles with a 33-bit trial subtraction, and the quotient is out 33
+cycles after the start, 34 cycles in all with the load. The trial subtraction
+is the widest carry path of the divider.
 
 Decision steps
 ~~~~~~~~~~~~~~
 
 Steps 3 to 6 are scans over the throughput and curve RAMs, one word a cycle.
-The capacities g, e and s come from three passes of 17 reads per tenant. The
-thrashing test needs one multiply (the loss) and two compares per tenant and
-pass. The partitions, the expanded flags and the slot assignment work on
-registers of a few bits per tenant. The sharing estimate is the costliest
-scan. For every grant it reads, per tenant, ``misses(σ)`` and then up to 16
-further words, and compares ``G * n`` products of 40 by 5 bits.
+For each tenant we read ``thr(E)`` and ``thr(16)``, then scan k = 0 to 16
+once for both g and e, read ``thr(e)``, scan k = 0 to E for s and read
+``thr(s)``. The multiplier forms the slack ``(MARGIN * B) >> 16`` at the same
+time, and ``B - thr(s)`` is kept, so a thrashing test of one tenant is one
+read, a shift-and-add loss of at most 7 times 24 bits, one add and one
+compare. The partitions, the expanded flags and the slot assignment work on
+registers of a few bits per tenant. M comes from one division. The sharing
+estimate is the costliest scan. For every grant it reads, per tenant,
+``misses(σ)`` and then up to 16 further words, and compares ``G * n``
+products of 40 by 5 bits, one candidate a cycle.
 
-The round (up to 8 positions of 8 allocations of 5 bits), the guarantees and
-the sharing estimate are kept in flops, and so are the ``PCTL_*`` registers.
-Scoring a candidate round takes two divisions per tenant (speedup and
-reciprocal) and one more for the fair speedup. There are at most ten
-candidates, because the primary round has M of at least 1 whenever the
-lengthened rounds exist.
+The partitions (up to 8 of 8 allocations of 5 bits), the slot of each
+position, the guarantees and the sharing estimate are kept in flops, and so
+are the ``PCTL_*`` registers. Scoring first reads, per tenant, the throughput
+at every partitioned position and at ``σ``, and keeps their sums. A
+candidate round then takes two divisions per tenant (speedup and reciprocal)
+and one more for the fair speedup. There are at most ten candidates, because
+the primary round has M of at least 1 whenever the lengthened rounds exist.
 
 Updates
 ~~~~~~~
 
-After a decision the update engine steps through the round. For each update
-it asks ``bll_regs`` for the configuration bus, and ``bll_regs`` grants it
-when ``COMMIT.PENDING`` is clear and no APB access is in progress. The engine
-then sends its shadow writes on consecutive cycles, two per tenant, followed
-by the GO, and drops the request. ``bll_regs`` holds PREADY low on any APB
-access that arrives during the grant. The writes go through the same path as
-APB shadow writes, so the register block's shadow mirror and every slice's
-configuration stop see them alike, and the COMMIT check and apply are
-unchanged. To decide whether an update can be skipped the engine keeps the
-words of the last update it issued.
+After a decision the update engine steps through the round. It keeps its own
+copy of the round, so a later decision changes nothing under it until that
+decision completes. For each update it asks ``bll_regs`` for the
+configuration bus, and ``bll_regs`` grants it when ``COMMIT.PENDING`` is
+clear and no APB access is in progress. The engine then sends its shadow
+writes on consecutive cycles, two per tenant, followed by the GO, and drops
+the request. ``bll_regs`` holds PREADY low on any APB access that arrives
+during the grant. The writes go through the same path as APB shadow writes,
+so the register block's shadow mirror and every slice's configuration stop
+see them alike, and the COMMIT check and apply are unchanged. To decide
+whether an update can be skipped the engine keeps the words of the last
+update it issued.
+
+A decision that completes while an update is on the bus loads its round once
+that update's GO is out. The engine learns the fate of its GO from
+``commit_pending`` and ``cfg_apply``. The apply of the first update starts
+``POSITION``, and a rejection stops the round.
 
 Budget
 ~~~~~~
 
-Worst case is eight tenants, sixteen sharing grants and eight passes of the
-thrashing test. ``UMON_RD_LAT`` is taken as at most 8.
+The counts below are taken from the sequencer states, for eight tenants,
+eight passes of the thrashing test, sixteen sharing grants and ten candidate
+rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -596,46 +635,46 @@ thrashing test. ``UMON_RD_LAT`` is taken as at most 8.
    * - Step
      - Cycles
      - Count
-   * - Capture of registers and bindings
+   * - Capture and tenant check
      - 2
      -
    * - Read-out and curves
-     - 160
-     - 136 requests, latency, adder tree
-   * - Cycle estimates C(k)
-     - 140
-     - 136 multiply-adds, pipeline fill
+     - 143
+     - 136 requests, latency, adder tree, running sum
    * - Throughput
-     - 4,624
-     - 136 divisions of 34 cycles
-   * - Capacities g, e, s
-     - 408
-     - 3 x 136 reads
+     - 5,504
+     - per tenant 8 cycles for ``I * CPI`` and C(0), then 17 x (6-cycle
+       estimate + division)
+   * - Capacities g, e, s and slack
+     - 248
+     - 31 cycles per tenant
    * - Thrashing test
-     - 256
-     - 8 passes x 8 tenants x 4 cycles
+     - 208
+     - 8 passes x (8 tenants x 3 cycles + 2)
    * - Partitions and expanded flags
      - 80
-     - 8 partitions x 10 cycles
-   * - Sharing estimate
-     - 2,176
-     - 16 grants x 8 tenants x 17 reads
+     - 8 partitions x 9 cycles + 8
    * - M and slot assignment
-     - 106
-     - 1 division, 64 compares
+     - 110
+     - weights, 1 multiply, 1 division, 64 compares
+   * - Sharing estimate
+     - 2,241
+     - 16 grants x (8 tenants x 17 reads + 4)
    * - Scoring up to ten candidate rounds
-     - 6,500
-     - 170 divisions, 640 reads, compares
+     - 6,127
+     - 16 to 72 reads, then 10 x (8 x (2 divisions + 6) + 1 division + 2)
    * - Result registers
-     - 2
+     - 1
      -
    * - Total
-     - 14,454
-     - 307 divisions (10,438 cycles)
+     - 14,664
+     - 307 divisions
 
-That leaves more than 5,500 cycles of the 20,000-cycle target free. The
+That leaves more than 5,300 cycles of the 20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
-passes, the sharing grants and the early exits of the divider.
+passes, the sharing grants, M and the early exits of the divider. The
+directed tests measure 5,692 cycles for the worked example and 8,291 for
+eight thrashing tenants (``make test VARIANT=srv TESTS=test_pctl_directed``).
 
 
 Fixed-point formats
@@ -751,7 +790,7 @@ Budgets
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
    * - Controller decision
-     - 14,454 cycles planned
+     - 14,664 cycles by count
      - 307 divisions of 34 cycles, scans one word a cycle, against a
        target of 20,000 (see Partition controller)
    * - Clock

@@ -22,10 +22,12 @@ Features not built
    * - ``bll_umon``. Bindings are stored and committed, and monitor
        snapshots read 0.
      - Monitors come with the controller in the build order.
-   * - ``bll_pctl``. Its registers read 0 and ignore writes, and ``PCTL_DONE``
-       is not raised.
-     - The controller follows the monitors. The controller targets are not
-       measured.
+   * - The monitor read-out at the top of srv. ``bll_top`` feeds the
+       controller 0 for every slice's answer, so decisions run on empty
+       curves.
+     - The slices get their ``bll_umon`` from the monitor work, which then
+       drives ``umon_rd_data``. ``bll_pctl`` itself is built and runs on
+       injected curves at unit level.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
@@ -67,6 +69,13 @@ are from seed 1.
      - The aggressor's misses queue ahead of the tenant's hits at the port
        and in the ingress, and the token-bucket regulators that would bound
        the aggressor are not built.
+   * - Controller quality (95% of the exhaustive fair speedup, QoS on 95%
+       of mixes) is not measured yet.
+     - The 40 mixes, the bit-exact model and the exhaustive search come with
+       ``test_pctl_mixes``, which is not in this branch yet. The controller
+       time is within its target in the directed cases (5,692 and 8,291
+       cycles, ``make test VARIANT=srv TESTS=test_pctl_directed``) and
+       14,664 cycles by count in the worst case.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -88,6 +97,9 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_pctl_mixes``
+     - The controller's mix test is listed in the unit manifest but its
+       module is not in this branch yet, so the run reports it as not found.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -128,6 +140,22 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
+   * - ``bll_pctl`` has not been through synthesis. Its widest single-stage
+       paths are the 40-bit running sum of the read-out, the 40-bit sharing
+       gain, the 40 by 5 products and 45-bit compare of a sharing candidate,
+       the 56-bit leading-one search for ``sh`` and the divider's saturation
+       compare behind the 56-bit shifter. Each is wider than one 32-bit add,
+       and none is timed.
+     - ``make synth`` belongs to a release. Each can take a second stage at a
+       cost of a few hundred cycles of the decision budget.
+   * - The controller has no unit test of software writes racing an update
+       at the register block, of a boundary exactly at the end of the
+       read-out, or of a decision that completes while an update is on the
+       bus. Its bound checker covers the update handshake in every test.
+     - The directed tests cover the worked example, eight thrashing tenants,
+       short and aborted decisions, a rejected COMMIT and the position-by-
+       position updates. The register-block side is covered by
+       ``test_controller_updates`` at the top (srv).
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.

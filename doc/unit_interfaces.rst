@@ -323,7 +323,12 @@ as it would an APB write. The controller issues its words on
 consecutive cycles after the grant. A controller GO is known to be applied at
 the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
 ``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software
-writes to the owned ``GUARANTEE`` and ``CEILING`` words. ``UMON_RD_LAT`` is
+writes to the owned ``GUARANTEE`` and ``CEILING`` words. Its ``epoch_pulse``
+output drives ``epoch_boundary``. It is high in each boundary cycle, the cycle
+in which ``INST_COUNT`` and a pending COMMIT take their new values, and low
+when an ``EPOCH_LEN`` write restarts the epoch instead. In edge ``bll_top``
+has no controller, and ``bll_regs`` refuses the whole controller range
+without forwarding it. ``UMON_RD_LAT`` is
 set by the monitors in ``bll_defs.vh``.
 
 The unit testbench drives ``bll_pctl_harness`` (``dv/unit/pctl``), which

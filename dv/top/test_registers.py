@@ -318,3 +318,83 @@ async def sideband_counts(bench):
 @cocotb.test()
 async def test_sideband_counts(dut):
     await run(dut, sideband_counts, budget=20000)
+
+
+async def controller_updates(bench):
+    """srv: a decision on empty snapshots and its update through the shadow path.
+
+    With no instructions and no misses every C(k) is 0, so thr(k) is 0xFFFFFF
+    at every capacity and every tenant is a supplier with g = e = 0. The round
+    is then one sharing epoch (M 0, N 1) whose update writes guarantee 0 and
+    ceiling 262144 for each tenant, with fair speedup 1.0 and QoS 0. Sharing
+    grants all tie at a gain of 0, so tenant 0 takes all 16 sixteenths.
+    """
+    r = bench.regs
+    if not bench.variant.has_pctl:
+        await bench.apb.read(r.PCTL_STATUS, error_expected=True)
+        await bench.apb.write(r.PCTL_CTRL, 1, error_expected=True)
+        return
+    partids = [4, 9, 17, 30]
+    await bench.apb.write(r.EPOCH_LEN, 3000)
+    bench.epoch_length = 3000
+    for monitor, partid in enumerate(partids):
+        await bench.apb.write(r.umon_bind(monitor), r.UMON_BIND_ENABLE | partid)
+        await bench.configure(partid, ceiling=100000)
+    await bench.commit()
+    for partid in partids:
+        ceiling = await bench.apb.part_cfg(partid, "CEILING", active=True)
+        bench.expect(ceiling == 100000, f"PART_ACTIVE[{partid}].CEILING {ceiling} before the controller")
+
+    await bench.apb.write(r.IRQ_ENABLE, r.IRQ_PCTL_DONE)
+    await bench.apb.write(r.PCTL_CTRL, (1 << r.PCTL_CTRL_EPOCHS_LSB) | r.PCTL_CTRL_ENABLE)
+
+    # the controller owns GUARANTEE and CEILING of watched PARTIDs, nothing else
+    await bench.apb.write(r.part_cfg(9, "GUARANTEE"), 0, error_expected=True)
+    await bench.apb.write(r.part_cfg(30, "CEILING"), 0, strobe=0, error_expected=True)
+    await bench.apb.write(r.part_cfg(9, "WEIGHT"), 1)
+    await bench.apb.write(r.part_cfg(5, "CEILING"), bench.variant.total_lines)
+
+    start = bench.cycle()
+    while not (await bench.apb.read(r.IRQ_STATUS)) & r.IRQ_PCTL_DONE:
+        if bench.cycle() - start > 30000:
+            bench.expect(False, "no PCTL_DONE within 30000 cycles of ENABLE")
+            return
+        await bench.cycles(200)
+    await bench.cycles(2)
+    bench.expect(int(bench.dut.irq.value) == 1, "irq low after an enabled PCTL_DONE")
+    status = await bench.apb.read(r.PCTL_STATUS)
+    bench.expect(status & 0x1E == r.PCTL_STATUS_VALID, f"PCTL_STATUS {status:#x} after a decision")
+    bench.expect((status >> r.PCTL_STATUS_TENANTS_LSB) & 0xF == 4, f"PCTL_STATUS {status:#x}: 4 tenants")
+    taken = await bench.apb.read(r.PCTL_CYCLES)
+    bench.expect(0 < taken <= 20000, f"PCTL_CYCLES {taken}")
+    schedule = await bench.apb.read(r.PCTL_SCHEDULE)
+    bench.expect(schedule & 0xFF == 0x10, f"PCTL_SCHEDULE {schedule:#x}: M 0 N 1")
+    fair = await bench.apb.read(r.PCTL_FAIR_SPEEDUP)
+    bench.expect(fair == 0x10000, f"PCTL_FAIR_SPEEDUP {fair:#x}")
+    for monitor in range(4):
+        value = await bench.apb.read(r.PCTL_ALLOC_BASE + 4 * monitor)
+        wanted = 0x100 | (16 if monitor == 0 else 0)
+        bench.expect(value == wanted, f"PCTL_ALLOC[0][{monitor}] {value:#x}, expected {wanted:#x}")
+
+    # the update lands at a boundary through COMMIT
+    start = bench.cycle()
+    while True:
+        ceilings = [await bench.apb.part_cfg(partid, "CEILING", active=True) for partid in partids]
+        if all(value == bench.variant.total_lines for value in ceilings):
+            break
+        if bench.cycle() - start > 12000:
+            bench.expect(False, f"controller ceilings not applied, PART_ACTIVE ceilings {ceilings}")
+            break
+        await bench.cycles(500)
+    for partid in partids:
+        guarantee = await bench.apb.part_cfg(partid, "GUARANTEE", active=True)
+        bench.expect(guarantee == 0, f"PART_ACTIVE[{partid}].GUARANTEE {guarantee}")
+    await bench.apb.write(r.PCTL_CTRL, r.PCTL_CTRL_EPOCHS_RESET << r.PCTL_CTRL_EPOCHS_LSB)
+    for monitor in range(4):
+        await bench.apb.write(r.umon_bind(monitor), 0)
+    await bench.apb.write(r.part_cfg(9, "GUARANTEE"), 0)
+
+
+@cocotb.test()
+async def test_controller_updates(dut):
+    await run(dut, controller_updates, budget=80000)

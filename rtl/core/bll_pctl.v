@@ -179,8 +179,9 @@ module bll_pctl #(
   // Decision triggers
   wire curve_readout_busy;
   wire write_ctrl = pctl_reg_valid && pctl_reg_write && (pctl_reg_addr == AddrCtrl);
-  wire [31:0] ctrl_new = strobe_merge({16'd0, epochs_reg, 7'd0, enable_reg}, pctl_reg_wdata,
-                                      pctl_reg_strb);
+  wire [31:0] ctrl_new = strobe_merge(
+      {16'd0, epochs_reg, 7'd0, enable_reg}, pctl_reg_wdata, pctl_reg_strb
+  );
   wire [7:0] epochs_target = (epochs_reg == 8'd0) ? 8'd1 : epochs_reg;
   wire decision_boundary = enable_reg && epoch_boundary &&
       (epoch_count_reg + 8'd1 >= epochs_target);
@@ -259,17 +260,17 @@ module bll_pctl #(
 
   // Steps 3 to 6
   wire [191:0] plan_baseline;
-  wire [39:0] plan_guarantee;
-  wire [39:0] plan_expand;
-  wire [39:0] plan_shrink;
-  wire [7:0] plan_supplier;
-  wire [7:0] plan_thrashing;
-  wire [7:0] plan_expanded;
+  wire [ 39:0] plan_guarantee;
+  wire [ 39:0] plan_expand;
+  wire [ 39:0] plan_shrink;
+  wire [  7:0] plan_supplier;
+  wire [  7:0] plan_thrashing;
+  wire [  7:0] plan_expanded;
   wire [319:0] plan_part_alloc;
-  wire [3:0] plan_round_m;
-  wire [3:0] plan_round_n;
-  wire [23:0] plan_position_part;
-  wire [39:0] plan_sharing;
+  wire [  3:0] plan_round_m;
+  wire [  3:0] plan_round_n;
+  wire [ 23:0] plan_position_part;
+  wire [ 39:0] plan_sharing;
 
   bll_pctl_plan u_plan (
       .clk(clk),
@@ -309,8 +310,8 @@ module bll_pctl #(
   );
 
   // Step 7
-  wire [3:0] chosen_m;
-  wire [3:0] chosen_n;
+  wire [ 3:0] chosen_m;
+  wire [ 3:0] chosen_n;
   wire [31:0] chosen_fair;
   wire [31:0] chosen_qos;
 
@@ -361,8 +362,7 @@ module bll_pctl #(
       .start(curve_phase ? curve_div_start : plan_phase ? plan_div_start : score_div_start),
       .dividend(curve_phase ? curve_div_dividend : plan_phase ? plan_div_dividend :
                 score_div_dividend),
-      .divisor(curve_phase ? curve_div_divisor : plan_phase ? plan_div_divisor :
-               score_div_divisor),
+      .divisor(curve_phase ? curve_div_divisor : plan_phase ? plan_div_divisor : score_div_divisor),
       .busy(div_busy),
       .done(div_done),
       .quotient(div_quotient)
@@ -459,13 +459,12 @@ module bll_pctl #(
           end
         end
         StateCapture: begin
-          tenants_reg <= tenant_total;
+          tenants_reg   <= tenant_total;
           is_tenant_reg <= is_tenant;
           for (slot = 0; slot < 8; slot = slot + 1) begin
             tenant_monitor_reg[slot*3+:3] <= monitor_of_tenant[slot];
             mon_tenant_reg[slot*3+:3] <= tenant_of_monitor[slot];
-            tenant_partid_reg[slot*5+:5] <=
-                umon_bind_active[monitor_of_tenant[slot]*6+:5];
+            tenant_partid_reg[slot*5+:5] <= umon_bind_active[monitor_of_tenant[slot]*6+:5];
             tenant_inst_reg[slot*32+:32] <=
                 inst_count[umon_bind_active[monitor_of_tenant[slot]*6+:PARTID_W]*32+:32];
             tenant_weight_reg[slot*8+:8] <=
@@ -572,9 +571,9 @@ module bll_pctl #(
           enable_reg <= ctrl_new[0];
           epochs_reg <= ctrl_new[15:8];
         end
-        AddrMargin: margin_reg <= merged_low(margin_reg);
-        AddrBaseCpi: cpi_reg <= merged_low(cpi_reg);
-        AddrPenalty: penalty_reg <= merged_low(penalty_reg);
+        AddrMargin:   margin_reg <= merged_low(margin_reg);
+        AddrBaseCpi:  cpi_reg <= merged_low(cpi_reg);
+        AddrPenalty:  penalty_reg <= merged_low(penalty_reg);
         AddrQosLimit: limit_reg <= merged_low(limit_reg);
         default: begin
         end

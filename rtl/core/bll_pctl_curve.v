@@ -78,12 +78,12 @@ module bll_pctl_curve #(
 
   // Read-out requests, entries 16 down to 0 for each tenant
   wire last_tenant = ({1'b0, tenant_reg} == tenants - 4'd1);
-  assign umon_rd_valid = (state_reg == StateRead);
+  assign umon_rd_valid   = (state_reg == StateRead);
   assign umon_rd_monitor = tenant_monitor[tenant_reg*3+:3];
-  assign umon_rd_entry = entry_reg;
+  assign umon_rd_entry   = entry_reg;
 
   // Answer tags, delayed to match the slices' latency
-  reg [UMON_RD_LAT-1:0] tag_valid_reg;
+  reg [  UMON_RD_LAT-1:0] tag_valid_reg;
   reg [UMON_RD_LAT*8-1:0] tag_reg;
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -192,7 +192,7 @@ module bll_pctl_curve #(
       end
     end
   end
-  wire [5:0] shift_next = (bit_length > 6'd32) ? bit_length - 6'd32 : 6'd0;
+  wire [ 5:0] shift_next = (bit_length > 6'd32) ? bit_length - 6'd32 : 6'd0;
   wire [55:0] shifted_cycles = cycles_reg >> shift_reg;
 
   // Multiplier operands
@@ -211,9 +211,9 @@ module bll_pctl_curve #(
       case (state_reg)
         StateIdle: begin
           if (start) begin
-            state_reg <= StateRead;
+            state_reg  <= StateRead;
             tenant_reg <= 3'd0;
-            entry_reg <= 5'd16;
+            entry_reg  <= 5'd16;
           end
         end
         StateRead: begin

@@ -284,8 +284,9 @@ module bll_pctl_plan (
 
   // Table read ports
   assign thr_re = (read_tag != TagNone) || (state_reg == StateTestIssue);
-  assign thr_raddr = table_addr(tenant_reg, (state_reg == StateTestIssue) ? test_capacity :
-                                read_capacity);
+  assign thr_raddr = table_addr(
+      tenant_reg, (state_reg == StateTestIssue) ? test_capacity : read_capacity
+  );
   assign curve_re = share_issue;
   assign curve_raddr = table_addr(
       tenant_reg, sharing_reg[tenant_reg] + ((state_reg == StateShareStep) ? index_reg : 5'd0)
@@ -411,7 +412,7 @@ module bll_pctl_plan (
           end
         end
         StateTestAnswer: begin
-          gain_reg <= $signed({8'd0, thr_rdata}) - $signed({8'd0, base_reg[tenant_reg]});
+          gain_reg  <= $signed({8'd0, thr_rdata}) - $signed({8'd0, base_reg[tenant_reg]});
           bound_reg <= $signed({5'd0, loss_reg}) + $signed({8'd0, slack_reg[tenant_reg]});
           state_reg <= StateTestCompare;
         end
@@ -569,9 +570,9 @@ module bll_pctl_plan (
           if (share_issue) begin
             state_reg <= StateShareStep;
           end else if (last_tenant) begin
-            state_reg <= StateWait;
+            state_reg  <= StateWait;
             resume_reg <= StateShareApply;
-            wait_reg <= 2'd2;
+            wait_reg   <= 2'd2;
           end else begin
             tenant_reg <= tenant_reg + 3'd1;
           end
@@ -580,9 +581,9 @@ module bll_pctl_plan (
           index_reg <= index_reg + 5'd1;
           if (index_reg == share_limit) begin
             if (last_tenant) begin
-              state_reg <= StateWait;
+              state_reg  <= StateWait;
               resume_reg <= StateShareApply;
-              wait_reg <= 2'd2;
+              wait_reg   <= 2'd2;
             end else begin
               tenant_reg <= tenant_reg + 3'd1;
               state_reg  <= StateShareTenant;
@@ -669,7 +670,7 @@ module bll_pctl_plan (
       share_read_tag_reg   <= share_issue;
       share_gain_valid_reg <= share_read_tag_reg && !share_base_tag_reg;
     end
-    share_base_tag_reg <= (state_reg == StateShareTenant);
+    share_base_tag_reg  <= (state_reg == StateShareTenant);
     share_read_step_reg <= (state_reg == StateShareTenant) ? 5'd0 : index_reg;
     if (share_read_tag_reg && share_base_tag_reg) begin
       share_base_reg <= curve_rdata;
@@ -697,11 +698,11 @@ module bll_pctl_plan (
       end
     end
   endgenerate
-  assign supplier = supplier_reg;
+  assign supplier  = supplier_reg;
   assign thrashing = thrash_reg;
-  assign expanded = expanded_reg;
-  assign round_m = round_m_reg;
-  assign round_n = round_n_reg;
+  assign expanded  = expanded_reg;
+  assign round_m   = round_m_reg;
+  assign round_n   = round_n_reg;
 
   wire unused_signals = &{
     1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4], candidates_reg[3]

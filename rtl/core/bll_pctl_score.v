@@ -82,7 +82,7 @@ module bll_pctl_score (
   reg [2:0] read_tenant_reg;
 
   wire [2:0] read_part = position_part[index_reg[2:0]*3+:3];
-  wire [4:0] read_alloc = part_alloc[({2'd0, read_part} * 5'd8 + {2'd0, tenant_reg})*5+:5];
+  wire [4:0] read_alloc = part_alloc[({2'd0, read_part}*5'd8+{2'd0, tenant_reg})*5+:5];
   wire reading_shared = (index_reg == round_m);
   wire [4:0] read_capacity = reading_shared ? sharing[tenant_reg*5+:5] : read_alloc;
 
@@ -124,8 +124,11 @@ module bll_pctl_score (
   reg signed [31:0] qos_sum_reg;
   wire [23:0] tenant_base = baseline[tenant_reg*24+:24];
   wire [23:0] speedup_next = (|div_quotient[31:24]) ? 24'hFF_FFFF : div_quotient[23:0];
-  wire signed [31:0] slowdown = (speedup_reg < Unity[23:0]) ?
-      $signed({8'd0, speedup_reg}) - $signed(Unity) : 32'sd0;
+  wire signed [31:0] slowdown = (speedup_reg < Unity[23:0]) ? $signed(
+      {8'd0, speedup_reg}
+  ) - $signed(
+      Unity
+  ) : 32'sd0;
   wire [31:0] recip_total = (|recip_sum_reg[34:32]) ? 32'hFFFF_FFFF : recip_sum_reg[31:0];
 
   // Best round so far
@@ -224,7 +227,7 @@ module bll_pctl_score (
         StateRecipWait: begin
           if (div_done) begin
             recip_sum_reg <= recip_sum_reg + {3'd0, div_quotient};
-            qos_sum_reg <= qos_sum_reg + slowdown;
+            qos_sum_reg   <= qos_sum_reg + slowdown;
             if (last_tenant) begin
               state_reg <= StateFair;
             end else begin

@@ -408,8 +408,7 @@ module bll_regs #(
   assign s_apb_pslverr = (state_reg == StateDone) && slverr_reg;
 
   // Controller words land only in PART_CFG
-  wire upd_in_part = (upd_wr_addr[19:10] == 10'h004) &&
-      ({1'b0, upd_wr_addr[9:5]} < NumParts);
+  wire upd_in_part = (upd_wr_addr[19:10] == 10'h004) && ({1'b0, upd_wr_addr[9:5]} < NumParts);
 
   // Register writes, commit check and epochs
   integer entry;
@@ -497,7 +496,9 @@ module bll_regs #(
           irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0] & EnableMask;
         end
       end else if (upd_write && upd_in_part) begin
-        shadow_reg[{upd_wr_addr[5+:PARTID_W], upd_wr_addr[4:2]}] <= upd_wr_data & part_mask(
+        shadow_reg[{
+          upd_wr_addr[5+:PARTID_W], upd_wr_addr[4:2]
+        }] <= upd_wr_data & part_mask(
             upd_wr_addr[4:2]
         );
         bus_wr_valid_reg <= 1'b1;
@@ -591,7 +592,7 @@ module bll_regs #(
   generate
     for (out_part = 0; out_part < NUM_PARTIDS; out_part = out_part + 1) begin : g_pctl_out
       assign inst_count[out_part*32+:32] = inst_count_reg[out_part];
-      assign part_weight[out_part*8+:8] = active_reg[out_part*8+6][7:0];
+      assign part_weight[out_part*8+:8]  = active_reg[out_part*8+6][7:0];
     end
     for (out_part = 0; out_part < 8; out_part = out_part + 1) begin : g_bind_out
       assign umon_bind_active[out_part*6+:6] = umon_active_reg[out_part];

@@ -140,33 +140,33 @@ module bll_top #(
 
   // Controller side of the register block
   localparam integer NumPartids = 1 << PARTID_W;
-  wire                                pctl_reg_valid;
-  wire                                pctl_reg_write;
-  wire [                         7:0] pctl_reg_addr;
-  wire [                        31:0] pctl_reg_wdata;
-  wire [                         3:0] pctl_reg_strb;
-  wire [                        31:0] pctl_reg_rdata;
-  wire                                pctl_reg_err;
-  wire                                epoch_pulse;
-  wire [           NumPartids*32-1:0] inst_count;
-  wire [            NumPartids*8-1:0] part_weight;
-  wire [                        47:0] umon_bind_active;
-  wire                                upd_req;
-  wire                                upd_grant;
-  wire                                upd_wr_valid;
-  wire [         `BLL_APB_ADDR_W-1:0] upd_wr_addr;
-  wire [                        31:0] upd_wr_data;
-  wire                                upd_go;
-  wire                                commit_pending;
-  wire                                commit_rejected;
-  wire                                pctl_enable;
-  wire                                pctl_done;
-  wire                                umon_rd_valid;
-  wire [                         2:0] umon_rd_monitor;
-  wire [                         4:0] umon_rd_entry;
+  wire                       pctl_reg_valid;
+  wire                       pctl_reg_write;
+  wire [                7:0] pctl_reg_addr;
+  wire [               31:0] pctl_reg_wdata;
+  wire [                3:0] pctl_reg_strb;
+  wire [               31:0] pctl_reg_rdata;
+  wire                       pctl_reg_err;
+  wire                       epoch_pulse;
+  wire [  NumPartids*32-1:0] inst_count;
+  wire [   NumPartids*8-1:0] part_weight;
+  wire [               47:0] umon_bind_active;
+  wire                       upd_req;
+  wire                       upd_grant;
+  wire                       upd_wr_valid;
+  wire [`BLL_APB_ADDR_W-1:0] upd_wr_addr;
+  wire [               31:0] upd_wr_data;
+  wire                       upd_go;
+  wire                       commit_pending;
+  wire                       commit_rejected;
+  wire                       pctl_enable;
+  wire                       pctl_done;
+  wire                       umon_rd_valid;
+  wire [                2:0] umon_rd_monitor;
+  wire [                4:0] umon_rd_entry;
 
   // Monitor answers: the slices have no monitors yet, so every snapshot reads 0
-  wire [           NUM_SLICES*32-1:0] slice_umon_rd_data = {NUM_SLICES * 32{1'b0}};
+  wire [  NUM_SLICES*32-1:0] slice_umon_rd_data = {NUM_SLICES * 32{1'b0}};
 
   genvar slice;
   generate

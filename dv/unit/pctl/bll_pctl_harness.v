@@ -22,10 +22,10 @@ module bll_pctl_harness #(
     output wire        pctl_reg_err,
 
     // inputs from the register block
-    input wire                               epoch_boundary,
+    input wire                          epoch_boundary,
     input wire [(1 << PARTID_W)*32-1:0] inst_count,
     input wire [ (1 << PARTID_W)*8-1:0] part_weight,
-    input wire [                    47:0] umon_bind_active,
+    input wire [                  47:0] umon_bind_active,
 
     // snapshot table load, one 32-bit counter of one slice a cycle
     input wire        tbl_wr_valid,

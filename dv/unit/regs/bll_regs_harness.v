@@ -172,9 +172,9 @@ module bll_regs_harness #(
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_stop
       localparam [2:0] SliceId = slice;
       bll_cfgstop #(
-          .NUM_SLICES (NUM_SLICES),
-          .SET_W      (SET_W),
-          .PARTID_W   (PARTID_W)
+          .NUM_SLICES(NUM_SLICES),
+          .SET_W     (SET_W),
+          .PARTID_W  (PARTID_W)
       ) u_cfgstop (
           .clk             (clk),
           .rst_n           (rst_n),

@@ -8,7 +8,7 @@ partitions capacity, miss buffers and memory bandwidth among 32 partition IDs
 
 | variant | capacity | slices | AXI data | PARTIDs | partition controller |
 |---|---|---|---|---|---|
-| srv | 16 MiB | 8 x 2 MiB | 256 bits | 32 | yes (not built yet) |
+| srv | 16 MiB | 8 x 2 MiB | 256 bits | 32 | yes |
 | edge | 4 MiB | 4 x 1 MiB | 128 bits | 16 | no |
 
 Both are 16-way with 64-byte lines and run on one clock near 384 MHz.
@@ -72,9 +72,13 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
-- Not built yet: the occupancy ring, monitors, partition controller, stash,
-  maintenance and token-bucket regulators. Quota flags come from each slice's
-  own count. See the known issues.
+- The partition controller in srv: all seven decision steps on one
+  sequential divider, its registers, and updates of the chosen round through
+  the shadow registers and COMMIT. It is tested at unit level on injected
+  curves, and at the top it reads empty curves until the monitors are in.
+- Not built yet: the occupancy ring, monitors, stash, maintenance and
+  token-bucket regulators. Quota flags come from each slice's own count. See
+  the known issues.
 
 ## Measured results
 
@@ -89,6 +93,8 @@ Seed 1, both variants unless noted.
 | Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.320 | 0.249 (port limit) | `make test TESTS=test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
 | Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed) | 17.2 to 22.0 (missed) | `make test TESTS=test_isolation_stream` |
+| Controller decision time, worked example and eight thrashing tenants | at most 20,000 cycles | 5,692 and 8,291 | no controller | `make test VARIANT=srv TESTS=test_pctl_directed` |
+| Controller quality | 95% of the exhaustive fair speedup | not measured yet | no controller | |
 | Protocol models | no error | no error | | `make model` |
 | Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
 
