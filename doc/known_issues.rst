@@ -19,21 +19,8 @@ Features not built
        then the guarantee invariant holds per slice only, and a PARTID whose
        lines are spread unevenly can lose lines below its whole-cache
        guarantee.
-   * - Monitor snapshots at the top level. ``bll_regs`` does not yet send
-       ``cfg_epoch`` or forward snapshot reads to the slices, so ``bll_top``
-       ties ``cfg_epoch`` low. The monitors sample and count, but take no
-       snapshot, and the snapshot offsets read 0 over APB.
-     - The register block is being changed together with the controller.
-       It needs an output ``cfg_epoch`` registered from the boundary cycle
-       like the apply pulse, and the snapshot offsets added to the slice
-       reads it forwards. The monitors are tested at unit level only
-       (``make test TESTS=test_bll_umon``).
-   * - The monitor read-out bus. ``bll_top`` holds ``umon_rd_valid`` low.
-     - The controller drives the bus and sums the answers once it is built.
-   * - ``bll_pctl``. Its registers read 0 and ignore writes, and ``PCTL_DONE``
-       is not raised.
-     - The controller follows the monitors. The controller targets are not
-       measured.
+   * - Monitor snapshots at the top level and the monitor read-out bus.
+     - Being wired between the register block, the slices and the controller.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
@@ -71,6 +58,13 @@ are from seed 1.
      - The aggressor's misses queue ahead of the tenant's hits at the port
        and in the ingress. The target runs the aggressor at full miss
        bandwidth, so its regulators stay ``UNLIMITED`` in this test.
+   * - Controller quality (95% of the exhaustive fair speedup, QoS on 95%
+       of mixes) is not measured yet.
+     - The 40 mixes, the bit-exact model and the exhaustive search come with
+       ``test_pctl_mixes``, which is not in this branch yet. The controller
+       time is within its target in the directed cases (5,692 and 8,291
+       cycles, ``make test VARIANT=srv TESTS=test_pctl_directed``) and
+       14,664 cycles by count in the worst case.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -92,6 +86,9 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_pctl_mixes``
+     - The controller's mix test is listed in the unit manifest but its
+       module is not in this branch yet, so the run reports it as not found.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -143,6 +140,22 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
+   * - ``bll_pctl`` has not been through synthesis. Its widest single-stage
+       paths are the 40-bit running sum of the read-out, the 40-bit sharing
+       gain, the 40 by 5 products and 45-bit compare of a sharing candidate,
+       the 56-bit leading-one search for ``sh`` and the divider's saturation
+       compare behind the 56-bit shifter. Each is wider than one 32-bit add,
+       and none is timed.
+     - ``make synth`` belongs to a release. Each can take a second stage at a
+       cost of a few hundred cycles of the decision budget.
+   * - The controller has no unit test of software writes racing an update
+       at the register block, of a boundary exactly at the end of the
+       read-out, or of a decision that completes while an update is on the
+       bus. Its bound checker covers the update handshake in every test.
+     - The directed tests cover the worked example, eight thrashing tenants,
+       short and aborted decisions, a rejected COMMIT and the position-by-
+       position updates. The register-block side is covered by
+       ``test_controller_updates`` at the top (srv).
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.

@@ -384,3 +384,91 @@ is the 72-bit codeword {check[7:0], data[63:0]}.
    * - tag
      - ``g_slice[i].u_slice.u_tagpipe.g_bank[b].u_tag_ram.g_flops.mem``
      - row set[SET_W-1:2], way w at [w*38 +: 38]
+
+Partition controller
+~~~~~~~~~~~~~~~~~~~~
+
+``bll_pctl`` is wired in ``rtl/core/bll_top.v`` (srv only). Its register
+port, its update port and its inputs come from ``bll_regs``, and its read-out
+bus goes to every slice's ``bll_umon``.
+
+=================== ==== ===================== ============================================
+port                dir  width                 meaning
+=================== ==== ===================== ============================================
+pctl_reg_valid      in   1                     APB access to 0x00200-0x003FC, one pulse
+pctl_reg_write      in   1                     the access is a write
+pctl_reg_addr       in   8                     word address, APB address bits [9:2]
+pctl_reg_wdata      in   32                    write data
+pctl_reg_strb       in   4                     write strobes
+pctl_reg_rdata      out  32                    read data, registered, in the next cycle
+pctl_reg_err        out  1                     with the data: address not in the map, or a
+                                               write to an RO register (PSLVERR)
+epoch_boundary      in   1                     the epoch counter's boundary pulse
+inst_count          in   NUM_PARTIDS x 32      ``INST_COUNT`` of every PARTID
+part_weight         in   NUM_PARTIDS x 8       active ``WEIGHT`` of every PARTID
+umon_bind_active    in   8 x 6                 ``{ENABLE, PARTID}`` of each active binding
+umon_rd_valid       out  1                     read-out request
+umon_rd_monitor     out  3                     monitor to read
+umon_rd_entry       out  5                     0-15 hits at a position, 16 misses, 17 dropped
+umon_rd_data        in   NUM_SLICES x 32       every slice's answer, ``UMON_RD_LAT`` cycles
+                                               after the request
+upd_req             out  1                     the update engine wants the configuration bus
+upd_grant           in   1                     level, the bus is the controller's from the
+                                               next cycle until ``upd_req`` falls
+upd_wr_valid        out  1                     shadow write of a full word
+upd_wr_addr         out  ``BLL_APB_ADDR_W``    APB address of a ``GUARANTEE`` or ``CEILING``
+upd_wr_data         out  32                    the word
+upd_go              out  1                     GO of the update, ``upd_req`` falls with it
+commit_pending      in   1                     ``COMMIT.PENDING``
+commit_rejected     in   1                     ``COMMIT.REJECTED``
+cfg_apply           in   1                     the apply pulse of an accepted COMMIT
+pctl_enable         out  1                     ``PCTL_CTRL.ENABLE``
+pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DONE``
+=================== ==== ===================== ============================================
+
+``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
+no APB access is in progress, and keeps it until ``upd_go``. It forwards
+``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
+as it would an APB write. The controller issues its words on
+consecutive cycles after the grant. A controller GO is known to be applied at
+the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
+``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software
+writes to the owned ``GUARANTEE`` and ``CEILING`` words. Its ``epoch_pulse``
+output drives ``epoch_boundary``. It is high in each boundary cycle, the cycle
+in which ``INST_COUNT`` and a pending COMMIT take their new values, and low
+when an ``EPOCH_LEN`` write restarts the epoch instead. In edge ``bll_top``
+has no controller, and ``bll_regs`` refuses the whole controller range
+without forwarding it. ``UMON_RD_LAT`` is
+set by the monitors in ``bll_defs.vh``.
+
+The unit testbench drives ``bll_pctl_harness`` (``dv/unit/pctl``), which
+holds the controller and a model of the slices' read-out. The harness has
+every port of ``bll_pctl`` except ``umon_rd_data``, which it produces itself
+from a table of 8 slices by 8 monitors by 18 entries. Each slice answers a
+request from its own part of the table ``UMON_RD_LAT`` cycles later, entries
+18 to 31 read 0, and cycles that answer no request carry 0xA5A5A5A5. The test
+loads the table one word a cycle and plays the register block's side of the
+update port.
+
+============== ==== ===== ==================================================
+port           dir  width meaning
+============== ==== ===== ==================================================
+tbl_wr_valid   in   1     write one table word
+tbl_wr_slice   in   3     slice
+tbl_wr_monitor in   3     monitor
+tbl_wr_entry   in   5     entry, 0 to 17
+tbl_wr_data    in   32    the slice's snapshot value
+div_start      in   1     start a division on a second, free-standing divider
+div_dividend   in   64    dividend, taken with ``div_start``
+div_divisor    in   32    divisor, taken with ``div_start``
+div_busy       out  1     the divider is stepping
+div_done       out  1     one pulse with the quotient
+div_quotient   out  32    ``DIV(dividend, divisor)``, held until the next start
+============== ==== ===== ==================================================
+
+The divider pulses ``div_done`` one cycle after ``div_start`` when it
+saturates (zero divisor or a quotient of 2^32 or more) and 33 cycles after
+it otherwise. A start is taken only while the divider is not busy. The
+register port answers every ``pctl_reg_valid`` in the next cycle, with
+``pctl_reg_rdata`` 0 for a write, so ``PCTL_*`` reads need no other
+handshake.

@@ -23,3 +23,4 @@ rtl/core/bll_occring_sva.sv
 rtl/core/bll_umon_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
+rtl/core/bll_pctl_sva.sv
