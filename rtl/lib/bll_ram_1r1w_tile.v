@@ -1,4 +1,4 @@
-// One ASAP7 register-file macro picked by KIND
+// One ASAP7 register-file macro picked by KIND, sized by bll_ram_tiles
 module bll_ram_1r1w_tile (
     clk,
     we,
@@ -10,15 +10,14 @@ module bll_ram_1r1w_tile (
 );
 
   parameter KIND = 0;
+  parameter ADDR_W = 7;
+  parameter MACRO_W = 64;
 
-  // Macro geometry by kind
+  // Macro kinds
   localparam KIND_128X64 = 0;
   localparam KIND_64X64 = 1;
   localparam KIND_32X46 = 2;
 
-  localparam MACRO_DEPTH = (KIND == KIND_128X64) ? 128 : (KIND == KIND_64X64) ? 64 : 32;
-  localparam MACRO_W = (KIND == KIND_32X46) ? 46 : 64;
-  localparam ADDR_W = $clog2(MACRO_DEPTH);
 
   input clk;
   input we;

@@ -1,4 +1,4 @@
-// One ASAP7 single-port macro picked by KIND
+// One ASAP7 single-port macro picked by KIND, sized by bll_ram_tiles
 module bll_ram_sp_tile (
     clk,
     ce,
@@ -9,8 +9,10 @@ module bll_ram_sp_tile (
 );
 
   parameter KIND = 0;
+  parameter ADDR_W = 8;
+  parameter MACRO_W = 256;
 
-  // Macro geometry by kind
+  // Macro kinds
   localparam KIND_256X256 = 0;
   localparam KIND_256X32 = 1;
   localparam KIND_256X34 = 2;
@@ -21,18 +23,6 @@ module bll_ram_sp_tile (
   localparam KIND_64X25 = 7;
   localparam KIND_64X28 = 8;
 
-  localparam MACRO_DEPTH = (KIND == KIND_2048X39) ? 2048 :
-                           (KIND == KIND_128X64) ? 128 :
-                           (KIND >= KIND_64X256) ? 64 : 256;
-  localparam MACRO_W = (KIND == KIND_256X256) ? 256 :
-                       (KIND == KIND_256X32) ? 32 :
-                       (KIND == KIND_256X34) ? 34 :
-                       (KIND == KIND_2048X39) ? 39 :
-                       (KIND == KIND_128X64) ? 64 :
-                       (KIND == KIND_64X256) ? 256 :
-                       (KIND == KIND_64X21) ? 21 :
-                       (KIND == KIND_64X25) ? 25 : 28;
-  localparam ADDR_W = $clog2(MACRO_DEPTH);
 
   input clk;
   input ce;

@@ -1,6 +1,8 @@
 // bll_data unit build, paths from the repository root
 +incdir+rtl/include
 rtl/lib/bll_ram_sp_tile.v
+rtl/lib/bll_ram_1r1w_tile.v
+rtl/lib/bll_ram_tiles.v
 rtl/lib/bll_ram_sp.v
 rtl/lib/bll_fifo.v
 rtl/lib/bll_rr_arb.v

@@ -2,6 +2,7 @@
 rtl/lib/bll_ram_sp_tile.v
 rtl/lib/bll_ram_sp.v
 rtl/lib/bll_ram_1r1w_tile.v
+rtl/lib/bll_ram_tiles.v
 rtl/lib/bll_ram_1r1w.v
 rtl/lib/bll_fifo.v
 rtl/lib/bll_skid.v
