@@ -5,8 +5,9 @@ draw: picks RTL lines with shuf, half in control logic, picks each line's
 fault from the fixed operator list, and appends rows to the table. Rows are
 never rewritten, and a later draw only adds rows.
 run: applies each selected row to a copy of the tree and runs the row's
-tests there. A test failure (including the testbench's cycle watchdog) kills
-the mutant. A build error or a wall-clock time-out does not.
+tests there until the first one fails. A test failure (including the
+testbench's cycle watchdog) kills the mutant. A build error or a wall-clock
+time-out does not.
 """
 
 import argparse
@@ -104,7 +105,8 @@ def candidates():
     files = sorted(ROOT.glob("rtl/core/*.v")) + sorted(ROOT.glob("rtl/lib/*.v"))
     control, data = [], []
     for path in files:
-        if path.name.endswith("_tile.v") or unit_of(path) is None:
+        # macro tiling is built only for synthesis, where no test can reach it
+        if path.name.endswith(("_tile.v", "_tiles.v")) or unit_of(path) is None:
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             # reset lines would only test that the design comes out of reset
@@ -200,7 +202,7 @@ def run_row(row, variant):
             return "no test"
         result = subprocess.run(
             [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-             "--build-dir", "build/mutant", "--jobs", "2"],
+             "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
             cwd=copy, capture_output=True, text=True,
         )
         output = result.stdout

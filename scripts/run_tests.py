@@ -9,6 +9,8 @@ import re
 import signal
 import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -163,6 +165,54 @@ def python_path(area):
     return os.pathsep.join(paths)
 
 
+NOT_RUN = "not run, stopped at the first failure"
+STOP = threading.Event()
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+
+
+def is_known(known, label, name):
+    return name in known or "%s.%s" % (label.split("/")[-1], name) in known
+
+
+def stop_children():
+    with RUNNING_LOCK:
+        for process in RUNNING:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
+def run_build(request, timeout):
+    if STOP.is_set():
+        return -1, NOT_RUN
+    code, message = run_child(request, timeout)
+    if STOP.is_set() and code != 0:
+        return code, NOT_RUN
+    return code, message
+
+
+def run_test(request, timeout, stop_on_fail, known):
+    if STOP.is_set():
+        return -1, NOT_RUN
+    # a results file left by an earlier run must not stand for this one
+    Path(request["results"]).unlink(missing_ok=True)
+    code, message = run_child(request, timeout)
+    outcomes = parse_results(Path(request["results"]))
+    if STOP.is_set() and code != 0 and not outcomes:
+        return code, NOT_RUN
+    # A time-out is not a failure that stops the run
+    failed = [name for name, ok in outcomes.items() if not ok]
+    if not outcomes and code != 0 and not message:
+        failed = [request["testcase"] or request["module"]]
+    label = request["label"].rsplit("/", 1)[0]
+    if stop_on_fail and any(not is_known(known, label, name) for name in failed):
+        STOP.set()
+        stop_children()
+    return code, message
+
+
 def run_child(request, timeout):
     command = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(request)]
     env = dict(os.environ)
@@ -177,12 +227,22 @@ def run_child(request, timeout):
         stderr=subprocess.STDOUT,
         start_new_session=True,
     )
+    start = time.monotonic()
+    with RUNNING_LOCK:
+        RUNNING.add(process)
     try:
-        return process.wait(timeout=timeout), ""
+        code = process.wait(timeout=timeout)
+        message = ""
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
-        return -1, "timed out after %d s" % timeout
+        code = -1
+        message = "timed out after %d s" % timeout
+    with RUNNING_LOCK:
+        RUNNING.discard(process)
+    print("TIME   %s %s %.0f s" % (request["action"], request["label"], time.monotonic() - start),
+          flush=True)
+    return code, message
 
 
 def parse_results(results_path):
@@ -208,6 +268,8 @@ def main():
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="stop at the first test that fails and is not a known failure")
     parser.add_argument("--child")
     args = parser.parse_args()
 
@@ -278,32 +340,49 @@ def main():
         print("0 passed, %d failed" % len(missing))
         return 1
 
-    # Build every selected area once
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {}
-        for build in builds:
-            Path(build["build_dir"]).mkdir(parents=True, exist_ok=True)
-            futures[pool.submit(run_child, build, args.timeout)] = build
-        for future in concurrent.futures.as_completed(futures):
-            build = futures[future]
-            code, message = future.result()
-            built[build["label"]] = code == 0
-            if code != 0:
-                print("BUILD FAILED %s %s (see %s)" % (build["label"], message, build["log"]))
+    # One process per test function, so a long module does not hold the run
+    # up. Every test resets the design itself, so none relies on the one
+    # before it.
+    split_runs = []
+    for build, module, chosen, testcase in runs:
+        if testcase is None and chosen:
+            split_runs.extend((build, module, [name], name) for name in chosen)
+        else:
+            split_runs.append((build, module, chosen, testcase))
 
-    # Run test modules
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for build, module, chosen, testcase in runs:
+    # Builds start longest first (the top levels), and the tests of a build
+    # start as soon as it is done instead of waiting for the other builds
+    builds.sort(key=lambda build: (not build["ports_public"], -len(build["sources"])))
+    known = read_known_failures()
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    build_futures = {}
+    for build in builds:
+        Path(build["build_dir"]).mkdir(parents=True, exist_ok=True)
+        build_futures[build_pool.submit(run_build, build, args.timeout)] = build
+
+    test_futures = {}
+    for future in concurrent.futures.as_completed(build_futures):
+        build = build_futures[future]
+        code, message = future.result()
+        if code != 0 and message != NOT_RUN:
+            print("BUILD FAILED %s %s (see %s)" % (build["label"], message, build["log"]), flush=True)
+        for run_build_entry, module, chosen, testcase in split_runs:
+            if run_build_entry is not build:
+                continue
             label = "%s/%s" % (build["label"], module)
-            if not built[build["label"]]:
+            if STOP.is_set():
+                results.extend((label, name, False, NOT_RUN) for name in chosen)
+                continue
+            if code != 0:
                 results.extend((label, name, False, "build failed") for name in chosen)
                 continue
-            test_dir = Path(build["build_dir"]) / ("run_" + module)
+            run_name = testcase.replace(",", "_") if testcase else module
+            test_dir = Path(build["build_dir"]) / ("run_%s_%s" % (module, run_name))
             test_dir.mkdir(parents=True, exist_ok=True)
             request = {
                 "action": "test",
+                "label": "%s/%s" % (label, run_name),
                 "area": build["area"],
                 "module": module,
                 "toplevel": build["toplevel"],
@@ -315,32 +394,41 @@ def main():
                 "results": str(test_dir / "results.xml"),
                 "log": str(test_dir / "test.log"),
             }
-            futures[pool.submit(run_child, request, args.timeout)] = (label, chosen, request)
-        for future in concurrent.futures.as_completed(futures):
-            label, chosen, request = futures[future]
-            code, message = future.result()
-            outcomes = parse_results(Path(request["results"]))
-            expected = list(chosen)
-            if request["testcase"] is None:
-                expected += [name for name in outcomes if name not in expected]
-            if not expected:
-                expected = [request["module"]]
-            for name in expected:
-                if name in outcomes:
-                    reason = "" if outcomes[name] else "see " + request["log"]
-                    results.append((label, name, outcomes[name], reason))
-                else:
-                    reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
-                    results.append((label, name, False, reason))
+            test_futures[test_pool.submit(run_test, request, args.timeout, args.stop_on_fail,
+                                          known)] = (label, chosen, request)
+    build_pool.shutdown()
+
+    for future in concurrent.futures.as_completed(test_futures):
+        label, chosen, request = test_futures[future]
+        code, message = future.result()
+        outcomes = parse_results(Path(request["results"]))
+        expected = list(chosen)
+        if request["testcase"] is None:
+            expected += [name for name in outcomes if name not in expected]
+        if not expected:
+            expected = [request["module"]]
+        for name in expected:
+            if message == NOT_RUN:
+                results.append((label, name, False, NOT_RUN))
+            elif name in outcomes:
+                reason = "" if outcomes[name] else "see " + request["log"]
+                results.append((label, name, outcomes[name], reason))
+            else:
+                reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
+                results.append((label, name, False, reason))
+    test_pool.shutdown()
 
     # Report
-    known = read_known_failures()
     passed = 0
     failed = 0
+    not_run = 0
     known_failed = []
     for label, name, ok, reason in sorted(results):
-        listed = name in known or "%s.%s" % (label.split("/")[-1], name) in known
-        if ok:
+        listed = is_known(known, label, name)
+        if reason == NOT_RUN:
+            not_run += 1
+            print("NOTRUN %s::%s" % (label, name))
+        elif ok:
             passed += 1
             note = "  (listed as a known failure but passed)" if listed else ""
             print("PASS   %s::%s%s" % (label, name, note))
@@ -352,6 +440,8 @@ def main():
             print("FAIL   %s::%s  %s" % (label, name, reason))
     if known_failed:
         print("%d known failures: %s" % (len(known_failed), ", ".join(known_failed)))
+    if not_run:
+        print("%d not run after the first failure" % not_run)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed or not results else 0
 
