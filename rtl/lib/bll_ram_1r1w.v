@@ -35,8 +35,8 @@ module bll_ram_1r1w (
   generate
     if (USE_MACROS) begin : g_macro
       bll_ram_tiles #(
-          .DEPTH(DEPTH),
-          .WIDTH(WIDTH),
+          .DEPTH  (DEPTH),
+          .WIDTH  (WIDTH),
           .REGFILE(1)
       ) u_tiles (
           .clk  (clk),

@@ -33,8 +33,8 @@ module bll_ram_sp (
   generate
     if (USE_MACROS) begin : g_macro
       bll_ram_tiles #(
-          .DEPTH(DEPTH),
-          .WIDTH(WIDTH),
+          .DEPTH  (DEPTH),
+          .WIDTH  (WIDTH),
           .REGFILE(0)
       ) u_tiles (
           .clk  (clk),

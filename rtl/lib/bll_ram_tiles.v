@@ -96,8 +96,8 @@ module bll_ram_tiles (
       for (kind = 0; kind < kind_count(regfile); kind = kind + 1) begin
         rows = (depth + kind_depth(regfile, kind) - 1) / kind_depth(regfile, kind);
         cols = (width + kind_width(regfile, kind) - 1) / kind_width(regfile, kind);
-        cost = rows * cols * (kind_depth(regfile, kind) * kind_width(regfile, kind) +
-                              (regfile ? 1024 : 2048));
+        cost = rows * cols *
+            (kind_depth(regfile, kind) * kind_width(regfile, kind) + (regfile ? 1024 : 2048));
         if (kind == 0 || cost < best_cost) begin
           best_kind = kind;
           best_cost = cost;
