@@ -52,7 +52,7 @@ ELAB_LIB := \
 VERILATOR_LINT := verilator --lint-only --quiet -Wall -f $(RTL_LIST) -f $(SVA_LIST)
 SLANG_LINT := slang -q -Werror -f $(RTL_LIST) -f $(SVA_LIST)
 
-.PHONY: lint test elab model mutants
+.PHONY: lint test elab model mutants synth
 
 lint:
 	@set -e; \
@@ -107,3 +107,42 @@ model:
 mutants:
 	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }
 	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py run --variant $(VARIANT)
+
+# Synthesis to ASAP7 and slow-corner timing at 384 MHz, outside CI. A slice
+# and the register block are synthesized apart, because bll_top only wires
+# NUM_SLICES copies of the one and a copy of the other together.
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_SEQ_LIB := $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+# ABC refuses a first library that holds only buffers and inverters, so
+# INVBUF must not come first
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(wildcard $(SYNTH_LIB_DIR)/fakeram7_*.lib $(SYNTH_LIB_DIR)/fakeregfile_*.lib)
+SYNTH_DIR = $(BUILD_DIR)/synth
+SYNTH_SLICE_PARAMS = $(filter-out HAS_PCTL=%,$(TOP_PARAMS))
+
+synth:
+	@set -e; \
+	for lib in $(SYNTH_SEQ_LIB) $(SYNTH_CELL_LIBS); do \
+	  test -f $$lib || { echo "ERROR: $$lib not found, FLOW_HOME must point to the OpenROAD flow"; exit 1; }; \
+	done; \
+	test -n "$(SYNTH_MACRO_LIBS)" || { echo "ERROR: no fakeram7 or fakeregfile library in $(SYNTH_LIB_DIR)"; exit 1; }; \
+	mkdir -p $(SYNTH_DIR); \
+	scratch=$$(mktemp -d /tmp/bll_synth.XXXXXX); trap 'rm -rf $$scratch' EXIT; \
+	export SYNTH_PERIOD_PS=2604 SYNTH_SEQ_LIB="$(SYNTH_SEQ_LIB)" SYNTH_LIBS="$(SYNTH_CELL_LIBS)" \
+	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)"; \
+	pids=""; outputs=""; \
+	for top in bll_slice bll_regs; do \
+	  params="$(TOP_PARAMS)"; \
+	  if [ $$top = bll_slice ]; then params="$(SYNTH_SLICE_PARAMS)"; fi; \
+	  out=$(SYNTH_DIR)/$${top}_$(VARIANT); outputs="$$outputs $$out"; \
+	  rm -f $$out.*; mkdir -p $$scratch/$$top; \
+	  echo "synth $$top ($(VARIANT))"; \
+	  ( SYNTH_TOP=$$top SYNTH_PARAMS="$$params" SYNTH_OUT=$$out TMPDIR=$$scratch/$$top \
+	      yosys -q -l $$out.yosys.log -c syn/synth.tcl > /dev/null && \
+	    SYNTH_TOP=$$top SYNTH_OUT=$$out sta -no_init -exit syn/sta.tcl > $$out.sta.log 2>&1 ) & \
+	  pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || { echo "ERROR: synthesis or timing failed, see $(SYNTH_DIR)"; exit 1; }; done; \
+	$(PYTHON) syn/summary.py $$outputs

@@ -73,8 +73,8 @@ parameters, and srv and edge are the same RTL.
      - Partition controller
 
 Library modules are shared by all units: ``bll_ram_sp`` and ``bll_ram_1r1w``
-(RAM wrappers with a behavioural model for simulation and a macro mapping for
-synthesis), a FIFO, a skid buffer, a round-robin arbiter and the SECDED
+(RAM wrappers with a behavioural model for simulation and, through
+``bll_ram_tiles``, a macro mapping for synthesis), a FIFO, a skid buffer, a round-robin arbiter and the SECDED
 encoder and decoder. Any array over 4,096 bits sits behind a RAM wrapper.
 
 

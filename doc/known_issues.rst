@@ -40,8 +40,8 @@ Features not built
    * - ``make coverage`` and ``make formal``.
      - They join once all units run at the top level. ``make mutants`` runs,
        and CI runs the rows of every unit except ``bll_slice``.
-   * - ``make synth`` and ``make pnr``.
-     - They belong to a release, not to this landing.
+   * - ``make pnr``.
+     - It belongs to a release, not to this landing.
 
 Targets missed
 --------------
@@ -106,12 +106,25 @@ Verification and implementation not done
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance and regulators are not built.
-   * - No synthesis or timing run. The long paths named by the designers
-       (the tagpipe's T0 set compare to RAM address, the ingress issue
-       arbiter over 160 entries, the AXI accept paths, where ARREADY and
-       AWREADY depend on AxUSER and on the ID through a 32-entry compare) are
-       not timed.
-     - ``make synth`` belongs to a release.
+   * - ``bll_slice`` is not synthesized or timed yet. ``make synth`` runs,
+       and ``bll_regs`` has been synthesized and timed with it, but the slice
+       run had not reached technology mapping after 45 minutes on the shared
+       build machine. The long paths named by the designers (the tagpipe's
+       T0 set compare to the RAM address, the ingress issue arbiter over 160
+       entries, the T3 CAMs and the T4 decision, the line-buffer read mux,
+       the configuration stop's counter read mux, the AXI accept paths where
+       ARREADY and AWREADY depend on AxUSER and on the ID) are not timed.
+     - The slice needs a run on a quiet machine, or one Yosys run per unit.
+   * - ``bll_regs`` fails its port budget by 538 ps on the path from
+       ``err_valid`` to ``err_ready`` (``make synth VARIANT=srv``). The
+       error-log arbiter decides ``err_ready`` from every slice's
+       ``err_valid`` in the same cycle.
+     - The slice and the register block are timed apart with half a cycle
+       on each side of their shared ports, and a combinational path from one
+       of those inputs to one of those outputs gets no time at all. A
+       register on ``err_ready`` (or a skid buffer in front of the arbiter)
+       removes it. ``bll_regs`` is being extended in another change, so the
+       fix waits for that.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run
        as concurrent assertions in simulation only.
@@ -132,8 +145,11 @@ Verification and implementation not done
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
    * - The MSHR line buffers use five 72-line RAM copies, one per read port,
-       and keep 72 x 64 merge-mask bits in flops.
-     - Each reader has its own port. Area is not optimized yet.
+       and keep 72 x 64 merge-mask bits in flops. With the macros this is 24
+       ``fakeregfile_128x64`` and 24 ``fakeregfile_64x64`` per slice.
+     - Their share of the slice's non-data area is not measured yet, because
+       the slice has not been synthesized. They are restructured only if
+       they dominate it.
    * - Top-level builds take several minutes (the srv top is eight slices),
        so CI takes longer than its ten-minute aim: ``bash .ci/run`` took 18
        minutes on an 8-core machine, both variants and the mutant rows side by

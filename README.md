@@ -55,8 +55,14 @@ make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
+make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 bash .ci/run                      # what CI runs: lint, test, elab for both variants
 ```
+
+`make test` builds each test area once per variant and starts its tests as
+soon as that build is done, one process per test function. `make synth` needs
+`FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
+and macro libraries.
 
 ## What works on main
 
@@ -94,3 +100,29 @@ Seed 1, both variants unless noted.
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
+
+## Synthesis and timing
+
+`make synth` maps the design to ASAP7 RVT cells with Yosys (read_slang,
+hierarchy kept) and times it with OpenSTA at the slow corner (SS, 0.63 V,
+100 C) at 384 MHz (2,604 ps). Every RAM wrapper over 4,096 bits is tiled with
+the platform's fakeram7 and fakeregfile macros, which are black boxes timed
+from their Liberty files. `bll_top` only wires the slices and the register
+block together, so a slice and `bll_regs` are synthesized and timed apart.
+AXI, APB and interrupt ports get 30% of the cycle as input or output delay.
+The ports that a slice shares with `bll_regs` get half a cycle on each side,
+so a path through both blocks still fits one cycle at the top. `rst_n` is the
+one timing exception: it fans out to every control flop and gets its buffer
+tree only at placement, so it is left out of the synthesis timing.
+
+The figures are from synthesis without placement or wire load, and the
+script fails when a report section is missing or a line is not understood.
+
+| Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
+|---|---|---|---|---|---|---|---|
+| `bll_regs` (srv) | 73,965 | 16,209 | none | 12,444 | -538 | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
+| `bll_slice` (srv) | not measured | | | | | | `make synth VARIANT=srv` |
+
+The slice has not been run to the end yet. On the shared 8-core build
+machine its Yosys run had not reached technology mapping after 45 minutes.
+The known issues list what is still untimed.
