@@ -150,12 +150,18 @@ Verification and implementation not done
      - Their share of the slice's non-data area is not measured yet, because
        the slice has not been synthesized. They are restructured only if
        they dominate it.
-   * - Top-level builds take several minutes (the srv top is eight slices),
-       so CI takes longer than its ten-minute aim: ``bash .ci/run`` took 18
-       minutes on an 8-core machine, both variants and the mutant rows side by
-       side.
-     - The simulation build makes only the top's ports and the RAM arrays
-       public, which helped. Splitting the srv run is future work.
+   * - CI is not yet shown to meet its ten-minute aim. ``bash .ci/run``
+       took 21 minutes before the runner changes, and the run with them has
+       not been timed on a quiet machine.
+     - CI is bound by compile time. Each variant's top build is the longest
+       item (the edge top alone generates 62 MB of C++), and every Verilator
+       build used to compile the same runtime files again, about 31 CPU
+       seconds each. Lint, elab and test now run side by side, tests start
+       when their own build is done, one process per test function, C++
+       compiles go through ccache, and a mutant run stops at its first
+       failing test. With these changes the edge suite gave the same
+       results as before (114 passed, 4 known failures) and every CI mutant
+       row was still killed or settled.
 
 Points settled by the specification
 -----------------------------------
