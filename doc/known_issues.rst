@@ -31,8 +31,8 @@ Features not built
    * - ``make coverage`` and ``make formal``.
      - They join once all units run at the top level. ``make mutants`` runs,
        and CI runs the rows of every unit except ``bll_slice``.
-   * - ``make synth`` and ``make pnr``.
-     - They belong to a release, not to this landing.
+   * - ``make pnr``.
+     - It belongs to a release, not to this landing.
 
 Targets missed
 --------------
@@ -118,12 +118,25 @@ Verification and implementation not done
      - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected
        (``ERR_BW_RANGE``). The slowest rate software can set is ``RATE`` 1,
        one line per 65536 cycles.
-   * - No synthesis or timing run. The long paths named by the designers
-       (the tagpipe's T0 set compare to RAM address, the ingress issue
-       arbiter over 160 entries, the AXI accept paths, where ARREADY and
-       AWREADY depend on AxUSER and on the ID through a 32-entry compare) are
-       not timed.
-     - ``make synth`` belongs to a release.
+   * - ``bll_slice`` is not synthesized or timed yet. ``make synth`` runs,
+       and ``bll_regs`` has been synthesized and timed with it, but the slice
+       run had not reached technology mapping after 45 minutes on the shared
+       build machine. The long paths named by the designers (the tagpipe's
+       T0 set compare to the RAM address, the ingress issue arbiter over 160
+       entries, the T3 CAMs and the T4 decision, the line-buffer read mux,
+       the configuration stop's counter read mux, the AXI accept paths where
+       ARREADY and AWREADY depend on AxUSER and on the ID) are not timed.
+     - The slice needs a run on a quiet machine, or one Yosys run per unit.
+   * - ``bll_regs`` fails its port budget by 538 ps on the path from
+       ``err_valid`` to ``err_ready`` (``make synth VARIANT=srv``). The
+       error-log arbiter decides ``err_ready`` from every slice's
+       ``err_valid`` in the same cycle.
+     - The slice and the register block are timed apart with half a cycle
+       on each side of their shared ports, and a combinational path from one
+       of those inputs to one of those outputs gets no time at all. A
+       register on ``err_ready`` (or a skid buffer in front of the arbiter)
+       removes it. ``bll_regs`` is being extended in another change, so the
+       fix waits for that.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run
        as concurrent assertions in simulation only.
@@ -160,14 +173,23 @@ Verification and implementation not done
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
    * - The MSHR line buffers use five 72-line RAM copies, one per read port,
-       and keep 72 x 64 merge-mask bits in flops.
-     - Each reader has its own port. Area is not optimized yet.
-   * - Top-level builds take several minutes (the srv top is eight slices),
-       so CI takes longer than its ten-minute aim: ``bash .ci/run`` took 18
-       minutes on an 8-core machine, both variants and the mutant rows side by
-       side.
-     - The simulation build makes only the top's ports and the RAM arrays
-       public, which helped. Splitting the srv run is future work.
+       and keep 72 x 64 merge-mask bits in flops. With the macros this is 24
+       ``fakeregfile_128x64`` and 24 ``fakeregfile_64x64`` per slice.
+     - Their share of the slice's non-data area is not measured yet, because
+       the slice has not been synthesized. They are restructured only if
+       they dominate it.
+   * - CI is not yet shown to meet its ten-minute aim. ``bash .ci/run``
+       took 21 minutes before the runner changes, and the run with them has
+       not been timed on a quiet machine.
+     - CI is bound by compile time. Each variant's top build is the longest
+       item (the edge top alone generates 62 MB of C++), and every Verilator
+       build used to compile the same runtime files again, about 31 CPU
+       seconds each. Lint, elab and test now run side by side, tests start
+       when their own build is done, one process per test function, C++
+       compiles go through ccache, and a mutant run stops at its first
+       failing test. With these changes the edge suite gave the same
+       results as before (114 passed, 4 known failures) and every CI mutant
+       row was still killed or settled.
 
 Points settled by the specification
 -----------------------------------
