@@ -108,6 +108,12 @@ Verification and implementation not done
        yet written.
      - They belong to the top-level testbench, which is written from the
        specification apart from the design and has not yet caught up.
+   * - ``test_miss_bandwidth`` and ``test_writeback_bandwidth`` have not been
+       run since the regulators were added. The figures in the targets table
+       above come from the design before them.
+     - The top-level srv build did not finish on a loaded machine. With every
+       PARTID ``UNLIMITED`` (the reset value) each token bit is held at 1, so
+       the arbiters see the same requests as before.
    * - A writeback rate of zero is tested at unit level only
        (``test_full_buffer_zero_rate``).
      - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected
