@@ -13,12 +13,6 @@ Features not built
 
    * - Item
      - Reason
-   * - The occupancy ring in ``bll_occring``. Quota flags come from the
-       slice's local count scaled by ``NUM_SLICES``.
-     - The ring follows the first complete slice in the build order. Until
-       then the guarantee invariant holds per slice only, and a PARTID whose
-       lines are spread unevenly can lose lines below its whole-cache
-       guarantee.
    * - ``bll_umon``. Bindings are stored and committed, and monitor
        snapshots read 0.
      - Monitors come with the controller in the build order.
@@ -106,11 +100,26 @@ Verification and implementation not done
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance and regulators are not built.
+   * - The ring stop is tested at unit level (``make test TESTS=test_occring``,
+       10 tests in each variant) and the top-level quota tests written for
+       the ring are not in this landing. The top-level model still forms the
+       quota flags from the scaled local count.
+     - The top-level quota tests and the model are written separately from
+       the specification.
+   * - ``bll_occring`` has no rows in the mutant table yet.
+     - Rows are drawn by the mutant script, which is run separately.
+   * - The downward slack is not a concurrent assertion in
+       ``bll_occring_sva.sv``. The unit testbench checks it in every cycle.
+     - An invalidation after an uncorrectable error may go past it, and the
+       stop cannot tell such an invalidation from a chosen eviction.
    * - No synthesis or timing run. The long paths named by the designers
        (the tagpipe's T0 set compare to RAM address, the ingress issue
        arbiter over 160 entries, the AXI accept paths, where ARREADY and
        AWREADY depend on AxUSER and on the ID through a 32-entry compare) are
-       not timed.
+       not timed. In the ring stop the paths to watch are the view update
+       (three 19-bit adds in parallel, picked by the T4 count change late in
+       the cycle) and the 224-entry last-count read feeding a 19-bit
+       subtract.
      - ``make synth`` belongs to a release.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run
@@ -159,6 +168,22 @@ Points settled by the specification
        owner stays one too high until reset.
      - The owner field is part of the lost entry, and no counter can be
        corrected.
+   * - The ring slack is kept against the count of a message still on the
+       ring as well as the acknowledged count.
+     - Other slices may already use the count on the ring. Kept against the
+       acknowledged count alone, a slice could end up 16 lines away from it.
+   * - The quota flags keep 2 lines in hand on the view and 3 on the slack.
+       A PARTID with a ceiling of 2 or less therefore never allocates, and a
+       slice whose counts are quiet blocks allocation at 6 lines above the
+       acknowledged count.
+     - The flags reach T4 two decisions after the counts they are formed
+       from, and the stop cannot see those decisions.
+   * - Over ceiling requires over guarantee.
+     - With a guarantee within ``MARGIN`` of the ceiling, a stale view can
+       show a PARTID over its ceiling while it is at its guarantee.
+   * - For three cycles after an apply the over flags are held low, and a
+       PARTID whose ceiling is lowered can gain 3 more lines per slice.
+     - Flags formed from the old values can still reach T4 in those cycles.
    * - A request held at the port by its PARTID's ``OUTSTANDING`` limit also
        holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the
