@@ -72,9 +72,10 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
-- Not built yet: the occupancy ring, monitors, partition controller, stash,
-  maintenance and token-bucket regulators. Quota flags come from each slice's
-  own count. See the known issues.
+- The occupancy ring: exact per-slice counts, whole-cache views and quota
+  flags with a slack of 8 lines each way, tested at unit level.
+- Not built yet: monitors, partition controller, stash, maintenance and
+  token-bucket regulators. See the known issues.
 
 ## Measured results
 
