@@ -13,12 +13,6 @@ Features not built
 
    * - Item
      - Reason
-   * - The occupancy ring in ``bll_occring``. Quota flags come from the
-       slice's local count scaled by ``NUM_SLICES``.
-     - The ring follows the first complete slice in the build order. Until
-       then the guarantee invariant holds per slice only, and a PARTID whose
-       lines are spread unevenly can lose lines below its whole-cache
-       guarantee.
    * - Monitor snapshots at the top level and the monitor read-out bus.
      - Being wired between the register block, the slices and the controller.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
@@ -113,6 +107,12 @@ Verification and implementation not done
        yet written.
      - They belong to the top-level testbench, which is written from the
        specification apart from the design and has not yet caught up.
+   * - ``test_miss_bandwidth`` and ``test_writeback_bandwidth`` have not been
+       run since the regulators were added. The figures in the targets table
+       above come from the design before them.
+     - The top-level srv build did not finish on a loaded machine. With every
+       PARTID ``UNLIMITED`` (the reset value) each token bit is held at 1, so
+       the arbiters see the same requests as before.
    * - A writeback rate of zero is tested at unit level only
        (``test_full_buffer_zero_rate``).
      - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected
@@ -137,6 +137,18 @@ Verification and implementation not done
        register on ``err_ready`` (or a skid buffer in front of the arbiter)
        removes it. ``bll_regs`` is being extended in another change, so the
        fix waits for that.
+   * - The ring stop is tested at unit level (``make test TESTS=test_occring``,
+       10 tests in each variant) and the top-level quota tests written for
+       the ring are not in this landing. The top-level model still forms the
+       quota flags from the scaled local count.
+     - The top-level quota tests and the model are written separately from
+       the specification.
+   * - ``bll_occring`` has no rows in the mutant table yet.
+     - Rows are drawn by the mutant script, which is run separately.
+   * - The downward slack is not a concurrent assertion in
+       ``bll_occring_sva.sv``. The unit testbench checks it in every cycle.
+     - An invalidation after an uncorrectable error may go past it, and the
+       stop cannot tell such an invalidation from a chosen eviction.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run
        as concurrent assertions in simulation only.
@@ -218,6 +230,22 @@ Points settled by the specification
        ``RATE`` 1 a PARTID's last write can hold ``IDLE`` low for up to 65536
        cycles.
      - ``IDLE`` promises that no writeback is left in the slice.
+   * - The ring slack is kept against the count of a message still on the
+       ring as well as the acknowledged count.
+     - Other slices may already use the count on the ring. Kept against the
+       acknowledged count alone, a slice could end up 16 lines away from it.
+   * - The quota flags keep 2 lines in hand on the view and 3 on the slack.
+       A PARTID with a ceiling of 2 or less therefore never allocates, and a
+       slice whose counts are quiet blocks allocation at 6 lines above the
+       acknowledged count.
+     - The flags reach T4 two decisions after the counts they are formed
+       from, and the stop cannot see those decisions.
+   * - Over ceiling requires over guarantee.
+     - With a guarantee within ``MARGIN`` of the ceiling, a stale view can
+       show a PARTID over its ceiling while it is at its guarantee.
+   * - For three cycles after an apply the over flags are held low, and a
+       PARTID whose ceiling is lowered can gain 3 more lines per slice.
+     - Flags formed from the old values can still reach T4 in those cycles.
    * - A request held at the port by its PARTID's ``OUTSTANDING`` limit also
        holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the

@@ -79,11 +79,13 @@ and macro libraries.
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
-- The utility monitors in every slice, tested at unit level
-  (`make test TESTS=test_bll_umon`).
+- The occupancy ring: exact per-slice counts, whole-cache views and quota
+  flags with a slack of 8 lines each way.
+- Token-bucket regulators on memory reads and writes per PARTID.
+- The utility monitors in every slice.
 - The partition controller in srv: all seven decision steps on one
   sequential divider, its registers, and updates of the chosen round through
-  the shadow registers and COMMIT, tested at unit level on injected curves.
+  the shadow registers and COMMIT.
 - Not built yet: stash and maintenance. See the known issues.
 
 ## Measured results
