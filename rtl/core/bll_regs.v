@@ -41,6 +41,7 @@ module bll_regs #(
     output wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
     output wire [               31:0] cfg_wr_data,
     output wire                       cfg_apply,
+    output wire                       cfg_epoch,
     output wire                       cfg_rd_valid,
     output wire [                2:0] cfg_rd_slice,
     output wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
@@ -180,7 +181,8 @@ module bll_regs #(
       !slice_of_addr[3];
   wire slice_counter = !addr[11] && ({1'b0, addr[10:6]} < NumParts) &&
       (addr[5:2] <= `BLL_CNT_UNREGULATED);
-  wire in_slice = slice_ok && (slice_counter || addr[11:0] == 12'h800);
+  wire slice_snapshot = (addr[11:10] == 2'b11) && (addr[6:2] <= 5'd17);
+  wire in_slice = slice_ok && (slice_counter || slice_snapshot || addr[11:0] == 12'h800);
   wire aligned = (addr[1:0] == 2'b00);
 
   // Global registers
@@ -204,6 +206,7 @@ module bll_regs #(
   reg [10:0] reserve_sum_reg;
   reg [24:0] guarantee_sum_reg;
   reg apply_reg;
+  reg epoch_out_reg;
   wire commit_busy = checking_reg || pending_reg;
 
   // Shadow and active mirrors
@@ -456,6 +459,7 @@ module bll_regs #(
       reserve_sum_reg <= 11'd0;
       guarantee_sum_reg <= 25'd0;
       apply_reg <= 1'b0;
+      epoch_out_reg <= 1'b0;
       bus_wr_valid_reg <= 1'b0;
       bus_wr_addr_reg <= {`BLL_APB_ADDR_W{1'b0}};
       bus_wr_data_reg <= 32'd0;
@@ -474,6 +478,7 @@ module bll_regs #(
     end else begin
       bus_wr_valid_reg <= 1'b0;
       apply_reg <= 1'b0;
+      epoch_out_reg <= epoch_pulse;
 
       // register writes
       if (do_write) begin
@@ -574,6 +579,7 @@ module bll_regs #(
   assign cfg_wr_addr  = bus_wr_addr_reg;
   assign cfg_wr_data  = bus_wr_data_reg;
   assign cfg_apply    = apply_reg;
+  assign cfg_epoch    = epoch_out_reg;
   assign cfg_rd_valid = rd_valid_reg;
   assign cfg_rd_slice = slice_sel_reg;
   assign cfg_rd_addr  = rd_addr_reg;

@@ -170,12 +170,6 @@ module bll_top #(
   wire                       commit_rejected;
   wire                       pctl_enable;
   wire                       pctl_done;
-  wire                       umon_rd_valid;
-  wire [                2:0] umon_rd_monitor;
-  wire [                4:0] umon_rd_entry;
-
-  // Monitor answers: the slices have no monitors yet, so every snapshot reads 0
-  wire [  NUM_SLICES*32-1:0] slice_umon_rd_data = {NUM_SLICES * 32{1'b0}};
 
   genvar slice;
   generate
@@ -308,13 +302,6 @@ module bll_top #(
     end
   endgenerate
 
-  // The register block does not send the epoch pulse yet, and the read-out
-  // bus waits for the controller. Until then the monitors take no snapshot.
-  assign cfg_epoch = 1'b0;
-  assign umon_rd_valid = 1'b0;
-  assign umon_rd_monitor = 3'd0;
-  assign umon_rd_entry = 5'd0;
-  wire unused_umon_rd_data = &{1'b0, slice_umon_rd_data};
 
   bll_regs #(
       .NUM_SLICES(NUM_SLICES),
@@ -343,6 +330,7 @@ module bll_top #(
       .cfg_wr_addr(cfg_wr_addr),
       .cfg_wr_data(cfg_wr_data),
       .cfg_apply(cfg_apply),
+      .cfg_epoch(cfg_epoch),
       .cfg_rd_valid(cfg_rd_valid),
       .cfg_rd_slice(cfg_rd_slice),
       .cfg_rd_addr(cfg_rd_addr),

@@ -68,6 +68,7 @@ module bll_regs_harness #(
     output wire [NUM_SLICES*(1<<PARTID_W)*16-1:0] occupancy,
     output wire [                 NUM_SLICES-1:0] err_lost,
     output wire                                   cfg_apply,
+    output wire                                   cfg_epoch,
 
     // build parameters, for the tests to pick their variant
     output wire [31:0] param_num_slices,
@@ -129,6 +130,7 @@ module bll_regs_harness #(
       .cfg_wr_addr     (cfg_wr_addr),
       .cfg_wr_data     (cfg_wr_data),
       .cfg_apply       (cfg_apply),
+      .cfg_epoch       (cfg_epoch),
       .cfg_rd_valid    (cfg_rd_valid),
       .cfg_rd_slice    (cfg_rd_slice),
       .cfg_rd_addr     (cfg_rd_addr),
@@ -227,6 +229,7 @@ module bll_regs_harness #(
           .cfg_wr_addr     (cfg_wr_addr),
           .cfg_wr_data     (cfg_wr_data),
           .cfg_apply       (cfg_apply),
+          .cfg_epoch       (cfg_epoch),
           .cfg_rd_valid    (cfg_rd_valid),
           .cfg_rd_slice    (cfg_rd_slice),
           .cfg_rd_addr     (cfg_rd_addr),
@@ -250,6 +253,7 @@ module bll_regs_harness #(
           .ev_partid       (ev_partid[slice*`BLL_NUM_CNT*PARTID_W+:`BLL_NUM_CNT*PARTID_W]),
           .occupancy       (occupancy[slice*NUM_PARTIDS*16+:NUM_PARTIDS*16]),
           .view            (view),
+          .umon_snapshot   (32'd0),
           .src_err_valid   (src_err_valid[slice*3+:3]),
           .src_err_type    (src_err_type[slice*3*`BLL_ERR_W+:3*`BLL_ERR_W]),
           .src_err_line    (src_err_line[slice*3*`BLL_LINE_W+:3*`BLL_LINE_W]),
