@@ -133,6 +133,7 @@ class BllScoreboard(uvm_component):
                 coverage.sample_overlap("read_after_b")
 
     def on_write_request(self, txn):
+        self.bench.touch(txn.port, txn.addr)
         self.model.on_write_request(txn, concurrent=self._concurrent(txn.port, 0, 1))
         if txn.strobe_violation and not self.model.protocol_error(txn):
             self.error(f"slice {txn.port} write {txn.addr:#x}: testbench drove strobes outside "
@@ -143,6 +144,7 @@ class BllScoreboard(uvm_component):
                                                          txn.start_cycle, txn.data)
 
     def on_write_done(self, txn):
+        self.bench.touch(txn.port, txn.addr)
         expected = self.model.expected_write_resps(txn)
         if txn.bresp not in expected:
             self.error(f"slice {txn.port} write {txn.addr:#x} ID {txn.awid:#x}: BRESP "
@@ -155,6 +157,7 @@ class BllScoreboard(uvm_component):
                                                  self.bench.monitor.oldest_live_ar())
 
     def on_memory_read(self, slice_index, request):
+        self.bench.touch(slice_index, request["addr"])
         self.bench.memory_reads.append((slice_index, request["addr"], request["user"] & 0x1F,
                                         request["cycle"]))
         self.bench.memory_read_log.append(request)
@@ -165,7 +168,11 @@ class BllScoreboard(uvm_component):
             self.error(f"slice {slice_index}: memory read of {request['addr']:#x} with PARTID "
                        f"{partid}, which never requested that line")
 
+    def on_memory_read_done(self, slice_index, request):
+        self.bench.touch(slice_index, request["addr"])
+
     def on_memory_write(self, slice_index, request):
+        self.bench.touch(slice_index, request["addr"])
         v = self.bench.variant
         line = request["addr"] // LINE_BYTES
         partid = request["user"] & 0x1F
@@ -259,6 +266,9 @@ class Bench:
         self.memory_read_log = []
         self.occupancy_offset = {}
         self.scoreboard = None
+        self.touched = {}
+        self.watch_task = None
+        self.watch_stop = []
 
         v = self.variant
         self.check_parameters()
@@ -366,6 +376,7 @@ class Bench:
         await self.wait_quiet()
         if self.check_occupancy_at_end:
             await self.check_occupancy()
+        await self.stop_watch()
         self.watchdog_task.cancel()
 
     def all_errors(self):
@@ -389,6 +400,57 @@ class Bench:
         coverage.report(self.log, self.name)
         self.fail_now_if_errors()
 
+    # Whole-cache occupancy
+    def touch(self, slice_index, addr):
+        self.touched[(slice_index, self.variant.set_of(addr))] = self.cycle()
+
+    def sample_rows(self, rows, cycle):
+        tracker = self.model.tracker
+        evictions = []
+        for slice_index, set_index in rows:
+            raw = self.backdoor.tag_row(slice_index, set_index)
+            if tracker.raw.get((slice_index, set_index)) == raw:
+                continue
+            entries = self.backdoor.set_entries(slice_index, set_index)
+            evictions += tracker.update(slice_index, set_index, raw, entries, cycle)
+        tracker.check(cycle, evictions)
+
+    def watch_occupancy(self, interval=1):
+        """Sample the tag rows of recently used sets every interval cycles and check
+        each PARTID's whole-cache occupancy against its ceiling and guarantee."""
+        self.watch_stop = []
+        self.watch_task = cocotb.start_soon(self._watch(interval))
+
+    async def _watch(self, interval):
+        # Rows change only by fills and whole-line writes, and an install ends within
+        # 64 cycles of the last transaction of its line (SLICE_STATUS.IDLE). A row
+        # is therefore read until 128 cycles after its last memory transfer or write.
+        window = 128
+        while not self.watch_stop:
+            await ClockCycles(self.dut.clk, interval)
+            if self.monitor.in_reset:
+                continue
+            now = self.cycle()
+            rows = [key for key, last in self.touched.items() if now - last <= window]
+            self.sample_rows(rows, now)
+
+    async def stop_watch(self):
+        if self.watch_task is None:
+            return
+        self.watch_stop.append(True)
+        await self.watch_task
+        self.watch_task = None
+        tracker = self.model.tracker
+        self.sample_rows(sorted(self.touched), self.cycle())
+        for line in tracker.report():
+            self.log.info("occupancy: %s", line)
+            print(f"{self.name}: {line}")
+        self.log.info("occupancy: %d samples, %d evictions by another PARTID, %d of them from a "
+                      "PARTID with a guarantee", tracker.samples, tracker.evictions,
+                      tracker.guarded_evictions)
+        for problem in tracker.problems:
+            self.expect(False, f"occupancy: {problem}")
+
     # Quiet-point ownership and occupancy
     async def wait_idle(self, slices, limit=5000):
         """Wait for SLICE_STATUS.IDLE of every slice in slices."""
@@ -402,15 +464,18 @@ class Bench:
                     raise TestFailure(f"slice {slice_index} not idle {limit} cycles after traffic stopped")
                 await Timer(8 * PERIOD_PS, "ps")
 
-    async def check_occupancy(self, slices=None, counters=True):
-        """Tag RAM against the model, and OCCUPANCY (and, where exact, every counter)."""
+    async def check_occupancy(self, slices=None, counters=True, views=False):
+        """Tag RAM against the model, and OCCUPANCY (and, where exact, every counter).
+        With views, VIEW of the PARTIDs that own lines as well."""
         v = self.variant
         slices = self.slices if slices is None else slices
         await self.wait_quiet()
         await self.wait_idle(slices)
+        occupancy = [dict() for _ in range(v.num_slices)]
         for slice_index in range(v.num_slices):
             entries = self.backdoor.slice_entries(slice_index)
-            problems, counts = self.model.ownership.check_tags(slice_index, entries)
+            problems, _ = self.model.ownership.check_tags(slice_index, entries)
+            counts = self.model.ownership.model_counts(slice_index, entries)
             for problem in problems[:8]:
                 self.expect(False, f"tag check: {problem}")
             if slice_index not in slices:
@@ -436,12 +501,35 @@ class Bench:
             for partid in range(v.num_partids):
                 value = await self.apb.counter(slice_index, partid, "OCCUPANCY")
                 expected = counts.get(partid, 0) + self.occupancy_offset.get((slice_index, partid), 0)
+                occupancy[slice_index][partid] = expected
                 self.expect(value == expected,
                             f"slice {slice_index} PARTID {partid}: OCCUPANCY reads {value}, "
-                            f"expected {expected} from the valid lines it owns in the tag RAM")
+                            f"expected {expected}, the valid lines it owns in the model")
             if exact.enabled:
                 await self.check_counters(slice_index)
+        if views:
+            await self.check_views(slices, occupancy)
         self.fail_now_if_errors()
+
+    async def mapped_counter(self, slice_index, partid, name):
+        """A counter that must be mapped. PSLVERR is a failed check, and reads as 0."""
+        value, error = await self.apb.read_or_error(self.regs.counter(slice_index, partid, name))
+        if error:
+            self.expect(False, f"slice {slice_index} PARTID {partid}: {name} read gets PSLVERR")
+            return 0
+        return value
+
+    async def check_views(self, slices, occupancy):
+        """VIEW of every PARTID that owns a line somewhere, and of PARTID 0."""
+        from ..model.llc_model import expected_view, view_settle_cycles
+        owners = {0} | {p for counts in occupancy for p, n in counts.items() if n}
+        await ClockCycles(self.dut.clk, view_settle_cycles(self.variant))
+        for slice_index in slices:
+            for partid in sorted(owners):
+                value = await self.mapped_counter(slice_index, partid, "VIEW")
+                expected = expected_view(self.variant, occupancy, slice_index, partid)
+                self.expect(value == expected, f"slice {slice_index} PARTID {partid}: VIEW reads "
+                                               f"{value}, expected {expected}")
 
     async def check_counters(self, slice_index, partids=None):
         """Every event counter against the exact model (only while it is exact)."""
@@ -506,6 +594,8 @@ class Bench:
         """GO, then poll PENDING until it clears. Returns the final COMMIT value."""
         r = self.regs
         expected, accepted = self.model.config.expected_commit_status()
+        if accepted:
+            self.model.config.go()
         await self.apb.write(r.COMMIT, r.COMMIT_GO)
         limit = limit or 2 * getattr(self, "epoch_length", 1 << 20) + 400
         start = self.cycle()
@@ -517,11 +607,21 @@ class Bench:
             status = await self.apb.read(r.COMMIT)
         self.expect(status == expected, f"COMMIT reads {status:#x} once settled, expected {expected:#x}")
         if accepted and status & r.COMMIT_APPLIED:
-            self.model.config.apply()
+            self.apply_config()
             coverage.sample_commit("applied")
         elif not accepted:
             coverage.sample_commit("rejected")
         return status
+
+    def apply_config(self):
+        """The model takes the shadow as active. A PARTID whose ceiling went down
+        only stops growing, so the tracker holds it to its present occupancy."""
+        config = self.model.config
+        before = [p["CEILING"] for p in config.active]
+        config.apply()
+        for partid, cfg in enumerate(config.active):
+            if cfg["CEILING"] < before[partid]:
+                self.model.tracker.ceiling_lowered(partid)
 
     async def configure(self, partid, **fields):
         """Write shadow PART_CFG fields by name and keep the model in step."""

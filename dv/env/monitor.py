@@ -373,6 +373,7 @@ class BusMonitor:
         if m.field("rlast", i):
             request["last_r_cycle"] = self.cycle()
             del self.mem_reads[i][rid]
+            self._notify("on_memory_read_done", i, request)
 
     def _mem_aw(self, i):
         request = self._mem_fields("aw", i)

@@ -1,11 +1,14 @@
 """APB4 register access by the names of sw/bll_regs.h."""
 
+import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 
 class RegisterAgent:
     def __init__(self, dut, regs):
         self.regs = regs
+        self.dut = dut
         bus = ApbBus.from_prefix(dut, "s_apb")
         self.apb = ApbMaster(bus, dut.clk, timeout_max=20000)
         self.apb.return_int = True
@@ -14,6 +17,28 @@ class RegisterAgent:
     async def read(self, addr, error_expected=False):
         value = await self.apb.read(addr, error_expected=error_expected)
         return int(value)
+
+    async def read_or_error(self, addr):
+        """(value, PSLVERR) of a read that may or may not be answered with an error.
+        The host stops checking PSLVERR meanwhile, so no other access may run."""
+        seen = []
+
+        async def watch():
+            dut = self.dut
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and \
+                        int(dut.s_apb_pready.value):
+                    seen.append(int(dut.s_apb_pslverr.value))
+
+        watcher = cocotb.start_soon(watch())
+        self.apb.pslverr_present = False
+        try:
+            value = await self.read(addr)
+        finally:
+            self.apb.pslverr_present = True
+            watcher.cancel()
+        return value, bool(seen and seen[-1])
 
     async def write(self, addr, value, strobe=-1, error_expected=False):
         await self.apb.write(addr, value & 0xFFFFFFFF, strb=strobe, error_expected=error_expected)

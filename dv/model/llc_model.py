@@ -82,6 +82,36 @@ class OwnershipModel:
             counts[owner] = counts.get(owner, 0) + 1
         return counts
 
+    def owner(self, slice_index, entry):
+        """(line address, owning PARTID, problem or None) of a valid tag entry.
+
+        The owner is the only PARTID that allocated the line. Where several did,
+        the owner field decides, and it must be one of them."""
+        line_addr = self.variant.line_address(slice_index, entry.set_index, entry.tag)
+        history = self.lines[slice_index].get(line_addr // LINE_BYTES)
+        where = f"slice {slice_index} set {entry.set_index} way {entry.way} line {line_addr:#x}"
+        if history is None or not history.allocators:
+            return line_addr, entry.owner, f"{where}: valid but never allocated"
+        if len(history.allocators) == 1:
+            (owner,) = history.allocators
+            if entry.owner != owner:
+                return line_addr, owner, f"{where}: owner field {entry.owner}, only PARTID {owner} " \
+                                         f"allocated it"
+            return line_addr, owner, None
+        if entry.owner not in history.allocators:
+            return line_addr, entry.owner, f"{where}: owner field {entry.owner} not among " \
+                                           f"allocating PARTIDs {sorted(history.allocators)}"
+        return line_addr, entry.owner, None
+
+    def model_counts(self, slice_index, entries):
+        """Valid lines per owning PARTID, the owner taken as the model gives it."""
+        counts = {}
+        for entry in entries:
+            if entry.valid:
+                _, owner, _ = self.owner(slice_index, entry)
+                counts[owner] = counts.get(owner, 0) + 1
+        return counts
+
     def check_tags(self, slice_index, entries):
         """Problems found in one slice's decoded tag entries, and owner counts."""
         problems = []
@@ -119,6 +149,23 @@ class OwnershipModel:
                 problems.append(f"slice {slice_index}: PARTID {partid} owns {count} lines "
                                 f"but allocated at most {possible.get(partid, 0)}")
         return problems, counts
+
+
+# With the occupancy ring a view is the slice's own count plus the others' last
+# published counts. Without it, the own count scaled to the whole cache.
+RING_BUILT = True
+
+
+def view_settle_cycles(variant):
+    """Quiet cycles after which every VIEW is exact."""
+    return (variant.num_partids + 2) * variant.num_slices if RING_BUILT else 0
+
+
+def expected_view(variant, occupancy, slice_index, partid):
+    """VIEW of one slice at a quiet point, from every slice's OCCUPANCY."""
+    if RING_BUILT:
+        return sum(counts.get(partid, 0) for counts in occupancy)
+    return occupancy[slice_index].get(partid, 0) * variant.num_slices
 
 
 COUNTERS = ("OCCUPANCY", "READ_HIT", "READ_MISS", "WRITE_HIT", "WRITE_MISS", "FILL", "BYPASS",
@@ -172,13 +219,20 @@ class ExactSlice:
 
     def _flags(self, partid):
         """(at ceiling, over ceiling, over guarantee), each with the two-line margin
-        that covers the flags trailing the decisions."""
+        that covers the flags trailing the decisions. With traffic on this slice
+        alone the other slices count 0, and one request at a time never uses the
+        ring slack."""
         cfg = self.config.active[partid]
         local = self.local.get(partid, 0)
         slices = self.variant.num_slices
         margin = 8 * (slices - 1)
-        return ((local + 2) * slices >= cfg["CEILING"], (local - 2) * slices > cfg["CEILING"],
-                (local - 2) * slices > cfg["GUARANTEE"] + margin)
+        view = local if RING_BUILT else local * slices
+        scale = 1 if RING_BUILT else slices
+        over_guarantee = view - 2 * scale > cfg["GUARANTEE"] + margin
+        over_ceiling = view - 2 * scale > cfg["CEILING"]
+        if RING_BUILT:
+            over_ceiling = over_ceiling and over_guarantee
+        return view + 2 * scale >= cfg["CEILING"], over_ceiling, over_guarantee
 
     def _victim(self, ways, requester):
         at_ceiling = self._flags(requester)[0]
@@ -300,6 +354,7 @@ class ConfigModel:
                        for _ in range(self.variant.num_partids)]
         self.active = [dict(p) for p in self.shadow]
         self.pending = False
+        self.incoming = None
 
     def write(self, partid, field_name, value, strobe=0xF):
         """Apply an APB write to a shadow field, honouring PSTRB."""
@@ -354,9 +409,21 @@ class ConfigModel:
             return r.COMMIT_REJECTED | reasons | (first << r.COMMIT_ERR_PARTID_LSB), False
         return r.COMMIT_APPLIED, True
 
+    def go(self):
+        """An accepted GO: until the apply is seen, either copy may be in force."""
+        self.incoming = [dict(p) for p in self.shadow]
+
     def apply(self):
         self.active = [dict(p) for p in self.shadow]
         self.pending = False
+        self.incoming = None
+
+    def in_force(self, partid, field_name):
+        """(lowest, highest) value of a field that may govern decisions now."""
+        values = [self.active[partid][field_name]]
+        if self.incoming is not None:
+            values.append(self.incoming[partid][field_name])
+        return min(values), max(values)
 
 
 class LlcModel:
@@ -372,6 +439,7 @@ class LlcModel:
         self.read_error_lines = {}
         self.write_error_lines = {}
         self.partid_errors = 0
+        self.tracker = OccupancyTracker(variant, self.ownership, self.config)
 
     # Request decoding
     def partid_of(self, user):
@@ -450,5 +518,116 @@ class LlcModel:
         self.ownership.reset()
         self.config.reset()
         self.exact = [ExactSlice(self.variant, self.config, i) for i in range(self.variant.num_slices)]
+        self.tracker = OccupancyTracker(self.variant, self.ownership, self.config)
         self.read_error_lines = {}
         self.write_error_lines = {}
+
+
+class OccupancyTracker:
+    """Whole-cache occupancy per PARTID from the lines present in the tag rows.
+
+    The bench hands it tag rows it has just read. Which PARTID a valid line
+    belongs to is the model's answer: the only PARTID that allocated the line,
+    or, where several did, the owner field once it is checked to be one of
+    them. Every sample is checked against the ceiling and guarantee in force.
+    """
+
+    def __init__(self, variant, ownership, config):
+        self.variant = variant
+        self.ownership = ownership
+        self.config = config
+        self.limit = 8 * variant.num_slices
+        self.rows = {}
+        self.raw = {}
+        self.totals = {}
+        self.slice_totals = [dict() for _ in range(variant.num_slices)]
+        self.worst = {}
+        self.worst_cycle = {}
+        self.peak = {}
+        self.cut_level = {}
+        self.evictions = 0
+        self.guarded_evictions = 0
+        self.samples = 0
+        self.problems = []
+
+    def problem(self, text):
+        if len(self.problems) < 50:
+            self.problems.append(text)
+
+    def owner(self, slice_index, entry):
+        line_addr, owner, problem = self.ownership.owner(slice_index, entry)
+        if problem:
+            self.problem(problem)
+        return line_addr, owner
+
+    def _add(self, slice_index, partid, amount):
+        self.totals[partid] = self.totals.get(partid, 0) + amount
+        counts = self.slice_totals[slice_index]
+        counts[partid] = counts.get(partid, 0) + amount
+
+    def update(self, slice_index, set_index, raw, entries, cycle):
+        """Take one tag row. Returns the evictions of one PARTID's line by another's."""
+        key = (slice_index, set_index)
+        if self.raw.get(key) == raw:
+            return []
+        self.raw[key] = raw
+        old = self.rows.get(key, [None] * len(entries))
+        new = []
+        for entry in entries:
+            new.append(self.owner(slice_index, entry) if entry.valid else None)
+        evictions = []
+        for way, (before, after) in enumerate(zip(old, new)):
+            if before == after:
+                continue
+            if before is not None:
+                self._add(slice_index, before[1], -1)
+            if after is not None:
+                self._add(slice_index, after[1], 1)
+            if before is not None and after is not None and before[1] != after[1]:
+                evictions.append((before[1], after[1], before[0], way))
+        self.rows[key] = new
+        return evictions
+
+    def check(self, cycle, evictions):
+        """Ceiling and guarantee checks on the state after one whole sample."""
+        self.samples += 1
+        for partid, total in self.totals.items():
+            low, high = self.config.in_force(partid, "CEILING")
+            self.peak[partid] = max(self.peak.get(partid, 0), total)
+            over = total - high
+            if over > self.worst.get(partid, -(1 << 30)):
+                self.worst[partid] = over
+                self.worst_cycle[partid] = cycle
+            allowed = max(high + self.limit, self.cut_level.get(partid, 0))
+            if total > allowed:
+                self.problem(f"cycle {cycle}: PARTID {partid} holds {total} lines, ceiling {high}, "
+                             f"at most {allowed} allowed")
+            if partid in self.cut_level:
+                self.cut_level[partid] = min(self.cut_level[partid], max(total, high + self.limit))
+        for victim, taker, line_addr, way in evictions:
+            self.evictions += 1
+            guarantee, _ = self.config.in_force(victim, "GUARANTEE")
+            if guarantee:
+                self.guarded_evictions += 1
+            total = self.totals.get(victim, 0)
+            if total < guarantee:
+                self.problem(f"cycle {cycle}: PARTID {taker} took line {line_addr:#x} (way {way}) "
+                             f"of PARTID {victim}, leaving it {total} lines against a guarantee "
+                             f"of {guarantee}")
+
+    def ceiling_lowered(self, partid):
+        """From now on the PARTID may not grow above its present occupancy while that
+        is above its new ceiling plus the limit."""
+        self.cut_level[partid] = self.totals.get(partid, 0)
+
+    def report(self):
+        """Worst overshoot per PARTID as text lines."""
+        lines = []
+        for partid in sorted(self.worst):
+            _, ceiling = self.config.in_force(partid, "CEILING")
+            if ceiling >= self.variant.total_lines:
+                continue
+            lines.append(f"PARTID {partid}: ceiling {ceiling}, peak {self.peak[partid]} lines, worst "
+                         f"overshoot {self.worst[partid]} at cycle {self.worst_cycle[partid]} "
+                         f"(limit {self.limit})")
+        return lines

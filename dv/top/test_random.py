@@ -59,9 +59,41 @@ def random_request(bench, rng, slice_index, hot_sets):
                 burst=axi.INCR)
 
 
+def random_partition(rng, variant, partids):
+    """A legal PART_CFG for each PARTID: guarantees, ceilings, reservations, caps and
+    rates. Outstanding limits stay at the totals, because the traffic does not keep
+    within smaller ones."""
+    fields = {}
+    reserve_left = 64
+    for partid in partids:
+        guarantee = rng.choice([0, 0, rng.randint(1, 48), rng.randint(48, 400)])
+        ceiling = rng.choice([variant.total_lines, rng.randint(max(guarantee, 24), guarantee + 600)])
+        reserve = rng.randint(0, min(6, reserve_left))
+        reserve_left -= reserve
+        cap = rng.randint(max(1, reserve, 4), 64)
+        cfg = dict(guarantee=guarantee, ceiling=ceiling, mshr=(cap << 8) | reserve)
+        for name in ("fill_bw", "wb_bw"):
+            if rng.random() < 0.5:
+                cfg[name] = 0x80100000
+            else:
+                cfg[name] = (rng.randint(2, 16) << 16) | rng.randint(0x0800, 0x8000)
+        fields[partid] = cfg
+    return fields
+
+
+async def commit_partition(bench, partids):
+    for partid, cfg in random_partition(bench.rng, bench.variant, partids).items():
+        await bench.configure(partid, **cfg)
+    expected, accepted = bench.model.config.expected_commit_status()
+    bench.expect(accepted, f"drawn configuration rejected by the model, COMMIT {expected:#x}")
+    await bench.commit()
+
+
 async def random_traffic(bench, slice_indices, ids_per_port, transactions, partids):
     rng = bench.rng
     hot_sets = [rng.randrange(bench.variant.sets) for _ in range(4)]
+    await bench.set_epoch(256)
+    bench.watch_occupancy(interval=2)
 
     # backpressure and latency everywhere
     for slice_index in slice_indices:
@@ -85,11 +117,14 @@ async def random_traffic(bench, slice_indices, ids_per_port, transactions, parti
                 await port.read(request["addr"], request["length"], arid=worker_id, partid=partid,
                                 burst=request["burst"], size=request["size"], lock=lock)
 
-    # two halves with a quiet-point check between them
+    # two halves with a new partition each, committed in mid-traffic, and a
+    # quiet-point check after each
     per_worker = max(1, transactions // (len(slice_indices) * ids_per_port) // 2)
     for _ in range(2):
         tasks = [cocotb.start_soon(worker(s, 16 + k * 5, per_worker))
                  for s in slice_indices for k in range(ids_per_port)]
+        await bench.cycles(rng.randint(100, 600))
+        await commit_partition(bench, partids)
         for task in tasks:
             await task
         await bench.check_occupancy()

@@ -71,7 +71,15 @@ async def identity_and_reset_values(bench):
     await bench.apb.write(r.MAINT_CMD, r.MAINT_GO | r.MAINT_OP_CLEAN, error_expected=True)
     await bench.apb.read(r.ID + 2, error_expected=True)
     await bench.apb.write(r.IRQ_ENABLE + 1, 1, error_expected=True)
-    await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 13 * 4, error_expected=True)
+    await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 15 * 4, error_expected=True)
+
+    # quota view and unregulated writes start at 0 like every counter
+    for slice_index in range(v.num_slices):
+        for partid in (0, v.num_partids - 1):
+            for name in ("VIEW", "UNREGULATED"):
+                value = await bench.mapped_counter(slice_index, partid, name)
+                bench.expect(value == 0, f"slice {slice_index} PARTID {partid}: {name} reads "
+                                         f"{value:#x} after reset")
 
 
 @cocotb.test()
@@ -158,6 +166,7 @@ async def commit_mid_traffic(bench):
     await bench.configure(5, outstanding=(8 << 16) | 32, weight=3)
     _, accepted = bench.model.config.expected_commit_status()
     bench.expect(accepted, "test configuration should be accepted")
+    bench.model.config.go()
     await bench.apb.write(r.COMMIT, r.COMMIT_GO)
     checked = bench.cycle() + bench.variant.num_partids
     boundary = epoch_start + ((checked - epoch_start) // length + 1) * length
@@ -179,7 +188,7 @@ async def commit_mid_traffic(bench):
     bench.expect(status == r.COMMIT_APPLIED, f"COMMIT reads {status:#x} after the boundary at {boundary}")
     weight = await bench.apb.part_cfg(4, "WEIGHT")
     bench.expect(weight == r.PART_WEIGHT_RESET, "shadow write while pending was not dropped")
-    bench.model.config.apply()
+    bench.apply_config()
     coverage.sample_commit("applied_under_traffic")
     for partid in (3, 4, 5):
         for field in FIELDS:

@@ -1,0 +1,241 @@
+"""Token-bucket regulators on memory reads and writes."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env.bench import run  # noqa: E402
+
+ONE = 1 << 16
+UNLIMITED = 1 << 31
+
+
+def report(bench, text):
+    bench.log.info(text)
+    print(text)
+
+
+def bandwidth(rate, burst):
+    """FILL_BW or WB_BW word for a rate in lines a cycle."""
+    return (burst << 16) | max(1, round(rate * ONE))
+
+
+def rate_of(word):
+    return (word & 0xFFFF) / ONE
+
+
+def burst_of(word):
+    return (word >> 16) & 0xFF
+
+
+async def set_config(bench, **partids):
+    await bench.set_epoch(64)
+    for key, fields in partids.items():
+        await bench.configure(int(key[1:]), **fields)
+    status = await bench.commit()
+    bench.expect(status & bench.regs.COMMIT_APPLIED, f"configuration not applied, COMMIT {status:#x}")
+
+
+def reads_between(bench, slice_index, partid, start, end):
+    return sum(1 for (s, _, p, c) in bench.memory_reads if s == slice_index and p == partid and start <= c < end)
+
+
+def writes_between(bench, slice_index, partid, start, end):
+    return sum(1 for w in bench.memory_writes if w["slice"] == slice_index and w["partid"] == partid
+               and start <= w["cycle"] < end)
+
+
+def check_rate(bench, what, count, word, window, saturated=True):
+    """At most r x W + b + 1 lines with a token in W cycles, and at least r x W - 2
+    when the PARTID has a line waiting all the time (the regulator bounds)."""
+    rate = rate_of(word)
+    burst = burst_of(word)
+    expected = rate * window
+    report(bench, f"{what}: {count} lines in {window} cycles, {count / window:.4f} a cycle, "
+                  f"programmed {rate:.4f} with burst {burst}")
+    bench.expect(count <= expected + burst + 1, f"{what}: {count} lines in {window} cycles, more than "
+                                                f"{expected:.1f} + {burst} + 1")
+    if saturated:
+        bench.expect(count >= expected - 2, f"{what}: {count} lines in {window} cycles, fewer than "
+                                            f"{expected:.1f} - 2")
+
+
+async def misses(bench, slice_index, partid, ids, stop, first_set=0, sets=256, first_tag=100):
+    """Read misses to fresh lines from several IDs until stop is set."""
+    port = bench.ports[slice_index]
+
+    async def worker(ident):
+        count = 0
+        while not stop:
+            addr = bench.address(slice_index, first_set + count % sets, first_tag + ident + 40 * (count // sets))
+            await port.read(addr, 64, arid=ident, partid=partid)
+            count += 1
+
+    return [cocotb.start_soon(worker(ident)) for ident in ids]
+
+
+async def dirty_lines(bench, slice_index, partid, ids, stop, first_set=0, sets=16, first_tag=2000):
+    """Whole-line writes to fresh lines of a few sets, so every install evicts a dirty line."""
+    port = bench.ports[slice_index]
+
+    async def worker(ident):
+        count = 0
+        while not stop:
+            addr = bench.address(slice_index, first_set + count % sets, first_tag + ident + 40 * (count // sets))
+            await port.write(addr, bench.random_bytes(64), awid=ident, partid=partid)
+            count += 1
+
+    return [cocotb.start_soon(worker(ident)) for ident in ids]
+
+
+async def counters(bench, slice_index, partids, name):
+    return {p: await bench.mapped_counter(slice_index, p, name) for p in partids}
+
+
+# Three tenants, each with its own read and write rate, all saturating
+async def three_rates(bench):
+    fill = {1: bandwidth(1 / 10, 4), 2: bandwidth(1 / 20, 4), 3: bandwidth(1 / 40, 4)}
+    writeback = {1: bandwidth(1 / 16, 4), 2: bandwidth(1 / 32, 4), 3: bandwidth(1 / 64, 4)}
+    await set_config(bench, **{f"p{p}": dict(fill_bw=fill[p], wb_bw=writeback[p], mshr=(16 << 8),
+                                            ceiling=64 * bench.variant.num_slices)
+                               for p in fill})
+    bench.memory[0].set_latency(read=(40, 60), write=(20, 30))
+    stop = []
+    tasks = []
+    for k, partid in enumerate(fill):
+        tasks += await misses(bench, 0, partid, range(8 * k, 8 * k + 6), stop, first_set=256 * k)
+        tasks += await dirty_lines(bench, 0, partid, range(8 * k + 6, 8 * k + 8), stop,
+                                   first_set=800 + 16 * k)
+    await bench.cycles(1000)
+    unregulated = await counters(bench, 0, fill, "UNREGULATED")
+    start = bench.cycle()
+    await bench.cycles(4000)
+    end = bench.cycle()
+    unregulated_end = await counters(bench, 0, fill, "UNREGULATED")
+    stop.append(True)
+    for task in tasks:
+        await task
+    window = end - start
+    for partid in fill:
+        check_rate(bench, f"PARTID {partid} reads", reads_between(bench, 0, partid, start, end),
+                   fill[partid], window)
+
+        # the lower bound only holds while every write takes a token
+        written = writes_between(bench, 0, partid, start, end)
+        bypassed = unregulated_end[partid] - unregulated[partid]
+        check_rate(bench, f"PARTID {partid} writes with a token ({bypassed} more without)",
+                   max(0, written - bypassed), writeback[partid], window,
+                   saturated=not any(unregulated_end[p] - unregulated[p] for p in fill))
+
+
+@cocotb.test()
+async def test_regulator_three_rates(dut):
+    await run(dut, three_rates, budget=60000)
+
+
+# A full bucket after a pause, then the steady rate
+async def burst_after_idle(bench):
+    word = bandwidth(1 / 50, 8)
+    await set_config(bench, p1=dict(fill_bw=word))
+    bench.memory[0].set_latency(read=(30, 30), write=(20, 20))
+    await bench.cycles(1000)
+    start = bench.cycle()
+    events = [bench.ports[0].start_read(bench.address(0, 300 + k, 5), 64, arid=k % 16, partid=1)
+              for k in range(24)]
+    for event in events:
+        await event.wait()
+    issued = sorted(c for (s, _, p, c) in bench.memory_reads if s == 0 and p == 1 and c >= start)
+    bench.expect(len(issued) == 24, f"{len(issued)} of 24 reads reached memory")
+    if len(issued) < 24:
+        return
+    burst_span = issued[7] - issued[0]
+    report(bench, f"burst: first 8 reads within {burst_span} cycles, then {issued[-1] - issued[7]} cycles "
+                  f"for 16 more (about {16 * 50} at the rate)")
+    for k, cycle in enumerate(issued):
+        allowed = (cycle - issued[0] + 1) / 50 + 8 + 1
+        bench.expect(k + 1 <= allowed, f"read {k + 1} at {cycle - issued[0]} cycles after the first, "
+                                       f"more than {allowed:.1f} tokens")
+
+    # the bucket is empty after the burst, and the reads still waiting go at the rate
+    steady = issued[-1] - issued[8] + 1
+    bench.expect(16 >= steady / 50 - 2, f"16 reads after the burst took {steady} cycles, slower than "
+                                        f"one line every 50")
+
+
+@cocotb.test()
+async def test_regulator_burst(dut):
+    await run(dut, burst_after_idle, budget=30000)
+
+
+# A new rate and a smaller burst at a COMMIT in mid-traffic
+async def rate_change_at_commit(bench):
+    fast, slow = bandwidth(1 / 10, 16), bandwidth(1 / 40, 2)
+    await set_config(bench, p1=dict(fill_bw=fast))
+    await bench.set_epoch(300)
+    bench.memory[0].set_latency(read=(40, 40), write=(20, 20))
+    stop = []
+    tasks = await misses(bench, 0, 1, range(8), stop)
+    await bench.cycles(800)
+    before = bench.cycle()
+    await bench.cycles(1500)
+    go = bench.cycle()
+    check_rate(bench, "before the COMMIT", reads_between(bench, 0, 1, before, go), fast, go - before)
+
+    # the bucket is clipped to the new burst at the apply
+    await bench.configure(1, fill_bw=slow)
+    await bench.commit()
+    applied = bench.cycle()
+    await bench.cycles(2000)
+    end = bench.cycle()
+    stop.append(True)
+    for task in tasks:
+        await task
+    check_rate(bench, "after the apply", reads_between(bench, 0, 1, applied, end), slow, end - applied)
+    between = reads_between(bench, 0, 1, go, applied)
+    bench.expect(between <= 16 + (applied - go) / 10 + 1, f"{between} reads between GO and the apply")
+
+
+@cocotb.test()
+async def test_regulator_rate_change(dut):
+    await run(dut, rate_change_at_commit, budget=40000)
+
+
+# Writeback buffer full while the write rate is the smallest legal one
+async def writeback_buffer_full(bench):
+    # RATE 0 with UNLIMITED clear is rejected, so 1/65536 line a cycle stands for zero.
+    word = (1 << 16) | 1
+    await set_config(bench, p1=dict(wb_bw=word, ceiling=16 * bench.variant.num_slices))
+    bench.memory[0].set_latency(read=(30, 30), write=(20, 20))
+    start = bench.cycle()
+    stop = []
+    writers = await dirty_lines(bench, 0, 1, range(8), stop, sets=4)
+    readers = await misses(bench, 0, 1, range(8, 12), stop, first_set=100, sets=4)
+    limit = 6000
+    while len([w for w in bench.memory_writes if w["partid"] == 1]) < 200:
+        if bench.cycle() - start > limit:
+            break
+        await bench.cycles(100)
+    stop.append(True)
+    for task in writers + readers:
+        await task
+    await bench.wait_quiet()
+    end = bench.cycle()
+    written = writes_between(bench, 0, 1, start, end)
+    unregulated = await bench.mapped_counter(0, 1, "UNREGULATED")
+    writebacks = await bench.apb.counter(0, 1, "WRITEBACK")
+    tokens = 1 + (end - start) // ONE
+    report(bench, f"writeback buffer full: {written} writes to memory in {end - start} cycles, "
+                  f"UNREGULATED {unregulated}, WRITEBACK {writebacks}, at most {tokens} tokens")
+    bench.expect(written >= 200, f"only {written} writebacks in {limit} cycles with the buffer full, "
+                                 f"the cache is not making progress")
+    bench.expect(writebacks == written, f"WRITEBACK {writebacks}, memory received {written}")
+    bench.expect(written - tokens <= unregulated <= written,
+                 f"UNREGULATED {unregulated} of {written} writes, with at most {tokens} tokens")
+
+
+@cocotb.test()
+async def test_regulator_writeback_full(dut):
+    await run(dut, writeback_buffer_full, budget=30000)

@@ -1,0 +1,185 @@
+"""MSHR reservations and caps beside an aggressor that wants every MSHR."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env.bench import run  # noqa: E402
+
+MSHRS = 64
+MEMORY_LATENCY = 300
+AGGRESSOR, TENANT = 1, 2
+
+
+def report(bench, text):
+    bench.log.info(text)
+    print(text)
+
+
+def mshr_field(reserve, cap):
+    return (cap << 8) | reserve
+
+
+def memory_reads_of(bench, slice_index, partid):
+    return sum(1 for r in bench.monitor.mem_reads[slice_index].values() if r["user"] & 0x1F == partid)
+
+
+class CapWatch:
+    """Checks at every memory AR that no PARTID has more line reads outstanding on
+    the slice than its MSHR cap in force. Each outstanding read holds an MSHR."""
+
+    # An MSHR allocated just before an apply may issue its read a few cycles after it.
+    GRACE = 16
+
+    def __init__(self, bench, slice_index):
+        self.bench = bench
+        self.slice_index = slice_index
+        self.highest = {}
+        self.previous = {}
+        bench.monitor.add_listener(self)
+
+    def applied(self, old_config):
+        """Call after the model applied a COMMIT, with the active copy from before it."""
+        cycle = self.bench.cycle()
+        for partid, cfg in enumerate(old_config):
+            self.previous[partid] = ((cfg["MSHR"] >> 8) & 0x7F, cycle + self.GRACE)
+
+    def on_memory_read(self, slice_index, request):
+        if slice_index != self.slice_index:
+            return
+        bench = self.bench
+        partid = request["user"] & 0x1F
+        count = memory_reads_of(bench, slice_index, partid)
+        self.highest[partid] = max(self.highest.get(partid, 0), count)
+        cap = max((cfg["MSHR"] >> 8) & 0x7F for cfg in self.configs(partid))
+        old_cap, until = self.previous.get(partid, (0, 0))
+        if request["cycle"] <= until:
+            cap = max(cap, old_cap)
+        if count > cap:
+            bench.expect(False, f"cycle {request['cycle']}: PARTID {partid} has {count} memory reads "
+                                f"outstanding on slice {slice_index}, its MSHR cap is {cap}")
+
+    def configs(self, partid):
+        config = self.bench.model.config
+        copies = [config.active[partid]]
+        if config.incoming is not None:
+            copies.append(config.incoming[partid])
+        return copies
+
+
+async def set_config(bench, **partids):
+    await bench.set_epoch(64)
+    for key, fields in partids.items():
+        await bench.configure(int(key[1:]), **fields)
+    status = await bench.commit()
+    bench.expect(status & bench.regs.COMMIT_APPLIED, f"configuration not applied, COMMIT {status:#x}")
+
+
+async def flood(bench, slice_index, partid, ids, depth, stop, first_tag=1000):
+    """ids x depth read misses in flight on distinct lines until stop is set."""
+    port = bench.ports[slice_index]
+    sets = bench.variant.sets - 64
+    served = [0]
+
+    async def worker(ident):
+        count = 0
+        while not stop:
+            events = []
+            for _ in range(depth):
+                addr = bench.address(slice_index, count % sets, first_tag + ident + 100 * (count // sets))
+                events.append(port.start_read(addr, 64, arid=ident, partid=partid))
+                count += 1
+            for event in events:
+                await event.wait()
+                served[0] += 1
+
+    tasks = [cocotb.start_soon(worker(ident)) for ident in ids]
+    return tasks, served
+
+
+async def reserved_progress(bench):
+    reserve = 4
+    await set_config(bench, p1=dict(outstanding=(32 << 16) | 96),
+                     p2=dict(mshr=mshr_field(reserve, 8)))
+    memory = bench.memory[0]
+    memory.set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    watch = CapWatch(bench, 0)
+    lifetime = MEMORY_LATENCY + bench.variant.beats + 3
+
+    # the aggressor fills the shared pool and parks the rest of its 90 reads
+    stop = []
+    tasks, _ = await flood(bench, 0, AGGRESSOR, range(30), 3, stop)
+    await bench.until(lambda: memory_reads_of(bench, 0, AGGRESSOR) >= MSHRS - reserve, limit=2000,
+                      what="aggressor holding every unreserved MSHR")
+    await bench.cycles(MEMORY_LATENCY)
+    held = watch.highest.get(AGGRESSOR, 0)
+    bench.expect(held == MSHRS - reserve, f"aggressor reached {held} memory reads, expected exactly "
+                                          f"{MSHRS - reserve} with {reserve} MSHRs reserved")
+
+    # each reserved read gets its MSHR within one MSHR lifetime, several times over
+    waits = []
+    for round_index in range(3):
+        starts = {}
+        events = []
+        for k in range(reserve):
+            addr = bench.address(0, bench.variant.sets - 32 + round_index * 8 + k, 3)
+            starts[addr] = bench.cycle()
+            events.append(bench.ports[0].start_read(addr, 64, arid=30 + k % 2, partid=TENANT))
+        for event in events:
+            await event.wait()
+        for addr, start in starts.items():
+            issued = [c for (s, a, p, c) in bench.memory_reads if s == 0 and a == addr and p == TENANT]
+            if not issued:
+                bench.expect(False, f"tenant read {addr:#x} never reached memory")
+                continue
+            waits.append(issued[0] - start)
+    stop.append(True)
+    for task in tasks:
+        await task
+    report(bench, f"reserved progress ({bench.variant.name}): tenant waited {min(waits)} to "
+                  f"{max(waits)} cycles for its memory reads, bound {lifetime}; aggressor held {held}")
+    bench.expect(max(waits) <= lifetime, f"a reserved read waited {max(waits)} cycles for its MSHR, "
+                                         f"more than one MSHR lifetime ({lifetime})")
+
+
+@cocotb.test()
+async def test_reserved_progress(dut):
+    await run(dut, reserved_progress, budget=60000)
+
+
+async def mshr_caps(bench):
+    caps = {AGGRESSOR: 40, TENANT: 6}
+    await set_config(bench, p1=dict(mshr=mshr_field(0, caps[AGGRESSOR]), outstanding=(32 << 16) | 96),
+                     p2=dict(mshr=mshr_field(2, caps[TENANT]), outstanding=(32 << 16) | 24))
+    memory = bench.memory[0]
+    memory.set_latency(read=(150, 250), write=(20, 20))
+    watch = CapWatch(bench, 0)
+    stop = []
+    aggressor, served_aggressor = await flood(bench, 0, AGGRESSOR, range(24), 3, stop)
+    tenant, served_tenant = await flood(bench, 0, TENANT, range(24, 30), 3, stop, first_tag=3000)
+    await bench.cycles(3000)
+
+    # a cap lowered in mid-traffic holds from the apply on
+    caps[AGGRESSOR] = 20
+    await bench.configure(AGGRESSOR, mshr=mshr_field(0, caps[AGGRESSOR]))
+    old = [dict(cfg) for cfg in bench.model.config.active]
+    await bench.commit()
+    watch.applied(old)
+    await bench.cycles(2000)
+    stop.append(True)
+    for task in aggressor + tenant:
+        await task
+    report(bench, f"MSHR caps ({bench.variant.name}): highest outstanding {watch.highest}, caps {caps}; "
+                  f"{served_aggressor[0]} aggressor and {served_tenant[0]} tenant reads served")
+    bench.expect(served_tenant[0] > 0 and served_aggressor[0] > 0, "a PARTID made no progress")
+    bench.expect(watch.highest.get(TENANT, 0) == caps[TENANT],
+                 f"tenant peaked at {watch.highest.get(TENANT, 0)} reads, it should reach its cap "
+                 f"{caps[TENANT]}")
+
+
+@cocotb.test()
+async def test_mshr_caps(dut):
+    await run(dut, mshr_caps, budget=60000)
