@@ -679,57 +679,137 @@ Quota view
 ~~~~~~~~~~
 
 Each PARTID has a whole-cache guarantee ``G`` and ceiling ``C`` in lines
-(``PART_CFG``). Each slice decides with its view ``V(p)`` of PARTID ``p``'s
-whole-cache occupancy. From the view it forms three flags:
+(``PART_CFG``). A slice keeps the exact count ``L(p)`` of the valid lines that
+PARTID ``p`` owns in it (``OCCUPANCY``) and makes its quota decisions with its
+view ``V(p)`` of ``p``'s whole-cache occupancy (``VIEW``). The view is the
+slice's own ``L(p)`` plus the last counts of ``p`` that the other slices have
+sent it over the occupancy ring. A count changes when a fill, eviction or
+invalidation is decided, a few cycles before the tag array is written.
+
+**Ring.** The slices form a one-way ring with one registered hop a cycle.
+Slice ``s`` sends to slice ``s`` + 1, and the last slice sends to slice 0. A
+message carries its origin slice, a PARTID and the origin's count for it.
+Every slice has exactly one message of its own on the ring at all times. The
+message goes round the loop, every other slice takes its count in on the way,
+and it is back at its origin ``NUM_SLICES`` cycles after it was sent. The
+count it carried then becomes the slice's acknowledged count for that PARTID,
+and in the same cycle the slice sends its next message. Each slice therefore
+publishes one count every ``NUM_SLICES`` cycles.
+
+The slice publishes the PARTID whose count differs most from its acknowledged
+count, in either direction. Ties go to the lowest PARTID, and differences
+above 31 count as 31. The choice is made from the counts as they stood three
+cycles before the send, and the message carries the count of the cycle in
+which it is sent. For example, in edge a slice whose count of PARTID 5 has
+risen by 4 since its acknowledged count and whose count of PARTID 2 has fallen
+by 6 sends PARTID 2 next, and PARTID 5 four cycles later if nothing else has
+moved further.
+
+**Slack.** Another slice may be using either of two counts of ``p`` from
+slice ``s``: the acknowledged count, or the count in the message of ``s``
+while that message is on the ring and carries ``p``. Slice ``s`` keeps
+``L(p)`` within ``RING_SLACK`` = 8 lines of both, in both directions. Let
+``A_lo(p)`` and ``A_hi(p)`` be the lower and the higher of the two (both are
+the acknowledged count when no message for ``p`` is on the ring). An
+allocation that could take ``L(p)`` above ``A_lo(p)`` + 8 is handled as at
+ceiling, so ``p`` recycles its own lines. A line whose eviction could take its
+owner's count below ``A_hi(q)`` - 8 is not a candidate. The slack does not
+hold back an invalidation after an uncorrectable error.
+
+**Flags.** Every slice forms the flags below for every PARTID in every cycle.
+They are registered and are formed from the counts and the view as they stood
+two cycles before the fill decision that uses them. Up to two decisions of the
+slice are missing from them, and each flag assumes the worst of those two.
+This is why the table carries a margin of 2 lines on the view, and why the
+slack tests stop 3 lines short (the two missing decisions and the one being
+made).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 22 40 38
 
    * - Flag
      - Condition
-     - Used for
+     - Effect at a fill
    * - At ceiling
-     - ``V(p)`` >= ``C(p)``
-     - The requester's own allocation
-   * - Over ceiling
-     - ``V(q)`` > ``C(q)``
-     - Choosing victims from other owners
+     - ``V(p)`` + 2 >= ``C(p)``
+     - Requester ``p`` takes only its own lines
+   * - Upward slack used
+     - ``L(p)`` >= ``A_lo(p)`` + 6
+     - As at ceiling
    * - Over guarantee
-     - ``V(q)`` > ``G(q)`` + ``MARGIN``
-     - Choosing victims from other owners
+     - ``V(q)`` - 2 > ``G(q)`` + ``MARGIN``
+     - Lines of ``q`` are candidates in the over guarantee class
+   * - Over ceiling
+     - over guarantee, and ``V(q)`` - 2 > ``C(q)``
+     - Lines of ``q`` are candidates in the over ceiling class
+   * - Downward slack used
+     - ``L(q)`` <= ``A_hi(q)`` - 6
+     - Lines of ``q`` are not candidates in either class
 
-With the occupancy ring, ``V(p)`` is the slice's own exact count plus the
-other slices' last published counts, and each slice keeps its unpublished
-change within 8 lines (``RING_SLACK``) in either direction. All views are then
-within ``MARGIN`` lines of the truth. A requester whose allocation would use
-up its slack is treated as at ceiling. These bounds give:
+A flag that has not yet caught up with a decision therefore never counts a
+PARTID as over, which can only protect a line. Over ceiling includes over
+guarantee because a stale view can show a PARTID above its ceiling while its
+true occupancy is still at its guarantee. The requester's own lines stay
+candidates whatever its flags say, because recycling one leaves its count
+unchanged.
+
+**Bounds.** Every decision sees each other slice's count within 8 lines of its
+value after the decision, so every view is within ``MARGIN`` = 8 x
+(``NUM_SLICES`` - 1) lines of the truth. The same holds for ``VIEW`` against
+the sum of all slices' ``OCCUPANCY`` in the same cycle. From this:
 
 * Whole-cache occupancy of a PARTID never exceeds its ceiling by more than
-  ``MARGIN`` lines, which is inside the target of 8 lines per slice.
-* No allocation takes a line from a PARTID whose whole-cache occupancy is at
-  or below its guarantee.
+  ``MARGIN`` lines, inside the target of 8 lines per slice.
+* A fill takes a line of another PARTID ``q`` only while ``q``'s whole-cache
+  occupancy is above ``G(q)``, counting the fills of the other slices in the
+  same cycle as made first. A PARTID at or below its guarantee therefore never
+  loses a line to another PARTID, however many slices evict it at once.
+* Once no count has changed for (``NUM_PARTIDS`` + 2) x ``NUM_SLICES``
+  cycles, every ``VIEW`` equals the sum of ``OCCUPANCY`` over the slices.
 
-In this release the ring is not built. A slice uses its local count ``L(p)``
-alone, scaled to the whole cache: ``V(p)`` = ``L(p)`` x ``NUM_SLICES``. The
-same flags and ``MARGIN`` apply. Per slice this gives ``L(p)`` <=
-ceil(``C(p)`` / ``NUM_SLICES``) for a PARTID whose ceiling was in force when
-its lines were installed. The ceiling target therefore holds whatever the
-address spread. The guarantee rule holds per slice only, with a slice taking a
-line of ``q`` only while ``L(q)`` x ``NUM_SLICES`` > ``G(q)`` + ``MARGIN``. If
-a PARTID's lines are spread unevenly over the slices, its whole-cache
-occupancy can fall below its guarantee.
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
 
-Counts change when the decision is taken, not when the tag is written. The
-flags are registered and can trail the slice's decisions by up to two cycles,
-during which at most two further decisions are taken. They are therefore
-formed with a margin of two lines of local count. In this release the at
-ceiling flag uses (``L(p)`` + 2) x ``NUM_SLICES`` >= ``C(p)``, and the over
-ceiling and over guarantee flags use (``L(q)`` - 2) x ``NUM_SLICES`` in place
-of ``V(q)``. A requester can so stop growing up to two lines per slice below
-its ceiling, and another owner loses lines only when it is over by a clear
-margin, which can only protect a line. Tests that expect a particular victim
-must space the fills of one set at least three cycles apart.
+   * - Figure
+     - srv
+     - edge
+   * - Ring round trip, and cycles between two messages of one slice
+     - 8
+     - 4
+   * - Largest error of a view (``MARGIN``), lines
+     - 56
+     - 24
+   * - Largest ceiling overshoot, lines (target)
+     - 56 (64)
+     - 24 (32)
+   * - Quiet cycles until every view is exact
+     - 272
+     - 72
+
+Each invalidation after an uncorrectable error can widen these bounds by one
+line for its PARTID, until the slice has published that PARTID again.
+
+**Apply.** An apply does not touch the ring, the counts or the acknowledged
+counts, and a message on the ring during an apply carries on as usual. The
+flags follow the new guarantees and ceilings from the fourth cycle after the
+apply. Fill decisions in the first three cycles after it still use flags
+formed from the old values. In them no owner counts as over its ceiling or its
+guarantee, so no line of another PARTID is taken except an invalid way, and
+the requester's at ceiling test uses the old ceiling. A PARTID
+whose ceiling is lowered can so gain up to 3 lines per slice above the new
+ceiling, which stays within ``MARGIN`` when its occupancy was at or below the
+new ceiling at the apply. A ceiling lowered below the occupancy only stops
+growth (see `Victim selection`_).
+
+**Reset.** A reset clears every count, view and acknowledged count. Each slice
+leaves reset with one message of its own on the ring, for PARTID 0 with count
+0.
+
+Tests that expect a particular victim must space the fills of one set at
+least three cycles apart, and in a single-slice test the other slices' counts
+are 0, so ``V(p)`` = ``L(p)``.
 
 Victim selection
 ~~~~~~~~~~~~~~~~
@@ -737,11 +817,12 @@ Victim selection
 A fill of line X for requester ``p`` (a fetched line, or a whole-line write
 miss) picks its victim in set S as follows.
 
-1. If ``p`` is at ceiling, the candidates are ``p``'s own valid lines in S. If
-   there are none, the fill bypasses.
+1. If ``p`` is at ceiling or has used its upward slack, the candidates are
+   ``p``'s own valid lines in S. If there are none, the fill bypasses.
 2. Otherwise the candidates are the first non-empty class of: invalid ways,
    lines whose owner is over ceiling, lines whose owner is over guarantee
-   (``p`` included).
+   (``p`` included). Lines of an owner that has used its downward slack are
+   left out of both owner classes.
 3. If all three classes are empty, the candidates are ``p``'s own lines in S,
    so that a tenant within its guarantee can recycle its own lines. If ``p``
    owns none, the fill bypasses.
@@ -758,10 +839,10 @@ miss goes to memory as a full-line write in the same way. Either adds one to
 the requester's ``BYPASS`` counter.
 
 For example, with the reset configuration all guarantees are 0. An owner is
-then over guarantee once its view exceeds ``MARGIN``, and fills replace by
-SRRIP across all such owners. With PARTID 3 at a guarantee of 2048 lines and
-all other PARTIDs at 0, lines of 3 are only taken while its view is above 2048
-lines plus ``MARGIN``.
+then over guarantee once its view exceeds ``MARGIN`` + 2, and fills replace
+by SRRIP across all such owners. With PARTID 3 at a guarantee of 2048 lines
+and all other PARTIDs at 0, lines of 3 are only taken while its view is above
+2048 + ``MARGIN`` + 2 lines (2106 in srv).
 
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
@@ -1642,18 +1723,95 @@ As whole words the reset values are 0x00004000 for ``MSHR``, 0x80100000 for
 ``FILL_BW`` and ``WB_BW``, 0x00000001 for ``WEIGHT`` and 0x00200080 for
 ``OUTSTANDING``.
 
-The token buckets work per PARTID, per direction and per slice. A bucket holds
-up to ``BURST`` tokens in 8.16 fixed point and gains ``RATE`` each cycle. It
-starts full after reset, and an apply clips it to the new ``BURST``. A line
-read (``FILL_BW``) or line write (``WB_BW``) can be issued when its PARTID's
-bucket holds at least one whole token, and takes one. The memory AR and AW
-arbiters go round-robin over PARTIDs that have both work and a token. Reads
-are charged to the PARTID of the MSHR and writes to the PARTID in AWUSER. When
-the writeback buffer is full, and for a write that a miss is waiting on or
-that a maintenance command waits for, writes go out without a token. For
-example, ``RATE`` 0x0CCD with ``BURST`` 4 allows one line every 20 cycles on
-average and bursts of up to 4 lines. In this release the regulators are not
-built and all PARTIDs are served as ``UNLIMITED``.
+Every slice regulates its own memory port with two token buckets per PARTID,
+one for line reads (``FILL_BW``) and one for line writes (``WB_BW``). A
+bucket's level is a count of lines in 8.16 fixed point, so one token is
+0x10000. A line can be issued with a token when its PARTID's level is at least
+one whole token at the start of the cycle. The level is then updated once
+every cycle: it loses one token if a line was issued with a token in that
+cycle, gains ``RATE``, and is clipped at ``BURST`` tokens. A level therefore
+never goes below zero. For example, ``RATE`` 0x0CCD with ``BURST`` 4 allows
+one line every 20 cycles on average and bursts of up to 4 lines.
+
+After reset every bucket is full, at 16 tokens. While ``UNLIMITED`` is set
+the PARTID is served as if it always had a token, its lines take no token,
+and the level is held at ``BURST``. The reset value of every ``FILL_BW`` and
+``WB_BW`` has ``UNLIMITED`` set, so a cache that is never programmed runs at
+full memory bandwidth.
+
+The active ``RATE``, ``BURST`` and ``UNLIMITED`` govern the bucket from the
+cycle of the apply on. In that cycle a level above the new ``BURST`` drops to
+it, and a lower level is kept and grows at the new ``RATE``. A PARTID whose
+``UNLIMITED`` is cleared by an apply starts from the full bucket it held,
+clipped to the new ``BURST``. From the reset configuration it thus starts
+with the smaller of 16 and the new ``BURST`` tokens. A PARTID whose
+``UNLIMITED`` is set by an apply is unregulated from that cycle and loses its
+level, and when it is regulated again it starts full as above.
+
+Each line is charged to the PARTID in its AxUSER (see `Memory port`_):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Line
+     - Bucket
+     - PARTID charged
+   * - Line read
+     - ``FILL_BW``
+     - The PARTID of the MSHR, which is the PARTID that missed
+   * - Writeback
+     - ``WB_BW``
+     - The owner of the victim line
+   * - Write-through
+     - ``WB_BW``
+     - The writer (for a failed fill, the PARTID that missed)
+   * - Bypass write
+     - ``WB_BW``
+     - The PARTID that missed
+
+The AR arbiter takes at most one read a cycle, from the PARTIDs that have a
+read waiting for memory and either hold a token or have ``UNLIMITED`` set. It
+goes round-robin: the search starts at the PARTID after the one granted last
+(at PARTID 0 after reset) and wraps around. The AW arbiter does the same for
+writes, with its own position.
+
+A write goes to memory without a token, and takes none, in three cases:
+
+* the writeback buffer is full,
+* a later miss of the same line waits for it,
+* a maintenance command waits for its B.
+
+While any PARTID has such a write ready, the AW arbiter goes round-robin over
+those PARTIDs only and ignores tokens. Each of these writes adds one to
+``UNREGULATED`` of its PARTID (counter 14 in `Slice windows`_), whether its
+``UNLIMITED`` is set or not. We need the exemption because a full writeback
+buffer waiting for a PARTID with no tokens would hold every fill without a
+writeback credit, and the slice would stop. The same holds for a miss that
+waits on a write, which may belong to another tenant. The lowest regulated
+rate is ``RATE`` 1, and the exemption keeps such a PARTID's writes moving
+once they fill the writeback buffer.
+
+The bandwidth that a regulated PARTID ``p`` receives on one slice's memory
+port is bounded as follows. Let ``r`` be its ``RATE`` / 65536 in lines a
+cycle and ``b`` its ``BURST``, both unchanged over a window of ``W``
+consecutive cycles, and count lines at their AR or AW handshake.
+
+* At most ``r`` x ``W`` + ``b`` + 1 lines of ``p`` are issued with a token in
+  the window. This holds in every case.
+* At least ``r`` x ``W`` - 2 lines of ``p`` are issued in the window when
+  all of the following hold in every cycle of it: ``p`` has a line waiting,
+  ARREADY (for writes AWREADY and WREADY) is high, no write goes without a
+  token (for writes), ``b`` is at least 2, and ``n`` x ``c`` x ``r`` is at most
+  1. Here ``n`` is the number of PARTIDs that have lines waiting in the
+  window, and ``c`` is 1 for reads and ``BEATS`` for writes, the cycles that
+  the port needs per line.
+
+The second bound holds because the round-robin lets each other PARTID issue
+at most once between two lines of ``p``. For example, take three PARTIDs that
+saturate the read side with ``RATE`` 0x0CCD, 0x199A and 0x3333 (about 0.05,
+0.1 and 0.2 lines a cycle) and ``BURST`` 4. Over any 10,000 cycles the third
+gets at least 1998 and at most 2004 reads.
 
 The stash quota counts lines marked stashed in the slice. In this release
 stashing is not built, the stash hint is ignored, and a stash write is served
@@ -1672,14 +1830,15 @@ the slice's init walk.
    * - Offset in window
      - Content
    * - 0x40p + 4c
-     - Counter ``c`` (0 to 12) of PARTID ``p``
+     - Counter ``c`` (0 to 14) of PARTID ``p``
    * - 0x800
      - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``
    * - 0xC00 + 0x80m
      - Snapshot of monitor ``m``
 
 ``IDLE`` is set once no transaction has been outstanding or requested on
-the slice's upstream port or its memory port for 64 cycles in a row. Every
+the slice's upstream port or its memory port for 64 cycles in a row. A line
+that waits for a token counts as requested on the memory port. Every
 internal operation that follows a transaction ends within that time, so the
 slice then holds no request, MSHR, fill, write record, writeback or queued tag
 write. Counter slot 15 and any offset not listed are not in the map.
@@ -1741,8 +1900,9 @@ not counted.
      - Stash writes sent to memory (reads 0 in this release)
    * - 13
      - ``VIEW``
-     - This slice's view of the PARTID's whole-cache occupancy, the value its
-       quota decisions use (a level, not an event)
+     - This slice's view ``V(p)`` of the PARTID's whole-cache occupancy, from
+       which its quota flags are formed (a level, not an event). See `Quota
+       view`_
    * - 14
      - ``UNREGULATED``
      - Line writes charged to the PARTID that went to memory without a token
@@ -1752,7 +1912,10 @@ not counted.
 ``OCCUPANCY`` changes when a fill or invalidation is decided, which can be a
 few cycles before the tag array is written. When ``SLICE_STATUS.IDLE`` is set
 it equals the valid lines the PARTID owns in that slice, apart from the
-TAG_FATAL case in `Errors`_.
+TAG_FATAL case in `Errors`_. ``OCCUPANCY`` and ``VIEW`` are levels rather
+than counts of events and read in bits [18:0], the rest reading 0. ``VIEW``
+equals the sum of ``OCCUPANCY`` over all slices once counts have been still
+for the time given in `Quota view`_.
 
 A monitor snapshot holds the monitor's counters from the last complete epoch:
 hits at stack position ``d`` at +4d (d = 0 to 15), misses at +0x40 and samples
@@ -1837,8 +2000,6 @@ known issues document lists them with the reason.
 
    * - Part
      - Behaviour in this release
-   * - Occupancy ring
-     - Quota views come from the local count scaled by ``NUM_SLICES``
    * - Utility monitors
      - Bindings are stored and committed, and snapshots read 0
    * - Partition controller
@@ -1850,5 +2011,3 @@ known issues document lists them with the reason.
    * - Forced reclaim
      - A lowered ceiling only stops growth, a PARTID above it replaces its own
        lines
-   * - Token-bucket regulators
-     - All PARTIDs are served as ``UNLIMITED``
