@@ -83,7 +83,13 @@ expected responses.
        specification. Exact while the slice sees one request at a time.
    * - ``ConfigModel``
      - Shadow and active ``PART_CFG`` with field masks, PSTRB merging and the
-       COMMIT checks in PARTID order.
+       COMMIT checks in PARTID order. Between an accepted GO and the apply
+       either copy may be in force, and checks allow both.
+   * - ``OccupancyTracker``
+     - Whole-cache occupancy of every PARTID, counted from the tag rows the
+       bench samples, with each valid line's owner taken from
+       ``OwnershipModel``. Checks ceilings and guarantees at every sample and
+       keeps the worst overshoot per PARTID.
    * - ``LlcModel``
      - AxUSER decoding, error bursts, expected RRESP and BRESP per line, and the
        reset rules.
@@ -136,7 +142,29 @@ Ownership and occupancy
   pipeline timing. The exact-occupancy bound is skipped once a ceiling is below
   the whole cache, since a PARTID at its ceiling replaces its own lines before
   its sets are full. Under concurrent traffic the model cannot
-  know the decision order, so only the bounds above apply. The replacement
+  know the decision order, so only the bounds above apply. The owner a count
+  is compared against is the model's: the only PARTID that installed the line,
+  or the owner field when several did and it is one of them. Every test gets
+  this check in its teardown, and tests call it at their own quiet points.
+  The quota tests also read ``VIEW`` there, after waiting the quiet time the
+  specification gives for views to become exact, and expect the sum of
+  ``OCCUPANCY`` over the slices.
+
+Whole-cache quotas
+  While a test runs ``watch_occupancy``, the bench reads, every cycle (every
+  second cycle in the random tests), the tag rows of each set that has had a
+  memory transfer or an upstream write within the last 128 cycles. Only these
+  rows can change, because an install ends within the 64 cycles that
+  ``SLICE_STATUS.IDLE`` allows. After each sample the tracker checks that no
+  PARTID holds more than its ceiling plus 8 lines per slice (the Quotas
+  target, 32 lines in edge and 64 in srv), and that a PARTID that lost a line
+  to another PARTID since the last sample still holds at least its guarantee.
+  While a COMMIT is pending the higher ceiling and the lower guarantee of the
+  two copies apply. When an apply lowers a ceiling, the PARTID may keep what
+  it holds, but may not grow above the larger of its lowest level since the
+  apply and the new ceiling plus the target. An eviction is seen as a way
+  whose line changed owner between two samples, so a line taken and refilled
+  by its old owner within one sample is missed. The replacement
   array is not read, so RRPVs are checked only through the victims they
   choose.
 
@@ -290,12 +318,88 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_random_one_slice``, ``test_random_several_slices``
      - Mixed legal and error bursts from 8 IDs (or 4 IDs on each of several
        slices) and 6 PARTIDs, random latency and stalls on all ten channels,
-       a quiet-point check halfway, and a final read of every line touched
+       a quiet-point check halfway, and a final read of every line touched.
+       In each half a legal ``PART_CFG`` is drawn for every PARTID
+       (guarantee, ceiling, reservation, cap, read and write rate) and
+       committed in mid-traffic with 256-cycle epochs. Whole-cache quotas are
+       watched throughout
    * - ``test_hit_latency``
      - Unloaded hit latency, AR handshake to first R valid, at most 14 cycles
    * - ``test_r_busy_all_hits``
      - 384 full-line hits over 16 IDs. R handshakes over the window, at least
        90% in srv (reported only in edge)
+
+.. list-table:: ``test_quotas``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``
+     - PARTIDs 1 to 3 with ceilings of 16, 32 and 48 lines per slice and a
+       demand of 96 lines per slice each, on 16 sets per slice. Four IDs per
+       PARTID and slice read or write whole lines at random. Lines are dealt
+       evenly over all slices, half to slice 0 and the rest shared, or all to
+       slice 0. Prints the peak and worst overshoot per PARTID, then checks
+       ``VIEW``
+   * - ``test_guarantee_margin_two_slices``
+     - Review case R2 at the whole-cache bound. PARTID 1 has a guarantee of
+       8 lines per slice plus 32 and installs its guarantee plus ``MARGIN``
+       in fresh sets of slices 0 and 1. PARTID 2 then misses into the same
+       sets from four IDs on both slices. PARTID 1 must never drop below its
+       guarantee, checked every cycle
+   * - ``test_quota_cut_whole_cache``
+     - The requirement corner case. PARTID 1 misses hard on every slice, and
+       its ceiling is cut to half its occupancy. Its occupancy must not grow
+       after the apply, its reads are still served, and it still installs
+       lines (over its own)
+
+.. list-table:: ``test_reservations``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_reserved_progress``
+     - Slice 0, memory at 300 cycles. PARTID 1 (no reservation, 90 reads in
+       flight) must reach exactly 60 memory reads, the pool left by PARTID 2's
+       reservation of 4. Three rounds of 4 reads of PARTID 2 must each reach
+       memory within one MSHR lifetime (memory latency plus ``BEATS`` plus 3)
+   * - ``test_mshr_caps``
+     - Caps of 40 and 6 with 72 and 18 reads in flight, then the cap of 40
+       lowered to 20 by a COMMIT. At every memory AR the PARTID's outstanding
+       line reads must not exceed its cap in force (the old one for 16 cycles
+       after the apply is seen)
+
+.. list-table:: ``test_regulators``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_regulator_three_rates``
+     - Slice 0, PARTIDs 1 to 3 with read rates of 1/10, 1/20 and 1/40 and
+       write rates of 1/16, 1/32 and 1/64 lines a cycle, burst 4, all
+       saturating with misses and with whole-line writes that evict their own
+       dirty lines. Over 4000 cycles, reads must lie within the regulator
+       bounds of the specification (at most r x W + b + 1, at least r x W -
+       2). Writes with a token (memory writes less the growth of
+       ``UNREGULATED``) must stay under the upper bound, and the lower bound
+       is checked only when no write went without a token
+   * - ``test_regulator_burst``
+     - Rate 1/50, burst 8, a full bucket. 24 reads at once: no read beyond
+       the tokens the bucket can have held, and the 16 after the burst no
+       slower than the rate
+   * - ``test_regulator_rate_change``
+     - Rate 1/10 with burst 16, then 1/40 with burst 2 committed in
+       mid-traffic. Both windows within the bounds, the second from the
+       apply, so the bucket must have been clipped to 2
+   * - ``test_regulator_writeback_full``
+     - Write rate at ``RATE`` 1 (a rate of 0 is rejected) and burst 1, with
+       whole-line writes and reads that evict dirty lines on four sets. 200
+       writebacks must reach memory within 6000 cycles, ``WRITEBACK`` must
+       equal them, and ``UNREGULATED`` must count all but the tokens the
+       bucket could have held
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
@@ -364,6 +468,10 @@ Each is printed with its figure and fails below its target.
    * - Isolation
      - 2 points, 15%
      - ``test_isolation_stream``, a short run on one slice
+   * - Quotas
+     - 8 lines per slice over the ceiling
+     - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``,
+       worst overshoot per PARTID
 
 The isolation test runs 400 victim reads on 16 sets of one slice, far shorter
 than a statistical run, and is a regression check rather than a measurement of
@@ -372,18 +480,17 @@ the target.
 Not covered
 -----------
 
-The maintenance engine, scrubber, stash, monitors, controller, regulators and
-occupancy ring are not built in this release. Their tests (C4, the flush race
-and the controller targets) are not written. The C4 case is planned as
+The maintenance engine, scrubber, stash, monitors and controller are not
+built in this release. Their tests (C4, the flush race and the controller
+targets) are not written. The C4 case is planned as
 ``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
 dirty line of PARTID 7 is evicted by ordinary replacement and waits in the
 writeback buffer for tokens, and software then issues ``FLUSH_PARTID 7``. When
 ``MAINT_DONE`` is raised, the line must already be in the memory model, read
 there directly without going through the cache. The stash test checks only that a
-stash write is served as an ordinary write. Quota ceilings are checked through
-``test_quota_cut_under_misses`` (occupancy never grows after a ceiling cut)
-and the exact model. The per-slice ceiling target under the ring needs the
-ring.
+stash write is served as an ordinary write. The regulator bounds are checked
+on one slice only, and the writeback lower bound only in windows where no
+write went without a token.
 
 Running
 -------

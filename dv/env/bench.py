@@ -92,6 +92,7 @@ class BllScoreboard(uvm_component):
         return reads > own_reads or writes > own_writes
 
     def on_read_request(self, txn):
+        self.bench.touch(txn.port, txn.addr)
         self.bench.read_log.append(txn)
         self.model.on_read_request(txn, concurrent=self._concurrent(txn.port, 1, 0))
         coverage.sample_partid(txn.user & 0x1F)
@@ -419,12 +420,14 @@ class Bench:
         """Sample the tag rows of recently used sets every interval cycles and check
         each PARTID's whole-cache occupancy against its ceiling and guarantee."""
         self.watch_stop = []
+        self.sample_rows(sorted(self.touched), self.cycle())
         self.watch_task = cocotb.start_soon(self._watch(interval))
 
     async def _watch(self, interval):
-        # Rows change only by fills and whole-line writes, and an install ends within
-        # 64 cycles of the last transaction of its line (SLICE_STATUS.IDLE). A row
-        # is therefore read until 128 cycles after its last memory transfer or write.
+        # Rows change only through requests of their own sets, and an install ends
+        # within 64 cycles of the last transaction of its line (SLICE_STATUS.IDLE).
+        # A row is therefore read until 128 cycles after the last upstream request,
+        # memory transfer or write of its set.
         window = 128
         while not self.watch_stop:
             await ClockCycles(self.dut.clk, interval)

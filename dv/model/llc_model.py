@@ -189,15 +189,17 @@ class ExactSlice:
     other event it does not model turns it off for the rest of the test.
     """
 
-    def __init__(self, variant, config, index):
+    def __init__(self, variant, config, index, peers=None):
         self.variant = variant
         self.config = config
         self.index = index
+        self.peers = peers if peers is not None else [self]
         self.sets = {}
         self.local = {}
         self.counters = {}
         self.writebacks = []
         self.enabled = True
+        self.touched = False
         self.reason = ""
 
     def disable(self, reason):
@@ -217,16 +219,34 @@ class ExactSlice:
             return self.local.get(partid, 0)
         return self.counters.get((partid, name), 0)
 
+    def _others(self, partid):
+        """The other slices' counts of a PARTID, as the ring has published them.
+        One request at a time leaves the ring time to publish every change, and
+        never uses the slack. None when a slice the model no longer follows may
+        hold lines of the PARTID."""
+        total = 0
+        for peer in self.peers:
+            if peer is self:
+                continue
+            if not peer.enabled and peer.touched:
+                return None
+            total += peer.local.get(partid, 0)
+        return total
+
     def _flags(self, partid):
         """(at ceiling, over ceiling, over guarantee), each with the two-line margin
-        that covers the flags trailing the decisions. With traffic on this slice
-        alone the other slices count 0, and one request at a time never uses the
-        ring slack."""
+        that covers the flags trailing the decisions."""
         cfg = self.config.active[partid]
         local = self.local.get(partid, 0)
         slices = self.variant.num_slices
         margin = 8 * (slices - 1)
-        view = local if RING_BUILT else local * slices
+        view = local * slices
+        if RING_BUILT:
+            others = self._others(partid)
+            if others is None:
+                self.disable("quota view depends on a slice the model no longer follows")
+                others = 0
+            view = local + others
         scale = 1 if RING_BUILT else slices
         over_guarantee = view - 2 * scale > cfg["GUARANTEE"] + margin
         over_ceiling = view - 2 * scale > cfg["CEILING"]
@@ -283,6 +303,7 @@ class ExactSlice:
         return True
 
     def read(self, addr, partid):
+        self.touched = True
         ways, hit = self._lookup(addr)
         if hit is not None:
             ways[hit].rrpv = 0
@@ -293,6 +314,7 @@ class ExactSlice:
         return False
 
     def write(self, addr, partid, full_line, any_strobe=True):
+        self.touched = True
         ways, hit = self._lookup(addr)
         if hit is not None:
             ways[hit].rrpv = 0
@@ -435,7 +457,8 @@ class LlcModel:
         self.scoreboard = OrderingScoreboard(initial)
         self.ownership = OwnershipModel(variant)
         self.config = ConfigModel(variant, regs)
-        self.exact = [ExactSlice(variant, self.config, i) for i in range(variant.num_slices)]
+        self.exact = []
+        self.exact.extend(ExactSlice(variant, self.config, i, self.exact) for i in range(variant.num_slices))
         self.read_error_lines = {}
         self.write_error_lines = {}
         self.partid_errors = 0
@@ -491,6 +514,7 @@ class LlcModel:
             return
         self.ownership.access(txn.addr, partid, allocating=True, writes=False)
         exact = self.exact[txn.port]
+        exact.touched = True
         if concurrent:
             exact.disable("concurrent requests")
         if exact.enabled:
@@ -503,6 +527,7 @@ class LlcModel:
             return
         self.ownership.access(txn.addr, partid, allocating=txn.full_line(), writes=bool(txn.data))
         exact = self.exact[txn.port]
+        exact.touched = True
         if concurrent:
             exact.disable("concurrent requests")
         if exact.enabled:
@@ -517,7 +542,9 @@ class LlcModel:
         self.scoreboard.rebase(snapshot)
         self.ownership.reset()
         self.config.reset()
-        self.exact = [ExactSlice(self.variant, self.config, i) for i in range(self.variant.num_slices)]
+        self.exact = []
+        self.exact.extend(ExactSlice(self.variant, self.config, i, self.exact)
+                          for i in range(self.variant.num_slices))
         self.tracker = OccupancyTracker(self.variant, self.ownership, self.config)
         self.read_error_lines = {}
         self.write_error_lines = {}

@@ -82,7 +82,8 @@ def random_partition(rng, variant, partids):
 
 
 async def commit_partition(bench, partids):
-    for partid, cfg in random_partition(bench.rng, bench.variant, partids).items():
+    valid = [p for p in partids if p < bench.variant.num_partids]
+    for partid, cfg in random_partition(bench.rng, bench.variant, valid).items():
         await bench.configure(partid, **cfg)
     expected, accepted = bench.model.config.expected_commit_status()
     bench.expect(accepted, f"drawn configuration rejected by the model, COMMIT {expected:#x}")

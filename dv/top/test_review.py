@@ -600,7 +600,7 @@ async def quota_cut_under_misses(bench):
     workers = [cocotb.start_soon(misses(k)) for k in range(8)]
     await bench.cycles(1500)
     before = await bench.apb.counter(0, 1, "OCCUPANCY")
-    ceiling = max(8, before * bench.variant.num_slices // 2)
+    ceiling = max(8, before // 2)
     await bench.configure(1, ceiling=ceiling)
     await bench.commit()
     after = await bench.apb.counter(0, 1, "OCCUPANCY")
@@ -611,7 +611,7 @@ async def quota_cut_under_misses(bench):
     stop.append(True)
     for worker in workers:
         await worker
-    report(bench, f"quota cut: {before} lines before, ceiling {ceiling} (view), {after} at the apply, "
+    report(bench, f"quota cut: {before} lines before, ceiling {ceiling}, {after} at the apply, "
                   f"highest {highest} after")
     bench.expect(highest <= after, f"occupancy grew from {after} to {highest} after the ceiling was cut")
 
