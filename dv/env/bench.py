@@ -268,6 +268,7 @@ class Bench:
         self.occupancy_offset = {}
         self.scoreboard = None
         self.touched = {}
+        self.recent = {}
         self.watch_task = None
         self.watch_stop = []
 
@@ -403,7 +404,8 @@ class Bench:
 
     # Whole-cache occupancy
     def touch(self, slice_index, addr):
-        self.touched[(slice_index, self.variant.set_of(addr))] = self.cycle()
+        key = (slice_index, self.variant.set_of(addr))
+        self.touched[key] = self.recent[key] = self.cycle()
 
     def sample_rows(self, rows, cycle):
         tracker = self.model.tracker
@@ -434,8 +436,10 @@ class Bench:
             if self.monitor.in_reset:
                 continue
             now = self.cycle()
-            rows = [key for key, last in self.touched.items() if now - last <= window]
-            self.sample_rows(rows, now)
+            stale = [key for key, last in self.recent.items() if now - last > window]
+            for key in stale:
+                del self.recent[key]
+            self.sample_rows(list(self.recent), now)
 
     async def stop_watch(self):
         if self.watch_task is None:
