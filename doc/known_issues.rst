@@ -88,6 +88,23 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_identity_and_reset_values``
+     - Counter slots 13 (``VIEW``) and 14 (``UNREGULATED``) answer PSLVERR,
+       and the specification maps both.
+   * - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``
+     - The whole-cache occupancy stays within the target in both variants.
+       The tests fail on their last check, the ``VIEW`` read, which answers
+       PSLVERR.
+   * - ``test_guarantee_margin_two_slices`` (review case R2)
+     - With quota flags formed from each slice's own count, PARTID 1, holding
+       its guarantee plus ``MARGIN`` in two slices, loses lines in both and
+       ends below its whole-cache guarantee (62 lines against 64 at the first
+       failing eviction in edge).
+   * - ``test_regulator_three_rates``, ``test_regulator_burst``,
+       ``test_regulator_rate_change``, ``test_regulator_writeback_full``
+     - The token-bucket regulators are not built. Every PARTID is served at
+       full bandwidth (0.113 reads a cycle against 0.1 and 0.025 in
+       ``test_regulator_rate_change``), and ``UNREGULATED`` answers PSLVERR.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -106,6 +123,22 @@ Verification and implementation not done
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance and regulators are not built.
+   * - Whole-cache occupancy is sampled from the tag rows every cycle (every
+       second cycle in the random tests). A line of one PARTID taken and
+       refilled by its old owner between two samples is not seen as an
+       eviction.
+     - Reading every row of a slice each cycle would slow the simulation
+       several times over, so only rows with recent traffic are read.
+   * - The quota tests are short runs on one seed (1200 requests in edge,
+       2400 in srv) and give a regression figure, not a statistical one. In
+       the seed-1 random runs no line of a PARTID with a guarantee was taken
+       by another PARTID, so the random tests exercise the guarantee check
+       only weakly.
+     - Top-level tests must stay within a few minutes each in CI.
+   * - The regulator tests use slice 0 only, and check the lower bound on
+       writes only in windows where no write went without a token.
+     - The specification's lower bound does not hold while writes bypass
+       the regulator.
    * - No synthesis or timing run. The long paths named by the designers
        (the tagpipe's T0 set compare to RAM address, the ingress issue
        arbiter over 160 entries, the AXI accept paths, where ARREADY and
