@@ -371,7 +371,7 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        line reads must not exceed its cap in force (the old one for 16 cycles
        after the apply is seen)
 
-.. list-table:: ``test_regulators``
+.. list-table:: ``test_regulation``
    :header-rows: 1
    :widths: 32 68
 

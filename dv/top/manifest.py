@@ -18,7 +18,7 @@ BUILDS = [
             "test_protocol_cases",
             "test_quotas",
             "test_reservations",
-            "test_regulators",
+            "test_regulation",
         ],
     },
 ]
