@@ -1,7 +1,5 @@
 """APB4 register access by the names of sw/bll_regs.h."""
 
-import cocotb
-from cocotb.triggers import RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 
@@ -20,25 +18,15 @@ class RegisterAgent:
 
     async def read_or_error(self, addr):
         """(value, PSLVERR) of a read that may or may not be answered with an error.
-        The host stops checking PSLVERR meanwhile, so no other access may run."""
-        seen = []
-
-        async def watch():
-            dut = self.dut
-            while True:
-                await RisingEdge(dut.clk)
-                if int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and \
-                        int(dut.s_apb_pready.value):
-                    seen.append(int(dut.s_apb_pslverr.value))
-
-        watcher = cocotb.start_soon(watch())
+        The host samples the completing transfer at a falling edge and returns in
+        that same step, so PSLVERR is still the answer of this read."""
         self.apb.pslverr_present = False
         try:
             value = await self.read(addr)
+            error = bool(int(self.dut.s_apb_pslverr.value))
         finally:
             self.apb.pslverr_present = True
-            watcher.cancel()
-        return value, bool(seen and seen[-1])
+        return value, error
 
     async def write(self, addr, value, strobe=-1, error_expected=False):
         await self.apb.write(addr, value & 0xFFFFFFFF, strb=strobe, error_expected=error_expected)
