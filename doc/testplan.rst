@@ -345,9 +345,10 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_guarantee_margin_two_slices``
      - Review case R2 at the whole-cache bound. PARTID 1 has a guarantee of
        8 lines per slice plus 32 and installs its guarantee plus ``MARGIN``
-       in fresh sets of slices 0 and 1. PARTID 2 then misses into the same
-       sets from four IDs on both slices. PARTID 1 must never drop below its
-       guarantee, checked every cycle
+       plus 8 lines in fresh sets of slices 0 and 1, so that both slices see
+       it over its guarantee at first. PARTID 2 then misses into the same
+       sets from four IDs on both slices. PARTID 1 must lose lines, and must
+       never drop below its guarantee, checked every cycle
    * - ``test_quota_cut_whole_cache``
      - The requirement corner case. PARTID 1 misses hard on every slice, and
        its ceiling is cut to half its occupancy. Its occupancy must not grow

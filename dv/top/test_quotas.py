@@ -143,7 +143,9 @@ async def test_quota_one_slice(dut):
 async def guarantee_margin_two_slices(bench):
     q, p = 1, 2
     guarantee = 8 * bench.variant.num_slices + 32
-    held = guarantee + margin(bench)
+
+    # a few lines over the margin, so both slices see q over its guarantee at first
+    held = guarantee + margin(bench) + 8
     await set_config(bench, p1=dict(guarantee=guarantee))
     bench.watch_occupancy(interval=1)
 
@@ -174,6 +176,7 @@ async def guarantee_margin_two_slices(bench):
     tracker = bench.model.tracker
     report(bench, f"R2 margin ({bench.variant.name}): q guarantee {guarantee}, held {held}, "
                   f"left {tracker.totals.get(q, 0)}; {tracker.evictions} evictions by another PARTID")
+    bench.expect(tracker.totals.get(q, 0) < held, "q lost no line, so the case was not reached")
 
 
 @cocotb.test()
