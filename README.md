@@ -64,7 +64,8 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
   (ROB, write buffer, per-ID order, retries), the tag pipeline (SECDED tags,
   SRRIP, partition-aware victims, same-set interlock), MSHRs with the fill
   queue and the writeback buffer, SECDED data banks with read-modify-write,
-  and the memory egress.
+  and the memory egress with per-PARTID token buckets on line reads and
+  writes.
 - Reads and writes, hits and misses, merges into pending misses, full-line
   write allocation, partial-write write-through, WRAP and narrow bursts,
   error bursts, ECC correction and the uncorrectable-error rules, memory
@@ -74,8 +75,8 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
   interrupts, and the C header in `sw/bll_regs.h`.
 - The occupancy ring: exact per-slice counts, whole-cache views and quota
   flags with a slack of 8 lines each way, tested at unit level.
-- Not built yet: monitors, partition controller, stash, maintenance and
-  token-bucket regulators. See the known issues.
+- Not built yet: monitors, partition controller, stash and maintenance. See
+  the known issues.
 
 ## Measured results
 
