@@ -46,8 +46,11 @@ First review
      - Unpublished count changes bounded to 8 lines either way, the largest
        change published first, counts changed at T4, q over its guarantee
        only above G + 8 x (slices - 1), stale flags read as not over.
-     - ``test_guarantee_two_slices`` (passes in srv and edge). The ring is not built,
-       so the test checks the per-slice rule of this release.
+     - ``test_guarantee_two_slices`` (passes in srv and edge) and
+       ``test_guarantee_margin_two_slices``, which checks the whole-cache
+       rule in every cycle while two slices evict a tenant just over its
+       guarantee plus ``MARGIN``. It failed with the per-slice quota flags and
+       has not yet run against the ring (see the known issues).
    * - R3
      - W1 and W2 share an ID and a line. W1 is refused at T4 while W2 enters
        T0. W2 is accepted, and W1's retry later writes over it.

@@ -79,22 +79,19 @@ Failing tests
    * - ``test_isolation_stream``
      - The missed isolation target above.
    * - ``test_identity_and_reset_values``
-     - Counter slots 13 (``VIEW``) and 14 (``UNREGULATED``) answer PSLVERR,
-       and the specification maps both.
-   * - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``
-     - The whole-cache occupancy stays within the target in both variants.
-       The tests fail on their last check, the ``VIEW`` read, which answers
-       PSLVERR.
+     - Not yet run with the regulators merged. Before them, counter slot 14
+       (``UNREGULATED``) answered PSLVERR.
    * - ``test_guarantee_margin_two_slices`` (review case R2)
-     - With quota flags formed from each slice's own count, PARTID 1, holding
-       its guarantee plus ``MARGIN`` in two slices, loses lines in both and
-       ends below its whole-cache guarantee (62 lines against 64 at the first
-       failing eviction in edge).
+     - Not yet run in its present form against the ring. With quota flags
+       formed from each slice's own count, PARTID 1, holding its guarantee
+       plus ``MARGIN`` in two slices, lost lines in both and ended below its
+       whole-cache guarantee (62 lines against 64 at the first failing
+       eviction in edge).
    * - ``test_regulator_three_rates``, ``test_regulator_burst``,
        ``test_regulator_rate_change``, ``test_regulator_writeback_full``
-     - The token-bucket regulators are not built. Every PARTID is served at
-       full bandwidth (0.113 reads a cycle against 0.1 and 0.025 in
-       ``test_regulator_rate_change``), and ``UNREGULATED`` answers PSLVERR.
+     - Not yet run against the regulators. Without them every PARTID was
+       served at full bandwidth (0.113 reads a cycle against 0.1 and 0.025 in
+       ``test_regulator_rate_change``).
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -129,6 +126,10 @@ Verification and implementation not done
        writes only in windows where no write went without a token.
      - The specification's lower bound does not hold while writes bypass
        the regulator.
+   * - The top-level tests of whole-cache quotas, reservations and
+       regulators have run in edge only. The srv build did not finish on the
+       loaded machine.
+     - A srv top build took over an hour at a load average above 100.
    * - ``bll_occring`` has no rows in the mutant table yet.
      - Rows are drawn by the mutant script, which is run separately.
    * - The downward slack is not a concurrent assertion in
