@@ -1,6 +1,5 @@
 """Whole-cache ceilings and guarantees under saturating traffic."""
 
-import os
 import sys
 from pathlib import Path
 
@@ -95,7 +94,7 @@ async def quota_run(bench, weights):
     for port in bench.memory.values():
         port.set_latency(read=(30, 60), write=(20, 40))
     plan = {p: demand(bench, p, lines, weights) for p in TENANTS}
-    bench.watch_occupancy(interval=int(os.environ.get("WATCH", "1")))
+    bench.watch_occupancy(interval=1)
     await saturate(bench, plan, requests=300 * bench.variant.num_slices)
     await bench.wait_quiet()
     await bench.stop_watch()

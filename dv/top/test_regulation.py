@@ -10,7 +10,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env.bench import run  # noqa: E402
 
 ONE = 1 << 16
-UNLIMITED = 1 << 31
 
 
 def report(bench, text):
