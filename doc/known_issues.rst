@@ -111,7 +111,8 @@ Verification and implementation not done
        race of the requirements.
      - Maintenance is not built.
    * - Whole-cache occupancy is sampled from the tag rows every cycle (every
-       second cycle in the random tests). A line of one PARTID taken and
+       second cycle in the random tests and in
+       ``test_quota_cut_whole_cache``). A line of one PARTID taken and
        refilled by its old owner between two samples is not seen as an
        eviction.
      - Reading every row of a slice each cycle would slow the simulation

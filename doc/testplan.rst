@@ -152,8 +152,9 @@ Ownership and occupancy
 
 Whole-cache quotas
   While a test runs ``watch_occupancy``, the bench reads, every cycle (every
-  second cycle in the random tests), the tag rows of each set that has had a
-  memory transfer or an upstream write within the last 128 cycles. Only these
+  second cycle in the random tests and in ``test_quota_cut_whole_cache``), the
+  tag rows of each set that has had an upstream request or a memory transfer
+  within the last 128 cycles. Only these
   rows can change, because an install ends within the 64 cycles that
   ``SLICE_STATUS.IDLE`` allows. After each sample the tracker checks that no
   PARTID holds more than its ceiling plus 8 lines per slice (the Quotas
