@@ -83,6 +83,20 @@ Failing tests
    * - ``test_pctl_mixes``
      - The controller's mix test is listed in the unit manifest but its
        module is not in this branch yet, so the run reports it as not found.
+   * - ``test_identity_and_reset_values``
+     - Not yet run with the regulators merged. Before them, counter slot 14
+       (``UNREGULATED``) answered PSLVERR.
+   * - ``test_guarantee_margin_two_slices`` (review case R2)
+     - Not yet run in its present form against the ring. With quota flags
+       formed from each slice's own count, PARTID 1, holding its guarantee
+       plus ``MARGIN`` in two slices, lost lines in both and ended below its
+       whole-cache guarantee (62 lines against 64 at the first failing
+       eviction in edge).
+   * - ``test_regulator_three_rates``, ``test_regulator_burst``,
+       ``test_regulator_rate_change``, ``test_regulator_writeback_full``
+     - Not yet run against the regulators. Without them every PARTID was
+       served at full bandwidth (0.113 reads a cycle against 0.1 and 0.025 in
+       ``test_regulator_rate_change``).
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -101,20 +115,42 @@ Verification and implementation not done
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance is not built.
-   * - The regulators are tested at unit level only
-       (``TESTS=test_regulators``). The top-level regulator tests (rates,
-       bursts, a rate change at COMMIT, the full writeback buffer) are not
-       yet written.
-     - They belong to the top-level testbench, which is written from the
-       specification apart from the design and has not yet caught up.
+   * - Whole-cache occupancy is sampled from the tag rows every cycle (every
+       second cycle in the random tests and in
+       ``test_quota_cut_whole_cache``). A line of one PARTID taken and
+       refilled by its old owner between two samples is not seen as an
+       eviction.
+     - Reading every row of a slice each cycle would slow the simulation
+       several times over, so only rows with recent traffic are read.
+   * - The quota tests are short runs on one seed (1200 requests in edge,
+       2400 in srv) and give a regression figure, not a statistical one. In
+       the seed-1 random runs no line of a PARTID with a guarantee was taken
+       by another PARTID, so the random tests exercise the guarantee check
+       only weakly.
+     - Top-level tests must stay within a few minutes each in CI.
+   * - The regulator tests use slice 0 only, and check the lower bound on
+       writes only in windows where no write went without a token.
+     - The specification's lower bound does not hold while writes bypass
+       the regulator.
+   * - The top-level tests of whole-cache quotas, reservations and
+       regulators have run in edge only. The srv build did not finish on the
+       loaded machine.
+     - A srv top build took over an hour at a load average above 100.
+   * - ``bll_occring`` has no rows in the mutant table yet.
+     - Rows are drawn by the mutant script, which is run separately.
+   * - The downward slack is not a concurrent assertion in
+       ``bll_occring_sva.sv``. The unit testbench checks it in every cycle.
+     - An invalidation after an uncorrectable error may go past it, and the
+       stop cannot tell such an invalidation from a chosen eviction.
    * - ``test_miss_bandwidth`` and ``test_writeback_bandwidth`` have not been
        run since the regulators were added. The figures in the targets table
        above come from the design before them.
      - The top-level srv build did not finish on a loaded machine. With every
        PARTID ``UNLIMITED`` (the reset value) each token bit is held at 1, so
        the arbiters see the same requests as before.
-   * - A writeback rate of zero is tested at unit level only
-       (``test_full_buffer_zero_rate``).
+   * - A writeback rate of zero stands for ``RATE`` 1 in
+       ``test_regulator_writeback_full`` and in the unit test
+       ``test_full_buffer_zero_rate``.
      - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected
        (``ERR_BW_RANGE``). The slowest rate software can set is ``RATE`` 1,
        one line per 65536 cycles.
@@ -137,18 +173,6 @@ Verification and implementation not done
        register on ``err_ready`` (or a skid buffer in front of the arbiter)
        removes it. ``bll_regs`` is being extended in another change, so the
        fix waits for that.
-   * - The ring stop is tested at unit level (``make test TESTS=test_occring``,
-       10 tests in each variant) and the top-level quota tests written for
-       the ring are not in this landing. The top-level model still forms the
-       quota flags from the scaled local count.
-     - The top-level quota tests and the model are written separately from
-       the specification.
-   * - ``bll_occring`` has no rows in the mutant table yet.
-     - Rows are drawn by the mutant script, which is run separately.
-   * - The downward slack is not a concurrent assertion in
-       ``bll_occring_sva.sv``. The unit testbench checks it in every cycle.
-     - An invalidation after an uncorrectable error may go past it, and the
-       stop cannot tell such an invalidation from a chosen eviction.
    * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
        retirement per fill, bounded progress) are not run. The properties run
        as concurrent assertions in simulation only.

@@ -245,8 +245,8 @@ values are out. ``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register
 at ``cfg_rd_addr``, which answers with one ``cfg_rd_ack`` pulse and data.
 ``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The tagpipe never
 drives the WRITEBACK and UNREGULATED counters, which the egress owns. The
-OCCUPANCY and VIEW slots read the ``occupancy`` and ``view`` levels of the ring
-stop.
+OCCUPANCY and VIEW slots read the ``occupancy`` and ``view`` levels of the
+ring stop.
 
 Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full

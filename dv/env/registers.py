@@ -6,6 +6,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 class RegisterAgent:
     def __init__(self, dut, regs):
         self.regs = regs
+        self.dut = dut
         bus = ApbBus.from_prefix(dut, "s_apb")
         self.apb = ApbMaster(bus, dut.clk, timeout_max=20000)
         self.apb.return_int = True
@@ -14,6 +15,18 @@ class RegisterAgent:
     async def read(self, addr, error_expected=False):
         value = await self.apb.read(addr, error_expected=error_expected)
         return int(value)
+
+    async def read_or_error(self, addr):
+        """(value, PSLVERR) of a read that may or may not be answered with an error.
+        The host samples the completing transfer at a falling edge and returns in
+        that same step, so PSLVERR is still the answer of this read."""
+        self.apb.pslverr_present = False
+        try:
+            value = await self.read(addr)
+            error = bool(int(self.dut.s_apb_pslverr.value))
+        finally:
+            self.apb.pslverr_present = True
+        return value, error
 
     async def write(self, addr, value, strobe=-1, error_expected=False):
         await self.apb.write(addr, value & 0xFFFFFFFF, strb=strobe, error_expected=error_expected)
