@@ -106,6 +106,15 @@ Verification and implementation not done
        quota flags from the scaled local count.
      - The top-level quota tests and the model are written separately from
        the specification.
+   * - After the ring landed, only ``make test VARIANT=edge
+       TESTS=test_directed`` (10 passed) was run at the top level. The other
+       top-level modules that touch quotas (``test_review``, with
+       ``test_guarantee_two_slices``, ``test_quota_cut_under_misses`` and
+       ``test_set_held_by_guarantees``) and every srv top-level test were not
+       run to completion. ``test_guarantee_two_slices`` checks the per-slice
+       rule of the scaled local count and is expected to need the new rule.
+     - The srv top build and the rebuilds did not finish in the time
+       available.
    * - ``bll_occring`` has no rows in the mutant table yet.
      - Rows are drawn by the mutant script, which is run separately.
    * - The downward slack is not a concurrent assertion in
