@@ -82,6 +82,18 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_guarantee_two_slices`` (edge)
+     - The exact slice model still forms the over guarantee flag from the
+       scaled local count. With the ring, PARTID 1 is not over its guarantee
+       at that count, so slice 1 recycles or bypasses instead of evicting,
+       and the tag and counter checks against the model fail. The model and
+       the test follow the old rule.
+   * - ``test_quota_cut_under_misses`` (edge)
+     - The test sets the new ceiling to half of the local count times
+       ``NUM_SLICES``, the old scaled view. With the ring the view of a
+       PARTID on one slice is its local count, so that ceiling is above the
+       occupancy, nothing is cut, and the occupancy grows from 269 to 487
+       within the new ceiling of 538.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -106,15 +118,11 @@ Verification and implementation not done
        quota flags from the scaled local count.
      - The top-level quota tests and the model are written separately from
        the specification.
-   * - After the ring landed, only ``make test VARIANT=edge
-       TESTS=test_directed`` (10 passed) was run at the top level. The other
-       top-level modules that touch quotas (``test_review``, with
-       ``test_guarantee_two_slices``, ``test_quota_cut_under_misses`` and
-       ``test_set_held_by_guarantees``) and every srv top-level test were not
-       run to completion. ``test_guarantee_two_slices`` checks the per-slice
-       rule of the scaled local count and is expected to need the new rule.
-     - The srv top build and the rebuilds did not finish in the time
-       available.
+   * - After the ring landed, edge was run at the top level with
+       ``TESTS=test_directed`` (10 passed) and with the three quota tests of
+       ``test_review`` (``test_set_held_by_guarantees`` passed, the two below
+       failed). No srv top-level test was run to completion.
+     - The srv top build did not finish in the time available.
    * - ``bll_occring`` has no rows in the mutant table yet.
      - Rows are drawn by the mutant script, which is run separately.
    * - The downward slack is not a concurrent assertion in
