@@ -97,6 +97,18 @@ Failing tests
      - Not yet run against the regulators. Without them every PARTID was
        served at full bandwidth (0.113 reads a cycle against 0.1 and 0.025 in
        ``test_regulator_rate_change``).
+   * - ``test_guarantee_two_slices`` (edge)
+     - The exact slice model still forms the over guarantee flag from the
+       scaled local count. With the ring, PARTID 1 is not over its guarantee
+       at that count, so slice 1 recycles or bypasses instead of evicting,
+       and the tag and counter checks against the model fail. The model and
+       the test follow the old rule.
+   * - ``test_quota_cut_under_misses`` (edge)
+     - The test sets the new ceiling to half of the local count times
+       ``NUM_SLICES``, the old scaled view. With the ring the view of a
+       PARTID on one slice is its local count, so that ceiling is above the
+       occupancy, nothing is cut, and the occupancy grows from 269 to 487
+       within the new ceiling of 538.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
