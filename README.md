@@ -120,7 +120,7 @@ script fails when a report section is missing or a line is not understood.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
 |---|---|---|---|---|---|---|---|
-| `bll_regs` (srv) | 73,965 | 16,209 | none | 12,444 | -538 | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
+| `bll_regs` (srv) | 73,965 | 16,209 | none | 12,444 | -538 (946 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
 | `bll_slice` (srv) | not measured | | | | | | `make synth VARIANT=srv` |
 
 The slice has not been run to the end yet. On the shared 8-core build
