@@ -110,7 +110,8 @@ mutants:
 
 # Synthesis to ASAP7 and slow-corner timing at 384 MHz, outside CI. A slice
 # and the register block are synthesized apart, because bll_top only wires
-# NUM_SLICES copies of the one and a copy of the other together.
+# NUM_SLICES copies of the one and a copy of the other together. SYNTH_TOPS
+# can name one unit instead (make synth SYNTH_TOPS=bll_mshr).
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_SEQ_LIB := $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 # ABC refuses a first library that holds only buffers and inverters, so
@@ -121,6 +122,7 @@ SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS = $(wildcard $(SYNTH_LIB_DIR)/fakeram7_*.lib $(SYNTH_LIB_DIR)/fakeregfile_*.lib)
 SYNTH_DIR = $(BUILD_DIR)/synth
 SYNTH_SLICE_PARAMS = $(filter-out HAS_PCTL=%,$(TOP_PARAMS))
+SYNTH_TOPS ?= bll_slice bll_regs
 
 synth:
 	@set -e; \
@@ -133,7 +135,7 @@ synth:
 	export SYNTH_PERIOD_PS=2604 SYNTH_SEQ_LIB="$(SYNTH_SEQ_LIB)" SYNTH_LIBS="$(SYNTH_CELL_LIBS)" \
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)"; \
 	pids=""; outputs=""; \
-	for top in bll_slice bll_regs; do \
+	for top in $(SYNTH_TOPS); do \
 	  params="$(TOP_PARAMS)"; \
 	  if [ $$top = bll_slice ]; then params="$(SYNTH_SLICE_PARAMS)"; fi; \
 	  out=$(SYNTH_DIR)/$${top}_$(VARIANT); outputs="$$outputs $$out"; \

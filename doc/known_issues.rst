@@ -145,11 +145,30 @@ Verification and implementation not done
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
    * - The MSHR line buffers use five 72-line RAM copies, one per read port,
-       and keep 72 x 64 merge-mask bits in flops. With the macros this is 24
-       ``fakeregfile_128x64`` and 24 ``fakeregfile_64x64`` per slice.
-     - Their share of the slice's non-data area is not measured yet, because
-       the slice has not been synthesized. They are restructured only if
-       they dominate it.
+       and keep 72 x 64 merge-mask bits in flops. In ``bll_mshr`` alone
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``) ``bll_mshr_lb`` is
+       24,359 of 40,911 um2, 12,456 of 24,149 flops and 48 register-file
+       macros.
+     - They are not restructured. Whether they dominate the slice's
+       non-data area is open until the slice is synthesized.
+   * - ``bll_mshr`` misses 384 MHz at the slow corner (``make synth
+       VARIANT=srv SYNTH_TOPS=bll_mshr``, the unit alone). The worst paths
+       are listed below, and none has been attempted yet.
+     - The paths need pipelining in the RTL.
+   * - ``bll_mshr``: -2,610 ps from the ``bll_rr_arb`` move arbiter in
+       ``bll_mshr_table`` through the table's grant mux into
+       ``bll_mshr_alloc``.
+     - The arbiter's priority chain and the alloc logic behind it take about
+       two cycles. Registering the move grant before ``bll_mshr_alloc``
+       uses it is the suggested fix.
+   * - ``bll_mshr``: -1,650 ps from the input ``mop_lb`` into a
+       ``bll_mshr_wbb`` register, and -1,207 ps from ``mw_take_partid`` to
+       the output ``mw_mask``.
+     - Port paths with 30% of the cycle outside the unit on each end. They
+       may pass or fail inside the slice, which is not timed yet.
+   * - ``bll_mshr``: -837 ps inside ``bll_mshr_table``, from the move
+       arbiter's state to a table register.
+     - Same arbiter chain as above.
    * - CI is not yet shown to meet its ten-minute aim. ``bash .ci/run``
        took 21 minutes before the runner changes, and the run with them has
        not been timed on a quiet machine.

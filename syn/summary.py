@@ -43,7 +43,6 @@ def totals(modules, module, memo):
     stats = modules[module]
     cells = 0
     flops = 0
-    area = 0.0
     macros = {}
     for cell_type, count in stats["num_cells_by_type"].items():
         child = "\\" + cell_type if "\\" + cell_type in modules else cell_type
@@ -51,7 +50,6 @@ def totals(modules, module, memo):
             below = totals(modules, child, memo)
             cells += count * below[0]
             flops += count * below[1]
-            area += count * below[2]
             for name, number in below[3].items():
                 macros[name] = macros.get(name, 0) + count * number
         elif MACRO.match(cell_type):
@@ -60,8 +58,8 @@ def totals(modules, module, memo):
             cells += count
             if FLOP.match(cell_type):
                 flops += count
-    # Local area of the module's own cells, macros included
-    area += float(stats.get("area", 0.0))
+    # Yosys gives the area with everything below the module, macros included
+    area = float(stats.get("area", 0.0))
     memo[module] = (cells, flops, area, macros)
     return memo[module]
 
@@ -170,7 +168,7 @@ def summarize(prefix):
         else:
             worst = "no endpoint"
             path = ""
-        macro_text = ", ".join("%d x %s" % (count, name[5:]) for name, count in sorted(macros.items()))
+        macro_text = ", ".join("%d x %s" % (count, name) for name, count in sorted(macros.items()))
         table.append([
             instance, base_name(module), str(cells), str(flops), "%.0f" % area,
             macro_text or "none", worst, path,

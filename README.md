@@ -117,10 +117,15 @@ tree only at placement, so it is left out of the synthesis timing.
 
 The figures are from synthesis without placement or wire load, and the
 script fails when a report section is missing or a line is not understood.
+`bll_mshr` was run alone with all its ports at 30%, so its port paths are
+only indicative. Its run used the parameters `DATA_W=256 PARTID_W=5`, the
+ones of the srv variant that the unit has.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
 |---|---|---|---|---|---|---|---|
-| `bll_regs` (srv) | 73,965 | 16,209 | none | 12,444 | -538 (946 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
+| `bll_regs` (srv) | 73,965 | 16,209 | none | 11,749 | -538 (946 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
+| `bll_mshr` (srv), alone | 206,158 | 24,149 | 24 fakeregfile_128x64, 29 fakeregfile_64x64, 12 fakeregfile_32x46 | 40,911 | -2,610 | the move arbiter of `bll_mshr_table` through `bll_mshr_alloc`, about two cycles of logic | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr_lb` in it | 93,217 | 12,456 | 24 fakeregfile_128x64, 24 fakeregfile_64x64 | 24,359 | 475 | memory R beat to the fill RAM address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_slice` (srv) | not measured | | | | | | `make synth VARIANT=srv` |
 
 The slice has not been run to the end yet. On the shared 8-core build
