@@ -180,7 +180,13 @@ Verification and implementation not done
        compiles go through ccache, and a mutant run stops at its first
        failing test. With these changes the edge suite gave the same
        results as before (114 passed, 4 known failures) and every CI mutant
-       row was still killed or settled.
+       row was still killed or settled. The srv top build is the floor: it
+       generates 155 MB of C++ in 137 files, roughly 2,300 CPU seconds of
+       g++ at Verilator's default ``-Os`` (from one 1.9 MB file taking 28
+       seconds, against 23 at ``-O1`` and 7.5 at ``-O0``), and the runner
+       compiles it with four jobs. A lower optimization level or more
+       compile jobs for the top builds are the next steps, once their effect
+       on the top tests' run time is measured.
 
 Points settled by the specification
 -----------------------------------
