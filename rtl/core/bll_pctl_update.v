@@ -231,7 +231,8 @@ module bll_pctl_update (
       {17'd0, word_reg[0], 2'd0};
   assign upd_wr_data = {13'd0, word_sixteenths, 14'd0};
   assign upd_go = go_now;
-  assign position = position_reg;
+  // A new round reads position 0 from its completion, even while it waits to load
+  assign position = (load || load_pending_reg) ? 4'd0 : position_reg;
   assign rejected = rejected_reg;
 
 endmodule
