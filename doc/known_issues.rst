@@ -19,15 +19,6 @@ Features not built
        then the guarantee invariant holds per slice only, and a PARTID whose
        lines are spread unevenly can lose lines below its whole-cache
        guarantee.
-   * - ``bll_umon``. Bindings are stored and committed, and monitor
-       snapshots read 0.
-     - Monitors come with the controller in the build order.
-   * - The monitor read-out at the top of srv. ``bll_top`` feeds the
-       controller 0 for every slice's answer, so decisions run on empty
-       curves.
-     - The slices get their ``bll_umon`` from the monitor work, which then
-       drives ``umon_rd_data``. ``bll_pctl`` itself is built and runs on
-       injected curves at unit level.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.

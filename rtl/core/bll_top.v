@@ -122,6 +122,11 @@ module bll_top #(
   wire [         `BLL_APB_ADDR_W-1:0] cfg_wr_addr;
   wire [                        31:0] cfg_wr_data;
   wire                                cfg_apply;
+  wire                                cfg_epoch;
+  wire                                umon_rd_valid;
+  wire [                         2:0] umon_rd_monitor;
+  wire [                         4:0] umon_rd_entry;
+  wire [           NUM_SLICES*32-1:0] slice_umon_rd_data;
   wire                                cfg_rd_valid;
   wire [                         2:0] cfg_rd_slice;
   wire [         `BLL_APB_ADDR_W-1:0] cfg_rd_addr;
@@ -161,12 +166,6 @@ module bll_top #(
   wire                       commit_rejected;
   wire                       pctl_enable;
   wire                       pctl_done;
-  wire                       umon_rd_valid;
-  wire [                2:0] umon_rd_monitor;
-  wire [                4:0] umon_rd_entry;
-
-  // Monitor answers: the slices have no monitors yet, so every snapshot reads 0
-  wire [  NUM_SLICES*32-1:0] slice_umon_rd_data = {NUM_SLICES * 32{1'b0}};
 
   genvar slice;
   generate
@@ -265,11 +264,16 @@ module bll_top #(
           .cfg_wr_addr(cfg_wr_addr),
           .cfg_wr_data(cfg_wr_data),
           .cfg_apply(cfg_apply),
+          .cfg_epoch(cfg_epoch),
           .cfg_rd_valid(cfg_rd_valid),
           .cfg_rd_slice(cfg_rd_slice),
           .cfg_rd_addr(cfg_rd_addr),
           .cfg_rd_ack(slice_cfg_rd_ack[slice]),
           .cfg_rd_data(slice_cfg_rd_data[slice*32+:32]),
+          .umon_rd_valid(umon_rd_valid),
+          .umon_rd_monitor(umon_rd_monitor),
+          .umon_rd_entry(umon_rd_entry),
+          .umon_rd_data(slice_umon_rd_data[slice*32+:32]),
           .init_done(slice_init_done[slice]),
           .partid_err(slice_partid_err[slice]),
           .err_lost(slice_err_lost[slice]),
@@ -311,6 +315,7 @@ module bll_top #(
       .cfg_wr_addr(cfg_wr_addr),
       .cfg_wr_data(cfg_wr_data),
       .cfg_apply(cfg_apply),
+      .cfg_epoch(cfg_epoch),
       .cfg_rd_valid(cfg_rd_valid),
       .cfg_rd_slice(cfg_rd_slice),
       .cfg_rd_addr(cfg_rd_addr),
@@ -401,7 +406,7 @@ module bll_top #(
     end
   endgenerate
 
-  // Read-out requests go to the monitors once the slices have them
+  // Without the controller these nets have no reader
   wire unused_pctl = &{
     1'b0,
     pctl_reg_valid,
@@ -416,9 +421,6 @@ module bll_top #(
     upd_grant,
     commit_pending,
     commit_rejected,
-    umon_rd_valid,
-    umon_rd_monitor,
-    umon_rd_entry,
     slice_umon_rd_data
   };
 

@@ -1,7 +1,8 @@
 `include "bll_defs.vh"
 
 // Register block with one configuration stop per slice, for the unit tests.
-// The controller port answers every access with 0 and no error.
+// The controller port answers every access with 0 and no error, and every
+// monitor snapshot reads 0.
 module bll_regs_harness #(
     parameter integer NUM_SLICES = 8,
     parameter integer SET_W      = 11,
@@ -102,6 +103,8 @@ module bll_regs_harness #(
   assign param_partid_w   = PARTID_W;
   assign param_has_pctl   = HAS_PCTL;
 
+  wire cfg_epoch;
+
   bll_regs #(
       .NUM_SLICES(NUM_SLICES),
       .SET_W     (SET_W),
@@ -129,6 +132,7 @@ module bll_regs_harness #(
       .cfg_wr_addr     (cfg_wr_addr),
       .cfg_wr_data     (cfg_wr_data),
       .cfg_apply       (cfg_apply),
+      .cfg_epoch       (cfg_epoch),
       .cfg_rd_valid    (cfg_rd_valid),
       .cfg_rd_slice    (cfg_rd_slice),
       .cfg_rd_addr     (cfg_rd_addr),
@@ -183,12 +187,15 @@ module bll_regs_harness #(
           .cfg_wr_addr     (cfg_wr_addr),
           .cfg_wr_data     (cfg_wr_data),
           .cfg_apply       (cfg_apply),
+          .cfg_epoch       (cfg_epoch),
           .cfg_rd_valid    (cfg_rd_valid),
           .cfg_rd_slice    (cfg_rd_slice),
           .cfg_rd_addr     (cfg_rd_addr),
           .cfg_rd_ack      (cfg_rd_ack[slice]),
           .cfg_rd_data     (cfg_rd_data[slice*32+:32]),
           .act_apply       (act_apply[slice]),
+          .act_epoch       (),
+          .umon_snapshot   (32'd0),
           .act_guarantee   (act_guarantee[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
           .act_ceiling     (act_ceiling[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
           .act_mshr_reserve(act_mshr_reserve[slice*NUM_PARTIDS*7+:NUM_PARTIDS*7]),

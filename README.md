@@ -72,13 +72,15 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
 - The register block with shadow and active configuration, COMMIT at epoch
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
+- The utility monitors in every slice, tested at unit level
+  (`make test TESTS=test_bll_umon`).
 - The partition controller in srv: all seven decision steps on one
-  sequential divider, its registers, and updates of the chosen round through
-  the shadow registers and COMMIT. It is tested at unit level on injected
-  curves, and at the top it reads empty curves until the monitors are in.
-- Not built yet: the occupancy ring, monitors, stash, maintenance and
-  token-bucket regulators. Quota flags come from each slice's own count. See
-  the known issues.
+  sequential divider, its registers, the read-out of the monitors' summed
+  snapshots, and updates of the chosen round through the shadow registers and
+  COMMIT. Its decisions are tested at unit level on injected curves.
+- Not built yet: the occupancy ring, stash, maintenance and token-bucket
+  regulators. Quota flags come from each slice's own count. See the known
+  issues.
 
 ## Measured results
 
