@@ -145,8 +145,17 @@ Verification and implementation not done
        bus. Its bound checker covers the update handshake in every test.
      - The directed tests cover the worked example, eight thrashing tenants,
        short and aborted decisions, a rejected COMMIT and the position-by-
-       position updates. The register-block side is covered by
-       ``test_controller_updates`` at the top (srv).
+       position updates. The register-block side (grant, owned words, the
+       controller's COMMIT) is the subject of ``test_controller_updates`` in
+       the top-level register tests, which has not been run in srv yet.
+   * - With the monitors merged, the srv top level (``test_registers``,
+       ``test_controller_updates``) and ``make elab VARIANT=srv`` have not
+       been run to completion on the final RTL. ``make lint`` is clean in
+       both variants, and ``make elab`` passed in both variants before the
+       monitors and the epoch pulse were added.
+     - The srv top-level build and the srv elaboration take longer than the
+       time left for this landing on a shared machine, and one elaboration
+       run was killed.
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
