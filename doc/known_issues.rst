@@ -147,15 +147,14 @@ Verification and implementation not done
        short and aborted decisions, a rejected COMMIT and the position-by-
        position updates. The register-block side (grant, owned words, the
        controller's COMMIT) is the subject of ``test_controller_updates`` in
-       the top-level register tests, which has not been run in srv yet.
-   * - With the monitors merged, the srv top level (``test_registers``,
-       ``test_controller_updates``) and ``make elab VARIANT=srv`` have not
-       been run to completion on the final RTL. ``make lint`` is clean in
-       both variants, and ``make elab`` passed in both variants before the
-       monitors and the epoch pulse were added.
-     - The srv top-level build and the srv elaboration take longer than the
-       time left for this landing on a shared machine, and one elaboration
-       run was killed.
+       the top-level register tests, which has not been run in srv yet (see
+       below).
+   * - With the monitors merged, the srv top-level register tests
+       (``make test VARIANT=srv TESTS=test_registers``, including
+       ``test_controller_updates``) have not been run to completion. In edge
+       they pass, as do ``make lint`` and ``make elab`` in both variants.
+     - The srv top-level build takes longer than the time left for this
+       landing on a shared machine.
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
