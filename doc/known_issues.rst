@@ -13,8 +13,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Monitor snapshots at the top level and the monitor read-out bus.
-     - Being wired between the register block, the slices and the controller.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
@@ -215,8 +213,16 @@ Verification and implementation not done
        bus. Its bound checker covers the update handshake in every test.
      - The directed tests cover the worked example, eight thrashing tenants,
        short and aborted decisions, a rejected COMMIT and the position-by-
-       position updates. The register-block side is covered by
-       ``test_controller_updates`` at the top (srv).
+       position updates. The register-block side (grant, owned words, the
+       controller's COMMIT) is the subject of ``test_controller_updates`` in
+       the top-level register tests, which has not been run in srv yet (see
+       below).
+   * - With the monitors merged, the srv top-level register tests
+       (``make test VARIANT=srv TESTS=test_registers``, including
+       ``test_controller_updates``) have not been run to completion. In edge
+       they pass, as do ``make lint`` and ``make elab`` in both variants.
+     - The srv top-level build takes longer than the time left for this
+       landing on a shared machine.
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.

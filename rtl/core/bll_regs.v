@@ -206,7 +206,7 @@ module bll_regs #(
   reg [10:0] reserve_sum_reg;
   reg [24:0] guarantee_sum_reg;
   reg apply_reg;
-  reg epoch_out_reg;
+  reg epoch_reg;
   wire commit_busy = checking_reg || pending_reg;
 
   // Shadow and active mirrors
@@ -250,8 +250,7 @@ module bll_regs #(
   // Registers of features not built in this release read 0
   wire maint_space = (addr >= 20'h00020) && (addr <= 20'h00034);
   wire pctl_space = (HAS_PCTL != 0) && (addr[19:10] == 10'd0) && (addr[9]);
-  wire snapshot_space = slice_ok && (addr[11:10] == 2'b11) && (addr[6:2] <= 5'd17);
-  wire reserved = maint_space || (addr == 20'h00070) || snapshot_space;
+  wire reserved = maint_space || (addr == 20'h00070);
 
   // Read value of a global or mirrored register
   reg [31:0] read_value;
@@ -320,7 +319,7 @@ module bll_regs #(
       (HAS_PCTL != 0);
   wire maint_go = (addr == 20'h00020) && s_apb_pstrb[3] && s_apb_pwdata[31];
   wire write_error = !aligned || shadow_refused || owned_refused || maint_go ||
-      !(write_part || write_umon || write_global || (reserved && !snapshot_space));
+      !(write_part || write_umon || write_global || reserved);
 
   wire [31:0] part_old = shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
   wire [31:0] part_new = strobe_merge(
@@ -459,7 +458,7 @@ module bll_regs #(
       reserve_sum_reg <= 11'd0;
       guarantee_sum_reg <= 25'd0;
       apply_reg <= 1'b0;
-      epoch_out_reg <= 1'b0;
+      epoch_reg <= 1'b0;
       bus_wr_valid_reg <= 1'b0;
       bus_wr_addr_reg <= {`BLL_APB_ADDR_W{1'b0}};
       bus_wr_data_reg <= 32'd0;
@@ -478,7 +477,7 @@ module bll_regs #(
     end else begin
       bus_wr_valid_reg <= 1'b0;
       apply_reg <= 1'b0;
-      epoch_out_reg <= epoch_pulse;
+      epoch_reg <= epoch_pulse;
 
       // register writes
       if (do_write) begin
@@ -579,7 +578,7 @@ module bll_regs #(
   assign cfg_wr_addr  = bus_wr_addr_reg;
   assign cfg_wr_data  = bus_wr_data_reg;
   assign cfg_apply    = apply_reg;
-  assign cfg_epoch    = epoch_out_reg;
+  assign cfg_epoch    = epoch_reg;
   assign cfg_rd_valid = rd_valid_reg;
   assign cfg_rd_slice = slice_sel_reg;
   assign cfg_rd_addr  = rd_addr_reg;

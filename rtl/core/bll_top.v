@@ -302,7 +302,6 @@ module bll_top #(
     end
   endgenerate
 
-
   bll_regs #(
       .NUM_SLICES(NUM_SLICES),
       .SET_W(SET_W),
@@ -421,7 +420,7 @@ module bll_top #(
     end
   endgenerate
 
-  // Read-out requests go to the monitors once the slices have them
+  // Without the controller these nets have no reader
   wire unused_pctl = &{
     1'b0,
     pctl_reg_valid,
@@ -436,9 +435,6 @@ module bll_top #(
     upd_grant,
     commit_pending,
     commit_rejected,
-    umon_rd_valid,
-    umon_rd_monitor,
-    umon_rd_entry,
     slice_umon_rd_data
   };
 

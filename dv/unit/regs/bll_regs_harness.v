@@ -1,7 +1,8 @@
 `include "bll_defs.vh"
 
 // Register block with one configuration stop and one ring stop per slice, for the unit tests.
-// The controller port answers every access with 0 and no error.
+// The controller port answers every access with 0 and no error, and every
+// monitor snapshot reads 0.
 module bll_regs_harness #(
     parameter integer NUM_SLICES = 8,
     parameter integer SET_W      = 11,
@@ -68,7 +69,6 @@ module bll_regs_harness #(
     output wire [NUM_SLICES*(1<<PARTID_W)*16-1:0] occupancy,
     output wire [                 NUM_SLICES-1:0] err_lost,
     output wire                                   cfg_apply,
-    output wire                                   cfg_epoch,
 
     // build parameters, for the tests to pick their variant
     output wire [31:0] param_num_slices,
@@ -102,6 +102,8 @@ module bll_regs_harness #(
   assign param_data_w     = DATA_W;
   assign param_partid_w   = PARTID_W;
   assign param_has_pctl   = HAS_PCTL;
+
+  wire cfg_epoch;
 
   bll_regs #(
       .NUM_SLICES(NUM_SLICES),
@@ -236,6 +238,8 @@ module bll_regs_harness #(
           .cfg_rd_ack      (cfg_rd_ack[slice]),
           .cfg_rd_data     (cfg_rd_data[slice*32+:32]),
           .act_apply       (act_apply[slice]),
+          .act_epoch       (),
+          .umon_snapshot   (32'd0),
           .act_guarantee   (act_guarantee[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
           .act_ceiling     (act_ceiling[slice*NUM_PARTIDS*19+:NUM_PARTIDS*19]),
           .act_mshr_reserve(act_mshr_reserve[slice*NUM_PARTIDS*7+:NUM_PARTIDS*7]),
@@ -253,7 +257,6 @@ module bll_regs_harness #(
           .ev_partid       (ev_partid[slice*`BLL_NUM_CNT*PARTID_W+:`BLL_NUM_CNT*PARTID_W]),
           .occupancy       (occupancy[slice*NUM_PARTIDS*16+:NUM_PARTIDS*16]),
           .view            (view),
-          .umon_snapshot   (32'd0),
           .src_err_valid   (src_err_valid[slice*3+:3]),
           .src_err_type    (src_err_type[slice*3*`BLL_ERR_W+:3*`BLL_ERR_W]),
           .src_err_line    (src_err_line[slice*3*`BLL_LINE_W+:3*`BLL_LINE_W]),
