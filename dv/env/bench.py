@@ -502,6 +502,29 @@ class Bench:
         self.epoch_start = self.cycle()
         self.epoch_length = length
 
+    def next_boundary(self, cycle=None):
+        """First epoch boundary after cycle, from the last EPOCH_LEN write."""
+        cycle = self.cycle() if cycle is None else cycle
+        length = getattr(self, "epoch_length", self.regs.EPOCH_LEN_RESET)
+        start = getattr(self, "epoch_start", 0)
+        return start + ((cycle - start) // length + 1) * length
+
+    async def wait_until(self, cycle):
+        if cycle > self.cycle():
+            await ClockCycles(self.dut.clk, cycle - self.cycle())
+
+    async def read_snapshot(self, slice_index, monitor):
+        """Entries 0 to 17 of a monitor's snapshot in one slice."""
+        r = self.regs
+        base = r.SLICE_BASE + slice_index * r.SLICE_STRIDE + r.SLICE_UMON_BASE + monitor * r.SLICE_UMON_STRIDE
+        return [await self.apb.read(base + 4 * entry) for entry in range(18)]
+
+    async def bind_monitors(self, bindings):
+        """Shadow UMON_BIND of every monitor from (enable, partid) pairs."""
+        r = self.regs
+        for monitor, (enable, partid) in enumerate(bindings):
+            await self.apb.write(r.umon_bind(monitor), (r.UMON_BIND_ENABLE if enable else 0) | partid)
+
     async def commit(self, limit=None):
         """GO, then poll PENDING until it clears. Returns the final COMMIT value."""
         r = self.regs

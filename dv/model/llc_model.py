@@ -9,6 +9,7 @@ from dataclasses import dataclass, field
 
 from . import axi
 from .scoreboard import OrderingScoreboard
+from .umon_model import MonitorModel
 from .variant import LINE_BYTES, WAYS
 
 
@@ -369,6 +370,7 @@ class LlcModel:
         self.ownership = OwnershipModel(variant)
         self.config = ConfigModel(variant, regs)
         self.exact = [ExactSlice(variant, self.config, i) for i in range(variant.num_slices)]
+        self.monitors = MonitorModel(variant)
         self.read_error_lines = {}
         self.write_error_lines = {}
         self.partid_errors = 0
@@ -422,6 +424,7 @@ class LlcModel:
         if self.protocol_error(txn):
             return
         self.ownership.access(txn.addr, partid, allocating=True, writes=False)
+        self.monitors.access(txn.port, txn.addr, partid)
         exact = self.exact[txn.port]
         if concurrent:
             exact.disable("concurrent requests")
@@ -434,6 +437,7 @@ class LlcModel:
         if self.protocol_error(txn):
             return
         self.ownership.access(txn.addr, partid, allocating=txn.full_line(), writes=bool(txn.data))
+        self.monitors.access(txn.port, txn.addr, partid)
         exact = self.exact[txn.port]
         if concurrent:
             exact.disable("concurrent requests")
@@ -450,5 +454,6 @@ class LlcModel:
         self.ownership.reset()
         self.config.reset()
         self.exact = [ExactSlice(self.variant, self.config, i) for i in range(self.variant.num_slices)]
+        self.monitors = MonitorModel(self.variant)
         self.read_error_lines = {}
         self.write_error_lines = {}

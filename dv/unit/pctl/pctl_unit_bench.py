@@ -190,7 +190,7 @@ class PctlBench:
     async def boundary(self):
         """Epoch boundary in this cycle, and the apply of a checked COMMIT in the next."""
         self.pulse("epoch_boundary")
-        self.boundary_cycles.append(self.cycle + 1)
+        self.boundary_cycles.append(self.cycle)
         applying = self.commit_pending and self.check_left == 0
         await self.step()
         if applying:
@@ -200,7 +200,7 @@ class PctlBench:
             if self.rejected_level:
                 self.rejected_level = False
                 self.dut.commit_rejected.value = 0
-            self.apply_cycles.append(self.cycle + 1)
+            self.apply_cycles.append(self.cycle)
         await self.step()
 
     async def steps(self, count):

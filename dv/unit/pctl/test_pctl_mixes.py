@@ -104,7 +104,8 @@ async def run_decision(bench, mix, result):
     if not await wait_for(bench, lambda: bench.done_cycles, DONE_LIMIT):
         result.mismatches.append("no pctl_done within %d cycles of the boundary" % DONE_LIMIT)
         return decision
-    result.cycles = bench.done_cycles[0] - start
+    # IRQ_STATUS.PCTL_DONE is set in the cycle after the pctl_done pulse
+    result.cycles = bench.done_cycles[0] + 1 - start
     await bench.steps(2)
 
     # every controller register
@@ -124,9 +125,9 @@ async def run_decision(bench, mix, result):
         if error:
             result.mismatches.append("read of 0x%05x got an error" % address)
         if address == pm.PCTL_CYCLES:
-            if data not in (result.cycles, result.cycles + 1):
-                result.mismatches.append("PCTL_CYCLES 0x%08x, bench counted %d cycles to pctl_done"
-                                         % (data, result.cycles))
+            if data != result.cycles:
+                result.mismatches.append("PCTL_CYCLES %d, bench counted %d cycles from the boundary to "
+                                         "PCTL_DONE" % (data, result.cycles))
             continue
         if address == pm.PCTL_FAIR_SPEEDUP:
             result.fair_speedup = data
