@@ -16,6 +16,9 @@ BUILDS = [
             "test_performance",
             "test_review",
             "test_protocol_cases",
+            "test_tenant_setup",
+            "test_monitors",
+            "test_controller",
         ],
     },
 ]
