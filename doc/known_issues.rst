@@ -79,6 +79,22 @@ are from seed 1.
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
+   * - Controller quality: the fair speedup reaches 95% of the reference
+       search on 35 of the 40 mixes, against all 40 required. The misses are
+       mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
+       (0.948), the worst ratio is 0.836 and the median 0.980
+       (``make test VARIANT=srv TESTS=test_mix_quality``). QoS is met on all
+       40 mixes, and decisions take at most 12,332 cycles (median 8,208).
+     - The RTL matches the model bit for bit on every mix
+       (``TESTS=test_mix_decisions``), so the specified algorithm misses, not
+       the design. In mix05 and mix15 the thrashing test drops sensitive
+       tenants whose shrink capacity is 0. Its loss term counts their full
+       slowdown once for every other partition, and the set ends with one
+       tenant or none. Keeping all four as thrashing tenants would give 1.254
+       in mix05, which is the search's best. In mix06, mix12 and mix22 the
+       best schedule holds one allocation that step 5 does not build for a
+       few epochs of a round and shares in the rest. In mix06 it is
+       (0, 3, 3, 0, 10) for 3 epochs of 7.
 
 Failing tests
 -------------
@@ -96,6 +112,8 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_mix_quality``
+     - The missed controller quality target above.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices

@@ -87,6 +87,17 @@ expected responses.
    * - ``LlcModel``
      - AxUSER decoding, error bursts, expected RRESP and BRESP per line, and the
        reset rules.
+   * - ``MonitorModel``
+     - The eight monitors of every slice: sampled sets, 10-bit partial tags,
+       16-deep recency stacks, counters and snapshots. ``LlcModel`` feeds it
+       every demand burst in the order the monitor sees the requests, and the
+       test calls its ``bind`` and ``boundary`` at the apply and the epoch
+       boundaries.
+   * - Controller model
+     - ``dv/model/pctl_model.py`` computes a decision bit for bit from the
+       snapshots, ``INST_COUNT``, weights and registers, with the result
+       registers and the words of every update. ``dv/model/pctl_search.py``
+       is the reference search of the quality target.
 
 Checks and their limits
 -----------------------
@@ -337,6 +348,115 @@ In the "bypass set-up" PARTID 1 gets a guarantee of 4096 lines and keeps the
 reset ceiling. A 16-line ceiling, as the case text has it, would put PARTID 1
 at its ceiling before its first fill and leave set 0 empty.
 
+.. list-table:: ``test_tenant_setup``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_tenant_setup``
+     - The hypervisor set-up of the requirements: ``PART_CFG`` of PARTID 7
+       (1 MiB guarantee, 6 MiB ceiling, 4 reserved MSHRs, a fill token rate),
+       monitor 3 bound to PARTID 7, a short epoch and COMMIT early in it.
+       ``COMMIT`` reads PENDING until the boundary and APPLIED after it, and
+       ``PART_ACTIVE`` and ``UMON_BIND_ACTIVE`` follow. Reads of PARTID 7 to a
+       sampled set of every slice before the apply are not counted, and those
+       after it are, in every slice. In edge the 6 MiB ceiling must first be
+       rejected with ``ERR_CEIL_RANGE``
+   * - ``test_epoch_apply_wait``
+     - The same set-up with ``EPOCH_LEN`` = 2^20 written before GO. The
+       COMMIT stays pending and nothing changes until the boundary 2^20
+       cycles after the write, and applies there. It runs without AXI agents
+       so that the million cycles take seconds
+
+.. list-table:: ``test_monitors``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_monitor_curves``
+     - Three monitors bound to three PARTIDs, one disabled monitor on a
+       PARTID with traffic, and a fourth PARTID unbound. Two epochs of reads
+       and writes to three sampled sets of two slices, and to a set that is
+       not sampled, with line pools of 6 to 22 lines and one pair sharing a
+       partial tag. Every snapshot entry of every slice must equal the
+       model's after each boundary. No access is issued within 250 cycles
+       before or 30 after a boundary
+
+.. list-table:: ``test_controller``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_controller_registers``
+     - srv: reset values, writable fields and PSTRB, PSLVERR for read-only
+       and unmapped controller addresses. edge: every controller address
+       gets PSLVERR and reads 0
+   * - ``test_partition_control``
+     - Four tenants with supplier, sensitive, thrashing and streaming reuse in
+       sampled sets, instructions on the sideband and two weights. srv: the
+       controller decides at the end of the traffic epoch. Its registers must
+       equal the model's decision on the snapshots, ``INST_COUNT`` and
+       weights read over APB in the next epoch, and ``PCTL_CYCLES`` must be
+       at most 20,000. Software writes to the tenants' ``GUARANTEE`` and
+       ``CEILING`` get PSLVERR. For the whole round and more, ``POSITION`` and
+       the tenants' ``PART_ACTIVE`` words must match the model's update of
+       that position. edge: software reads the snapshots, checks the summed
+       curves against the model and programs the first position itself.
+       In both, new lines of every tenant stream into two slices throughout,
+       and the sampled occupancy must stay within the ceiling in force plus 8
+       lines a slice, or not grow while a cut leaves it above
+
+Partition controller unit testbench
+-----------------------------------
+
+``bll_pctl`` has its own testbench in ``dv/unit/pctl``. The harness holds
+the controller and a table model of the slices' read-out, and the bench plays
+the register block's side of the update port: it grants the bus while no
+COMMIT is pending, takes the words and GO, holds ``commit_pending`` for a
+34-cycle check and applies at the next epoch boundary it raises.
+
+The 40 mixes in ``dv/tests/cases/pctl_mixes.json`` are written by
+``pctl_mixes.py`` beside them. Each mix has four to eight tenants built from
+supplier, sensitive and thrashing stack profiles, per-slice counters for all
+eight slices, instruction counts and weights. Monitors that are not tenants
+(disabled, or a second monitor on a tenant's PARTID) and PARTIDs that are not
+tenants carry data as well, so a controller that reads them is caught. A few
+mixes change the CPI, penalty or margin, and three hold a corner tenant (no
+instructions and no samples, saturated counters, or no instructions).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_mix_decisions``
+     - For each mix one decision and then the schedule for two rounds and a
+       position. Every controller address must read as the model says
+       (``PCTL_CYCLES`` as the bench's count from the boundary to the cycle
+       after ``pctl_done``), every update must carry the model's words in
+       order on consecutive cycles after the grant, with GO next, and updates
+       whose words repeat the last are skipped. Decisions must take at most
+       20,000 cycles
+   * - ``test_mix_quality``
+     - The quality target on the registers read from the design
+   * - ``test_model_worked_example``, ``test_model_divider``,
+       ``test_search_brute_force``, ``test_mix_file``
+     - The model against the specification's worked example, its division
+       against a bit-serial restoring divider, the search against a literal
+       enumeration of every allocation and round shape on small cases, and
+       the committed mixes against their generator
+
+The reference search scores every allocation held for M of N epochs
+(N up to 8) with sharing in the rest, and every candidate round of every
+thrashing set. For the held allocations it keeps, per tenant and per
+sixteenths handed out, only the sums of reciprocal speedup and QoS that no
+other point beats in both, which prunes nothing that could win, and it takes
+about 0.1 s a mix.
+
 Measured targets
 ----------------
 
@@ -364,6 +484,12 @@ Each is printed with its figure and fails below its target.
    * - Isolation
      - 2 points, 15%
      - ``test_isolation_stream``, a short run on one slice
+   * - Controller quality
+     - 95% of the search, QoS on 95% of mixes
+     - ``test_mix_quality``, unit level, 40 mixes (srv)
+   * - Controller time
+     - at most 20,000 cycles
+     - ``test_mix_decisions``, unit level, and ``test_partition_control``
 
 The isolation test runs 400 victim reads on 16 sets of one slice, far shorter
 than a statistical run, and is a regression check rather than a measurement of
@@ -372,11 +498,9 @@ the target.
 Not covered
 -----------
 
-The maintenance engine, scrubber, stash, controller, regulators and
-occupancy ring are not built in this release. The monitors are built, but no
-top-level test reads their snapshots until the register block sends the epoch
-pulse to the slices. Their tests (C4, the flush race
-and the controller targets) are not written. The C4 case is planned as
+The maintenance engine, scrubber, stash, regulators and occupancy ring are
+not built in this release, and their tests (C4 and the flush race) are not
+written. The C4 case is planned as
 ``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
 dirty line of PARTID 7 is evicted by ordinary replacement and waits in the
 writeback buffer for tokens, and software then issues ``FLUSH_PARTID 7``. When

@@ -260,13 +260,7 @@ async def controller_run(bench):
 
 async def software_run(bench):
     """edge: software reads the monitors, builds the curves and programs the quotas."""
-    r = bench.regs
     v = bench.variant
-    for address in range(pm.PCTL_CTRL, 0x400, 4):
-        value = await bench.apb.read(address, error_expected=True)
-        bench.expect(value == 0, f"controller address {address:#07x} reads {value:#x} in edge")
-        await bench.apb.write(address, 0xFFFFFFFF, error_expected=True)
-
     stop = []
     boundary = await build_curves(bench, stop)
     await bench.wait_until(boundary + 8)
@@ -304,6 +298,61 @@ async def software_run(bench):
                    watch.over_samples)
     fill_stop.append(True)
     stop.append(True)
+
+
+def controller_map():
+    """(address, reset value, writable bits) of every controller register."""
+    registers = [(pm.PCTL_CTRL, pm.RESET_VALUES[pm.PCTL_CTRL], 0xFF01), (pm.PCTL_MARGIN, 0x0CCD, 0xFFFF),
+                 (pm.PCTL_BASE_CPI, 0x0100, 0xFFFF), (pm.PCTL_MISS_PENALTY, 200, 0xFFFF),
+                 (pm.PCTL_QOS_LIMIT, 0x0CCC, 0xFFFF)]
+    read_only = [pm.PCTL_STATUS, pm.PCTL_FAIR_SPEEDUP, pm.PCTL_QOS, pm.PCTL_SCHEDULE, pm.PCTL_CYCLES]
+    read_only += [pm.PCTL_TENANT_BASE + 4 * m for m in range(pm.NUM_MONITORS)]
+    read_only += list(range(pm.PCTL_ALLOC_BASE, 0x400, 4))
+    return registers + [(address, 0, 0) for address in read_only]
+
+
+async def controller_registers(bench):
+    r = bench.regs
+    mapped = {address: (reset, writable) for address, reset, writable in controller_map()}
+    if not bench.variant.has_pctl:
+        for address in range(pm.PCTL_CTRL, 0x400, 4):
+            value = await bench.apb.read(address, error_expected=True)
+            bench.expect(value == 0, f"controller address {address:#07x} reads {value:#x} in edge")
+            await bench.apb.write(address, 0xFFFFFFFF, error_expected=True)
+        return
+
+    for address in range(pm.PCTL_CTRL, 0x400, 4):
+        if address not in mapped:
+            value = await bench.apb.read(address, error_expected=True)
+            bench.expect(value == 0, f"unmapped controller address {address:#07x} reads {value:#x}")
+            await bench.apb.write(address, 0xFFFFFFFF, error_expected=True)
+            continue
+        reset, writable = mapped[address]
+        value = await bench.apb.read(address)
+        bench.expect(value == reset, f"{address:#07x} resets to {value:#x}, expected {reset:#x}")
+        if not writable:
+            await bench.apb.write(address, 0xFFFFFFFF, error_expected=True)
+            value = await bench.apb.read(address)
+            bench.expect(value == reset, f"read-only {address:#07x} changed to {value:#x}")
+            continue
+
+        # every writable bit, then a write with only lane 1 strobed (ENABLE stays clear)
+        await bench.apb.write(address, 0xFFFFFFFE)
+        value = await bench.apb.read(address)
+        bench.expect(value == 0xFFFFFFFE & writable, f"{address:#07x} reads {value:#x} after writing all ones")
+        await bench.apb.write(address, 0x00001200, strobe=0b0010)
+        value = await bench.apb.read(address)
+        wanted = ((0xFFFFFFFE & ~0xFF00) | 0x1200) & writable
+        bench.expect(value == wanted, f"{address:#07x} reads {value:#x} after a lane-1 write, expected {wanted:#x}")
+        await bench.apb.write(address, reset)
+    value = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(not value & r.IRQ_PCTL_DONE, "PCTL_DONE set with the controller never enabled")
+
+
+@cocotb.test()
+async def test_controller_registers(dut):
+    """Controller registers reset, strobe and refuse writes as specified (srv), and are not in the map in edge."""
+    await run(dut, controller_registers, budget=30000, check_occupancy=False)
 
 
 async def partition_control(bench):

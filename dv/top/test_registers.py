@@ -43,13 +43,10 @@ async def identity_and_reset_values(bench):
         value = await bench.apb.read(r.umon_bind(monitor))
         bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
 
-    # reserved in this release: controller (srv), maintenance and scrubber read 0, ignore writes
+    # reserved in this release: maintenance and scrubber read 0, ignore writes
     reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
                 "MAINT_STATUS", "SCRUB_INTERVAL"]
-    if v.has_pctl:
-        reserved += ["PCTL_CTRL", "PCTL_MARGIN", "PCTL_BASE_CPI", "PCTL_MISS_PENALTY", "PCTL_STATUS",
-                     "PCTL_FAIR_SPEEDUP", "PCTL_QOS", "PCTL_SCHEDULE", "PCTL_CYCLES"]
-    else:
+    if not v.has_pctl:
         await bench.apb.read(r.PCTL_CTRL, error_expected=True)
     for name in reserved:
         await bench.apb.write(getattr(r, name), 0x0000FFFF)
