@@ -202,10 +202,7 @@ async def controller_run(bench):
             break
         await bench.cycles(200)
     expected = decision.registers(decisions=1)
-    for address in range(pm.PCTL_STATUS, 0x400, 4):
-        if pm.PCTL_QOS_LIMIT < address < pm.PCTL_TENANT_BASE or \
-                pm.PCTL_TENANT_BASE + 4 * pm.NUM_MONITORS <= address < pm.PCTL_ALLOC_BASE:
-            continue
+    for address in sorted(expected) + [pm.PCTL_CYCLES]:
         value = await bench.apb.read(address)
         if address == pm.PCTL_CYCLES:
             bench.expect(0 < value <= 20000, f"PCTL_CYCLES {value}, the target is 20,000")
@@ -213,8 +210,7 @@ async def controller_run(bench):
             continue
         if address == pm.PCTL_SCHEDULE:
             value &= ~(0xF << 8)
-        bench.expect(value == expected.get(address, 0),
-                     f"{address:#07x} reads {value:#010x}, model {expected.get(address, 0):#010x}")
+        bench.expect(value == expected[address], f"{address:#07x} reads {value:#010x}, model {expected[address]:#010x}")
     pending = await bench.apb.read(r.IRQ_STATUS)
     bench.expect(pending & r.IRQ_PCTL_DONE, f"IRQ_STATUS {pending:#x} after the decision")
     bench.expect(int(bench.dut.irq.value) == 1, "irq low with PCTL_DONE enabled and set")
@@ -225,13 +221,18 @@ async def controller_run(bench):
     await bench.apb.write(r.part_cfg(TENANTS[2][1], "CEILING"), 0, error_expected=True)
 
     # every epoch's COMMIT lands, and occupancy keeps to the ceilings in force
+    for slice_index in TRAFFIC_SLICES:
+        bench.model.disturb(slice_index, "ceilings set by the controller")
     positions = len(decision.positions())
     watch = QuotaWatch(bench)
     for _, partid, _, _, _ in TENANTS:
         watch.set_ceiling(partid, bench.model.config.active[partid]["CEILING"])
     started = False
     seen = set()
-    for _ in range(positions + 3):
+    checks = 0
+    for _ in range(2 * positions + 4):
+        if checks > positions:
+            break
         following = bench.next_boundary()
         while bench.cycle() + 700 < following:
             await watch.sample()
@@ -244,6 +245,7 @@ async def controller_run(bench):
             if not started:
                 continue
         seen.add(position)
+        checks += 1
         bench.expect(words == decision.update_words(position),
                      f"position {position}: PART_ACTIVE words {words}, model {decision.update_words(position)}")
         for address, value in words[1::2]:

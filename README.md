@@ -92,6 +92,9 @@ Seed 1, both variants unless noted.
 | Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.320 | 0.249 (port limit) | `make test TESTS=test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
 | Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed) | 17.2 to 22.0 (missed) | `make test TESTS=test_isolation_stream` |
+| Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
+| Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
+| Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `make test VARIANT=srv TESTS=test_mix_decisions` |
 | Protocol models | no error | no error | | `make model` |
 | Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
 
