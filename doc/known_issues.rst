@@ -129,6 +129,17 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The guarantee invariant is not checked while the controller's
+       schedule runs (``test_partition_control``). Read data is checked
+       throughout, and occupancy against the tag arrays at the end.
+     - The exact slice model stops following the slices once the controller
+       sets ceilings it cannot predict in time, and sampled occupancy cannot
+       tell a line taken by another tenant from one the tenant replaced
+       itself.
+   * - Monitor drops are not modelled at the top level. The top-level tests
+       bind each PARTID to one monitor, where the specification rules drops
+       out.
+     - Drops depend on queue timing. The monitor unit tests cover them.
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance and regulators are not built.
