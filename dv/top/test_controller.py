@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from dv.env.bench import run  # noqa: E402
-from dv.model import pctl_model as pm  # noqa: E402
+from dv.model import pctl_model as pctl  # noqa: E402
 from dv.model.umon_model import ENTRIES, MONITORS, sampled_set  # noqa: E402
 
 EPOCH = 8000
@@ -158,7 +158,7 @@ async def build_curves(bench, stop, enable_controller=False):
     boundary = bench.next_boundary()
     if enable_controller:
         await bench.apb.write(bench.regs.IRQ_ENABLE, bench.regs.IRQ_PCTL_DONE)
-        await bench.apb.write(pm.PCTL_CTRL, pm.CTRL_ENABLE | (1 << pm.CTRL_EPOCHS_LSB))
+        await bench.apb.write(pctl.PCTL_CTRL, pctl.CTRL_ENABLE | (1 << pctl.CTRL_EPOCHS_LSB))
     await curve_traffic(bench, boundary - GUARD)
     return boundary
 
@@ -168,8 +168,8 @@ async def active_words(bench):
     for _, partid, _, _, _ in TENANTS:
         guarantee = await bench.apb.part_cfg(partid, "GUARANTEE", active=True)
         ceiling = await bench.apb.part_cfg(partid, "CEILING", active=True)
-        words += [(pm.part_address(partid, pm.PART_GUARANTEE), guarantee),
-                  (pm.part_address(partid, pm.PART_CEILING), ceiling)]
+        words += [(pctl.part_address(partid, pctl.PART_GUARANTEE), guarantee),
+                  (pctl.part_address(partid, pctl.PART_CEILING), ceiling)]
     return words
 
 
@@ -182,10 +182,10 @@ async def controller_run(bench):
     # the decision reads the epoch that ends here, and so do we
     await bench.wait_until(boundary + 8)
     bench.model.monitors.boundary()
-    await bench.apb.write(pm.PCTL_CTRL, pm.CTRL_ENABLE | (0xFF << pm.CTRL_EPOCHS_LSB))
+    await bench.apb.write(pctl.PCTL_CTRL, pctl.CTRL_ENABLE | (0xFF << pctl.CTRL_EPOCHS_LSB))
     counters, instructions, weights = await read_inputs(bench)
     bench.expect(bench.cycle() < boundary + EPOCH, "reading the snapshots took longer than an epoch")
-    decision = pm.decide(bindings(), counters, instructions, weights)
+    decision = pctl.decide(bindings(), counters, instructions, weights)
     bench.expect(not decision.short and decision.count == len(TENANTS), "the model sees the wrong tenants")
 
     fill_stop = []
@@ -197,18 +197,18 @@ async def controller_run(bench):
 
     # result registers
     for _ in range(200):
-        status = await bench.apb.read(pm.PCTL_STATUS)
-        if status & pm.STATUS_VALID and not status & pm.STATUS_BUSY:
+        status = await bench.apb.read(pctl.PCTL_STATUS)
+        if status & pctl.STATUS_VALID and not status & pctl.STATUS_BUSY:
             break
         await bench.cycles(200)
     expected = decision.registers(decisions=1)
-    for address in sorted(expected) + [pm.PCTL_CYCLES]:
+    for address in sorted(expected) + [pctl.PCTL_CYCLES]:
         value = await bench.apb.read(address)
-        if address == pm.PCTL_CYCLES:
+        if address == pctl.PCTL_CYCLES:
             bench.expect(0 < value <= 20000, f"PCTL_CYCLES {value}, the target is 20,000")
             bench.log.info("decision on live monitor data took %d cycles", value)
             continue
-        if address == pm.PCTL_SCHEDULE:
+        if address == pctl.PCTL_SCHEDULE:
             value &= ~(0xF << 8)
         bench.expect(value == expected[address], f"{address:#07x} reads {value:#010x}, model {expected[address]:#010x}")
     pending = await bench.apb.read(r.IRQ_STATUS)
@@ -238,7 +238,7 @@ async def controller_run(bench):
             await watch.sample()
             await bench.cycles(300)
         await bench.wait_until(following + 150)
-        position = (await bench.apb.read(pm.PCTL_SCHEDULE) >> 8) & 0xF
+        position = (await bench.apb.read(pctl.PCTL_SCHEDULE) >> 8) & 0xF
         words = await active_words(bench)
         if not started:
             started = position == 0 and words == decision.update_words(0)
@@ -249,13 +249,13 @@ async def controller_run(bench):
         bench.expect(words == decision.update_words(position),
                      f"position {position}: PART_ACTIVE words {words}, model {decision.update_words(position)}")
         for address, value in words[1::2]:
-            watch.set_ceiling((address - pm.PART_CFG_BASE) // pm.PART_STRIDE, value)
+            watch.set_ceiling((address - pctl.PART_CFG_BASE) // pctl.PART_STRIDE, value)
     bench.expect(started, "the schedule's first update never applied")
     bench.expect(seen == set(range(positions)), f"positions {sorted(seen)} seen of {positions}")
     bench.log.info("schedule M=%d N=%d, %d occupancy samples, %d over a ceiling", decision.chosen.m,
                    decision.chosen.n, watch.samples, watch.over_samples)
 
-    await bench.apb.write(pm.PCTL_CTRL, 0)
+    await bench.apb.write(pctl.PCTL_CTRL, 0)
     fill_stop.append(True)
     stop.append(True)
 
@@ -275,7 +275,7 @@ async def software_run(bench):
                      f"monitor {monitor}: curve {curve}, model {bench.model.monitors.miss_curve(monitor)}")
 
     # software uses the controller's first position as its own policy
-    decision = pm.decide(bindings(), counters, instructions, weights)
+    decision = pctl.decide(bindings(), counters, instructions, weights)
     allocation, sharing = decision.positions()[0]
     sixteenth = v.total_lines // 16
     for index, (_, partid, _, _, _) in enumerate(TENANTS):
@@ -304,12 +304,12 @@ async def software_run(bench):
 
 def controller_map():
     """(address, reset value, writable bits) of every controller register."""
-    registers = [(pm.PCTL_CTRL, pm.RESET_VALUES[pm.PCTL_CTRL], 0xFF01), (pm.PCTL_MARGIN, 0x0CCD, 0xFFFF),
-                 (pm.PCTL_BASE_CPI, 0x0100, 0xFFFF), (pm.PCTL_MISS_PENALTY, 200, 0xFFFF),
-                 (pm.PCTL_QOS_LIMIT, 0x0CCC, 0xFFFF)]
-    read_only = [pm.PCTL_STATUS, pm.PCTL_FAIR_SPEEDUP, pm.PCTL_QOS, pm.PCTL_SCHEDULE, pm.PCTL_CYCLES]
-    read_only += [pm.PCTL_TENANT_BASE + 4 * m for m in range(pm.NUM_MONITORS)]
-    read_only += list(range(pm.PCTL_ALLOC_BASE, 0x400, 4))
+    registers = [(pctl.PCTL_CTRL, pctl.RESET_VALUES[pctl.PCTL_CTRL], 0xFF01), (pctl.PCTL_MARGIN, 0x0CCD, 0xFFFF),
+                 (pctl.PCTL_BASE_CPI, 0x0100, 0xFFFF), (pctl.PCTL_MISS_PENALTY, 200, 0xFFFF),
+                 (pctl.PCTL_QOS_LIMIT, 0x0CCC, 0xFFFF)]
+    read_only = [pctl.PCTL_STATUS, pctl.PCTL_FAIR_SPEEDUP, pctl.PCTL_QOS, pctl.PCTL_SCHEDULE, pctl.PCTL_CYCLES]
+    read_only += [pctl.PCTL_TENANT_BASE + 4 * m for m in range(pctl.NUM_MONITORS)]
+    read_only += list(range(pctl.PCTL_ALLOC_BASE, 0x400, 4))
     return registers + [(address, 0, 0) for address in read_only]
 
 
@@ -317,13 +317,13 @@ async def controller_registers(bench):
     r = bench.regs
     mapped = {address: (reset, writable) for address, reset, writable in controller_map()}
     if not bench.variant.has_pctl:
-        for address in range(pm.PCTL_CTRL, 0x400, 4):
+        for address in range(pctl.PCTL_CTRL, 0x400, 4):
             value = await bench.apb.read(address, error_expected=True)
             bench.expect(value == 0, f"controller address {address:#07x} reads {value:#x} in edge")
             await bench.apb.write(address, 0xFFFFFFFF, error_expected=True)
         return
 
-    for address in range(pm.PCTL_CTRL, 0x400, 4):
+    for address in range(pctl.PCTL_CTRL, 0x400, 4):
         if address not in mapped:
             value = await bench.apb.read(address, error_expected=True)
             bench.expect(value == 0, f"unmapped controller address {address:#07x} reads {value:#x}")

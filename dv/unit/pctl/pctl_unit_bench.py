@@ -7,7 +7,7 @@ from pathlib import Path
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from model import pctl_model as pm
+from model import pctl_model as pctl
 
 ROOT = Path(__file__).resolve().parents[3]
 DEFS = ROOT / "rtl" / "include" / "bll_defs.vh"
@@ -48,7 +48,7 @@ class PctlBench:
         self.errors = []
 
         # inputs
-        self.counters = [[[0] * pm.MONITOR_ENTRIES for _ in range(self.slices)] for _ in range(pm.NUM_MONITORS)]
+        self.counters = [[[0] * pctl.MONITOR_ENTRIES for _ in range(self.slices)] for _ in range(pctl.NUM_MONITORS)]
         self.requests = []
         self.boundary_cycles = []
         self.apply_cycles = []
@@ -100,19 +100,19 @@ class PctlBench:
     async def set_inputs(self, bindings, instructions, weights, counters):
         """Sideband inputs, and the harness's snapshot table one word a cycle."""
         dut = self.dut
-        dut.inst_count.value = sum((instructions[p] & pm.WORD_MAX) << (32 * p) for p in range(self.partids))
+        dut.inst_count.value = sum((instructions[p] & pctl.WORD_MAX) << (32 * p) for p in range(self.partids))
         dut.part_weight.value = sum((weights[p] & 0xFF) << (8 * p) for p in range(self.partids))
         dut.umon_bind_active.value = sum(((enable << 5) | (partid & 0x1F)) << (6 * m)
                                          for m, (enable, partid) in enumerate(bindings))
         self.counters = counters
-        for monitor in range(pm.NUM_MONITORS):
+        for monitor in range(pctl.NUM_MONITORS):
             for index in range(self.slices):
-                for entry in range(pm.MONITOR_ENTRIES):
+                for entry in range(pctl.MONITOR_ENTRIES):
                     dut.tbl_wr_valid.value = 1
                     dut.tbl_wr_slice.value = index
                     dut.tbl_wr_monitor.value = monitor
                     dut.tbl_wr_entry.value = entry
-                    dut.tbl_wr_data.value = counters[monitor][index][entry] & pm.WORD_MAX
+                    dut.tbl_wr_data.value = counters[monitor][index][entry] & pctl.WORD_MAX
                     self.pulses["tbl_wr_valid"] = True
                     await self.step()
 

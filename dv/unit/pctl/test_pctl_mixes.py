@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 
-from model import pctl_model as pm
+from model import pctl_model as pctl
 from model.pctl_search import search
 from pctl_unit_bench import PctlBench
 
@@ -50,22 +50,22 @@ class MixResult:
 
     @property
     def meets_qos(self):
-        return 20 * self.qos >= -pm.ONE
+        return 20 * self.qos >= -pctl.ONE
 
     def figures(self):
         return ("%s T=%d FS=0x%05x (%.3f) best=0x%05x (%.3f, %s) ratio=%.3f QoS=%d (%.4f) cycles=%s" % (
-            self.name, self.tenants, self.fair_speedup, self.fair_speedup / pm.ONE, self.best.fair_speedup,
-            self.best.fair_speedup / pm.ONE, self.best.description, self.ratio, self.qos, self.qos / pm.ONE,
+            self.name, self.tenants, self.fair_speedup, self.fair_speedup / pctl.ONE, self.best.fair_speedup,
+            self.best.fair_speedup / pctl.ONE, self.best.description, self.ratio, self.qos, self.qos / pctl.ONE,
             self.cycles))
 
 
 def mapped(address):
     """Whether a controller address is in the register map."""
-    if address <= pm.PCTL_QOS_LIMIT:
+    if address <= pctl.PCTL_QOS_LIMIT:
         return True
-    if pm.PCTL_TENANT_BASE <= address < pm.PCTL_TENANT_BASE + 4 * pm.NUM_MONITORS:
+    if pctl.PCTL_TENANT_BASE <= address < pctl.PCTL_TENANT_BASE + 4 * pctl.NUM_MONITORS:
         return True
-    return address >= pm.PCTL_ALLOC_BASE
+    return address >= pctl.PCTL_ALLOC_BASE
 
 
 async def wait_for(bench, condition, limit):
@@ -78,28 +78,28 @@ async def wait_for(bench, condition, limit):
 
 async def run_decision(bench, mix, result):
     """One decision on the mix, then its registers. Returns the model's decision."""
-    settings = pm.Settings(**mix["settings"])
+    settings = pctl.Settings(**mix["settings"])
     bindings = [tuple(binding) for binding in mix["bindings"]]
-    decision = pm.decide(bindings, mix["counters"], mix["instructions"], mix["weights"], settings)
+    decision = pctl.decide(bindings, mix["counters"], mix["instructions"], mix["weights"], settings)
     result.tenants = decision.count
     result.model_fair_speedup = decision.score.fair_speedup
 
     await bench.reset()
     await bench.set_inputs(bindings, mix["instructions"], mix["weights"], mix["counters"])
-    await bench.write(pm.PCTL_MARGIN, settings.margin)
-    await bench.write(pm.PCTL_BASE_CPI, settings.cpi)
-    await bench.write(pm.PCTL_MISS_PENALTY, settings.penalty)
-    await bench.write(pm.PCTL_QOS_LIMIT, settings.qos_limit)
-    control = pm.CTRL_ENABLE | (1 << pm.CTRL_EPOCHS_LSB)
-    await bench.write(pm.PCTL_CTRL, control)
+    await bench.write(pctl.PCTL_MARGIN, settings.margin)
+    await bench.write(pctl.PCTL_BASE_CPI, settings.cpi)
+    await bench.write(pctl.PCTL_MISS_PENALTY, settings.penalty)
+    await bench.write(pctl.PCTL_QOS_LIMIT, settings.qos_limit)
+    control = pctl.CTRL_ENABLE | (1 << pctl.CTRL_EPOCHS_LSB)
+    await bench.write(pctl.PCTL_CTRL, control)
     await bench.steps(4)
 
     # decision
     await bench.boundary()
     start = bench.boundary_cycles[-1]
     await bench.steps(EPOCH_CYCLES)
-    status = await bench.read(pm.PCTL_STATUS)
-    if not bench.done_cycles and not status & pm.STATUS_BUSY:
+    status = await bench.read(pctl.PCTL_STATUS)
+    if not bench.done_cycles and not status & pctl.STATUS_BUSY:
         result.mismatches.append("BUSY clear while the decision runs (PCTL_STATUS 0x%08x)" % status)
     if not await wait_for(bench, lambda: bench.done_cycles, DONE_LIMIT):
         result.mismatches.append("no pctl_done within %d cycles of the boundary" % DONE_LIMIT)
@@ -110,12 +110,12 @@ async def run_decision(bench, mix, result):
 
     # every controller register
     expected = decision.registers()
-    expected[pm.PCTL_CTRL] = control
-    expected[pm.PCTL_MARGIN] = settings.margin
-    expected[pm.PCTL_BASE_CPI] = settings.cpi
-    expected[pm.PCTL_MISS_PENALTY] = settings.penalty
-    expected[pm.PCTL_QOS_LIMIT] = settings.qos_limit
-    for address in range(pm.PCTL_CTRL, 0x400, 4):
+    expected[pctl.PCTL_CTRL] = control
+    expected[pctl.PCTL_MARGIN] = settings.margin
+    expected[pctl.PCTL_BASE_CPI] = settings.cpi
+    expected[pctl.PCTL_MISS_PENALTY] = settings.penalty
+    expected[pctl.PCTL_QOS_LIMIT] = settings.qos_limit
+    for address in range(pctl.PCTL_CTRL, 0x400, 4):
         data, error = await bench.access(address)
         if not mapped(address):
             if not error or data:
@@ -124,15 +124,15 @@ async def run_decision(bench, mix, result):
             continue
         if error:
             result.mismatches.append("read of 0x%05x got an error" % address)
-        if address == pm.PCTL_CYCLES:
+        if address == pctl.PCTL_CYCLES:
             if data != result.cycles:
                 result.mismatches.append("PCTL_CYCLES %d, bench counted %d cycles from the boundary to "
                                          "PCTL_DONE" % (data, result.cycles))
             continue
-        if address == pm.PCTL_FAIR_SPEEDUP:
+        if address == pctl.PCTL_FAIR_SPEEDUP:
             result.fair_speedup = data
-        if address == pm.PCTL_QOS:
-            result.qos = pm.signed32(data)
+        if address == pctl.PCTL_QOS:
+            result.qos = pctl.signed32(data)
         if data != expected.get(address, 0):
             result.mismatches.append("0x%05x read 0x%08x, model 0x%08x" % (address, data, expected.get(address, 0)))
     if len(bench.done_cycles) != 1:
@@ -154,8 +154,8 @@ def check_update(result, update, words, label):
 
 async def run_schedule(bench, decision, result):
     """The round's updates, applied epoch by epoch for two rounds and a bit."""
-    control = pm.CTRL_ENABLE | (0xFF << pm.CTRL_EPOCHS_LSB)
-    await bench.write(pm.PCTL_CTRL, control)
+    control = pctl.CTRL_ENABLE | (0xFF << pctl.CTRL_EPOCHS_LSB)
+    await bench.write(pctl.PCTL_CTRL, control)
     positions = decision.positions()
     length = len(positions)
 
@@ -171,7 +171,7 @@ async def run_schedule(bench, decision, result):
         await bench.steps(EPOCH_CYCLES - UPDATE_WAIT - 8)
         await bench.boundary()
         position = epoch % length
-        schedule = await bench.read(pm.PCTL_SCHEDULE)
+        schedule = await bench.read(pctl.PCTL_SCHEDULE)
         if (schedule >> 8) & 0xF != position:
             result.mismatches.append("POSITION read %d after boundary %d, model %d" % (
                 (schedule >> 8) & 0xF, epoch, position))
@@ -210,7 +210,8 @@ async def run_all_mixes(dut):
         if result.cycles is not None:
             await run_schedule(bench, decision, result)
         result.mismatches.extend(bench.errors)
-        result.best, result.best_free = search(decision.tenants, decision.sharing, pm.Settings(**mix["settings"]).qos_limit)
+        limit = pctl.Settings(**mix["settings"]).qos_limit
+        result.best, result.best_free = search(decision.tenants, decision.sharing, limit)
         RESULTS[mix["name"]] = result
         dut._log.info("%s: %d tenants, %s cycles, %d mismatches", result.name, result.tenants, result.cycles,
                       len(result.mismatches))

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 
-from model import pctl_model as pm
+from model import pctl_model as pctl
 from model.pctl_search import brute_force, qos_figure, search
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -24,15 +24,15 @@ def worked_example_inputs():
     counters = []
     for hits, misses in tables:
         entries = [hits.get(d, 0) for d in range(16)] + [misses, 0]
-        counters.append([entries] + [[0] * pm.MONITOR_ENTRIES for _ in range(7)])
-    counters += [[[0] * pm.MONITOR_ENTRIES for _ in range(8)] for _ in range(4)]
+        counters.append([entries] + [[0] * pctl.MONITOR_ENTRIES for _ in range(7)])
+    counters += [[[0] * pctl.MONITOR_ENTRIES for _ in range(8)] for _ in range(4)]
     bindings = [(1, t) for t in range(4)] + [(0, 0)] * 4
     instructions = [4_000_000, 3_000_000, 2_000_000, 2_500_000] + [0] * 28
     return bindings, counters, instructions, [1] * 32
 
 
 def check_worked_example():
-    decision = pm.decide(*worked_example_inputs())
+    decision = pctl.decide(*worked_example_inputs())
     problems = []
 
     def expect(what, seen, wanted):
@@ -59,11 +59,11 @@ def check_worked_example():
     expect("longer rounds", all(s.fair_speedup < 0x20407 for (m, n), s in scores.items() if n > 3), True)
     expect("chosen", (decision.chosen.m, decision.chosen.n), (3, 3))
     registers = decision.registers()
-    expect("PCTL_FAIR_SPEEDUP", registers[pm.PCTL_FAIR_SPEEDUP], 0x00020407)
-    expect("PCTL_QOS", registers[pm.PCTL_QOS], 0)
+    expect("PCTL_FAIR_SPEEDUP", registers[pctl.PCTL_FAIR_SPEEDUP], 0x00020407)
+    expect("PCTL_QOS", registers[pctl.PCTL_QOS], 0)
     words = dict(decision.update_words(0))
-    expect("tenant 1 at position 0", (words[pm.part_address(1, pm.PART_GUARANTEE)],
-                                      words[pm.part_address(1, pm.PART_CEILING)]), (131072, 131072))
+    expect("tenant 1 at position 0", (words[pctl.part_address(1, pctl.PART_GUARANTEE)],
+                                      words[pctl.part_address(1, pctl.PART_CEILING)]), (131072, 131072))
     return problems
 
 
@@ -75,8 +75,8 @@ def check_divider(rng):
         width = rng.randint(1, 64)
         cases.append((rng.getrandbits(width), rng.getrandbits(rng.randint(1, 32))))
     for dividend, divisor in cases:
-        fast = pm.divide(dividend, divisor)
-        slow = pm.restoring_divide(dividend, divisor)
+        fast = pctl.divide(dividend, divisor)
+        slow = pctl.restoring_divide(dividend, divisor)
         if fast != slow:
             problems.append("DIV(0x%x, 0x%x): %x against %x bit by bit" % (dividend, divisor, fast, slow))
         if divisor and dividend // divisor < 1 << 32 and fast != dividend // divisor:
@@ -89,27 +89,27 @@ def random_case(rng, count):
     counters = []
     for _ in range(count):
         entries = [rng.choice((0, 0, rng.randrange(3000))) for _ in range(16)]
-        counters.append([entries + [rng.randrange(2000), 0]] + [[0] * pm.MONITOR_ENTRIES for _ in range(7)])
-    counters += [[[0] * pm.MONITOR_ENTRIES for _ in range(8)] for _ in range(8 - count)]
+        counters.append([entries + [rng.randrange(2000), 0]] + [[0] * pctl.MONITOR_ENTRIES for _ in range(7)])
+    counters += [[[0] * pctl.MONITOR_ENTRIES for _ in range(8)] for _ in range(8 - count)]
     bindings = [(1, t) for t in range(count)] + [(0, 0)] * (8 - count)
     instructions = [rng.randint(200_000, 4_000_000) for _ in range(count)] + [0] * (32 - count)
     weights = [rng.randint(1, 3) for _ in range(32)]
-    return pm.decide(bindings, counters, instructions, weights)
+    return pctl.decide(bindings, counters, instructions, weights)
 
 
 def check_search(rng, cases):
     """The search against literal enumeration, and the controller's round inside the space."""
     problems = []
-    decisions = [pm.decide(*worked_example_inputs())] + [random_case(rng, rng.choice((4, 4, 5)))
+    decisions = [pctl.decide(*worked_example_inputs())] + [random_case(rng, rng.choice((4, 4, 5)))
                                                          for _ in range(cases)]
     for number, decision in enumerate(decisions):
         tenants, sharing = decision.tenants, decision.sharing
-        held, held_free = search(tenants, sharing, pm.Settings().qos_limit, thrashing_sets=[])
+        held, held_free = search(tenants, sharing, pctl.Settings().qos_limit, thrashing_sets=[])
         literal, literal_free = brute_force(tenants, sharing)
         if (held.fair_speedup, held_free.fair_speedup) != (literal, literal_free):
             problems.append("case %d: held allocations give 0x%x/0x%x, enumeration 0x%x/0x%x" % (
                 number, held.fair_speedup, held_free.fair_speedup, literal, literal_free))
-        best, best_free = search(tenants, sharing, pm.Settings().qos_limit)
+        best, best_free = search(tenants, sharing, pctl.Settings().qos_limit)
         if best_free.fair_speedup < best.fair_speedup or best.fair_speedup < literal:
             problems.append("case %d: full search below its parts" % number)
         if qos_figure(decision.score.qos) and decision.score.fair_speedup > best.fair_speedup:
