@@ -53,10 +53,11 @@ class MixResult:
         return 20 * self.qos >= -pctl.ONE
 
     def figures(self):
-        return ("%s T=%d FS=0x%05x (%.3f) best=0x%05x (%.3f, %s) ratio=%.3f QoS=%d (%.4f) cycles=%s" % (
-            self.name, self.tenants, self.fair_speedup, self.fair_speedup / pctl.ONE, self.best.fair_speedup,
-            self.best.fair_speedup / pctl.ONE, self.best.description, self.ratio, self.qos, self.qos / pctl.ONE,
-            self.cycles))
+        return ("%s T=%d FS=0x%05x (%.3f) best=0x%05x (%.3f, %s) ratio=%.3f QoS=%d (%.4f) cycles=%s, "
+                "best without the QoS figure %.3f" % (
+                    self.name, self.tenants, self.fair_speedup, self.fair_speedup / pctl.ONE,
+                    self.best.fair_speedup, self.best.fair_speedup / pctl.ONE, self.best.description, self.ratio,
+                    self.qos, self.qos / pctl.ONE, self.cycles, self.best_free.fair_speedup / pctl.ONE))
 
 
 def mapped(address):
