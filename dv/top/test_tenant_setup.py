@@ -5,13 +5,12 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from dv.env.bench import PERIOD_PS, run  # noqa: E402
-from dv.env.registers import RegisterAgent  # noqa: E402
 from dv.model import variant as variants  # noqa: E402
 from dv.model.regmap import RegisterMap  # noqa: E402
 from dv.model.umon_model import MONITORS, sampled_set  # noqa: E402
@@ -117,20 +116,45 @@ async def test_tenant_setup(dut):
     await run(dut, tenant_setup, budget=60000, slices=tuple(range(variant.num_slices)), check_occupancy=False)
 
 
-# The long epoch runs without the AXI agents, whose per-cycle coroutines would
-# make a million cycles take many minutes.
+# The long epoch runs without the AXI agents or the APB master, whose
+# per-cycle coroutines would make a million cycles take many minutes. Every
+# input is driven after a falling edge.
 IDLE_INPUTS = ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready", "s_axi_rready",
                "m_axi_awready", "m_axi_wready", "m_axi_arready", "m_axi_bvalid", "m_axi_rvalid",
-               "s_inst_valid", "s_inst_partid", "s_inst_count")
+               "s_inst_valid", "s_inst_partid", "s_inst_count", "s_apb_psel", "s_apb_penable")
 
 
 def now():
     return int(get_sim_time("ps")) // PERIOD_PS
 
 
-async def wait_until(dut, cycle):
+async def wait_until(cycle):
     if cycle > now():
-        await ClockCycles(dut.clk, cycle - now())
+        await Timer((cycle - now()) * PERIOD_PS, "ps")
+
+
+async def apb_access(dut, address, write=False, data=0):
+    """One APB transfer. Returns (PRDATA, PSLVERR)."""
+    await FallingEdge(dut.clk)
+    dut.s_apb_paddr.value = address
+    dut.s_apb_pwrite.value = int(write)
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_pprot.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    for _ in range(1000):
+        await ReadOnly()
+        if int(dut.s_apb_pready.value):
+            result = int(dut.s_apb_prdata.value), int(dut.s_apb_pslverr.value)
+            await FallingEdge(dut.clk)
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+            return result
+        await FallingEdge(dut.clk)
+    raise AssertionError(f"APB access to {address:#x} got no PREADY")
 
 
 @cocotb.test()
@@ -143,10 +167,9 @@ async def test_epoch_apply_wait(dut):
         getattr(dut, name).value = 0
     await Timer(PERIOD_PS // 2, "ps")
     Clock(dut.clk, PERIOD_PS, "ps").start(start_high=False)
-    apb = RegisterAgent(dut, regs)
-    await ClockCycles(dut.clk, 8)
+    await wait_until(8)
     dut.rst_n.value = 1
-    await ClockCycles(dut.clk, variant.init_cycles + 50)
+    await wait_until(variant.init_cycles + 60)
     problems = []
 
     def expect(condition, text):
@@ -154,7 +177,16 @@ async def test_epoch_apply_wait(dut):
             dut._log.error(text)
             problems.append(text)
 
-    status = await apb.read(regs.STATUS)
+    async def read(address):
+        value, error = await apb_access(dut, address)
+        expect(not error, f"read of {address:#x} got PSLVERR")
+        return value
+
+    async def write(address, value):
+        _, error = await apb_access(dut, address, True, value)
+        expect(not error, f"write of {address:#x} got PSLVERR")
+
+    status = await read(regs.STATUS)
     expect(status & regs.STATUS_INIT_DONE, f"STATUS {status:#x} after the init walk")
 
     # the requirements' order: PART_CFG, binding, EPOCH, COMMIT
@@ -162,35 +194,35 @@ async def test_epoch_apply_wait(dut):
     if 6 * MIB_LINES > variant.total_lines:
         fields["ceiling"] = variant.total_lines
     for name, value in fields.items():
-        await apb.write(regs.part_cfg(TENANT, name.upper()), value)
-    await apb.write(regs.umon_bind(MONITOR), regs.UMON_BIND_ENABLE | TENANT)
+        await write(regs.part_cfg(TENANT, name.upper()), value)
+    await write(regs.umon_bind(MONITOR), regs.UMON_BIND_ENABLE | TENANT)
     length = 1 << 20
-    await apb.write(regs.EPOCH_LEN, length)
+    await write(regs.EPOCH_LEN, length)
     start = now()
-    count = await apb.read(regs.EPOCH_COUNT)
-    await apb.write(regs.COMMIT, regs.COMMIT_GO)
+    count = await read(regs.EPOCH_COUNT)
+    await write(regs.COMMIT, regs.COMMIT_GO)
     boundary = start + length
 
     for cycle in (start + 2000, boundary - 300):
-        await wait_until(dut, cycle)
-        status = await apb.read(regs.COMMIT)
+        await wait_until(cycle)
+        status = await read(regs.COMMIT)
         expect(status == regs.COMMIT_PENDING, f"COMMIT {status:#x} at {cycle - start} cycles into the epoch")
-        active = await apb.read(regs.part_cfg(TENANT, "GUARANTEE", active=True))
+        active = await read(regs.part_cfg(TENANT, "GUARANTEE", active=True))
         expect(active == 0, f"PART_ACTIVE[{TENANT}].GUARANTEE {active} at {cycle - start} cycles into the epoch")
-        binding = await apb.read(regs.umon_bind(MONITOR, active=True))
+        binding = await read(regs.umon_bind(MONITOR, active=True))
         expect(binding == 0, f"UMON_BIND_ACTIVE[{MONITOR}] {binding:#x} before the boundary")
-    value = await apb.read(regs.EPOCH_COUNT)
+    value = await read(regs.EPOCH_COUNT)
     expect(value == count, f"EPOCH_COUNT moved from {count} to {value} inside the long epoch")
 
-    await wait_until(dut, boundary + 50)
-    status = await apb.read(regs.COMMIT)
+    await wait_until(boundary + 50)
+    status = await read(regs.COMMIT)
     expect(status == regs.COMMIT_APPLIED, f"COMMIT {status:#x} after the 2^20 boundary")
-    active = await apb.read(regs.part_cfg(TENANT, "GUARANTEE", active=True))
+    active = await read(regs.part_cfg(TENANT, "GUARANTEE", active=True))
     expect(active == MIB_LINES, f"PART_ACTIVE[{TENANT}].GUARANTEE {active} after the boundary")
-    ceiling = await apb.read(regs.part_cfg(TENANT, "CEILING", active=True))
+    ceiling = await read(regs.part_cfg(TENANT, "CEILING", active=True))
     expect(ceiling == fields["ceiling"], f"PART_ACTIVE[{TENANT}].CEILING {ceiling} after the boundary")
-    binding = await apb.read(regs.umon_bind(MONITOR, active=True))
+    binding = await read(regs.umon_bind(MONITOR, active=True))
     expect(binding == regs.UMON_BIND_ENABLE | TENANT, f"UMON_BIND_ACTIVE[{MONITOR}] {binding:#x} after the boundary")
-    value = await apb.read(regs.EPOCH_COUNT)
+    value = await read(regs.EPOCH_COUNT)
     expect(value == count + 1, f"EPOCH_COUNT {value} after the boundary, expected {count + 1}")
     assert not problems, "%d checks failed, first: %s" % (len(problems), problems[0])
