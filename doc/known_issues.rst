@@ -28,12 +28,12 @@ Features not built
        like the apply pulse, and the snapshot offsets added to the slice
        reads it forwards. The monitors are verified at unit level only
        (``make test TESTS=test_bll_umon``).
-   * - The monitor read-out bus. ``bll_top`` holds ``umon_rd_valid`` low.
-     - The controller drives the bus and sums the answers once it is built.
-   * - ``bll_pctl``. Its registers read 0 and ignore writes, and ``PCTL_DONE``
-       is not raised.
-     - The controller follows the monitors. The controller targets are not
-       measured.
+   * - The monitor read-out at the top of srv. ``bll_top`` feeds the
+       controller 0 for every slice's answer, so decisions run on empty
+       curves.
+     - The slices get their ``bll_umon`` from the monitor work, which then
+       drives ``umon_rd_data``. ``bll_pctl`` itself is built and runs on
+       injected curves at unit level.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
@@ -165,6 +165,22 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
+   * - ``bll_pctl`` has not been through synthesis. Its widest single-stage
+       paths are the 40-bit running sum of the read-out, the 40-bit sharing
+       gain, the 40 by 5 products and 45-bit compare of a sharing candidate,
+       the 56-bit leading-one search for ``sh`` and the divider's saturation
+       compare behind the 56-bit shifter. Each is wider than one 32-bit add,
+       and none is timed.
+     - ``make synth`` belongs to a release. Each can take a second stage at a
+       cost of a few hundred cycles of the decision budget.
+   * - The controller has no unit test of software writes racing an update
+       at the register block, of a boundary exactly at the end of the
+       read-out, or of a decision that completes while an update is on the
+       bus. Its bound checker covers the update handshake in every test.
+     - The directed tests cover the worked example, eight thrashing tenants,
+       short and aborted decisions, a rejected COMMIT and the position-by-
+       position updates. The register-block side is covered by
+       ``test_controller_updates`` at the top (srv).
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.

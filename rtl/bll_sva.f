@@ -21,3 +21,4 @@ rtl/core/bll_egress_sva.sv
 rtl/core/bll_umon_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
+rtl/core/bll_pctl_sva.sv

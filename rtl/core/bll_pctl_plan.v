@@ -246,12 +246,12 @@ module bll_pctl_plan (
   reg [3:0] round_n_reg;
   reg [3:0] held_reg[0:7];
   reg [2:0] best_part_reg;
-  reg [2:0] slot_part_reg;
+  reg [3:0] slot_part_reg;
   wire [7:0] tenant_weight_word = tenant_weight[tenant_reg*8+:8];
-  wire [7:0] weight_slot = tenant_weight[owner_reg[slot_part_reg]*8+:8];
+  wire [7:0] weight_slot = tenant_weight[owner_reg[slot_part_reg[2:0]]*8+:8];
   wire [7:0] weight_best = tenant_weight[owner_reg[best_part_reg]*8+:8];
-  wire [11:0] slot_score = weight_slot * (held_reg[best_part_reg] + 4'd1);
-  wire [11:0] best_score = weight_best * (held_reg[slot_part_reg] + 4'd1);
+  wire [11:0] slot_score = weight_slot * {8'd0, held_reg[best_part_reg] + 4'd1};
+  wire [11:0] best_score = weight_best * {8'd0, held_reg[slot_part_reg[2:0]] + 4'd1};
 
   // Sharing estimate
   reg [39:0] share_base_reg;
@@ -284,8 +284,9 @@ module bll_pctl_plan (
 
   // Table read ports
   assign thr_re = (read_tag != TagNone) || (state_reg == StateTestIssue);
-  assign thr_raddr = table_addr(tenant_reg, (state_reg == StateTestIssue) ? test_capacity :
-                                read_capacity);
+  assign thr_raddr = table_addr(
+      tenant_reg, (state_reg == StateTestIssue) ? test_capacity : read_capacity
+  );
   assign curve_re = share_issue;
   assign curve_raddr = table_addr(
       tenant_reg, sharing_reg[tenant_reg] + ((state_reg == StateShareStep) ? index_reg : 5'd0)
@@ -411,7 +412,7 @@ module bll_pctl_plan (
           end
         end
         StateTestAnswer: begin
-          gain_reg <= $signed({8'd0, thr_rdata}) - $signed({8'd0, base_reg[tenant_reg]});
+          gain_reg  <= $signed({8'd0, thr_rdata}) - $signed({8'd0, base_reg[tenant_reg]});
           bound_reg <= $signed({5'd0, loss_reg}) + $signed({8'd0, slack_reg[tenant_reg]});
           state_reg <= StateTestCompare;
         end
@@ -461,10 +462,10 @@ module bll_pctl_plan (
           if ({1'b0, give_count_reg} == {1'b0, tenants}) begin
             // the remainder goes to the partition's owner
             for (part = 0; part < 8; part = part + 1) begin
-              alloc_reg[part_count_reg[2:0]][part] <= (part == owner_tenant_reg) ?
+              alloc_reg[part_count_reg[2:0]][part] <= (part[2:0] == owner_tenant_reg) ?
                   work_reg[part] + spare_reg : work_reg[part];
               if (!supplier_reg[part] && tenant_mask[part] &&
-                  ((part == owner_tenant_reg ? work_reg[part] + spare_reg : work_reg[part]) >=
+                  ((part[2:0] == owner_tenant_reg ? work_reg[part] + spare_reg : work_reg[part]) >=
                    expand_reg[part])) begin
                 expanded_reg[part] <= 1'b1;
               end
@@ -524,7 +525,7 @@ module bll_pctl_plan (
             end
             index_reg <= 5'd0;
             best_part_reg <= 3'd0;
-            slot_part_reg <= 3'd1;
+            slot_part_reg <= 4'd1;
             if (div_quotient == 32'd0) begin
               round_m_reg <= 4'd0;
               round_n_reg <= 4'd1;
@@ -537,20 +538,20 @@ module bll_pctl_plan (
           end
         end
         StateSlot: begin
-          if ({1'b0, slot_part_reg} >= part_count_reg) begin
+          if (slot_part_reg >= part_count_reg) begin
             position_reg[index_reg[2:0]] <= best_part_reg;
             held_reg[best_part_reg] <= held_reg[best_part_reg] + 4'd1;
             best_part_reg <= 3'd0;
-            slot_part_reg <= 3'd1;
+            slot_part_reg <= 4'd1;
             index_reg <= index_reg + 5'd1;
             if (index_reg[3:0] == round_m_reg - 4'd1) begin
               state_reg <= StateShareInit;
             end
           end else begin
             if (slot_score > best_score) begin
-              best_part_reg <= slot_part_reg;
+              best_part_reg <= slot_part_reg[2:0];
             end
-            slot_part_reg <= slot_part_reg + 3'd1;
+            slot_part_reg <= slot_part_reg + 4'd1;
           end
         end
 
@@ -569,9 +570,9 @@ module bll_pctl_plan (
           if (share_issue) begin
             state_reg <= StateShareStep;
           end else if (last_tenant) begin
-            state_reg <= StateWait;
+            state_reg  <= StateWait;
             resume_reg <= StateShareApply;
-            wait_reg <= 2'd2;
+            wait_reg   <= 2'd2;
           end else begin
             tenant_reg <= tenant_reg + 3'd1;
           end
@@ -580,9 +581,9 @@ module bll_pctl_plan (
           index_reg <= index_reg + 5'd1;
           if (index_reg == share_limit) begin
             if (last_tenant) begin
-              state_reg <= StateWait;
+              state_reg  <= StateWait;
               resume_reg <= StateShareApply;
-              wait_reg <= 2'd2;
+              wait_reg   <= 2'd2;
             end else begin
               tenant_reg <= tenant_reg + 3'd1;
               state_reg  <= StateShareTenant;
@@ -669,7 +670,7 @@ module bll_pctl_plan (
       share_read_tag_reg   <= share_issue;
       share_gain_valid_reg <= share_read_tag_reg && !share_base_tag_reg;
     end
-    share_base_tag_reg <= (state_reg == StateShareTenant);
+    share_base_tag_reg  <= (state_reg == StateShareTenant);
     share_read_step_reg <= (state_reg == StateShareTenant) ? 5'd0 : index_reg;
     if (share_read_tag_reg && share_base_tag_reg) begin
       share_base_reg <= curve_rdata;
@@ -697,12 +698,14 @@ module bll_pctl_plan (
       end
     end
   endgenerate
-  assign supplier = supplier_reg;
+  assign supplier  = supplier_reg;
   assign thrashing = thrash_reg;
-  assign expanded = expanded_reg;
-  assign round_m = round_m_reg;
-  assign round_n = round_n_reg;
+  assign expanded  = expanded_reg;
+  assign round_m   = round_m_reg;
+  assign round_n   = round_n_reg;
 
-  wire unused_signals = &{1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4]};
+  wire unused_signals = &{
+    1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4], candidates_reg[3]
+  };
 
 endmodule

@@ -8,7 +8,7 @@ partitions capacity, miss buffers and memory bandwidth among 32 partition IDs
 
 | variant | capacity | slices | AXI data | PARTIDs | partition controller |
 |---|---|---|---|---|---|
-| srv | 16 MiB | 8 x 2 MiB | 256 bits | 32 | yes (not built yet) |
+| srv | 16 MiB | 8 x 2 MiB | 256 bits | 32 | yes |
 | edge | 4 MiB | 4 x 1 MiB | 128 bits | 16 | no |
 
 Both are 16-way with 64-byte lines and run on one clock near 384 MHz.
@@ -73,11 +73,17 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
 - The utility monitors in every slice, tested at unit level
-  (`make test TESTS=test_bll_umon`). At the top level they take no snapshot
-  until the register block sends the epoch pulse.
-- Not built yet: the occupancy ring, partition controller, stash,
-  maintenance and token-bucket regulators. Quota flags come from each slice's
-  own count. See the known issues.
+  (`make test TESTS=test_bll_umon`) and at the top level against the
+  shadow-tag model (`make test TESTS=test_monitors`).
+- The partition controller in srv: all seven decision steps on one
+  sequential divider, its registers, and updates of the chosen round through
+  the shadow registers and COMMIT. It is tested at unit level on 40
+  generated mixes against the bit-exact model and the reference search
+  (`make test VARIANT=srv TESTS=test_pctl_mixes`), and at the top level on
+  live monitor data (`make test VARIANT=srv TESTS=test_partition_control`).
+- Not built yet: the occupancy ring, stash, maintenance and token-bucket
+  regulators. Quota flags come from each slice's own count. See the known
+  issues.
 
 ## Measured results
 
@@ -95,6 +101,7 @@ Seed 1, both variants unless noted.
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `make test VARIANT=srv TESTS=test_mix_decisions` |
+| Controller decision time, worked example and eight thrashing tenants | at most 20,000 cycles | 5,692 and 8,291 | no controller | `make test VARIANT=srv TESTS=test_pctl_directed` |
 | Protocol models | no error | no error | | `make model` |
 | Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
 
