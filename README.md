@@ -73,14 +73,14 @@ bash .ci/run                      # what CI runs: lint, test, elab for both vari
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
 - The utility monitors in every slice, tested at unit level
-  (`make test TESTS=test_bll_umon`) and at the top level against the
-  shadow-tag model (`make test TESTS=test_monitors`).
+  (`make test TESTS=test_bll_umon`). The top-level comparison with the
+  shadow-tag model (`make test TESTS=test_monitors`) does not pass yet.
 - The partition controller in srv: all seven decision steps on one
   sequential divider, its registers, and updates of the chosen round through
   the shadow registers and COMMIT. It is tested at unit level on 40
   generated mixes against the bit-exact model and the reference search
-  (`make test VARIANT=srv TESTS=test_pctl_mixes`), and at the top level on
-  live monitor data (`make test VARIANT=srv TESTS=test_partition_control`).
+  (`make test VARIANT=srv TESTS=test_pctl_mixes`). The top-level test on
+  live monitor data (`TESTS=test_partition_control`) has not run yet.
 - Not built yet: the occupancy ring, stash, maintenance and token-bucket
   regulators. Quota flags come from each slice's own count. See the known
   issues.
