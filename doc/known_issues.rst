@@ -114,20 +114,21 @@ Failing tests
      - The missed isolation target above.
    * - ``test_mix_quality``
      - The missed controller quality target above.
-   * - ``test_monitor_curves``, ``test_tenant_setup``
-     - Run in edge on the register block that did not yet send the epoch
-       pulse to the slices. Every monitor snapshot read 0, where the
-       shadow-tag model counts the sampled accesses (for example slice 0,
-       monitor 3, epoch 0: 22 hits at position 0, 14 at 1 and 37 misses in
-       the model). The COMMIT, PENDING, APPLIED and ``PART_ACTIVE`` checks of
-       the set-up passed. Neither has run on the merged controller and
-       monitor RTL, nor in srv.
-   * - ``test_epoch_apply_wait``, ``test_partition_control``,
-       ``test_controller_registers``
+   * - ``test_monitor_curves``, ``test_tenant_setup``,
+       ``test_partition_control``
+     - In edge every monitor snapshot reads 0 over APB, where the shadow-tag
+       model counts the sampled accesses (for example slice 0, monitor 3,
+       epoch 0 of ``test_monitor_curves``: 22 hits at position 0, 14 at 1 and
+       37 misses in the model). The first run was on the register block
+       without the epoch pulse to the slices, and ``test_partition_control``
+       failed the same way in a build made after the controller merge. The
+       COMMIT, PENDING, APPLIED and ``PART_ACTIVE`` checks of the set-up
+       passed. None of them has run in srv.
+   * - ``test_epoch_apply_wait``, and ``test_controller_registers`` in srv
      - Not yet run to completion. The srv top-level build ran past the
        runner's 40-minute build limit on the shared machine. The first form
        of ``test_epoch_apply_wait`` let the APB master poll every cycle and
-       ran out of time in edge, and the current form has not finished a run.
+       ran out of time in edge. ``test_controller_registers`` passes in edge.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
