@@ -124,11 +124,10 @@ Failing tests
        failed the same way in a build made after the controller merge. The
        COMMIT, PENDING, APPLIED and ``PART_ACTIVE`` checks of the set-up
        passed. None of them has run in srv.
-   * - ``test_epoch_apply_wait``, and ``test_controller_registers`` in srv
-     - Not yet run to completion. The srv top-level build ran past the
-       runner's 40-minute build limit on the shared machine. The first form
-       of ``test_epoch_apply_wait`` let the APB master poll every cycle and
-       ran out of time in edge. ``test_controller_registers`` passes in edge.
+   * - ``test_epoch_apply_wait`` and ``test_controller_registers`` in srv
+     - Not yet run. The srv top-level build ran past the runner's 40-minute
+       build limit on the shared machine. Both pass in edge, where the
+       2^20-cycle epoch took 383 s of a loaded machine.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
