@@ -13,6 +13,27 @@ Features not built
 
    * - Item
      - Reason
+   * - The occupancy ring in ``bll_occring``. Quota flags come from the
+       slice's local count scaled by ``NUM_SLICES``.
+     - The ring follows the first complete slice in the build order. Until
+       then the guarantee invariant holds per slice only, and a PARTID whose
+       lines are spread unevenly can lose lines below its whole-cache
+       guarantee.
+   * - Monitor snapshots at the top level. ``bll_regs`` does not yet send
+       ``cfg_epoch`` or forward snapshot reads to the slices, so ``bll_top``
+       ties ``cfg_epoch`` low. The monitors sample and count, but take no
+       snapshot, and the snapshot offsets read 0 over APB.
+     - The register block is being changed together with the controller.
+       It needs an output ``cfg_epoch`` registered from the boundary cycle
+       like the apply pulse, and the snapshot offsets added to the slice
+       reads it forwards. The monitors are verified at unit level only
+       (``make test TESTS=test_bll_umon``).
+   * - The monitor read-out at the top of srv. ``bll_top`` feeds the
+       controller 0 for every slice's answer, so decisions run on empty
+       curves.
+     - The slices get their ``bll_umon`` from the monitor work, which then
+       drives ``umon_rd_data``. ``bll_pctl`` itself is built and runs on
+       injected curves at unit level.
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
@@ -61,6 +82,22 @@ are from seed 1.
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
+   * - Controller quality: the fair speedup reaches 95% of the reference
+       search on 35 of the 40 mixes, against all 40 required. The misses are
+       mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
+       (0.948), the worst ratio is 0.836 and the median 0.980
+       (``make test VARIANT=srv TESTS=test_mix_quality``). QoS is met on all
+       40 mixes, and decisions take at most 12,332 cycles (median 8,208).
+     - The RTL matches the model bit for bit on every mix
+       (``TESTS=test_mix_decisions``), so the specified algorithm misses, not
+       the design. In mix05 and mix15 the thrashing test drops sensitive
+       tenants whose shrink capacity is 0. Its loss term counts their full
+       slowdown once for every other partition, and the set ends with one
+       tenant or none. Keeping all four as thrashing tenants would give 1.254
+       in mix05, which is the search's best. In mix06, mix12 and mix22 the
+       best schedule holds one allocation that step 5 does not build for a
+       few epochs of a round and shares in the rest. In mix06 it is
+       (0, 3, 3, 0, 10) for 3 epochs of 7.
 
 Failing tests
 -------------
@@ -107,6 +144,22 @@ Failing tests
        PARTID on one slice is its local count, so that ceiling is above the
        occupancy, nothing is cut, and the occupancy grows from 269 to 487
        within the new ceiling of 538.
+   * - ``test_mix_quality``
+     - The missed controller quality target above.
+   * - ``test_monitor_curves``, ``test_tenant_setup``,
+       ``test_partition_control``
+     - In edge every monitor snapshot reads 0 over APB, where the shadow-tag
+       model counts the sampled accesses (for example slice 0, monitor 3,
+       epoch 0 of ``test_monitor_curves``: 22 hits at position 0, 14 at 1 and
+       37 misses in the model). The first run was on the register block
+       without the epoch pulse to the slices, and ``test_partition_control``
+       failed the same way in a build made after the controller merge. The
+       COMMIT, PENDING, APPLIED and ``PART_ACTIVE`` checks of the set-up
+       passed. None of them has run in srv.
+   * - ``test_epoch_apply_wait`` and ``test_controller_registers`` in srv
+     - Not yet run. The srv top-level build ran past the runner's 40-minute
+       build limit on the shared machine. Both pass in edge, where the
+       2^20-cycle epoch took 383 s of a loaded machine.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -122,6 +175,17 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The guarantee invariant is not checked while the controller's
+       schedule runs (``test_partition_control``). Read data is checked
+       throughout, and occupancy against the tag arrays at the end.
+     - The exact slice model stops following the slices once the controller
+       sets ceilings it cannot predict in time, and sampled occupancy cannot
+       tell a line taken by another tenant from one the tenant replaced
+       itself.
+   * - Monitor drops are not modelled at the top level. The top-level tests
+       bind each PARTID to one monitor, where the specification rules drops
+       out.
+     - Drops depend on queue timing. The monitor unit tests cover them.
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance is not built.

@@ -9,6 +9,7 @@ from dataclasses import dataclass, field
 
 from . import axi
 from .scoreboard import OrderingScoreboard
+from .umon_model import MonitorModel
 from .variant import LINE_BYTES, WAYS
 
 
@@ -459,6 +460,7 @@ class LlcModel:
         self.config = ConfigModel(variant, regs)
         self.exact = []
         self.exact.extend(ExactSlice(variant, self.config, i, self.exact) for i in range(variant.num_slices))
+        self.monitors = MonitorModel(variant)
         self.read_error_lines = {}
         self.write_error_lines = {}
         self.partid_errors = 0
@@ -513,6 +515,7 @@ class LlcModel:
         if self.protocol_error(txn):
             return
         self.ownership.access(txn.addr, partid, allocating=True, writes=False)
+        self.monitors.access(txn.port, txn.addr, partid)
         exact = self.exact[txn.port]
         exact.touched = True
         if concurrent:
@@ -526,6 +529,7 @@ class LlcModel:
         if self.protocol_error(txn):
             return
         self.ownership.access(txn.addr, partid, allocating=txn.full_line(), writes=bool(txn.data))
+        self.monitors.access(txn.port, txn.addr, partid)
         exact = self.exact[txn.port]
         exact.touched = True
         if concurrent:
@@ -546,6 +550,7 @@ class LlcModel:
         self.exact.extend(ExactSlice(self.variant, self.config, i, self.exact)
                           for i in range(self.variant.num_slices))
         self.tracker = OccupancyTracker(self.variant, self.ownership, self.config)
+        self.monitors = MonitorModel(self.variant)
         self.read_error_lines = {}
         self.write_error_lines = {}
 

@@ -19,6 +19,9 @@ BUILDS = [
             "test_quotas",
             "test_reservations",
             "test_regulation",
+            "test_tenant_setup",
+            "test_monitors",
+            "test_controller",
         ],
     },
 ]

@@ -77,7 +77,7 @@ async def identity_and_reset_values(bench):
         value = await bench.apb.read(r.umon_bind(monitor))
         bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
 
-    # reserved in this release: controller (srv), maintenance and scrubber read 0, ignore writes
+    # reserved in this release: maintenance and scrubber read 0, ignore writes
     reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
                 "MAINT_STATUS", "SCRUB_INTERVAL"]
     if v.has_pctl:
