@@ -146,15 +146,9 @@ Verification and implementation not done
      - The directed tests cover the worked example, eight thrashing tenants,
        short and aborted decisions, a rejected COMMIT and the position-by-
        position updates. The register-block side (grant, owned words, the
-       controller's COMMIT) is the subject of ``test_controller_updates`` in
-       the top-level register tests, which has not been run in srv yet (see
-       below).
-   * - With the monitors merged, the srv top-level register tests
-       (``make test VARIANT=srv TESTS=test_registers``, including
-       ``test_controller_updates``) have not been run to completion. In edge
-       they pass, as do ``make lint`` and ``make elab`` in both variants.
-     - The srv top-level build takes longer than the time left for this
-       landing on a shared machine.
+       controller's COMMIT) is covered at the top by
+       ``test_controller_updates`` (``make test VARIANT=srv
+       TESTS=test_registers``), on empty curves only.
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
