@@ -251,7 +251,119 @@ async def test_first_cycle_after_reset(dut):
 
 
 # R9
-async def isolation_stream(bench):
+PROBE_PHASE = Path("bll_probe.phase")
+PROBE_TRACE = Path("bll_probe.trace")
+STEPS = (
+    ("AR accept to issue", "ar_issue"),
+    ("issue to T0 grant", "issue_grant"),
+    ("  of which set interlock", "wait_set"),
+    ("  of which arbitration", "wait_arb"),
+    ("  of which bank credit", "wait_bank"),
+    ("T1 to T4", "pipe"),
+    ("T4 to first data beat", "data"),
+    ("ROB wait", "rob"),
+    ("R-channel wait", "r_wait"),
+    ("AR accept to last R beat", "total"),
+)
+
+
+async def set_probe_phase(bench, phase):
+    PROBE_PHASE.write_text("%d\n" % phase)
+    await bench.cycles(160)
+
+
+def probe_records(partid):
+    """Per-read step times of one PARTID in slice 0, from the bound probe's trace,
+    grouped by the phase in which the read's AR handshake was traced."""
+    accepted = []
+    handshakes = []
+    open_reads = {}
+    done = []
+    for line in PROBE_TRACE.read_text().splitlines():
+        fields = line.split()
+        phase, cycle, kind = int(fields[0]), int(fields[1]), fields[2]
+        args = [int(value) if value.isdigit() else value for value in fields[3:]]
+        if kind == "A":
+            handshakes.append((phase, cycle, args[1]))
+            continue
+        if kind == "K":
+            # the AR skid is in order, so the n-th accept is the n-th handshake
+            accepted.append(args[0])
+            ar_phase, ar_cycle, ar_partid = handshakes[len(accepted) - 1]
+            if ar_partid == partid:
+                open_reads[args[0]] = dict(phase=ar_phase, ar=ar_cycle, events=[])
+            else:
+                open_reads.pop(args[0], None)
+            continue
+        read = open_reads.get(args[0])
+        if read is None:
+            continue
+        read["events"].append((cycle, kind, args[1:]))
+        if kind == "R" and args[1] == 1:
+            done.append(read)
+            del open_reads[args[0]]
+    return done
+
+
+def read_steps(read):
+    first = {}
+    last = {}
+    waits = {"set": 0, "arb": 0, "bank": 0}
+    for cycle, kind, args in read["events"]:
+        first.setdefault(kind, cycle)
+        last[kind] = cycle
+        if kind == "W":
+            waits[args[0]] += 1
+    if not all(kind in first for kind in "IGTFR"):
+        return None
+    hit = "D" in first
+    arrival = first["B"] if hit else first.get("Q", first["F"])
+    steps = {
+        "hit": hit,
+        "ar_issue": first["I"] - read["ar"],
+        "issue_grant": last["G"] - last["I"],
+        "wait_set": waits["set"],
+        "wait_arb": waits["arb"],
+        "wait_bank": waits["bank"],
+        "pipe": min(c for c, k, _ in read["events"] if k == "T" and c > last["G"]) - last["G"],
+        "data": arrival - first["D"] if hit else None,
+        "rob": max(0, first["F"] - arrival),
+        "r_wait": first["R"] - first["F"],
+        "total": last["R"] - read["ar"],
+        "passes": sum(1 for _, k, _ in read["events"] if k == "G"),
+    }
+    return steps
+
+
+def mean_p95(values):
+    values = sorted(v for v in values if v is not None)
+    if not values:
+        return 0.0, 0
+    return sum(values) / len(values), values[min(len(values) - 1, (95 * len(values) + 99) // 100 - 1)]
+
+
+def breakdown(bench, partid, phases):
+    records = probe_records(partid)
+    table = {}
+    for name, phase in phases.items():
+        steps = [s for s in (read_steps(r) for r in records if r["phase"] == phase) if s]
+        hits = [s for s in steps if s["hit"]]
+        bench.expect(len(hits) >= 100, f"probe traced {len(hits)} {name} hits of PARTID {partid}")
+        table[name] = (len(steps), len(hits), {key: mean_p95(s[key] for s in hits) for _, key in STEPS},
+                       mean_p95(s["total"] for s in steps),
+                       sum(s["passes"] for s in steps) / max(1, len(steps)))
+    names = list(phases)
+    report(bench, "isolation breakdown, slice 0 hits of PARTID %d (mean / p95 cycles): %s" %
+           (partid, ", ".join("%s %d reads %d hits, %.2f passes a read" % (n, table[n][0], table[n][1], table[n][4])
+                              for n in names)))
+    for label, key in STEPS:
+        report(bench, "  %-26s " % label + "   ".join(
+            "%s %5.1f / %3d" % (n, table[n][2][key][0], table[n][2][key][1]) for n in names))
+    report(bench, "  %-26s " % "all reads, AR to last R" + "   ".join(
+        "%s %5.1f / %3d" % (n, table[n][3][0], table[n][3][1]) for n in names))
+
+
+async def isolation(bench, aggressor_sets):
     port = bench.ports[0]
     victim, aggressor = 1, 2
     await set_config(bench, p1=dict(guarantee=2 * 1024 * 1024 // 64))
@@ -265,6 +377,7 @@ async def isolation_stream(bench):
         for event in events:
             await event.wait()
     await bench.wait_quiet()
+    PROBE_TRACE.unlink(missing_ok=True)
 
     async def victim_run(count):
         hits = await bench.apb.counter(0, victim, "READ_HIT")
@@ -285,9 +398,10 @@ async def isolation_stream(bench):
         misses = await bench.apb.counter(0, victim, "READ_MISS") - misses
         return hits / max(1, hits + misses), latency
 
+    await set_probe_phase(bench, 1)
     solo_rate, solo_latency = await victim_run(400)
 
-    # streaming aggressor at full miss bandwidth into the same sets
+    # streaming aggressor at full miss bandwidth
     stop = []
     aggressor_misses = await bench.apb.counter(0, aggressor, "READ_MISS")
     aggressor_nacks = await bench.apb.counter(0, aggressor, "NACK")
@@ -297,31 +411,52 @@ async def isolation_stream(bench):
         while not stop:
             events = []
             for _ in range(4):
-                events.append(port.start_read(bench.address(0, sets[tag % len(sets)], tag), 16,
+                events.append(port.start_read(bench.address(0, aggressor_sets[tag % len(aggressor_sets)], tag), 16,
                                               arid=worker_id, partid=aggressor))
                 tag += 1
             for event in events:
                 await event.wait()
 
+    await set_probe_phase(bench, 2)
     streams = [cocotb.start_soon(stream(k)) for k in range(24)]
     await bench.cycles(400)
+    await set_probe_phase(bench, 3)
     mixed_rate, mixed_latency = await victim_run(400)
+    PROBE_PHASE.write_text("0\n")
     stop.append(True)
     for task in streams:
         await task
     misses = await bench.apb.counter(0, aggressor, "READ_MISS") - aggressor_misses
     nacks = await bench.apb.counter(0, aggressor, "NACK") - aggressor_nacks
-    report(bench, f"isolation: hit rate {100 * solo_rate:.1f}% solo, {100 * mixed_rate:.1f}% with the "
-                  f"aggressor (within 2 points); mean read latency {solo_latency:.1f} solo, "
-                  f"{mixed_latency:.1f} with the aggressor (within 15%); aggressor NACKs per miss "
-                  f"{nacks / max(1, misses):.2f}")
+    where = "the same sets" if aggressor_sets == sets else "other sets"
+    report(bench, f"isolation, aggressor in {where}: hit rate {100 * solo_rate:.1f}% solo, "
+                  f"{100 * mixed_rate:.1f}% with the aggressor (within 2 points); mean read latency "
+                  f"{solo_latency:.1f} solo, {mixed_latency:.1f} with the aggressor (within 15%); "
+                  f"aggressor NACKs per miss {nacks / max(1, misses):.2f}")
+    await bench.cycles(200)
+    bench.expect(PROBE_TRACE.exists(), "the probe wrote no trace")
+    if PROBE_TRACE.exists():
+        breakdown(bench, victim, {"solo": 1, "mixed": 3})
     bench.expect(abs(solo_rate - mixed_rate) <= 0.02, "hit rate moved by more than 2 points")
     bench.expect(mixed_latency <= 1.15 * solo_latency, "mean read latency grew by more than 15%")
+
+
+async def isolation_stream(bench):
+    await isolation(bench, list(range(800, 816)))
+
+
+async def isolation_other_sets(bench):
+    await isolation(bench, list(range(900, 916)))
 
 
 @cocotb.test()
 async def test_isolation_stream(dut):
     await run(dut, isolation_stream, budget=60000)
+
+
+@cocotb.test()
+async def test_isolation_other_sets(dut):
+    await run(dut, isolation_other_sets, budget=60000)
 
 
 # R10

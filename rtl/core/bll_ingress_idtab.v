@@ -16,10 +16,6 @@ module bll_ingress_idtab #(
     output wire                     free_any,
     output wire [`BLL_IDSLOT_W-1:0] free_slot,
 
-    // lookup of the ID at the port
-    input  wire [`BLL_AXI_ID_W-1:0] port_id,
-    output wire                     port_hit,
-
     // one request enters and one leaves per cycle
     input wire                     alloc_valid,
     input wire [`BLL_IDSLOT_W-1:0] alloc_slot,
@@ -27,7 +23,6 @@ module bll_ingress_idtab #(
     input wire                     release_valid,
     input wire [`BLL_IDSLOT_W-1:0] release_slot,
 
-    output wire [                              5:0] used_count,
     output wire [`BLL_NUM_IDSLOT*`BLL_AXI_ID_W-1:0] slot_id
 );
 
@@ -41,11 +36,8 @@ module bll_ingress_idtab #(
   reg     [     IdW-1:0] id_reg      [0:NumSlots-1];
   reg     [ COUNT_W-1:0] count_reg   [0:NumSlots-1];
   reg     [ COUNT_W-1:0] count_next  [0:NumSlots-1];
-  reg     [         5:0] used_reg;
-  reg     [         5:0] used_next;
 
   reg     [NumSlots-1:0] match;
-  reg     [NumSlots-1:0] port_match;
   reg     [   SlotW-1:0] match_index;
   reg     [   SlotW-1:0] free_index;
   reg                    free_found;
@@ -56,13 +48,11 @@ module bll_ingress_idtab #(
   // ID match and first free slot
   always @(*) begin
     match = {NumSlots{1'b0}};
-    port_match = {NumSlots{1'b0}};
     match_index = {SlotW{1'b0}};
     free_index = {SlotW{1'b0}};
     free_found = 1'b0;
     for (slot = 0; slot < NumSlots; slot = slot + 1) begin
       match[slot] = valid_reg[slot] && (id_reg[slot] == lookup_id);
-      port_match[slot] = valid_reg[slot] && (id_reg[slot] == port_id);
       if (match[slot]) begin
         match_index = match_index | slot[SlotW-1:0];
       end
@@ -76,7 +66,6 @@ module bll_ingress_idtab #(
   end
 
   assign lookup_hit  = |match;
-  assign port_hit    = |port_match;
   assign lookup_slot = match_index;
   assign free_any    = free_found;
   assign free_slot   = free_index;
@@ -109,27 +98,11 @@ module bll_ingress_idtab #(
     end
   end
 
-  // Slots in use
-  always @(*) begin
-    used_next = used_reg;
-    if (alloc_valid && !valid_reg[alloc_slot]) begin
-      used_next = used_next + 6'd1;
-    end
-    if (release_valid && !(alloc_valid && (alloc_slot == release_slot)) &&
-        (count_reg[release_slot] == CountOne)) begin
-      used_next = used_next - 6'd1;
-    end
-  end
-
-  assign used_count = used_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {NumSlots{1'b0}};
-      used_reg  <= 6'd0;
     end else begin
       valid_reg <= valid_next;
-      used_reg  <= used_next;
     end
   end
 

@@ -84,7 +84,6 @@ module bll_ingress_read #(
   localparam integer RW = RobW + 1 + 2 + IdW + DATA_W;
   localparam integer StallLimit = 15;
   localparam [RobW:0] RobLimit = NumRob[RobW:0];
-  localparam [6:0] SlotLimit = NumSlots[6:0];
   localparam [1:0] RespOkay = 2'b00;
   localparam [1:0] RespSlverr = 2'b10;
   localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
@@ -100,6 +99,7 @@ module bll_ingress_read #(
   wire ar_burst_error;
   wire ar_room;
   wire ar_push_valid = s_axi_arvalid && init_done && ar_room;
+  wire ar_take;
   wire ar_skid_ready;
   wire [ArW-1:0] ar_skid_in;
   wire ar_head_valid;
@@ -149,7 +149,8 @@ module bll_ingress_read #(
   );
 
   assign s_axi_arready = ar_skid_ready && init_done && ar_room;
-  assign partid_error  = s_axi_arvalid && s_axi_arready && ar_partid_bad;
+  assign ar_take = ar_push_valid && ar_skid_ready;
+  assign partid_error = s_axi_arvalid && s_axi_arready && ar_partid_bad;
 
   wire [        IdW-1:0] head_id = ar_head[ArW-1-:IdW];
   wire [      LineW-1:0] head_line = ar_head[ArW-IdW-1-:LineW];
@@ -167,18 +168,18 @@ module bll_ingress_read #(
   reg  [     NumRob-1:0] has_next_reg;
   reg  [     NumRob-1:0] burst_error_reg;
   reg  [     NumRob-1:0] data_error_reg;
-  reg  [      BEATS-1:0] present_reg                                 [     0:NumRob-1];
-  reg  [      SlotW-1:0] slot_reg                                    [     0:NumRob-1];
-  reg  [   PARTID_W-1:0] partid_reg                                  [     0:NumRob-1];
-  reg  [    OffsetW-1:0] offset_reg                                  [     0:NumRob-1];
-  reg  [            7:0] len_reg                                     [     0:NumRob-1];
-  reg  [            2:0] size_reg                                    [     0:NumRob-1];
-  reg  [            1:0] burst_reg                                   [     0:NumRob-1];
-  reg  [       RobW-1:0] next_reg                                    [     0:NumRob-1];
+  reg  [      BEATS-1:0] present_reg                                 [  0:NumRob-1];
+  reg  [      SlotW-1:0] slot_reg                                    [  0:NumRob-1];
+  reg  [   PARTID_W-1:0] partid_reg                                  [  0:NumRob-1];
+  reg  [    OffsetW-1:0] offset_reg                                  [  0:NumRob-1];
+  reg  [            7:0] len_reg                                     [  0:NumRob-1];
+  reg  [            2:0] size_reg                                    [  0:NumRob-1];
+  reg  [            1:0] burst_reg                                   [  0:NumRob-1];
+  reg  [       RobW-1:0] next_reg                                    [  0:NumRob-1];
 
   // Slot lists and PARTID counts
-  reg  [       RobW-1:0] tail_reg                                    [   0:NumSlots-1];
-  reg  [         RobW:0] unsent_reg                                  [   0:NumSlots-1];
+  reg  [       RobW-1:0] tail_reg                                    [0:NumSlots-1];
+  reg  [         RobW:0] unsent_reg                                  [0:NumSlots-1];
   wire [NUM_PARTIDS-1:0] at_cap;
 
   // Free entry
@@ -197,8 +198,6 @@ module bll_ingress_read #(
 
   // ID slot
   wire                    lookup_hit;
-  wire [             5:0] used_count;
-  wire                    ar_id_known;
   wire [       SlotW-1:0] lookup_slot;
   wire                    slot_free_any;
   wire [       SlotW-1:0] slot_free;
@@ -208,7 +207,11 @@ module bll_ingress_read #(
   wire [       SlotW-1:0] release_slot = slot_reg[release_entry];
   wire [       SlotW-1:0] accept_slot = lookup_hit ? lookup_slot : slot_free;
 
-  assign ar_accept = ar_head_valid && free_found && (lookup_hit || slot_free_any);
+  // The PARTID cap and the ID slot are checked here rather than at the port,
+  // so that ARREADY depends on registered state only. A head that fails
+  // either check holds the reads behind it.
+  assign ar_accept = ar_head_valid && free_found && !at_cap[head_partid] &&
+      (lookup_hit || slot_free_any);
 
   bll_ingress_idtab #(
       .COUNT_W(RobW + 1)
@@ -220,14 +223,11 @@ module bll_ingress_read #(
       .lookup_slot  (lookup_slot),
       .free_any     (slot_free_any),
       .free_slot    (slot_free),
-      .port_id      (s_axi_arid),
-      .port_hit     (ar_id_known),
       .alloc_valid  (ar_accept),
       .alloc_slot   (accept_slot),
       .alloc_id     (head_id),
       .release_valid(release_fire),
       .release_slot (release_slot),
-      .used_count   (used_count),
       .slot_id      (slot_id)
   );
 
@@ -677,28 +677,18 @@ module bll_ingress_read #(
     end
   end
 
-  // Limits are checked at the port. A read counts from its AR handshake, so
-  // the two reads a skid can hold are included, and a read whose PARTID is at
-  // its cap sees ARREADY low.
-  wire ar_take = ar_push_valid && ar_skid_ready;
+  // Reads held from the AR handshake, skid included
   reg [RobW:0] held_reg;
-  reg [1:0] waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg <= {(RobW + 1) {1'b0}};
-      waiting_reg <= 2'd0;
     end else begin
       held_reg <= held_reg + {{RobW{1'b0}}, ar_take} - {{RobW{1'b0}}, release_fire};
-      waiting_reg <= waiting_reg + {1'b0, ar_take} - {1'b0, ar_accept};
     end
   end
 
-  wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
-  // An ID that already holds a slot needs no new one. If its slot frees
-  // before the request reaches the head, the head waits for a free slot.
-  assign ar_room = !at_cap[ar_partid_in] && (held_reg != RobLimit) &&
-      ((slots_claimed < SlotLimit) || ar_id_known);
+  assign ar_room = (held_reg != RobLimit);
 
   bll_ingress_cap #(
       .PARTID_W(PARTID_W),
@@ -707,8 +697,8 @@ module bll_ingress_read #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cap           (cfg_read_cap),
-      .take          (ar_take),
-      .take_partid   (ar_partid_in),
+      .take          (ar_accept),
+      .take_partid   (head_partid),
       .release_valid (release_fire),
       .release_partid(release_partid),
       .at_cap        (at_cap)

@@ -86,7 +86,6 @@ module bll_ingress_write #(
   localparam [1:0] RespOkay = 2'b00;
   localparam [1:0] RespSlverr = 2'b10;
   localparam [WbufW:0] WbufLimit = NumWbuf[WbufW:0];
-  localparam [6:0] SlotLimit = NumSlots[6:0];
   localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
 
   integer entry;
@@ -168,12 +167,12 @@ module bll_ingress_write #(
   reg  [    NumWbuf-1:0] failed_reg;
   reg  [    NumWbuf-1:0] b_taken_reg;
   reg  [    NumWbuf-1:0] stash_reg;
-  reg  [      SlotW-1:0] slot_reg                                    [    0:NumWbuf-1];
-  reg  [   PARTID_W-1:0] partid_reg                                  [    0:NumWbuf-1];
-  reg  [      LineW-1:0] line_reg                                    [    0:NumWbuf-1];
-  reg  [  LineBytes-1:0] mask_reg                                    [    0:NumWbuf-1];
-  reg  [      WbufW-1:0] next_reg                                    [    0:NumWbuf-1];
-  reg  [      WbufW-1:0] tail_reg                                    [   0:NumSlots-1];
+  reg  [      SlotW-1:0] slot_reg                                    [ 0:NumWbuf-1];
+  reg  [   PARTID_W-1:0] partid_reg                                  [ 0:NumWbuf-1];
+  reg  [      LineW-1:0] line_reg                                    [ 0:NumWbuf-1];
+  reg  [  LineBytes-1:0] mask_reg                                    [ 0:NumWbuf-1];
+  reg  [      WbufW-1:0] next_reg                                    [ 0:NumWbuf-1];
+  reg  [      WbufW-1:0] tail_reg                                    [0:NumSlots-1];
   wire [NUM_PARTIDS-1:0] at_cap;
 
   // Free entry
@@ -192,8 +191,6 @@ module bll_ingress_write #(
 
   // ID slot
   wire lookup_hit;
-  wire [5:0] used_count;
-  wire aw_id_known;
   wire [SlotW-1:0] lookup_slot;
   wire slot_free_any;
   wire [SlotW-1:0] slot_free;
@@ -204,7 +201,10 @@ module bll_ingress_write #(
   wire [SlotW-1:0] accept_slot = lookup_hit ? lookup_slot : slot_free;
   wire queue_ready;
 
-  assign aw_accept = aw_head_valid && free_found && queue_ready && (lookup_hit || slot_free_any);
+  // The PARTID cap and the ID slot are checked at the skid head, as on the
+  // read side, so that AWREADY depends on registered state only.
+  assign aw_accept = aw_head_valid && free_found && queue_ready && !at_cap[head_partid] &&
+      (lookup_hit || slot_free_any);
 
   bll_ingress_idtab #(
       .COUNT_W(WbufW + 1)
@@ -216,14 +216,11 @@ module bll_ingress_write #(
       .lookup_slot  (lookup_slot),
       .free_any     (slot_free_any),
       .free_slot    (slot_free),
-      .port_id      (s_axi_awid),
-      .port_hit     (aw_id_known),
       .alloc_valid  (aw_accept),
       .alloc_slot   (accept_slot),
       .alloc_id     (head_id),
       .release_valid(release_fire),
       .release_slot (release_slot),
-      .used_count   (used_count),
       .slot_id      (slot_id)
   );
 
@@ -494,25 +491,18 @@ module bll_ingress_write #(
     end
   end
 
-  // Limits are checked at the port, counting writes from their AW handshake
+  // Writes held from the AW handshake, skid included
   reg [WbufW:0] held_reg;
-  reg [1:0] waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg <= {(WbufW + 1) {1'b0}};
-      waiting_reg <= 2'd0;
     end else begin
       held_reg <= held_reg + {{WbufW{1'b0}}, aw_take} - {{WbufW{1'b0}}, release_fire};
-      waiting_reg <= waiting_reg + {1'b0, aw_take} - {1'b0, aw_accept};
     end
   end
 
-  wire [6:0] slots_claimed = {1'b0, used_count} + {5'd0, waiting_reg};
-  // An ID that already holds a slot needs no new one. If its slot frees
-  // before the request reaches the head, the head waits for a free slot.
-  assign aw_room = !at_cap[aw_partid_in] && (held_reg != WbufLimit) &&
-      ((slots_claimed < SlotLimit) || aw_id_known);
+  assign aw_room = (held_reg != WbufLimit);
 
   // Write-buffer entries per PARTID
   wire [PARTID_W-1:0] release_partid = partid_reg[release_entry];
@@ -524,8 +514,8 @@ module bll_ingress_write #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cap           (cfg_write_cap),
-      .take          (aw_take),
-      .take_partid   (aw_partid_in),
+      .take          (aw_accept),
+      .take_partid   (head_partid),
       .release_valid (release_fire),
       .release_partid(release_partid),
       .at_cap        (at_cap)

@@ -12,6 +12,9 @@ OKAY, SLVERR = 0, 2
 ACCEPT, ACCEPT_LATE, NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER, RETRY = range(8)
 NACK_CODES = (NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER)
 LINE_BYTES = 64
+# A request whose PARTID is at its limit may still be taken into the address
+# queue, which holds two, and waits there.
+ADDRESS_QUEUE = 2
 CLOCK_NS = 10
 
 
@@ -578,7 +581,7 @@ class Bench:
                 record["beats"] = burst_beats(burst["addr"], length, burst["size"], burst["burst"], self.bus_bytes)
             self.reads_pending.setdefault(burst["id"], deque()).append(record)
             self.read_out[burst["partid"]] += 1
-            if self.read_out[burst["partid"]] > self.read_cap[burst["partid"]]:
+            if self.read_out[burst["partid"]] > self.read_cap[burst["partid"]] + ADDRESS_QUEUE:
                 self.fail("PARTID %d holds %d reads over its cap" % (burst["partid"], self.read_out[burst["partid"]]))
             if burst["user"] & 0x1F >= self.num_partids:
                 self.partid_err_expected += 1
@@ -589,7 +592,7 @@ class Bench:
             self.aw_current = None
             self.writes_pending.setdefault(burst["id"], deque()).append(dict(burst, start=self.cycle))
             self.write_out[burst["partid"]] += 1
-            if self.write_out[burst["partid"]] > self.write_cap[burst["partid"]]:
+            if self.write_out[burst["partid"]] > self.write_cap[burst["partid"]] + ADDRESS_QUEUE:
                 self.fail("PARTID %d holds %d writes over its cap" % (burst["partid"], self.write_out[burst["partid"]]))
             if burst["user"] & 0x1F >= self.num_partids:
                 self.partid_err_expected += 1
