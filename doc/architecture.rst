@@ -418,9 +418,17 @@ Outstanding limits
 ROB and write-buffer entries are taken before lookup. Without a limit, a
 throttled tenant could fill the ROB with parked reads and block all other
 tenants at the port. The ingress therefore counts reads and writes per PARTID
-and holds AR or AW when the PARTID at the head is at its ``OUTSTANDING``
-limit. The interconnect keeps each PARTID within its limits, and in a
-correctly configured system the port is not held for another tenant.
+from the moment they leave the AR or AW skid buffer, and a skid head whose
+PARTID is at its ``OUTSTANDING`` limit, or whose ID finds no free ID slot,
+stays at the head. The interconnect keeps each PARTID within its limits, and
+in a correctly configured system the port is not held for another tenant.
+
+The checks sit at the skid head rather than at the port because ARREADY and
+AWREADY must not depend on the ID or user bits of the same cycle. The port
+sees READY from the skid's own registered state and the total held count, so
+the 32-entry PARTID lookup and the 32-slot ID compare are off the input to
+output path. The cost is that a PARTID at its limit can put two more requests
+into the skid, where they wait.
 
 Regulators (planned)
 ~~~~~~~~~~~~~~~~~~~~

@@ -504,15 +504,24 @@ like any other write.
 Limits and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A slice holds at most 128 reads and 32 writes at a time, with at most 32
-distinct ARIDs and 32 distinct AWIDs outstanding. A read is held from its AR
+A slice holds at most 128 reads and 32 writes at a time, and admits at most
+32 distinct ARIDs and 32 distinct AWIDs at a time. A read is held from its AR
 handshake to its last R handshake, and a write from its AW handshake to its B
 handshake. Error bursts count like any other.
 
+ARREADY and AWREADY depend only on the slice's registered state, never on
+the ID, address or user bits presented in the same cycle. Each direction has
+an address queue of two requests behind the handshake, and a request is
+admitted from the head of its queue.
+
 Each PARTID has its own limits per slice in ``PART_CFG.OUTSTANDING``: at most
-``READ`` reads and ``WRITE`` writes. A request that would take its PARTID over
-a limit is not accepted (ARREADY or AWREADY stays low) until that PARTID has
-dropped below it. Because this holds the port for all PARTIDs behind it, the
+``READ`` reads and ``WRITE`` writes admitted from the address queue and not yet
+answered. A request whose PARTID is at a limit, or whose ID would need a 33rd
+ID slot, waits at the head of the queue until the PARTID has dropped below the
+limit or a slot is free, and the requests behind it wait too. Once the queue
+is full, ARREADY or AWREADY is low. A PARTID can therefore hold up to two
+requests more than its limit, counted from the handshake, and they sit in the
+queue. Because a waiting head holds the port for all PARTIDs behind it, the
 interconnect must keep each PARTID within its limits. The reset values (128
 and 32) equal the slice totals and leave only the totals in force.
 

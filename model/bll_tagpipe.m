@@ -18,6 +18,11 @@ const
   FIX_BLOCKED_BIT: 1;
   FIX_FILL_CLOSE: 1;
   FIX_ECC_LOCK: 1;
+  FIX_RRPV_FORWARD: 1;
+
+  -- Reads wait only for older tag writers of the set and older requests of
+  -- the same line (1), or for everything in the set as before (0).
+  SHARED_READS: 1;
 
 type
   IdT: scalarset(NUM_IDS);
@@ -34,6 +39,7 @@ type
   QueueCountT: 0..QUEUE_DEPTH;
   StageT: 0..4;
   SmallCountT: 0..8;
+  RrpvT: 0..1;
 
   TargetSet: array [IdT] of array [SeqT] of boolean;
 
@@ -58,6 +64,7 @@ type
   end;
 
   TagView: array [WayT] of Tag;
+  RrpvRow: array [WayT] of RrpvT;
 
   StageKindT: enum { STAGE_EMPTY, STAGE_REQUEST, STAGE_FILL };
 
@@ -65,7 +72,10 @@ type
     kind: StageKindT;
     id: IdT;
     seq: SeqT;
+    op: OpT;
+    line: LineT;
     view: TagView;
+    rrpv: RrpvRow;
   end;
 
   QueueKindT: enum { QUEUE_TAG, QUEUE_REPL };
@@ -74,6 +84,7 @@ type
     kind: QueueKindT;
     way: WayT;
     tag: Tag;
+    row: RrpvRow;
   end;
 
   Cell: record
@@ -126,6 +137,7 @@ var
 
   stage: array [StageT] of Stage;
   tags: array [WayT] of Tag;
+  rrpv: RrpvRow;
   queue: array [QueueT] of QueueEntry;
   queue_count: QueueCountT;
   lock: EccLock;
@@ -148,11 +160,46 @@ var result: Tag;
 begin
   result := tags[w];
   for q: QueueT do
-    if q < queue_count & queue[q].way = w & queue[q].kind = QUEUE_TAG then
+    if q < queue_count & queue[q].kind = QUEUE_TAG & queue[q].way = w then
       result := queue[q].tag;
     endif;
   endfor;
   return result;
+end;
+
+-- Replacement row with queued writes applied, which is what the T1 queue
+-- bypass returns
+
+function ArchRrpv(): RrpvRow;
+var result: RrpvRow;
+begin
+  result := rrpv;
+  for q: QueueT do
+    if q < queue_count then
+      result := queue[q].row;
+    endif;
+  endfor;
+  return result;
+end;
+
+function SameRow(a: RrpvRow; b: RrpvRow): boolean;
+begin
+  return forall w: WayT do a[w] = b[w] endforall;
+end;
+
+function QueuedTagWrite(): boolean;
+begin
+  return exists q: QueueT do q < queue_count & queue[q].kind = QUEUE_TAG endexists;
+end;
+
+-- A read at T0 under SHARED_READS waits for fills and writes of the set and
+-- for any request of its own line in T1 to T4.
+function ReadBlocked(line: LineT): boolean;
+begin
+  return exists s: StageT do
+    s > 0 & (stage[s].kind = STAGE_FILL
+             | (stage[s].kind = STAGE_REQUEST & (stage[s].op != OP_READ | stage[s].line = line)))
+  endexists;
 end;
 
 function ArchValid(w: WayT): boolean;
@@ -348,6 +395,7 @@ begin
   for w: WayT do
     undefine tags[w];
     tags[w].valid := false;
+    rrpv[w] := 1;
     undefine cells[w];
   endfor;
   undefine queue;
@@ -372,22 +420,33 @@ end;
 
 -- Tag-write queue
 
-procedure QueueTag(w: WayT; tag: Tag);
+procedure QueueTag(w: WayT; tag: Tag; row: RrpvRow);
 begin
   assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
   queue[queue_count].kind := QUEUE_TAG;
   queue[queue_count].way := w;
   queue[queue_count].tag := tag;
+  queue[queue_count].row := row;
   queue_count := queue_count + 1;
 end;
 
-procedure QueueRepl(w: WayT);
+procedure QueueRepl(row: RrpvRow);
 begin
   assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
   queue[queue_count].kind := QUEUE_REPL;
-  queue[queue_count].way := w;
+  undefine queue[queue_count].way;
   undefine queue[queue_count].tag;
+  queue[queue_count].row := row;
   queue_count := queue_count + 1;
+end;
+
+-- Hits promote their way, installs insert at the far value
+procedure QueuePromote(row: RrpvRow; w: WayT);
+var next: RrpvRow;
+begin
+  next := row;
+  next[w] := 0;
+  QueueRepl(next);
 end;
 
 procedure QueueDrain();
@@ -395,6 +454,7 @@ begin
   if queue[0].kind = QUEUE_TAG then
     tags[queue[0].way] := queue[0].tag;
   endif;
+  rrpv := queue[0].row;
   for q: QueueT do
     if q + 1 < queue_count then
       queue[q] := queue[q + 1];
@@ -477,14 +537,17 @@ begin
   endif;
 end;
 
-procedure Install(w: WayT; line: LineT; owner: IdT; dirty: boolean; version: VerT);
+procedure Install(w: WayT; line: LineT; owner: IdT; dirty: boolean; version: VerT; row: RrpvRow);
 var tag: Tag;
+    next: RrpvRow;
 begin
   tag.valid := true;
   tag.dirty := dirty;
   tag.owner := owner;
   tag.line := line;
-  QueueTag(w, tag);
+  next := row;
+  next[w] := 1;
+  QueueTag(w, tag, next);
   cells[w].line := line;
   cells[w].version := version;
   occupancy[owner] := occupancy[owner] + 1;
@@ -528,11 +591,12 @@ begin
   return !OwnsWay(s.view, s.id);
 end;
 
-procedure DecideRequest(id: IdT; seq: SeqT; view: TagView; victim: WayChoiceT);
+procedure DecideRequest(id: IdT; seq: SeqT; view: TagView; row: RrpvRow; victim: WayChoiceT);
 var hit: WayChoiceT;
     m: MshrChoiceT;
     rec: RecT;
     tag: Tag;
+    next: RrpvRow;
 begin
   rec := 0;
   alias r: req[id][seq] do
@@ -552,17 +616,19 @@ begin
       assert cells[hit].line = r.line "read hit a way that holds another line";
       r.floor := latest[r.line];
       ReadResult(id, seq, cells[hit].version);
-      QueueRepl(hit);
+      QueuePromote(row, hit);
     case OP_WRITE_FULL:
       SerializeWrite(id, seq);
       assert cells[hit].line = r.line "write hit a way that holds another line";
       cells[hit].version := r.version;
       if view[hit].dirty then
-        QueueRepl(hit);
+        QueuePromote(row, hit);
       else
         tag := view[hit];
         tag.dirty := true;
-        QueueTag(hit, tag);
+        next := row;
+        next[hit] := 0;
+        QueueTag(hit, tag, next);
       endif;
       Done(id, seq);
     case OP_WRITE_PART:
@@ -570,7 +636,7 @@ begin
         SerializeWrite(id, seq);
         assert cells[hit].line = r.line "write hit a way that holds another line";
         cells[hit].version := r.version;
-        QueueRepl(hit);
+        QueuePromote(row, hit);
         Done(id, seq);
       else
         lock.active := true;
@@ -656,7 +722,7 @@ begin
       memory[r.line] := r.version;
     else
       Evict(view, victim, true, rec);
-      Install(victim, r.line, id, true, r.version);
+      Install(victim, r.line, id, true, r.version, row);
     endif;
     Done(id, seq);
   case OP_WRITE_PART:
@@ -676,7 +742,7 @@ begin
   endalias;
 end;
 
-procedure DecideFill(view: TagView; victim: WayChoiceT);
+procedure DecideFill(view: TagView; row: RrpvRow; victim: WayChoiceT);
 var used: boolean;
 begin
   used := false;
@@ -693,7 +759,7 @@ begin
       used := true;
     endif;
     Evict(view, victim, true, fill.credit);
-    Install(victim, fill.line, fill.owner, fill.merged, fill.version);
+    Install(victim, fill.line, fill.owner, fill.merged, fill.version, row);
     fill.state := FILL_INSTALLED;
   endif;
   if !used then
@@ -714,27 +780,54 @@ ruleset victim: WayChoiceT do
       advance: boolean;
       want: boolean;
       interlock: boolean;
+      needs_queue: boolean;
+      written: boolean;
+      before: QueueCountT;
+      row: RrpvRow;
   begin
-    -- T4 decision, stalled only by a full tag-write queue
+    -- T4 decision, stalled only by a full tag-write queue. The replacement
+    -- row it decides on must be the current one.
     stall := stage[4].kind != STAGE_EMPTY & queue_count = QUEUE_DEPTH;
-    if !stall then
+    before := queue_count;
+    if !stall & stage[4].kind != STAGE_EMPTY then
+      assert SameRow(stage[4].rrpv, ArchRrpv()) "replacement row at T4 is out of date";
       if stage[4].kind = STAGE_REQUEST then
-        DecideRequest(stage[4].id, stage[4].seq, stage[4].view, victim);
-      elsif stage[4].kind = STAGE_FILL then
-        DecideFill(stage[4].view, victim);
+        DecideRequest(stage[4].id, stage[4].seq, stage[4].view, stage[4].rrpv, victim);
+      else
+        DecideFill(stage[4].view, stage[4].rrpv, victim);
       endif;
     endif;
 
+    -- T4 forwards the row it wrote to the younger lookups in T1 to T3
+    written := queue_count > before;
+    if written then
+      row := queue[queue_count - 1].row;
+    else
+      undefine row;
+    endif;
+    if FIX_RRPV_FORWARD = 1 & written then
+      for s: StageT do
+        if s > 0 & s < 4 & stage[s].kind != STAGE_EMPTY then
+          stage[s].rrpv := row;
+        endif;
+      endfor;
+    endif;
+
     -- bank arbitration and the T0 interlock
-    interlock := stage[1].kind != STAGE_EMPTY | stage[2].kind != STAGE_EMPTY
-               | stage[3].kind != STAGE_EMPTY | stage[4].kind != STAGE_EMPTY
-               | (FIX_QUEUE_INTERLOCK = 1 & queue_count > 0)
-               | (FIX_ECC_LOCK = 1 & lock.active);
+    if stage[0].kind = STAGE_REQUEST & stage[0].op = OP_READ & SHARED_READS = 1 then
+      needs_queue := FIX_QUEUE_INTERLOCK = 1 & QueuedTagWrite();
+      interlock := ReadBlocked(stage[0].line) | needs_queue
+                 | (FIX_ECC_LOCK = 1 & lock.active);
+    else
+      needs_queue := stage[0].kind != STAGE_EMPTY & FIX_QUEUE_INTERLOCK = 1 & queue_count > 0;
+      interlock := stage[1].kind != STAGE_EMPTY | stage[2].kind != STAGE_EMPTY
+                 | stage[3].kind != STAGE_EMPTY | stage[4].kind != STAGE_EMPTY
+                 | needs_queue
+                 | (FIX_ECC_LOCK = 1 & lock.active);
+    endif;
     want := stage[0].kind != STAGE_EMPTY & !interlock & !stall;
     advance := false;
-    if queue_count > 0
-     & (!want | queue_count >= QUEUE_PRIORITY
-        | (stage[0].kind != STAGE_EMPTY & FIX_QUEUE_INTERLOCK = 1)) then
+    if queue_count > 0 & (!want | queue_count >= QUEUE_PRIORITY | needs_queue) then
       QueueDrain();
     elsif want then
       advance := true;
@@ -751,6 +844,11 @@ ruleset victim: WayChoiceT do
         for w: WayT do
           stage[1].view[w] := tags[w];
         endfor;
+        if FIX_RRPV_FORWARD = 1 then
+          stage[1].rrpv := ArchRrpv();
+        else
+          stage[1].rrpv := rrpv;
+        endif;
         ClearStage(0);
       endif;
     endif;
@@ -762,14 +860,16 @@ rule "fill enters T0"
 ==>
 begin
   stage[0].kind := STAGE_FILL;
+  stage[0].line := fill.line;
   fill.state := FILL_PIPE;
 endrule;
 
--- A fill that is ready goes into T0 ahead of the ingress.
+-- The fill and the ingress load T0 in either order, which covers every
+-- arbitration rule at T0.
 
 ruleset id: IdT; op: OpT; line: LineT do
   rule "ingress issues a new request into T0"
-    stage[0].kind = STAGE_EMPTY & fill.state != FILL_READY
+    stage[0].kind = STAGE_EMPTY
     & issued[id] < NUM_SEQ & !HasParked(id)
   ==>
   var seq: SeqT;
@@ -782,12 +882,14 @@ ruleset id: IdT; op: OpT; line: LineT do
     stage[0].kind := STAGE_REQUEST;
     stage[0].id := id;
     stage[0].seq := seq;
+    stage[0].op := op;
+    stage[0].line := line;
   endrule;
 endruleset;
 
 ruleset id: IdT; seq: SeqT do
   rule "ingress retries a parked request into T0"
-    stage[0].kind = STAGE_EMPTY & fill.state != FILL_READY
+    stage[0].kind = STAGE_EMPTY
     & req[id][seq].state = REQ_PARKED & !OlderParked(id, seq) & WakeLevel(id, seq)
   ==>
   begin
@@ -796,6 +898,8 @@ ruleset id: IdT; seq: SeqT do
     stage[0].kind := STAGE_REQUEST;
     stage[0].id := id;
     stage[0].seq := seq;
+    stage[0].op := req[id][seq].op;
+    stage[0].line := req[id][seq].line;
   endrule;
 endruleset;
 
@@ -818,14 +922,14 @@ ruleset bad: boolean do
       occupancy[tag.owner] := occupancy[tag.owner] - 1;
       undefine tag;
       tag.valid := false;
-      QueueTag(lock.way, tag);
+      QueueTag(lock.way, tag, ArchRrpv());
       Nack(id, seq, NACK_RETRY);
     else
       SerializeWrite(id, seq);
       assert cells[lock.way].line = req[id][seq].line "partial write hit a way that holds another line";
       cells[lock.way].version := req[id][seq].version;
       tag.dirty := true;
-      QueueTag(lock.way, tag);
+      QueueTag(lock.way, tag, ArchRrpv());
       Done(id, seq);
     endif;
     undefine lock;
