@@ -192,10 +192,10 @@ write miss takes a fill pass with data from the write buffer and no memory
 read. A partial write miss goes to memory as a write-through. A write that
 matches an MSHR merges its bytes into the line buffer.
 
-The tagpipe takes one request a cycle from three sources in fixed priority:
-fill passes, internal operations (ECC invalidations, later maintenance) and
-the ingress. The ingress source gets a guaranteed minimum share. Within the
-ingress, parked requests that may retry go ahead of new ones.
+The tagpipe takes one request a cycle from four sources: partial-write lock
+passes, internal operations (ECC invalidations, later maintenance), the
+ingress and fill passes. How they and the tenants behind them share the
+pipeline is described in Sharing the slice between PARTIDs below.
 
 
 The tag pipeline
@@ -245,6 +245,178 @@ Hit latency is planned as follows.
      - 2
    * - Planned total (2 spare against the target)
      - 12
+
+Sharing the slice between PARTIDs
+---------------------------------
+
+One slice serves every tenant with one lookup a cycle, one R channel and four
+data banks. A tenant that streams misses uses two lookups a miss (the lookup
+and the fill pass), so at the full miss bandwidth of 0.32 lines a cycle it
+takes 0.64 lookups a cycle, and a reuse-heavy tenant beside it needs about
+0.3 more. At that load any first-come queue in front of a shared point adds
+several cycles to every hit of the quiet tenant. The isolation target allows
+15% on a mean hit latency of about 13 cycles, which is 2 cycles.
+
+We therefore make every shared point serve PARTIDs round-robin, so that a
+request of one tenant waits for at most one operation of each other tenant
+with work at that point, and we remove the two places where one request
+blocked unrelated ones: the same-set interlock on read hits and the
+head-of-line wait in front of T0.
+
+Where the cycles went
+~~~~~~~~~~~~~~~~~~~~~
+
+BREAKDOWN_PLACEHOLDER
+
+Arbitration points
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Point
+     - Before
+     - Now
+   * - Ingress issue
+     - Parked requests that may retry before new ones, round-robin over
+       entries, with one new request after four retries in a row
+     - Round-robin over PARTIDs that have a candidate. Within the chosen
+       PARTID, retries before new requests with the same four-retry rule,
+       round-robin over entries.
+   * - Ingress holder at T0
+     - Two-entry skid, served in order
+     - Two entries. The younger is granted ahead of an older one that cannot
+       go this cycle if it is of another ID slot.
+   * - T0 sources
+     - Lock passes, fills, internal operations, ingress in fixed priority,
+       ingress first after three lost cycles
+     - Lock passes, internal operations, ingress, fills. Fills go ahead of the
+       ingress while the fill queue holds 6 or more of its 8 entries, and the
+       ingress then still goes first after three lost cycles.
+   * - Same-set interlock
+     - Every request waits for everything of its set in T1 to T4, the write
+       stage and the tag-write queue
+     - Reads wait only for tag writers of the set and for requests of their
+       own line (see Same-set interlock)
+   * - Data banks
+     - Serialization order per bank
+     - Unchanged. The order is what keeps a hit ahead of a fill that evicts
+       its way.
+   * - R channel
+     - Round-robin over ROB heads whose first row is present
+     - Round-robin over PARTIDs that have such a head, then over that
+       PARTID's heads
+
+Ingress issue
+~~~~~~~~~~~~~
+
+The issue side keeps a registered 32-bit vector (16 in edge) with a bit for
+each PARTID that has a retry or new candidate, built from the entry states of
+the previous cycle. A round-robin arbiter over that vector names the PARTID
+for this cycle, and the entry arbiter picks among that PARTID's candidates.
+Because the vector is a cycle old, the named PARTID can have no candidate left
+(its last one issued or was parked in the previous cycle). The slot then goes
+to the entry arbiter over all candidates, as before, so no issue cycle is
+lost. The PARTID arbiter advances only when its PARTID issued. A fresh read
+still goes straight from the AR skid to the issue register when no table
+candidate exists, so an unloaded hit keeps its two cycles from AR to the
+tagpipe.
+
+The per-PARTID hold stays as it is: a PARTID with a read parked for want of
+an MSHR and no MSHR credit has no new candidates, so its bit is set only by
+retries that may go.
+
+Ingress holder at T0
+~~~~~~~~~~~~~~~~~~~~
+
+The skid in front of T0 becomes a two-entry holder whose entries can leave
+in either order. Its ready to the ingress is registered and is high while at
+most one entry will be held after this cycle, as the skid's was. T0 evaluates
+the interlock for both entries. The older is granted if it is eligible. If it
+is not, the younger is granted when it is eligible and holds another ID slot
+than the older (a read and a write are always in different slots). Requests
+of one ID therefore still reach T4 in sequence order, and the per-ID blocked
+bit and the issue pointers see no change. The older entry keeps its place and
+is evaluated first again in the next cycle.
+
+For example, an aggressor read to set 804 waits at T0 because a fill of set
+804 is in T3. The victim read behind it, to set 811, is granted in the same
+cycle and reaches T4 four cycles later, while the aggressor read goes once
+the fill's row write has left the queue.
+
+T0 sources and fill passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lock passes come first because they own their set and end a wait that holds
+a write's B. Internal operations are rare and come next. The ingress goes
+ahead of fill passes while the fill queue has room, because a fill pass that
+waits a few cycles costs nothing as long as the fill queue does not fill up:
+the MSHR is already free at the last R beat. ``bll_mshr`` gives the tagpipe a
+registered flag that is set while the fill queue holds 6 or more entries.
+While it is set, fill passes go ahead of the ingress, and the ingress is
+granted anyway after three cycles in which it was eligible and lost. With
+fill passes granted up to once a cycle and 2 entries of slack, we expect the
+queue to drop below 6 before it is full, so that the last R beat of a memory
+read is not held and the miss bandwidth of 0.32 lines a cycle is kept. The
+miss and writeback bandwidth tests check this.
+
+We did not choose the victim at the miss lookup. The victim would be chosen
+about 200 cycles before the fill on flags and replacement state that change
+meanwhile, and the way would have to stay reserved for that time, which takes
+capacity from every tenant of the set and adds a reservation check to every
+lookup. A miss keeps its two tagpipe slots.
+
+R channel
+~~~~~~~~~
+
+The next burst is picked one cycle ahead among ROB heads whose first row has
+arrived. A registered per-PARTID bit says that the PARTID has such a head, a
+round-robin over those bits names the PARTID, and the existing entry arbiter
+picks among its heads. If the named PARTID has none left, the pick falls back
+to all heads. A beat that arrives for the head of an idle R channel still goes
+straight to the R queue, which keeps the hit latency.
+
+Cases for review
+~~~~~~~~~~~~~~~~
+
+These cases are given with the cycle of each step. A lookup granted at T0 in
+cycle c is in T1 at c+1 and decides at T4 in c+4. Its row write is in the
+write stage at c+5 and in the bank's tag-write queue from c+6.
+
+*Same-set hit and fill back to back.* A victim read of line A in set S is
+granted in cycle c and hits way 3. A fill of line B into S is at T0 in c+1.
+The fill is a tag writer, so it waits for the read in T1 to T4 and for the
+read's replacement row in the queue. The read's row write drains at the
+latest when the fill asks for it (a queued write that a waiting lookup needs
+takes the bank first), so the fill is granted at c+7 or later and decides on
+a row that has way 3 near. If the order is reversed, the fill granted at c
+makes the victim read wait until c+7 or so, and the read then sees B
+installed.
+
+*Two reads of one set.* A victim read of line A in set S is granted in c. An
+aggressor read of line B in S is granted in c+1. Both hit. The aggressor read
+took the replacement row of S at T1 (c+2) from the bank, which does not have
+A's promotion. At c+4 T4 writes A's row, and T4 copies it into the aggressor
+read, which is then in T3. At c+5 the aggressor read builds its row from that
+one, so both promotions are kept.
+
+*A NACKed retry meeting a fill.* An aggressor read of line B in S is NACKed
+at T4 for want of an MSHR and parked. When an MSHR frees, it becomes a retry
+candidate of its PARTID and is issued when the PARTID arbiter names the
+aggressor. A fill of line C in S is at T0 at the same time. With the fill
+queue below 6, the retry is granted first (both are eligible), and the fill
+waits for it in T1 to T4 as for any lookup of S. If the fill is granted
+first, the retry is a read and waits for the fill as a tag writer, then sees
+C installed. Neither order lets the retry see a stale tag.
+
+*Forced fill passes at a full fill queue.* Eight memory reads complete within
+a few cycles and the fill queue reaches 6. The flag is set, and fill passes
+take T0 whenever they are eligible, with one ingress grant in every four
+eligible cycles. A fill that waits on its set does not block the next fill
+of another set, because each is granted on its own eligibility. The queue
+falls below 6 and the ingress is ahead again. An MSHR whose last R beat
+arrives while 8 entries are held waits for the fill queue as before.
 
 
 Ordering and hazards
@@ -303,10 +475,57 @@ decide from then on.
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~
 
-A request waits at T0 while an older request to the same set is in T1 to T4,
-or while a tag or replacement write to the set is still queued. There is no
-tag bypass path. Without the second condition a fill could read a stale tag
-and evict a line whose dirty bit is still in the queue.
+Requests are of two kinds at T0. Tag writers are fill passes, writes,
+internal operations and lock passes, and they may change the tags of their
+set. Reads change only the replacement state, except when they correct a tag
+ECC error. The kind is known at T0 from the source and the write bit, and it
+travels with the request through T4, the write stage and the tag-write queue,
+where each row write carries a tag bit that is set when the write changes
+tags.
+
+A tag writer waits at T0 while any older request of its set is in T1 to T4 or
+the write stage, or while any write to the set is still queued. A read waits
+at T0 while an older tag writer of its set, or an older request of its own
+line, is in T1 to T4 or the write stage, or while a row write of the set
+with the tag bit is queued. There is no tag bypass path. Without the queue
+condition a fill could read a stale tag and evict a line whose dirty bit is
+still in the queue. A read that corrects a tag ECC error queues a row with
+the tag bit, which holds later reads of the set. A read already in T1 to T3
+behind it corrects the same entry itself. The partial-write lock still holds
+every request of its set.
+
+The line condition keeps a second request of a line out of T1 to T4, so the
+MSHR, fill-queue and write-record CAM results at T3 stay exact without any
+forwarding between requests of a line. Two reads of different lines of one
+set can now be in the pipeline together, and each writes the whole
+replacement row of the set at T4. To keep one read from undoing the other's
+promotion, the replacement row is forwarded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Replacement row of the read
+   * - T1
+     - The set is compared with the bank's four queue slots and the write
+       stage. The row of the youngest match is registered with a select bit
+       (32 bits in srv, 16 ways of 2 bits).
+   * - T2
+     - The row is the registered queue row if there was a match, else the
+       bank's output, unless T4 writes a row of the same set in this cycle,
+       in which case it is T4's new row.
+   * - T3, T4
+     - The row moves with the request, and is replaced by T4's new row
+       whenever T4 writes a row of the same set as the request advances.
+   * - T4
+     - The new row is built from the carried row (the hit way near, or the
+       insertion and aging of a fill), so it includes every older decision
+       of the set.
+
+The forward is 32 bits wide and needs one set compare per stage against T4,
+which the interlock already makes, so its cost is small. Tags are not
+forwarded, which is why tag writers still hold their set.
 
 A partial-word write hit on a clean line keeps its set locked at T0 until the
 ECC check of the old words. The dirty bit is set only after a clean check. If
@@ -654,6 +873,21 @@ covers it.
        regulator settings as well as reservation sums
      - Each of these values, if accepted, can hang a tenant or break an
        invariant
+   * - ARREADY and AWREADY come from registered state. The ``OUTSTANDING``
+       limit and the ID-slot check are applied at the skid head, which holds
+       the requests behind it.
+     - The PARTID and ID compares made a path from AxUSER and AxID to READY,
+       which AXI does not allow and which cannot meet timing with port delays
+   * - Round-robin over PARTIDs at ingress issue and on R, a two-entry
+       ingress holder at T0 whose younger entry may pass, and the ingress
+       ahead of fill passes until the fill queue holds 6 entries
+     - A streaming tenant's requests queued ahead of a quiet tenant's at
+       every shared point, and its mean read latency grew from 13.3 to 45.7
+       cycles (isolation target, 15%)
+   * - Reads of different lines share a set at T0, with the replacement row
+       forwarded from the queue at T1 and from T4 in T2 to T4
+     - The interlock serialized every hit behind the aggressor's lookups of
+       the same sets
 
 
 Verification

@@ -159,7 +159,7 @@ Points settled by the specification
        owner stays one too high until reset.
      - The owner field is part of the lost entry, and no counter can be
        corrected.
-   * - A request held at the port by its PARTID's ``OUTSTANDING`` limit also
-       holds the requests behind it.
+   * - A request held at the AR or AW skid head by its PARTID's
+       ``OUTSTANDING`` limit also holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the
        interconnect keeping each PARTID within its limits.

@@ -48,6 +48,9 @@ Sizes
    * - data
      - two words a line, each holding the serial number of the last write
      - one serial number a line
+   * - replacement state
+     - not modelled
+     - one bit per way (near or far)
 
 Requests are made up as the check runs: each ID issues two requests, each a
 read, a full-line write or a partial write to either line. In the message
@@ -69,13 +72,14 @@ not taken for a deadlock.
      - 13,350,551
      - 95 s
    * - pipeline model
-     - 437,246
-     - 1,097,226
-     - 2 s idle, 10 s loaded
+     - 485,724
+     - 1,218,000
+     - 35 s loaded
 
 The times were taken on an 8-thread machine that other builds kept at a load
-average near 30, apart from the 2 s run of the pipeline model on an idle
-machine. Expect them to vary by a factor of five with the load.
+average between 16 and 30. Expect them to vary by a factor of five with the
+load. The pipeline model had 437,246 states before reads were allowed to share
+a set.
 
 The message model
 -----------------
@@ -107,14 +111,26 @@ The pipeline model
 One rule is a clock edge. In each cycle T4 decides from the tag view its
 request read at T1, T4's tag or replacement write goes into the tag-write
 queue, the bank is given to the queue or to the lookup waiting at T0, and the
-stages shift. T0 waits while T1 to T4 hold a request of the set, while the
-queue holds a write for the set, and while a partial write to a clean line
-waits for its old-word check. A queued write takes the bank when the queue is
-half full or when the lookup at T0 is waiting for it. Between edges the
-ingress or the fill queue may load T0 (a ready fill goes first), memory may
-answer, and the data unit may finish a check. The MSHR, fill-queue and record
-tables are read at T4, which is safe because the same-set interlock keeps a
-second request of the line out of T1 to T4.
+stages shift. The interlock at T0 is the one the architecture document gives
+in Same-set interlock. A fill or a write waits while T1 to T4 hold anything of
+the set or the queue holds any write for it. A read waits only while T1 to T4
+hold a fill, a write or a request of its own line, or while the queue holds a
+tag write. Any lookup waits while a partial write to a clean line waits for
+its old-word check. A queued write takes the bank when the queue is half full
+or when the lookup at T0 is waiting for it. Between edges the ingress or the
+fill queue may load T0, in either order, so every arbitration rule at T0 is
+covered. Memory may answer and the data unit may finish a check. The MSHR,
+fill-queue and record tables are read at T4, which is safe because the
+interlock keeps a second request of the same line out of T1 to T4.
+
+Every row write carries the whole replacement row of the set, as the RTL
+does. A hit sets its way near, an install sets its way far, and the other
+ways keep the values the request saw. Because reads of different lines may
+now follow each other closely in a set, a read carries the replacement row
+it took at T1 with queued rows applied (the queue bypass), and T4 copies the
+row it writes into every younger lookup in T1 to T3 (the T4 forward). An
+assertion at T4 checks that the row a request decides on is the current
+one.
 
 Checks
 ------
@@ -143,6 +159,9 @@ Checks
        data newer than memory
      - covered by the read check
      - assertions at T4
+   * - the replacement row a request decides on at T4 is the current one
+     - not modelled
+     - assertion at T4
    * - writes of one ID to one line take effect in AW order
      - assertion when each write is serialized
      - assertion when each write is serialized
@@ -215,6 +234,9 @@ because its counterexample comes back without it:
    * - set locked at T0 while a partial write to a clean line waits for its
        check
      - ``FIX_ECC_LOCK``, pipeline
+   * - queue bypass at T1 and T4 forward of the replacement row, once reads
+       share a set (Same-set interlock)
+     - ``FIX_RRPV_FORWARD``, pipeline
    * - per-ID blocked bit at T4 (Ordering and hazards)
      - ``FIX_BLOCKED_BIT``, both
    * - fill-queue entry closed at its fill pass, NACK reason LINE after a
@@ -265,6 +287,15 @@ reads the tags while a partial write to A waits for its check. The check
 fails and invalidates the way, and the full-line write's dirty-bit write,
 decided on the old view, makes the way valid again, so the tags and the
 occupancy counter disagree.
+
+*Promotion lost between two reads* (``FIX_RRPV_FORWARD``, pipeline). A
+full-line write installs A and its row write drains. A read of A enters T1,
+and one cycle later a read of B in the same set follows it, which the shared
+reads allow. The read of A hits and queues a row with A's way near. The read
+of B decides on the row it read from the bank at T1, which does not have that
+promotion, and its own row write would undo it. In the model the assertion at
+T4 fires. In the RTL nothing breaks, but A's line would be evicted as if it
+had not been used.
 
 *Same-ID writes reordered* (``FIX_BLOCKED_BIT``). ID 0 issues two full-line
 writes to B back to back, and the first is NACKed while the second is already
@@ -318,8 +349,11 @@ pipeline model with three requests per ID was stopped after ten minutes at
 
 Quotas, guarantees, ring slack, token buckets, stash, maintenance walks and
 the scrubber are not modelled. Victim choice is free instead, which covers
-every outcome of the quota rules. RRPV values are left out, but replacement
-writes still enter the tag-write queue and take part in the interlock.
+every outcome of the quota rules. Replacement state is one bit per way rather
+than two, and aging is left out, because the check is only that no row write
+is built on a stale row. The old interlock, in which reads also wait for
+everything in the set, can be selected with ``SHARED_READS`` = 0 and ran
+clean at 471,868 states.
 
 An uncorrectable old word under a partial write to a dirty line, poison in
 WUSER and RUSER, tag ECC errors and memory BRESP errors are not modelled. A

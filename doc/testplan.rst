@@ -363,11 +363,17 @@ Each is printed with its figure and fails below its target.
      - ``test_writeback_bandwidth``, 256 dirty victims, memory B at 197 cycles
    * - Isolation
      - 2 points, 15%
-     - ``test_isolation_stream``, a short run on one slice
+     - ``test_isolation_stream`` with the aggressor in the tenant's sets,
+       ``test_isolation_other_sets`` with the aggressor in 16 other sets, each
+       a short run on one slice
 
-The isolation test runs 400 victim reads on 16 sets of one slice, far shorter
-than a statistical run, and is a regression check rather than a measurement of
-the target.
+The isolation tests run 400 victim reads on 16 sets of one slice, far shorter
+than a statistical run, and are a regression check rather than a measurement
+of the target. A bound probe (``bll_tagpipe_probe_sva``) traces slice 0
+while the test keeps a phase number in ``bll_probe.phase`` in the run folder,
+and the test prints the tenant's mean and 95th-percentile cycles per step, solo
+and with the aggressor. It fails if the probe traced fewer than 100 hits in a
+phase.
 
 Not covered
 -----------
