@@ -257,16 +257,84 @@ takes 0.64 lookups a cycle, and a reuse-heavy tenant beside it needs about
 several cycles to every hit of the quiet tenant. The isolation target allows
 15% on a mean hit latency of about 13 cycles, which is 2 cycles.
 
-We therefore make every shared point serve PARTIDs round-robin, so that a
-request of one tenant waits for at most one operation of each other tenant
-with work at that point, and we remove the two places where one request
-blocked unrelated ones: the same-set interlock on read hits and the
-head-of-line wait in front of T0.
+We therefore make the ingress issue, T0 and the R channel serve PARTIDs
+round-robin, so that a request of one tenant waits for at most one operation
+of each other tenant with work at that point. In the data banks, where order
+matters, hit reads go ahead of fills and writes of other ways. We also remove
+the two places where one request blocked unrelated ones: the same-set
+interlock on read hits and the head-of-line wait in front of T0.
 
 Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
 
-BREAKDOWN_PLACEHOLDER
+The isolation tests trace slice 0 with a bound probe and print the protected
+tenant's cycles per step for its hits, solo and beside the aggressor. The
+figures below are from ``make test VARIANT=edge TESTS=test_isolation_stream``
+and ``make test VARIANT=edge TESTS=test_isolation_other_sets`` (seed 1, 400
+reads each way, all hits). Each cell is mean / 95th percentile in cycles. The
+solo run is the same in both tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - Solo
+     - Aggressor in the same sets
+     - Aggressor in other sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 4.7 / 10
+     - 4.8 / 10
+   * - Issue to T0 grant
+     - 1.1 / 1
+     - 1.7 / 5
+     - 1.4 / 5
+   * - of which interlock waits at T0
+     - 0.1 / 0
+     - 0.4 / 3
+     - 0.2 / 1
+   * - of which lost T0 arbitration or bank credit
+     - 0.0 / 0
+     - 0.0 / 0
+     - 0.0 / 0
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 6.1 / 6
+     - 7.7 / 13
+     - 7.8 / 13
+   * - ROB wait
+     - 0.0 / 0
+     - 0.2 / 2
+     - 0.2 / 2
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+     - 1.2 / 2
+   * - AR handshake to last R beat
+     - 17.2 / 18
+     - 22.4 / 31
+     - 22.5 / 30
+
+The steps add up to the total with the three beats of an edge burst after the
+first. Issue to T0 grant includes the cycle in the holder in front of T0, and
+the time a request spends behind another one in the holder. The interlock
+figure counts only cycles in which the tenant's read was at the head.
+
+Two thirds of the added time is in the ingress issue (2.7 cycles) and the data
+banks (1.6 cycles), and it hardly depends on where the aggressor's sets are.
+In the issue arbiter, the aggressor's parked retries go ahead of the tenant's
+new reads, and with any request in the entry table the tenant's reads lose
+the direct path from the AR skid. In the data banks the tenant's hit reads
+wait behind the aggressor's fills in serialization order. The interlock adds
+0.4 cycles with the aggressor in the same sets, and head-of-line waits in the
+holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
+measured.
+
+SRV_BREAKDOWN
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
@@ -300,9 +368,9 @@ Arbitration points
      - Reads wait only for tag writers of the set and for requests of their
        own line (see Same-set interlock)
    * - Data banks
-     - Serialization order per bank
-     - Unchanged. The order is what keeps a hit ahead of a fill that evicts
-       its way.
+     - One queue per bank in serialization order
+     - A read queue and an update queue per bank. Reads go first, and
+       operations of one set and way keep serialization order.
    * - R channel
      - Round-robin over ROB heads whose first row is present
      - Round-robin over PARTIDs that have such a head, then over that
@@ -321,7 +389,12 @@ to the entry arbiter over all candidates, as before, so no issue cycle is
 lost. The PARTID arbiter advances only when its PARTID issued. A fresh read
 still goes straight from the AR skid to the issue register when no table
 candidate exists, so an unloaded hit keeps its two cycles from AR to the
-tagpipe.
+tagpipe. The registered vector also has the bit of the PARTID of the read at
+the AR skid head, and when the arbiter names that PARTID and the PARTID has no
+table candidate, the fresh read takes the direct path even though other
+PARTIDs have candidates. Without this a quiet tenant's new read would always
+go through the entry table, one cycle longer, as soon as any other tenant had
+work waiting.
 
 The per-PARTID hold stays as it is: a PARTID with a read parked for want of
 an MSHR and no MSHR credit has no new candidates, so its bit is set only by
@@ -366,6 +439,28 @@ about 200 cycles before the fill on flags and replacement state that change
 meanwhile, and the way would have to stay reserved for that time, which takes
 capacity from every tenant of the set and adds a reservation check to every
 lookup. A miss keeps its two tagpipe slots.
+
+Data banks
+~~~~~~~~~~
+
+Each bank keeps two operation queues: reads (hit reads and scrubs) and
+updates (writes, fills and victim read-outs). The rules are:
+
+#. A new operation whose set and way match an operation queued or in
+   progress in the bank goes into the update queue, whatever its kind, and so
+   stays behind it in serialization order.
+#. An update does not start while the read queue holds an operation of its
+   set and way.
+#. The bank starts the head of the read queue first. After four reads have
+   started in a row while an update waited, the head of the update queue goes
+   next, subject to rule 2.
+#. A fill whose line-buffer data has not arrived is not started, and reads go
+   on meanwhile.
+
+A hit read queued before a fill that evicts its way is either in the update
+queue ahead of the fill or in the read queue, where rule 2 makes the fill
+wait, so it still reads the old data. The almost-full flag that stops T0 is
+taken over the two queues together, as before.
 
 R channel
 ~~~~~~~~~

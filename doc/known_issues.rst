@@ -64,9 +64,12 @@ are from seed 1.
        45.7 cycles in srv (17.2 to 22.0 in edge) beside a streaming aggressor,
        against a limit of 15% (``TESTS=test_isolation_stream``). Its hit rate
        stays at 100%.
-     - The aggressor's misses queue ahead of the tenant's hits at the port
-       and in the ingress, and the token-bucket regulators that would bound
-       the aggressor are not built.
+     - The aggressor's requests go ahead of the tenant's at the ingress
+       issue, in the data banks and at T0 (the architecture document, Where
+       the cycles went, has the breakdown per step). The PARTID-fair
+       arbitration and shared reads described there under Sharing the slice
+       between PARTIDs are specified and model-checked, but their RTL is not
+       built yet.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -88,6 +91,9 @@ Failing tests
        its stimulus is corrected.
    * - ``test_isolation_stream``
      - The missed isolation target above.
+   * - ``test_isolation_other_sets``
+     - The same target with the aggressor in 16 other sets of the slice. Edge
+       measures 17.2 to 22.5 cycles.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices

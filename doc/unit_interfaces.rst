@@ -147,6 +147,12 @@ writeback-buffer entry and a write record beyond those reserved for fills).
 every ``mop`` of earlier cycles. ``mshr_line_event`` pulses when a fill-queue
 entry retires or a target list shrinks.
 
+``mshr_fq_force`` is a registered flag, set while the fill queue holds 6 or
+more of its 8 entries. While it is set, the tagpipe grants fill passes ahead
+of the ingress. It is added with the arbitration described in the
+architecture document, Sharing the slice between PARTIDs, and is not yet in
+the RTL.
+
 MSHR operations
 ~~~~~~~~~~~~~~~
 
