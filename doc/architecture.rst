@@ -255,7 +255,7 @@ and the fill pass), so at the full miss bandwidth of 0.32 lines a cycle it
 takes 0.64 lookups a cycle, and a reuse-heavy tenant beside it needs about
 0.3 more. At that load any first-come queue in front of a shared point adds
 several cycles to every hit of the quiet tenant. The isolation target allows
-15% on a mean hit latency of about 13 cycles, which is 2 cycles.
+15% on a mean hit latency of about 13 cycles in srv, which is 2 cycles.
 
 We therefore make the ingress issue, T0 and the R channel serve PARTIDs
 round-robin, so that a request of one tenant waits for at most one operation
@@ -334,7 +334,13 @@ wait behind the aggressor's fills in serialization order. The interlock adds
 holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
 measured.
 
-SRV_BREAKDOWN
+The srv breakdown was not taken yet, because the srv top build did not finish
+in time on a loaded machine. The srv totals from the same test before the
+probe was added are 13.3 cycles solo and 45.7 beside the aggressor, a much
+larger gap than edge's, and ``make test VARIANT=srv
+TESTS=test_isolation_stream,test_isolation_other_sets`` prints the same table
+for srv. The changes below were chosen from the edge figures and the slot
+budget, and the srv table must confirm them before their RTL is written.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
@@ -408,7 +414,8 @@ in either order. Its ready to the ingress is registered and is high while at
 most one entry will be held after this cycle, as the skid's was. T0 evaluates
 the interlock for both entries. The older is granted if it is eligible. If it
 is not, the younger is granted when it is eligible and holds another ID slot
-than the older (a read and a write are always in different slots). Requests
+than the older. The compare includes the write bit, so a read and a write
+never count as one slot. Requests
 of one ID therefore still reach T4 in sequence order, and the per-ID blocked
 bit and the issue pointers see no change. The older entry keeps its place and
 is evaluated first again in the next cycle.
@@ -486,8 +493,8 @@ read's replacement row in the queue. The read's row write drains at the
 latest when the fill asks for it (a queued write that a waiting lookup needs
 takes the bank first), so the fill is granted at c+7 or later and decides on
 a row that has way 3 near. If the order is reversed, the fill granted at c
-makes the victim read wait until c+7 or so, and the read then sees B
-installed.
+makes the victim read wait until c+7 at the earliest, and the read then
+sees B installed.
 
 *Two reads of one set.* A victim read of line A in set S is granted in c. An
 aggressor read of line B in S is granted in c+1. Both hit. The aggressor read
@@ -508,9 +515,9 @@ C installed. Neither order lets the retry see a stale tag.
 *Forced fill passes at a full fill queue.* Eight memory reads complete within
 a few cycles and the fill queue reaches 6. The flag is set, and fill passes
 take T0 whenever they are eligible, with one ingress grant in every four
-eligible cycles. A fill that waits on its set does not block the next fill
-of another set, because each is granted on its own eligibility. The queue
-falls below 6 and the ingress is ahead again. An MSHR whose last R beat
+eligible cycles. The fill holder is in order, so a fill that waits on its
+set also holds the fills behind it, and the ingress uses those cycles. The
+queue falls below 6 and the ingress is ahead again. An MSHR whose last R beat
 arrives while 8 entries are held waits for the fill queue as before.
 
 
