@@ -109,6 +109,13 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The isolation breakdown per step was taken in edge only
+       (``TESTS=test_isolation_stream,test_isolation_other_sets``).
+     - The srv top build did not finish in time on a shared machine. The
+       test prints the srv table once it runs.
+   * - ``make model`` took 355 s for the message model at a load average near
+       50, past the five-minute limit.
+     - It takes 95 s at a load near 30. The model was not cut further.
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance and regulators are not built.

@@ -70,16 +70,17 @@ not taken for a deadlock.
    * - message model
      - 3,661,479
      - 13,350,551
-     - 95 s
+     - 95 s at a load near 30, 355 s at a load near 50
    * - pipeline model
      - 485,724
      - 1,218,000
-     - 35 s loaded
+     - 37 s at a load near 50
 
-The times were taken on an 8-thread machine that other builds kept at a load
-average between 16 and 30. Expect them to vary by a factor of five with the
-load. The pipeline model had 437,246 states before reads were allowed to share
-a set.
+The times were taken with ``make model`` on an 8-thread machine shared with
+other builds. Expect them to vary by a factor of five with the load. On the
+busier machine the message model went past the five-minute limit, which it
+meets with room on a machine that is not shared. The pipeline model had
+437,246 states before reads were allowed to share a set.
 
 The message model
 -----------------
