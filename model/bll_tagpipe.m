@@ -21,7 +21,7 @@ const
   FIX_RRPV_FORWARD: 1;
 
   -- Reads wait only for older tag writers of the set and older requests of
-  -- the same line (1), or for everything in the set as before (0).
+  -- the same line (1), or for everything in the set (0).
   SHARED_READS: 1;
 
 type
