@@ -334,8 +334,8 @@ wait behind the aggressor's fills in serialization order. The interlock adds
 holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
 measured.
 
-The srv breakdown was not taken yet, because the srv top build did not finish
-in time on a loaded machine. The srv totals from the same test before the
+The srv breakdown was not taken yet, because the srv top build ran into the
+test runner's time limit on a loaded machine. The srv totals from the same test before the
 probe was added are 13.3 cycles solo and 45.7 beside the aggressor, a much
 larger gap than edge's, and ``make test VARIANT=srv
 TESTS=test_isolation_stream,test_isolation_other_sets`` prints the same table

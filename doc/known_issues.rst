@@ -111,8 +111,9 @@ Verification and implementation not done
      - Reason
    * - The isolation breakdown per step was taken in edge only
        (``TESTS=test_isolation_stream,test_isolation_other_sets``).
-     - The srv top build did not finish in time on a shared machine. The
-       test prints the srv table once it runs.
+     - The srv top build ran into the runner's 2400 s limit at a load
+       average between 50 and 80 on a shared machine. The test prints the srv
+       table once it runs.
    * - ``make model`` took 355 s for the message model at a load average near
        50, past the five-minute limit.
      - It takes 95 s at a load near 30. The model was not cut further.
