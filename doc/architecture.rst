@@ -227,24 +227,41 @@ writes take the bank when the queue is half full, and a queued write to a set
 that a waiting lookup needs goes first. On random sets the pipeline sustains
 one lookup a cycle.
 
-Hit latency is planned as follows.
+Hit latency is planned as follows. The measured column is the protected
+tenant's solo mean in the edge isolation test (Where the cycles went, below).
+The unloaded hit-latency test measures 14 cycles in edge
+(``make test VARIANT=edge TESTS=test_hit_latency``) and 12 in srv
+(``make test VARIANT=srv TESTS=test_hit_latency``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 52 24 24
 
    * - Part
-     - Cycles
+     - Planned cycles
+     - Measured, edge
    * - AR skid buffer and ingress issue
      - 2
-   * - T0 to T4
+     - 2.0
+   * - T0 to T4, including the holder in front of T0
      - 5
-   * - Data bank arbitration, SRAM read, SECDED
+     - 5.1
+   * - Data bank arbitration, SRAM read, SECDED (T4 to first beat)
      - 3
+     - 6.1
    * - ROB or head bypass to R
      - 2
-   * - Planned total (2 spare against the target)
+     - 1.0
+   * - Total from the AR handshake to the first beat
      - 12
+     - 14.2
+
+The plan leaves 2 cycles against the target of 14. Edge has none left,
+because all four 128-bit rows of a line are checked before the first beat
+returns (listed in the known issues). The changes described in Sharing the
+slice between PARTIDs add no cycle to an unloaded hit, since a read with no
+competition takes the direct path and the empty round-robin vectors fall
+back to the old arbiters.
 
 Sharing the slice between PARTIDs
 ---------------------------------
@@ -367,7 +384,8 @@ Arbitration points
        ingress first after three lost cycles
      - Lock passes, internal operations, ingress, fills. Fills go ahead of the
        ingress while the fill queue holds 6 or more of its 8 entries, and the
-       ingress then still goes first after three lost cycles.
+       ingress then still goes first after three lost cycles. Below 6, a fill
+       goes first after four lost cycles.
    * - Same-set interlock
      - Every request waits for everything of its set in T1 to T4, the write
        stage and the tag-write queue
@@ -386,25 +404,46 @@ Ingress issue
 ~~~~~~~~~~~~~
 
 The issue side keeps a registered 32-bit vector (16 in edge) with a bit for
-each PARTID that has a retry or new candidate, built from the entry states of
-the previous cycle. A round-robin arbiter over that vector names the PARTID
-for this cycle, and the entry arbiter picks among that PARTID's candidates.
-Because the vector is a cycle old, the named PARTID can have no candidate left
-(its last one issued or was parked in the previous cycle). The slot then goes
-to the entry arbiter over all candidates, as before, so no issue cycle is
-lost. The PARTID arbiter advances only when its PARTID issued. A fresh read
-still goes straight from the AR skid to the issue register when no table
-candidate exists, so an unloaded hit keeps its two cycles from AR to the
-tagpipe. The registered vector also has the bit of the PARTID of the read at
-the AR skid head, and when the arbiter names that PARTID and the PARTID has no
-table candidate, the fresh read takes the direct path even though other
-PARTIDs have candidates. Without this a quiet tenant's new read would always
-go through the entry table, one cycle longer, as soon as any other tenant had
-work waiting.
+each PARTID that has a retry or new candidate in the entry table, built from
+the entry states of the previous cycle. The bit of the PARTID of the read at
+the AR skid head is added in the cycle itself, and only when that read is
+allocated this cycle and could take the direct path (it passed the
+``OUTSTANDING`` limit and ID-slot checks at the skid head, its ID has nothing
+waiting, and its PARTID is not held). A round-robin arbiter over the vector
+names a PARTID, and the entry arbiter picks among that PARTID's candidates,
+retries first with the four-retry rule. If the named PARTID has no table
+candidate and the read at the skid head is its own, the read takes the
+direct path even though other PARTIDs have candidates. Without this a quiet
+tenant's new read would always go through the entry table, one cycle longer,
+as soon as any other tenant had work waiting.
+
+Because the table part of the vector is a cycle old, the named PARTID can
+have no candidate left (its last one issued or was parked in the previous
+cycle). The slot then goes to the entry arbiter over all candidates, as
+before, so no issue cycle is lost. The PARTID arbiter moves past the named
+PARTID in every cycle in which the issue register takes a request, whether or
+not the named PARTID issued. A PARTID that cannot issue for many cycles is
+therefore named once per round and cannot pin the arbiter.
+
+For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5 has
+a fresh read at the skid head. Over three issue cycles the arbiter names 2, 5
+and 9 in turn, so PARTID 5 waits at most two cycles, whatever the number of
+retries behind 2 and 9. Before, it waited for four retries.
 
 The per-PARTID hold stays as it is: a PARTID with a read parked for want of
 an MSHR and no MSHR credit has no new candidates, so its bit is set only by
 retries that may go.
+
+A PARTID that uses all the MSHRs it may take (an srv aggressor at 0.32 lines
+a cycle needs all 64) would still waste slots. Its MSHR-available flag is set
+one cycle after an MSHR frees and clears only when a retry allocates at T4,
+six or more cycles later, and the retries issued in between are refused
+again. To avoid this, ``bll_mshr`` gives a registered count per PARTID of the
+MSHRs it may still take (saturating at 7), and the issue side counts per
+PARTID the requests between the issue register and their T4 response that
+may allocate. A retry after ``NACK_MSHR``, or a new request of a held PARTID,
+issues only while that count is below the available count. With this, a
+miss costs two tagpipe slots also when the tenant is MSHR-bound.
 
 Ingress holder at T0
 ~~~~~~~~~~~~~~~~~~~~
@@ -435,7 +474,14 @@ waits a few cycles costs nothing as long as the fill queue does not fill up:
 the MSHR is already free at the last R beat. ``bll_mshr`` gives the tagpipe a
 registered flag that is set while the fill queue holds 6 or more entries.
 While it is set, fill passes go ahead of the ingress, and the ingress is
-granted anyway after three cycles in which it was eligible and lost. With
+granted anyway after three cycles in which it was eligible and lost.
+
+While the flag is clear, the head of the fill holder still goes ahead of the
+ingress once it has been eligible and lost four cycles in a row. Without this
+an all-hit stream of other tenants at one request a cycle would hold a fill
+without bound, and the read targets of its line with it, because the fill
+queue would never reach 6. The aging costs the ingress at most one cycle in
+five, and only while a fill waits. With
 fill passes granted up to once a cycle and 2 entries of slack, we expect the
 queue to drop below 6 before it is full, so that the last R beat of a memory
 read is not held and the miss bandwidth of 0.32 lines a cycle is kept. The
@@ -453,9 +499,10 @@ Data banks
 Each bank keeps two operation queues: reads (hit reads and scrubs) and
 updates (writes, fills and victim read-outs). The rules are:
 
-#. A new operation whose set and way match an operation queued or in
-   progress in the bank goes into the update queue, whatever its kind, and so
-   stays behind it in serialization order.
+#. A new operation goes into the update queue, whatever its kind, when an
+   update of its set and way is queued or in progress in the bank, and so
+   stays behind it in serialization order. Otherwise reads go into the read
+   queue and updates into the update queue.
 #. An update does not start while the read queue holds an operation of its
    set and way.
 #. The bank starts the head of the read queue first. After four reads have
@@ -466,8 +513,15 @@ updates (writes, fills and victim read-outs). The rules are:
 
 A hit read queued before a fill that evicts its way is either in the update
 queue ahead of the fill or in the read queue, where rule 2 makes the fill
-wait, so it still reads the old data. The almost-full flag that stops T0 is
-taken over the two queues together, as before.
+wait, so it still reads the old data. A read that matches only an earlier
+read of its way stays in the read queue, which keeps their order by itself,
+so repeated reads of one line do not wait behind fills of other ways.
+
+Each queue has the depth of the old single queue. The almost-full flag that
+stops T0 for the bank is set when either queue has fewer free entries than
+the operations T1 to T4 can still bring. Each queue thus takes the whole
+in-flight margin on its own, which it needs, because every operation in T1 to
+T4 can be bound for the same queue.
 
 R channel
 ~~~~~~~~~
@@ -501,7 +555,9 @@ aggressor read of line B in S is granted in c+1. Both hit. The aggressor read
 took the replacement row of S at T1 (c+2) from the bank, which does not have
 A's promotion. At c+4 T4 writes A's row, and T4 copies it into the aggressor
 read, which is then in T3. At c+5 the aggressor read builds its row from that
-one, so both promotions are kept.
+one, so both promotions are kept. Had the aggressor read been granted at c+3,
+it would be in T1 when T4 writes A's row at c+4. It then takes T4's row at T1,
+ahead of the queue and the write stage, whose rows are older.
 
 *A NACKed retry meeting a fill.* An aggressor read of line B in S is NACKed
 at T4 for want of an MSHR and parked. When an MSHR frees, it becomes a retry
@@ -588,8 +644,17 @@ tags.
 A tag writer waits at T0 while any older request of its set is in T1 to T4 or
 the write stage, or while any write to the set is still queued. A read waits
 at T0 while an older tag writer of its set, or an older request of its own
-line, is in T1 to T4 or the write stage, or while a row write of the set
-with the tag bit is queued. There is no tag bypass path. Without the queue
+line, is in T1 to T4 or the write stage, while a row write of the set with
+the tag bit is queued, or while a tag writer of its set waits at T0 (in the
+ingress holder, at the head of the fill holder, as an internal operation or
+as a lock pass). There is no tag bypass path.
+
+A waiting tag writer therefore reserves its set. Without the reservation,
+reads of two lines of one set granted every three cycles would keep some read
+of the set between T1 and the write stage in every cycle, and a fill of that
+set, with every fill behind it in the fill holder, would wait without bound.
+With it the set drains within six cycles plus its queued rows, and the tag
+writer is granted. A read already granted is not affected. Without the queue
 condition a fill could read a stale tag and evict a line whose dirty bit is
 still in the queue. A read that corrects a tag ECC error queues a row with
 the tag bit, which holds later reads of the set. A read already in T1 to T3
@@ -610,8 +675,9 @@ promotion, the replacement row is forwarded:
    * - Stage
      - Replacement row of the read
    * - T1
-     - The set is compared with the bank's four queue slots and the write
-       stage. The row of the youngest match is registered with a select bit
+     - The set is compared with the row T4 writes in this cycle, the bank's
+       four queue slots and the write stage. T4's row is taken first, else
+       the row of the youngest match. It is registered with a select bit
        (32 bits in srv, 16 ways of 2 bits).
    * - T2
      - The row is the registered queue row if there was a match, else the
@@ -670,8 +736,10 @@ returns if the victim is clean, and a fill is therefore never refused.
 Data banks
 ~~~~~~~~~~
 
-Each data bank runs its operations in serialization order. A hit read queued
-before a fill that evicts its way reads the old data.
+Each data bank keeps serialization order for every set and way, as
+described in Sharing the slice between PARTIDs, Data banks. Operations of
+different ways may pass each other. A hit read queued before a fill that
+evicts its way reads the old data.
 
 
 Partitioning

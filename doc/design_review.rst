@@ -6,7 +6,8 @@ concrete cases through it step by step (operations meeting on the same state,
 full queues, errors and resets in mid-operation) and recomputed its budgets,
 and they reported only faults they could show with a failing case. The
 architecture was then fixed. A second reading of the architecture found six
-more cases, listed as C1 to C6.
+more cases, listed as C1 to C6. The redesign for sharing the slice between
+PARTIDs had its own review before its RTL, listed as S1 to S9.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/`` and
@@ -199,3 +200,121 @@ Second reading
        clean check. On a bad word the way is invalidated and the write
        retried as a write-through.
      - ``test_partial_write_bad_clean_word`` (passes in srv and edge)
+
+
+Sharing the slice between PARTIDs
+---------------------------------
+
+The review worked the redesign's cases with the cycle of each step (granted
+at T0 in c, T4 in c+4, write stage in c+5, tag-write queue from c+6). The
+cases it found correct are the same-set hit and fill in both orders, a
+``NACK_MSHR`` retry against a fill of the same line or set, the full fill
+queue at 6, 7 and 8, two reads of one set with a fill between them, the
+holder's pass rule, the bank rules against evicting fills and partial-write
+RMWs, R busy, and reset and ECC errors under the new interlock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - Hits to lines A and B of set S, one every three cycles, keep some read
+       of S in T1 to the write stage in every cycle. A fill of S at the
+       fill-holder head is never eligible, every fill behind it waits, the
+       fill queue reaches 8 and every miss of the slice ends in
+       ``NACK_MSHR``. A write of S in the holder, an ``ECC_INVAL`` pass and
+       the read waiting for its ``RETRY`` starve the same way.
+     - hang
+     - A tag writer waiting at T0 reserves its set. New reads of the set wait
+       until it is granted, so the set drains within six cycles plus its
+       queued rows.
+     - Tagpipe unit test with hits of two lines of one set every three cycles
+       for 2,000 cycles and a fill and a write of the set waiting, not yet
+       written. The shared-read interlock is not built.
+   * - S2
+     - One fill-queue entry waits while other tenants send all-hit reads at
+       one a cycle. With the fill queue below 6 the ingress wins T0 in every
+       cycle, and the fill and its read target wait without bound.
+     - hang
+     - The fill-holder head goes ahead of the ingress after four cycles in
+       which it was eligible and lost.
+     - Top-level test with one miss of PARTID 3 under 10,000 cycles of hit
+       streams of PARTIDs 1 and 2, not yet written. The new T0 source order
+       is not built, and the present one puts fills ahead of the ingress.
+   * - S3
+     - Hits X (line A) and Y (line B) of set S are granted three cycles
+       apart. When X decides at T4, Y is in T1 and compares only with the
+       queue and the write stage, and at T2 the forward comes from the
+       request granted after X. Y's row lacks A's promotion and overwrites
+       it. Gaps of 1, 2 and 5 or more cycles are correct.
+     - minor (replacement state lost)
+     - The T1 compare includes the row T4 writes in the same cycle, with
+       priority over the queue and the write stage. The pipeline model
+       already forwarded into T1, and the architecture's table now agrees.
+     - ``make model`` (clean). Tagpipe unit test of two hits of one set
+       granted 1 to 7 cycles apart, not yet written.
+   * - S4
+     - An srv aggressor at 0.32 lines a cycle needs all 64 MSHRs. Its
+       MSHR-available flag is set a cycle after an MSHR frees and clears
+       only when a retry allocates at T4, so the retries issued in between
+       are refused again. A miss costs about three tagpipe slots, 0.96 a
+       cycle, which with the victim's 0.30 exceeds one lookup a cycle. Edge
+       needs only 50 MSHRs and does not show it.
+     - target missed (srv isolation)
+     - ``bll_mshr`` gives a count per PARTID of MSHRs it may still take, and
+       the ingress issues a retry, or a new request of a held PARTID, only
+       while that PARTID's requests between issue and T4 are fewer.
+     - ``make test VARIANT=srv TESTS=test_isolation_stream`` with the
+       breakdown. The count is not built.
+   * - S5
+     - The hit-latency plan of 12 cycles does not match the edge breakdown,
+       14.2 cycles from the AR handshake to the first beat, with the data
+       bank at 6.1 cycles against 3 planned.
+     - target at risk (edge hit latency)
+     - The budget table gives the measured edge figures beside the plan. The
+       redesign adds no cycle to an unloaded hit. The data-bank cycles in
+       edge were not reduced.
+     - ``make test TESTS=test_hit_latency`` in both variants
+   * - S6
+     - The skid-head PARTID is in the arbiter's vector while its read cannot
+       issue (PARTID at its ``OUTSTANDING`` limit, ID without a slot, PARTID
+       held). The arbiter names it in every cycle and issue falls back to
+       the old retries-first arbiter for a whole miss round trip.
+     - minor
+     - The skid-head bit is set only for a read that is allocated and could
+       take the direct path, and the PARTID arbiter moves past the named
+       PARTID whether or not it issued.
+     - ``dv/unit/ingress/test_ingress.py::test_partid_round_robin``
+   * - S7
+     - A second read of a line matches only an earlier read of that line
+       still in the bank. Rule 1 sends it to the update queue behind fills of
+       other ways, which is the wait the redesign meant to remove.
+     - minor (latency of repeated reads)
+     - An operation goes to the update queue only when an update of its set
+       and way is queued or in progress.
+     - Data unit test with reads of one line six cycles apart behind three
+       fills of other ways, not yet written. The bank queues are not built.
+   * - S8
+     - With two bank queues and almost-full taken over their sum, every
+       operation in T1 to T4 can be bound for an update queue that is
+       already full, and ``dop`` is never refused.
+     - minor (overflow)
+     - Each queue takes the whole in-flight margin, and almost-full is set
+       when either queue is short of it.
+     - Data unit assertion that no queue is pushed while full, not yet
+       written. The bank queues are not built.
+   * - S9
+     - The interface between units still said that a bank runs its operations
+       in arrival order, and the protocol models document justified serving
+       a hit at T4 by that order. Neither model has the holder, its pass rule
+       or the bank queues.
+     - minor (documents)
+     - Both texts corrected. The protocol models document states that the
+       holder, the fill aging and the bank queues are argued in the
+       architecture only.
+     - Not model-checked, listed in the known issues

@@ -129,7 +129,10 @@ does. A hit sets its way near, an install sets its way far, and the other
 ways keep the values the request saw. Because reads of different lines may
 now follow each other closely in a set, a read carries the replacement row
 it took at T1 with queued rows applied (the queue bypass), and T4 copies the
-row it writes into every younger lookup in T1 to T3 (the T4 forward). An
+row it writes into every younger lookup in T1 to T3 (the T4 forward). The
+forward into T1 is the T1 compare against T4's row in the architecture's
+Same-set interlock table. Without it the second of two hits of one set
+granted three cycles apart would lose the first one's promotion. An
 assertion at T4 checks that the row a request decides on is the current
 one.
 
@@ -369,7 +372,18 @@ at the T4 decision and keeps only the record addresses, since the record
 hazards are the message model's job. It does not model per-PARTID MSHR caps.
 
 The message model serves a hit's data at T4, which is exact because every
-data bank runs its operations in serialization order. It frees a write
+data bank keeps serialization order for each set and way, and a read's data
+depends only on the updates of its own way. It frees a write
 record and applies its data to memory in one step when memory returns B,
 because no read of the line can reach memory while the record is valid.
 Reads and writes of one ID share one ordering slot in both models.
+
+The pipeline model has a single T0 stage. It has no two-entry ingress
+holder, no pass rule between its entries, no aging of fill passes and no
+bank read and update queues. The per-ID argument for the holder's pass rule
+and the ordering argument for the bank queues are therefore made in the
+architecture document only and are not model-checked. A single T0 stage also
+means that a waiting tag writer always holds its set, so the model cannot
+show the starvation that the tag writer's reservation prevents. Its deadlock
+check covers a finite set of requests, and an unbounded read source would be
+needed to see it.

@@ -193,7 +193,10 @@ Data operations
 ``dop_*`` is issued at T4 and is never refused. The tagpipe lets no
 operation for bank b pass T0 while ``dt_bank_afull[b]`` is set, so a bank
 queue must hold every operation still in T1 to T4 when it raises the flag.
-Each bank runs its operations in arrival order.
+Each bank keeps arrival order for the operations of one set and way.
+Operations of different ways may run out of order (reads ahead of updates),
+as the architecture document describes in Sharing the slice between PARTIDs,
+Data banks.
 
 ====== ===================================================================
 op     effect
