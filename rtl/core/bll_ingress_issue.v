@@ -4,8 +4,10 @@
 // state here, and every ID slot a pointer to its oldest entry that still has
 // to go to the tagpipe, so requests of one ID go out in sequence order and a
 // refused request pulls the pointer back to itself. One request a cycle is
-// picked: parked requests whose resource is free first, then new ones, with a
-// fresh read going straight from the AR skid when nothing else is waiting.
+// picked: a round-robin over PARTIDs with work names one, and within it
+// parked requests whose resource is free go before new ones. A fresh read
+// goes straight from the AR skid when its PARTID is named and has nothing in
+// the table, or when nothing else is waiting.
 module bll_ingress_issue #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -99,6 +101,8 @@ module bll_ingress_issue #(
   integer key;
   integer slot_key;
   integer stored;
+  integer gathering;
+  integer matching;
 
   reg [2:0] state_reg[0:NumEntries-1];
   reg [RspW-1:0] reason_reg[0:NumEntries-1];
@@ -229,17 +233,82 @@ module bll_ingress_issue #(
   wire fast_candidate = rd_alloc_valid && rd_alloc_issue && !ptr_valid_reg[rd_alloc_key] &&
       !(rsp_park && (rsp_key == rd_alloc_key)) && !partid_held[rd_alloc_partid] && !rd_throttle;
 
-  // Retries go first, but after StarveLimit retries in a row a waiting new
-  // request gets one turn.
   reg out_valid_reg;
   reg [2:0] starve_reg;
   wire out_open = !out_valid_reg || ig_req_ready;
-  wire any_retry = |retry_candidate;
-  wire any_new = |new_candidate;
-  wire new_waiting = any_new || fast_candidate;
+
+  // PARTIDs with table candidates, a cycle old
+  reg [NUM_PARTIDS-1:0] table_partids;
+  reg [NUM_PARTIDS-1:0] table_partids_reg;
+  always @(*) begin
+    table_partids = {NUM_PARTIDS{1'b0}};
+    for (gathering = 0; gathering < NumEntries; gathering = gathering + 1) begin
+      if (retry_candidate[gathering] || new_candidate[gathering]) begin
+        table_partids[partid_reg[gathering]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_partids_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      table_partids_reg <= table_partids;
+    end
+  end
+
+  // PARTID round-robin
+  reg [NUM_PARTIDS-1:0] head_partid;
+  always @(*) begin
+    head_partid = {NUM_PARTIDS{1'b0}};
+    head_partid[rd_alloc_partid] = fast_candidate;
+  end
+
+  wire [NUM_PARTIDS-1:0] partid_request = table_partids_reg | head_partid;
+  wire partid_named = |partid_request;
+  wire issue_taken;
+  // Only the index of the named PARTID is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PARTIDS-1:0] named_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PARTID_W-1:0] named_partid;
+
+  bll_rr_arb #(
+      .N(NUM_PARTIDS)
+  ) u_partid_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (partid_request),
+      .advance    (issue_taken),
+      .grant      (named_onehot),
+      .grant_index(named_partid)
+  );
+
+  reg [NumEntries-1:0] named_entry;
+  always @(*) begin
+    for (matching = 0; matching < NumEntries; matching = matching + 1) begin
+      named_entry[matching] = (partid_reg[matching] == named_partid);
+    end
+  end
+
+  // The named PARTID's candidates, or all of them when it has none left
+  wire [NumEntries-1:0] named_retry = retry_candidate & named_entry;
+  wire [NumEntries-1:0] named_new = new_candidate & named_entry;
+  wire named_fast = fast_candidate && (rd_alloc_partid == named_partid);
+  wire use_named = partid_named && ((|named_retry) || (|named_new) || named_fast);
+  wire [NumEntries-1:0] retry_set = use_named ? named_retry : retry_candidate;
+  wire [NumEntries-1:0] new_set = use_named ? named_new : new_candidate;
+  wire fast_set = use_named ? named_fast : fast_candidate;
+
+  // Retries go first, but after StarveLimit retries in a row a waiting new
+  // request gets one turn.
+  wire any_retry = |retry_set;
+  wire any_new = |new_set;
+  wire new_waiting = any_new || fast_set;
   wire pick_retry = any_retry && !((starve_reg == StarveLimit) && new_waiting);
   wire pick_table = out_open && (pick_retry || any_new);
-  wire fast_fire = out_open && !pick_retry && !any_new && fast_candidate;
+  wire fast_fire = out_open && !pick_retry && !any_new && fast_set;
+  assign issue_taken = pick_table || fast_fire;
   // Only the index of the grant is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NumEntries-1:0] grant_onehot;
@@ -251,7 +320,7 @@ module bll_ingress_issue #(
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (pick_retry ? retry_candidate : new_candidate),
+      .request    (pick_retry ? retry_set : new_set),
       .advance    (pick_table),
       .grant      (grant_onehot),
       .grant_index(grant)

@@ -94,6 +94,8 @@ module bll_ingress_sva #(
     input wire       issue_pick,
     input wire       issue_fast,
     input wire       issue_grant_ok,
+    input wire       issue_named,
+    input wire       issue_grant_named,
     input wire [2:0] issue_rsp_state
 );
 
@@ -340,6 +342,11 @@ module bll_ingress_sva #(
   a_issue_grant_candidate :
   assert property (@(posedge clk) disable iff (!armed) issue_pick |-> issue_grant_ok);
 
+  // A named PARTID with work gets the slot
+  a_issue_named_partid :
+  assert property (@(posedge clk) disable iff (!armed) (issue_pick || issue_fast) && issue_named |->
+      issue_grant_named);
+
   a_rsp_in_flight :
   assert property (@(posedge clk) disable iff (!armed) tp_rsp_valid |->
       issue_rsp_state == StateFlight ||
@@ -461,5 +468,8 @@ bind bll_ingress bll_ingress_sva #(
     .issue_fast(u_issue.fast_fire),
     .issue_grant_ok  (u_issue.pick_retry ? u_issue.retry_candidate[u_issue.grant] :
         u_issue.new_candidate[u_issue.grant]),
+    .issue_named(u_issue.use_named),
+    .issue_grant_named(u_issue.fast_fire ? (u_issue.rd_alloc_partid == u_issue.named_partid) :
+        (u_issue.partid_reg[u_issue.grant] == u_issue.named_partid)),
     .issue_rsp_state(u_issue.state_reg[u_issue.rsp_entry])
 );

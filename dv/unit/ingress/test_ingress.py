@@ -468,3 +468,50 @@ async def test_mshr_hold_same_cycle(dut):
     assert not state["violations"], "new request of PARTID %d picked after its NACK_MSHR: %s" % (
         held_part, state["violations"][:4])
     assert bench.reads_done == 144
+
+
+@cocotb.test()
+async def test_partid_round_robin(dut):
+    """PARTIDs with retries share the issue evenly, and a read held at the skid head by its limit does not stall it."""
+    bench = Bench(dut, seed=23)
+    bench.read_cap[3] = 2
+    await bench.start()
+    bench.line_event_rate = 1.0
+    bench.miss_delay = (1500, 1500)
+    refuse_until = 2500
+    window = (100, 1400)
+
+    def policy(bench, req):
+        if req["partid"] == 3:
+            return ACCEPT, "miss"
+        if bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    full = LINE_BYTES // bench.bus_bytes
+    for arid in range(20):
+        bench.read(arid, spread_line(arid), full, partid=1)
+    for arid in range(20, 26):
+        bench.read(arid, spread_line(arid), full, partid=2)
+    for arid in range(26, 29):
+        bench.read(arid, spread_line(arid), full, partid=3)
+    await bench.run(window[1] + 10)
+
+    # PARTID 3 is at its limit with its third read at the skid head
+    held = [req for req in bench.requests if req["partid"] == 3]
+    assert len(held) == 2, "PARTID 3 issued %d reads before its misses returned" % len(held)
+
+    # PARTID 1 has 20 IDs retrying and PARTID 2 six, and each gets half
+    issued = [req["partid"] for req in bench.requests if window[0] <= req["cycle"] < window[1]]
+    share = issued.count(2) / max(1, len(issued))
+    longest = run = 0
+    for previous, current in zip(issued, issued[1:]):
+        run = run + 1 if previous == current == 1 else 0
+        longest = max(longest, run + 1 if current == 1 else 0)
+    dut._log.info("issues %d, PARTID 2 share %.3f, longest PARTID 1 run %d", len(issued), share, longest)
+    assert len(issued) > 800, len(issued)
+    assert share >= 0.4, "PARTID 2 got %.3f of the issue slots" % share
+    assert longest <= 3, "PARTID 1 issued %d times in a row" % longest
+    await finish(bench, limit=30000)
+    assert bench.reads_done == 29
