@@ -256,8 +256,10 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - The T1 compare includes the row T4 writes in the same cycle, with
        priority over the queue and the write stage. The pipeline model
        already forwarded into T1, and the architecture's table now agrees.
-     - ``make model`` (clean). Tagpipe unit test of two hits of one set
-       granted 1 to 7 cycles apart, not yet written.
+     - ``make model``. With the forward limited to T2 and T3 the pipeline
+       model fails its "replacement row at T4 is out of date" assertion.
+       Tagpipe unit test of two hits of one set granted 1 to 7 cycles apart,
+       not yet written.
    * - S4
      - An srv aggressor at 0.32 lines a cycle needs all 64 MSHRs. Its
        MSHR-available flag is set a cycle after an MSHR frees and clears

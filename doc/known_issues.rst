@@ -66,10 +66,13 @@ are from seed 1.
        stays at 100%.
      - The aggressor's requests go ahead of the tenant's at the ingress
        issue, in the data banks and at T0 (the architecture document, Where
-       the cycles went, has the breakdown per step). The PARTID-fair
-       arbitration and shared reads described there under Sharing the slice
-       between PARTIDs are specified and model-checked, but their RTL is not
-       built yet.
+       the cycles went, has the breakdown per step). Of the changes described
+       there under Sharing the slice between PARTIDs, only the PARTID
+       round-robin at the ingress issue is built. The two-entry holder, the
+       T0 source order with fill forcing and aging, the shared-read interlock
+       with the tag writer's reservation and the row forward, the MSHR count
+       at issue, the bank read and update queues and the PARTID round-robin
+       on R are specified but not built.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -142,9 +145,22 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
-   * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
-       630) are over the guideline of about 600 lines of logic.
-     - Most of the excess is port lists and instance connections.
+   * - ``bll_tagpipe.v`` (about 950 lines with comments and blank lines) and
+       ``bll_ingress_read.v`` (about 720) are over the guideline of about 600
+       lines of logic. They are not split yet.
+     - Not done in this change. The planned seams are the T0 admission and
+       interlock, the pipeline and the row-update path for the tagpipe, and
+       the R channel for the read side. The shared-read interlock and the R
+       round-robin, not built yet, change exactly those parts.
+   * - The design review's tests for the PARTID sharing change (the design
+       review document, S1, S2, S3, S7 and S8) are not written.
+     - They test parts of the change that are not built. S1 and S2 cannot
+       occur in the present RTL, where every request of a set waits for the
+       whole set and fills go ahead of the ingress.
+   * - Neither protocol model has the two-entry holder, the fill aging or the
+       bank read and update queues, and the pipeline model has a single T0
+       stage that cannot show a tag writer starved by reads.
+     - The arguments for them are made in the architecture document only.
    * - The MSHR line buffers use five 72-line RAM copies, one per read port,
        and keep 72 x 64 merge-mask bits in flops.
      - Each reader has its own port. Area is not optimized yet.
