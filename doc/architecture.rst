@@ -351,6 +351,48 @@ wait behind the aggressor's fills in serialization order. The interlock adds
 holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
 measured.
 
+With the PARTID round-robin at the ingress issue built (the only part of the
+changes below in the RTL so far), the same edge runs give the figures below,
+mean / 95th percentile with the aggressor. The solo column is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Step
+     - Aggressor in the same sets
+     - Aggressor in other sets
+   * - AR handshake to issue
+     - 3.2 / 7
+     - 2.8 / 5
+   * - Issue to T0 grant
+     - 1.7 / 5
+     - 1.2 / 3
+   * - of which interlock waits at T0
+     - 0.4 / 3
+     - 0.1 / 0
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 7.4 / 11
+     - 7.0 / 11
+   * - ROB wait
+     - 0.1 / 2
+     - 0.1 / 0
+   * - R-channel wait
+     - 1.1 / 2
+     - 1.1 / 2
+   * - AR handshake to last R beat
+     - 20.5 / 27
+     - 19.2 / 24
+
+The aggressor in other sets now stays within the limit (19.2 against 19.8).
+In the same sets the tenant is 0.7 cycles over it. The issue still adds 1.2
+cycles to the solo figure and the data banks 1.3, so the bank read queue is
+the next change by payoff. We have not yet traced where the remaining issue
+cycles go.
+
 The srv breakdown was not taken yet, because the srv top build ran into the
 test runner's time limit on a loaded machine. The srv totals from the same test before the
 probe was added are 13.3 cycles solo and 45.7 beside the aggressor, a much

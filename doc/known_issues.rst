@@ -60,10 +60,12 @@ are from seed 1.
        0.32. The whole srv slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
      - The unit adds two cycles to each MSHR round trip, and its unit test
        drives the fill passes and the R channel harder than the slice does.
-   * - Isolation: the protected tenant's mean read latency grows from 13.3 to
-       45.7 cycles in srv (17.2 to 22.0 in edge) beside a streaming aggressor,
-       against a limit of 15% (``TESTS=test_isolation_stream``). Its hit rate
-       stays at 100%.
+   * - Isolation: the protected tenant's mean read latency grows from 17.2 to
+       20.5 cycles in edge beside a streaming aggressor in its sets, against a
+       limit of 15% (19.8), with the PARTID round-robin at the ingress issue
+       (``make test VARIANT=edge TESTS=test_isolation_stream``). Before that
+       change edge measured 22.4 and srv 13.3 to 45.7. Srv was not measured
+       with the change. The hit rate stays at 100%.
      - The aggressor's requests go ahead of the tenant's at the ingress
        issue, in the data banks and at T0 (the architecture document, Where
        the cycles went, has the breakdown per step). Of the changes described
@@ -95,8 +97,11 @@ Failing tests
    * - ``test_isolation_stream``
      - The missed isolation target above.
    * - ``test_isolation_other_sets``
-     - The same target with the aggressor in 16 other sets of the slice. Edge
-       measures 17.2 to 22.5 cycles.
+     - The same target with the aggressor in 16 other sets of the slice. It
+       passes in edge with the ingress round-robin (17.2 to 19.2 cycles,
+       ``make test VARIANT=edge TESTS=test_isolation_other_sets``), and was
+       22.5 before. It was not run in srv with the change, so it stays
+       listed.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices

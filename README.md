@@ -88,7 +88,7 @@ Seed 1, both variants unless noted.
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `make test TESTS=test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.320 | 0.249 (port limit) | `make test TESTS=test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
-| Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed) | 17.2 to 22.0 (missed) | `make test TESTS=test_isolation_stream` |
+| Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed, before the ingress round-robin) | 17.2 to 20.5 (missed) | `make test TESTS=test_isolation_stream` |
 | Protocol models | no error | no error | | `make model` |
 | Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
 
