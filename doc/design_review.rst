@@ -292,6 +292,8 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        take the direct path, and the PARTID arbiter moves past the named
        PARTID whether or not it issued.
      - ``dv/unit/ingress/test_ingress.py::test_partid_round_robin``
+       (passes in srv and edge, and fails on the previous arbiter with a
+       share of 0.227 for the PARTID with fewer IDs)
    * - S7
      - A second read of a line matches only an earlier read of that line
        still in the bank. Rule 1 sends it to the update queue behind fills of
