@@ -620,18 +620,20 @@ async def outstanding_limit(bench):
     await port.read(hot, 64, arid=30, partid=other)
     bench.memory[0].set_latency(read=(400, 400))
 
-    # the 17th read of the tenant waits for the first to finish
+    # The 17th read of the tenant may pass the AR handshake into the address
+    # queue, but it is admitted only once one of the 16 is answered, and it
+    # then misses with the full memory latency.
     first = len(bench.read_log)
     events = [port.start_read(bench.address(0, 771 + k, 0), 16, arid=k, partid=tenant) for k in range(17)]
     await bench.cycles(100)
 
-    # another PARTID still hits at unloaded latency (sent before the 17th is queued)
     for event in events:
         await event.wait()
     mine = bench.read_log[first:first + 17]
     done = min(t.done_cycle for t in mine[:16])
-    bench.expect(mine[16].ar_cycle >= done, f"17th read accepted at {mine[16].ar_cycle}, before any of "
-                                            f"the 16 finished ({done})")
+    first_beat = mine[16].beats[0][0]
+    bench.expect(first_beat >= done + 400, f"17th read returned data at {first_beat}, less than the memory "
+                                           f"latency after the first of the 16 finished ({done})")
 
     # within the limit the port stays open for another tenant
     events = [port.start_read(bench.address(0, 800 + k, 0), 16, arid=k, partid=tenant) for k in range(16)]
