@@ -393,13 +393,57 @@ cycles to the solo figure and the data banks 1.3, so the bank read queue is
 the next change by payoff. We have not yet traced where the remaining issue
 cycles go.
 
-The srv breakdown was not taken yet, because the srv top build ran into the
-test runner's time limit on a loaded machine. The srv totals from the same test before the
-probe was added are 13.3 cycles solo and 45.7 beside the aggressor, a much
-larger gap than edge's, and ``make test VARIANT=srv
-TESTS=test_isolation_stream,test_isolation_other_sets`` prints the same table
-for srv. The changes below were chosen from the edge figures and the slot
-budget, and the srv table must confirm them before their RTL is written.
+The srv figures below are from ``make test VARIANT=srv
+TESTS=test_isolation_stream`` (seed 1, 400 reads each way, all hits), taken
+before the PARTID round-robin at the ingress issue was built. The run with
+the aggressor in other sets was not taken in srv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step (srv)
+     - Solo
+     - Aggressor in the same sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 34.9 / 95
+   * - Issue to T0 grant
+     - 1.2 / 3
+     - 3.1 / 9
+   * - of which interlock waits at T0
+     - 0.2 / 2
+     - 0.9 / 6
+   * - of which lost T0 arbitration
+     - 0.0 / 0
+     - 0.3 / 1
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 4.1 / 4
+     - 4.7 / 7
+   * - ROB wait
+     - 0.0 / 0
+     - 0.1 / 0
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+   * - AR handshake to last R beat
+     - 13.3 / 16
+     - 48.8 / 108
+
+In srv the picture is different from edge. Of the 35.5 cycles added, 32.9
+are spent between the AR handshake and the issue, with a 95th percentile of
+95 cycles, while T0 adds 1.9 and the data banks only 0.6. The aggressor was
+refused 0.19 times per miss, so retries for MSHRs (the design review, S4)
+are not the main cost in this run. We have not yet found where the tenant's
+reads wait before the issue. The candidates are the address queue, whose
+head holds every PARTID behind it while it waits for its limit or an ID
+slot, the per-ID issue order (the test's two tenants use some of the same
+ARIDs, and a slot issues in sequence order), and the issue arbiter itself,
+which the round-robin changes. The srv run with the round-robin will tell
+them apart.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~

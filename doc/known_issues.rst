@@ -117,11 +117,14 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - The isolation breakdown per step was taken in edge only
-       (``TESTS=test_isolation_stream,test_isolation_other_sets``).
-     - The srv top build ran into the runner's 2400 s limit at a load
-       average between 50 and 80 on a shared machine. The test prints the srv
-       table once it runs.
+   * - The srv isolation breakdown was taken before the ingress round-robin
+       only, with the aggressor in the same sets
+       (``make test VARIANT=srv TESTS=test_isolation_stream``). It puts 32.9
+       of the 35.5 added cycles between the AR handshake and the issue, and
+       the cause is not found yet.
+     - The srv top build takes about an hour on the loaded shared machine.
+       The architecture document, Where the cycles went, lists the
+       candidates.
    * - ``make model`` took 355 s for the message model at a load average near
        50, past the five-minute limit.
      - It takes 95 s at a load near 30. The model was not cut further.
