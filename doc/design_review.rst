@@ -10,8 +10,8 @@ more cases, listed as C1 to C6. The redesign for sharing the slice between
 PARTIDs had its own review before its RTL, listed as S1 to S9.
 
 Each row names the test or run that covers it. Top-level tests are in
-``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/`` and
-``dv/unit/mshr/``. A test marked "not yet written" does not exist in this
+``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
+``dv/unit/mshr/`` and ``dv/unit/ingress/``. A test marked "not yet written" does not exist in this
 release, and the known issues document lists it.
 
 
