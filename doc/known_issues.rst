@@ -125,6 +125,15 @@ Verification and implementation not done
      - The srv top build takes about an hour on the loaded shared machine.
        The architecture document, Where the cycles went, lists the
        candidates.
+   * - The srv top-level tests were not run with the PARTID round-robin at
+       the ingress issue (``test_isolation_stream``,
+       ``test_isolation_other_sets``, ``test_hit_latency``,
+       ``test_r_busy_all_hits``, ``test_miss_bandwidth``,
+       ``test_writeback_bandwidth``, ``test_outstanding_limit``). The ingress
+       unit tests pass in srv and the whole edge top-level suite passes apart
+       from its listed failures.
+     - The srv top rebuild recompiles nearly every file and did not fit in
+       the time.
    * - ``make model`` took 355 s for the message model at a load average near
        50, past the five-minute limit.
      - It takes 95 s at a load near 30. The model was not cut further.
