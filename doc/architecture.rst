@@ -195,10 +195,10 @@ write miss takes a fill pass with data from the write buffer and no memory
 read. A partial write miss goes to memory as a write-through. A write that
 matches an MSHR merges its bytes into the line buffer.
 
-The tagpipe takes one request a cycle from three sources in fixed priority:
-fill passes, internal operations (ECC invalidations, later maintenance) and
-the ingress. The ingress source gets a guaranteed minimum share. Within the
-ingress, parked requests that may retry go ahead of new ones.
+The tagpipe takes one request a cycle from four sources: partial-write lock
+passes, internal operations (ECC invalidations, later maintenance), the
+ingress and fill passes. How they and the tenants behind them share the
+pipeline is described in Sharing the slice between PARTIDs below.
 
 
 The tag pipeline
@@ -231,24 +231,440 @@ writes take the bank when the queue is half full, and a queued write to a set
 that a waiting lookup needs goes first. On random sets the pipeline sustains
 one lookup a cycle.
 
-Hit latency is planned as follows.
+Hit latency is planned as follows. The measured column is the protected
+tenant's solo mean in the edge isolation test (Where the cycles went, below).
+The unloaded hit-latency test measures 14 cycles in edge
+(``make test VARIANT=edge TESTS=test_hit_latency``) and 12 in srv
+(``make test VARIANT=srv TESTS=test_hit_latency``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 52 24 24
 
    * - Part
-     - Cycles
+     - Planned cycles
+     - Measured, edge
    * - AR skid buffer and ingress issue
      - 2
-   * - T0 to T4
+     - 2.0
+   * - T0 to T4, including the holder in front of T0
      - 5
-   * - Data bank arbitration, SRAM read, SECDED
+     - 5.1
+   * - Data bank arbitration, SRAM read, SECDED (T4 to first beat)
      - 3
+     - 6.1
    * - ROB or head bypass to R
      - 2
-   * - Planned total (2 spare against the target)
+     - 1.0
+   * - Total from the AR handshake to the first beat
      - 12
+     - 14.2
+
+The plan leaves 2 cycles against the target of 14. Edge has none left,
+because all four 128-bit rows of a line are checked before the first beat
+returns (listed in the known issues). The changes described in Sharing the
+slice between PARTIDs add no cycle to an unloaded hit, since a read with no
+competition takes the direct path and the empty round-robin vectors fall
+back to the old arbiters.
+
+Sharing the slice between PARTIDs
+---------------------------------
+
+One slice serves every tenant with one lookup a cycle, one R channel and four
+data banks. A tenant that streams misses uses two lookups a miss (the lookup
+and the fill pass), so at the full miss bandwidth of 0.32 lines a cycle it
+takes 0.64 lookups a cycle, and a reuse-heavy tenant beside it needs about
+0.3 more. At that load any first-come queue in front of a shared point adds
+several cycles to every hit of the quiet tenant. The isolation target allows
+15% on a mean hit latency of about 13 cycles in srv, which is 2 cycles.
+
+We therefore make the ingress issue, T0 and the R channel serve PARTIDs
+round-robin, so that a request of one tenant waits for at most one operation
+of each other tenant with work at that point. In the data banks, where order
+matters, hit reads go ahead of fills and writes of other ways. We also remove
+the two places where one request blocked unrelated ones: the same-set
+interlock on read hits and the head-of-line wait in front of T0.
+
+Where the cycles went
+~~~~~~~~~~~~~~~~~~~~~
+
+The isolation tests trace slice 0 with a bound probe and print the protected
+tenant's cycles per step for its hits, solo and beside the aggressor. The
+figures below are from ``make test VARIANT=edge TESTS=test_isolation_stream``
+and ``make test VARIANT=edge TESTS=test_isolation_other_sets`` (seed 1, 400
+reads each way, all hits). Each cell is mean / 95th percentile in cycles. The
+solo run is the same in both tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - Solo
+     - Aggressor in the same sets
+     - Aggressor in other sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 4.7 / 10
+     - 4.8 / 10
+   * - Issue to T0 grant
+     - 1.1 / 1
+     - 1.7 / 5
+     - 1.4 / 5
+   * - of which interlock waits at T0
+     - 0.1 / 0
+     - 0.4 / 3
+     - 0.2 / 1
+   * - of which lost T0 arbitration or bank credit
+     - 0.0 / 0
+     - 0.0 / 0
+     - 0.0 / 0
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 6.1 / 6
+     - 7.7 / 13
+     - 7.8 / 13
+   * - ROB wait
+     - 0.0 / 0
+     - 0.2 / 2
+     - 0.2 / 2
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+     - 1.2 / 2
+   * - AR handshake to last R beat
+     - 17.2 / 18
+     - 22.4 / 31
+     - 22.5 / 30
+
+The steps add up to the total with the three beats of an edge burst after the
+first. Issue to T0 grant includes the cycle in the holder in front of T0, and
+the time a request spends behind another one in the holder. The interlock
+figure counts only cycles in which the tenant's read was at the head.
+
+Two thirds of the added time is in the ingress issue (2.7 cycles) and the data
+banks (1.6 cycles), and it hardly depends on where the aggressor's sets are.
+In the issue arbiter, the aggressor's parked retries go ahead of the tenant's
+new reads, and with any request in the entry table the tenant's reads lose
+the direct path from the AR skid. In the data banks the tenant's hit reads
+wait behind the aggressor's fills in serialization order. The interlock adds
+0.4 cycles with the aggressor in the same sets, and head-of-line waits in the
+holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
+measured.
+
+With the PARTID round-robin at the ingress issue built (the only part of the
+changes below in the RTL so far), the same edge runs give the figures below,
+mean / 95th percentile with the aggressor. The solo column is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Step
+     - Aggressor in the same sets
+     - Aggressor in other sets
+   * - AR handshake to issue
+     - 3.2 / 7
+     - 2.8 / 5
+   * - Issue to T0 grant
+     - 1.7 / 5
+     - 1.2 / 3
+   * - of which interlock waits at T0
+     - 0.4 / 3
+     - 0.1 / 0
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 7.4 / 11
+     - 7.0 / 11
+   * - ROB wait
+     - 0.1 / 2
+     - 0.1 / 0
+   * - R-channel wait
+     - 1.1 / 2
+     - 1.1 / 2
+   * - AR handshake to last R beat
+     - 20.5 / 27
+     - 19.2 / 24
+
+The aggressor in other sets now stays within the limit (19.2 against 19.8).
+In the same sets the tenant is 0.7 cycles over it. The issue still adds 1.2
+cycles to the solo figure and the data banks 1.3, so the bank read queue is
+the next change by payoff. We have not yet traced where the remaining issue
+cycles go.
+
+The srv figures below are from ``make test VARIANT=srv
+TESTS=test_isolation_stream`` (seed 1, 400 reads each way, all hits), taken
+before the PARTID round-robin at the ingress issue was built. The run with
+the aggressor in other sets was not taken in srv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step (srv)
+     - Solo
+     - Aggressor in the same sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 34.9 / 95
+   * - Issue to T0 grant
+     - 1.2 / 3
+     - 3.1 / 9
+   * - of which interlock waits at T0
+     - 0.2 / 2
+     - 0.9 / 6
+   * - of which lost T0 arbitration
+     - 0.0 / 0
+     - 0.3 / 1
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 4.1 / 4
+     - 4.7 / 7
+   * - ROB wait
+     - 0.0 / 0
+     - 0.1 / 0
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+   * - AR handshake to last R beat
+     - 13.3 / 16
+     - 48.8 / 108
+
+In srv the picture is different from edge. Of the 35.5 cycles added, 32.9
+are spent between the AR handshake and the issue, with a 95th percentile of
+95 cycles, while T0 adds 1.9 and the data banks only 0.6. The aggressor was
+refused 0.19 times per miss, so retries for MSHRs (the design review, S4)
+are not the main cost in this run. We have not yet found where the tenant's
+reads wait before the issue. The candidates are the address queue, whose
+head holds every PARTID behind it while it waits for its limit or an ID
+slot, the per-ID issue order (the test's two tenants use some of the same
+ARIDs, and a slot issues in sequence order), and the issue arbiter itself,
+which the round-robin changes. The srv run with the round-robin will tell
+them apart.
+
+Arbitration points
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Point
+     - Before
+     - Now
+   * - Ingress issue
+     - Parked requests that may retry before new ones, round-robin over
+       entries, with one new request after four retries in a row
+     - Round-robin over PARTIDs that have a candidate. Within the chosen
+       PARTID, retries before new requests with the same four-retry rule,
+       round-robin over entries.
+   * - Ingress holder at T0
+     - Two-entry skid, served in order
+     - Two entries. The younger is granted ahead of an older one that cannot
+       go this cycle if it is of another ID slot.
+   * - T0 sources
+     - Lock passes, fills, internal operations, ingress in fixed priority,
+       ingress first after three lost cycles
+     - Lock passes, internal operations, ingress, fills. Fills go ahead of the
+       ingress while the fill queue holds 6 or more of its 8 entries, and the
+       ingress then still goes first after three lost cycles. Below 6, a fill
+       goes first after four lost cycles.
+   * - Same-set interlock
+     - Every request waits for everything of its set in T1 to T4, the write
+       stage and the tag-write queue
+     - Reads wait only for tag writers of the set and for requests of their
+       own line (see Same-set interlock)
+   * - Data banks
+     - One queue per bank in serialization order
+     - A read queue and an update queue per bank. Reads go first, and
+       operations of one set and way keep serialization order.
+   * - R channel
+     - Round-robin over ROB heads whose first row is present
+     - Round-robin over PARTIDs that have such a head, then over that
+       PARTID's heads
+
+Ingress issue
+~~~~~~~~~~~~~
+
+The issue side keeps a registered 32-bit vector (16 in edge) with a bit for
+each PARTID that has a retry or new candidate in the entry table, built from
+the entry states of the previous cycle. The bit of the PARTID of the read at
+the AR skid head is added in the cycle itself, and only when that read is
+allocated this cycle and could take the direct path (it passed the
+``OUTSTANDING`` limit and ID-slot checks at the skid head, its ID has nothing
+waiting, and its PARTID is not held). A round-robin arbiter over the vector
+names a PARTID, and the entry arbiter picks among that PARTID's candidates,
+retries first with the four-retry rule. If the named PARTID has no table
+candidate and the read at the skid head is its own, the read takes the
+direct path even though other PARTIDs have candidates. Without this a quiet
+tenant's new read would always go through the entry table, one cycle longer,
+as soon as any other tenant had work waiting.
+
+Because the table part of the vector is a cycle old, the named PARTID can
+have no candidate left (its last one issued or was parked in the previous
+cycle). The slot then goes to the entry arbiter over all candidates, as
+before, so no issue cycle is lost. The PARTID arbiter moves past the named
+PARTID in every cycle in which the issue register takes a request, whether or
+not the named PARTID issued. A PARTID that cannot issue for many cycles is
+therefore named once per round and cannot pin the arbiter.
+
+For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5 has
+a fresh read at the skid head. Over three issue cycles the arbiter names 2, 5
+and 9 in turn, so PARTID 5 waits at most two cycles, whatever the number of
+retries behind 2 and 9. Before, it waited for four retries.
+
+The per-PARTID hold stays as it is: a PARTID with a read parked for want of
+an MSHR and no MSHR credit has no new candidates, so its bit is set only by
+retries that may go.
+
+A PARTID that uses all the MSHRs it may take (an srv aggressor at 0.32 lines
+a cycle needs all 64) would still waste slots. Its MSHR-available flag is set
+one cycle after an MSHR frees and clears only when a retry allocates at T4,
+six or more cycles later, and the retries issued in between are refused
+again. To avoid this, ``bll_mshr`` gives a registered count per PARTID of the
+MSHRs it may still take (saturating at 7), and the issue side counts per
+PARTID the requests between the issue register and their T4 response that
+may allocate. A retry after ``NACK_MSHR``, or a new request of a held PARTID,
+issues only while that count is below the available count. With this, a
+miss costs two tagpipe slots also when the tenant is MSHR-bound.
+
+Ingress holder at T0
+~~~~~~~~~~~~~~~~~~~~
+
+The skid in front of T0 becomes a two-entry holder whose entries can leave
+in either order. Its ready to the ingress is registered and is high while at
+most one entry will be held after this cycle, as the skid's was. T0 evaluates
+the interlock for both entries. The older is granted if it is eligible. If it
+is not, the younger is granted when it is eligible and holds another ID slot
+than the older. The compare includes the write bit, so a read and a write
+never count as one slot. Requests
+of one ID therefore still reach T4 in sequence order, and the per-ID blocked
+bit and the issue pointers see no change. The older entry keeps its place and
+is evaluated first again in the next cycle.
+
+For example, an aggressor read to set 804 waits at T0 because a fill of set
+804 is in T3. The victim read behind it, to set 811, is granted in the same
+cycle and reaches T4 four cycles later, while the aggressor read goes once
+the fill's row write has left the queue.
+
+T0 sources and fill passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lock passes come first because they own their set and end a wait that holds
+a write's B. Internal operations are rare and come next. The ingress goes
+ahead of fill passes while the fill queue has room, because a fill pass that
+waits a few cycles costs nothing as long as the fill queue does not fill up:
+the MSHR is already free at the last R beat. ``bll_mshr`` gives the tagpipe a
+registered flag that is set while the fill queue holds 6 or more entries.
+While it is set, fill passes go ahead of the ingress, and the ingress is
+granted anyway after three cycles in which it was eligible and lost.
+
+While the flag is clear, the head of the fill holder still goes ahead of the
+ingress once it has been eligible and lost four cycles in a row. Without this
+an all-hit stream of other tenants at one request a cycle would hold a fill
+without bound, and the read targets of its line with it, because the fill
+queue would never reach 6. The aging costs the ingress at most one cycle in
+five, and only while a fill waits. With
+fill passes granted up to once a cycle and 2 entries of slack, we expect the
+queue to drop below 6 before it is full, so that the last R beat of a memory
+read is not held and the miss bandwidth of 0.32 lines a cycle is kept. The
+miss and writeback bandwidth tests check this.
+
+We did not choose the victim at the miss lookup. The victim would be chosen
+about 200 cycles before the fill on flags and replacement state that change
+meanwhile, and the way would have to stay reserved for that time, which takes
+capacity from every tenant of the set and adds a reservation check to every
+lookup. A miss keeps its two tagpipe slots.
+
+Data banks
+~~~~~~~~~~
+
+Each bank keeps two operation queues: reads (hit reads and scrubs) and
+updates (writes, fills and victim read-outs). The rules are:
+
+#. A new operation goes into the update queue, whatever its kind, when an
+   update of its set and way is queued or in progress in the bank, and so
+   stays behind it in serialization order. Otherwise reads go into the read
+   queue and updates into the update queue.
+#. An update does not start while the read queue holds an operation of its
+   set and way.
+#. The bank starts the head of the read queue first. After four reads have
+   started in a row while an update waited, the head of the update queue goes
+   next, subject to rule 2.
+#. A fill whose line-buffer data has not arrived is not started, and reads go
+   on meanwhile.
+
+A hit read queued before a fill that evicts its way is either in the update
+queue ahead of the fill or in the read queue, where rule 2 makes the fill
+wait, so it still reads the old data. A read that matches only an earlier
+read of its way stays in the read queue, which keeps their order by itself,
+so repeated reads of one line do not wait behind fills of other ways.
+
+Each queue has the depth of the old single queue. The almost-full flag that
+stops T0 for the bank is set when either queue has fewer free entries than
+the operations T1 to T4 can still bring. Each queue thus takes the whole
+in-flight margin on its own, which it needs, because every operation in T1 to
+T4 can be bound for the same queue.
+
+R channel
+~~~~~~~~~
+
+The next burst is picked one cycle ahead among ROB heads whose first row has
+arrived. A registered per-PARTID bit says that the PARTID has such a head, a
+round-robin over those bits names the PARTID, and the existing entry arbiter
+picks among its heads. If the named PARTID has none left, the pick falls back
+to all heads. A beat that arrives for the head of an idle R channel still goes
+straight to the R queue, which keeps the hit latency.
+
+Cases for review
+~~~~~~~~~~~~~~~~
+
+These cases are given with the cycle of each step. A lookup granted at T0 in
+cycle c is in T1 at c+1 and decides at T4 in c+4. Its row write is in the
+write stage at c+5 and in the bank's tag-write queue from c+6.
+
+*Same-set hit and fill back to back.* A victim read of line A in set S is
+granted in cycle c and hits way 3. A fill of line B into S is at T0 in c+1.
+The fill is a tag writer, so it waits for the read in T1 to T4 and for the
+read's replacement row in the queue. The read's row write drains at the
+latest when the fill asks for it (a queued write that a waiting lookup needs
+takes the bank first), so the fill is granted at c+7 or later and decides on
+a row that has way 3 near. If the order is reversed, the fill granted at c
+makes the victim read wait until c+7 at the earliest, and the read then
+sees B installed.
+
+*Two reads of one set.* A victim read of line A in set S is granted in c. An
+aggressor read of line B in S is granted in c+1. Both hit. The aggressor read
+took the replacement row of S at T1 (c+2) from the bank, which does not have
+A's promotion. At c+4 T4 writes A's row, and T4 copies it into the aggressor
+read, which is then in T3. At c+5 the aggressor read builds its row from that
+one, so both promotions are kept. Had the aggressor read been granted at c+3,
+it would be in T1 when T4 writes A's row at c+4. It then takes T4's row at T1,
+ahead of the queue and the write stage, whose rows are older.
+
+*A NACKed retry meeting a fill.* An aggressor read of line B in S is NACKed
+at T4 for want of an MSHR and parked. When an MSHR frees, it becomes a retry
+candidate of its PARTID and is issued when the PARTID arbiter names the
+aggressor. A fill of line C in S is at T0 at the same time. With the fill
+queue below 6, the retry is granted first (both are eligible), and the fill
+waits for it in T1 to T4 as for any lookup of S. If the fill is granted
+first, the retry is a read and waits for the fill as a tag writer, then sees
+C installed. Neither order lets the retry see a stale tag.
+
+*Forced fill passes at a full fill queue.* Eight memory reads complete within
+a few cycles and the fill queue reaches 6. The flag is set, and fill passes
+take T0 whenever they are eligible, with one ingress grant in every four
+eligible cycles. The fill holder is in order, so a fill that waits on its
+set also holds the fills behind it, and the ingress uses those cycles. The
+queue falls below 6 and the ingress is ahead again. An MSHR whose last R beat
+arrives while 8 entries are held waits for the fill queue as before.
 
 
 Ordering and hazards
@@ -307,10 +723,67 @@ decide from then on.
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~
 
-A request waits at T0 while an older request to the same set is in T1 to T4,
-or while a tag or replacement write to the set is still queued. There is no
-tag bypass path. Without the second condition a fill could read a stale tag
-and evict a line whose dirty bit is still in the queue.
+Requests are of two kinds at T0. Tag writers are fill passes, writes,
+internal operations and lock passes, and they may change the tags of their
+set. Reads change only the replacement state, except when they correct a tag
+ECC error. The kind is known at T0 from the source and the write bit, and it
+travels with the request through T4, the write stage and the tag-write queue,
+where each row write carries a tag bit that is set when the write changes
+tags.
+
+A tag writer waits at T0 while any older request of its set is in T1 to T4 or
+the write stage, or while any write to the set is still queued. A read waits
+at T0 while an older tag writer of its set, or an older request of its own
+line, is in T1 to T4 or the write stage, while a row write of the set with
+the tag bit is queued, or while a tag writer of its set waits at T0 (in the
+ingress holder, at the head of the fill holder, as an internal operation or
+as a lock pass). There is no tag bypass path.
+
+A waiting tag writer therefore reserves its set. Without the reservation,
+reads of two lines of one set granted every three cycles would keep some read
+of the set between T1 and the write stage in every cycle, and a fill of that
+set, with every fill behind it in the fill holder, would wait without bound.
+With it the set drains within six cycles plus its queued rows, and the tag
+writer is granted. A read already granted is not affected. Without the queue
+condition a fill could read a stale tag and evict a line whose dirty bit is
+still in the queue. A read that corrects a tag ECC error queues a row with
+the tag bit, which holds later reads of the set. A read already in T1 to T3
+behind it corrects the same entry itself. The partial-write lock still holds
+every request of its set.
+
+The line condition keeps a second request of a line out of T1 to T4, so the
+MSHR, fill-queue and write-record CAM results at T3 stay exact without any
+forwarding between requests of a line. Two reads of different lines of one
+set can now be in the pipeline together, and each writes the whole
+replacement row of the set at T4. To keep one read from undoing the other's
+promotion, the replacement row is forwarded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Replacement row of the read
+   * - T1
+     - The set is compared with the row T4 writes in this cycle, the bank's
+       four queue slots and the write stage. T4's row is taken first, else
+       the row of the youngest match. It is registered with a select bit
+       (32 bits in srv, 16 ways of 2 bits).
+   * - T2
+     - The row is the registered queue row if there was a match, else the
+       bank's output, unless T4 writes a row of the same set in this cycle,
+       in which case it is T4's new row.
+   * - T3, T4
+     - The row moves with the request, and is replaced by T4's new row
+       whenever T4 writes a row of the same set as the request advances.
+   * - T4
+     - The new row is built from the carried row (the hit way near, or the
+       insertion and aging of a fill), so it includes every older decision
+       of the set.
+
+The forward is 32 bits wide and needs one set compare per stage against T4,
+which the interlock already makes, so its cost is small. Tags are not
+forwarded, which is why tag writers still hold their set.
 
 A partial-word write hit on a clean line keeps its set locked at T0 until the
 ECC check of the old words. The dirty bit is set only after a clean check. If
@@ -353,8 +826,10 @@ returns if the victim is clean, and a fill is therefore never refused.
 Data banks
 ~~~~~~~~~~
 
-Each data bank runs its operations in serialization order. A hit read queued
-before a fill that evicts its way reads the old data.
+Each data bank keeps serialization order for every set and way, as
+described in Sharing the slice between PARTIDs, Data banks. Operations of
+different ways may pass each other. A hit read queued before a fill that
+evicts its way reads the old data.
 
 
 Partitioning
@@ -438,9 +913,17 @@ Outstanding limits
 ROB and write-buffer entries are taken before lookup. Without a limit, a
 throttled tenant could fill the ROB with parked reads and block all other
 tenants at the port. The ingress therefore counts reads and writes per PARTID
-and holds AR or AW when the PARTID at the head is at its ``OUTSTANDING``
-limit. The interconnect keeps each PARTID within its limits, and in a
-correctly configured system the port is not held for another tenant.
+from the moment they leave the AR or AW skid buffer, and a skid head whose
+PARTID is at its ``OUTSTANDING`` limit, or whose ID finds no free ID slot,
+stays at the head. The interconnect keeps each PARTID within its limits, and
+in a correctly configured system the port is not held for another tenant.
+
+The checks sit at the skid head rather than at the port because ARREADY and
+AWREADY must not depend on the ID or user bits of the same cycle. The port
+sees READY from the skid's own registered state and the total held count, so
+the 32-entry PARTID lookup and the 32-slot ID compare are off the input to
+output path. The cost is that a PARTID at its limit can put two more requests
+into the skid, where they wait.
 
 Regulators
 ~~~~~~~~~~
@@ -959,6 +1442,21 @@ covers it.
        regulator settings as well as reservation sums
      - Each of these values, if accepted, can hang a tenant or break an
        invariant
+   * - ARREADY and AWREADY come from registered state. The ``OUTSTANDING``
+       limit and the ID-slot check are applied at the skid head, which holds
+       the requests behind it.
+     - The PARTID and ID compares made a path from AxUSER and AxID to READY,
+       which AXI does not allow and which cannot meet timing with port delays
+   * - Round-robin over PARTIDs at ingress issue and on R, a two-entry
+       ingress holder at T0 whose younger entry may pass, and the ingress
+       ahead of fill passes until the fill queue holds 6 entries
+     - A streaming tenant's requests queued ahead of a quiet tenant's at
+       every shared point, and its mean read latency grew from 13.3 to 45.7
+       cycles (isolation target, 15%)
+   * - Reads of different lines share a set at T0, with the replacement row
+       forwarded from the queue at T1 and from T4 in T2 to T4
+     - The interlock serialized every hit behind the aggressor's lookups of
+       the same sets
 
 
 Verification

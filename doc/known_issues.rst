@@ -78,6 +78,21 @@ are from seed 1.
        time is within its target in the directed cases (5,692 and 8,291
        cycles, ``make test VARIANT=srv TESTS=test_pctl_directed``) and
        14,664 cycles by count in the worst case.
+   * - Isolation: the protected tenant's mean read latency grows from 17.2 to
+       20.5 cycles in edge beside a streaming aggressor in its sets, against a
+       limit of 15% (19.8), with the PARTID round-robin at the ingress issue
+       (``make test VARIANT=edge TESTS=test_isolation_stream``). Before that
+       change edge measured 22.4 and srv 13.3 to 45.7. Srv was not measured
+       with the change. The hit rate stays at 100%.
+     - The aggressor's requests go ahead of the tenant's at the ingress
+       issue, in the data banks and at T0 (the architecture document, Where
+       the cycles went, has the breakdown per step). Of the changes described
+       there under Sharing the slice between PARTIDs, only the PARTID
+       round-robin at the ingress issue is built. The two-entry holder, the
+       T0 source order with fill forcing and aging, the shared-read interlock
+       with the tag writer's reservation and the row forward, the MSHR count
+       at issue, the bank read and update queues and the PARTID round-robin
+       on R are specified but not built.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -160,6 +175,12 @@ Failing tests
      - Not yet run. The srv top-level build ran past the runner's 40-minute
        build limit on the shared machine. Both pass in edge, where the
        2^20-cycle epoch took 383 s of a loaded machine.
+   * - ``test_isolation_other_sets``
+     - The same target with the aggressor in 16 other sets of the slice. It
+       passes in edge with the ingress round-robin (17.2 to 19.2 cycles,
+       ``make test VARIANT=edge TESTS=test_isolation_other_sets``), and was
+       22.5 before. It was not run in srv with the change, so it stays
+       listed.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` in edge
      - They pass in srv (0.332 and 0.320 lines a cycle). In edge they still
        compare against 0.32, which the specification asks of srv slices
@@ -186,6 +207,26 @@ Verification and implementation not done
        bind each PARTID to one monitor, where the specification rules drops
        out.
      - Drops depend on queue timing. The monitor unit tests cover them.
+   * - The srv isolation breakdown was taken before the ingress round-robin
+       only, with the aggressor in the same sets
+       (``make test VARIANT=srv TESTS=test_isolation_stream``). It puts 32.9
+       of the 35.5 added cycles between the AR handshake and the issue, and
+       the cause is not found yet.
+     - The srv top build takes about an hour on the loaded shared machine.
+       The architecture document, Where the cycles went, lists the
+       candidates.
+   * - The srv top-level tests were not run with the PARTID round-robin at
+       the ingress issue (``test_isolation_stream``,
+       ``test_isolation_other_sets``, ``test_hit_latency``,
+       ``test_r_busy_all_hits``, ``test_miss_bandwidth``,
+       ``test_writeback_bandwidth``, ``test_outstanding_limit``). The ingress
+       unit tests pass in srv and the whole edge top-level suite passes apart
+       from its listed failures.
+     - The srv top rebuild recompiles nearly every file and did not fit in
+       the time.
+   * - ``make model`` took 355 s for the message model at a load average near
+       50, past the five-minute limit.
+     - It takes 95 s at a load near 30. The model was not cut further.
    * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
        race of the requirements.
      - Maintenance is not built.
@@ -284,6 +325,22 @@ Verification and implementation not done
    * - ``bll_tagpipe.v`` (about 840 lines) and ``bll_ingress_read.v`` (about
        630) are over the guideline of about 600 lines of logic.
      - Most of the excess is port lists and instance connections.
+   * - ``bll_tagpipe.v`` (about 950 lines with comments and blank lines) and
+       ``bll_ingress_read.v`` (about 720) are over the guideline of about 600
+       lines of logic. They are not split yet.
+     - Not done in this change. The planned seams are the T0 admission and
+       interlock, the pipeline and the row-update path for the tagpipe, and
+       the R channel for the read side. The shared-read interlock and the R
+       round-robin, not built yet, change exactly those parts.
+   * - The design review's tests for the PARTID sharing change (the design
+       review document, S1, S2, S3, S7 and S8) are not written.
+     - They test parts of the change that are not built. S1 and S2 cannot
+       occur in the present RTL, where every request of a set waits for the
+       whole set and fills go ahead of the ingress.
+   * - Neither protocol model has the two-entry holder, the fill aging or the
+       bank read and update queues, and the pipeline model has a single T0
+       stage that cannot show a tag writer starved by reads.
+     - The arguments for them are made in the architecture document only.
    * - The MSHR line buffers use five 72-line RAM copies, one per read port,
        and keep 72 x 64 merge-mask bits in flops. In ``bll_mshr`` alone
        (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``) ``bll_mshr_lb`` is
@@ -373,5 +430,7 @@ Points settled by the specification
      - Flags formed from the old values can still reach T4 in those cycles.
    * - A request held at the port by its PARTID's ``OUTSTANDING`` limit also
        holds the requests behind it.
+   * - A request held at the AR or AW skid head by its PARTID's
+       ``OUTSTANDING`` limit also holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the
        interconnect keeping each PARTID within its limits.

@@ -147,6 +147,12 @@ writeback-buffer entry and a write record beyond those reserved for fills).
 every ``mop`` of earlier cycles. ``mshr_line_event`` pulses when a fill-queue
 entry retires or a target list shrinks.
 
+``mshr_fq_force`` is a registered flag, set while the fill queue holds 6 or
+more of its 8 entries. While it is set, the tagpipe grants fill passes ahead
+of the ingress. It is added with the arbitration described in the
+architecture document, Sharing the slice between PARTIDs, and is not yet in
+the RTL.
+
 MSHR operations
 ~~~~~~~~~~~~~~~
 
@@ -187,7 +193,10 @@ Data operations
 ``dop_*`` is issued at T4 and is never refused. The tagpipe lets no
 operation for bank b pass T0 while ``dt_bank_afull[b]`` is set, so a bank
 queue must hold every operation still in T1 to T4 when it raises the flag.
-Each bank runs its operations in arrival order.
+Each bank keeps arrival order for the operations of one set and way.
+Operations of different ways may run out of order (reads ahead of updates),
+as the architecture document describes in Sharing the slice between PARTIDs,
+Data banks.
 
 ====== ===================================================================
 op     effect
