@@ -436,7 +436,8 @@ pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DON
 =================== ==== ===================== ============================================
 
 ``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
-no APB access is in progress, and keeps it until ``upd_go``. It forwards
+no APB access is in progress, and keeps it high through the cycle of
+``upd_go``. It falls in the next cycle. It forwards
 ``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
 as it would an APB write. The controller issues its words on
 consecutive cycles after the grant. A controller GO is known to be applied at

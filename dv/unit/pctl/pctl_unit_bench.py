@@ -56,6 +56,7 @@ class PctlBench:
 
         # update port
         self.granted = False
+        self.release_grant = False
         self.update = None
         self.updates = []
         self.commit_pending = False
@@ -78,6 +79,7 @@ class PctlBench:
     async def reset(self, cycles=5):
         self.dut.rst_n.value = 0
         self.granted = False
+        self.release_grant = False
         self.update = None
         self.commit_pending = False
         self.check_left = 0
@@ -144,6 +146,10 @@ class PctlBench:
 
     def _update_port(self):
         dut = self.dut
+        # the grant stays up through the GO cycle and falls in the next one
+        if self.release_grant:
+            self.release_grant = False
+            dut.upd_grant.value = 0
         request = int(dut.upd_req.value)
         write = int(dut.upd_wr_valid.value)
         go = int(dut.upd_go.value)
@@ -164,7 +170,7 @@ class PctlBench:
                 self.updates.append(self.update)
                 self.update = None
                 self.granted = False
-                dut.upd_grant.value = 0
+                self.release_grant = True
                 self.check_left = CHECK_CYCLES
                 return
 
