@@ -90,23 +90,28 @@ and macro libraries.
 
 ## Measured results
 
-Seed 1, both variants unless noted.
+Seed 1, from one run of `bash .ci/run` on the merged design, both variants
+unless noted. Each figure names the test that measured it
+(`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
-| Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `make test TESTS=test_hit_latency` |
-| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 98.7% | 99.2% | `make test TESTS=test_r_busy_all_hits` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.332 | 0.250 (port limit) | `make test TESTS=test_miss_bandwidth` |
-| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `make test TESTS=test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.320 | 0.249 (port limit) | `make test TESTS=test_writeback_bandwidth` |
-| Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `make test TESTS=test_isolation_stream` |
-| Isolation: mean read latency | within 15% of solo | 13.3 to 45.7 (missed, before the ingress round-robin) | 17.2 to 20.5 (missed) | `make test TESTS=test_isolation_stream` |
-| Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
-| Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `make test VARIANT=srv TESTS=test_mix_quality` |
-| Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `make test VARIANT=srv TESTS=test_mix_decisions` |
-| Controller decision time, worked example and eight thrashing tenants | at most 20,000 cycles | 5,692 and 8,291 | no controller | `make test VARIANT=srv TESTS=test_pctl_directed` |
+| Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 92.8% | 99.2% | `test_r_busy_all_hits` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.332 (test fails its model check, see the known issues) | 0.250 (port limit) | `test_miss_bandwidth` |
+| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.196 (missed) | 0.249 (port limit) | `test_writeback_bandwidth` |
+| Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.3 to 22.8 (missed) | 17.2 to 20.5 (missed) | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.2 to 20.1 (missed) | 17.2 to 19.2 | `test_isolation_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | 1 line | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
+| Quotas: the same, one slice | as above | none (27 under) | none (1 under) | `test_quota_one_slice` |
+| Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `test_mix_quality` |
+| Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
+| Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error | | `make model` |
-| Planted faults | all killed or settled | 26 killed, 1 proved equivalent, 2 waived, 1 not run | | `make mutants` |
+| Planted faults, rows run in CI | all killed or settled | 29 of 29 killed or settled (row 8 of `bll_slice` not run) | | `make mutants` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -133,7 +138,7 @@ ones of the srv variant that the unit has.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
 |---|---|---|---|---|---|---|---|
-| `bll_regs` (srv) | 73,965 | 16,209 | none | 11,749 | -538 (946 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
+| `bll_regs` (srv) | 74,455 | 16,212 | none | 11,801 | -538 (1,120 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
 | `bll_mshr` (srv), alone | 206,158 | 24,149 | 24 fakeregfile_128x64, 29 fakeregfile_64x64, 12 fakeregfile_32x46 | 40,911 | -2,610 | the move arbiter of `bll_mshr_table` through `bll_mshr_alloc`, about two cycles of logic | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_mshr_lb` in it | 93,217 | 12,456 | 24 fakeregfile_128x64, 24 fakeregfile_64x64 | 24,359 | 475 | memory R beat to the fill RAM address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_slice` (srv) | not measured | | | | | | `make synth VARIANT=srv` |
