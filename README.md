@@ -21,12 +21,16 @@ Both are 16-way with 64-byte lines and run on one clock near 384 MHz.
    |  bll_ingress --> bll_tagpipe --> bll_data        |<--->| shadow/active,  |
    |   (ROB, write   (T0..T4, tags,   (4 banks,       | cfg | COMMIT, epochs, |
    |    buffer, IDs)  victims)         SECDED, RMW)   | bus | error log, IRQ  |
-   |        ^             |                |          |     +-----------------+
-   |        |         bll_mshr <-----------+          |
-   |        +-------- (MSHRs, fill queue,             |
-   |                   writeback buffer)              |
-   |                      |                           |
+   |        ^          |  |  |           |            |     +--------^--------+
+   |        |          |  |  +-> bll_umon (monitors)  |              |
+   |        |          |  +----> bll_occring <--------+-- ring --+   |
+   |        |          v                   |          |  to the  |   v
+   |        +------ bll_mshr <-------------+          |  other   | bll_pctl
+   |                (MSHRs, fill queue,               |  slices  | (srv only,
+   |                 writeback buffer)                |          |  reads the
+   |                      |                           |          |  monitors)
    |                  bll_egress     bll_cfgstop      |
+   |                  (token buckets)                 |
    +----------------------|---------------------------+
                           v
                  memory AXI4 (one port per slice)
