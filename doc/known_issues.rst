@@ -168,8 +168,7 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - ``bll_slice`` is not synthesized or timed. The suspects named by the
-       designers (the tagpipe's T0 set compare to the RAM address, the
+   * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
        ring stop's view update, the controller's 40-bit sums, 45-bit
@@ -196,6 +195,11 @@ Verification and implementation not done
        rows in the mutant table.
      - The table was drawn before they existed, and a new draw adds rows
        across all units. It was not run.
+   * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
+       which the specification adds to the seven steps of the plan, has had
+       no design review of its own.
+     - It was specified together with the controller, and its cases are
+       covered only by the 40 mixes and the directed tests.
    * - The controller has no unit test of software writes racing an update
        at the register block, of a boundary exactly at the end of the
        read-out, or of a decision that completes while an update is on the
