@@ -173,9 +173,14 @@ Verification and implementation not done
        line-buffer read mux, the configuration stop's counter read mux, the
        ring stop's view update, the controller's 40-bit sums, 45-bit
        compares and 56-bit leading-one search) are not timed.
-     - The slice's Yosys run had not finished technology mapping in the time
-       available on the shared machine. ``bll_pctl`` and ``bll_occring`` have
-       not been run alone either.
+     - ``make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"``, run on the
+       design before the ingress round-robin, took 57 minutes in Yosys and
+       gave 898,503 cells, 141,099 flops and 1,059,811 um2 for the slice
+       with its 500 macros (256 fakeram7_2048x39 of them for the data
+       array). OpenSTA then stopped on the netlist: 64 ``$mux`` cells, one in
+       each ``bll_egress_bucket`` instance, were left unmapped, so no slice
+       path has been timed. ``bll_pctl`` and ``bll_occring`` have not been
+       run alone either.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops.
