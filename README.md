@@ -145,8 +145,7 @@ ones of the srv variant that the unit has.
 | `bll_regs` (srv) | 74,455 | 16,212 | none | 11,801 | -538 (1,120 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
 | `bll_mshr` (srv), alone | 206,158 | 24,149 | 24 fakeregfile_128x64, 29 fakeregfile_64x64, 12 fakeregfile_32x46 | 40,911 | -2,610 | the move arbiter of `bll_mshr_table` through `bll_mshr_alloc`, about two cycles of logic | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_mshr_lb` in it | 93,217 | 12,456 | 24 fakeregfile_128x64, 24 fakeregfile_64x64 | 24,359 | 475 | memory R beat to the fill RAM address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_slice` (srv) | not measured | | | | | | `make synth VARIANT=srv` |
+| `bll_slice` (srv), before the ingress round-robin | 898,503 | 141,099 | 256 fakeram7_2048x39, 144 fakeram7_256x34, 8 fakeram7_256x32, 39 fakeregfile_128x64, 29 fakeregfile_64x64, 24 fakeregfile_32x46 | 1,059,811 | not timed | OpenSTA stopped on 64 unmapped `$mux` cells in `bll_egress_bucket` | `make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"` |
 
-The slice has not been run to the end yet. On the shared 8-core build
-machine its Yosys run had not reached technology mapping after 45 minutes.
+The slice run took 57 minutes in Yosys, and its timing is not reported yet.
 The known issues list what is still untimed.
