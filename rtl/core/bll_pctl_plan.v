@@ -84,13 +84,7 @@ module bll_pctl_plan (
   localparam [2:0] TagShrink = 3'd5;
   localparam [2:0] TagShrinkThr = 3'd6;
 
-  function automatic [7:0] table_addr;
-    input [2:0] tenant;
-    input [4:0] capacity;
-    begin
-      table_addr = {1'b0, tenant, 4'd0} + {5'd0, tenant} + {3'd0, capacity};
-    end
-  endfunction
+  `include "bll_pctl_table.vh"
 
   reg [4:0] state_reg;
   reg [4:0] resume_reg;

@@ -60,13 +60,7 @@ module bll_pctl_score (
 
   localparam [31:0] Unity = 32'h0001_0000;
 
-  function automatic [7:0] table_addr;
-    input [2:0] tenant;
-    input [4:0] capacity;
-    begin
-      table_addr = {1'b0, tenant, 4'd0} + {5'd0, tenant} + {3'd0, capacity};
-    end
-  endfunction
+  `include "bll_pctl_table.vh"
 
   reg [3:0] state_reg;
   reg [2:0] tenant_reg;
