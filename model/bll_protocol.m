@@ -23,6 +23,19 @@ const
   FIX_RETRY_BLOCKS: 1;
   -- replays only with NUM_WBB set to 1
   FIX_COPY_DECOUPLED: 1;
+  FIX_CLEAN_BYPASS: 1;
+
+  -- whole-line writes may fall back to a write-through like a stash write
+  STASH: 1;
+  -- commands per round (0 or 1)
+  MAINT: 1;
+  -- uncorrectable data words on read hits and under partial writes
+  ECC_ERRORS: 1;
+
+  -- maintenance rules of the interface document
+  FIX_MAINT_BYPASS: 1;
+  FIX_MAINT_WAIT_FILLS: 1;
+  FIX_MAINT_WAIT_RECORDS: 1;
 
 type
   IdT: scalarset(NUM_IDS);
@@ -79,6 +92,7 @@ type
     targets: TargetSet;
     source: RecT;
     failed: boolean;
+    counted: boolean;
   end;
 
   FillStateT: enum { FILL_FREE, FILL_CREDIT, FILL_READY, FILL_PIPE, FILL_INSTALLED, FILL_BYPASSED };
@@ -92,6 +106,7 @@ type
     targets: TargetSet;
     failed: boolean;
     credit: RecT;
+    counted: boolean;
   end;
 
   RecStateT: enum { REC_FREE, REC_RESERVED, REC_WAIT, REC_READY, REC_SENT };
@@ -103,9 +118,10 @@ type
     data: LineData;
     held: boolean;
     pinned: boolean;
+    counted: boolean;
   end;
 
-  PipeKindT: enum { PIPE_REQUEST, PIPE_FILL, PIPE_INVAL };
+  PipeKindT: enum { PIPE_REQUEST, PIPE_FILL, PIPE_INVAL, PIPE_WALK };
 
   PipeEntry: record
     kind: PipeKindT;
@@ -128,6 +144,19 @@ type
     way: WayT;
   end;
 
+  MaintOpT: enum { MAINT_CLEAN, MAINT_INVAL, MAINT_FLUSH };
+  MaintStateT: enum { MAINT_IDLE, MAINT_WAIT, MAINT_PIPE, MAINT_DRAIN, MAINT_OVER };
+
+  -- one command over the range of one line
+  Maint: record
+    state: MaintStateT;
+    op: MaintOpT;
+    line: LineT;
+    credit_wait: boolean;
+    valid_at_go: boolean;
+    acked_at_go: LineData;
+  end;
+
 var
   req: array [IdT] of array [SeqT] of Request;
   issued: array [IdT] of CountT;
@@ -146,12 +175,14 @@ var
   records: array [RecT] of WriteRecord;
 
   memory: array [LineT] of LineData;
+  maint: Maint;
 
   -- ghost state for the data check
   image: array [LineT] of LineData;
   last_version: VerT;
   written_line: array [WrittenT] of LineT;
   written_mask: array [WrittenT] of PartMask;
+  acked: array [WrittenT] of boolean;
 
 -- Queries
 
@@ -201,6 +232,19 @@ end;
 function FillBypassed(line: LineT): boolean;
 begin
   return fill.state = FILL_BYPASSED & fill.line = line;
+end;
+
+function MaintRunning(): boolean;
+begin
+  return maint.state = MAINT_WAIT | maint.state = MAINT_PIPE | maint.state = MAINT_DRAIN;
+end;
+
+-- While a command runs, allocations in its scope bypass. Without it a
+-- clean command would leave a write merged before GO only in the cache.
+function BypassInScope(line: LineT): boolean;
+begin
+  return FIX_MAINT_BYPASS = 1 & MaintRunning() & maint.line = line
+       & (maint.op != MAINT_CLEAN | FIX_CLEAN_BYPASS = 1);
 end;
 
 function MshrsOf(partid: IdT): SmallCountT;
@@ -345,7 +389,8 @@ begin
        & inval.state = INVAL_NONE
        & fill.state = FILL_FREE
        & (forall m: MshrT do mshr[m].state = MSHR_FREE endforall)
-       & (forall r: RecT do records[r].state = REC_FREE endforall);
+       & (forall r: RecT do records[r].state = REC_FREE endforall)
+       & !MaintRunning();
 end;
 
 -- Resets
@@ -424,6 +469,11 @@ begin
   last_version := 0;
   undefine written_line;
   undefine written_mask;
+  for v: WrittenT do
+    acked[v] := false;
+  endfor;
+  undefine maint;
+  maint.state := MAINT_IDLE;
 end;
 
 -- Checks
@@ -435,12 +485,12 @@ begin
     if !r.slverr then
       for p: PartT do
         v := r.data[p];
+        assert v <= last_version "read returned data not yet written";
         if v != 0 then
           assert written_line[v] = r.line & written_mask[v][p]
             "read returned data never written to its bytes";
         endif;
         assert v >= r.floor[p] "read returned data older than its serialization";
-        assert v <= image[r.line][p] "read returned data not yet written";
       endfor;
     endif;
   end;
@@ -490,6 +540,7 @@ begin
   endfor;
   records[rec].held := true;
   records[rec].pinned := false;
+  records[rec].counted := false;
   if older then
     records[rec].state := REC_WAIT;
   else
@@ -500,6 +551,33 @@ end;
 procedure ReleaseCredit();
 begin
   ClearRecord(records[fill.credit]);
+end;
+
+-- A record made by a fill that maintenance waits for is waited for too.
+procedure FillRecord(line: LineT; mask: PartMask; data: LineData);
+begin
+  AllocRecord(fill.credit, line, mask, data);
+  records[fill.credit].counted := fill.counted;
+end;
+
+-- What memory will hold for a word once every record of the line has its B
+function OutsideValue(line: LineT; p: PartT): VerT;
+var result: VerT;
+begin
+  result := memory[line][p];
+  for r: RecT do
+    if RecordLive(r) & records[r].line = line & records[r].mask[p]
+     & records[r].state != REC_WAIT then
+      result := records[r].data[p];
+    endif;
+  endfor;
+  for r: RecT do
+    if RecordLive(r) & records[r].line = line & records[r].mask[p]
+     & records[r].state = REC_WAIT then
+      result := records[r].data[p];
+    endif;
+  endfor;
+  return result;
 end;
 
 -- T4 decisions
@@ -561,7 +639,7 @@ begin
     r.version := v;
     written_line[v] := r.line;
     for p: PartT do
-      written_mask[v][p] := r.op = OP_WRITE_FULL | r.part = p;
+      written_mask[v][p] := r.op != OP_WRITE_PART | r.part = p;
       if written_mask[v][p] then
         image[r.line][p] := v;
       endif;
@@ -573,7 +651,7 @@ procedure WriteData(id: IdT; seq: SeqT; var data: LineData);
 begin
   alias r: req[id][seq] do
     for p: PartT do
-      if r.op = OP_WRITE_FULL | r.part = p then
+      if r.op != OP_WRITE_PART | r.part = p then
         data[p] := r.version;
       endif;
     endfor;
@@ -584,7 +662,7 @@ function WriteMask(id: IdT; seq: SeqT): PartMask;
 var mask: PartMask;
 begin
   for p: PartT do
-    mask[p] := req[id][seq].op = OP_WRITE_FULL | req[id][seq].part = p;
+    mask[p] := req[id][seq].op != OP_WRITE_PART | req[id][seq].part = p;
   endfor;
   return mask;
 end;
@@ -599,6 +677,23 @@ end;
 function VictimLegal(partid: IdT; victim: WayChoiceT): boolean;
 begin
   return victim != NUM_WAYS | !OwnsWayIn(partid);
+end;
+
+-- Only whole-line writes choose a victim. Any of them may go through to
+-- memory, which covers a stash write over its quota. A stash write that
+-- allocates is an ordinary whole-line write here, since its mark changes
+-- nothing in this model.
+function RequestVictimLegal(id: IdT; seq: SeqT; victim: WayChoiceT): boolean;
+begin
+  alias r: req[id][seq] do
+    if r.op != OP_WRITE_FULL then
+      return victim = 0;
+    endif;
+    if BypassInScope(r.line) then
+      return victim = NUM_WAYS;
+    endif;
+    return STASH = 1 | VictimLegal(id, victim);
+  endalias;
 end;
 
 function VictimNeedsCredit(victim: WayChoiceT): boolean;
@@ -737,6 +832,7 @@ begin
     alias e: mshr[m] do
       e.line := r.line;
       e.partid := id;
+      e.counted := false;
       undefine e.data;
       e.merged[0] := false;
       e.merged[1] := false;
@@ -810,7 +906,7 @@ begin
   if fill.failed & !full then
     if any then
       if FIX_ERROR_WRITE_THROUGH = 1 then
-        AllocRecord(fill.credit, fill.line, fill.merged, fill.data);
+        FillRecord(fill.line, fill.merged, fill.data);
       else
         ReleaseCredit();
       endif;
@@ -827,7 +923,7 @@ begin
       for p: PartT do
         mask[p] := true;
       endfor;
-      AllocRecord(fill.credit, fill.line, mask, fill.data);
+      FillRecord(fill.line, mask, fill.data);
     else
       ReleaseCredit();
     endif;
@@ -840,7 +936,7 @@ begin
     for p: PartT do
       mask[p] := true;
     endfor;
-    AllocRecord(fill.credit, tags[victim].line, mask, tags[victim].data);
+    FillRecord(tags[victim].line, mask, tags[victim].data);
   else
     ReleaseCredit();
   endif;
@@ -904,6 +1000,9 @@ ruleset id: IdT; seq: SeqT do
     & forall s: SeqT do s >= seq | req[id][s].state = REQ_DONE endforall
   ==>
   begin
+    if IsWrite(req[id][seq].op) & maint.state = MAINT_IDLE then
+      acked[req[id][seq].version] := true;
+    endif;
     ClearRequest(req[id][seq]);
     req[id][seq].state := REQ_DONE;
   endrule;
@@ -914,9 +1013,8 @@ endruleset;
 ruleset victim: WayChoiceT; ecc_bad: boolean do
   rule "T4 decides a request"
     pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_REQUEST
-    & VictimLegal(pipe[0].id, victim)
-    & (victim = 0 | req[pipe[0].id][pipe[0].seq].op = OP_WRITE_FULL)
-    & (!ecc_bad | req[pipe[0].id][pipe[0].seq].op = OP_READ)
+    & RequestVictimLegal(pipe[0].id, pipe[0].seq, victim)
+    & (!ecc_bad | (ECC_ERRORS = 1 & req[pipe[0].id][pipe[0].seq].op = OP_READ))
     & (!ecc_bad | inval.state = INVAL_NONE)
   ==>
   var id: IdT;
@@ -932,7 +1030,7 @@ endruleset;
 ruleset victim: WayChoiceT do
   rule "T4 decides a fill"
     pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_FILL
-    & VictimLegal(fill.partid, victim)
+    & (BypassInScope(fill.line) ? victim = NUM_WAYS : VictimLegal(fill.partid, victim))
   ==>
   begin
     PipePop();
@@ -960,7 +1058,7 @@ endrule;
 
 ruleset bad: boolean do
   rule "data unit checks the old word"
-    lock.active
+    lock.active & (!bad | ECC_ERRORS = 1)
   ==>
   var id: IdT;
       seq: SeqT;
@@ -993,6 +1091,7 @@ begin
   fill.merged := mshr[m].merged;
   fill.targets := mshr[m].targets;
   fill.failed := mshr[m].failed;
+  fill.counted := mshr[m].counted;
   ClearMshr(mshr[m]);
 end;
 
@@ -1107,8 +1206,13 @@ ruleset rec: RecT do
   var line: LineT;
   begin
     line := records[rec].line;
+    assert exists p: PartT do
+        records[rec].mask[p] & records[rec].data[p] > memory[line][p]
+      endexists
+      "memory write carries nothing new (duplicate writeback)";
     for p: PartT do
       if records[rec].mask[p] then
+        assert records[rec].data[p] >= memory[line][p] "memory write older than memory";
         memory[line][p] := records[rec].data[p];
       endif;
     endfor;
@@ -1120,6 +1224,135 @@ ruleset rec: RecT do
     endfor;
   endrule;
 endruleset;
+
+-- Maintenance
+
+procedure T4Walk();
+var hit: WayChoiceT;
+    rec: RecT;
+    mask: PartMask;
+begin
+  hit := HitWay(maint.line);
+  if hit != NUM_WAYS then
+    alias way: tags[hit] do
+      if way.dirty & maint.op != MAINT_INVAL then
+        if !CreditAvailable() then
+          maint.state := MAINT_WAIT;
+          maint.credit_wait := true;
+          return;
+        endif;
+        rec := FreeRecord();
+        for p: PartT do
+          mask[p] := true;
+        endfor;
+        AllocRecord(rec, maint.line, mask, way.data);
+        records[rec].counted := true;
+        way.dirty := false;
+      elsif way.dirty then
+        -- An invalidate drops dirty data, and reads then see memory.
+        for p: PartT do
+          image[maint.line][p] := OutsideValue(maint.line, p);
+        endfor;
+      endif;
+      if maint.op != MAINT_CLEAN then
+        ClearWay(way);
+      endif;
+    endalias;
+  endif;
+
+  -- walk ends
+  if FIX_MAINT_WAIT_RECORDS = 1 then
+    for r: RecT do
+      if RecordLive(r) then
+        records[r].counted := true;
+      endif;
+    endfor;
+  endif;
+  if FIX_MAINT_WAIT_FILLS = 1 then
+    for m: MshrT do
+      if mshr[m].state != MSHR_FREE & mshr[m].line = maint.line then
+        mshr[m].counted := true;
+      endif;
+    endfor;
+    if fill.state != FILL_FREE & fill.line = maint.line then
+      fill.counted := true;
+    endif;
+  endif;
+  maint.state := MAINT_DRAIN;
+  undefine maint.credit_wait;
+end;
+
+function MaintPending(): boolean;
+begin
+  return (exists m: MshrT do mshr[m].state != MSHR_FREE & mshr[m].counted endexists)
+       | (fill.state != FILL_FREE & fill.counted)
+       | (exists r: RecT do RecordLive(r) & records[r].counted endexists);
+end;
+
+ruleset op: MaintOpT; line: LineT do
+  rule "software starts a maintenance command"
+    MAINT = 1 & maint.state = MAINT_IDLE
+  ==>
+  var newest: VerT;
+  begin
+    maint.state := MAINT_WAIT;
+    maint.op := op;
+    maint.line := line;
+    maint.credit_wait := false;
+    if op != MAINT_CLEAN then
+      maint.valid_at_go := HitWay(line) != NUM_WAYS;
+    endif;
+    if op != MAINT_INVAL then
+      for p: PartT do
+        newest := 0;
+        for v: WrittenT do
+          if acked[v] & written_line[v] = line & written_mask[v][p] then
+            newest := v;
+          endif;
+        endfor;
+        maint.acked_at_go[p] := newest;
+      endfor;
+    endif;
+    for v: WrittenT do
+      acked[v] := false;
+    endfor;
+  endrule;
+endruleset;
+
+rule "walk enters the tagpipe"
+  maint.state = MAINT_WAIT & pipe_count < PIPE_DEPTH
+  & (!maint.credit_wait | CreditAvailable())
+==>
+begin
+  maint.state := MAINT_PIPE;
+  PipePush(PIPE_WALK);
+endrule;
+
+rule "T4 runs a walk operation"
+  pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_WALK
+==>
+begin
+  PipePop();
+  T4Walk();
+endrule;
+
+rule "MAINT_DONE"
+  maint.state = MAINT_DRAIN & !MaintPending()
+==>
+begin
+  if maint.op != MAINT_CLEAN & maint.valid_at_go then
+    assert HitWay(maint.line) = NUM_WAYS
+      "line valid at GO is still valid at MAINT_DONE";
+  endif;
+  if maint.op != MAINT_INVAL then
+    for p: PartT do
+      assert memory[maint.line][p] >= maint.acked_at_go[p]
+        "write with B before GO is not in memory at MAINT_DONE";
+    endfor;
+  endif;
+  undefine maint;
+  maint.state := MAINT_OVER;
+endrule;
 
 -- Starting over when everything is idle leaves rumur's deadlock check to
 -- flag only states that still have work.

@@ -19,6 +19,11 @@ const
   FIX_FILL_CLOSE: 1;
   FIX_ECC_LOCK: 1;
   FIX_RRPV_FORWARD: 1;
+  FIX_STASH_CLEAR_PASS: 1;
+  FIX_CLEAN_BYPASS: 1;
+
+  -- commands per round (0 or 1)
+  MAINT: 1;
 
   -- Reads wait only for older tag writers of the set and older requests of
   -- the same line (1), or for everything in the set (0).
@@ -43,7 +48,7 @@ type
 
   TargetSet: array [IdT] of array [SeqT] of boolean;
 
-  OpT: enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART };
+  OpT: enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_STASH };
   ReqStateT: enum { REQ_IDLE, REQ_PIPE, REQ_PARKED, REQ_WAIT, REQ_DONE };
   NackT: enum { NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER, NACK_RETRY };
 
@@ -59,6 +64,7 @@ type
   Tag: record
     valid: boolean;
     dirty: boolean;
+    stashed: boolean;
     owner: IdT;
     line: LineT;
   end;
@@ -66,7 +72,7 @@ type
   TagView: array [WayT] of Tag;
   RrpvRow: array [WayT] of RrpvT;
 
-  StageKindT: enum { STAGE_EMPTY, STAGE_REQUEST, STAGE_FILL };
+  StageKindT: enum { STAGE_EMPTY, STAGE_REQUEST, STAGE_FILL, STAGE_WALK, STAGE_CLEAR };
 
   Stage: record
     kind: StageKindT;
@@ -74,16 +80,17 @@ type
     seq: SeqT;
     op: OpT;
     line: LineT;
+    way: WayT;
     view: TagView;
     rrpv: RrpvRow;
   end;
 
   QueueKindT: enum { QUEUE_TAG, QUEUE_REPL };
 
+  -- A tag write carries the whole tag row of the set, as the RAM does.
   QueueEntry: record
     kind: QueueKindT;
-    way: WayT;
-    tag: Tag;
+    tags: TagView;
     row: RrpvRow;
   end;
 
@@ -101,6 +108,7 @@ type
     merged: boolean;
     version: VerT;
     targets: TargetSet;
+    counted: boolean;
   end;
 
   FillStateT: enum { FILL_FREE, FILL_CREDIT, FILL_READY, FILL_PIPE, FILL_INSTALLED, FILL_BYPASSED };
@@ -113,6 +121,7 @@ type
     version: VerT;
     targets: TargetSet;
     credit: RecT;
+    counted: boolean;
   end;
 
   RecStateT: enum { REC_FREE, REC_RESERVED, REC_LIVE };
@@ -129,6 +138,24 @@ type
     way: WayT;
   end;
 
+  -- stash mark cleared by its own pass after a read hit
+  StashClear: record
+    pending: boolean;
+    in_pipe: boolean;
+    line: LineT;
+  end;
+
+  MaintOpT: enum { MAINT_CLEAN, MAINT_INVAL, MAINT_FLUSH };
+  MaintStateT: enum { MAINT_IDLE, MAINT_WAIT, MAINT_PIPE, MAINT_DRAIN, MAINT_OVER };
+
+  Maint: record
+    state: MaintStateT;
+    op: MaintOpT;
+    line: LineT;
+    credit_wait: boolean;
+    valid_at_go: boolean;
+  end;
+
 var
   req: array [IdT] of array [SeqT] of Request;
   issued: array [IdT] of CountT;
@@ -141,6 +168,8 @@ var
   queue: array [QueueT] of QueueEntry;
   queue_count: QueueCountT;
   lock: EccLock;
+  stash_clear: array [WayT] of StashClear;
+  maint: Maint;
 
   mshr: array [MshrT] of Mshr;
   fill: Fill;
@@ -152,6 +181,7 @@ var
   latest: array [LineT] of VerT;
   last_version: VerT;
   occupancy: array [IdT] of SmallCountT;
+  stashed_count: array [IdT] of SmallCountT;
 
 -- Architectural tags: the array with queued writes applied in order
 
@@ -160,9 +190,18 @@ var result: Tag;
 begin
   result := tags[w];
   for q: QueueT do
-    if q < queue_count & queue[q].kind = QUEUE_TAG & queue[q].way = w then
-      result := queue[q].tag;
+    if q < queue_count & queue[q].kind = QUEUE_TAG then
+      result := queue[q].tags[w];
     endif;
+  endfor;
+  return result;
+end;
+
+function ArchRow(): TagView;
+var result: TagView;
+begin
+  for w: WayT do
+    result[w] := ArchTag(w);
   endfor;
   return result;
 end;
@@ -197,9 +236,22 @@ end;
 function ReadBlocked(line: LineT): boolean;
 begin
   return exists s: StageT do
-    s > 0 & (stage[s].kind = STAGE_FILL
+    s > 0 & (stage[s].kind = STAGE_FILL | stage[s].kind = STAGE_WALK
+             | stage[s].kind = STAGE_CLEAR
              | (stage[s].kind = STAGE_REQUEST & (stage[s].op != OP_READ | stage[s].line = line)))
   endexists;
+end;
+
+function MaintRunning(): boolean;
+begin
+  return maint.state = MAINT_WAIT | maint.state = MAINT_PIPE | maint.state = MAINT_DRAIN;
+end;
+
+-- While a command runs, allocations in its scope bypass.
+function BypassInScope(line: LineT): boolean;
+begin
+  return MaintRunning() & maint.line = line
+       & (maint.op != MAINT_CLEAN | FIX_CLEAN_BYPASS = 1);
 end;
 
 function ArchValid(w: WayT): boolean;
@@ -221,6 +273,13 @@ var tag: Tag;
 begin
   tag := ArchTag(w);
   return tag.valid & tag.owner = owner;
+end;
+
+function ArchStashedBy(w: WayT; owner: IdT): boolean;
+var tag: Tag;
+begin
+  tag := ArchTag(w);
+  return tag.valid & tag.owner = owner & tag.stashed;
 end;
 
 function ViewHit(view: TagView; line: LineT): WayChoiceT;
@@ -349,6 +408,8 @@ begin
        & PipeEmpty()
        & queue_count = 0
        & !lock.active
+       & !MaintRunning()
+       & (forall w: WayT do !stash_clear[w].pending endforall)
        & fill.state = FILL_FREE
        & (forall m: MshrT do mshr[m].state = MSHR_FREE endforall)
        & (forall r: RecT do records[r].state = REC_FREE endforall);
@@ -388,6 +449,7 @@ begin
     blocked[i] := false;
     undefine blocked_seq[i];
     occupancy[i] := 0;
+    stashed_count[i] := 0;
   endfor;
   for s: StageT do
     ClearStage(s);
@@ -397,7 +459,11 @@ begin
     tags[w].valid := false;
     rrpv[w] := 1;
     undefine cells[w];
+    undefine stash_clear[w];
+    stash_clear[w].pending := false;
   endfor;
+  undefine maint;
+  maint.state := MAINT_IDLE;
   undefine queue;
   queue_count := 0;
   undefine lock;
@@ -420,12 +486,11 @@ end;
 
 -- Tag-write queue
 
-procedure QueueTag(w: WayT; tag: Tag; row: RrpvRow);
+procedure QueueTag(view: TagView; row: RrpvRow);
 begin
   assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
   queue[queue_count].kind := QUEUE_TAG;
-  queue[queue_count].way := w;
-  queue[queue_count].tag := tag;
+  queue[queue_count].tags := view;
   queue[queue_count].row := row;
   queue_count := queue_count + 1;
 end;
@@ -434,8 +499,7 @@ procedure QueueRepl(row: RrpvRow);
 begin
   assert queue_count < QUEUE_DEPTH "tag-write queue overflow";
   queue[queue_count].kind := QUEUE_REPL;
-  undefine queue[queue_count].way;
-  undefine queue[queue_count].tag;
+  undefine queue[queue_count].tags;
   queue[queue_count].row := row;
   queue_count := queue_count + 1;
 end;
@@ -452,7 +516,9 @@ end;
 procedure QueueDrain();
 begin
   if queue[0].kind = QUEUE_TAG then
-    tags[queue[0].way] := queue[0].tag;
+    for w: WayT do
+      tags[w] := queue[0].tags[w];
+    endfor;
   endif;
   rrpv := queue[0].row;
   for q: QueueT do
@@ -515,7 +581,7 @@ end;
 procedure ReadResult(id: IdT; seq: SeqT; version: VerT);
 begin
   assert version >= req[id][seq].floor "read returned data older than its serialization";
-  assert version <= latest[req[id][seq].line] "read returned data not yet written";
+  assert version <= last_version "read returned data not yet written";
   Done(id, seq);
 end;
 
@@ -525,6 +591,9 @@ procedure Evict(view: TagView; w: WayT; credit: boolean; rec: RecT);
 begin
   if view[w].valid then
     occupancy[view[w].owner] := occupancy[view[w].owner] - 1;
+    if view[w].stashed then
+      stashed_count[view[w].owner] := stashed_count[view[w].owner] - 1;
+    endif;
     if view[w].dirty then
       assert credit "dirty victim without a writeback credit";
       memory[view[w].line] := cells[w].version;
@@ -537,20 +606,26 @@ begin
   endif;
 end;
 
-procedure Install(w: WayT; line: LineT; owner: IdT; dirty: boolean; version: VerT; row: RrpvRow);
-var tag: Tag;
+procedure Install(view: TagView; w: WayT; line: LineT; owner: IdT; dirty: boolean;
+                  stashed: boolean; version: VerT; row: RrpvRow);
+var next_tags: TagView;
     next: RrpvRow;
 begin
-  tag.valid := true;
-  tag.dirty := dirty;
-  tag.owner := owner;
-  tag.line := line;
+  next_tags := view;
+  next_tags[w].valid := true;
+  next_tags[w].dirty := dirty;
+  next_tags[w].stashed := stashed;
+  next_tags[w].owner := owner;
+  next_tags[w].line := line;
   next := row;
   next[w] := 1;
-  QueueTag(w, tag, next);
+  QueueTag(next_tags, next);
   cells[w].line := line;
   cells[w].version := version;
   occupancy[owner] := occupancy[owner] + 1;
+  if stashed then
+    stashed_count[owner] := stashed_count[owner] + 1;
+  endif;
 end;
 
 function OwnsWay(view: TagView; owner: IdT): boolean;
@@ -564,11 +639,11 @@ begin
   if s.kind = STAGE_FILL then
     return true;
   endif;
-  if s.kind = STAGE_EMPTY then
+  if s.kind != STAGE_REQUEST then
     return false;
   endif;
   alias r: req[s.id][s.seq] do
-    if r.op != OP_WRITE_FULL | ViewHit(s.view, r.line) != NUM_WAYS then
+    if (r.op != OP_WRITE_FULL & r.op != OP_STASH) | ViewHit(s.view, r.line) != NUM_WAYS then
       return false;
     endif;
     m := MshrFor(r.line);
@@ -582,13 +657,80 @@ begin
   if !NeedsVictim(s) then
     return victim = 0;
   endif;
+  if BypassInScope(s.line) then
+    return victim = NUM_WAYS;
+  endif;
   if victim != NUM_WAYS then
     return true;
   endif;
   if s.kind = STAGE_FILL then
     return !OwnsWay(s.view, fill.owner);
   endif;
-  return !OwnsWay(s.view, s.id);
+
+  -- a stash write falls back to a write-through when its quota is full
+  return !OwnsWay(s.view, s.id) | req[s.id][s.seq].op = OP_STASH;
+end;
+
+-- Walk operation of a command over one line
+
+procedure DecideWalk(view: TagView; row: RrpvRow);
+var hit: WayChoiceT;
+    rec: RecT;
+    next_tags: TagView;
+    m: MshrChoiceT;
+begin
+  hit := ViewHit(view, maint.line);
+  if hit != NUM_WAYS then
+    next_tags := view;
+    if view[hit].dirty & maint.op != MAINT_INVAL then
+      if !FreeRecordExists() then
+        maint.state := MAINT_WAIT;
+        maint.credit_wait := true;
+        return;
+      endif;
+      rec := FreeRecord();
+      records[rec].state := REC_LIVE;
+      records[rec].line := maint.line;
+      memory[maint.line] := cells[hit].version;
+      next_tags[hit].dirty := false;
+    elsif view[hit].dirty then
+      -- dropped by the invalidate, so reads see memory from now on
+      latest[maint.line] := memory[maint.line];
+    endif;
+    if maint.op != MAINT_CLEAN then
+      occupancy[view[hit].owner] := occupancy[view[hit].owner] - 1;
+      if view[hit].stashed then
+        stashed_count[view[hit].owner] := stashed_count[view[hit].owner] - 1;
+      endif;
+      undefine next_tags[hit];
+      next_tags[hit].valid := false;
+    endif;
+    QueueTag(next_tags, row);
+  endif;
+
+  -- walk ends
+  m := MshrFor(maint.line);
+  if m != NUM_MSHRS then
+    mshr[m].counted := true;
+  endif;
+  if fill.state != FILL_FREE & fill.line = maint.line then
+    fill.counted := true;
+  endif;
+  maint.state := MAINT_DRAIN;
+  undefine maint.credit_wait;
+end;
+
+procedure DecideClear(w: WayT; view: TagView; row: RrpvRow);
+var next_tags: TagView;
+begin
+  if view[w].valid & view[w].line = stash_clear[w].line & view[w].stashed then
+    next_tags := view;
+    next_tags[w].stashed := false;
+    QueueTag(next_tags, row);
+    stashed_count[view[w].owner] := stashed_count[view[w].owner] - 1;
+  endif;
+  undefine stash_clear[w];
+  stash_clear[w].pending := false;
 end;
 
 procedure DecideRequest(id: IdT; seq: SeqT; view: TagView; row: RrpvRow; victim: WayChoiceT);
@@ -597,6 +739,7 @@ var hit: WayChoiceT;
     rec: RecT;
     tag: Tag;
     next: RrpvRow;
+    next_tags: TagView;
 begin
   rec := 0;
   alias r: req[id][seq] do
@@ -616,19 +759,34 @@ begin
       assert cells[hit].line = r.line "read hit a way that holds another line";
       r.floor := latest[r.line];
       ReadResult(id, seq, cells[hit].version);
-      QueuePromote(row, hit);
-    case OP_WRITE_FULL:
+      if view[hit].stashed & FIX_STASH_CLEAR_PASS = 0 then
+        -- the read writes the tag row it saw at T1
+        next_tags := view;
+        next_tags[hit].stashed := false;
+        next := row;
+        next[hit] := 0;
+        QueueTag(next_tags, next);
+        stashed_count[view[hit].owner] := stashed_count[view[hit].owner] - 1;
+      else
+        if view[hit].stashed & !stash_clear[hit].pending then
+          stash_clear[hit].pending := true;
+          stash_clear[hit].in_pipe := false;
+          stash_clear[hit].line := view[hit].line;
+        endif;
+        QueuePromote(row, hit);
+      endif;
+    case OP_WRITE_FULL, OP_STASH:
       SerializeWrite(id, seq);
       assert cells[hit].line = r.line "write hit a way that holds another line";
       cells[hit].version := r.version;
       if view[hit].dirty then
         QueuePromote(row, hit);
       else
-        tag := view[hit];
-        tag.dirty := true;
+        next_tags := view;
+        next_tags[hit].dirty := true;
         next := row;
         next[hit] := 0;
-        QueueTag(hit, tag, next);
+        QueueTag(next_tags, next);
       endif;
       Done(id, seq);
     case OP_WRITE_PART:
@@ -701,12 +859,13 @@ begin
     mshr[m].line := r.line;
     mshr[m].owner := id;
     mshr[m].merged := false;
+    mshr[m].counted := false;
     undefine mshr[m].version;
     ClearTargets(mshr[m].targets);
     mshr[m].targets[id][seq] := true;
     r.floor := latest[r.line];
     r.state := REQ_WAIT;
-  case OP_WRITE_FULL:
+  case OP_WRITE_FULL, OP_STASH:
     if victim = NUM_WAYS | (view[victim].valid & view[victim].dirty) then
       if !FreeRecordExists() then
         Nack(id, seq, NACK_WBB);
@@ -722,7 +881,7 @@ begin
       memory[r.line] := r.version;
     else
       Evict(view, victim, true, rec);
-      Install(victim, r.line, id, true, r.version, row);
+      Install(view, victim, r.line, id, true, r.op = OP_STASH, r.version, row);
     endif;
     Done(id, seq);
   case OP_WRITE_PART:
@@ -759,7 +918,7 @@ begin
       used := true;
     endif;
     Evict(view, victim, true, fill.credit);
-    Install(victim, fill.line, fill.owner, fill.merged, fill.version, row);
+    Install(view, victim, fill.line, fill.owner, fill.merged, false, fill.version, row);
     fill.state := FILL_INSTALLED;
   endif;
   if !used then
@@ -791,11 +950,16 @@ ruleset victim: WayChoiceT do
     before := queue_count;
     if !stall & stage[4].kind != STAGE_EMPTY then
       assert SameRow(stage[4].rrpv, ArchRrpv()) "replacement row at T4 is out of date";
-      if stage[4].kind = STAGE_REQUEST then
+      switch stage[4].kind
+      case STAGE_REQUEST:
         DecideRequest(stage[4].id, stage[4].seq, stage[4].view, stage[4].rrpv, victim);
-      else
+      case STAGE_FILL:
         DecideFill(stage[4].view, stage[4].rrpv, victim);
-      endif;
+      case STAGE_WALK:
+        DecideWalk(stage[4].view, stage[4].rrpv);
+      case STAGE_CLEAR:
+        DecideClear(stage[4].way, stage[4].view, stage[4].rrpv);
+      endswitch;
     endif;
 
     -- T4 forwards the row it wrote to the younger lookups in T1 to T3
@@ -864,6 +1028,57 @@ begin
   fill.state := FILL_PIPE;
 endrule;
 
+rule "walk enters T0"
+  stage[0].kind = STAGE_EMPTY & maint.state = MAINT_WAIT
+  & (!maint.credit_wait | FreeRecordExists())
+==>
+begin
+  stage[0].kind := STAGE_WALK;
+  stage[0].line := maint.line;
+  maint.state := MAINT_PIPE;
+endrule;
+
+ruleset w: WayT do
+  rule "stash clear enters T0"
+    stage[0].kind = STAGE_EMPTY & stash_clear[w].pending & !stash_clear[w].in_pipe
+  ==>
+  begin
+    stage[0].kind := STAGE_CLEAR;
+    stage[0].line := stash_clear[w].line;
+    stage[0].way := w;
+    stash_clear[w].in_pipe := true;
+  endrule;
+endruleset;
+
+ruleset op: MaintOpT; line: LineT do
+  rule "software starts a maintenance command"
+    MAINT = 1 & maint.state = MAINT_IDLE
+  ==>
+  begin
+    maint.state := MAINT_WAIT;
+    maint.op := op;
+    maint.line := line;
+    maint.credit_wait := false;
+    if op != MAINT_CLEAN then
+      maint.valid_at_go := exists w: WayT do ArchValid(w) & ArchLine(w) = line endexists;
+    endif;
+  endrule;
+endruleset;
+
+rule "MAINT_DONE"
+  maint.state = MAINT_DRAIN
+  & !(exists m: MshrT do mshr[m].state != MSHR_FREE & mshr[m].counted endexists)
+  & !(fill.state != FILL_FREE & fill.counted)
+==>
+begin
+  if maint.op != MAINT_CLEAN & maint.valid_at_go then
+    assert !exists w: WayT do ArchValid(w) & ArchLine(w) = maint.line endexists
+      "line valid at GO is still valid at MAINT_DONE";
+  endif;
+  undefine maint;
+  maint.state := MAINT_OVER;
+endrule;
+
 -- The fill and the ingress load T0 in either order, which covers every
 -- arbitration rule at T0.
 
@@ -912,24 +1127,29 @@ ruleset bad: boolean do
   var id: IdT;
       seq: SeqT;
       tag: Tag;
+      view: TagView;
   begin
     id := lock.id;
     seq := lock.seq;
     tag := ArchTag(lock.way);
     assert tag.valid & tag.line = req[id][seq].line
       "line lost while its partial write waits for the check";
+    view := ArchRow();
     if bad then
       occupancy[tag.owner] := occupancy[tag.owner] - 1;
-      undefine tag;
-      tag.valid := false;
-      QueueTag(lock.way, tag, ArchRrpv());
+      if tag.stashed then
+        stashed_count[tag.owner] := stashed_count[tag.owner] - 1;
+      endif;
+      undefine view[lock.way];
+      view[lock.way].valid := false;
+      QueueTag(view, ArchRrpv());
       Nack(id, seq, NACK_RETRY);
     else
       SerializeWrite(id, seq);
       assert cells[lock.way].line = req[id][seq].line "partial write hit a way that holds another line";
       cells[lock.way].version := req[id][seq].version;
-      tag.dirty := true;
-      QueueTag(lock.way, tag, ArchRrpv());
+      view[lock.way].dirty := true;
+      QueueTag(view, ArchRrpv());
       Done(id, seq);
     endif;
     undefine lock;
@@ -961,6 +1181,7 @@ ruleset m: MshrT do
       fill.version := memory[mshr[m].line];
     endif;
     fill.targets := mshr[m].targets;
+    fill.counted := mshr[m].counted;
     undefine mshr[m];
     mshr[m].state := MSHR_FREE;
   endrule;
@@ -1030,4 +1251,9 @@ invariant "a cached line has no MSHR or open fill"
     !ArchValid(w)
     | (MshrFor(ArchLine(w)) = NUM_MSHRS & !FillOpen(ArchLine(w))
        & !FillBypassed(ArchLine(w)))
+  endforall;
+
+invariant "stash count matches the marked lines"
+  forall i: IdT do
+    stashed_count[i] = (ArchStashedBy(0, i) ? 1 : 0) + (ArchStashedBy(1, i) ? 1 : 0)
   endforall;
