@@ -709,16 +709,60 @@ its MSHRs therefore spends no tagpipe slots on retries.
 Rules settled by the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The Murphi models added four rules that the plan left open. A copy from a
-pinned writeback entry finishes into the MSHR's own line buffer and unpins the
-entry at once, and only then does the MSHR wait for a fill-queue entry.
-Otherwise a full fill queue waiting for writeback credits and a copy waiting
-for the fill queue hold each other. A partial write retried after a bad ECC
-check sets its ID's blocked bit again, so a younger write of the ID cannot
-overtake it. The ECC invalidation after a read hit on a bad clean line is its
-own pass and invalidates only if the way still holds that line clean. A closed
-fill-queue entry whose fill installed the line matches no lookup, and the tags
-decide from then on.
+The Murphi models settled these rules, which the plan left open. Each row
+names the case that goes wrong without the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Rule
+     - Case without it
+     - Unit
+   * - A copy from a pinned writeback entry finishes into the MSHR's own line
+       buffer and unpins the entry at once. Only then does the MSHR wait for
+       a fill-queue entry.
+     - A full fill queue waiting for writeback credits and a copy waiting for
+       the fill queue hold each other.
+     - ``bll_mshr``
+   * - A partial write retried after a bad ECC check sets its ID's blocked
+       bit again.
+     - A younger write of the ID overtakes the retried one.
+     - ``bll_tagpipe``
+   * - The ECC invalidation after a read hit on a bad clean line is its own
+       pass and invalidates only if the way still holds that line clean.
+     - A write that hit the line meanwhile is dropped.
+     - ``bll_tagpipe``
+   * - A closed fill-queue entry whose fill installed the line matches no
+       lookup, and the tags decide from then on.
+     - Lookups are refused for a line that is in the cache.
+     - ``bll_mshr``
+   * - While any maintenance command runs, allocations within its scope
+       bypass, for a clean command as for an invalidating one. A bypassed
+       fill with merged writes sends its line to memory on its credit, and
+       ``MAINT_DONE`` waits for that B.
+     - A write merged into a pending miss before GO is installed dirty after
+       the walk of a clean command, and is not in memory at ``MAINT_DONE``.
+     - ``bll_tagpipe``
+   * - A walk operation that finds a dirty line to clean needs a
+       writeback-buffer entry and a write record. Without one it is refused at
+       T4, changes nothing and retries when an entry is free.
+     - The walk would have to wait at T4 and stall the pipeline, or drop the
+       line's data.
+     - ``bll_tagpipe``, ``bll_maint``
+   * - An invalidate (``OP`` 2) drops a dirty line without writing it back,
+       and reads then return memory's data. A clean (``OP`` 1) leaves the
+       line valid and clean.
+     - The interface document does not say what OP 2 does to a dirty line.
+     - ``bll_tagpipe``
+   * - A read hit never writes the tag row. A read hit on a stashed line asks
+       for a stash-clear internal operation, a tag writer that clears the
+       mark only if the way still holds that line marked, and which alone
+       counts ``STASH_HIT`` and lowers the stash count.
+     - Two reads of different lines of a set, granted two cycles apart, each
+       write the whole tag row they read at T1. The second sets the first
+       one's mark again, and the stash counters drift.
+     - ``bll_tagpipe``, ``bll_stash``
 
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~

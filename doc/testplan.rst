@@ -454,6 +454,73 @@ In the "bypass set-up" PARTID 1 gets a guarantee of 4096 lines and keeps the
 reset ceiling. A 16-line ceiling, as the case text has it, would put PARTID 1
 at its ceiling before its first fill and leave set 0 empty.
 
+Maintenance and stash race cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases come from the maintenance and stash runs of the protocol models
+and join ``test_protocol_cases`` once ``bll_maint`` and ``bll_stash`` are
+built. Lines A and B, D(B) and "resident" mean what they mean in the cases
+above. A one-line command is a ``MAINT_CMD`` with ``SCOPE`` 1 and start and
+end both set to B. "In memory" is read from the memory model directly, not
+through the cache. Each case notes the model and the rule it checks.
+
+.. list-table:: Maintenance and stash race cases
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Expected result
+   * - ``test_ce11_clean_after_merged_write``
+       (message model, clean command bypass)
+     - Memory read latency 300 cycles. ARID 1 reads B (miss). 20 cycles
+       later AWID 2 writes 0x44 to word 0 of B, which merges into the miss.
+       After its B, a one-line clean (``OP`` 1) is started.
+     - The read returns D(B) with word 0 = 0x44. ``MAINT_DONE`` comes after
+       the fill has retired, and at that point memory holds word 0 = 0x44.
+       B is not installed (``OCCUPANCY`` unchanged)
+   * - ``test_ce12_flush_waits_for_merged_fill``
+       (message model, ``MAINT_DONE`` waits for fills in scope)
+     - As ``test_ce11``, with a one-line clean and invalidate (``OP`` 3)
+     - As ``test_ce11``. B is not valid at ``MAINT_DONE``
+   * - ``test_ce13_clean_waits_for_write_through``
+       (message model, ``MAINT_DONE`` waits for records)
+     - Memory BVALID held low for 500 cycles. AWID 1 writes 0x66 to word 0
+       of B (a miss, so a write-through). After its B, a one-line clean is
+       started
+     - ``MAINT_DONE`` comes after memory's B for the write-through, and
+       memory then holds word 0 = 0x66
+   * - ``test_ce14_invalidate_blocks_allocation``
+       (message model, allocations in scope bypass)
+     - B resident clean. Memory BVALID held low for 400 cycles, and AWID 1
+       writes word 0 of A (a write-through that keeps the command open). A
+       one-line invalidate (``OP`` 2) is started, and AWID 2 writes 0x55 to
+       all of B. Sweep 10 to 100 cycles from GO to the write, in steps of 10
+     - B is not valid at ``MAINT_DONE``. The write to B goes to memory as a
+       write-through, and a later read of B returns 0x55
+   * - ``test_ce15_walk_without_writeback_entry``
+       (message model, walk retried for a writeback entry)
+     - B resident dirty with 0x77. Memory AWREADY held low, and partial
+       write misses to other lines fill the writeback buffer. A one-line
+       clean is started, and AWREADY is released 1000 cycles later
+     - ``MAINT_DONE`` comes after the release. Memory receives B exactly
+       once and holds 0x77 at ``MAINT_DONE``. B stays valid and clean (a
+       later eviction of B writes nothing)
+   * - ``test_ce16_invalidate_drops_dirty_line``
+       (message model, invalidate semantics)
+     - B resident dirty with 0x88. A one-line invalidate is started
+     - No memory write of B. After ``MAINT_DONE`` a read of B returns D(B),
+       and the owner's ``OCCUPANCY`` has dropped by one
+   * - ``test_ce17_stash_marks_two_reads``
+       (pipeline model, stash-clear pass)
+     - ``STASH_QUOTA`` of PARTID 1 set to 2. AWID 1, PARTID 1, stash hint
+       set: whole-line writes of 0xA1 to A and 0xB1 to B, both allocated.
+       Then ARID 1 reads B and ARID 2 reads A. Sweep 0 to 6 cycles between
+       the two ARs. Then 16 other lines of set 0 are read by PARTID 1
+     - Both reads return the written data. ``STASH_HIT`` of PARTID 1 grows
+       by exactly 2. When A and B are evicted, ``STASH_UNREAD`` does not
+       change
+
 .. list-table:: ``test_tenant_setup``
    :header-rows: 1
    :widths: 32 68
