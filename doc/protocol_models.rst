@@ -9,7 +9,9 @@ the MSHRs and fill queue, the writeback buffer and write records, and a memory
 whose read and write channels reorder freely. The pipeline model
 (``model/bll_tagpipe.m``) runs the tagpipe cycle by cycle for one set, with
 the tag array, the bank's tag-write queue and the tables that T3 and T4 read.
-Both are built at the smallest size at which requests collide.
+Both are built at the smallest size at which requests collide. They also
+cover a maintenance command over one line and stash writes, so that the
+rules of bll_maint and bll_stash are fixed before their RTL.
 
 ``make model`` generates C with rumur, compiles it with ``cc -O2 -mcx16`` and
 runs it. A model exits non-zero on a failed invariant or assertion, a read of
@@ -51,9 +53,19 @@ Sizes
    * - replacement state
      - not modelled
      - one bit per way (near or far)
+   * - maintenance
+     - one command a round, started at any point: clean, invalidate or clean
+       and invalidate of one line
+     - the same
+   * - stash
+     - any whole-line write miss may go through to memory, as a stash write
+       over its quota does
+     - stash writes as a fourth kind of request, the stashed mark and a stash
+       count per PARTID
 
 Requests are made up as the check runs: each ID issues two requests, each a
-read, a full-line write or a partial write to either line. In the message
+read, a full-line write or a partial write to either line, and in the
+pipeline model also a stash write. In the message
 model a partial write writes word 0. IDs and lines, and in the message model
 MSHRs and write records too, are scalarsets, so states that differ only by
 their names are counted once. When every request has completed and every
@@ -136,6 +148,43 @@ granted three cycles apart would lose the first one's promotion. An
 assertion at T4 checks that the row a request decides on is the current
 one.
 
+Maintenance and stash
+---------------------
+
+Software may start one command in each round, at any point, for either line.
+The command's walk is one operation that enters the tagpipe like an internal
+operation and is decided at T4 on the line's set. If the way holding the line
+is dirty and the command cleans, the walk takes a writeback entry and a write
+record for the line (EVICT) and clears the dirty bit, or invalidates the way
+under clean and invalidate. Invalidate alone drops a dirty line. If no
+writeback entry is free, the walk changes nothing and retries once one is.
+The walk ends at its T4 decision. ``MAINT_DONE`` is raised when every MSHR
+and fill-queue entry of the line that existed at the end of the walk has
+retired, and every write record that was valid then, that the walk made or
+that one of those fills made has its memory B. While the command runs,
+fills, whole-line write misses and stash writes of the line bypass.
+
+At ``MAINT_DONE`` the models check that a line valid at GO is no longer
+valid after an invalidating command, and the message model checks that
+memory holds every write to the line whose B was returned before GO. The
+message model notes each write's B for that purpose until GO. When an
+invalidate drops a dirty line, the oldest data a later read may return is
+reset to what memory will hold once the line's write records have their B.
+
+The message model keeps no stashed mark, because the mark changes nothing at
+T4. A stash write that allocates is an ordinary whole-line write there, and
+the only new behaviour is that any whole-line write miss may go through to
+memory. The pipeline model keeps the mark in the tag and a stash count per
+PARTID. A stash write miss installs the line marked, or goes through to
+memory when the stash quota is full (a free choice). A read hit on a marked
+line asks for a stash-clear operation on its way, which enters T0 as a tag
+writer and clears the mark at T4 if the way still holds that line marked.
+
+Every tag write in the pipeline model now carries the whole tag row of the
+set, as the RAM does, built from the row the writer read at T1. Before the
+stash was added this made no difference, since every tag writer holds its
+set.
+
 Checks
 ------
 
@@ -172,6 +221,21 @@ Checks
    * - reads return in AR order and B in AW order per ID
      - by construction of the ingress
      - not modelled
+   * - after an invalidating command's ``MAINT_DONE``, a line valid at GO
+       is not valid
+     - assertion at ``MAINT_DONE``
+     - assertion at ``MAINT_DONE``, on the tags with queued writes applied
+   * - after a cleaning command's ``MAINT_DONE``, memory holds every write
+       whose B came before GO
+     - assertion at ``MAINT_DONE``
+     - not modelled
+   * - no writeback is lost, duplicated or older than memory
+     - assertion at every memory write (each must bring a newer word and no
+       older one)
+     - covered by the clean-victim assertion
+   * - the stash count equals the marked lines each PARTID owns
+     - not modelled
+     - invariant
    * - every request completes
      - deadlock check
      - deadlock check
@@ -223,6 +287,20 @@ to replay its counterexample.
        parked request of an ID retries first, younger ones may follow it into
        the pipe, and no new request of the ID is issued while one is parked.
      -
+   * - While any maintenance command runs, allocations in its scope bypass,
+       for a clean command too.
+     - ``FIX_CLEAN_BYPASS``, both
+   * - A walk that needs a writeback entry and finds none is refused at T4,
+       changes nothing and retries when an entry is free.
+     -
+   * - Invalidate alone drops a dirty line, and clean leaves the line valid
+       and clean.
+     -
+   * - A read hit never writes the tag row. A read hit on a marked line asks
+       for a stash-clear operation (one pending per way), which is a tag
+       writer and clears the mark, counts the stash hit and lowers the stash
+       count only if the way still holds that line marked.
+     - ``FIX_STASH_CLEAR_PASS``, pipeline
 
 The rules of the architecture document that the models confirm, each needed
 because its counterexample comes back without it:
@@ -251,6 +329,16 @@ because its counterexample comes back without it:
    * - merged writes go to memory with strobes after a memory read error
        (Memory errors)
      - ``FIX_ERROR_WRITE_THROUGH``, message
+   * - allocations in scope bypass while an invalidating command runs
+       (interface document, Maintenance)
+     - ``FIX_MAINT_BYPASS``, message
+   * - ``MAINT_DONE`` waits for the MSHRs and fills in scope that existed at
+       the end of the walk, and for the records they make (interface
+       document, Maintenance)
+     - ``FIX_MAINT_WAIT_FILLS``, message
+   * - ``MAINT_DONE`` waits for the B of every write record valid at the end
+       of the walk (interface document, Maintenance)
+     - ``FIX_MAINT_WAIT_RECORDS``, message
 
 What was found
 --------------
@@ -340,6 +428,36 @@ in flight until its response has arrived, so every request of one ID passes T4
 in sequence order. Adding a third sequence number to the message model would
 show the trace, at a state count we did not try.
 
+*Clean after a merged write* (``FIX_CLEAN_BYPASS``). ID 1 reads B, which
+misses, and ID 0's whole-line write to B merges into the MSHR and gets its
+B. Software then starts a clean of B. The walk finds nothing, since B's
+line is still in the fill queue. The fill installs B dirty, retires, and ``MAINT_DONE``
+is raised with the write only in the cache. With the rule the fill bypasses
+and sends the line to memory on its credit, and ``MAINT_DONE`` waits for
+that B.
+
+*Allocation during an invalidate* (``FIX_MAINT_BYPASS``). ID 1's whole-line
+write installs B. Software starts an invalidate of B, the walk removes B,
+and ID 0's whole-line write to B then installs it again before
+``MAINT_DONE``.
+
+*Miss not waited for* (``FIX_MAINT_WAIT_FILLS``). As in the first case, but
+``MAINT_DONE`` is raised as soon as the walk has ended, while the MSHR
+holding the merged write still waits for memory.
+
+*Record not waited for* (``FIX_MAINT_WAIT_RECORDS``). ID 0's partial write
+to A misses, goes through and gets its B. Software starts a clean of A, the
+walk finds nothing, and ``MAINT_DONE`` is raised while the write record is
+still on its way to memory.
+
+*Stash mark set again* (``FIX_STASH_CLEAR_PASS``, pipeline). ID 1 stash
+writes B and then A, and both are installed marked. ID 0 reads B and, two
+cycles later, A, which shared reads allow. With the read clearing the mark
+itself, each read writes the tag row it read at T1. The read of A's row
+still has B marked, so B's mark comes back while B's stash count has already
+been lowered, and the invariant fails. A later read of B would count a
+second stash hit.
+
 What the models leave out
 -------------------------
 
@@ -351,9 +469,16 @@ reached (a merged full-line write still covers the install-dirty path). The
 pipeline model with three requests per ID was stopped after ten minutes at
 51.9 million states without an error, so it runs with two.
 
-Quotas, guarantees, ring slack, token buckets, stash, maintenance walks and
-the scrubber are not modelled. Victim choice is free instead, which covers
-every outcome of the quota rules. Replacement state is one bit per way rather
+Quotas, guarantees, ring slack, token buckets and the scrubber are not
+modelled. Victim choice is free instead, which covers every outcome of the
+quota rules, and the stash quota is a free choice in the same way.
+Maintenance is one command over a range of one line, so its walk is a single
+operation. Scopes by PARTID, way or all, a walk over many sets, forced
+reclaim and a second command in one round are not modelled. A PARTID or way
+scope differs only in which lines of the set the walk acts on, and the walk
+of every set is the same single decision at T4. The stash counters
+``STASH_HIT`` and ``STASH_UNREAD`` are not checked, only the stash count
+behind the quota. Replacement state is one bit per way rather
 than two, and aging is left out, because the check is only that no row write
 is built on a stale row. The old interlock, in which reads also wait for
 everything in the set, can be selected with ``SHARED_READS`` = 0 and ran

@@ -22,8 +22,9 @@ const
   FIX_STASH_CLEAR_PASS: 1;
   FIX_CLEAN_BYPASS: 1;
 
-  -- commands per round (0 or 1)
+  -- commands per round (0 or 1), stash writes issued (1) or not (0)
   MAINT: 1;
+  STASH: 1;
 
   -- Reads wait only for older tag writers of the set and older requests of
   -- the same line (1), or for everything in the set (0).
@@ -1086,6 +1087,7 @@ ruleset id: IdT; op: OpT; line: LineT do
   rule "ingress issues a new request into T0"
     stage[0].kind = STAGE_EMPTY
     & issued[id] < NUM_SEQ & !HasParked(id)
+    & (op != OP_STASH | STASH = 1)
   ==>
   var seq: SeqT;
   begin
