@@ -27,11 +27,11 @@ Sizes
      - message model
      - pipeline model
    * - AXI IDs, requests per ID
-     - 2, 2
-     - 2, 2
+     - 3, 1 (2, 2 for the per-ID order rules)
+     - 3, 1 (2, 2 for the per-ID order rules and the stash mark)
    * - PARTIDs
-     - 2 (one per ID), MSHR cap 1 each
-     - 2 (one per ID), no cap
+     - one per ID, MSHR cap 1 each
+     - one per ID, no cap
    * - lines, sets, ways
      - 2, 1, 2
      - 2, 1, 2
@@ -63,10 +63,9 @@ Sizes
      - stash writes as a fourth kind of request, the stashed mark and a stash
        count per PARTID
 
-Requests are made up as the check runs: each ID issues two requests, each a
-read, a full-line write or a partial write to either line, and in the
-pipeline model also a stash write. In the message
-model a partial write writes word 0. IDs and lines, and in the message model
+Requests are made up as the check runs. Each is a read, a full-line write
+or a partial write to either line, and in the pipeline model also a stash
+write. In the message model a partial write writes word 0. IDs and lines, and in the message model
 MSHRs and write records too, are scalarsets, so states that differ only by
 their names are counted once. When every request has completed and every
 table is empty, the model starts over, so a state with nothing left to do is

@@ -1,8 +1,10 @@
 -- Banihal-LLC slice ordering and replay protocol, message level
 
 const
-  NUM_IDS: 2;
-  NUM_SEQ: 2;
+  -- Three IDs of one request each keep the run short with maintenance on.
+  -- The per-ID order rules need two requests per ID (2 and 2).
+  NUM_IDS: 3;
+  NUM_SEQ: 1;
   NUM_LINES: 2;
   NUM_WAYS: 2;
   NUM_MSHRS: 2;
@@ -182,7 +184,6 @@ var
   last_version: VerT;
   written_line: array [WrittenT] of LineT;
   written_mask: array [WrittenT] of PartMask;
-  acked: array [WrittenT] of boolean;
 
 -- Queries
 
@@ -469,9 +470,6 @@ begin
   last_version := 0;
   undefine written_line;
   undefine written_mask;
-  for v: WrittenT do
-    acked[v] := false;
-  endfor;
   undefine maint;
   maint.state := MAINT_IDLE;
 end;
@@ -1000,9 +998,6 @@ ruleset id: IdT; seq: SeqT do
     & forall s: SeqT do s >= seq | req[id][s].state = REQ_DONE endforall
   ==>
   begin
-    if IsWrite(req[id][seq].op) & maint.state = MAINT_IDLE then
-      acked[req[id][seq].version] := true;
-    endif;
     ClearRequest(req[id][seq]);
     req[id][seq].state := REQ_DONE;
   endrule;
@@ -1282,6 +1277,16 @@ begin
   undefine maint.credit_wait;
 end;
 
+-- A serialized write whose request has left the table has had its B.
+function Acked(v: WrittenT): boolean;
+begin
+  return !exists i: IdT do exists s: SeqT do
+    req[i][s].state != REQ_IDLE & req[i][s].state != REQ_DONE
+    & IsWrite(req[i][s].op) & !isundefined(req[i][s].version)
+    & req[i][s].version = v
+  endexists endexists;
+end;
+
 function MaintPending(): boolean;
 begin
   return (exists m: MshrT do mshr[m].state != MSHR_FREE & mshr[m].counted endexists)
@@ -1306,16 +1311,14 @@ ruleset op: MaintOpT; line: LineT do
       for p: PartT do
         newest := 0;
         for v: WrittenT do
-          if acked[v] & written_line[v] = line & written_mask[v][p] then
+          if v <= last_version & Acked(v)
+           & written_line[v] = line & written_mask[v][p] then
             newest := v;
           endif;
         endfor;
         maint.acked_at_go[p] := newest;
       endfor;
     endif;
-    for v: WrittenT do
-      acked[v] := false;
-    endfor;
   endrule;
 endruleset;
 

@@ -1,8 +1,11 @@
 -- Banihal-LLC tagpipe, one set, cycle by cycle
 
 const
-  NUM_IDS: 2;
-  NUM_SEQ: 2;
+  -- Three IDs of one request each keep the run short with maintenance on.
+  -- The per-ID order rules need two requests per ID, and the stash-clear
+  -- case four requests (four IDs of one, or two of two).
+  NUM_IDS: 3;
+  NUM_SEQ: 1;
   NUM_LINES: 2;
   NUM_WAYS: 2;
   NUM_MSHRS: 2;
