@@ -243,12 +243,16 @@ Verification and implementation not done
        Row 8 (``bll_slice``) is not run in CI, because each run needs the
        whole top-level suite.
      - The Yosys equivalence run on ``bll_tagpipe`` did not finish.
-   * - The protocol models keep two sequence numbers per ID. The order case
-       with three requests of one ID, found by the ingress unit testbench, is
-       fixed in the RTL but not modelled. ``make model`` took 355 s for the
-       message model at a load average near 50, past the five-minute limit,
-       and 95 s at a load near 30.
-     - A third sequence number was not tried, for its state count.
+   * - ``make model`` runs both protocol models with three IDs of one
+       request each, so that the maintenance command fits in five minutes.
+       The per-ID order rules are checked only at two requests per ID with
+       maintenance and stash off, and the runs with maintenance at two
+       requests per ID were stopped without an error and without finishing.
+       The order case with three requests of one ID, found by the ingress
+       unit testbench, is fixed in the RTL but not modelled.
+     - The state count grows many times over with a command that can start
+       at any point, and a third sequence number was not tried for the same
+       reason.
    * - A read retried after ``ECC_INVAL`` does not set its ID's blocked bit,
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may

@@ -71,7 +71,7 @@ their names are counted once. When every request has completed and every
 table is empty, the model starts over, so a state with nothing left to do is
 not taken for a deadlock.
 
-.. list-table:: Results
+.. list-table:: Results of ``make model``
    :header-rows: 1
 
    * - model
@@ -79,19 +79,60 @@ not taken for a deadlock.
      - rules fired
      - time (8 threads)
    * - message model
-     - 3,661,479
-     - 13,350,551
-     - 95 s at a load near 30, 355 s at a load near 50
+     - 2,172,628
+     - 7,977,991
+     - MSG_TIME
    * - pipeline model
-     - 485,724
-     - 1,218,000
-     - 37 s at a load near 50
+     - 685,206
+     - 1,879,578
+     - PIPE_TIME
 
 The times were taken with ``make model`` on an 8-thread machine shared with
-other builds. Expect them to vary by a factor of five with the load. On the
-busier machine the message model went past the five-minute limit, which it
-meets with room on a machine that is not shared. The pipeline model had
-437,246 states before reads were allowed to share a set.
+other builds, at the load given. Expect them to vary by a factor of five with
+the load.
+
+Adding maintenance multiplied the state count many times over, because the
+command may start at any point of a round. At two requests per ID neither
+model finished within the five-minute limit with every feature on, so
+``make model`` runs three IDs of one request each, which keeps every
+collision of up to three requests. The larger runs below were made with the
+constants changed as listed, with two or three threads on the same shared
+machine (load between 35 and 65). A run that was stopped found no error up
+to the state count given, which is not a proof.
+
+.. list-table:: Other runs
+   :header-rows: 1
+
+   * - model
+     - constants changed from the defaults
+     - result
+   * - message model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0, ``STASH`` 0 (the earlier
+       default, with no command and no stash)
+     - OLD_RESULT
+   * - message model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``ECC_ERRORS`` 0
+     - stopped after 10 minutes at more than 6 million states, no error.
+       This run still kept a ghost bit per write for its B, which the
+       model now derives from the request table
+   * - message model
+     - ``NUM_IDS`` 2
+     - 52,700 states, clean
+   * - pipeline model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0
+     - 886,032 states, clean, 118 s with two threads
+   * - pipeline model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``STASH`` 0
+     - stopped after 18 minutes at 6.9 million states, no error
+   * - pipeline model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2
+     - stopped after 21 minutes at 7.3 million states, no error
+   * - pipeline model
+     - ``NUM_IDS`` 4
+     - FOUR_RESULT
+   * - pipeline model
+     - ``NUM_IDS`` 2
+     - 36,824 states, clean
 
 The message model
 -----------------
@@ -252,7 +293,10 @@ What was decided
 
 These rules were not settled by the architecture document and are fixed here.
 Each one marked with a constant can be switched off in the model (set it to 0)
-to replay its counterexample.
+to replay its counterexample. The cases that need two requests of one ID
+(``FIX_BLOCKED_BIT``, ``FIX_RETRY_BLOCKS``, ``FIX_COPY_DECOUPLED``) also need
+``NUM_IDS`` 2 and ``NUM_SEQ`` 2, and the stash mark case needs four requests
+(``NUM_IDS`` 4 in the pipeline model).
 
 .. list-table::
    :header-rows: 1
