@@ -81,11 +81,11 @@ not taken for a deadlock.
    * - message model
      - 2,172,628
      - 7,977,991
-     - MSG_TIME
+     - 226 s at a load near 40
    * - pipeline model
      - 685,206
      - 1,879,578
-     - PIPE_TIME
+     - 70 s at a load near 37
 
 The times were taken with ``make model`` on an 8-thread machine shared with
 other builds, at the load given. Expect them to vary by a factor of five with
@@ -109,7 +109,8 @@ to the state count given, which is not a proof.
    * - message model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0, ``STASH`` 0 (the earlier
        default, with no command and no stash)
-     - OLD_RESULT
+     - 3,661,479 states, clean, the same count as before maintenance and
+       stash were added (876 s with two threads)
    * - message model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``ECC_ERRORS`` 0
      - stopped after 10 minutes at more than 6 million states, no error.
@@ -129,7 +130,9 @@ to the state count given, which is not a proof.
      - stopped after 21 minutes at 7.3 million states, no error
    * - pipeline model
      - ``NUM_IDS`` 4
-     - FOUR_RESULT
+     - stopped after 12 minutes at 4.1 million states, no error. With
+       ``FIX_STASH_CLEAR_PASS`` at 0 the stash mark case comes back after
+       682,797 states
    * - pipeline model
      - ``NUM_IDS`` 2
      - 36,824 states, clean
@@ -206,8 +209,10 @@ fills, whole-line write misses and stash writes of the line bypass.
 
 At ``MAINT_DONE`` the models check that a line valid at GO is no longer
 valid after an invalidating command, and the message model checks that
-memory holds every write to the line whose B was returned before GO. The
-message model notes each write's B for that purpose until GO. When an
+memory holds every write to the line whose B was returned before GO. A
+write counts as acknowledged at GO when its request has already left the
+ingress table. The pipeline model writes memory at T4, so there
+``MAINT_DONE`` waits only for the MSHRs and fills. When an
 invalidate drops a dirty line, the oldest data a later read may return is
 reset to what memory will hold once the line's write records have their B.
 
@@ -504,13 +509,17 @@ second stash hit.
 What the models leave out
 -------------------------
 
-Both models were cut to stay well under five minutes. In the message model a
-partial write writes word 0 only. With either word allowed it had 11,936,206
-states and ran clean in 61 s on an idle machine, but took more than seven
-minutes under load, so two partial writes that together cover a line are not
-reached (a merged full-line write still covers the install-dirty path). The
-pipeline model with three requests per ID was stopped after ten minutes at
-51.9 million states without an error, so it runs with two.
+Both models were cut to stay under five minutes. By default each runs three
+IDs of one request each, so no collision of four requests is reached with
+maintenance on, and the per-ID order is checked only in the runs with two
+requests per ID listed under Results. In the message model a partial write
+writes word 0 only. With either word allowed (two IDs of two requests, no
+maintenance) it had 11,936,206 states and ran clean in 61 s on an idle
+machine, but took more than seven minutes under load, so two partial writes
+that together cover a line are not reached (a merged full-line write still
+covers the install-dirty path). The pipeline model with three requests per
+ID and no maintenance was stopped after ten minutes at 51.9 million states
+without an error.
 
 Quotas, guarantees, ring slack, token buckets and the scrubber are not
 modelled. Victim choice is free instead, which covers every outcome of the
@@ -525,7 +534,8 @@ behind the quota. Replacement state is one bit per way rather
 than two, and aging is left out, because the check is only that no row write
 is built on a stale row. The old interlock, in which reads also wait for
 everything in the set, can be selected with ``SHARED_READS`` = 0 and ran
-clean at 471,868 states.
+clean at 471,868 states (two IDs of two requests, before stash and
+maintenance were added).
 
 An uncorrectable old word under a partial write to a dirty line, poison in
 WUSER and RUSER, tag ECC errors and memory BRESP errors are not modelled. A

@@ -34,7 +34,7 @@ const
   -- uncorrectable data words on read hits and under partial writes
   ECC_ERRORS: 1;
 
-  -- maintenance rules of the interface document
+  -- maintenance completion and scope
   FIX_MAINT_BYPASS: 1;
   FIX_MAINT_WAIT_FILLS: 1;
   FIX_MAINT_WAIT_RECORDS: 1;
