@@ -651,7 +651,7 @@ resource.
        configuration. Decisions already taken are not revisited (an MSHR
        allocated under an old cap stays until it frees).
    * - Flush or invalidate racing a fill into its scope
-     - See `Maintenance`_. Not built in this release.
+     - See `Maintenance`_.
    * - Reset during traffic
      - All outstanding transactions are dropped. See `Reset and
        initialization`_.
@@ -809,8 +809,8 @@ guarantee, so no line of another PARTID is taken except an invalid way, and
 the requester's at ceiling test uses the old ceiling. A PARTID
 whose ceiling is lowered can so gain up to 3 lines per slice above the new
 ceiling, which stays within ``MARGIN`` when its occupancy was at or below the
-new ceiling at the apply. A ceiling lowered below the occupancy only stops
-growth (see `Victim selection`_).
+new ceiling at the apply. A ceiling lowered below the occupancy starts a
+forced reclaim (see `Forced reclaim`_).
 
 **Reset.** A reset clears every count, view and acknowledged count. Each slice
 leaves reset with one message of its own on the ring, for PARTID 0 with count
@@ -819,6 +819,29 @@ leaves reset with one message of its own on the ring, for PARTID 0 with count
 Tests that expect a particular victim must space the fills of one set at
 least three cycles apart, and in a single-slice test the other slices' counts
 are 0, so ``V(p)`` = ``L(p)``.
+
+Forced reclaim
+~~~~~~~~~~~~~~
+
+A slice whose view ``V(p)`` is above ``C(p)`` after an apply reclaims lines of
+``p``. It walks its sets in order and, in each set that holds lines of ``p``,
+evicts the one with the highest RRPV (the lowest-numbered way among equals),
+until its view is at or under the ceiling. A dirty line is written to memory
+without waiting for tokens and counts ``WRITEBACK`` and ``UNREGULATED`` for
+``p``, and a stashed line counts ``STASH_UNREAD``. The downward slack holds
+for these evictions as for any other. A reclaim runs beside traffic and beside
+a maintenance command, ends when the view is at or under the ceiling, and
+starts again at any later apply that leaves the view above the ceiling.
+``MAINT_STATUS.RECLAIM`` is set while any slice reclaims, and bit 2 of the
+slice's ``SLICE_STATUS`` while that slice does.
+
+Meanwhile ``p`` is at ceiling in that slice, so its fills only replace its own
+lines. While ``p``'s whole-cache occupancy is above its ceiling, it grows by no
+more than ``MARGIN`` lines above its value at the apply, and once ``p`` and
+the ring are quiet every reclaim ends with the occupancy at or under the
+ceiling. With no traffic of ``p`` a reclaim of ``n`` lines ends within 16 x
+``SETS`` + 16 x ``n`` cycles of the apply. The quota target is sampled against
+the ceiling in force outside these reclaim windows.
 
 Victim selection
 ~~~~~~~~~~~~~~~~
@@ -1493,14 +1516,67 @@ Maintenance
 (bits [5:0] read 0), and ``MAINT_ADDR_HI`` and ``MAINT_END_HI`` hold bits
 [39:32] in bits [7:0]. A range command covers the lines whose addresses lie
 between start and end, both included. All maintenance registers reset to
-0. ``MAINT_STATUS`` (0x00034, RO) has ``BUSY`` in bit 0 (a command runs) and
-``DONE`` in bit 1 (the last command has finished, cleared by the next GO).
+0. ``MAINT_STATUS`` (0x00034, RO) has ``BUSY`` in bit 0 (a command runs),
+``DONE`` in bit 1 (the last command has finished, cleared by the next GO) and
+``RECLAIM`` in bit 2.
 FLUSH_PARTID is ``OP`` 3 with ``SCOPE`` 2.
 
-One command runs at a time over all slices, concurrent with traffic. While an
-invalidating command runs, allocations within its scope bypass. Its
-completion, ``MAINT_DONE``, sets ``MAINT_STATUS.DONE`` and
-``IRQ_STATUS.MAINT_DONE`` once all of the following hold:
+One command runs at a time over all slices, concurrent with traffic. A write
+of ``MAINT_CMD`` with ``GO`` set latches the command and the four address
+registers, sets ``BUSY`` and clears ``DONE``. Later writes to these registers
+take effect at the next GO. A ``MAINT_CMD`` write with ``GO`` set while
+``BUSY`` is set, or with ``OP`` 0, gets PSLVERR and changes nothing. A write
+with ``GO`` clear only stores the fields.
+
+.. list-table:: Scopes
+   :header-rows: 1
+   :widths: 14 86
+
+   * - ``SCOPE``
+     - Lines in scope
+   * - 0 all
+     - Every line of the cache
+   * - 1 range
+     - Lines whose address bits [39:6] lie between those of ``MAINT_ADDR``
+       and ``MAINT_END``, both included. An end below the start covers no
+       line.
+   * - 2 PARTID
+     - Lines owned by ``PARTID``. In edge a PARTID of 16 or more covers no
+       line.
+   * - 3 way
+     - The lines in way ``WAY`` of every set of every slice
+
+.. list-table:: Operations on a valid line in scope
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``OP``
+     - Effect
+   * - 1 clean
+     - A dirty line is written to memory and stays valid and clean. A clean
+       line is left as it is.
+   * - 2 invalidate
+     - The line is invalidated. Dirty data is discarded, so memory keeps what
+       it held before.
+   * - 3 clean and invalidate
+     - A dirty line is written to memory, and the line is invalidated.
+
+A command changes neither the owner nor the RRPV of a line it leaves valid.
+An invalidated line leaves its owner's ``OCCUPANCY``, and a line marked
+stashed counts ``STASH_UNREAD`` for its owner. The line writes of a command
+go to memory without waiting for tokens and count ``WRITEBACK`` and
+``UNREGULATED`` for the line's owner.
+
+While an invalidating command (``OP`` 2 or 3) is ``BUSY``, a fill or
+whole-line write allocation of a line in scope bypasses: read targets are
+served, write data goes to memory as with any bypass, nothing is installed,
+and ``BYPASS`` counts it. Writes that hit a line in scope during such a
+command leave the line dirty until the walk reaches it. With ``OP`` 2 a write
+accepted in scope while the command is ``BUSY`` may therefore be lost, and
+software that needs that data must not write in scope during an invalidate.
+
+The command's completion, ``MAINT_DONE``, sets ``MAINT_STATUS.DONE`` and
+``IRQ_STATUS.MAINT_DONE`` and clears ``BUSY`` once all of the following hold:
 
 * All slices have finished their walks.
 * Each writeback the walk caused has its memory B.
@@ -1510,19 +1586,62 @@ completion, ``MAINT_DONE``, sets ``MAINT_STATUS.DONE`` and
   counted above allocated, has its memory B. These writes go to memory without
   waiting for tokens.
 
-After ``MAINT_DONE`` all writes in scope whose B came before the GO are in
-memory, and after an invalidating command no line in scope that was valid at
-the GO is still valid. A miss racing the command (allocated before the walk
-ended) is served, and its fill does not install a line in scope while an
-invalidating command runs.
+After ``MAINT_DONE`` of a clean or a clean and invalidate, every write in scope
+whose B came before the GO is in memory. After ``MAINT_DONE`` of an
+invalidating command, no line in scope that was valid at the GO is still valid,
+and no line in scope has been installed since the GO. A miss racing the
+command (allocated before the walk ended) is served, and its fill does not
+install a line in scope while an invalidating command runs. Reads always
+return the last value written, except for data that an invalidate discarded.
 
-In this release the maintenance engine is not built. The maintenance registers
-are reserved, read 0 and ignore writes, except that a ``MAINT_CMD`` write with
-``GO`` set gets PSLVERR. ``MAINT_DONE`` is not raised.
+A walk visits every set of its slice once and takes one tag-pipeline slot per
+set, plus one per line that it writes back or invalidates, beside traffic.
+Without other traffic ``MAINT_DONE`` follows the GO within 16 x ``SETS`` cycles
+plus 16 cycles per line written back, where ``SETS`` is the number of sets in
+a slice (2048 in srv, 1024 in edge).
 
-``SCRUB_INTERVAL`` (0x00070, RW, reset 0) is the number of cycles between two
-scrubber steps, with 0 turning the scrubber off. The scrubber is not built in
-this release, and the register reads 0 and ignores writes.
+``MAINT_STATUS`` bit 2 ``RECLAIM`` is set while any slice runs a forced
+reclaim (see `Forced reclaim`_). It is not part of ``BUSY`` and raises no
+interrupt.
+
+``SCRUB_INTERVAL`` (0x00070, RW, reset 0) bits [23:0] set the number of cycles
+between two scrubber steps in every slice, with 0 turning the scrubber off. A
+write takes effect at once, not through COMMIT, and bits [31:24] read 0. A
+step checks one set, the tags of all 16 ways and every word of each valid
+line, and each slice steps through its sets in order from set 0, wrapping at
+the end. A step starts ``SCRUB_INTERVAL`` cycles after the previous one
+started, or when the previous one ends if that is later. Without other
+traffic a step ends within 128 cycles, so a pass over all sets takes at most
+``SETS`` x max(``SCRUB_INTERVAL``, 128) cycles. An error present at the start
+of a pass is found within that pass. The scrubber handles what it finds as a
+demand read would (see `Errors`_) with these differences:
+
+.. list-table:: Scrubber outcomes
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Error
+     - Outcome
+     - Log type
+   * - Correctable tag error
+     - The entry is written back corrected. ``ADDR`` and ``PARTID`` come from
+       the corrected entry.
+     - TAG_CORR
+   * - Uncorrectable tag error
+     - The way is invalidated. ``ADDR`` holds the set in the low line-address
+       bits and zero above them, and ``PARTID`` is 0.
+     - TAG_FATAL
+   * - Correctable data error
+     - The words are written back corrected. One entry per line.
+     - DATA_CORR
+   * - Uncorrectable word, clean line
+     - The line is invalidated and leaves its owner's ``OCCUPANCY``. The next
+       read fetches it from memory.
+     - DATA_CLEAN
+   * - Uncorrectable word, dirty line
+     - The line stays. A later read gets SLVERR and an eviction sends it with
+       poison, as for any dirty line with a bad word.
+     - DATA_DIRTY
 
 Interrupts
 ~~~~~~~~~~
@@ -2023,9 +2142,27 @@ saturate the read side with ``RATE`` 0x0CCD, 0x199A and 0x3333 (about 0.05,
 0.1 and 0.2 lines a cycle) and ``BURST`` 4. Over any 10,000 cycles the third
 gets at least 1998 and at most 2004 reads.
 
-The stash quota counts lines marked stashed in the slice. In this release
-stashing is not built, the stash hint is ignored, and a stash write is served
-as an ordinary write.
+A write with the stash hint is a stash write. A whole-line stash write (a
+burst that covers all 64 bytes of one line) that misses the tags and matches
+no pending fetch is installed dirty and marked stashed if the writer's stash
+occupancy in that slice, the marked lines it owns there, is below its
+``STASH_QUOTA``. It takes its victim as any whole-line write miss does, and if
+it bypasses for want of a victim it counts ``BYPASS`` and not
+``STASH_FALLBACK``. A whole-line stash write that misses with the stash
+occupancy at the quota, and a partial stash write that misses, go to memory as
+a write-through and count ``STASH_FALLBACK``. A stash write that hits updates
+the line as any write hit does and leaves its mark as it was. A stash write
+that matches a pending fetch merges into it as any write does, and the line
+is installed unmarked.
+
+A read hit on a marked line counts ``STASH_HIT`` for the line's owner and
+clears the mark. A write hit leaves the mark. A marked line that leaves the
+cache unread, by a fill's eviction, a maintenance invalidation, a forced
+reclaim or an error invalidation, counts ``STASH_UNREAD`` for its owner.
+Stash occupancy drops whenever a mark goes. Stashed lines obey the ceilings,
+guarantees and ring slack like any other line. The stash quota is per slice
+and takes effect through COMMIT. Lowering it below the stash occupancy only
+stops new stashed lines.
 
 Slice windows
 ~~~~~~~~~~~~~
@@ -2040,9 +2177,9 @@ the slice's init walk.
    * - Offset in window
      - Content
    * - 0x40p + 4c
-     - Counter ``c`` (0 to 14) of PARTID ``p``
+     - Counter ``c`` (0 to 15) of PARTID ``p``
    * - 0x800
-     - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``
+     - ``SLICE_STATUS``: bit 0 ``INIT_DONE``, bit 1 ``IDLE``, bit 2 ``RECLAIM``
    * - 0xC00 + 0x80m
      - Snapshot of monitor ``m``
 
@@ -2051,7 +2188,7 @@ the slice's upstream port or its memory port for 64 cycles in a row. A line
 that waits for a token counts as requested on the memory port. Every
 internal operation that follows a transaction ends within that time, so the
 slice then holds no request, MSHR, fill, write record, writeback or queued tag
-write. Counter slot 15 and any offset not listed are not in the map.
+write. Any offset not listed is not in the map.
 
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
 to 0. Requests are counted once, when they are accepted at the serialization
@@ -2101,13 +2238,13 @@ not counted.
      - Lines owned by the PARTID replaced by a fill
    * - 10
      - ``STASH_HIT``
-     - Read hits on a stashed line (reads 0 in this release)
+     - Read hits on a stashed line owned by the PARTID
    * - 11
      - ``STASH_UNREAD``
-     - Stashed lines evicted unread (reads 0 in this release)
+     - Stashed lines of the PARTID that left the cache unread
    * - 12
      - ``STASH_FALLBACK``
-     - Stash writes sent to memory (reads 0 in this release)
+     - Stash writes of the PARTID sent to memory as a write-through
    * - 13
      - ``VIEW``
      - This slice's view ``V(p)`` of the PARTID's whole-cache occupancy, from
@@ -2118,12 +2255,16 @@ not counted.
      - Line writes charged to the PARTID that went to memory without a token
        (writeback buffer full, a miss waiting on the write, or a maintenance
        command waiting for it)
+   * - 15
+     - ``STASH_OCC``
+     - Lines owned by the PARTID and marked stashed in this slice (a level)
 
 ``OCCUPANCY`` changes when a fill or invalidation is decided, which can be a
 few cycles before the tag array is written. When ``SLICE_STATUS.IDLE`` is set
 it equals the valid lines the PARTID owns in that slice, apart from the
-TAG_FATAL case in `Errors`_. ``OCCUPANCY`` and ``VIEW`` are levels rather
-than counts of events and read in bits [18:0], the rest reading 0. ``VIEW``
+TAG_FATAL case in `Errors`_. ``OCCUPANCY``, ``VIEW`` and ``STASH_OCC`` are
+levels rather than counts of events and read in bits [18:0], the rest reading
+0. ``VIEW``
 equals the sum of ``OCCUPANCY`` over all slices once counts have been still
 for the time given in `Quota view`_.
 

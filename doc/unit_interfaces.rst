@@ -95,11 +95,63 @@ issued for that entry in the meantime to ``dirty`` and ``full``.
 Internal operations
 ~~~~~~~~~~~~~~~~~~~
 
-``dt_iop_*`` (from the data unit) and ``mt_iop_*`` (from maintenance, tied
-off in this release) are valid/ready channels into the tagpipe's internal
-source. ``ECC_INVAL`` asks the tagpipe to invalidate ``way`` in the set of
-``line`` if it still holds that line and is clean, and then to answer
-``RETRY`` for ``handle`` (a read, ``write`` = 0).
+``dt_iop_*`` (from the data unit) and ``mt_iop_*`` (from bll_maint) are
+valid/ready channels into the tagpipe's internal source. ``ECC_INVAL`` asks
+the tagpipe to invalidate ``way`` in the set of ``line`` if it still holds
+that line and is clean, and then to answer ``RETRY`` for ``handle`` (a read,
+``write`` = 0).
+
+Maintenance operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+bll_maint keeps at most one ``mt_iop`` operation of its slice in the tagpipe
+and sends the next one after the answer on ``mt_rsp_*``. An operation names a
+set (the low ``SET_W`` bits of ``mt_iop_line``, the rest zero) and a first way
+``mt_iop_way``. At T4 the tagpipe acts on at most one line of the set, the
+first way at or above ``mt_iop_way`` that needs action, and answers in the
+same cycle.
+
+=============== ===========================================================
+``mt_iop_op``   line acted on at T4
+=============== ===========================================================
+CLEAN           A valid, dirty line in the command scope. EVICT into
+                ``mshr_wbb_free`` with token exemption, and a tag write that
+                clears dirty.
+INVAL           A valid line in the command scope. Tag write that
+                invalidates, count decrement, ``STASH_UNREAD`` if marked.
+CLEAN_INVAL     A valid line in the command scope. EVICT if dirty, then as
+                INVAL.
+RECLAIM         A line owned by ``mt_iop_partid``, the highest RRPV among
+                them (lowest way among equals), ``mt_iop_way`` ignored. As
+                CLEAN_INVAL. Not taken while that PARTID has used its
+                downward slack.
+SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
+                check of T2 has corrected or invalidated tag errors already.
+=============== ===========================================================
+
+The command scope is held on static signals from bll_regs through the config
+stop, stable while ``mt_cmd_busy`` is set: ``mt_cmd_op`` and
+``mt_cmd_scope`` (the ``MAINT_CMD`` fields), ``mt_cmd_partid``,
+``mt_cmd_way``, ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. While
+``mt_cmd_busy`` is set and ``mt_cmd_op`` invalidates, T4 bypasses every fill
+and whole-line write allocation of a line in scope.
+
+=================== =======================================================
+answer              meaning
+=================== =======================================================
+``mt_rsp_valid``    one-cycle pulse at T4 for each operation
+``mt_rsp_acted``    a line was acted on (EVICT, invalidation or scrub)
+``mt_rsp_more``     a later way of the set may need action. Send the set
+                    again from ``mt_rsp_next_way``
+``mt_rsp_next_way`` first way to look at in the next operation on the set
+``mt_rsp_retry``    a line needs action but a resource was missing (no
+                    writeback-buffer entry, the set locked, or the downward
+                    slack). Send the same operation again later
+=================== =======================================================
+
+A set is finished when an answer has neither ``more`` nor ``retry``. EVICTs of
+a command carry the command's tag in the writeback buffer, so that bll_maint
+can wait for their B before ``MAINT_DONE``.
 
 Read-modify-write results
 ~~~~~~~~~~~~~~~~~~~~~~~~~

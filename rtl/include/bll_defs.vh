@@ -99,6 +99,7 @@
 `define BLL_IOP_CLEAN       3'd2
 `define BLL_IOP_INVAL       3'd3
 `define BLL_IOP_CLEAN_INVAL 3'd4
+`define BLL_IOP_RECLAIM     3'd5
 
 // Data unit operations, tagpipe T4 to bll_data
 `define BLL_DOP_W           3
