@@ -2761,12 +2761,14 @@ These are the block's targets. They are fixed, and the tests measure them.
      - 0.32 lines a cycle per srv slice
      - Read misses to distinct lines, with a 200-cycle loaded memory latency,
        lines filled per cycle. An edge slice's 128-bit memory port carries at
-       most 0.25 lines a cycle, so edge has no figure here and its rate is
-       reported only
+       most 0.25 lines a cycle, so edge has no target here. The edge tests
+       check instead that the memory port is kept busy, at least 0.24 lines
+       a cycle
    * - Writeback bandwidth
      - 0.32 lines a cycle per srv slice
      - Read misses that each evict a dirty line, lines written to memory per
-       cycle, under the same memory latency. Edge is reported only, as above
+       cycle, under the same memory latency. Edge is checked against 0.24
+       lines a cycle, as above
    * - Isolation
      - hit rate within 2 percentage points, mean read latency within 15%
      - A PARTID with a 2 MiB guarantee running a reuse-heavy stream next to a
