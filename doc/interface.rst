@@ -826,7 +826,10 @@ Forced reclaim
 A slice whose view ``V(p)`` is above ``C(p)`` after an apply reclaims lines of
 ``p``. It walks its sets in order and, in each set that holds lines of ``p``,
 evicts the one with the highest RRPV (the lowest-numbered way among equals),
-until its view is at or under the ceiling. A dirty line is written to memory
+until its view is at or under the ceiling. Each slice keeps its place in the
+walk from one reclaim to the next, starting at set 0 after reset. Because the
+flags it stops on lag two decisions, a reclaim may evict up to 3 lines more
+than it needs. A dirty line is written to memory
 without waiting for tokens and counts ``WRITEBACK`` and ``UNREGULATED`` for
 ``p``, and a stashed line counts ``STASH_UNREAD``. The downward slack holds
 for these evictions as for any other. A reclaim runs beside traffic and beside
@@ -1561,16 +1564,20 @@ with ``GO`` clear only stores the fields.
    * - 3 clean and invalidate
      - A dirty line is written to memory, and the line is invalidated.
 
-A command changes neither the owner nor the RRPV of a line it leaves valid.
+A command changes neither the owner, the RRPV nor the stash mark of a line
+it leaves valid. A dirty line with an uncorrectable word goes to memory as a
+dirty victim does, with poison and a VICTIM log entry.
 An invalidated line leaves its owner's ``OCCUPANCY``, and a line marked
 stashed counts ``STASH_UNREAD`` for its owner. The line writes of a command
 go to memory without waiting for tokens and count ``WRITEBACK`` and
 ``UNREGULATED`` for the line's owner.
 
-While an invalidating command (``OP`` 2 or 3) is ``BUSY``, a fill or
-whole-line write allocation of a line in scope bypasses: read targets are
-served, write data goes to memory as with any bypass, nothing is installed,
-and ``BYPASS`` counts it. Writes that hit a line in scope during such a
+While a command is ``BUSY``, a fill or whole-line write allocation of a line
+in scope bypasses: read targets are served, write data goes to memory as with
+any bypass, nothing is installed, and ``BYPASS`` counts it. This holds for a
+clean too, so that a write merged into a fetch before the GO reaches memory
+before ``MAINT_DONE``. With ``SCOPE`` 3 an allocation is in scope when the way
+it would install into is ``WAY``. Writes that hit a line in scope during such a
 command leave the line dirty until the walk reaches it. With ``OP`` 2 a write
 accepted in scope while the command is ``BUSY`` may therefore be lost, and
 software that needs that data must not write in scope during an invalidate.
@@ -1591,14 +1598,15 @@ whose B came before the GO is in memory. After ``MAINT_DONE`` of an
 invalidating command, no line in scope that was valid at the GO is still valid,
 and no line in scope has been installed since the GO. A miss racing the
 command (allocated before the walk ended) is served, and its fill does not
-install a line in scope while an invalidating command runs. Reads always
+install a line in scope while the command runs. Reads always
 return the last value written, except for data that an invalidate discarded.
 
 A walk visits every set of its slice once and takes one tag-pipeline slot per
 set, plus one per line that it writes back or invalidates, beside traffic.
-Without other traffic ``MAINT_DONE`` follows the GO within 16 x ``SETS`` cycles
-plus 16 cycles per line written back, where ``SETS`` is the number of sets in
-a slice (2048 in srv, 1024 in edge).
+The slices walk at the same time. Without other traffic ``MAINT_DONE`` follows
+the GO within 16 x ``SETS`` cycles plus 16 cycles per line written back by
+the slice that writes back most, where ``SETS`` is the number of sets in a
+slice (2048 in srv, 1024 in edge).
 
 ``MAINT_STATUS`` bit 2 ``RECLAIM`` is set while any slice runs a forced
 reclaim (see `Forced reclaim`_). It is not part of ``BUSY`` and raises no
@@ -1608,8 +1616,9 @@ interrupt.
 between two scrubber steps in every slice, with 0 turning the scrubber off. A
 write takes effect at once, not through COMMIT, and bits [31:24] read 0. A
 step checks one set, the tags of all 16 ways and every word of each valid
-line, and each slice steps through its sets in order from set 0, wrapping at
-the end. A step starts ``SCRUB_INTERVAL`` cycles after the previous one
+line, and each slice steps through its sets in order, wrapping at the end.
+The first step after reset checks set 0, and turning the scrubber off and on
+again resumes with the set after the last one checked. A step starts ``SCRUB_INTERVAL`` cycles after the previous one
 started, or when the previous one ends if that is later. Without other
 traffic a step ends within 128 cycles, so a pass over all sets takes at most
 ``SETS`` x max(``SCRUB_INTERVAL``, 128) cycles. An error present at the start
@@ -1640,7 +1649,8 @@ demand read would (see `Errors`_) with these differences:
      - DATA_CLEAN
    * - Uncorrectable word, dirty line
      - The line stays. A later read gets SLVERR and an eviction sends it with
-       poison, as for any dirty line with a bad word.
+       poison, as for any dirty line with a bad word. Every pass that finds
+       it logs it again.
      - DATA_DIRTY
 
 Interrupts
