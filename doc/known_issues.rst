@@ -186,14 +186,13 @@ Verification and implementation not done
        24,359 of 40,911 um2 and 12,456 of 24,149 flops.
      - Not restructured. Whether they dominate the slice's non-data area is
        open until the slice is synthesized.
-   * - ``bll_tagpipe.v`` (about 950 lines) and ``bll_ingress_read.v`` (about
-       720) are over the guideline of about 600 lines of logic, and
-       ``bll_slice.v`` is past it in port lists and instances. So are
-       ``bll_pctl_plan.v`` (about 710 lines) and ``bll_pctl.v`` (about 690).
-     - The tagpipe and ingress split waits for the rest of the sharing
-       change, which rewrites exactly the T0 admission, the row-update path
-       and the R channel. The controller files were not split for lack of
-       time.
+   * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
+       port lists and instances. So are ``bll_pctl_plan.v`` (about 710
+       lines) and ``bll_pctl.v`` (about 690).
+     - The controller files were not split for lack of time. The tagpipe
+       and the ingress read side are split (T0 admission in
+       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
+       channel in ``bll_ingress_rchan.v``).
    * - The design review's tests for the sharing change (S1, S2, S3, S7 and
        S8 in the design review document) are not written, and neither
        protocol model has the two-entry holder, the fill aging or the bank

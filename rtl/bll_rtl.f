@@ -18,6 +18,7 @@ rtl/core/bll_ingress_idtab.v
 rtl/core/bll_ingress_decode.v
 rtl/core/bll_ingress_step.v
 rtl/core/bll_ingress_cap.v
+rtl/core/bll_ingress_rchan.v
 rtl/core/bll_ingress_read.v
 rtl/core/bll_ingress_write.v
 rtl/core/bll_ingress_issue.v
@@ -26,6 +27,8 @@ rtl/core/bll_tagpipe_wq.v
 rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
 rtl/core/bll_tagpipe_decide.v
+rtl/core/bll_tagpipe_admit.v
+rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_mshr_alloc.v
 rtl/core/bll_mshr_table.v

@@ -1,10 +1,9 @@
 `include "bll_defs.vh"
 
-// Read side of the ingress: AR skid, reorder buffer and the R channel.
+// Read side of the ingress: AR skid, reorder buffer entries and their data.
 // Every accepted burst takes one ROB entry and is linked behind the other
 // reads of its ID. Line beats from the data unit or the fill queue are written
-// into the ROB RAM, and the head read of an ID is sent burst by burst from
-// there, or straight from the incoming beat when the R path is waiting for it.
+// into the ROB RAM, and the R channel sends the head read of each ID.
 module bll_ingress_read #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -74,22 +73,14 @@ module bll_ingress_read #(
   localparam integer LineW = `BLL_LINE_W;
   localparam integer OffsetW = `BLL_OFFSET_W;
   localparam integer HandleW = `BLL_HANDLE_W;
-  localparam integer RowLsb = $clog2(DATA_W / 8);
   localparam integer RowAddrW = RobW + BEAT_W;
   localparam integer ArW = IdW + LineW + OffsetW + 8 + 3 + 2 + 1 + PARTID_W;
   localparam integer FillW = HandleW + BEAT_W + DATA_W + 1;
-  localparam integer RDepth = 4;
-  localparam integer RCountW = $clog2(RDepth + 1);
-  localparam [RCountW:0] RLimit = RDepth[RCountW:0];
-  localparam integer RW = RobW + 1 + 2 + IdW + DATA_W;
   localparam integer StallLimit = 15;
   localparam [RobW:0] RobLimit = NumRob[RobW:0];
-  localparam [1:0] RespOkay = 2'b00;
-  localparam [1:0] RespSlverr = 2'b10;
   localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
 
   integer entry;
-  integer candidate;
   integer cleared;
   integer slot;
 
@@ -171,10 +162,6 @@ module bll_ingress_read #(
   reg  [      BEATS-1:0] present_reg                                 [  0:NumRob-1];
   reg  [      SlotW-1:0] slot_reg                                    [  0:NumRob-1];
   reg  [   PARTID_W-1:0] partid_reg                                  [  0:NumRob-1];
-  reg  [    OffsetW-1:0] offset_reg                                  [  0:NumRob-1];
-  reg  [            7:0] len_reg                                     [  0:NumRob-1];
-  reg  [            2:0] size_reg                                    [  0:NumRob-1];
-  reg  [            1:0] burst_reg                                   [  0:NumRob-1];
   reg  [       RobW-1:0] next_reg                                    [  0:NumRob-1];
 
   // Slot lists and PARTID counts
@@ -325,246 +312,71 @@ module bll_ingress_read #(
 
   assign fetch_line = fetch_ram_reg ? line_rdata : fetch_line_reg;
 
-  // R burst in progress and the one picked to follow it
-  reg cur_valid_reg;
-  reg [RobW-1:0] cur_index_reg;
-  reg [OffsetW-1:0] cur_offset_reg;
-  reg [7:0] cur_left_reg;
-  reg [7:0] cur_len_reg;
-  reg [2:0] cur_size_reg;
-  reg [1:0] cur_burst_reg;
-  reg cur_error_reg;
-  reg [IdW-1:0] cur_id_reg;
-  reg nxt_valid_reg;
-  reg [RobW-1:0] nxt_index_reg;
-  reg [OffsetW-1:0] nxt_offset_reg;
-  reg [7:0] nxt_len_reg;
-  reg [2:0] nxt_size_reg;
-  reg [1:0] nxt_burst_reg;
-  reg nxt_error_reg;
-  reg [IdW-1:0] nxt_id_reg;
+  // R channel
+  wire use_in;
+  wire pick_valid;
+  wire [RobW-1:0] pick_index;
+  wire beat_fire;
+  wire burst_done;
+  wire [RobW-1:0] active_index;
+  wire [NumRob*BEATS-1:0] present_flat;
+  wire [NumRob*SlotW-1:0] slot_flat;
 
-  // A burst may start from an incoming beat when nothing else is queued
-  wire in_first = (in_beat == offset_reg[in_index][OffsetW-1:RowLsb]);
-  wire in_start = in_valid && valid_reg[in_index] && head_reg[in_index] &&
-      !started_reg[in_index] && !burst_error_reg[in_index] && in_first;
-  wire use_cur = cur_valid_reg;
-  wire use_nxt = !cur_valid_reg && nxt_valid_reg;
-  wire use_in = !cur_valid_reg && !nxt_valid_reg && in_start;
-  wire active_valid = use_cur || use_nxt || use_in;
-
-  reg [RobW-1:0] active_index;
-  reg [OffsetW-1:0] active_offset;
-  reg [7:0] active_left;
-  reg [7:0] active_len;
-  reg [2:0] active_size;
-  reg [1:0] active_burst;
-  reg active_error;
-  reg [IdW-1:0] active_id;
-
-  always @(*) begin
-    if (use_cur) begin
-      active_index = cur_index_reg;
-      active_offset = cur_offset_reg;
-      active_left = cur_left_reg;
-      active_len = cur_len_reg;
-      active_size = cur_size_reg;
-      active_burst = cur_burst_reg;
-      active_error = cur_error_reg;
-      active_id = cur_id_reg;
-    end else if (use_nxt) begin
-      active_index = nxt_index_reg;
-      active_offset = nxt_offset_reg;
-      active_left = nxt_len_reg;
-      active_len = nxt_len_reg;
-      active_size = nxt_size_reg;
-      active_burst = nxt_burst_reg;
-      active_error = nxt_error_reg;
-      active_id = nxt_id_reg;
-    end else begin
-      active_index = in_index;
-      active_offset = offset_reg[in_index];
-      active_left = len_reg[in_index];
-      active_len = len_reg[in_index];
-      active_size = size_reg[in_index];
-      active_burst = burst_reg[in_index];
-      active_error = 1'b0;
-      active_id = slot_id[slot_reg[in_index]*IdW+:IdW];
+  genvar flat;
+  generate
+    for (flat = 0; flat < NumRob; flat = flat + 1) begin : g_flat
+      assign present_flat[flat*BEATS+:BEATS] = present_reg[flat];
+      assign slot_flat[flat*SlotW+:SlotW] = slot_reg[flat];
     end
-  end
+  endgenerate
 
-  wire [BEAT_W-1:0] active_row = active_offset[OffsetW-1:RowLsb];
-  wire active_present = present_reg[active_index][active_row];
-  wire active_bypass = in_valid && (in_index == active_index) && (in_beat == active_row);
-  wire active_last = (active_left == 8'd0);
-  wire [OffsetW-1:0] active_next_offset;
-
-  bll_ingress_step u_step (
-      .offset     (active_offset),
-      .len        (active_len[3:0]),
-      .size       (active_size),
-      .burst      (active_burst),
-      .next_offset(active_next_offset)
+  bll_ingress_rchan #(
+      .DATA_W(DATA_W),
+      .BEATS (BEATS),
+      .BEAT_W(BEAT_W)
+  ) u_rchan (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (ar_accept),
+      .alloc_index      (free_index),
+      .alloc_offset     (head_offset),
+      .alloc_len        (head_len),
+      .alloc_size       (head_size),
+      .alloc_burst      (head_burst),
+      .entry_valid      (valid_reg),
+      .entry_head       (head_reg),
+      .entry_started    (started_reg),
+      .entry_burst_error(burst_error_reg),
+      .entry_data_error (data_error_reg),
+      .entry_present    (present_flat),
+      .entry_slot       (slot_flat),
+      .slot_id          (slot_id),
+      .in_valid         (in_valid),
+      .in_index         (in_index),
+      .in_beat          (in_beat),
+      .in_error         (in_error),
+      .in_data          (in_data),
+      .rob_read         (rob_read),
+      .rob_read_row     (rob_read_row),
+      .rob_rdata        (rob_rdata),
+      .use_in           (use_in),
+      .pick_valid       (pick_valid),
+      .pick_index       (pick_index),
+      .beat_fire        (beat_fire),
+      .burst_done       (burst_done),
+      .active_index     (active_index),
+      .release_fire     (release_fire),
+      .release_entry    (release_entry),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready)
   );
 
-  // The R queue takes a beat only if it has room for every beat in flight
-  wire [RCountW-1:0] r_count;
-  reg r1_valid_reg;
-  wire r_room = ({1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg}) < RLimit;
-  wire active_data_error = data_error_reg[active_index] ||
-      (active_bypass && !active_present && in_error);
-  wire beat_fire = active_valid && r_room && (active_error || active_present || active_bypass);
-  wire burst_done = beat_fire && active_last;
-
-  assign rob_read = beat_fire && !active_error && active_present;
-  assign rob_read_row = {active_index, active_row};
-
-  // Beat stage in front of the R queue. A beat that needs no ROB read goes
-  // straight into the queue when the stage is empty, which saves a cycle of
-  // hit latency. Behind a ROB read it takes the stage to stay in order.
-  wire direct = beat_fire && !active_present && !r1_valid_reg;
-  wire [1:0] active_resp = (active_error || active_data_error) ? RespSlverr : RespOkay;
-  reg r1_bypass_reg;
-  reg [DATA_W-1:0] r1_data_reg;
-  reg [RobW-1:0] r1_index_reg;
-  reg r1_last_reg;
-  reg [1:0] r1_resp_reg;
-  reg [IdW-1:0] r1_id_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid_reg <= 1'b0;
-    end else begin
-      r1_valid_reg <= beat_fire && !direct;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_fire) begin
-      r1_bypass_reg <= !active_present;
-      r1_index_reg <= active_index;
-      r1_last_reg <= active_last;
-      r1_resp_reg <= active_resp;
-      r1_id_reg <= active_id;
-    end
-    if (beat_fire && !active_present) begin
-      r1_data_reg <= in_data;
-    end
-  end
-
-  wire [DATA_W-1:0] r1_data = r1_bypass_reg ? r1_data_reg : rob_rdata;
-  wire [RW-1:0] r_queue_in = direct ?
-      {active_index, active_last, active_resp, active_id, in_data} :
-      {r1_index_reg, r1_last_reg, r1_resp_reg, r1_id_reg, r1_data};
-  // The credit check in r_room keeps the queue from overflowing, so its ready
-  // is left to the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire r_queue_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire r_out_valid;
-  wire [RW-1:0] r_out;
-
-  bll_fifo #(
-      .DEPTH(RDepth),
-      .WIDTH(RW)
-  ) u_r_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(r1_valid_reg || direct),
-      .s_ready(r_queue_ready),
-      .s_data (r_queue_in),
-      .m_valid(r_out_valid),
-      .m_ready(s_axi_rready),
-      .m_data (r_out),
-      .count  (r_count)
-  );
-
-  assign s_axi_rvalid = r_out_valid;
-  assign s_axi_rid = r_out[DATA_W+:IdW];
-  assign s_axi_rdata = r_out[DATA_W-1:0];
-  assign s_axi_rresp = r_out[DATA_W+IdW+:2];
-  assign s_axi_rlast = r_out[DATA_W+IdW+2];
-  assign release_fire = r_out_valid && s_axi_rready && s_axi_rlast;
-  assign release_entry = r_out[RW-1-:RobW];
   assign release_valid = release_fire;
   assign release_index = release_entry;
-
-  // Next burst, picked one cycle ahead among heads whose first row is here
-  reg [NumRob-1:0] startable;
-  wire pick_open = !nxt_valid_reg || use_nxt;
-  // Only the index of the grant is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NumRob-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RobW-1:0] pick_index;
-  wire pick_valid = pick_open && (|startable);
-
-  always @(*) begin
-    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      startable[candidate] = valid_reg[candidate] && head_reg[candidate] && !started_reg[candidate] &&
-          (burst_error_reg[candidate] ||
-           present_reg[candidate][offset_reg[candidate][OffsetW-1:RowLsb]]);
-    end
-    if (use_in) begin
-      startable[in_index] = 1'b0;
-    end
-  end
-
-  bll_rr_arb #(
-      .N(NumRob)
-  ) u_pick_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (startable),
-      .advance    (pick_valid),
-      .grant      (pick_grant),
-      .grant_index(pick_index)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cur_valid_reg <= 1'b0;
-      nxt_valid_reg <= 1'b0;
-    end else begin
-      if (burst_done) begin
-        cur_valid_reg <= 1'b0;
-      end else if (active_valid) begin
-        cur_valid_reg <= 1'b1;
-      end
-      if (pick_valid) begin
-        nxt_valid_reg <= 1'b1;
-      end else if (use_nxt) begin
-        nxt_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (active_valid) begin
-      cur_index_reg <= active_index;
-      cur_len_reg <= active_len;
-      cur_size_reg <= active_size;
-      cur_burst_reg <= active_burst;
-      cur_error_reg <= active_error;
-      cur_id_reg <= active_id;
-      if (beat_fire) begin
-        cur_offset_reg <= active_next_offset;
-        cur_left_reg   <= active_left - 8'd1;
-      end else begin
-        cur_offset_reg <= active_offset;
-        cur_left_reg   <= active_left;
-      end
-    end
-    if (pick_valid) begin
-      nxt_index_reg <= pick_index;
-      nxt_offset_reg <= offset_reg[pick_index];
-      nxt_len_reg <= len_reg[pick_index];
-      nxt_size_reg <= size_reg[pick_index];
-      nxt_burst_reg <= burst_reg[pick_index];
-      nxt_error_reg <= burst_error_reg[pick_index];
-      nxt_id_reg <= slot_id[slot_reg[pick_index]*IdW+:IdW];
-    end
-  end
 
   // The data unit and the fill queue send every row of the line, also rows
   // that the burst does not read. An entry whose R burst has ended is kept
@@ -647,12 +459,8 @@ module bll_ingress_read #(
 
   always @(posedge clk) begin
     if (ar_accept) begin
-      slot_reg[free_index] <= accept_slot;
+      slot_reg[free_index]   <= accept_slot;
       partid_reg[free_index] <= head_partid;
-      offset_reg[free_index] <= head_offset;
-      len_reg[free_index] <= head_len;
-      size_reg[free_index] <= head_size;
-      burst_reg[free_index] <= head_burst;
       if (link_tail) begin
         next_reg[tail_reg[accept_slot]] <= free_index;
       end

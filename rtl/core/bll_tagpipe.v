@@ -1,11 +1,10 @@
 `include "bll_defs.vh"
+`include "bll_tagpipe_payload.vh"
 
-// Tag lookup and serialization point of a slice. Requests from the fill queue,
-// the data unit, maintenance and the ingress wait at T0 until their set is
-// free in T1 to T4, in the tag write queues and in the partial-write locks,
-// then read the tag and SRRIP banks (T1), correct them (T2), compare (T3) and
-// are decided in T4. Row updates leave T4 through a write stage into a
-// four-entry queue per bank, which takes the bank in cycles no lookup needs.
+// Tag lookup and serialization point of a slice. A request granted at T0
+// reads the tag and SRRIP banks (T1), has them corrected (T2) and compared
+// (T3), and is decided in T4. The admission in front and the row updates
+// behind are in their own modules.
 module bll_tagpipe #(
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
@@ -160,308 +159,30 @@ module bll_tagpipe #(
   localparam integer TAG_ROW_W = WAYS * CODE_W;
   localparam integer RRPV_ROW_W = WAYS * `BLL_RRPV_W;
   localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
-  localparam integer LOCKS = 8;
   localparam integer VALID_BIT = 30;
-  localparam integer LAST_ROW_VALUE = ROWS - 1;
-  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[ROW_W-1:0];
-  localparam [3:0] WQ_LIMIT = WQ_DEPTH[3:0];
-  localparam [4:0] LOCK_LIMIT = LOCKS[4:0];
-
-  // Sources, also the T0 priority order with the ingress last
-  localparam integer SOURCES = 5;
-  localparam integer SRC_RMW = 0;
-  localparam integer SRC_FILL = 1;
-  localparam integer SRC_DT = 2;
-  localparam integer SRC_MT = 3;
-  localparam integer SRC_IG = 4;
-  localparam [2:0] CODE_IG = 3'd4;
-  localparam [1:0] SHARE_WAIT = 2'd3;
+  localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
 
   // Request fields carried from T0 to T4
-  localparam integer P_WAY = 0;
-  localparam integer P_OP = P_WAY + WAY_W;
-  localparam integer P_BAD = P_OP + `BLL_IOP_W;
-  localparam integer P_ERR = P_BAD + 1;
-  localparam integer P_FULL = P_ERR + 1;
-  localparam integer P_DIRTY = P_FULL + 1;
-  localparam integer P_WBB = P_DIRTY + 1;
-  localparam integer P_LB = P_WBB + `BLL_WBB_IDX_W;
-  localparam integer P_PARTIAL = P_LB + `BLL_LB_IDX_W;
-  localparam integer P_FULL_LINE = P_PARTIAL + 1;
-  localparam integer P_WDATA = P_FULL_LINE + 1;
-  localparam integer P_MASK = P_WDATA + `BLL_LINE_BITS;
-  localparam integer P_HANDLE = P_MASK + `BLL_LINE_BYTES;
-  localparam integer P_SEQ = P_HANDLE + `BLL_HANDLE_W;
-  localparam integer P_SLOT = P_SEQ + `BLL_SEQ_W;
-  localparam integer P_WRITE = P_SLOT + `BLL_IDSLOT_W;
-  localparam integer P_PARTID = P_WRITE + 1;
-  localparam integer P_LINE = P_PARTID + PARTID_W;
-  localparam integer P_SRC = P_LINE + LINE_W;
-  localparam integer PAYLOAD_W = P_SRC + 3;
-
-  localparam integer IG_HOLD_W = 1 + LINE_W + PARTID_W + `BLL_IDSLOT_W + `BLL_SEQ_W +
-      `BLL_HANDLE_W + `BLL_LINE_BYTES + `BLL_LINE_BITS;
-  localparam integer FILL_HOLD_W = `BLL_LB_IDX_W + LINE_W + PARTID_W + `BLL_WBB_IDX_W + 3;
-  localparam integer DT_HOLD_W = `BLL_IOP_W + LINE_W + WAY_W + `BLL_HANDLE_W + 1;
-  localparam integer MT_HOLD_W = `BLL_IOP_W + LINE_W + WAY_W;
-
-  // Init walk
-  reg init_active_reg;
-  reg init_done_reg;
-  reg [ROW_W-1:0] init_row_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_active_reg <= 1'b1;
-      init_done_reg <= 1'b0;
-      init_row_reg <= {ROW_W{1'b0}};
-    end else if (init_active_reg) begin
-      init_row_reg <= init_row_reg + 1'b1;
-      if (init_row_reg == LAST_ROW) begin
-        init_active_reg <= 1'b0;
-        init_done_reg   <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_reg;
-
-  // T0 holders
-  wire ig_hold_ready;
-  wire ig_hold_valid;
-  wire [IG_HOLD_W-1:0] ig_hold;
-  wire fill_hold_ready;
-  wire fill_hold_valid;
-  wire [FILL_HOLD_W-1:0] fill_hold;
-  wire dt_hold_ready;
-  wire dt_hold_valid;
-  wire [DT_HOLD_W-1:0] dt_hold;
-  wire mt_hold_ready;
-  wire mt_hold_valid;
-  wire [MT_HOLD_W-1:0] mt_hold;
-  wire [SOURCES-1:0] grant;
-
-  assign ig_req_ready = ig_hold_ready && init_done_reg;
-  assign fq_req_ready = fill_hold_ready && init_done_reg;
-  assign dt_iop_ready = dt_hold_ready && init_done_reg;
-  assign mt_iop_ready = mt_hold_ready && init_done_reg;
-
-  bll_skid #(
-      .WIDTH(IG_HOLD_W)
-  ) u_ig_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(ig_req_valid && init_done_reg),
-      .s_ready(ig_hold_ready),
-      .s_data({
-        ig_req_line,
-        ig_req_partid,
-        ig_req_write,
-        ig_req_slot,
-        ig_req_seq,
-        ig_req_handle,
-        ig_req_mask,
-        ig_req_wdata
-      }),
-      .m_valid(ig_hold_valid),
-      .m_ready(grant[SRC_IG]),
-      .m_data(ig_hold)
-  );
-
-  bll_skid #(
-      .WIDTH(FILL_HOLD_W)
-  ) u_fill_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(fq_req_valid && init_done_reg),
-      .s_ready(fill_hold_ready),
-      .s_data({
-        fq_req_lb, fq_req_line, fq_req_partid, fq_req_wbb, fq_req_dirty, fq_req_full, fq_req_err
-      }),
-      .m_valid(fill_hold_valid),
-      .m_ready(grant[SRC_FILL]),
-      .m_data(fill_hold)
-  );
-
-  bll_skid #(
-      .WIDTH(DT_HOLD_W)
-  ) u_dt_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(dt_iop_valid && init_done_reg),
-      .s_ready(dt_hold_ready),
-      .s_data({dt_iop_op, dt_iop_line, dt_iop_way, dt_iop_handle, dt_iop_write}),
-      .m_valid(dt_hold_valid),
-      .m_ready(grant[SRC_DT]),
-      .m_data(dt_hold)
-  );
-
-  bll_skid #(
-      .WIDTH(MT_HOLD_W)
-  ) u_mt_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(mt_iop_valid && init_done_reg),
-      .s_ready(mt_hold_ready),
-      .s_data({mt_iop_op, mt_iop_line, mt_iop_way}),
-      .m_valid(mt_hold_valid),
-      .m_ready(grant[SRC_MT]),
-      .m_data(mt_hold)
-  );
-
-  // Stashing is not built in this release, so both hints are dropped here
-  wire unused_stash = ig_req_stash | fq_req_stash;
-
-  // Partial-write locks
-  wire lock_alloc;
-  wire lock_ready_valid;
-  wire [LINE_W-1:0] lock_ready_line;
-  wire [WAY_W-1:0] lock_ready_way;
-  wire [PARTID_W-1:0] lock_ready_partid;
-  wire [`BLL_HANDLE_W-1:0] lock_ready_handle;
-  wire [`BLL_IDSLOT_W-1:0] lock_ready_slot;
-  wire [`BLL_SEQ_W-1:0] lock_ready_seq;
-  wire lock_ready_bad;
-  wire [LOCKS-1:0] lock_valid;
-  wire [LOCKS*SET_W-1:0] lock_set;
-  wire [3:0] lock_count;
-  reg [PAYLOAD_W-1:0] t4_payload_reg;
-  reg [WAY_W-1:0] t4_hit_way_reg;
-
-  bll_tagpipe_locks #(
-      .SET_W(SET_W),
-      .PARTID_W(PARTID_W),
-      .LOCKS(LOCKS)
-  ) u_locks (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(lock_alloc),
-      .alloc_way(t4_hit_way_reg),
-      .alloc_line(t4_payload_reg[P_LINE+:LINE_W]),
-      .alloc_partid(t4_payload_reg[P_PARTID+:PARTID_W]),
-      .alloc_handle(t4_payload_reg[P_HANDLE+:`BLL_HANDLE_W]),
-      .alloc_slot(t4_payload_reg[P_SLOT+:`BLL_IDSLOT_W]),
-      .alloc_seq(t4_payload_reg[P_SEQ+:`BLL_SEQ_W]),
-      .rmw_valid(dt_rmw_valid),
-      .rmw_set(dt_rmw_set),
-      .rmw_bad(dt_rmw_bad),
-      .ready_valid(lock_ready_valid),
-      .ready_line(lock_ready_line),
-      .ready_way(lock_ready_way),
-      .ready_partid(lock_ready_partid),
-      .ready_handle(lock_ready_handle),
-      .ready_slot(lock_ready_slot),
-      .ready_seq(lock_ready_seq),
-      .ready_bad(lock_ready_bad),
-      .take(grant[SRC_RMW]),
-      .lock_valid(lock_valid),
-      .lock_set(lock_set),
-      .count(lock_count)
-  );
-
-  // A lock is found by its set alone, and the way of the result is not needed
-  wire [WAY_W-1:0] unused_rmw_way = dt_rmw_way;
-
-  // Candidate requests at T0
-  reg [`BLL_LINE_BYTES/8-1:0] word_partial;
-  integer word;
-
-  always @(*) begin
-    for (word = 0; word < `BLL_LINE_BYTES / 8; word = word + 1) begin
-      word_partial[word] = (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'h00) &&
-          (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'hff);
-    end
-  end
-
-  wire ig_write = ig_hold[`BLL_LINE_BITS+`BLL_LINE_BYTES+`BLL_HANDLE_W+`BLL_SEQ_W+`BLL_IDSLOT_W];
-  wire ig_partial = ig_write && |word_partial;
-  wire ig_full_line = &ig_hold[`BLL_LINE_BITS+:`BLL_LINE_BYTES];
-  wire [SOURCES*PAYLOAD_W-1:0] candidate;
-  wire [SOURCES-1:0] candidate_valid = {
-    ig_hold_valid, mt_hold_valid, dt_hold_valid, fill_hold_valid, lock_ready_valid
-  };
-
-  assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
-    3'd0,
-    lock_ready_line,
-    lock_ready_partid,
-    1'b1,
-    lock_ready_slot,
-    lock_ready_seq,
-    lock_ready_handle,
-    {`BLL_LINE_BYTES{1'b0}},
-    {`BLL_LINE_BITS{1'b0}},
-    2'b00,
-    {`BLL_LB_IDX_W{1'b0}},
-    {`BLL_WBB_IDX_W{1'b0}},
-    3'b000,
-    lock_ready_bad,
-    {`BLL_IOP_W{1'b0}},
-    lock_ready_way
-  };
-  assign candidate[SRC_FILL*PAYLOAD_W+:PAYLOAD_W] = {
-    3'd1,
-    fill_hold[FILL_HOLD_W-`BLL_LB_IDX_W-1-:LINE_W],
-    fill_hold[`BLL_WBB_IDX_W+3+:PARTID_W],
-    1'b0,
-    {`BLL_IDSLOT_W{1'b0}},
-    {`BLL_SEQ_W{1'b0}},
-    {`BLL_HANDLE_W{1'b0}},
-    {`BLL_LINE_BYTES{1'b0}},
-    {`BLL_LINE_BITS{1'b0}},
-    2'b00,
-    fill_hold[FILL_HOLD_W-1-:`BLL_LB_IDX_W],
-    fill_hold[3+:`BLL_WBB_IDX_W],
-    fill_hold[2:0],
-    1'b0,
-    {`BLL_IOP_W{1'b0}},
-    {WAY_W{1'b0}}
-  };
-  assign candidate[SRC_DT*PAYLOAD_W+:PAYLOAD_W] = {
-    3'd2,
-    dt_hold[DT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
-    {PARTID_W{1'b0}},
-    dt_hold[0],
-    {`BLL_IDSLOT_W{1'b0}},
-    {`BLL_SEQ_W{1'b0}},
-    dt_hold[1+:`BLL_HANDLE_W],
-    {`BLL_LINE_BYTES{1'b0}},
-    {`BLL_LINE_BITS{1'b0}},
-    2'b00,
-    {`BLL_LB_IDX_W{1'b0}},
-    {`BLL_WBB_IDX_W{1'b0}},
-    4'b0000,
-    dt_hold[DT_HOLD_W-1-:`BLL_IOP_W],
-    dt_hold[1+`BLL_HANDLE_W+:WAY_W]
-  };
-  assign candidate[SRC_MT*PAYLOAD_W+:PAYLOAD_W] = {
-    3'd3,
-    mt_hold[MT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
-    {PARTID_W{1'b0}},
-    1'b0,
-    {`BLL_IDSLOT_W{1'b0}},
-    {`BLL_SEQ_W{1'b0}},
-    {`BLL_HANDLE_W{1'b0}},
-    {`BLL_LINE_BYTES{1'b0}},
-    {`BLL_LINE_BITS{1'b0}},
-    2'b00,
-    {`BLL_LB_IDX_W{1'b0}},
-    {`BLL_WBB_IDX_W{1'b0}},
-    4'b0000,
-    mt_hold[MT_HOLD_W-1-:`BLL_IOP_W],
-    mt_hold[WAY_W-1:0]
-  };
-  assign candidate[SRC_IG*PAYLOAD_W+:PAYLOAD_W] = {
-    3'd4,
-    ig_hold,
-    ig_full_line,
-    ig_partial,
-    {`BLL_LB_IDX_W{1'b0}},
-    {`BLL_WBB_IDX_W{1'b0}},
-    4'b0000,
-    {`BLL_IOP_W{1'b0}},
-    {WAY_W{1'b0}}
-  };
+  localparam integer P_WAY = `BLL_TP_WAY;
+  localparam integer P_OP = `BLL_TP_OP;
+  localparam integer P_BAD = `BLL_TP_BAD;
+  localparam integer P_ERR = `BLL_TP_ERR;
+  localparam integer P_FULL = `BLL_TP_FULL;
+  localparam integer P_DIRTY = `BLL_TP_DIRTY;
+  localparam integer P_WBB = `BLL_TP_WBB;
+  localparam integer P_LB = `BLL_TP_LB;
+  localparam integer P_PARTIAL = `BLL_TP_PARTIAL;
+  localparam integer P_FULL_LINE = `BLL_TP_FULL_LINE;
+  localparam integer P_WDATA = `BLL_TP_WDATA;
+  localparam integer P_MASK = `BLL_TP_MASK;
+  localparam integer P_HANDLE = `BLL_TP_HANDLE;
+  localparam integer P_SEQ = `BLL_TP_SEQ;
+  localparam integer P_SLOT = `BLL_TP_SLOT;
+  localparam integer P_WRITE = `BLL_TP_WRITE;
+  localparam integer P_PARTID = `BLL_TP_PARTID;
+  localparam integer P_LINE = `BLL_TP_LINE;
+  localparam integer P_SRC = `BLL_TP_SRC;
+  localparam integer PAYLOAD_W = `BLL_TP_PAYLOAD_W;
 
   // Pipeline registers
   reg t1_valid_reg;
@@ -478,6 +199,8 @@ module bll_tagpipe #(
   reg [WAYS-1:0] t3_corr_reg;
   reg [WAYS*ECC_W-1:0] t3_syndrome_reg;
   reg t4_valid_reg;
+  reg [PAYLOAD_W-1:0] t4_payload_reg;
+  reg [WAY_W-1:0] t4_hit_way_reg;
   reg [ENTRY_ROW_W-1:0] t4_entries_reg;
   reg [RRPV_ROW_W-1:0] t4_rrpv_row_reg;
   reg t4_hit_reg;
@@ -496,13 +219,9 @@ module bll_tagpipe #(
   reg t4_cam_wrec_hit_reg;
   reg t4_cam_wrec_full_reg;
   reg [`BLL_WBB_IDX_W-1:0] t4_cam_wrec_wbb_reg;
-  reg wr_valid_reg;
-  reg [SET_W-1:0] wr_set_reg;
   wire row_write;
   wire [ENTRY_ROW_W-1:0] entries_next;
   wire [RRPV_ROW_W-1:0] rrpv_next;
-  reg [ENTRY_ROW_W-1:0] wr_entries_reg;
-  reg [RRPV_ROW_W-1:0] wr_rrpv_row_reg;
 
   wire [SET_W-1:0] t1_set = t1_payload_reg[P_LINE+:SET_W];
   wire [SET_W-1:0] t2_set = t2_payload_reg[P_LINE+:SET_W];
@@ -511,175 +230,143 @@ module bll_tagpipe #(
   wire [2:0] t4_src = t4_payload_reg[P_SRC+:3];
   wire t4_partial = t4_payload_reg[P_PARTIAL];
 
-  // Same-set interlock and bank credits
+  // T0 admission
+  wire init_done_value;
+  wire grant_valid;
+  wire [PAYLOAD_W-1:0] grant_payload;
+  wire [SET_W-1:0] grant_set = grant_payload[P_LINE+:SET_W];
+  wire wr_valid;
+  wire [SET_W-1:0] wr_set;
+  wire [BANKS*WQ_DEPTH-1:0] slot_needed;
   wire [BANKS*WQ_DEPTH-1:0] slot_valid_all;
   wire [BANKS*WQ_DEPTH*SET_W-1:0] slot_set_all;
   wire [BANKS*3-1:0] wq_count_all;
   wire [BANKS-1:0] wq_force;
-  reg [SOURCES-1:0] pipe_busy;
-  reg [SOURCES-1:0] queue_busy;
-  reg [SOURCES-1:0] lock_busy;
-  reg [SOURCES-1:0] eligible;
-  reg [BANKS*WQ_DEPTH-1:0] slot_needed;
-  reg [BANKS-1:0] credit_ok;
-  reg [2:0] inflight;
-  reg [SET_W-1:0] source_set;
-  reg [4:0] locks_claimed;
-  reg [3:0] lock_reserved_reg;
-  integer source;
-  integer slot;
-  integer bank_index;
+  wire lock_alloc;
 
-  always @(*) begin
-    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-      inflight = {2'd0, t1_valid_reg && (t1_set[1:0] == bank_index[1:0])} +
-          {2'd0, t2_valid_reg && (t2_set[1:0] == bank_index[1:0])} +
-          {2'd0, t3_valid_reg && (t3_set[1:0] == bank_index[1:0])} +
-          {2'd0, t4_valid_reg && (t4_set[1:0] == bank_index[1:0])} +
-          {2'd0, wr_valid_reg && (wr_set_reg[1:0] == bank_index[1:0])};
-      credit_ok[bank_index] = ({1'b0, wq_count_all[bank_index*3+:3]} + {1'b0, inflight}) < WQ_LIMIT;
-    end
+  assign init_done = init_done_value;
 
-    locks_claimed = {1'b0, lock_count} + {1'b0, lock_reserved_reg};
-    slot_needed   = {BANKS * WQ_DEPTH{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      source_set = candidate[source*PAYLOAD_W+P_LINE+:SET_W];
-      pipe_busy[source] = (t1_valid_reg && (t1_set == source_set)) ||
-          (t2_valid_reg && (t2_set == source_set)) || (t3_valid_reg && (t3_set == source_set)) ||
-          (t4_valid_reg && (t4_set == source_set)) || (wr_valid_reg && (wr_set_reg == source_set));
-      queue_busy[source] = 1'b0;
-      for (slot = 0; slot < BANKS * WQ_DEPTH; slot = slot + 1) begin
-        if (slot_valid_all[slot] && (slot_set_all[slot*SET_W+:SET_W] == source_set)) begin
-          queue_busy[source] = 1'b1;
-          if (candidate_valid[source]) begin
-            slot_needed[slot] = 1'b1;
-          end
-        end
-      end
-      lock_busy[source] = 1'b0;
-      for (slot = 0; slot < LOCKS; slot = slot + 1) begin
-        if (lock_valid[slot] && (lock_set[slot*SET_W+:SET_W] == source_set)) begin
-          lock_busy[source] = 1'b1;
-        end
-      end
-      eligible[source] = candidate_valid[source] && !pipe_busy[source] && !queue_busy[source] &&
-          !wq_force[source_set[1:0]] && credit_ok[source_set[1:0]];
-    end
+  bll_tagpipe_admit #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_admit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done_value),
+      .ig_req_valid(ig_req_valid),
+      .ig_req_ready(ig_req_ready),
+      .ig_req_write(ig_req_write),
+      .ig_req_line(ig_req_line),
+      .ig_req_partid(ig_req_partid),
+      .ig_req_stash(ig_req_stash),
+      .ig_req_slot(ig_req_slot),
+      .ig_req_seq(ig_req_seq),
+      .ig_req_handle(ig_req_handle),
+      .ig_req_mask(ig_req_mask),
+      .ig_req_wdata(ig_req_wdata),
+      .fq_req_valid(fq_req_valid),
+      .fq_req_ready(fq_req_ready),
+      .fq_req_lb(fq_req_lb),
+      .fq_req_line(fq_req_line),
+      .fq_req_partid(fq_req_partid),
+      .fq_req_wbb(fq_req_wbb),
+      .fq_req_dirty(fq_req_dirty),
+      .fq_req_full(fq_req_full),
+      .fq_req_err(fq_req_err),
+      .fq_req_stash(fq_req_stash),
+      .dt_iop_valid(dt_iop_valid),
+      .dt_iop_ready(dt_iop_ready),
+      .dt_iop_op(dt_iop_op),
+      .dt_iop_line(dt_iop_line),
+      .dt_iop_way(dt_iop_way),
+      .dt_iop_handle(dt_iop_handle),
+      .dt_iop_write(dt_iop_write),
+      .mt_iop_valid(mt_iop_valid),
+      .mt_iop_ready(mt_iop_ready),
+      .mt_iop_op(mt_iop_op),
+      .mt_iop_line(mt_iop_line),
+      .mt_iop_way(mt_iop_way),
+      .dt_rmw_valid(dt_rmw_valid),
+      .dt_rmw_set(dt_rmw_set),
+      .dt_rmw_way(dt_rmw_way),
+      .dt_rmw_bad(dt_rmw_bad),
+      .t1_valid(t1_valid_reg),
+      .t1_set(t1_set),
+      .t2_valid(t2_valid_reg),
+      .t2_set(t2_set),
+      .t3_valid(t3_valid_reg),
+      .t3_set(t3_set),
+      .t4_valid(t4_valid_reg),
+      .t4_set(t4_set),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .slot_valid_all(slot_valid_all),
+      .slot_set_all(slot_set_all),
+      .wq_count_all(wq_count_all),
+      .wq_force(wq_force),
+      .dt_bank_afull(dt_bank_afull),
+      .lock_alloc(lock_alloc),
+      .lock_alloc_way(t4_hit_way_reg),
+      .lock_alloc_line(t4_payload_reg[P_LINE+:LINE_W]),
+      .lock_alloc_partid(t4_payload_reg[P_PARTID+:PARTID_W]),
+      .lock_alloc_handle(t4_payload_reg[P_HANDLE+:`BLL_HANDLE_W]),
+      .lock_alloc_slot(t4_payload_reg[P_SLOT+:`BLL_IDSLOT_W]),
+      .lock_alloc_seq(t4_payload_reg[P_SEQ+:`BLL_SEQ_W]),
+      .lock_release(t4_valid_reg && (t4_src == CODE_IG) && t4_partial),
+      .grant_valid(grant_valid),
+      .grant_payload(grant_payload),
+      .slot_needed(slot_needed)
+  );
 
-    // The lock pass owns its set, data operations need room in the data bank,
-    // and a partial write needs a lock it may take at T4
-    for (source = SRC_FILL; source < SOURCES; source = source + 1) begin
-      if (lock_busy[source]) begin
-        eligible[source] = 1'b0;
-      end
-    end
-    if (dt_bank_afull[candidate[SRC_FILL*PAYLOAD_W+P_LINE+:2]]) begin
-      eligible[SRC_FILL] = 1'b0;
-    end
-    if (dt_bank_afull[candidate[SRC_IG*PAYLOAD_W+P_LINE+:2]] ||
-        (ig_partial && (locks_claimed >= LOCK_LIMIT))) begin
-      eligible[SRC_IG] = 1'b0;
-    end
-  end
+  // Row updates and the bank ports
+  wire [BANKS-1:0] ram_en;
+  wire [BANKS-1:0] ram_we;
+  wire [BANKS*ROW_W-1:0] ram_addr;
+  wire [BANKS*TAG_ROW_W-1:0] ram_tag_wdata;
+  wire [BANKS*RRPV_ROW_W-1:0] ram_rrpv_wdata;
 
-  // Fixed priority, and the ingress goes first after three lost cycles
-  reg [1:0] ig_wait_reg;
-  reg [SOURCES-1:0] grant_value;
-  reg [PAYLOAD_W-1:0] grant_payload;
-  integer pick;
-
-  always @(*) begin
-    grant_value = {SOURCES{1'b0}};
-    if ((ig_wait_reg == SHARE_WAIT) && eligible[SRC_IG]) begin
-      grant_value[SRC_IG] = 1'b1;
-    end else begin
-      for (pick = SOURCES - 1; pick >= 0; pick = pick - 1) begin
-        if (eligible[pick]) begin
-          grant_value = {SOURCES{1'b0}};
-          grant_value[pick] = 1'b1;
-        end
-      end
-    end
-    grant_payload = {PAYLOAD_W{1'b0}};
-    for (pick = 0; pick < SOURCES; pick = pick + 1) begin
-      if (grant_value[pick]) begin
-        grant_payload = grant_payload | candidate[pick*PAYLOAD_W+:PAYLOAD_W];
-      end
-    end
-  end
-
-  assign grant = grant_value;
-  wire any_grant = |grant_value;
-  wire [SET_W-1:0] grant_set = grant_payload[P_LINE+:SET_W];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ig_wait_reg <= 2'd0;
-      lock_reserved_reg <= 4'd0;
-    end else begin
-      if (grant_value[SRC_IG]) begin
-        ig_wait_reg <= 2'd0;
-      end else if (eligible[SRC_IG] && (ig_wait_reg != SHARE_WAIT)) begin
-        ig_wait_reg <= ig_wait_reg + 2'd1;
-      end
-      lock_reserved_reg <= lock_reserved_reg + {3'd0, grant_value[SRC_IG] && ig_partial} -
-          {3'd0, t4_valid_reg && (t4_src == CODE_IG) && t4_partial};
-    end
-  end
+  bll_tagpipe_rows #(
+      .SET_W(SET_W)
+  ) u_rows (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done_value),
+      .row_write(row_write),
+      .row_set(t4_set),
+      .row_entries(entries_next),
+      .row_rrpv(rrpv_next),
+      .lookup_valid(grant_valid),
+      .lookup_set(grant_set),
+      .ram_en(ram_en),
+      .ram_we(ram_we),
+      .ram_addr(ram_addr),
+      .ram_tag_wdata(ram_tag_wdata),
+      .ram_rrpv_wdata(ram_rrpv_wdata),
+      .slot_needed(slot_needed),
+      .wr_valid(wr_valid),
+      .wr_set(wr_set),
+      .slot_valid_all(slot_valid_all),
+      .slot_set_all(slot_set_all),
+      .wq_count_all(wq_count_all),
+      .wq_force(wq_force)
+  );
 
   // Tag and SRRIP banks
-  wire [BANKS*TAG_ROW_W-1:0] tag_rdata_all;
+  wire [ BANKS*TAG_ROW_W-1:0] tag_rdata_all;
   wire [BANKS*RRPV_ROW_W-1:0] rrpv_rdata_all;
-  wire [TAG_ROW_W-1:0] wr_tag_row;
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire lookup_here = any_grant && (grant_set[1:0] == bank);
-      wire push_here = wr_valid_reg && (wr_set_reg[1:0] == bank);
-      wire write_go;
-      wire [ROW_W-1:0] write_row;
-      wire [TAG_ROW_W-1:0] write_tag_row;
-      wire [RRPV_ROW_W-1:0] write_rrpv_row;
-
-      bll_tagpipe_wq #(
-          .SET_W(SET_W),
-          .TAG_ROW_W(TAG_ROW_W),
-          .RRPV_ROW_W(RRPV_ROW_W)
-      ) u_write_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push_valid(push_here),
-          .push_set(wr_set_reg),
-          .push_tag_row(wr_tag_row),
-          .push_rrpv_row(wr_rrpv_row_reg),
-          .needed(slot_needed[bank*WQ_DEPTH+:WQ_DEPTH]),
-          .lookup_busy(lookup_here),
-          .force_write(wq_force[bank]),
-          .write_go(write_go),
-          .write_row(write_row),
-          .write_tag_row(write_tag_row),
-          .write_rrpv_row(write_rrpv_row),
-          .slot_valid(slot_valid_all[bank*WQ_DEPTH+:WQ_DEPTH]),
-          .slot_set(slot_set_all[bank*WQ_DEPTH*SET_W+:WQ_DEPTH*SET_W]),
-          .count(wq_count_all[bank*3+:3])
-      );
-
-      // The init walk clears one row a cycle in every bank
-      wire ram_en = init_active_reg || write_go || lookup_here;
-      wire ram_we = init_active_reg || write_go;
-      wire [ROW_W-1:0] ram_addr = init_active_reg ? init_row_reg :
-          (write_go ? write_row : grant_set[SET_W-1:2]);
-
       bll_ram_sp #(
           .DEPTH(ROWS),
           .WIDTH(TAG_ROW_W)
       ) u_tag_ram (
           .clk(clk),
-          .en(ram_en),
-          .we(ram_we),
-          .addr(ram_addr),
-          .wdata(init_active_reg ? {TAG_ROW_W{1'b0}} : write_tag_row),
+          .en(ram_en[bank]),
+          .we(ram_we[bank]),
+          .addr(ram_addr[bank*ROW_W+:ROW_W]),
+          .wdata(ram_tag_wdata[bank*TAG_ROW_W+:TAG_ROW_W]),
           .rdata(tag_rdata_all[bank*TAG_ROW_W+:TAG_ROW_W])
       );
 
@@ -688,14 +375,15 @@ module bll_tagpipe #(
           .WIDTH(RRPV_ROW_W)
       ) u_rrpv_ram (
           .clk(clk),
-          .en(ram_en),
-          .we(ram_we),
-          .addr(ram_addr),
-          .wdata(init_active_reg ? {RRPV_ROW_W{1'b0}} : write_rrpv_row),
+          .en(ram_en[bank]),
+          .we(ram_we[bank]),
+          .addr(ram_addr[bank*ROW_W+:ROW_W]),
+          .wdata(ram_rrpv_wdata[bank*RRPV_ROW_W+:RRPV_ROW_W]),
           .rdata(rrpv_rdata_all[bank*RRPV_ROW_W+:RRPV_ROW_W])
       );
     end
   endgenerate
+
 
   // T2 correction of all 16 ways
   wire [ENTRY_ROW_W-1:0] t2_entries;
@@ -773,13 +461,11 @@ module bll_tagpipe #(
       t2_valid_reg <= 1'b0;
       t3_valid_reg <= 1'b0;
       t4_valid_reg <= 1'b0;
-      wr_valid_reg <= 1'b0;
     end else begin
-      t1_valid_reg <= any_grant;
+      t1_valid_reg <= grant_valid;
       t2_valid_reg <= t1_valid_reg;
       t3_valid_reg <= t2_valid_reg;
       t4_valid_reg <= t3_valid_reg;
-      wr_valid_reg <= row_write;
     end
   end
 
@@ -817,10 +503,6 @@ module bll_tagpipe #(
     t4_cam_wrec_hit_reg <= cam_wrec_hit;
     t4_cam_wrec_full_reg <= cam_wrec_full;
     t4_cam_wrec_wbb_reg <= cam_wrec_wbb;
-
-    wr_set_reg <= t4_set;
-    wr_entries_reg <= entries_next;
-    wr_rrpv_row_reg <= rrpv_next;
   end
 
   // T4 decision
@@ -940,19 +622,5 @@ module bll_tagpipe #(
 
   // Maintenance evictions are not built, so EVICT never needs a free entry
   wire [`BLL_WBB_IDX_W-1:0] unused_wbb_free = mshr_wbb_free;
-
-  // Write stage: encode the row and queue it for its bank
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_encode
-      assign wr_tag_row[way*CODE_W+:ENTRY_W] = wr_entries_reg[way*ENTRY_W+:ENTRY_W];
-
-      bll_secded_enc #(
-          .DATA_W(ENTRY_W)
-      ) u_enc (
-          .data (wr_entries_reg[way*ENTRY_W+:ENTRY_W]),
-          .check(wr_tag_row[way*CODE_W+ENTRY_W+:ECC_W])
-      );
-    end
-  endgenerate
 
 endmodule

@@ -1,0 +1,331 @@
+`include "bll_defs.vh"
+
+// R channel of the ingress. The burst in progress and the next one, picked a
+// cycle ahead among ROB heads whose first row is present, send their beats
+// from the ROB RAM, or straight from an incoming beat when the R path waits
+// for it, through a beat stage into the R queue.
+module bll_ingress_rchan #(
+    parameter integer DATA_W = 256,
+    parameter integer BEATS  = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEAT_W = (BEATS > 2) ? 2 : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // burst shape of a new entry
+    input wire                      alloc_valid,
+    input wire [`BLL_ROB_IDX_W-1:0] alloc_index,
+    input wire [ `BLL_OFFSET_W-1:0] alloc_offset,
+    input wire [               7:0] alloc_len,
+    input wire [               2:0] alloc_size,
+    input wire [               1:0] alloc_burst,
+
+    // entry state
+    input wire [                 `BLL_NUM_ROB-1:0] entry_valid,
+    input wire [                 `BLL_NUM_ROB-1:0] entry_head,
+    input wire [                 `BLL_NUM_ROB-1:0] entry_started,
+    input wire [                 `BLL_NUM_ROB-1:0] entry_burst_error,
+    input wire [                 `BLL_NUM_ROB-1:0] entry_data_error,
+    input wire [           `BLL_NUM_ROB*BEATS-1:0] entry_present,
+    input wire [   `BLL_NUM_ROB*`BLL_IDSLOT_W-1:0] entry_slot,
+    input wire [`BLL_NUM_IDSLOT*`BLL_AXI_ID_W-1:0] slot_id,
+
+    // incoming line beat
+    input wire                      in_valid,
+    input wire [`BLL_ROB_IDX_W-1:0] in_index,
+    input wire [        BEAT_W-1:0] in_beat,
+    input wire                      in_error,
+    input wire [        DATA_W-1:0] in_data,
+
+    // ROB RAM read
+    output wire                                 rob_read,
+    output wire [(`BLL_ROB_IDX_W + BEAT_W)-1:0] rob_read_row,
+    input  wire [                   DATA_W-1:0] rob_rdata,
+
+    // burst events
+    output wire                      use_in,
+    output wire                      pick_valid,
+    output wire [`BLL_ROB_IDX_W-1:0] pick_index,
+    output wire                      beat_fire,
+    output wire                      burst_done,
+    output reg  [`BLL_ROB_IDX_W-1:0] active_index,
+    output wire                      release_fire,
+    output wire [`BLL_ROB_IDX_W-1:0] release_entry,
+
+    // R
+    output wire [`BLL_AXI_ID_W-1:0] s_axi_rid,
+    output wire [       DATA_W-1:0] s_axi_rdata,
+    output wire [              1:0] s_axi_rresp,
+    output wire                     s_axi_rlast,
+    output wire                     s_axi_rvalid,
+    input  wire                     s_axi_rready
+);
+
+  localparam integer NumRob = `BLL_NUM_ROB;
+  localparam integer RobW = `BLL_ROB_IDX_W;
+  localparam integer SlotW = `BLL_IDSLOT_W;
+  localparam integer IdW = `BLL_AXI_ID_W;
+  localparam integer OffsetW = `BLL_OFFSET_W;
+  localparam integer RowLsb = $clog2(DATA_W / 8);
+  localparam integer RDepth = 4;
+  localparam integer RCountW = $clog2(RDepth + 1);
+  localparam [RCountW:0] RLimit = RDepth[RCountW:0];
+  localparam integer RW = RobW + 1 + 2 + IdW + DATA_W;
+  localparam [1:0] RespOkay = 2'b00;
+  localparam [1:0] RespSlverr = 2'b10;
+
+  integer candidate;
+
+  // Burst shape per entry
+  reg [OffsetW-1:0] offset_reg[0:NumRob-1];
+  reg [7:0] len_reg[0:NumRob-1];
+  reg [2:0] size_reg[0:NumRob-1];
+  reg [1:0] burst_reg[0:NumRob-1];
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      offset_reg[alloc_index] <= alloc_offset;
+      len_reg[alloc_index] <= alloc_len;
+      size_reg[alloc_index] <= alloc_size;
+      burst_reg[alloc_index] <= alloc_burst;
+    end
+  end
+
+  // R burst in progress and the one picked to follow it
+  reg cur_valid_reg;
+  reg [RobW-1:0] cur_index_reg;
+  reg [OffsetW-1:0] cur_offset_reg;
+  reg [7:0] cur_left_reg;
+  reg [7:0] cur_len_reg;
+  reg [2:0] cur_size_reg;
+  reg [1:0] cur_burst_reg;
+  reg cur_error_reg;
+  reg [IdW-1:0] cur_id_reg;
+  reg nxt_valid_reg;
+  reg [RobW-1:0] nxt_index_reg;
+  reg [OffsetW-1:0] nxt_offset_reg;
+  reg [7:0] nxt_len_reg;
+  reg [2:0] nxt_size_reg;
+  reg [1:0] nxt_burst_reg;
+  reg nxt_error_reg;
+  reg [IdW-1:0] nxt_id_reg;
+
+  // A burst may start from an incoming beat when nothing else is queued
+  wire in_first = (in_beat == offset_reg[in_index][OffsetW-1:RowLsb]);
+  wire in_start = in_valid && entry_valid[in_index] && entry_head[in_index] &&
+      !entry_started[in_index] && !entry_burst_error[in_index] && in_first;
+  wire use_cur = cur_valid_reg;
+  wire use_nxt = !cur_valid_reg && nxt_valid_reg;
+  assign use_in = !cur_valid_reg && !nxt_valid_reg && in_start;
+  wire active_valid = use_cur || use_nxt || use_in;
+
+  reg [OffsetW-1:0] active_offset;
+  reg [7:0] active_left;
+  reg [7:0] active_len;
+  reg [2:0] active_size;
+  reg [1:0] active_burst;
+  reg active_error;
+  reg [IdW-1:0] active_id;
+
+  always @(*) begin
+    if (use_cur) begin
+      active_index = cur_index_reg;
+      active_offset = cur_offset_reg;
+      active_left = cur_left_reg;
+      active_len = cur_len_reg;
+      active_size = cur_size_reg;
+      active_burst = cur_burst_reg;
+      active_error = cur_error_reg;
+      active_id = cur_id_reg;
+    end else if (use_nxt) begin
+      active_index = nxt_index_reg;
+      active_offset = nxt_offset_reg;
+      active_left = nxt_len_reg;
+      active_len = nxt_len_reg;
+      active_size = nxt_size_reg;
+      active_burst = nxt_burst_reg;
+      active_error = nxt_error_reg;
+      active_id = nxt_id_reg;
+    end else begin
+      active_index = in_index;
+      active_offset = offset_reg[in_index];
+      active_left = len_reg[in_index];
+      active_len = len_reg[in_index];
+      active_size = size_reg[in_index];
+      active_burst = burst_reg[in_index];
+      active_error = 1'b0;
+      active_id = slot_id[entry_slot[in_index*SlotW+:SlotW]*IdW+:IdW];
+    end
+  end
+
+  wire [BEAT_W-1:0] active_row = active_offset[OffsetW-1:RowLsb];
+  wire active_present = entry_present[{active_index, active_row}];
+  wire active_bypass = in_valid && (in_index == active_index) && (in_beat == active_row);
+  wire active_last = (active_left == 8'd0);
+  wire [OffsetW-1:0] active_next_offset;
+
+  bll_ingress_step u_step (
+      .offset     (active_offset),
+      .len        (active_len[3:0]),
+      .size       (active_size),
+      .burst      (active_burst),
+      .next_offset(active_next_offset)
+  );
+
+  // The R queue takes a beat only if it has room for every beat in flight
+  wire [RCountW-1:0] r_count;
+  reg r1_valid_reg;
+  wire r_room = ({1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg}) < RLimit;
+  wire active_data_error = entry_data_error[active_index] ||
+      (active_bypass && !active_present && in_error);
+  assign beat_fire = active_valid && r_room && (active_error || active_present || active_bypass);
+  assign burst_done = beat_fire && active_last;
+
+  assign rob_read = beat_fire && !active_error && active_present;
+  assign rob_read_row = {active_index, active_row};
+
+  // Beat stage in front of the R queue. A beat that needs no ROB read goes
+  // straight into the queue when the stage is empty, which saves a cycle of
+  // hit latency. Behind a ROB read it takes the stage to stay in order.
+  wire direct = beat_fire && !active_present && !r1_valid_reg;
+  wire [1:0] active_resp = (active_error || active_data_error) ? RespSlverr : RespOkay;
+  reg r1_bypass_reg;
+  reg [DATA_W-1:0] r1_data_reg;
+  reg [RobW-1:0] r1_index_reg;
+  reg r1_last_reg;
+  reg [1:0] r1_resp_reg;
+  reg [IdW-1:0] r1_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= beat_fire && !direct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      r1_bypass_reg <= !active_present;
+      r1_index_reg <= active_index;
+      r1_last_reg <= active_last;
+      r1_resp_reg <= active_resp;
+      r1_id_reg <= active_id;
+    end
+    if (beat_fire && !active_present) begin
+      r1_data_reg <= in_data;
+    end
+  end
+
+  wire [DATA_W-1:0] r1_data = r1_bypass_reg ? r1_data_reg : rob_rdata;
+  wire [RW-1:0] r_queue_in = direct ?
+      {active_index, active_last, active_resp, active_id, in_data} :
+      {r1_index_reg, r1_last_reg, r1_resp_reg, r1_id_reg, r1_data};
+  // The credit check in r_room keeps the queue from overflowing, so its ready
+  // is left to the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire r_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_out_valid;
+  wire [RW-1:0] r_out;
+
+  bll_fifo #(
+      .DEPTH(RDepth),
+      .WIDTH(RW)
+  ) u_r_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(r1_valid_reg || direct),
+      .s_ready(r_queue_ready),
+      .s_data (r_queue_in),
+      .m_valid(r_out_valid),
+      .m_ready(s_axi_rready),
+      .m_data (r_out),
+      .count  (r_count)
+  );
+
+  assign s_axi_rvalid = r_out_valid;
+  assign s_axi_rid = r_out[DATA_W+:IdW];
+  assign s_axi_rdata = r_out[DATA_W-1:0];
+  assign s_axi_rresp = r_out[DATA_W+IdW+:2];
+  assign s_axi_rlast = r_out[DATA_W+IdW+2];
+  assign release_fire = r_out_valid && s_axi_rready && s_axi_rlast;
+  assign release_entry = r_out[RW-1-:RobW];
+
+  // Next burst, picked one cycle ahead among heads whose first row is here
+  reg [NumRob-1:0] startable;
+  wire pick_open = !nxt_valid_reg || use_nxt;
+  // Only the index of the grant is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NumRob-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign pick_valid = pick_open && (|startable);
+
+  always @(*) begin
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      startable[candidate] = entry_valid[candidate] && entry_head[candidate] && !entry_started[candidate] &&
+          (entry_burst_error[candidate] ||
+           entry_present[{candidate[RobW-1:0], offset_reg[candidate][OffsetW-1:RowLsb]}]);
+    end
+    if (use_in) begin
+      startable[in_index] = 1'b0;
+    end
+  end
+
+  bll_rr_arb #(
+      .N(NumRob)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (startable),
+      .advance    (pick_valid),
+      .grant      (pick_grant),
+      .grant_index(pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid_reg <= 1'b0;
+      nxt_valid_reg <= 1'b0;
+    end else begin
+      if (burst_done) begin
+        cur_valid_reg <= 1'b0;
+      end else if (active_valid) begin
+        cur_valid_reg <= 1'b1;
+      end
+      if (pick_valid) begin
+        nxt_valid_reg <= 1'b1;
+      end else if (use_nxt) begin
+        nxt_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active_valid) begin
+      cur_index_reg <= active_index;
+      cur_len_reg <= active_len;
+      cur_size_reg <= active_size;
+      cur_burst_reg <= active_burst;
+      cur_error_reg <= active_error;
+      cur_id_reg <= active_id;
+      if (beat_fire) begin
+        cur_offset_reg <= active_next_offset;
+        cur_left_reg   <= active_left - 8'd1;
+      end else begin
+        cur_offset_reg <= active_offset;
+        cur_left_reg   <= active_left;
+      end
+    end
+    if (pick_valid) begin
+      nxt_index_reg <= pick_index;
+      nxt_offset_reg <= offset_reg[pick_index];
+      nxt_len_reg <= len_reg[pick_index];
+      nxt_size_reg <= size_reg[pick_index];
+      nxt_burst_reg <= burst_reg[pick_index];
+      nxt_error_reg <= entry_burst_error[pick_index];
+      nxt_id_reg <= slot_id[entry_slot[pick_index*SlotW+:SlotW]*IdW+:IdW];
+    end
+  end
+
+endmodule

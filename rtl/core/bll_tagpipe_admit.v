@@ -1,0 +1,468 @@
+`include "bll_defs.vh"
+`include "bll_tagpipe_payload.vh"
+
+// T0 of the tagpipe. Each source waits in its own holder until its set is
+// free in T1 to T4, in the write stage, in the bank's tag write queue and in
+// the partial-write locks, and the eligible sources are granted in fixed
+// priority. The granted request leaves as one payload for T1.
+module bll_tagpipe_admit #(
+    parameter integer SET_W    = 11,
+    parameter integer PARTID_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
+
+    // ingress requests
+    input  wire                       ig_req_valid,
+    output wire                       ig_req_ready,
+    input  wire                       ig_req_write,
+    input  wire [    `BLL_LINE_W-1:0] ig_req_line,
+    input  wire [       PARTID_W-1:0] ig_req_partid,
+    input  wire                       ig_req_stash,
+    input  wire [  `BLL_IDSLOT_W-1:0] ig_req_slot,
+    input  wire [     `BLL_SEQ_W-1:0] ig_req_seq,
+    input  wire [  `BLL_HANDLE_W-1:0] ig_req_handle,
+    input  wire [`BLL_LINE_BYTES-1:0] ig_req_mask,
+    input  wire [ `BLL_LINE_BITS-1:0] ig_req_wdata,
+
+    // fill passes from the fill queue
+    input  wire                      fq_req_valid,
+    output wire                      fq_req_ready,
+    input  wire [ `BLL_LB_IDX_W-1:0] fq_req_lb,
+    input  wire [   `BLL_LINE_W-1:0] fq_req_line,
+    input  wire [      PARTID_W-1:0] fq_req_partid,
+    input  wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
+    input  wire                      fq_req_dirty,
+    input  wire                      fq_req_full,
+    input  wire                      fq_req_err,
+    input  wire                      fq_req_stash,
+
+    // internal operations from the data unit
+    input  wire                     dt_iop_valid,
+    output wire                     dt_iop_ready,
+    input  wire [   `BLL_IOP_W-1:0] dt_iop_op,
+    input  wire [  `BLL_LINE_W-1:0] dt_iop_line,
+    input  wire [   `BLL_WAY_W-1:0] dt_iop_way,
+    input  wire [`BLL_HANDLE_W-1:0] dt_iop_handle,
+    input  wire                     dt_iop_write,
+
+    // internal operations from maintenance
+    input  wire                   mt_iop_valid,
+    output wire                   mt_iop_ready,
+    input  wire [ `BLL_IOP_W-1:0] mt_iop_op,
+    input  wire [`BLL_LINE_W-1:0] mt_iop_line,
+    input  wire [ `BLL_WAY_W-1:0] mt_iop_way,
+
+    // read-modify-write check results
+    input wire                  dt_rmw_valid,
+    input wire [     SET_W-1:0] dt_rmw_set,
+    input wire [`BLL_WAY_W-1:0] dt_rmw_way,
+    input wire                  dt_rmw_bad,
+
+    // pipeline and write queue occupancy
+    input wire                                          t1_valid,
+    input wire [                             SET_W-1:0] t1_set,
+    input wire                                          t2_valid,
+    input wire [                             SET_W-1:0] t2_set,
+    input wire                                          t3_valid,
+    input wire [                             SET_W-1:0] t3_set,
+    input wire                                          t4_valid,
+    input wire [                             SET_W-1:0] t4_set,
+    input wire                                          wr_valid,
+    input wire [                             SET_W-1:0] wr_set,
+    input wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_valid_all,
+    input wire [`BLL_BANKS*`BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set_all,
+    input wire [                      `BLL_BANKS*3-1:0] wq_count_all,
+    input wire [                        `BLL_BANKS-1:0] wq_force,
+    input wire [                        `BLL_BANKS-1:0] dt_bank_afull,
+
+    // partial-write lock taken or given back at T4
+    input wire                     lock_alloc,
+    input wire [   `BLL_WAY_W-1:0] lock_alloc_way,
+    input wire [  `BLL_LINE_W-1:0] lock_alloc_line,
+    input wire [     PARTID_W-1:0] lock_alloc_partid,
+    input wire [`BLL_HANDLE_W-1:0] lock_alloc_handle,
+    input wire [`BLL_IDSLOT_W-1:0] lock_alloc_slot,
+    input wire [   `BLL_SEQ_W-1:0] lock_alloc_seq,
+    input wire                     lock_release,
+
+    // grant to T1
+    output wire                                    grant_valid,
+    output wire [           `BLL_TP_PAYLOAD_W-1:0] grant_payload,
+    output wire [`BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_needed
+);
+
+  localparam integer LINE_W = `BLL_LINE_W;
+  localparam integer WAY_W = `BLL_WAY_W;
+  localparam integer BANKS = `BLL_BANKS;
+  localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
+  localparam integer LOCKS = 8;
+  localparam [3:0] WQ_LIMIT = WQ_DEPTH[3:0];
+  localparam [4:0] LOCK_LIMIT = LOCKS[4:0];
+  localparam integer P_LINE = `BLL_TP_LINE;
+  localparam integer PAYLOAD_W = `BLL_TP_PAYLOAD_W;
+  localparam integer SOURCES = `BLL_TP_SOURCES;
+  localparam integer SRC_RMW = `BLL_TP_SRC_RMW;
+  localparam integer SRC_FILL = `BLL_TP_SRC_FILL;
+  localparam integer SRC_DT = `BLL_TP_SRC_DT;
+  localparam integer SRC_MT = `BLL_TP_SRC_MT;
+  localparam integer SRC_IG = `BLL_TP_SRC_IG;
+  localparam [1:0] SHARE_WAIT = 2'd3;
+
+  localparam integer IG_HOLD_W = 1 + LINE_W + PARTID_W + `BLL_IDSLOT_W + `BLL_SEQ_W +
+      `BLL_HANDLE_W + `BLL_LINE_BYTES + `BLL_LINE_BITS;
+  localparam integer FILL_HOLD_W = `BLL_LB_IDX_W + LINE_W + PARTID_W + `BLL_WBB_IDX_W + 3;
+  localparam integer DT_HOLD_W = `BLL_IOP_W + LINE_W + WAY_W + `BLL_HANDLE_W + 1;
+  localparam integer MT_HOLD_W = `BLL_IOP_W + LINE_W + WAY_W;
+
+  // T0 holders
+  wire ig_hold_ready;
+  wire ig_hold_valid;
+  wire [IG_HOLD_W-1:0] ig_hold;
+  wire fill_hold_ready;
+  wire fill_hold_valid;
+  wire [FILL_HOLD_W-1:0] fill_hold;
+  wire dt_hold_ready;
+  wire dt_hold_valid;
+  wire [DT_HOLD_W-1:0] dt_hold;
+  wire mt_hold_ready;
+  wire mt_hold_valid;
+  wire [MT_HOLD_W-1:0] mt_hold;
+  wire [SOURCES-1:0] grant;
+
+  assign ig_req_ready = ig_hold_ready && init_done;
+  assign fq_req_ready = fill_hold_ready && init_done;
+  assign dt_iop_ready = dt_hold_ready && init_done;
+  assign mt_iop_ready = mt_hold_ready && init_done;
+
+  bll_skid #(
+      .WIDTH(IG_HOLD_W)
+  ) u_ig_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(ig_req_valid && init_done),
+      .s_ready(ig_hold_ready),
+      .s_data({
+        ig_req_line,
+        ig_req_partid,
+        ig_req_write,
+        ig_req_slot,
+        ig_req_seq,
+        ig_req_handle,
+        ig_req_mask,
+        ig_req_wdata
+      }),
+      .m_valid(ig_hold_valid),
+      .m_ready(grant[SRC_IG]),
+      .m_data(ig_hold)
+  );
+
+  bll_skid #(
+      .WIDTH(FILL_HOLD_W)
+  ) u_fill_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(fq_req_valid && init_done),
+      .s_ready(fill_hold_ready),
+      .s_data({
+        fq_req_lb, fq_req_line, fq_req_partid, fq_req_wbb, fq_req_dirty, fq_req_full, fq_req_err
+      }),
+      .m_valid(fill_hold_valid),
+      .m_ready(grant[SRC_FILL]),
+      .m_data(fill_hold)
+  );
+
+  bll_skid #(
+      .WIDTH(DT_HOLD_W)
+  ) u_dt_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(dt_iop_valid && init_done),
+      .s_ready(dt_hold_ready),
+      .s_data({dt_iop_op, dt_iop_line, dt_iop_way, dt_iop_handle, dt_iop_write}),
+      .m_valid(dt_hold_valid),
+      .m_ready(grant[SRC_DT]),
+      .m_data(dt_hold)
+  );
+
+  bll_skid #(
+      .WIDTH(MT_HOLD_W)
+  ) u_mt_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(mt_iop_valid && init_done),
+      .s_ready(mt_hold_ready),
+      .s_data({mt_iop_op, mt_iop_line, mt_iop_way}),
+      .m_valid(mt_hold_valid),
+      .m_ready(grant[SRC_MT]),
+      .m_data(mt_hold)
+  );
+
+  // Stashing is not built in this release, so both hints are dropped here
+  wire unused_stash = ig_req_stash | fq_req_stash;
+
+  // Partial-write locks
+  wire lock_ready_valid;
+  wire [LINE_W-1:0] lock_ready_line;
+  wire [WAY_W-1:0] lock_ready_way;
+  wire [PARTID_W-1:0] lock_ready_partid;
+  wire [`BLL_HANDLE_W-1:0] lock_ready_handle;
+  wire [`BLL_IDSLOT_W-1:0] lock_ready_slot;
+  wire [`BLL_SEQ_W-1:0] lock_ready_seq;
+  wire lock_ready_bad;
+  wire [LOCKS-1:0] lock_valid;
+  wire [LOCKS*SET_W-1:0] lock_set;
+  wire [3:0] lock_count;
+
+  bll_tagpipe_locks #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W),
+      .LOCKS(LOCKS)
+  ) u_locks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(lock_alloc),
+      .alloc_way(lock_alloc_way),
+      .alloc_line(lock_alloc_line),
+      .alloc_partid(lock_alloc_partid),
+      .alloc_handle(lock_alloc_handle),
+      .alloc_slot(lock_alloc_slot),
+      .alloc_seq(lock_alloc_seq),
+      .rmw_valid(dt_rmw_valid),
+      .rmw_set(dt_rmw_set),
+      .rmw_bad(dt_rmw_bad),
+      .ready_valid(lock_ready_valid),
+      .ready_line(lock_ready_line),
+      .ready_way(lock_ready_way),
+      .ready_partid(lock_ready_partid),
+      .ready_handle(lock_ready_handle),
+      .ready_slot(lock_ready_slot),
+      .ready_seq(lock_ready_seq),
+      .ready_bad(lock_ready_bad),
+      .take(grant[SRC_RMW]),
+      .lock_valid(lock_valid),
+      .lock_set(lock_set),
+      .count(lock_count)
+  );
+
+  // A lock is found by its set alone, and the way of the result is not needed
+  wire [WAY_W-1:0] unused_rmw_way = dt_rmw_way;
+
+  // Candidate requests at T0
+  reg [`BLL_LINE_BYTES/8-1:0] word_partial;
+  integer word;
+
+  always @(*) begin
+    for (word = 0; word < `BLL_LINE_BYTES / 8; word = word + 1) begin
+      word_partial[word] = (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'h00) &&
+          (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'hff);
+    end
+  end
+
+  wire ig_write = ig_hold[`BLL_LINE_BITS+`BLL_LINE_BYTES+`BLL_HANDLE_W+`BLL_SEQ_W+`BLL_IDSLOT_W];
+  wire ig_partial = ig_write && |word_partial;
+  wire ig_full_line = &ig_hold[`BLL_LINE_BITS+:`BLL_LINE_BYTES];
+  wire [SOURCES*PAYLOAD_W-1:0] candidate;
+  wire [SOURCES-1:0] candidate_valid = {
+    ig_hold_valid, mt_hold_valid, dt_hold_valid, fill_hold_valid, lock_ready_valid
+  };
+
+  assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd0,
+    lock_ready_line,
+    lock_ready_partid,
+    1'b1,
+    lock_ready_slot,
+    lock_ready_seq,
+    lock_ready_handle,
+    {`BLL_LINE_BYTES{1'b0}},
+    {`BLL_LINE_BITS{1'b0}},
+    2'b00,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    3'b000,
+    lock_ready_bad,
+    {`BLL_IOP_W{1'b0}},
+    lock_ready_way
+  };
+  assign candidate[SRC_FILL*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd1,
+    fill_hold[FILL_HOLD_W-`BLL_LB_IDX_W-1-:LINE_W],
+    fill_hold[`BLL_WBB_IDX_W+3+:PARTID_W],
+    1'b0,
+    {`BLL_IDSLOT_W{1'b0}},
+    {`BLL_SEQ_W{1'b0}},
+    {`BLL_HANDLE_W{1'b0}},
+    {`BLL_LINE_BYTES{1'b0}},
+    {`BLL_LINE_BITS{1'b0}},
+    2'b00,
+    fill_hold[FILL_HOLD_W-1-:`BLL_LB_IDX_W],
+    fill_hold[3+:`BLL_WBB_IDX_W],
+    fill_hold[2:0],
+    1'b0,
+    {`BLL_IOP_W{1'b0}},
+    {WAY_W{1'b0}}
+  };
+  assign candidate[SRC_DT*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd2,
+    dt_hold[DT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
+    {PARTID_W{1'b0}},
+    dt_hold[0],
+    {`BLL_IDSLOT_W{1'b0}},
+    {`BLL_SEQ_W{1'b0}},
+    dt_hold[1+:`BLL_HANDLE_W],
+    {`BLL_LINE_BYTES{1'b0}},
+    {`BLL_LINE_BITS{1'b0}},
+    2'b00,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    4'b0000,
+    dt_hold[DT_HOLD_W-1-:`BLL_IOP_W],
+    dt_hold[1+`BLL_HANDLE_W+:WAY_W]
+  };
+  assign candidate[SRC_MT*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd3,
+    mt_hold[MT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
+    {PARTID_W{1'b0}},
+    1'b0,
+    {`BLL_IDSLOT_W{1'b0}},
+    {`BLL_SEQ_W{1'b0}},
+    {`BLL_HANDLE_W{1'b0}},
+    {`BLL_LINE_BYTES{1'b0}},
+    {`BLL_LINE_BITS{1'b0}},
+    2'b00,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    4'b0000,
+    mt_hold[MT_HOLD_W-1-:`BLL_IOP_W],
+    mt_hold[WAY_W-1:0]
+  };
+  assign candidate[SRC_IG*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd4,
+    ig_hold,
+    ig_full_line,
+    ig_partial,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    4'b0000,
+    {`BLL_IOP_W{1'b0}},
+    {WAY_W{1'b0}}
+  };
+
+  // Same-set interlock and bank credits
+  reg [SOURCES-1:0] pipe_busy;
+  reg [SOURCES-1:0] queue_busy;
+  reg [SOURCES-1:0] lock_busy;
+  reg [SOURCES-1:0] eligible;
+  reg [BANKS*WQ_DEPTH-1:0] slot_needed_value;
+  reg [BANKS-1:0] credit_ok;
+  reg [2:0] inflight;
+  reg [SET_W-1:0] source_set;
+  reg [4:0] locks_claimed;
+  reg [3:0] lock_reserved_reg;
+  integer source;
+  integer slot;
+  integer bank_index;
+
+  always @(*) begin
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      inflight = {2'd0, t1_valid && (t1_set[1:0] == bank_index[1:0])} +
+          {2'd0, t2_valid && (t2_set[1:0] == bank_index[1:0])} +
+          {2'd0, t3_valid && (t3_set[1:0] == bank_index[1:0])} +
+          {2'd0, t4_valid && (t4_set[1:0] == bank_index[1:0])} +
+          {2'd0, wr_valid && (wr_set[1:0] == bank_index[1:0])};
+      credit_ok[bank_index] = ({1'b0, wq_count_all[bank_index*3+:3]} + {1'b0, inflight}) < WQ_LIMIT;
+    end
+
+    locks_claimed = {1'b0, lock_count} + {1'b0, lock_reserved_reg};
+    slot_needed_value = {BANKS * WQ_DEPTH{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      source_set = candidate[source*PAYLOAD_W+P_LINE+:SET_W];
+      pipe_busy[source] = (t1_valid && (t1_set == source_set)) ||
+          (t2_valid && (t2_set == source_set)) || (t3_valid && (t3_set == source_set)) ||
+          (t4_valid && (t4_set == source_set)) || (wr_valid && (wr_set == source_set));
+      queue_busy[source] = 1'b0;
+      for (slot = 0; slot < BANKS * WQ_DEPTH; slot = slot + 1) begin
+        if (slot_valid_all[slot] && (slot_set_all[slot*SET_W+:SET_W] == source_set)) begin
+          queue_busy[source] = 1'b1;
+          if (candidate_valid[source]) begin
+            slot_needed_value[slot] = 1'b1;
+          end
+        end
+      end
+      lock_busy[source] = 1'b0;
+      for (slot = 0; slot < LOCKS; slot = slot + 1) begin
+        if (lock_valid[slot] && (lock_set[slot*SET_W+:SET_W] == source_set)) begin
+          lock_busy[source] = 1'b1;
+        end
+      end
+      eligible[source] = candidate_valid[source] && !pipe_busy[source] && !queue_busy[source] &&
+          !wq_force[source_set[1:0]] && credit_ok[source_set[1:0]];
+    end
+
+    // The lock pass owns its set, data operations need room in the data bank,
+    // and a partial write needs a lock it may take at T4
+    for (source = SRC_FILL; source < SOURCES; source = source + 1) begin
+      if (lock_busy[source]) begin
+        eligible[source] = 1'b0;
+      end
+    end
+    if (dt_bank_afull[candidate[SRC_FILL*PAYLOAD_W+P_LINE+:2]]) begin
+      eligible[SRC_FILL] = 1'b0;
+    end
+    if (dt_bank_afull[candidate[SRC_IG*PAYLOAD_W+P_LINE+:2]] ||
+        (ig_partial && (locks_claimed >= LOCK_LIMIT))) begin
+      eligible[SRC_IG] = 1'b0;
+    end
+  end
+
+  // Fixed priority, and the ingress goes first after three lost cycles
+  reg [1:0] ig_wait_reg;
+  reg [SOURCES-1:0] grant_value;
+  reg [PAYLOAD_W-1:0] grant_payload_value;
+  integer pick;
+
+  always @(*) begin
+    grant_value = {SOURCES{1'b0}};
+    if ((ig_wait_reg == SHARE_WAIT) && eligible[SRC_IG]) begin
+      grant_value[SRC_IG] = 1'b1;
+    end else begin
+      for (pick = SOURCES - 1; pick >= 0; pick = pick - 1) begin
+        if (eligible[pick]) begin
+          grant_value = {SOURCES{1'b0}};
+          grant_value[pick] = 1'b1;
+        end
+      end
+    end
+    grant_payload_value = {PAYLOAD_W{1'b0}};
+    for (pick = 0; pick < SOURCES; pick = pick + 1) begin
+      if (grant_value[pick]) begin
+        grant_payload_value = grant_payload_value | candidate[pick*PAYLOAD_W+:PAYLOAD_W];
+      end
+    end
+  end
+
+  assign grant = grant_value;
+  wire any_grant = |grant_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ig_wait_reg <= 2'd0;
+      lock_reserved_reg <= 4'd0;
+    end else begin
+      if (grant_value[SRC_IG]) begin
+        ig_wait_reg <= 2'd0;
+      end else if (eligible[SRC_IG] && (ig_wait_reg != SHARE_WAIT)) begin
+        ig_wait_reg <= ig_wait_reg + 2'd1;
+      end
+      lock_reserved_reg <= lock_reserved_reg + {3'd0, grant_value[SRC_IG] && ig_partial} -
+          {3'd0, lock_release};
+    end
+  end
+
+  assign grant_valid   = any_grant;
+  assign grant_payload = grant_payload_value;
+  assign slot_needed   = slot_needed_value;
+
+endmodule
