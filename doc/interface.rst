@@ -1604,8 +1604,8 @@ return the last value written, except for data that an invalidate discarded.
 A walk visits every set of its slice once and takes one tag-pipeline slot per
 set, plus one per line that it writes back or invalidates, beside traffic.
 The slices walk at the same time. Without other traffic ``MAINT_DONE`` follows
-the GO within 16 x ``SETS`` cycles plus 16 cycles per line written back by
-the slice that writes back most, where ``SETS`` is the number of sets in a
+the GO within 16 x ``SETS`` cycles plus 16 cycles per line written back or
+invalidated, counted in the slice that acts on most lines, where ``SETS`` is the number of sets in a
 slice (2048 in srv, 1024 in edge).
 
 ``MAINT_STATUS`` bit 2 ``RECLAIM`` is set while any slice runs a forced
