@@ -750,11 +750,6 @@ names the case that goes wrong without the rule.
      - The walk would have to wait at T4 and stall the pipeline, or drop the
        line's data.
      - ``bll_tagpipe``, ``bll_maint``
-   * - An invalidate (``OP`` 2) drops a dirty line without writing it back,
-       and reads then return memory's data. A clean (``OP`` 1) leaves the
-       line valid and clean.
-     - The interface document does not say what OP 2 does to a dirty line.
-     - ``bll_tagpipe``
    * - A read hit never writes the tag row. A read hit on a stashed line asks
        for a stash-clear internal operation, a tag writer that clears the
        mark only if the way still holds that line marked, and which alone

@@ -199,7 +199,8 @@ The command's walk is one operation that enters the tagpipe like an internal
 operation and is decided at T4 on the line's set. If the way holding the line
 is dirty and the command cleans, the walk takes a writeback entry and a write
 record for the line (EVICT) and clears the dirty bit, or invalidates the way
-under clean and invalidate. Invalidate alone drops a dirty line. If no
+under clean and invalidate. Invalidate alone drops a dirty line, as the
+interface document specifies. If no
 writeback entry is free, the walk changes nothing and retries once one is.
 The walk ends at its T4 decision. ``MAINT_DONE`` is raised when every MSHR
 and fill-queue entry of the line that existed at the end of the walk has
@@ -340,9 +341,6 @@ to replay its counterexample. The cases that need two requests of one ID
      - ``FIX_CLEAN_BYPASS``, both
    * - A walk that needs a writeback entry and finds none is refused at T4,
        changes nothing and retries when an entry is free.
-     -
-   * - Invalidate alone drops a dirty line, and clean leaves the line valid
-       and clean.
      -
    * - A read hit never writes the tag row. A read hit on a marked line asks
        for a stash-clear operation (one pending per way), which is a tag
