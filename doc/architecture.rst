@@ -750,10 +750,10 @@ names the case that goes wrong without the rule.
      - The walk would have to wait at T4 and stall the pipeline, or drop the
        line's data.
      - ``bll_tagpipe``, ``bll_maint``
-   * - A read hit never writes the tag row. A read hit on a stashed line asks
-       for a stash-clear internal operation, a tag writer that clears the
-       mark only if the way still holds that line marked, and which alone
-       counts ``STASH_HIT`` and lowers the stash count.
+   * - A read hit does not clear a stash mark itself. A read hit on a
+       stashed line asks for a stash-clear internal operation, a tag writer
+       that clears the mark only if the way still holds that line marked,
+       and which alone counts ``STASH_HIT`` and lowers the stash count.
      - Two reads of different lines of a set, granted two cycles apart, each
        write the whole tag row they read at T1. The second sets the first
        one's mark again, and the stash counters drift.

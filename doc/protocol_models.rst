@@ -65,9 +65,9 @@ Sizes
 
 Requests are made up as the check runs. Each is a read, a full-line write
 or a partial write to either line, and in the pipeline model also a stash
-write. In the message model a partial write writes word 0. IDs and lines, and in the message model
-MSHRs and write records too, are scalarsets, so states that differ only by
-their names are counted once. When every request has completed and every
+write. In the message model a partial write writes word 0. IDs and lines,
+and in the message model MSHRs and write records too, are scalarsets, so
+states that differ only by their names are counted once. When every request has completed and every
 table is empty, the model starts over, so a state with nothing left to do is
 not taken for a deadlock.
 
@@ -338,14 +338,14 @@ to replay its counterexample. The cases that need two requests of one ID
      -
    * - While any maintenance command runs, allocations in its scope bypass,
        for a clean command too.
-     - ``FIX_CLEAN_BYPASS``, both
+     - ``FIX_CLEAN_BYPASS``, message
    * - A walk that needs a writeback entry and finds none is refused at T4,
        changes nothing and retries when an entry is free.
      -
-   * - A read hit never writes the tag row. A read hit on a marked line asks
-       for a stash-clear operation (one pending per way), which is a tag
-       writer and clears the mark, counts the stash hit and lowers the stash
-       count only if the way still holds that line marked.
+   * - A read hit does not clear a stash mark itself. A read hit on a marked
+       line asks for a stash-clear operation (one pending per way), which is
+       a tag writer and clears the mark, counts the stash hit and lowers the
+       stash count only if the way still holds that line marked.
      - ``FIX_STASH_CLEAR_PASS``, pipeline
 
 The rules of the architecture document that the models confirm, each needed
