@@ -137,6 +137,13 @@ def summarize(prefix):
     check_paths(Path(str(prefix) + ".paths.txt"), unit_slacks)
     instances = read_hierarchy(Path(str(prefix) + ".hier.txt"))
 
+    # An unmapped internal cell has no timing model, so the table would be wrong
+    for module, stats in sorted(modules.items()):
+        for cell_type in sorted(stats["num_cells_by_type"]):
+            if cell_type.startswith("$") and cell_type not in modules:
+                raise ReportError("%s: %d unmapped %s cells in %s" % (
+                    prefix, stats["num_cells_by_type"][cell_type], cell_type, base_name(module)))
+
     top_module = next((name for name in modules if base_name(name) == top), None)
     if top_module is None:
         raise ReportError("%s: module %s missing from the statistics" % (prefix, top))

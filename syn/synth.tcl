@@ -30,6 +30,11 @@ yosys hierarchy -check -top $top
 yosys synth -top $top -noabc -run :check
 yosys opt -full -purge
 
+# opt_share in opt -full can put a word-level $mux back in front of the fine
+# cells, which neither ABC nor dfflibmap maps, so we lower everything again
+yosys techmap
+yosys opt -fast -purge
+
 # Cell mapping
 # ABC stops on the sequential library, so only dfflibmap gets it
 yosys dfflibmap -liberty $seq_lib {*}$dont_use_args
@@ -40,7 +45,9 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 yosys opt_clean -purge
 
 # Results
+# Any internal cell left here would reach OpenSTA as an unknown cell
 yosys check
+yosys select -assert-none t:$*
 set stat_args [concat -liberty $seq_lib $lib_args]
 foreach lib [regexp -all -inline {\S+} $::env(SYNTH_MACRO_LIBS)] {
     lappend stat_args -liberty $lib
