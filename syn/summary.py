@@ -121,7 +121,9 @@ def read_hierarchy(path):
         match = re.match(r"^(\S+) (\S+)$", line)
         if not match:
             raise ReportError("%s: unparsed line %r" % (path, line))
-        instances.append((match.group(1), match.group(2)))
+        # OpenSTA escapes the brackets of generate blocks in module names
+        module = match.group(2).replace("\\[", "[").replace("\\]", "]")
+        instances.append((match.group(1), module))
     return instances
 
 
