@@ -604,7 +604,12 @@ module bll_regs #(
     end
   endgenerate
 
-  // Error log intake, round robin over slices
+  // Error log intake, one held entry per slice
+  // The entries are registered so that err_ready depends on flops only and no
+  // path runs from err_valid back to err_ready through the arbiter.
+  localparam integer EntryW = `BLL_ERR_W + 5 + `BLL_WAY_W + 8 + `BLL_LINE_W;
+  reg [NUM_SLICES-1:0] held_valid_reg;
+  reg [NUM_SLICES*EntryW-1:0] held_entry_reg;
   wire [NUM_SLICES-1:0] grant;
   wire [IndexW-1:0] grant_index;
   bll_rr_arb #(
@@ -612,24 +617,49 @@ module bll_regs #(
   ) u_log_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(err_valid),
-      .advance(|err_valid),
+      .request(held_valid_reg),
+      .advance(|held_valid_reg),
       .grant(grant),
       .grant_index(grant_index)
   );
 
   // A full log drops the entry and keeps the slices moving
-  assign err_ready = grant;
-  assign log_in_valid = |err_valid;
-  wire [4:0] grant_partid = {{(5 - PARTID_W) {1'b0}}, err_partid[grant_index*PARTID_W+:PARTID_W]};
+  assign err_ready = ~held_valid_reg | grant;
+
+  wire [NUM_SLICES*EntryW-1:0] err_entry;
+  genvar err_slice;
+  generate
+    for (err_slice = 0; err_slice < NUM_SLICES; err_slice = err_slice + 1) begin : g_err_entry
+      wire [4:0] slice_partid = {{(5 - PARTID_W) {1'b0}}, err_partid[err_slice*PARTID_W+:PARTID_W]};
+      assign err_entry[err_slice*EntryW+:EntryW] = {
+        err_type[err_slice*`BLL_ERR_W+:`BLL_ERR_W],
+        slice_partid,
+        err_way[err_slice*`BLL_WAY_W+:`BLL_WAY_W],
+        err_syndrome[err_slice*8+:8],
+        err_line[err_slice*`BLL_LINE_W+:`BLL_LINE_W]
+      };
+    end
+  endgenerate
+
+  integer held_index;
+  always @(posedge clk) begin
+    for (held_index = 0; held_index < NUM_SLICES; held_index = held_index + 1) begin
+      if (err_valid[held_index] && err_ready[held_index]) begin
+        held_entry_reg[held_index*EntryW+:EntryW] <= err_entry[held_index*EntryW+:EntryW];
+      end
+    end
+    if (!rst_n) begin
+      held_valid_reg <= {NUM_SLICES{1'b0}};
+    end else begin
+      held_valid_reg <= (held_valid_reg & ~grant) | (err_valid & err_ready);
+    end
+  end
+
+  assign log_in_valid = |held_valid_reg;
+  wire [EntryW-1:0] grant_entry = held_entry_reg[grant_index*EntryW+:EntryW];
   wire [2:0] grant_slice = {{(3 - IndexW) {1'b0}}, grant_index};
   assign log_in_data = {
-    err_type[grant_index*`BLL_ERR_W+:`BLL_ERR_W],
-    grant_slice,
-    grant_partid,
-    err_way[grant_index*`BLL_WAY_W+:`BLL_WAY_W],
-    err_syndrome[grant_index*8+:8],
-    err_line[grant_index*`BLL_LINE_W+:`BLL_LINE_W]
+    grant_entry[EntryW-1-:`BLL_ERR_W], grant_slice, grant_entry[EntryW-1-`BLL_ERR_W:0]
   };
   wire log_dropped = (log_in_valid && !log_in_ready) || (|err_lost);
 
