@@ -185,41 +185,43 @@ module bll_mshr_table #(
 
 
   // Priority encoders
+  // The lowest request is isolated by one carry chain and encoded with OR
+  // trees, which keeps them shallow where a loop of ifs would chain 64 muxes.
   function automatic [MshrW:0] first_mshr;
     input [NumMshr-1:0] vector;
+    reg [NumMshr-1:0] lowest;
     integer bit_index;
     begin
-      first_mshr = {1'b0, {MshrW{1'b0}}};
-      for (bit_index = NumMshr - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          first_mshr = {1'b1, bit_index[MshrW-1:0]};
-        end
+      lowest = vector & (~vector + 1'b1);
+      first_mshr = {|vector, {MshrW{1'b0}}};
+      for (bit_index = 0; bit_index < NumMshr; bit_index = bit_index + 1) begin
+        first_mshr[MshrW-1:0] = first_mshr[MshrW-1:0] | ({MshrW{lowest[bit_index]}} & bit_index[MshrW-1:0]);
       end
     end
   endfunction
 
   function automatic [FqW:0] first_fq;
     input [NumFq-1:0] vector;
+    reg [NumFq-1:0] lowest;
     integer bit_index;
     begin
-      first_fq = {1'b0, {FqW{1'b0}}};
-      for (bit_index = NumFq - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          first_fq = {1'b1, bit_index[FqW-1:0]};
-        end
+      lowest   = vector & (~vector + 1'b1);
+      first_fq = {|vector, {FqW{1'b0}}};
+      for (bit_index = 0; bit_index < NumFq; bit_index = bit_index + 1) begin
+        first_fq[FqW-1:0] = first_fq[FqW-1:0] | ({FqW{lowest[bit_index]}} & bit_index[FqW-1:0]);
       end
     end
   endfunction
 
   function automatic [LbW:0] first_lb;
     input [NumLb-1:0] vector;
+    reg [NumLb-1:0] lowest;
     integer bit_index;
     begin
-      first_lb = {1'b0, {LbW{1'b0}}};
-      for (bit_index = NumLb - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          first_lb = {1'b1, bit_index[LbW-1:0]};
-        end
+      lowest   = vector & (~vector + 1'b1);
+      first_lb = {|vector, {LbW{1'b0}}};
+      for (bit_index = 0; bit_index < NumLb; bit_index = bit_index + 1) begin
+        first_lb[LbW-1:0] = first_lb[LbW-1:0] | ({LbW{lowest[bit_index]}} & bit_index[LbW-1:0]);
       end
     end
   endfunction
@@ -303,31 +305,51 @@ module bll_mshr_table #(
 
   // Move to the fill queue. MSHRs that found the queue full go first, so the
   // last R beat of another MSHR waits its turn behind them.
+  // The waiter to move is picked a cycle ahead and held until it moves, so the
+  // 64-way arbiter stays off the path from the move into the MSHR counts.
+  reg pick_valid_reg;
+  reg [MshrW-1:0] pick_mshr_reg;
+  reg [PARTID_W-1:0] pick_partid_reg;
   wire [MshrW-1:0] data_grant_index;
-  // Only the index of the one-hot grant is used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NumMshr-1:0] data_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NumMshr-1:0] picked = {{(NumMshr - 1) {1'b0}}, pick_valid_reg} << pick_mshr_reg;
+  wire [NumMshr-1:0] pick_request = mshr_data_vec & ~picked;
   wire waiter = |mshr_data_vec;
   wire [FqW:0] move_slot = alloc_line_valid ? fq_second : fq_first;
-  wire move_from_data = waiter && move_slot[FqW];
+  wire move_from_data = pick_valid_reg && move_slot[FqW];
   wire move_from_r = !waiter && r_last && move_slot[FqW];
   wire move_valid = move_from_data || move_from_r;
-  wire [MshrW-1:0] move_mshr = move_from_data ? data_grant_index : mem_r_mshr;
+  wire [MshrW-1:0] move_mshr = move_from_data ? pick_mshr_reg : mem_r_mshr;
+  wire pick_load = !pick_valid_reg || move_from_data;
 
   bll_rr_arb #(
       .N(NumMshr)
   ) u_move_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(mshr_data_vec),
-      .advance(move_from_data),
+      .request(pick_request),
+      .advance(pick_load),
       .grant(data_grant),
       .grant_index(data_grant_index)
   );
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else if (pick_load) begin
+      pick_valid_reg <= |data_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load) begin
+      pick_mshr_reg   <= data_grant_index;
+      pick_partid_reg <= mshr_partid_reg[data_grant_index];
+    end
+  end
+
   assign free_valid  = move_valid;
-  assign free_partid = mshr_partid_reg[move_mshr];
+  assign free_partid = move_from_data ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
 
   // Writeback credits, one entry a cycle
   wire [FqW:0] credit_pick = first_fq(fq_credit_vec);

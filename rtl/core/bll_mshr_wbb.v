@@ -168,29 +168,29 @@ module bll_mshr_wbb #(
   reg read_from_line_reg;
   reg [BEAT_W-1:0] read_beat_reg;
 
-
+  // Priority encoders, shallow as in the MSHR table
   function automatic [WbbW:0] first_wbb;
     input [NumWbb-1:0] vector;
+    reg [NumWbb-1:0] lowest;
     integer bit_index;
     begin
-      first_wbb = {1'b0, {WbbW{1'b0}}};
-      for (bit_index = NumWbb - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          first_wbb = {1'b1, bit_index[WbbW-1:0]};
-        end
+      lowest = vector & (~vector + 1'b1);
+      first_wbb = {|vector, {WbbW{1'b0}}};
+      for (bit_index = 0; bit_index < NumWbb; bit_index = bit_index + 1) begin
+        first_wbb[WbbW-1:0] = first_wbb[WbbW-1:0] | ({WbbW{lowest[bit_index]}} & bit_index[WbbW-1:0]);
       end
     end
   endfunction
 
   function automatic [WrecW:0] first_wrec;
     input [NumWrec-1:0] vector;
+    reg [NumWrec-1:0] lowest;
     integer bit_index;
     begin
-      first_wrec = {1'b0, {WrecW{1'b0}}};
-      for (bit_index = NumWrec - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          first_wrec = {1'b1, bit_index[WrecW-1:0]};
-        end
+      lowest = vector & (~vector + 1'b1);
+      first_wrec = {|vector, {WrecW{1'b0}}};
+      for (bit_index = 0; bit_index < NumWrec; bit_index = bit_index + 1) begin
+        first_wrec[WrecW-1:0] = first_wrec[WrecW-1:0] | ({WrecW{lowest[bit_index]}} & bit_index[WrecW-1:0]);
       end
     end
   endfunction
