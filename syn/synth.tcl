@@ -27,7 +27,9 @@ foreach lib [concat $seq_lib $libs] {
 yosys hierarchy -check -top $top
 
 # Generic synthesis
-yosys synth -top $top -noabc -run :check
+# Carries map to Kogge-Stone trees. The default Brent-Kung chains left the
+# 64-entry round-robin arbiters about 850 ps slower.
+yosys synth -top $top -noabc -run :check -extra-map +/choices/kogge-stone.v
 yosys opt -full -purge
 
 # opt_share in opt -full can put a word-level $mux back in front of the fine
