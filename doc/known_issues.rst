@@ -90,21 +90,46 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - ``bll_regs`` misses its port budget by 538 ps from ``err_valid`` to
-       ``err_ready`` (``make synth VARIANT=srv``). Register to register it
-       has 1,120 ps of slack.
-     - The error-log arbiter decides ``err_ready`` from every slice's
-       ``err_valid`` in the same cycle, and the shared ports get half a cycle
-       on each side. A register on ``err_ready`` removes the path.
-   * - ``bll_mshr`` misses 384 MHz at the slow corner, timed alone
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). The worst path is
-       -2,610 ps from the move arbiter of ``bll_mshr_table`` through
-       ``bll_mshr_alloc``, then -1,650 ps from ``mop_lb`` into a
-       ``bll_mshr_wbb`` register, -1,207 ps from ``mw_take_partid`` to
-       ``mw_mask`` and -837 ps inside ``bll_mshr_table``.
-     - No fix has been attempted yet. Registering the move grant is the
-       suggested fix for the worst path. The port paths are timed with 30% of
-       the cycle outside the unit and need rechecking inside the slice.
+   * - ``bll_mshr`` alone misses by 556 ps on port paths
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). Register to register
+       it has 133 ps of slack. The worst paths are -556 ps from ``mop_lb``
+       through the merge-mask lookup of ``bll_mshr_lb`` and the FILL_DONE
+       conversion of ``bll_mshr_table`` into a ``bll_mshr_wbb`` register,
+       -486 ps from ``mw_take_partid`` to ``mw_mask``, and -446 ps from
+       ``mop_op`` through the counts of ``bll_mshr_alloc`` into its flags.
+     - The earlier -2,610 ps from the move arbiter and -837 ps inside the
+       table are gone. The waiter to move is now picked a cycle ahead, the
+       priority encoders are shallow and carries are Kogge-Stone trees. The
+       remaining paths start at ports that get 30% of the cycle outside the
+       unit, and in the slice ``mop_*`` leave T4 registers of the tagpipe, so
+       they need rechecking there. Dirty and full flags kept per line buffer
+       beside the merge mask would take the 64-bit reduction off the
+       ``mop_lb`` path. That change was not made for lack of time. The
+       ``mw_take_partid`` path is the writeback handshake of the next item.
+   * - ``bll_egress`` misses by 370 ps from ``mw_pending`` to
+       ``mw_take_partid`` (``make synth VARIANT=srv SYNTH_TOPS=bll_egress``).
+       Register to register it has 1,016 ps of slack.
+     - The writeback handshake is combinational across two units. The
+       pending vector of the writeback buffer goes through the egress write
+       arbiter to ``mw_take_partid``, and from there through the record pick
+       of ``bll_mshr_wbb`` back to ``mw_mask`` and ``mw_line``, which the
+       egress registers. Adding the shares measured in the two unit runs
+       (about 1.1 ns in the egress arbiter and 1.5 ns in the record pick)
+       gives more than a cycle. The fix we intend is to register the write grant in the egress
+       and let the writeback buffer take the record a cycle later, with the
+       granted PARTID held out of the next arbitration. It changes the
+       handshake on both sides and the regulator logic that is being
+       reworked, so it was not done here.
+   * - ``bll_data`` misses by 1,366 ps, register to register, from a bank
+       queue flop to the ``ce_in`` pins of its data macros
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, run before the
+       Kogge-Stone carries).
+     - The logic is about 800 ps deep. The rest is one unbuffered net that
+       leaves the bank and fans out to its 64 fakeram7_2048x39 tiles. Yosys
+       maps each module apart and does not buffer across the hierarchy, so
+       the figure stands until placement adds the buffer tree. We did not
+       add a register, because the hit latency in edge is exactly at its
+       target.
    * - CI runs past its ten-minute aim. ``bash .ci/run`` took about 40
        minutes on the 8-core build machine with other jobs running.
      - The srv top build took 1,126 s and the edge top 815 s, and
@@ -168,24 +193,37 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
-       ingress issue arbiter, the T3 CAMs and the T4 decision, the
-       line-buffer read mux, the configuration stop's counter read mux, the
-       ring stop's view update, the controller's 40-bit sums, 45-bit
-       compares and 56-bit leading-one search) are not timed.
-     - ``make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"``, run on the
-       design before the ingress round-robin, took 57 minutes in Yosys and
-       gave 898,503 cells, 141,099 flops and 1,059,811 um2 for the slice
-       with its 500 macros (256 fakeram7_2048x39 of them for the data
-       array). OpenSTA then stopped on the netlist: 64 ``$mux`` cells, one in
-       each ``bll_egress_bucket`` instance, were left unmapped, so no slice
-       path has been timed. ``bll_pctl`` and ``bll_occring`` have not been
-       run alone either.
+   * - ``bll_slice`` is not timed. The suspected long paths (the tagpipe's
+       T0 set compare to the RAM address, the ingress issue arbiter, the T3
+       CAMs and the T4 decision, the line-buffer read mux, the ring stop's
+       view update, the controller's 40-bit sums, 45-bit compares and 56-bit
+       leading-one search) and the writeback handshake between
+       ``bll_mshr_wbb`` and ``bll_egress`` are not timed in place.
+     - The first run (``make synth VARIANT=srv SYNTH_TOPS="bll_slice
+       bll_regs"``, on the design before the ingress round-robin) took 57
+       minutes in Yosys and gave 898,503 cells, 141,099 flops and 1,059,811
+       um2 for the slice with its 500 macros (256 fakeram7_2048x39 of them
+       for the data array). OpenSTA then stopped on 64 unmapped ``$mux``
+       cells, one in each ``bll_egress_bucket``. They came from
+       ``opt -full`` after the fine-grained mapping, whose ``opt_share``
+       step puts a word-level ``$mux`` back in front of mapped cells. The
+       flow now lowers such cells again and stops on any cell left
+       unmapped. A second run with that fix (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_slice``, before the Kogge-Stone carries) had not
+       finished Yosys after two hours on a shared, loaded machine.
+       ``bll_pctl`` has not been run alone either.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
-       24,359 of 40,911 um2 and 12,456 of 24,149 flops.
-     - Not restructured. Whether they dominate the slice's non-data area is
-       open until the slice is synthesized.
+       24,359 of 40,911 um2 and 12,456 of 24,149 flops
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``).
+     - Not restructured, because they do not dominate. The earlier slice run
+       (``make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"``) gave
+       1,059,811 um2, and ``bll_data`` alone gives 884,916 um2 with its 256
+       data macros (``make synth VARIANT=srv SYNTH_TOPS=bll_data``). That
+       leaves 174,895 um2 outside the data array, of which the line buffers
+       are 14% and the whole of ``bll_mshr`` 23%. All three runs predate
+       the Kogge-Stone carries, and the slice run predates the ingress
+       round-robin.
    * - ``bll_tagpipe.v`` (about 950 lines) and ``bll_ingress_read.v`` (about
        720) are over the guideline of about 600 lines of logic, and
        ``bll_slice.v`` is past it in port lists and instances. So are

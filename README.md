@@ -124,28 +124,46 @@ The missed targets and the failing tests are listed in
 
 `make synth` maps the design to ASAP7 RVT cells with Yosys (read_slang,
 hierarchy kept) and times it with OpenSTA at the slow corner (SS, 0.63 V,
-100 C) at 384 MHz (2,604 ps). Every RAM wrapper over 4,096 bits is tiled with
-the platform's fakeram7 and fakeregfile macros, which are black boxes timed
-from their Liberty files. `bll_top` only wires the slices and the register
-block together, so a slice and `bll_regs` are synthesized and timed apart.
+100 C) at 384 MHz (2,604 ps). Carries are built as Kogge-Stone trees. Every
+RAM wrapper over 4,096 bits is tiled with the platform's fakeram7 and
+fakeregfile macros, which are black boxes timed from their Liberty files.
+`bll_top` only wires the slices and the register block together, so a slice
+and `bll_regs` are synthesized and timed apart, and `SYNTH_TOPS` can name a
+single unit instead (`make synth VARIANT=srv SYNTH_TOPS=bll_mshr`).
+
 AXI, APB and interrupt ports get 30% of the cycle as input or output delay.
 The ports that a slice shares with `bll_regs` get half a cycle on each side,
-so a path through both blocks still fits one cycle at the top. `rst_n` is the
-one timing exception: it fans out to every control flop and gets its buffer
-tree only at placement, so it is left out of the synthesis timing.
+so a path through both blocks still fits one cycle at the top. A unit timed
+alone has 30% on each of its ports as well, so its port-to-port paths are
+only indicative until the slice is timed. `rst_n` is the one timing
+exception: it fans out to every control flop and gets its buffer tree only at
+placement, so it is left out of the synthesis timing.
 
-The figures are from synthesis without placement or wire load, and the
-script fails when a report section is missing or a line is not understood.
-`bll_mshr` was run alone with all its ports at 30%, so its port paths are
-only indicative. Its run used the parameters `DATA_W=256 PARTID_W=5`, the
-ones of the srv variant that the unit has.
+The figures are from synthesis without placement or wire load. The flow
+stops when the netlist holds an unmapped internal cell (a `$`-prefixed
+type), and the summary script fails when a report section is missing or a
+line is not understood. Every run below used the srv parameters.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
 |---|---|---|---|---|---|---|---|
-| `bll_regs` (srv) | 74,455 | 16,212 | none | 11,801 | -538 (1,120 register to register) | `err_valid` to `err_ready`, a combinational path through the error-log arbiter between two half-cycle port budgets | `make synth VARIANT=srv` |
-| `bll_mshr` (srv), alone | 206,158 | 24,149 | 24 fakeregfile_128x64, 29 fakeregfile_64x64, 12 fakeregfile_32x46 | 40,911 | -2,610 | the move arbiter of `bll_mshr_table` through `bll_mshr_alloc`, about two cycles of logic | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_mshr_lb` in it | 93,217 | 12,456 | 24 fakeregfile_128x64, 24 fakeregfile_64x64 | 24,359 | 475 | memory R beat to the fill RAM address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_slice` (srv), before the ingress round-robin | 898,503 | 141,099 | 256 fakeram7_2048x39, 144 fakeram7_256x34, 8 fakeram7_256x32, 39 fakeregfile_128x64, 29 fakeregfile_64x64, 24 fakeregfile_32x46 | 1,059,811 | not timed | OpenSTA stopped on 64 unmapped `$mux` cells in `bll_egress_bucket` | `make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"` |
+| `bll_slice` | not timed | | | | | see below | `make synth VARIANT=srv SYNTH_TOPS=bll_slice` |
+| `bll_regs` | 76,548 | 16,660 | none | 12,118 | 120 | `slice_partid_err` into the PARTID error count, from a half-cycle input budget | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
+| `bll_mshr`, alone | 210,478 | 24,161 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,393 | -556 (133 register to register) | `mop_lb` through the merge-mask lookup and the FILL_DONE conversion into `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr_lb` in it | 92,819 | 12,456 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 24,344 | 427 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
+| `bll_cfgstop` | 107,356 | 22,644 | none | 16,785 | 616 | `err_ready` into the error queue | `make synth VARIANT=srv SYNTH_TOPS=bll_cfgstop` |
+| `bll_occring` | 61,246 | 9,223 | none | 8,527 | 61 | `slice_id` into the ring stop | `make synth VARIANT=srv SYNTH_TOPS=bll_occring` |
+| `bll_umon` | 61,444 | 10,167 | 6 x fakeregfile_128x64 | 10,170 | 1,122 | a state flop to `init_done` | `make synth VARIANT=srv SYNTH_TOPS=bll_umon` |
+| `bll_data` | 180,771 | 31,361 | 256 x fakeram7_2048x39 | 884,916 | -1,366 | a bank queue flop to the `ce_in` pins of the bank's 64 data macros, one unbuffered net | `make synth VARIANT=srv SYNTH_TOPS=bll_data` |
 
-The slice run took 57 minutes in Yosys, and its timing is not reported yet.
-The known issues list what is still untimed.
+The `bll_cfgstop`, `bll_occring`, `bll_umon` and `bll_data` runs were made
+before the carries were switched to Kogge-Stone trees. Outside its macro
+inputs, `bll_data` has 587 ps of slack. The slice itself has not been timed
+yet. Its first run, on the design before the ingress round-robin, gave
+898,503 cells, 141,099 flops and 1,059,811 um2 with 500 macros (256
+fakeram7_2048x39, 144 fakeram7_256x34, 8 fakeram7_256x32, 39
+fakeregfile_128x64, 29 fakeregfile_64x64 and 24 fakeregfile_32x46) from
+`make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"`, after 57 minutes
+in Yosys, and OpenSTA stopped on cells the flow had left unmapped. The known
+issues list what is still untimed and the failing paths.
+
