@@ -333,17 +333,20 @@ module bll_mshr_table #(
       .grant_index(data_grant_index)
   );
 
+  // The index is reset as well, because it shifts the mask above even while
+  // no pick is held, and an unknown index would make the whole mask unknown.
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg <= 1'b0;
+      pick_mshr_reg  <= {MshrW{1'b0}};
     end else if (pick_load) begin
       pick_valid_reg <= |data_grant;
+      pick_mshr_reg  <= data_grant_index;
     end
   end
 
   always @(posedge clk) begin
     if (pick_load) begin
-      pick_mshr_reg   <= data_grant_index;
       pick_partid_reg <= mshr_partid_reg[data_grant_index];
     end
   end
