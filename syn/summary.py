@@ -121,7 +121,9 @@ def read_hierarchy(path):
         match = re.match(r"^(\S+) (\S+)$", line)
         if not match:
             raise ReportError("%s: unparsed line %r" % (path, line))
-        instances.append((match.group(1), match.group(2)))
+        # OpenSTA escapes the brackets of generate blocks in module names
+        module = match.group(2).replace("\\[", "[").replace("\\]", "]")
+        instances.append((match.group(1), module))
     return instances
 
 
@@ -136,6 +138,13 @@ def summarize(prefix):
     timing, unit_slacks = read_timing(Path(str(prefix) + ".timing.txt"))
     check_paths(Path(str(prefix) + ".paths.txt"), unit_slacks)
     instances = read_hierarchy(Path(str(prefix) + ".hier.txt"))
+
+    # An unmapped internal cell has no timing model, so the table would be wrong
+    for module, stats in sorted(modules.items()):
+        for cell_type in sorted(stats["num_cells_by_type"]):
+            if cell_type.startswith("$") and cell_type not in modules:
+                raise ReportError("%s: %d unmapped %s cells in %s" % (
+                    prefix, stats["num_cells_by_type"][cell_type], cell_type, base_name(module)))
 
     top_module = next((name for name in modules if base_name(name) == top), None)
     if top_module is None:
