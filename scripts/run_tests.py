@@ -29,8 +29,22 @@ BUILD_ARGS = [
     # simulation build also reads testbench wrappers that lint does not cover,
     # so warnings there must not stop a test run.
     "-Wno-fatal",
+    # Loops up to 16 passes are still unrolled, which keeps every loop over
+    # ways and PARTIDs free of UNOPTFLAT, and wide operations stay calls
+    # instead of per-word copies. Both shrink the C++ of a top build by about
+    # a third.
+    "--unroll-count",
+    "16",
+    "-fno-expand",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
+MAKE_ARGS = []
+
+# Scheduling guesses, refined by the manifests' seconds fields
+DEFAULT_TEST_SECONDS = 30
+VERILATE_SECONDS_PER_SOURCE = 2
+COMPILE_SECONDS_PER_MB = 12
+COMPILE_SECONDS_PER_SLOT = 60
 
 
 def variant_parameters(variant):
@@ -80,7 +94,9 @@ def load_areas():
     A manifest defines BUILDS, a list of dicts with the keys name, toplevel,
     sources (files or .f lists from the repository root), parameters, tests
     (test module names in that folder) and optionally variant, which adds the
-    bll_top parameter set of the chosen VARIANT and builds once per variant.
+    bll_top parameter set of the chosen VARIANT and builds once per variant,
+    and seconds, which maps test functions or modules (and "default") to
+    their rough CPU seconds so that the longest tests start first.
     """
     manifests = sorted(ROOT.glob("dv/unit/*/manifest.py"))
     top_manifest = ROOT / "dv" / "top" / "manifest.py"
@@ -118,13 +134,17 @@ def child_main(request):
         """
 
         def _build_command(self):
-            commands = super()._build_command()
+            verilate, compile_step = super()._build_command()
             if request.get("ports_public"):
-                commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-            return commands
+                verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+            if request["action"] == "verilate":
+                return [verilate]
+            jobs = compile_step.index("-j")
+            compile_step[jobs + 1] = str(request["make_jobs"])
+            return [compile_step + MAKE_ARGS]
 
     runner = PortsPublic()
-    if request["action"] == "build":
+    if request["action"] in ("verilate", "compile"):
         sources = list(request["sources"])
         if request.get("ports_public"):
             control = Path(request["build_dir"]) / "ports_public.vlt"
@@ -218,30 +238,53 @@ def run_child(request, timeout):
     env = dict(os.environ)
     env["PYTHONPATH"] = python_path(request["area"])
 
-    # Own process group, so a hung simulator is killed with its parent
+    # Own process group, so a hung simulator is killed with its parent. The
+    # child stays in the runner's session, because with the kernel's session
+    # autogroups a new session per test would take an equal share of the CPU
+    # and make nice on the runner useless.
     process = subprocess.Popen(
         command,
         cwd=ROOT,
         env=env,
         stdout=subprocess.DEVNULL,
         stderr=subprocess.STDOUT,
-        start_new_session=True,
+        process_group=0,
     )
     start = time.monotonic()
     with RUNNING_LOCK:
         RUNNING.add(process)
-    try:
-        code = process.wait(timeout=timeout)
-        message = ""
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
+
+    # wait4 gives the CPU time of the child and of every process it waited
+    # for, which is the simulator or the compilers
+    timed_out = threading.Event()
+
+    def expire():
+        timed_out.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if timed_out.is_set():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
         code = -1
         message = "timed out after %d s" % timeout
+    else:
+        code = process.returncode
+        message = ""
     with RUNNING_LOCK:
         RUNNING.discard(process)
-    print("TIME   %s %s %.0f s" % (request["action"], request["label"], time.monotonic() - start),
-          flush=True)
+    print("TIME   %s %s %.0f s, cpu %.0f s" % (request["action"], request["label"],
+                                             time.monotonic() - start,
+                                             usage.ru_utime + usage.ru_stime), flush=True)
     return code, message
 
 
@@ -260,49 +303,27 @@ def parse_results(results_path):
     return outcomes
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--variant", default="srv", choices=("srv", "edge"))
-    parser.add_argument("--tests", default="")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--build-dir", default="build/sim")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
-    parser.add_argument("--stop-on-fail", action="store_true",
-                        help="stop at the first test that fails and is not a known failure")
-    parser.add_argument("--child")
-    args = parser.parse_args()
-
-    if args.child:
-        child_main(json.loads(args.child))
-        return 0
-
-    build_root = (ROOT / args.build_dir).resolve()
-    selected = [name.strip() for name in args.tests.split(",") if name.strip()]
-    matched = set()
+def select_builds(variant, selected, build_root, matched, results):
+    """Builds of one variant, each with the test runs that use it."""
     builds = []
-    runs = []
-    results = []
-
-    # Select builds and test modules
     for area, entries in load_areas():
         for entry in entries:
             # A build made for one variant runs only in that variant's pass
-            if entry.get("only", args.variant) != args.variant:
+            if entry.get("only", variant) != variant:
                 continue
             parameters = dict(entry.get("parameters", {}))
             build_dir = build_root / area.relative_to(ROOT / "dv") / entry["name"]
             if entry.get("variant"):
-                parameters.update(variant_parameters(args.variant))
-                build_dir = build_dir / args.variant
+                parameters.update(variant_parameters(variant))
+                build_dir = build_dir / variant
+            label = "%s/%s/%s" % (variant, area.name, entry["name"])
             jobs = []
             for module in entry["tests"]:
                 module_path = area / (module + ".py")
                 if not module_path.exists():
                     if not selected or module in selected:
                         matched.add(module)
-                        label = "%s/%s/%s" % (area.name, entry["name"], module)
-                        results.append((label, module, False, "test module not found"))
+                        results.append(("%s/%s" % (label, module), module, False, "test module not found"))
                     continue
                 functions = test_functions(module_path)
                 if not selected or module in selected:
@@ -317,9 +338,19 @@ def main():
                     jobs.append((module, chosen, testcase))
             if not jobs:
                 continue
+
+            # One process per test function, so a long module does not hold
+            # the run up. Every test resets the design itself, so none relies
+            # on the one before it.
+            runs = []
+            for module, chosen, testcase in jobs:
+                if testcase is None and chosen:
+                    runs.extend((module, [name], name) for name in chosen)
+                else:
+                    runs.append((module, chosen, testcase))
             sources, includes = read_sources(entry["sources"])
-            build = {
-                "action": "build",
+            builds.append({
+                "action": "verilate",
                 "area": str(area),
                 "sources": sources,
                 "includes": includes,
@@ -328,54 +359,160 @@ def main():
                 "ports_public": bool(entry.get("ports_public")),
                 "build_dir": str(build_dir),
                 "log": str(build_dir / "build.log"),
-                "label": "%s/%s" % (area.name, entry["name"]),
-            }
-            builds.append(build)
-            for module, chosen, testcase in jobs:
-                runs.append((build, module, chosen, testcase))
+                "label": label,
+                "variant": variant,
+                "runs": runs,
+                "seconds": entry.get("seconds", {}),
+            })
+    return builds
 
+
+def test_estimate(build, module, chosen):
+    """Expected wall time of one test run, for the order in which runs start."""
+    hints = build["seconds"]
+    total = 0
+    for name in chosen or [module]:
+        total += hints.get(name, hints.get(module, hints.get("default", DEFAULT_TEST_SECONDS)))
+    return total
+
+
+def compile_estimate(build_dir):
+    """Expected CPU seconds of the C++ compile, from the size of Verilator's output."""
+    size = sum(path.stat().st_size for path in Path(build_dir).glob("*.cpp"))
+    return COMPILE_SECONDS_PER_MB * size / 1e6
+
+
+class Task:
+    """One child process with the slots it holds and what follows when it ends."""
+
+    def __init__(self, request, slots, priority, finish):
+        self.request = request
+        self.slots = slots
+        self.priority = priority
+        self.finish = finish
+
+
+class Scheduler:
+    """Starts tasks highest priority first while their slots are free.
+
+    A compile that does not fit holds back the tasks below it until at least
+    half of its slots are free, and then starts with what is free, so the
+    long top-level compiles are not starved by a stream of short tests.
+    """
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.ready = []
+        self.running = {}
+        self.pool = concurrent.futures.ThreadPoolExecutor(max_workers=slots)
+        # Every build compiles the same Verilator runtime. With ccache the
+        # first compile runs alone, so the others find the runtime cached.
+        self.primed = os.environ.get("OBJCACHE", "") != "ccache"
+        self.primer = None
+
+    def add(self, task):
+        self.ready.append(task)
+
+    def start(self, task, slots, work):
+        self.ready.remove(task)
+        self.free -= slots
+        task.taken = slots
+        self.running[self.pool.submit(work, task)] = task
+
+    def run(self, work):
+        while self.ready or self.running:
+            self.ready.sort(key=lambda task: -task.priority)
+            for task in list(self.ready):
+                if task.request["action"] == "compile" and not self.primed:
+                    if self.primer not in (None, task):
+                        continue
+                    self.primer = task
+                wanted = min(task.slots, self.slots)
+                if wanted <= self.free:
+                    self.start(task, wanted, work)
+                elif task.slots > 1:
+                    if self.free >= max(1, wanted // 2):
+                        task.request["make_jobs"] = self.free
+                        self.start(task, self.free, work)
+                    break
+            if not self.running:
+                raise RuntimeError("scheduler stalled with %d tasks ready" % len(self.ready))
+            done, _ = concurrent.futures.wait(self.running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task = self.running.pop(future)
+                self.free += task.taken
+                if task is self.primer:
+                    self.primed = True
+                task.finish(task, future.result())
+        self.pool.shutdown()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--variant", default="srv",
+                        help="srv, edge, or both as srv,edge in one run")
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build-dir", default="build/sim")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="stop at the first test that fails and is not a known failure")
+    parser.add_argument("--child")
+    args = parser.parse_args()
+
+    if args.child:
+        child_main(json.loads(args.child))
+        return 0
+
+    variants = [name.strip() for name in args.variant.split(",") if name.strip()]
+    unknown = [name for name in variants if name not in ("srv", "edge")]
+    if unknown or not variants:
+        print("ERROR: unknown variant %s" % args.variant)
+        print("0 passed, 1 failed")
+        return 1
+
+    build_root = (ROOT / args.build_dir).resolve()
+    selected = [name.strip() for name in args.tests.split(",") if name.strip()]
+    matched = set()
+    results = []
+    builds = []
+    for variant in variants:
+        builds += select_builds(variant, selected, build_root, matched, results)
     missing = [name for name in selected if name not in matched]
     if missing:
         print("ERROR: no test named %s" % ", ".join(missing))
         print("0 passed, %d failed" % len(missing))
         return 1
 
-    # One process per test function, so a long module does not hold the run
-    # up. Every test resets the design itself, so none relies on the one
-    # before it.
-    split_runs = []
-    for build, module, chosen, testcase in runs:
-        if testcase is None and chosen:
-            split_runs.extend((build, module, [name], name) for name in chosen)
-        else:
-            split_runs.append((build, module, chosen, testcase))
-
-    # Builds start longest first (the top levels), and the tests of a build
-    # start as soon as it is done instead of waiting for the other builds
-    builds.sort(key=lambda build: (not build["ports_public"], -len(build["sources"])))
     known = read_known_failures()
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
-    test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    build_futures = {}
-    for build in builds:
-        Path(build["build_dir"]).mkdir(parents=True, exist_ok=True)
-        build_futures[build_pool.submit(run_build, build, args.timeout)] = build
+    scheduler = Scheduler(max(1, args.jobs))
+    test_runs = []
 
-    test_futures = {}
-    for future in concurrent.futures.as_completed(build_futures):
-        build = build_futures[future]
-        code, message = future.result()
-        if code != 0 and message != NOT_RUN:
+    def work(task):
+        if task.request["action"] == "test":
+            return run_test(task.request, args.timeout, args.stop_on_fail, known)
+        return run_build(task.request, args.timeout)
+
+    def build_failed(build, code, message):
+        if message != NOT_RUN:
             print("BUILD FAILED %s %s (see %s)" % (build["label"], message, build["log"]), flush=True)
-        for run_build_entry, module, chosen, testcase in split_runs:
-            if run_build_entry is not build:
-                continue
+        for module, chosen, _ in build["runs"]:
+            reason = NOT_RUN if message == NOT_RUN else "build failed"
+            results.extend(("%s/%s" % (build["label"], module), name, False, reason) for name in chosen)
+
+    def compiled(task, outcome):
+        build = task.request
+        code, message = outcome
+        if code != 0:
+            build_failed(build, code, message)
+            return
+        for module, chosen, testcase in build["runs"]:
             label = "%s/%s" % (build["label"], module)
             if STOP.is_set():
                 results.extend((label, name, False, NOT_RUN) for name in chosen)
-                continue
-            if code != 0:
-                results.extend((label, name, False, "build failed") for name in chosen)
                 continue
             run_name = testcase.replace(",", "_") if testcase else module
             test_dir = Path(build["build_dir"]) / ("run_%s_%s" % (module, run_name))
@@ -390,17 +527,40 @@ def main():
                 "test_dir": str(test_dir),
                 "testcase": testcase,
                 "seed": args.seed,
-                "variant": args.variant,
+                "variant": build["variant"],
                 "results": str(test_dir / "results.xml"),
                 "log": str(test_dir / "test.log"),
             }
-            test_futures[test_pool.submit(run_test, request, args.timeout, args.stop_on_fail,
-                                          known)] = (label, chosen, request)
-    build_pool.shutdown()
+            test_runs.append((label, chosen, request))
+            scheduler.add(Task(request, 1, test_estimate(build, module, chosen), tested))
 
-    for future in concurrent.futures.as_completed(test_futures):
-        label, chosen, request = test_futures[future]
-        code, message = future.result()
+    def verilated(task, outcome):
+        build = task.request
+        code, message = outcome
+        if code != 0:
+            build_failed(build, code, message)
+            return
+        # Big outputs compile on several cores, small ones on one
+        seconds = compile_estimate(build["build_dir"])
+        slots = max(1, min(scheduler.slots, int(seconds // COMPILE_SECONDS_PER_SLOT) + 1))
+        request = dict(build, action="compile", make_jobs=slots,
+                       log=str(Path(build["build_dir"]) / "compile.log"))
+        longest = max(test_estimate(build, module, chosen) for module, chosen, _ in build["runs"])
+        scheduler.add(Task(request, slots, seconds / slots + longest, compiled))
+
+    def tested(task, outcome):
+        task.request["outcome"] = outcome
+
+    # Builds with the longest path to their last test start first
+    for build in builds:
+        Path(build["build_dir"]).mkdir(parents=True, exist_ok=True)
+        longest = max(test_estimate(build, module, chosen) for module, chosen, _ in build["runs"])
+        guess = VERILATE_SECONDS_PER_SOURCE * len(build["sources"])
+        scheduler.add(Task(build, 1, guess + longest, verilated))
+    scheduler.run(work)
+
+    for label, chosen, request in test_runs:
+        code, message = request["outcome"]
         outcomes = parse_results(Path(request["results"]))
         expected = list(chosen)
         if request["testcase"] is None:
@@ -416,7 +576,6 @@ def main():
             else:
                 reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
                 results.append((label, name, False, reason))
-    test_pool.shutdown()
 
     # Report
     passed = 0

@@ -23,5 +23,16 @@ BUILDS = [
             "test_monitors",
             "test_controller",
         ],
+        # Rough CPU seconds of a test in srv, so the longest start first
+        "seconds": {
+            "default": 15,
+            "test_epoch_apply_wait": 1200,
+            "test_partition_control": 200,
+            "test_monitor_curves": 90,
+            "test_random_several_slices": 60,
+            "test_random_one_slice": 50,
+            "test_quota_one_slice": 50,
+            "test_regulator_three_rates": 50,
+        },
     },
 ]
