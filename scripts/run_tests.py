@@ -393,11 +393,12 @@ class Task:
 
 
 class Scheduler:
-    """Starts tasks highest priority first while their slots are free.
+    """Starts tasks highest priority first while a slot is free.
 
-    A compile that does not fit holds back the tasks below it until at least
-    half of its slots are free, and then starts with what is free, so the
-    long top-level compiles are not starved by a stream of short tests.
+    A compile on several cores takes all its slots as soon as one is free,
+    even if that overbooks the machine for a while. Nothing else starts
+    until the count is back below the limit, so the long top-level compiles
+    are not starved by a stream of short tests.
     """
 
     def __init__(self, slots):
@@ -428,14 +429,9 @@ class Scheduler:
                     if self.primer not in (None, task):
                         continue
                     self.primer = task
-                wanted = min(task.slots, self.slots)
-                if wanted <= self.free:
-                    self.start(task, wanted, work)
-                elif task.slots > 1:
-                    if self.free >= max(1, wanted // 2):
-                        task.request["make_jobs"] = self.free
-                        self.start(task, self.free, work)
+                if self.free < 1:
                     break
+                self.start(task, min(task.slots, self.slots), work)
             if not self.running:
                 raise RuntimeError("scheduler stalled with %d tasks ready" % len(self.ready))
             done, _ = concurrent.futures.wait(self.running,
