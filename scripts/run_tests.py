@@ -31,14 +31,13 @@ BUILD_ARGS = [
     "-Wno-fatal",
     # Loops up to 16 passes are still unrolled, which keeps every loop over
     # ways and PARTIDs free of UNOPTFLAT, and wide operations stay calls
-    # instead of per-word copies. Both shrink the C++ of a top build by about
-    # a third.
+    # instead of per-word copies. Together they shrink the C++ of a top build
+    # by about 40%.
     "--unroll-count",
     "16",
     "-fno-expand",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
-MAKE_ARGS = []
 
 # Scheduling guesses, refined by the manifests' seconds fields
 DEFAULT_TEST_SECONDS = 30
@@ -141,7 +140,7 @@ def child_main(request):
                 return [verilate]
             jobs = compile_step.index("-j")
             compile_step[jobs + 1] = str(request["make_jobs"])
-            return [compile_step + MAKE_ARGS]
+            return [compile_step]
 
     runner = PortsPublic()
     if request["action"] in ("verilate", "compile"):
@@ -368,7 +367,7 @@ def select_builds(variant, selected, build_root, matched, results):
 
 
 def test_estimate(build, module, chosen):
-    """Expected wall time of one test run, for the order in which runs start."""
+    """Rough CPU seconds of one test run, for the order in which runs start."""
     hints = build["seconds"]
     total = 0
     for name in chosen or [module]:
@@ -492,7 +491,7 @@ def main():
             return run_test(task.request, args.timeout, args.stop_on_fail, known)
         return run_build(task.request, args.timeout)
 
-    def build_failed(build, code, message):
+    def build_failed(build, message):
         if message != NOT_RUN:
             print("BUILD FAILED %s %s (see %s)" % (build["label"], message, build["log"]), flush=True)
         for module, chosen, _ in build["runs"]:
@@ -503,7 +502,7 @@ def main():
         build = task.request
         code, message = outcome
         if code != 0:
-            build_failed(build, code, message)
+            build_failed(build, message)
             return
         for module, chosen, testcase in build["runs"]:
             label = "%s/%s" % (build["label"], module)
@@ -534,7 +533,7 @@ def main():
         build = task.request
         code, message = outcome
         if code != 0:
-            build_failed(build, code, message)
+            build_failed(build, message)
             return
         # Big outputs compile on several cores, small ones on one
         seconds = compile_estimate(build["build_dir"])
