@@ -18,6 +18,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -200,12 +201,20 @@ def run_row(row, variant):
         path.write_text("\n".join(lines) + "\n")
         if not row["tests"]:
             return "no test"
-        result = subprocess.run(
-            [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-             "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
-            cwd=copy, capture_output=True, text=True,
-        )
-        output = result.stdout
+        log = Path(temp) / "run.log"
+        start = time.monotonic()
+        with log.open("w") as stream:
+            process = subprocess.Popen(
+                [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
+                 "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
+                cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
+            )
+            # wait4 counts the CPU time of the row's builds and tests too
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+        print("TIME   mutant %s %.0f s, cpu %.0f s" % (row["id"], time.monotonic() - start,
+                                                     usage.ru_utime + usage.ru_stime), flush=True)
+        output = log.read_text()
         if "BUILD FAILED" in output:
             return "does not build"
         failures = [line for line in output.splitlines() if line.startswith("FAIL")]
