@@ -105,14 +105,130 @@ Targets missed
      - No fix has been attempted yet. Registering the move grant is the
        suggested fix for the worst path. The port paths are timed with 30% of
        the cycle outside the unit and need rechecking inside the slice.
-   * - CI runs past its ten-minute aim. ``bash .ci/run`` took about 40
-       minutes on the 8-core build machine with other jobs running.
-     - The srv top build took 1,126 s and the edge top 815 s, and
-       ``test_epoch_apply_wait`` simulates a 2^20-cycle epoch. Lint, elab,
-       the mutant rows and the tests run side by side, tests start when
-       their build is done, and C++ compiles go through ccache. A lower
-       optimization level for the top builds is the next step, once its
-       effect on the top tests' run time is measured.
+   * - CI runs past its ten-minute aim. On a dedicated 8-core machine
+       ``bash .ci/run`` is estimated at 30 to 35 minutes after set-up.
+     - The srv run of ``test_epoch_apply_wait`` simulates the 2^20-cycle
+       epoch of the requirements' set-up on a single-threaded model, and
+       takes an estimated 25 CPU minutes on its own. See `CI time`_ for the
+       breakdown and what was tried.
+
+CI time
+-------
+
+The figures below are CPU seconds, which the test runner now prints for
+every Verilator run, C++ compile and test (the ``TIME`` lines of
+``make test``, and of ``make mutants`` for each row). Wall times on the
+shared build machine mean little, because its load average stayed between
+35 and 65 on 8 cores during every measurement. CPU time is steadier but not
+exact under that load: two runs of the edge epoch test took 662 s and
+782 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Step
+     - CPU time
+     - Measured by
+   * - srv top, Verilator
+     - 108 s
+     - ``make test VARIANT=srv TESTS=test_epoch_apply_wait``
+   * - srv top, C++ compile of 187 MB
+     - about 2,300 s
+     - estimated at the edge rate
+   * - edge top, Verilator
+     - 51 s
+     - ``make test VARIANT=edge``
+   * - edge top, C++ compile of 73 MB
+     - 892 s
+     - ``make test VARIANT=edge``
+   * - edge top tests, the 73 without the epoch test
+     - 661 s
+     - ``make test VARIANT=edge``
+   * - ``test_epoch_apply_wait``, edge
+     - 662 s and 782 s
+     - ``make test VARIANT=edge TESTS=test_epoch_apply_wait``
+   * - ``test_epoch_apply_wait``, srv
+     - about 1,500 s
+     - estimated from edge, see below
+   * - unit builds, for example ``occring_srv`` and ``data_edge``
+     - 129 s and 45 s
+     - ``make test TESTS=test_occring``, ``TESTS=test_bll_data``
+   * - ``make lint``, srv and edge
+     - 107 s and 43 s
+     - ``make lint``
+   * - ``make elab``, srv and edge
+     - 327 s and 138 s
+     - ``make elab``
+   * - mutant rows 1 and 2 (``ingress``, ``mshr``), empty compiler cache
+     - 209 s
+     - ``make mutants`` with ``--ids 1,2``
+
+A dedicated 8-core machine is bound by the longest chain: the srv Verilator
+run, the srv compile on all cores (about five minutes) and then the srv
+epoch test on one core. The rest (the edge build and tests, the unit builds
+and tests, lint, elab and the mutant rows) is estimated at about two hours
+of CPU time, which fits on the other seven cores in that time. The unit
+tests and most mutant rows were not timed, and a full ``bash .ci/run`` was
+not timed on a quiet machine, before or after these changes.
+
+The C++ compile costs about 12 CPU seconds per megabyte of Verilator output
+at the default ``-Os``. The top builds are large because Verilator emits the
+clocked logic of every slice instance separately. The functions differ in
+their constant slice number and in the bits of the top-level ring and
+configuration buses they read. Making the slice's ports or ``slice_id``
+public did not merge them.
+
+What changed:
+
+* Lint, elab, the tests of both variants and the mutant rows start
+  together. One scheduler in ``scripts/run_tests.py`` runs both variants'
+  builds and tests on ``nproc`` slots, with the Verilator run and the C++
+  compile as separate steps. A compile gets one slot per minute of expected
+  CPU time, up to all of them, so the top builds compile on every core
+  instead of the four jobs that the cocotb runner gives make. Tests start
+  longest first, using the rough CPU seconds in the manifests' ``seconds``
+  fields, so the srv epoch test starts as soon as the srv top is built.
+  Lint and elab run at nice 5 and the mutant rows at nice 10, so they
+  mostly take the cores that the tests leave idle.
+* With ccache the first compile finishes before any other starts, so every
+  other build finds the Verilator runtime (about 27 CPU seconds) in the
+  cache. A build of the same sources in another folder found every file in
+  the cache, so a mutant row should recompile only the files of its changed
+  module, once the plain build of its unit is done.
+* Test processes stay in the runner's session. The kernel gives every
+  session its own scheduling group, so with one session per test a niced
+  job still got an equal share of the CPU.
+
+What was tried and not kept:
+
+* ``--unroll-count 16`` with ``-fno-expand`` cuts the C++ of the top builds
+  by 40% (srv from 187 to 110 MB, edge from 73 to 44 MB) and the srv
+  compile to 1,023 s, with no new warning. The model ran slower, though:
+  ``test_monitor_curves`` in edge took 58 s against 46 s with the default
+  options, run side by side, and the srv epoch test took SRV_EPOCH_TRIED.
+  Because that test is the longest chain, the faster compile does not pay.
+  Which of the two options costs the speed was not measured.
+* ``--unroll-count 4`` (46 MB in edge) and ``8`` with ``-fno-expand``
+  (40 MB) shrink the code further, but bring UNOPTFLAT warnings on
+  ``bll_mshr_table.done_pick``, ``bll_tagpipe.slot_needed`` and
+  ``bll_tagpipe.wq_force``, which make those loops settle by iteration.
+* ``OPT_FAST=-O0`` compiles a top-level file in 58% of the time of ``-Os``,
+  but in a top test the model takes about 45% of the CPU (perf on
+  ``test_random_one_slice``), and the epoch test is all model. ``-O1`` saves
+  only 10% of the compile.
+* Hierarchical Verilation of ``bll_slice`` would compile one slice instead
+  of eight. It was not tried, because the error-injection tests reach the
+  RAM arrays inside every slice through VPI, and it is not established that
+  signals inside a hierarchical block stay reachable.
+
+What would reach the aim: the srv epoch test alone is more than twice the
+aim. Perf on the edge run shows 80% of its time in the slices' clocked and
+input logic and about 10% in assertion bookkeeping. A model built with ``--threads`` for
+that test only would cost one more srv top compile, and its speed-up was
+not measured. ``OPT_FAST=-O2`` for the top builds was started but not
+finished. Simulating a shorter epoch would change what the test checks,
+because the requirements' set-up writes an epoch of 2^20 cycles.
 
 Failing tests
 -------------

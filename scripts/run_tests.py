@@ -29,13 +29,6 @@ BUILD_ARGS = [
     # simulation build also reads testbench wrappers that lint does not cover,
     # so warnings there must not stop a test run.
     "-Wno-fatal",
-    # Loops up to 16 passes are still unrolled, which keeps every loop over
-    # ways and PARTIDs free of UNOPTFLAT, and wide operations stay calls
-    # instead of per-word copies. Together they shrink the C++ of a top build
-    # by about 40%.
-    "--unroll-count",
-    "16",
-    "-fno-expand",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
 

@@ -26,7 +26,7 @@ BUILDS = [
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
             "default": 15,
-            "test_epoch_apply_wait": 1200,
+            "test_epoch_apply_wait": 1500,
             "test_partition_control": 200,
             "test_monitor_curves": 90,
             "test_random_several_slices": 60,
