@@ -150,7 +150,7 @@ exact under that load: two runs of the edge epoch test took 662 s and
      - ``make test VARIANT=edge TESTS=test_epoch_apply_wait``
    * - ``test_epoch_apply_wait``, srv
      - about 1,500 s
-     - estimated from edge, see below
+     - estimated as twice the edge figure
    * - unit builds, for example ``occring_srv`` and ``data_edge``
      - 129 s and 45 s
      - ``make test TESTS=test_occring``, ``TESTS=test_bll_data``
@@ -206,9 +206,10 @@ What was tried and not kept:
   by 40% (srv from 187 to 110 MB, edge from 73 to 44 MB) and the srv
   compile to 1,023 s, with no new warning. The model ran slower, though:
   ``test_monitor_curves`` in edge took 58 s against 46 s with the default
-  options, run side by side, and the srv epoch test took SRV_EPOCH_TRIED.
-  Because that test is the longest chain, the faster compile does not pay.
-  Which of the two options costs the speed was not measured.
+  options, run side by side, and the srv epoch test had used more than
+  1,660 s when the runner's 2,400 s wall-clock time-out stopped it. Because
+  that test ends the longest chain, the faster compile does not pay. Which
+  of the two options costs the speed was not measured.
 * ``--unroll-count 4`` (46 MB in edge) and ``8`` with ``-fno-expand``
   (40 MB) shrink the code further, but bring UNOPTFLAT warnings on
   ``bll_mshr_table.done_pick``, ``bll_tagpipe.slot_needed`` and
