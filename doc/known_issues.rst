@@ -151,9 +151,9 @@ exact under that load: two runs of the edge epoch test took 662 s and
    * - ``test_epoch_apply_wait``, srv
      - about 1,500 s
      - estimated as twice the edge figure
-   * - unit builds, for example ``occring_srv`` and ``data_edge``
-     - 129 s and 45 s
-     - ``make test TESTS=test_occring``, ``TESTS=test_bll_data``
+   * - one unit build (``occring_srv``, with the options tried below)
+     - 129 s
+     - ``make test VARIANT=srv TESTS=test_occring``
    * - ``make lint``, srv and edge
      - 107 s and 43 s
      - ``make lint``
@@ -196,9 +196,9 @@ What changed:
   cache. A build of the same sources in another folder found every file in
   the cache, so a mutant row should recompile only the files of its changed
   module, once the plain build of its unit is done.
-* Test processes stay in the runner's session. The kernel gives every
-  session its own scheduling group, so with one session per test a niced
-  job still got an equal share of the CPU.
+* Test processes stay in the runner's session. With the kernel's
+  autogroups every session is a scheduling group of its own, so with one
+  session per test a niced job still got an equal share of the CPU.
 
 What was tried and not kept:
 
@@ -225,9 +225,9 @@ What was tried and not kept:
 
 What would reach the aim: the srv epoch test alone is more than twice the
 aim. Perf on the edge run shows 80% of its time in the slices' clocked and
-input logic and about 10% in assertion bookkeeping. A model built with ``--threads`` for
-that test only would cost one more srv top compile, and its speed-up was
-not measured. ``OPT_FAST=-O2`` for the top builds was started but not
+input logic and about 10% in assertion bookkeeping. A model built with
+``--threads`` for that test only would cost one more srv top compile, and
+its speed-up was not measured. ``OPT_FAST=-O2`` for the top builds was started but not
 finished. Simulating a shorter epoch would change what the test checks,
 because the requirements' set-up writes an epoch of 2^20 cycles.
 
