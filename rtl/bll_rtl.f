@@ -38,6 +38,7 @@ rtl/core/bll_mshr.v
 rtl/core/bll_data_merge.v
 rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
+rtl/core/bll_data_keys.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/core/bll_egress_bucket.v

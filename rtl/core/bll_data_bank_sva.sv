@@ -5,8 +5,12 @@ module bll_data_bank_sva #(
     input wire clk,
     input wire rst_n,
     input wire [2:0] state_reg,
-    input wire op_valid,
-    input wire queue_ready,
+    input wire from_read,
+    input wire update_behind_read,
+    input wire read_push,
+    input wire read_queue_ready,
+    input wire update_push,
+    input wire update_queue_ready,
     input wire head_valid,
     input wire head_pop,
     input wire drain,
@@ -44,8 +48,11 @@ module bll_data_bank_sva #(
   localparam [2:0] S_FILL = 3'd6;
 
   // Queues never overflow
-  a_op_queue_room :
-  assert property (@(posedge clk) disable iff (!checking) op_valid |-> queue_ready);
+  a_read_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) read_push |-> read_queue_ready);
+
+  a_update_queue_room :
+  assert property (@(posedge clk) disable iff (!checking) update_push |-> update_queue_ready);
 
   a_err_queue_room :
   assert property (@(posedge clk) disable iff (!checking) err_push |-> err_ready_in);
@@ -58,6 +65,12 @@ module bll_data_bank_sva #(
 
   a_fill_done_queue_room :
   assert property (@(posedge clk) disable iff (!checking) fill_done_push |-> fill_done_ready_in);
+
+  // An update never starts or ends while a read of its set and way waits
+  a_update_after_reads :
+  assert property (@(posedge clk) disable iff (!checking)
+      (state_reg == 3'd0) && !from_read && (seq_read || seq_write || lb_rd_valid || head_pop) |->
+      !update_behind_read);
 
   a_pop_needs_head :
   assert property (@(posedge clk) disable iff (!checking) head_pop |-> head_valid);
@@ -114,8 +127,12 @@ bind bll_data_bank bll_data_bank_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .state_reg(state_reg),
-    .op_valid(op_valid),
-    .queue_ready(queue_ready),
+    .from_read(from_read),
+    .update_behind_read(update_behind_read),
+    .read_push(read_push),
+    .read_queue_ready(read_queue_ready),
+    .update_push(update_push),
+    .update_queue_ready(update_queue_ready),
     .head_valid(head_valid),
     .head_pop(head_pop),
     .drain(drain),

@@ -455,6 +455,40 @@ async def test_bank_order(dut):
 
 
 @cocotb.test()
+async def test_reads_pass_fills(dut):
+    """Two reads of one line, six cycles apart, behind three fills of other ways of the bank.
+    Reads go ahead of updates, so each read lets at most one fill start between its arrival
+    and its first beat (design review, S7)."""
+    bench = await setup(dut)
+    bank = 1
+    key = (4 * 40 + bank, 3)
+    bench.install(*key)
+    other_ways = [way for way in range(WAYS) if way != key[1]]
+    for lb in range(50, 53):
+        bench.line_buffers[lb] = random_words()
+        bench.queue(DOP_FILL, 4 * (41 + lb) + bank, other_ways[lb % len(other_ways)], lb=lb, wbb=lb - 50)
+    reads = [bench.queue(DOP_READ, *key, handle=30)]
+    while "cycle" not in reads[0]:
+        await FallingEdge(dut.clk)
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    reads.append(bench.queue(DOP_READ, *key, handle=31))
+    await bench.drain()
+
+    fill_starts = {}
+    for cycle, lb_index, beat in bench.lb_reads:
+        if beat == 0:
+            fill_starts.setdefault(lb_index, cycle)
+    for read in reads:
+        first_beat = min(b[0] for b in bench.rd_beats if b[1] == read["handle"])
+        passed = [index for index, start in fill_starts.items() if read["cycle"] < start < first_beat]
+        dut._log.info("read %d: arrived in cycle %d, first beat in cycle %d, fills started meanwhile %s",
+                      read["handle"], read["cycle"], first_beat, passed)
+        assert len(passed) <= 1, "read %d waited for fills %s" % (read["handle"], passed)
+    bench.check()
+
+
+@cocotb.test()
 async def test_random_mix(dut):
     """Random operations and injected errors on a small pool of lines."""
     bench = await setup(dut)

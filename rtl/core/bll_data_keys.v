@@ -1,0 +1,61 @@
+// Set and way of every operation in one bank queue, kept beside the queue in
+// the same order, so that a new or waiting operation can be matched against
+// all of them at once.
+module bll_data_keys #(
+    parameter integer DEPTH = 8,
+    parameter integer KEY_W = 13
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire             push,
+    input wire [KEY_W-1:0] push_key,
+    input wire             pop,
+
+    input  wire [KEY_W-1:0] match_key,
+    output wire             match
+);
+
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+
+  reg [DEPTH-1:0] valid_reg;
+  reg [KEY_W-1:0] key_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] read_ptr_reg;
+  reg [DEPTH-1:0] hit;
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      if (pop) begin
+        valid_reg[read_ptr_reg] <= 1'b0;
+        read_ptr_reg <= (read_ptr_reg == LAST) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
+      end
+      if (push) begin
+        valid_reg[write_ptr_reg] <= 1'b1;
+        write_ptr_reg <= (write_ptr_reg == LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      key_reg[write_ptr_reg] <= push_key;
+    end
+  end
+
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      hit[entry] = valid_reg[entry] && (key_reg[entry] == match_key);
+    end
+  end
+
+  assign match = |hit;
+
+endmodule
