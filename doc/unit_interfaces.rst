@@ -48,9 +48,9 @@ ACCEPT          Read: all beats will arrive on ``dt_rd`` or ``fq_rd`` with
 ACCEPT_LATE     Write only. Its data has been taken, but B waits for
                 ``dt_wdone`` (which carries the response) or for a later
                 ``RETRY``. Keep the write-buffer entry until then.
-NACK_MSHR       Park until ``mshr_alloc_ok[partid]`` is set (a read), or
-                until ``mshr_fq_ok`` is set (a whole-line write that found
-                no fill-queue entry).
+NACK_MSHR       Park until the PARTID has MSHR credit (a read, see below),
+                or until ``mshr_fq_ok`` is set (a whole-line write that
+                found no fill-queue entry).
 NACK_TGT        Park until ``mshr_line_event`` or a back-off of 32 cycles.
 NACK_WBB        Park until ``mshr_wbb_ok`` is set.
 NACK_LINE       Park until ``mshr_line_event`` or a back-off of 32 cycles.
@@ -71,11 +71,14 @@ number and reads of one ID may be served in any order. The ingress still
 parks the read and retries it in sequence order within its slot.
 
 The ingress retries the parked requests of a slot in sequence order and
-issues no new request of a slot that has parked requests. It also issues no
-new request of a PARTID that has a request parked on NACK_MSHR while
-``mshr_alloc_ok`` of that PARTID is clear. Wake-up is by level: a parked
-request whose resource is available may be retried at any time, including the
-cycle in which it is parked.
+issues no new request of a slot that has parked requests. A PARTID has MSHR
+credit while ``mshr_alloc_ok`` of that PARTID is set and the ingress has
+fewer of its requests between the issue register and their T4 response than
+``mshr_alloc_avail`` gives for it. A read parked on NACK_MSHR is retried only
+with credit, and the ingress issues no new request of a PARTID that has a
+read parked on NACK_MSHR while the PARTID has no credit. Wake-up is by level:
+a parked request whose resource is available may be retried at any time,
+including the cycle in which it is parked.
 
 Fill passes
 ~~~~~~~~~~~
@@ -149,9 +152,14 @@ entry retires or a target list shrinks.
 
 ``mshr_fq_force`` is a registered flag, set while the fill queue holds 6 or
 more of its 8 entries. While it is set, the tagpipe grants fill passes ahead
-of the ingress. It is added with the arbitration described in the
-architecture document, Sharing the slice between PARTIDs, and is not yet in
-the RTL.
+of the ingress, as the architecture document describes in Sharing the slice
+between PARTIDs, T0 sources and fill passes.
+
+``mshr_alloc_avail`` gives for every PARTID, in 3 bits, the number of
+ALLOC_READs it could still take, saturating at 7. That is the least of its
+room below its cap, its unused reservation plus the free MSHRs beyond all
+unused reservations, and the free MSHRs. It is registered from the counts of
+the previous cycle, so it trails ``mshr_alloc_ok`` by one cycle.
 
 MSHR operations
 ~~~~~~~~~~~~~~~

@@ -27,6 +27,7 @@ rtl/core/bll_tagpipe_wq.v
 rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
 rtl/core/bll_tagpipe_decide.v
+rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe.v

@@ -460,6 +460,65 @@ async def test_isolation_other_sets(dut):
 
 
 # R10
+# S2
+async def fill_under_hit_streams(bench):
+    """One miss of PARTID 3 while PARTIDs 1 and 2 send all-hit reads to slice 0 at up to one a
+    cycle. The miss's fill pass must get T0 although the ingress is eligible in every cycle."""
+    port = bench.ports[0]
+    rng = bench.rng
+    working = {partid: [bench.address(0, 600 + 16 * partid + s, k) for s in range(16) for k in range(4)]
+               for partid in (1, 2)}
+    for partid, addrs in working.items():
+        for k in range(0, len(addrs), 16):
+            events = [port.start_read(addr, 64, arid=j, partid=partid) for j, addr in enumerate(addrs[k:k + 16])]
+            for event in events:
+                await event.wait()
+    await bench.wait_quiet()
+
+    stop = []
+    counts = {1: 0, 2: 0}
+
+    async def stream(partid, worker_id):
+        while not stop:
+            events = [port.start_read(rng.choice(working[partid]), 16, arid=worker_id, partid=partid)
+                      for _ in range(4)]
+            for event in events:
+                await event.wait()
+            counts[partid] += 4
+
+    streams = [cocotb.start_soon(stream(1 + k % 2, 10 + k)) for k in range(16)]
+    start = bench.cycle()
+    await bench.cycles(500)
+    miss_addr = bench.address(0, 900, 40)
+    issued = bench.cycle()
+    first = len(bench.read_log)
+    miss = cocotb.start_soon(port.read(miss_addr, 64, arid=60, partid=3))
+    while not miss.done() and bench.cycle() - start < 10000:
+        await bench.cycles(10)
+    done = miss.done()
+    waited = bench.cycle() - issued
+    if bench.cycle() - start < 10000:
+        await bench.cycles(10000 - (bench.cycle() - start))
+    stop.append(True)
+    for task in streams:
+        await task
+    if not done:
+        await miss
+    rate = (counts[1] + counts[2]) / (bench.cycle() - start)
+    mine = [t for t in bench.read_log[first:] if t.user & 0x1F == 3]
+    latency = mine[0].done_cycle - mine[0].ar_cycle if mine else None
+    report(bench, f"fill under hit streams: miss of PARTID 3 done in {latency} cycles from AR "
+                  f"(seen done within {waited} cycles of issue), hit streams {rate:.2f} reads a cycle")
+    bench.expect(done, "the miss of PARTID 3 did not finish within 10,000 cycles of hit streams")
+    bench.expect(latency is not None and latency <= 4 * MEMORY_LATENCY,
+                 f"the miss of PARTID 3 took {latency} cycles")
+
+
+@cocotb.test()
+async def test_fill_under_hit_streams(dut):
+    await run(dut, fill_under_hit_streams, budget=60000)
+
+
 async def miss_bandwidth(bench):
     port = bench.ports[0]
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))

@@ -101,10 +101,11 @@ module bll_ingress #(
     input  wire                     fq_rd_err,
 
     // resource levels for parked requests
-    input wire [NUM_PARTIDS-1:0] mshr_alloc_ok,
-    input wire                   mshr_fq_ok,
-    input wire                   mshr_wbb_ok,
-    input wire                   mshr_line_event
+    input wire [  NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [NUM_PARTIDS*3-1:0] mshr_alloc_avail,
+    input wire                     mshr_fq_ok,
+    input wire                     mshr_wbb_ok,
+    input wire                     mshr_line_event
 );
 
   localparam integer RobW = `BLL_ROB_IDX_W;
@@ -320,6 +321,7 @@ module bll_ingress #(
       .tp_rsp_handle    (tp_rsp_handle),
       .tp_rsp_code      (tp_rsp_code),
       .mshr_alloc_ok    (mshr_alloc_ok),
+      .mshr_alloc_avail (mshr_alloc_avail),
       .mshr_fq_ok       (mshr_fq_ok),
       .mshr_wbb_ok      (mshr_wbb_ok),
       .mshr_line_event  (mshr_line_event)

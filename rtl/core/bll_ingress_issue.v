@@ -60,10 +60,11 @@ module bll_ingress_issue #(
     input  wire [   `BLL_RSP_W-1:0] tp_rsp_code,
 
     // resource levels
-    input wire [NUM_PARTIDS-1:0] mshr_alloc_ok,
-    input wire                   mshr_fq_ok,
-    input wire                   mshr_wbb_ok,
-    input wire                   mshr_line_event
+    input wire [  NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [NUM_PARTIDS*3-1:0] mshr_alloc_avail,
+    input wire                     mshr_fq_ok,
+    input wire                     mshr_wbb_ok,
+    input wire                     mshr_line_event
 );
 
   localparam integer NumRob = `BLL_NUM_ROB;
@@ -179,6 +180,40 @@ module bll_ingress_issue #(
     end
   end
 
+  // Requests per PARTID between the issue register and their T4 response.
+  // A PARTID with a read parked for want of an MSHR sends a retry or a new
+  // request only while these are fewer than the MSHRs it may still take, so
+  // that the retries issued before the refusal of the first one reaches the
+  // flag do not come back refused again.
+  reg [3:0] inflight_reg[0:NUM_PARTIDS-1];
+  reg [NUM_PARTIDS-1:0] mshr_credit;
+  wire issue_taken;
+  wire [PARTID_W-1:0] issue_partid;
+  integer counting;
+
+  // A RETRY after ACCEPT or ACCEPT_LATE answers a request that has already
+  // been counted out, so only responses to entries in flight count.
+  wire rsp_in_flight = tp_rsp_valid && (state_reg[rsp_entry] == StateFlight);
+
+  always @(*) begin
+    for (counting = 0; counting < NUM_PARTIDS; counting = counting + 1) begin
+      mshr_credit[counting] = mshr_alloc_ok[counting] &&
+          (inflight_reg[counting] < {1'b0, mshr_alloc_avail[counting*3+:3]});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (counting = 0; counting < NUM_PARTIDS; counting = counting + 1) begin
+      if (!rst_n) begin
+        inflight_reg[counting] <= 4'd0;
+      end else begin
+        inflight_reg[counting] <= inflight_reg[counting] +
+            {3'd0, issue_taken && (issue_partid == counting[PARTID_W-1:0])} -
+            {3'd0, rsp_in_flight && (rsp_partid == counting[PARTID_W-1:0])};
+      end
+    end
+  end
+
   // Wake-up levels
   reg [ NumEntries-1:0] awake;
   reg [NUM_PARTIDS-1:0] mshr_parked;
@@ -187,7 +222,7 @@ module bll_ingress_issue #(
     for (waking = 0; waking < NumEntries; waking = waking + 1) begin
       case (reason_reg[waking])
         `BLL_RSP_NACK_MSHR: begin
-          awake[waking] = (waking >= NumRob) ? mshr_fq_ok : mshr_alloc_ok[partid_reg[waking]];
+          awake[waking] = (waking >= NumRob) ? mshr_fq_ok : mshr_credit[partid_reg[waking]];
         end
         `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: begin
           awake[waking] = event_reg[waking] || mshr_line_event || (ticks_reg[waking] == BackoffTicks);
@@ -207,8 +242,8 @@ module bll_ingress_issue #(
   // its slot, because both are parked only at the next edge.
   reg [NUM_PARTIDS-1:0] partid_held;
   always @(*) begin
-    partid_held = mshr_parked & ~mshr_alloc_ok;
-    if (rsp_mshr_read && !mshr_alloc_ok[rsp_partid]) begin
+    partid_held = mshr_parked & ~mshr_credit;
+    if (rsp_mshr_read && !mshr_credit[rsp_partid]) begin
       partid_held[rsp_partid] = 1'b1;
     end
   end
@@ -266,7 +301,6 @@ module bll_ingress_issue #(
 
   wire [NUM_PARTIDS-1:0] partid_request = table_partids_reg | head_partid;
   wire partid_named = |partid_request;
-  wire issue_taken;
   // Only the index of the named PARTID is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_PARTIDS-1:0] named_onehot;
@@ -325,6 +359,8 @@ module bll_ingress_issue #(
       .grant      (grant_onehot),
       .grant_index(grant)
   );
+
+  assign issue_partid = pick_table ? partid_reg[grant] : rd_alloc_partid;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -33,7 +33,9 @@ module bll_mshr #(
 
     // resource levels
     output wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
+    output wire [ NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     output wire                      mshr_fq_ok,
+    output wire                      mshr_fq_force,
     output wire                      mshr_wbb_ok,
     output wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
     output wire                      mshr_line_event,
@@ -242,7 +244,8 @@ module bll_mshr #(
       .alloc_partid(mop_partid),
       .free_valid(free_valid),
       .free_partid(free_partid),
-      .alloc_ok(mshr_alloc_ok)
+      .alloc_ok(mshr_alloc_ok),
+      .alloc_avail(mshr_alloc_avail)
   );
 
   bll_mshr_table #(
@@ -273,6 +276,7 @@ module bll_mshr #(
       .alloc_mshr(alloc_mshr),
       .alloc_lb(alloc_lb),
       .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_force(mshr_fq_force),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),

@@ -21,7 +21,8 @@ module bll_mshr_alloc #(
     input wire                free_valid,
     input wire [PARTID_W-1:0] free_partid,
 
-    output wire [NUM_PARTIDS-1:0] alloc_ok
+    output wire [  NUM_PARTIDS-1:0] alloc_ok,
+    output wire [NUM_PARTIDS*3-1:0] alloc_avail
 );
 
   localparam integer CountW = 7;
@@ -190,6 +191,74 @@ module bll_mshr_alloc #(
     end
   end
 
+  // MSHRs each PARTID may still take, saturating at 7: the least of its cap
+  // room, its unused reservation plus the pool beyond all unused
+  // reservations, and the free MSHRs. It is taken from registered counts, so
+  // it trails alloc_ok by a cycle.
+  localparam [2:0] AvailMax = 3'd7;
+  reg [NUM_PARTIDS*3-1:0] alloc_avail_reg;
+  reg [NUM_PARTIDS*3-1:0] alloc_avail_next;
+
+  function [2:0] saturate;
+    input [CountW-1:0] value;
+    begin
+      saturate = (value > {{(CountW - 3) {1'b0}}, AvailMax}) ? AvailMax : value[2:0];
+    end
+  endfunction
+
+  function [CountW-1:0] room;
+    input [CountW-1:0] limit;
+    input [CountW-1:0] used;
+    begin
+      room = (limit > used) ? limit - used : {CountW{1'b0}};
+    end
+  endfunction
+
+  wire [CountW-1:0] free_now = NumMshr - total_reg;
+  wire [UnusedW-1:0] unused_now = scan_reg ? prior_unused_reg : unused_reg;
+  wire [2:0] free_sat = saturate(free_now);
+  wire [2:0] pool_sat = ({{(UnusedW - CountW) {1'b0}}, free_now} > unused_now) ? saturate(
+      free_now - unused_now[CountW-1:0]
+  ) : 3'd0;
+
+  always @(*) begin : b_avail
+    integer partid;
+    reg [CountW-1:0] used;
+    reg [2:0] cap_room;
+    reg [2:0] own_room;
+    reg [3:0] reserve_room;
+    reg [2:0] avail;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      used = used_reg[partid*CountW+:CountW];
+      if (scan_reg) begin
+        cap_room = saturate(room(prior_cap_reg[partid*CountW+:CountW], used));
+        own_room = saturate(room(prior_reserve_reg[partid*CountW+:CountW], used));
+      end else begin
+        cap_room = saturate(room(cfg_mshr_cap[partid*CountW+:CountW], used));
+        own_room = saturate(room(cfg_mshr_reserve[partid*CountW+:CountW], used));
+      end
+      reserve_room = {1'b0, own_room} + {1'b0, pool_sat};
+      avail = (reserve_room > {1'b0, AvailMax}) ? AvailMax : reserve_room[2:0];
+      if (cap_room < avail) begin
+        avail = cap_room;
+      end
+      if (free_sat < avail) begin
+        avail = free_sat;
+      end
+      alloc_avail_next[partid*3+:3] = avail;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_avail_reg <= {(NUM_PARTIDS * 3) {1'b0}};
+    end else begin
+      alloc_avail_reg <= alloc_avail_next;
+    end
+  end
+
   assign alloc_ok = alloc_ok_reg;
+  assign alloc_avail = alloc_avail_reg;
 
 endmodule

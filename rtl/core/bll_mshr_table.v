@@ -37,6 +37,7 @@ module bll_mshr_table #(
     output wire [`BLL_MSHR_IDX_W-1:0] alloc_mshr,
     output wire [  `BLL_LB_IDX_W-1:0] alloc_lb,
     output wire                       mshr_fq_ok,
+    output wire                       mshr_fq_force,
 
     // line buffer state of mop_lb at FILL_DONE
     input wire                fd_dirty,
@@ -525,22 +526,38 @@ module bll_mshr_table #(
     end
   end
 
+  // Fill queue nearly full
+  localparam integer FqForceLevel = 6;
+  reg fq_force_reg;
+  reg [FqW:0] fq_used_next;
+  integer fq_entry;
+
+  always @(*) begin
+    fq_used_next = {(FqW + 1) {1'b0}};
+    for (fq_entry = 0; fq_entry < NumFq; fq_entry = fq_entry + 1) begin
+      fq_used_next = fq_used_next + {{FqW{1'b0}}, fq_busy_next[fq_entry]};
+    end
+  end
+
   // Fill pass selection
   always @(posedge clk) begin
     if (!rst_n) begin
       req_sel_valid_reg <= 1'b0;
       req_sel_reg <= {FqW{1'b0}};
       fq_ok_reg <= 1'b0;
+      fq_force_reg <= 1'b0;
     end else begin
       if (!req_sel_valid_reg || fq_req_take) begin
         req_sel_valid_reg <= req_pick[FqW];
         req_sel_reg <= req_pick[FqW-1:0];
       end
       fq_ok_reg <= !(&fq_busy_next);
+      fq_force_reg <= (fq_used_next >= FqForceLevel[FqW:0]);
     end
   end
 
   assign mshr_fq_ok = fq_ok_reg;
+  assign mshr_fq_force = fq_force_reg;
 
   // CAM over MSHRs and open or bypassed fill-queue entries. A closed entry
   // whose fill installed matches nothing, the tags answer for it.

@@ -280,7 +280,9 @@ module bll_slice #(
   wire                             ms_err_valid;
   wire [           `BLL_WAY_W-1:0] ms_err_way;
   wire [          NUM_PARTIDS-1:0] mshr_alloc_ok;
+  wire [        NUM_PARTIDS*3-1:0] mshr_alloc_avail;
   wire                             mshr_fq_ok;
+  wire                             mshr_fq_force;
   wire                             mshr_line_event;
   wire [       `BLL_WBB_IDX_W-1:0] mshr_wbb_free;
   wire                             mshr_wbb_ok;
@@ -540,6 +542,7 @@ module bll_slice #(
       .fq_rd_data(fq_rd_data),
       .fq_rd_err(fq_rd_err),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_alloc_avail(mshr_alloc_avail),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_wbb_ok(mshr_wbb_ok),
       .mshr_line_event(mshr_line_event)
@@ -604,6 +607,7 @@ module bll_slice #(
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
       .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_force(mshr_fq_force),
       .mshr_wbb_ok(mshr_wbb_ok),
       .mshr_wbb_free(mshr_wbb_free),
       .mop_valid(mop_valid),
@@ -677,7 +681,9 @@ module bll_slice #(
       .cam_wrec_full(cam_wrec_full),
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_alloc_avail(mshr_alloc_avail),
       .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_force(mshr_fq_force),
       .mshr_wbb_ok(mshr_wbb_ok),
       .mshr_wbb_free(mshr_wbb_free),
       .mshr_line_event(mshr_line_event),

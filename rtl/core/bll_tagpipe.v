@@ -81,6 +81,7 @@ module bll_tagpipe #(
     // MSHR resource levels
     input wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
     input wire                      mshr_fq_ok,
+    input wire                      mshr_fq_force,
     input wire                      mshr_wbb_ok,
     input wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
 
@@ -305,6 +306,7 @@ module bll_tagpipe #(
       .wq_count_all(wq_count_all),
       .wq_force(wq_force),
       .dt_bank_afull(dt_bank_afull),
+      .fq_force(mshr_fq_force),
       .lock_alloc(lock_alloc),
       .lock_alloc_way(t4_hit_way_reg),
       .lock_alloc_line(t4_payload_reg[P_LINE+:LINE_W]),

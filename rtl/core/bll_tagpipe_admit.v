@@ -1,10 +1,11 @@
 `include "bll_defs.vh"
 `include "bll_tagpipe_payload.vh"
 
-// T0 of the tagpipe. Each source waits in its own holder until its set is
-// free in T1 to T4, in the write stage, in the bank's tag write queue and in
-// the partial-write locks, and the eligible sources are granted in fixed
-// priority. The granted request leaves as one payload for T1.
+// T0 of the tagpipe. Each source waits in its holder until its set is free
+// in T1 to T4, in the write stage, in the bank's tag write queue and in the
+// partial-write locks. The ingress holder has two entries, and the younger
+// may go first when the older cannot. The eligible sources are granted in a
+// fixed order with two aging rules between the ingress and the fills.
 module bll_tagpipe_admit #(
     parameter integer SET_W    = 11,
     parameter integer PARTID_W = 5
@@ -76,6 +77,7 @@ module bll_tagpipe_admit #(
     input wire [                      `BLL_BANKS*3-1:0] wq_count_all,
     input wire [                        `BLL_BANKS-1:0] wq_force,
     input wire [                        `BLL_BANKS-1:0] dt_bank_afull,
+    input wire                                          fq_force,
 
     // partial-write lock taken or given back at T4
     input wire                     lock_alloc,
@@ -108,7 +110,10 @@ module bll_tagpipe_admit #(
   localparam integer SRC_DT = `BLL_TP_SRC_DT;
   localparam integer SRC_MT = `BLL_TP_SRC_MT;
   localparam integer SRC_IG = `BLL_TP_SRC_IG;
+  localparam integer CANDIDATES = SOURCES + 1;
+  localparam integer IG_YOUNG = SOURCES;
   localparam [1:0] SHARE_WAIT = 2'd3;
+  localparam [2:0] FILL_WAIT = 3'd4;
 
   localparam integer IG_HOLD_W = 1 + LINE_W + PARTID_W + `BLL_IDSLOT_W + `BLL_SEQ_W +
       `BLL_HANDLE_W + `BLL_LINE_BYTES + `BLL_LINE_BITS;
@@ -120,6 +125,10 @@ module bll_tagpipe_admit #(
   wire ig_hold_ready;
   wire ig_hold_valid;
   wire [IG_HOLD_W-1:0] ig_hold;
+  wire ig_young_valid;
+  wire [IG_HOLD_W-1:0] ig_young;
+  wire ig_old_grant;
+  wire ig_young_grant;
   wire fill_hold_ready;
   wire fill_hold_valid;
   wire [FILL_HOLD_W-1:0] fill_hold;
@@ -136,7 +145,7 @@ module bll_tagpipe_admit #(
   assign dt_iop_ready = dt_hold_ready && init_done;
   assign mt_iop_ready = mt_hold_ready && init_done;
 
-  bll_skid #(
+  bll_tagpipe_hold #(
       .WIDTH(IG_HOLD_W)
   ) u_ig_hold (
       .clk(clk),
@@ -153,9 +162,12 @@ module bll_tagpipe_admit #(
         ig_req_mask,
         ig_req_wdata
       }),
-      .m_valid(ig_hold_valid),
-      .m_ready(grant[SRC_IG]),
-      .m_data(ig_hold)
+      .old_valid(ig_hold_valid),
+      .old_data(ig_hold),
+      .old_take(ig_old_grant),
+      .young_valid(ig_young_valid),
+      .young_data(ig_young),
+      .young_take(ig_young_grant)
   );
 
   bll_skid #(
@@ -250,22 +262,33 @@ module bll_tagpipe_admit #(
   wire [WAY_W-1:0] unused_rmw_way = dt_rmw_way;
 
   // Candidate requests at T0
-  reg [`BLL_LINE_BYTES/8-1:0] word_partial;
-  integer word;
+  localparam integer IG_WRITE_BIT = `BLL_LINE_BITS + `BLL_LINE_BYTES + `BLL_HANDLE_W + `BLL_SEQ_W +
+      `BLL_IDSLOT_W;
+  localparam integer IG_KEY_LSB = `BLL_LINE_BITS + `BLL_LINE_BYTES + `BLL_HANDLE_W + `BLL_SEQ_W;
 
-  always @(*) begin
-    for (word = 0; word < `BLL_LINE_BYTES / 8; word = word + 1) begin
-      word_partial[word] = (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'h00) &&
-          (ig_hold[`BLL_LINE_BITS+8*word+:8] != 8'hff);
+  // A write with a partly written word needs a lock
+  function partial_word;
+    input [IG_HOLD_W-1:0] hold;
+    integer word;
+    begin
+      partial_word = 1'b0;
+      for (word = 0; word < `BLL_LINE_BYTES / 8; word = word + 1) begin
+        if ((hold[`BLL_LINE_BITS+8*word+:8] != 8'h00) && (hold[`BLL_LINE_BITS+8*word+:8] != 8'hff)) begin
+          partial_word = 1'b1;
+        end
+      end
     end
-  end
+  endfunction
 
-  wire ig_write = ig_hold[`BLL_LINE_BITS+`BLL_LINE_BYTES+`BLL_HANDLE_W+`BLL_SEQ_W+`BLL_IDSLOT_W];
-  wire ig_partial = ig_write && |word_partial;
+  wire ig_write = ig_hold[IG_WRITE_BIT];
+  wire ig_partial = ig_write && partial_word(ig_hold);
   wire ig_full_line = &ig_hold[`BLL_LINE_BITS+:`BLL_LINE_BYTES];
-  wire [SOURCES*PAYLOAD_W-1:0] candidate;
-  wire [SOURCES-1:0] candidate_valid = {
-    ig_hold_valid, mt_hold_valid, dt_hold_valid, fill_hold_valid, lock_ready_valid
+  wire ig_young_write = ig_young[IG_WRITE_BIT];
+  wire ig_young_partial = ig_young_write && partial_word(ig_young);
+  wire ig_young_full_line = &ig_young[`BLL_LINE_BITS+:`BLL_LINE_BYTES];
+  wire [CANDIDATES*PAYLOAD_W-1:0] candidate;
+  wire [CANDIDATES-1:0] candidate_valid = {
+    ig_young_valid, ig_hold_valid, mt_hold_valid, dt_hold_valid, fill_hold_valid, lock_ready_valid
   };
 
   assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
@@ -349,12 +372,23 @@ module bll_tagpipe_admit #(
     {`BLL_IOP_W{1'b0}},
     {WAY_W{1'b0}}
   };
+  assign candidate[IG_YOUNG*PAYLOAD_W+:PAYLOAD_W] = {
+    3'd4,
+    ig_young,
+    ig_young_full_line,
+    ig_young_partial,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    4'b0000,
+    {`BLL_IOP_W{1'b0}},
+    {WAY_W{1'b0}}
+  };
 
   // Same-set interlock and bank credits
-  reg [SOURCES-1:0] pipe_busy;
-  reg [SOURCES-1:0] queue_busy;
-  reg [SOURCES-1:0] lock_busy;
-  reg [SOURCES-1:0] eligible;
+  reg [CANDIDATES-1:0] pipe_busy;
+  reg [CANDIDATES-1:0] queue_busy;
+  reg [CANDIDATES-1:0] lock_busy;
+  reg [CANDIDATES-1:0] eligible;
   reg [BANKS*WQ_DEPTH-1:0] slot_needed_value;
   reg [BANKS-1:0] credit_ok;
   reg [2:0] inflight;
@@ -377,7 +411,7 @@ module bll_tagpipe_admit #(
 
     locks_claimed = {1'b0, lock_count} + {1'b0, lock_reserved_reg};
     slot_needed_value = {BANKS * WQ_DEPTH{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
+    for (source = 0; source < CANDIDATES; source = source + 1) begin
       source_set = candidate[source*PAYLOAD_W+P_LINE+:SET_W];
       pipe_busy[source] = (t1_valid && (t1_set == source_set)) ||
           (t2_valid && (t2_set == source_set)) || (t3_valid && (t3_set == source_set)) ||
@@ -403,7 +437,7 @@ module bll_tagpipe_admit #(
 
     // The lock pass owns its set, data operations need room in the data bank,
     // and a partial write needs a lock it may take at T4
-    for (source = SRC_FILL; source < SOURCES; source = source + 1) begin
+    for (source = SRC_FILL; source < CANDIDATES; source = source + 1) begin
       if (lock_busy[source]) begin
         eligible[source] = 1'b0;
       end
@@ -415,33 +449,60 @@ module bll_tagpipe_admit #(
         (ig_partial && (locks_claimed >= LOCK_LIMIT))) begin
       eligible[SRC_IG] = 1'b0;
     end
+    if (dt_bank_afull[candidate[IG_YOUNG*PAYLOAD_W+P_LINE+:2]] ||
+        (ig_young_partial && (locks_claimed >= LOCK_LIMIT))) begin
+      eligible[IG_YOUNG] = 1'b0;
+    end
   end
 
-  // Fixed priority, and the ingress goes first after three lost cycles
+  // The younger ingress request goes when the older cannot and belongs to
+  // another ID slot, so requests of one ID still pass T0 in order. The write
+  // bit is part of the slot.
+  wire ig_other_slot = ig_young[IG_KEY_LSB+:`BLL_IDSLOT_W+1] != ig_hold[IG_KEY_LSB+:`BLL_IDSLOT_W+1];
+  wire ig_young_ok = eligible[IG_YOUNG] && ig_other_slot;
+  wire ig_pick_young = !eligible[SRC_IG] && ig_young_ok;
+  wire ig_ok = eligible[SRC_IG] || ig_young_ok;
+
+  // Lock passes, internal operations, ingress, fills. A fill that has been
+  // eligible and lost four cycles goes ahead of the ingress, and so do all
+  // fills while the fill queue is nearly full, unless the ingress has lost
+  // three eligible cycles in a row.
   reg [1:0] ig_wait_reg;
+  reg [2:0] fill_wait_reg;
   reg [SOURCES-1:0] grant_value;
   reg [PAYLOAD_W-1:0] grant_payload_value;
   integer pick;
 
+  wire fill_first = fq_force ? (ig_wait_reg != SHARE_WAIT) : (fill_wait_reg == FILL_WAIT);
+
   always @(*) begin
     grant_value = {SOURCES{1'b0}};
-    if ((ig_wait_reg == SHARE_WAIT) && eligible[SRC_IG]) begin
+    if (eligible[SRC_RMW]) begin
+      grant_value[SRC_RMW] = 1'b1;
+    end else if (eligible[SRC_DT]) begin
+      grant_value[SRC_DT] = 1'b1;
+    end else if (eligible[SRC_MT]) begin
+      grant_value[SRC_MT] = 1'b1;
+    end else if (eligible[SRC_FILL] && fill_first) begin
+      grant_value[SRC_FILL] = 1'b1;
+    end else if (ig_ok) begin
       grant_value[SRC_IG] = 1'b1;
-    end else begin
-      for (pick = SOURCES - 1; pick >= 0; pick = pick - 1) begin
-        if (eligible[pick]) begin
-          grant_value = {SOURCES{1'b0}};
-          grant_value[pick] = 1'b1;
-        end
-      end
+    end else if (eligible[SRC_FILL]) begin
+      grant_value[SRC_FILL] = 1'b1;
     end
     grant_payload_value = {PAYLOAD_W{1'b0}};
     for (pick = 0; pick < SOURCES; pick = pick + 1) begin
-      if (grant_value[pick]) begin
+      if (grant_value[pick] && !((pick == SRC_IG) && ig_pick_young)) begin
         grant_payload_value = grant_payload_value | candidate[pick*PAYLOAD_W+:PAYLOAD_W];
       end
     end
+    if (grant_value[SRC_IG] && ig_pick_young) begin
+      grant_payload_value = candidate[IG_YOUNG*PAYLOAD_W+:PAYLOAD_W];
+    end
   end
+
+  assign ig_old_grant = grant_value[SRC_IG] && !ig_pick_young;
+  assign ig_young_grant = grant_value[SRC_IG] && ig_pick_young;
 
   assign grant = grant_value;
   wire any_grant = |grant_value;
@@ -449,14 +510,21 @@ module bll_tagpipe_admit #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ig_wait_reg <= 2'd0;
+      fill_wait_reg <= 3'd0;
       lock_reserved_reg <= 4'd0;
     end else begin
       if (grant_value[SRC_IG]) begin
         ig_wait_reg <= 2'd0;
-      end else if (eligible[SRC_IG] && (ig_wait_reg != SHARE_WAIT)) begin
+      end else if (ig_ok && (ig_wait_reg != SHARE_WAIT)) begin
         ig_wait_reg <= ig_wait_reg + 2'd1;
       end
-      lock_reserved_reg <= lock_reserved_reg + {3'd0, grant_value[SRC_IG] && ig_partial} -
+      if (grant_value[SRC_FILL]) begin
+        fill_wait_reg <= 3'd0;
+      end else if (eligible[SRC_FILL] && (fill_wait_reg != FILL_WAIT)) begin
+        fill_wait_reg <= fill_wait_reg + 3'd1;
+      end
+      lock_reserved_reg <= lock_reserved_reg +
+          {3'd0, ig_old_grant && ig_partial || ig_young_grant && ig_young_partial} -
           {3'd0, lock_release};
     end
   end

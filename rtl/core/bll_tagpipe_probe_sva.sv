@@ -39,6 +39,12 @@ module bll_tagpipe_probe_sva #(
     input wire t0_pipe_busy,
     input wire t0_queue_busy,
     input wire t0_lock_busy,
+    input wire t0_young_valid,
+    input wire t0_young_write,
+    input wire [`BLL_HANDLE_W-1:0] t0_young_handle,
+    input wire t0_young_grant,
+    input wire t0_young_eligible,
+    input wire t0_young_set_busy,
     input wire t0_fill_valid,
     input wire t0_fill_grant,
     input wire tp_rsp_valid,
@@ -123,6 +129,19 @@ module bll_tagpipe_probe_sva #(
           $fwrite(trace_file, "%0d %0d W %0d bank 0\n", phase, cycle, t0_handle);
         end
       end
+      if (t0_young_valid && !t0_young_write) begin
+        if (t0_young_grant) begin
+          $fwrite(trace_file, "%0d %0d G %0d\n", phase, cycle, t0_young_handle);
+        end else if (t0_young_set_busy) begin
+          $fwrite(trace_file, "%0d %0d W %0d set %0d\n", phase, cycle, t0_young_handle,
+                  t0_fill_valid);
+        end else if (t0_young_eligible) begin
+          $fwrite(trace_file, "%0d %0d W %0d arb %0d\n", phase, cycle, t0_young_handle,
+                  t0_fill_grant);
+        end else begin
+          $fwrite(trace_file, "%0d %0d W %0d bank 0\n", phase, cycle, t0_young_handle);
+        end
+      end
       if (tp_rsp_valid && !tp_rsp_write) begin
         $fwrite(trace_file, "%0d %0d T %0d %0d\n", phase, cycle, tp_rsp_handle, tp_rsp_code);
       end
@@ -150,46 +169,53 @@ endmodule
 bind bll_slice bll_tagpipe_probe_sva #(
     .PARTID_W(PARTID_W)
 ) u_bll_tagpipe_probe (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slice_id      (slice_id),
-    .s_axi_arvalid (s_axi_arvalid),
-    .s_axi_arready (s_axi_arready),
-    .s_axi_arid    (s_axi_arid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .slice_id(slice_id),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_arid(s_axi_arid),
     .ar_user_partid(s_axi_aruser[`BLL_USER_PARTID_LSB+:`BLL_USER_PARTID_W]),
-    .s_axi_rvalid  (s_axi_rvalid),
-    .s_axi_rready  (s_axi_rready),
-    .s_axi_rlast   (s_axi_rlast),
-    .ar_accept     (u_ingress.u_read.ar_accept),
-    .ar_index      (u_ingress.u_read.free_index),
-    .ar_partid     (u_ingress.u_read.head_partid),
-    .ig_req_valid  (ig_req_valid),
-    .ig_req_ready  (ig_req_ready),
-    .ig_req_write  (ig_req_write),
-    .ig_req_handle (ig_req_handle),
-    .beat_fire     (u_ingress.u_read.beat_fire),
-    .active_index  (u_ingress.u_read.active_index),
-    .r_index       (u_ingress.u_read.release_entry),
-    .t0_valid      (u_tagpipe.u_admit.ig_hold_valid),
-    .t0_write      (u_tagpipe.u_admit.ig_write),
-    .t0_handle     (u_tagpipe.u_admit.ig_hold[`BLL_LINE_BITS+`BLL_LINE_BYTES+:`BLL_HANDLE_W]),
-    .t0_grant      (u_tagpipe.u_admit.grant_value[4]),
-    .t0_eligible   (u_tagpipe.u_admit.eligible[4]),
-    .t0_pipe_busy  (u_tagpipe.u_admit.pipe_busy[4]),
-    .t0_queue_busy (u_tagpipe.u_admit.queue_busy[4]),
-    .t0_lock_busy  (u_tagpipe.u_admit.lock_busy[4]),
-    .t0_fill_valid (u_tagpipe.u_admit.fill_hold_valid),
-    .t0_fill_grant (u_tagpipe.u_admit.grant_value[1]),
-    .tp_rsp_valid  (tp_rsp_valid),
-    .tp_rsp_write  (tp_rsp_write),
-    .tp_rsp_handle (tp_rsp_handle),
-    .tp_rsp_code   (tp_rsp_code),
-    .dop_valid     (dop_valid),
-    .dop_op        (dop_op),
-    .dop_handle    (dop_handle),
-    .dt_rd_valid   (dt_rd_valid),
-    .dt_rd_handle  (dt_rd_handle),
-    .fq_rd_valid   (fq_rd_valid),
-    .fq_rd_ready   (fq_rd_ready),
-    .fq_rd_handle  (fq_rd_handle)
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_rlast(s_axi_rlast),
+    .ar_accept(u_ingress.u_read.ar_accept),
+    .ar_index(u_ingress.u_read.free_index),
+    .ar_partid(u_ingress.u_read.head_partid),
+    .ig_req_valid(ig_req_valid),
+    .ig_req_ready(ig_req_ready),
+    .ig_req_write(ig_req_write),
+    .ig_req_handle(ig_req_handle),
+    .beat_fire(u_ingress.u_read.beat_fire),
+    .active_index(u_ingress.u_read.active_index),
+    .r_index(u_ingress.u_read.release_entry),
+    .t0_valid(u_tagpipe.u_admit.ig_hold_valid),
+    .t0_write(u_tagpipe.u_admit.ig_write),
+    .t0_handle(u_tagpipe.u_admit.ig_hold[`BLL_LINE_BITS+`BLL_LINE_BYTES+:`BLL_HANDLE_W]),
+    .t0_grant(u_tagpipe.u_admit.ig_old_grant),
+    .t0_eligible(u_tagpipe.u_admit.eligible[4]),
+    .t0_pipe_busy(u_tagpipe.u_admit.pipe_busy[4]),
+    .t0_queue_busy(u_tagpipe.u_admit.queue_busy[4]),
+    .t0_lock_busy(u_tagpipe.u_admit.lock_busy[4]),
+    .t0_young_valid(u_tagpipe.u_admit.ig_young_valid),
+    .t0_young_write(u_tagpipe.u_admit.ig_young_write),
+    .t0_young_handle(u_tagpipe.u_admit.ig_young[`BLL_LINE_BITS+`BLL_LINE_BYTES+:`BLL_HANDLE_W]),
+    .t0_young_grant(u_tagpipe.u_admit.ig_young_grant),
+    .t0_young_eligible(u_tagpipe.u_admit.eligible[5]),
+    .t0_young_set_busy(u_tagpipe.u_admit.pipe_busy[5] || u_tagpipe.u_admit.queue_busy[5] ||
+                       u_tagpipe.u_admit.lock_busy[5]),
+    .t0_fill_valid(u_tagpipe.u_admit.fill_hold_valid),
+    .t0_fill_grant(u_tagpipe.u_admit.grant_value[1]),
+    .tp_rsp_valid(tp_rsp_valid),
+    .tp_rsp_write(tp_rsp_write),
+    .tp_rsp_handle(tp_rsp_handle),
+    .tp_rsp_code(tp_rsp_code),
+    .dop_valid(dop_valid),
+    .dop_op(dop_op),
+    .dop_handle(dop_handle),
+    .dt_rd_valid(dt_rd_valid),
+    .dt_rd_handle(dt_rd_handle),
+    .fq_rd_valid(fq_rd_valid),
+    .fq_rd_ready(fq_rd_ready),
+    .fq_rd_handle(fq_rd_handle)
 );

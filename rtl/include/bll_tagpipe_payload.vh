@@ -26,7 +26,7 @@
 `define BLL_TP_SRC       (`BLL_TP_LINE + `BLL_LINE_W)
 `define BLL_TP_PAYLOAD_W (`BLL_TP_SRC + 3)
 
-// Source codes in the payload, also the T0 priority order
+// Source codes in the payload
 `define BLL_TP_SRC_RMW   0
 `define BLL_TP_SRC_FILL  1
 `define BLL_TP_SRC_DT    2

@@ -197,6 +197,7 @@ class Bench:
             getattr(dut, name).value = 0
         self.drive_caps()
         dut.mshr_alloc_ok.value = (1 << self.num_partids) - 1
+        dut.mshr_alloc_avail.value = (1 << (3 * self.num_partids)) - 1
         dut.mshr_fq_ok.value = 1
         dut.mshr_wbb_ok.value = 1
 
@@ -405,6 +406,8 @@ class Bench:
         for part in range(self.num_partids):
             alloc |= self.alloc_ok[part] << part
         dut.mshr_alloc_ok.value = alloc
+        dut.mshr_alloc_avail.value = sum(7 << (3 * part) for part in range(self.num_partids)
+                                         if self.alloc_ok[part])
         dut.mshr_fq_ok.value = self.fq_ok
         dut.mshr_wbb_ok.value = self.wbb_ok
         dut.mshr_line_event.value = int(rng.random() < self.line_event_rate)

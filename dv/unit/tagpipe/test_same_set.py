@@ -87,3 +87,42 @@ async def test_same_set_write_fill_read(dut):
     assert write_first >= 3, "only %d alignments put the write hit ahead of the fill" % write_first
     assert env.occ == owned, "occupancy %s, lines held %s" % (env.occ[:4], owned[:4])
     env.check_errors()
+
+
+@cocotb.test()
+async def test_set_held_by_hits(dut):
+    """Hits to two lines of one set, one every three cycles for 2,000 cycles, with a fill and a
+    write of the set waiting. Neither may wait without bound (design review, S1)."""
+    env = TagpipeEnv(dut, 23)
+    await env.start()
+    await env.wait_init()
+    geometry = env.geometry
+    env.guarantee = [0] * geometry.partids
+    set_index = 4 * 150 + 2
+    env.preload(set_index, [Entry(1, 0, 0, 1, 0x700 + way) for way in range(WAYS)], [3] * WAYS)
+    await env.cycles(4)
+
+    lines = [geometry.line_of(0x700, set_index), geometry.line_of(0x701, set_index)]
+    start = env.cycle + 2
+    waiting_since = start + 300
+    # The write goes into the model ingress first so that its backlog of hits cannot hold it back
+    write = env.write(geometry.line_of(0x702, set_index), 1, slot=20, mask=tm.FULL_MASK)
+    write.wake = waiting_since
+    hits = []
+    for index in range(667):
+        request = env.read(lines[index % 2], 1, slot=index % 8)
+        request.wake = start + 3 * index
+        hits.append(request)
+    await env.cycles(300)
+    fill = env.fill(geometry.line_of(0x7F0, set_index), 1)
+    await env.drain(limit=40000)
+
+    fill_wait = fill.decision_cycle - waiting_since
+    write_wait = write.final_cycle - waiting_since
+    last_hit = max(request.final_cycle for request in hits)
+    env.log.info("S1: fill decided after %d cycles, write after %d, last hit at T4 in cycle %d (hits from %d)",
+                 fill_wait, write_wait, last_hit, start)
+    assert fill_wait <= 100, "fill of the set waited %d cycles" % fill_wait
+    assert write_wait <= 100, "write of the set waited %d cycles" % write_wait
+    env.check_image()
+    env.check_errors()
