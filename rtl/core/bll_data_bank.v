@@ -96,16 +96,6 @@ module bll_data_bank #(
   localparam integer CHECK_W = `BLL_WORD_ECC_W;
   localparam integer LINE_WORDS = `BLL_WORDS;
 
-  // Operation queue. The tagpipe stops at T0 on afull, and up to five
-  // operations (T0 to T4) can still arrive after the flag rises.
-  localparam integer QUEUE_DEPTH = `BLL_DATA_Q_DEPTH;
-  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam integer LATE_OPS = 5;
-  localparam integer AFULL_ABOVE = QUEUE_DEPTH - LATE_OPS;
-  localparam integer OP_W = `BLL_DOP_W + SET_W + `BLL_WAY_W + `BLL_LINE_W + PARTID_W +
-      `BLL_HANDLE_W + `BLL_LINE_BYTES + `BLL_LINE_BITS + 1 + `BLL_LB_IDX_W + `BLL_WBB_IDX_W + 1 +
-      `BLL_LINE_W + PARTID_W;
-
   // Result queues
   localparam integer ERR_DEPTH = 4;
   localparam integer IOP_DEPTH = 2;
@@ -160,181 +150,77 @@ module bll_data_bank #(
   // The queues' s_ready outputs are only read by the bound checker, which
   // shows that the start conditions keep every queue from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire read_queue_ready;
-  wire update_queue_ready;
   wire err_ready_in;
   wire iop_ready_in;
   wire wres_ready_in;
   wire fill_done_ready_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Read and update queues. Hit reads and scrubs go to the read queue unless
-  // an update of their set and way is queued or running, in which case they
-  // stay behind it in the update queue.
-  localparam integer KEY_W = SET_HI_W + `BLL_WAY_W;
-  localparam integer READ_W = `BLL_DOP_W + SET_W + `BLL_WAY_W + `BLL_LINE_W + PARTID_W +
-      `BLL_HANDLE_W + 1;
-  localparam integer READ_TURNS = 4;
-
-  wire [QUEUE_COUNT_W-1:0] read_count;
-  wire [QUEUE_COUNT_W-1:0] update_count;
-  wire read_head_valid;
-  wire update_head_valid;
-  wire [READ_W-1:0] read_head_data;
-  wire [OP_W-1:0] update_head_data;
-  wire read_pop;
-  wire update_pop;
+  // Read and update queues
+  reg [2:0] state_reg;
   wire head_valid;
   wire head_pop;
-  wire [KEY_W-1:0] op_key = {op_set[SET_W-1:`BLL_BANK_W], op_way};
-  wire op_is_read = (op_op == `BLL_DOP_READ) || (op_op == `BLL_DOP_SCRUB);
-  wire op_behind_update;
-  wire read_push = op_valid && op_is_read && !op_behind_update;
-  wire update_push = op_valid && !read_push;
+  wire [`BLL_DOP_W-1:0] head_op;
+  wire [SET_W-1:0] head_set;
+  wire [`BLL_WAY_W-1:0] head_way;
+  wire [`BLL_LINE_W-1:0] head_line;
+  wire [PARTID_W-1:0] head_partid;
+  wire [`BLL_HANDLE_W-1:0] head_handle;
+  wire [`BLL_LINE_BYTES-1:0] head_mask;
+  wire [`BLL_LINE_BITS-1:0] head_wdata;
+  wire head_clean;
+  wire [`BLL_LB_IDX_W-1:0] head_lb;
+  wire [`BLL_WBB_IDX_W-1:0] head_wbb;
+  wire head_victim_dirty;
+  wire [`BLL_LINE_W-1:0] head_victim_line;
+  wire [PARTID_W-1:0] head_victim_partid;
+  wire queue_read_room;
+  wire queue_hit_room;
+  wire start_op_wire;
 
-  bll_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(READ_W)
-  ) u_read_queue (
+  bll_data_queues #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_queues (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(read_push),
-      .s_ready(read_queue_ready),
-      .s_data({op_op, op_set, op_way, op_line, op_partid, op_handle, op_clean}),
-      .m_valid(read_head_valid),
-      .m_ready(read_pop),
-      .m_data(read_head_data),
-      .count(read_count)
+      .afull(afull),
+      .op_valid(op_valid),
+      .op_op(op_op),
+      .op_set(op_set),
+      .op_way(op_way),
+      .op_line(op_line),
+      .op_partid(op_partid),
+      .op_handle(op_handle),
+      .op_mask(op_mask),
+      .op_wdata(op_wdata),
+      .op_clean(op_clean),
+      .op_lb(op_lb),
+      .op_wbb(op_wbb),
+      .op_victim_dirty(op_victim_dirty),
+      .op_victim_line(op_victim_line),
+      .op_victim_partid(op_victim_partid),
+      .idle(state_reg == S_IDLE),
+      .read_room(queue_read_room),
+      .hit_room(queue_hit_room),
+      .start(start_op_wire),
+      .pop(head_pop),
+      .head_valid(head_valid),
+      .head_op(head_op),
+      .head_set(head_set),
+      .head_way(head_way),
+      .head_line(head_line),
+      .head_partid(head_partid),
+      .head_handle(head_handle),
+      .head_mask(head_mask),
+      .head_wdata(head_wdata),
+      .head_clean(head_clean),
+      .head_lb(head_lb),
+      .head_wbb(head_wbb),
+      .head_victim_dirty(head_victim_dirty),
+      .head_victim_line(head_victim_line),
+      .head_victim_partid(head_victim_partid)
   );
-
-  bll_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(OP_W)
-  ) u_update_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(update_push),
-      .s_ready(update_queue_ready),
-      .s_data({
-        op_op,
-        op_set,
-        op_way,
-        op_line,
-        op_partid,
-        op_handle,
-        op_mask,
-        op_wdata,
-        op_clean,
-        op_lb,
-        op_wbb,
-        op_victim_dirty,
-        op_victim_line,
-        op_victim_partid
-      }),
-      .m_valid(update_head_valid),
-      .m_ready(update_pop),
-      .m_data(update_head_data),
-      .count(update_count)
-  );
-
-  // Read head
-  wire [`BLL_DOP_W-1:0] read_op;
-  wire [SET_W-1:0] read_set;
-  wire [`BLL_WAY_W-1:0] read_way;
-  wire [`BLL_LINE_W-1:0] read_line;
-  wire [PARTID_W-1:0] read_partid;
-  wire [`BLL_HANDLE_W-1:0] read_handle;
-  wire read_clean;
-
-  assign {read_op, read_set, read_way, read_line, read_partid, read_handle, read_clean} =
-      read_head_data;
-
-  // Update head
-  wire [`BLL_DOP_W-1:0] update_op;
-  wire [SET_W-1:0] update_set;
-  wire [`BLL_WAY_W-1:0] update_way;
-  wire [`BLL_LINE_W-1:0] update_line;
-  wire [PARTID_W-1:0] update_partid;
-  wire [`BLL_HANDLE_W-1:0] update_handle;
-  wire [`BLL_LINE_BYTES-1:0] update_mask;
-  wire [`BLL_LINE_BITS-1:0] update_wdata;
-  wire update_clean;
-  wire [`BLL_LB_IDX_W-1:0] update_lb;
-  wire [`BLL_WBB_IDX_W-1:0] update_wbb;
-  wire update_victim_dirty;
-  wire [`BLL_LINE_W-1:0] update_victim_line;
-  wire [PARTID_W-1:0] update_victim_partid;
-
-  assign {update_op, update_set, update_way, update_line, update_partid, update_handle, update_mask,
-          update_wdata, update_clean, update_lb, update_wbb, update_victim_dirty,
-          update_victim_line, update_victim_partid} = update_head_data;
-
-  // Set and way of every queued operation
-  wire [KEY_W-1:0] update_key = {update_set[SET_W-1:`BLL_BANK_W], update_way};
-  wire update_behind_read;
-
-  bll_data_keys #(
-      .DEPTH(QUEUE_DEPTH),
-      .KEY_W(KEY_W)
-  ) u_update_keys (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(update_push),
-      .push_key(op_key),
-      .pop(update_pop),
-      .match_key(op_key),
-      .match(op_behind_update)
-  );
-
-  bll_data_keys #(
-      .DEPTH(QUEUE_DEPTH),
-      .KEY_W(KEY_W)
-  ) u_read_keys (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(read_push),
-      .push_key(op_key),
-      .pop(read_pop),
-      .match_key(update_key),
-      .match(update_behind_read)
-  );
-
-  // Queue choice. In an idle cycle the read head goes first if it can start.
-  // The update head goes when no read can, or after four reads in a row,
-  // and never while a read of its set and way is queued.
-  reg [2:0] read_turns_reg;
-  reg [2:0] state_reg;
-  reg from_read_reg;
-  wire read_can_start;
-  wire update_may_start = update_head_valid && !update_behind_read;
-  wire update_turn = (read_turns_reg == READ_TURNS[2:0]);
-  wire idle_pick_update = update_may_start && (!read_can_start || update_turn);
-  wire idle_pick_read = read_head_valid && !idle_pick_update;
-  wire from_read = (state_reg == S_IDLE) ? idle_pick_read : from_read_reg;
-
-  assign head_valid = from_read ? read_head_valid :
-      (update_head_valid && ((state_reg != S_IDLE) || idle_pick_update));
-  assign read_pop = head_pop && from_read;
-  assign update_pop = head_pop && !from_read;
-
-  wire [`BLL_DOP_W-1:0] head_op = from_read ? read_op : update_op;
-  wire [SET_W-1:0] head_set = from_read ? read_set : update_set;
-  wire [`BLL_WAY_W-1:0] head_way = from_read ? read_way : update_way;
-  wire [`BLL_LINE_W-1:0] head_line = from_read ? read_line : update_line;
-  wire [PARTID_W-1:0] head_partid = from_read ? read_partid : update_partid;
-  wire [`BLL_HANDLE_W-1:0] head_handle = from_read ? read_handle : update_handle;
-  wire [`BLL_LINE_BYTES-1:0] head_mask = from_read ? {`BLL_LINE_BYTES{1'b0}} : update_mask;
-  wire [`BLL_LINE_BITS-1:0] head_wdata = update_wdata;
-  wire head_clean = from_read ? read_clean : update_clean;
-  wire [`BLL_LB_IDX_W-1:0] head_lb = update_lb;
-  wire [`BLL_WBB_IDX_W-1:0] head_wbb = update_wbb;
-  wire head_victim_dirty = !from_read && update_victim_dirty;
-  wire [`BLL_LINE_W-1:0] head_victim_line = update_victim_line;
-  wire [PARTID_W-1:0] head_victim_partid = update_victim_partid;
-
-  // Each queue keeps the whole margin for the operations still in T0 to T4
-  assign afull = (read_count > AFULL_ABOVE[QUEUE_COUNT_W-1:0]) ||
-      (update_count > AFULL_ABOVE[QUEUE_COUNT_W-1:0]);
 
   wire [SET_HI_W-1:0] head_set_hi = head_set[SET_W-1:`BLL_BANK_W];
 
@@ -426,8 +312,8 @@ module bll_data_bank #(
   wire fix_in_flight = ctx_valid_reg && (ctx_kind_reg == K_READ || ctx_kind_reg == K_SCRUB);
   wire quiet = !drain && !fix_in_flight;
 
-  assign read_can_start = read_head_valid && !drain && err_room &&
-      ((read_op == `BLL_DOP_SCRUB) || (iop_room && slot_free));
+  assign queue_read_room = !drain && err_room;
+  assign queue_hit_room  = iop_room && slot_free;
 
   wire head_read = (head_op == `BLL_DOP_READ);
   wire head_scrub = (head_op == `BLL_DOP_SCRUB);
@@ -616,6 +502,7 @@ module bll_data_bank #(
   end
 
   assign head_pop = pop;
+  assign start_op_wire = start_op;
 
   assign lb_rd_valid = lb_issue;
   assign lb_rd_lb = head_lb;
@@ -849,8 +736,6 @@ module bll_data_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= S_IDLE;
-      from_read_reg <= 1'b0;
-      read_turns_reg <= 3'd0;
       todo_reg <= {BEATS{1'b0}};
       kind_reg <= K_READ;
       op_slot_reg <= 1'b0;
@@ -864,12 +749,6 @@ module bll_data_bank #(
       acc_found_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      from_read_reg <= from_read;
-      if (!update_head_valid || update_pop) begin
-        read_turns_reg <= 3'd0;
-      end else if (start_op && from_read && (read_turns_reg != READ_TURNS[2:0])) begin
-        read_turns_reg <= read_turns_reg + 3'd1;
-      end
       todo_reg <= todo_next;
       kind_reg <= kind_next;
       op_slot_reg <= op_slot_next;

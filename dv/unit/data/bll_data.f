@@ -12,6 +12,7 @@ rtl/core/bll_data_merge.v
 rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
 rtl/core/bll_data_keys.v
+rtl/core/bll_data_queues.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/lib/bll_ram_sp_sva.sv
