@@ -285,6 +285,13 @@ matters, hit reads go ahead of fills and writes of other ways. We also remove
 the two places where one request blocked unrelated ones: the same-set
 interlock on read hits and the head-of-line wait in front of T0.
 
+The RTL has the PARTID round-robin at the ingress issue, the MSHR count at
+issue, the two-entry holder, the T0 source order with fill forcing and aging,
+and the bank read and update queues. Two parts are not built yet: the
+shared-read interlock with its replacement-row forward, so that a read still
+waits for every request of its set as in the "Before" column below, and the
+PARTID round-robin on R.
+
 Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -11,8 +11,9 @@ PARTIDs had its own review before its RTL, listed as S1 to S9.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
-``dv/unit/mshr/`` and ``dv/unit/ingress/``. A test marked "not yet written" does not exist in this
-release, and the known issues document lists it.
+``dv/unit/mshr/``, ``dv/unit/ingress/`` and ``dv/unit/data/``. A test marked
+"not yet written" does not exist in this release, and the known issues
+document lists it.
 
 
 First review
@@ -237,9 +238,12 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - A tag writer waiting at T0 reserves its set. New reads of the set wait
        until it is granted, so the set drains within six cycles plus its
        queued rows.
-     - Tagpipe unit test with hits of two lines of one set every three cycles
-       for 2,000 cycles and a fill and a write of the set waiting, not yet
-       written. The shared-read interlock is not built.
+     - ``dv/unit/tagpipe/test_same_set.py::test_set_held_by_hits``, hits of
+       two lines of one set every three cycles for 2,000 cycles with a fill
+       and a write of the set waiting. It runs against the interlock that is
+       built, where reads still hold their set, so it checks the fill aging
+       at T0 rather than the reservation. The shared-read interlock is not
+       built.
    * - S2
      - One fill-queue entry waits while other tenants send all-hit reads at
        one a cycle. With the fill queue below 6 the ingress wins T0 in every
@@ -247,9 +251,8 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - hang
      - The fill-holder head goes ahead of the ingress after four cycles in
        which it was eligible and lost.
-     - Top-level test with one miss of PARTID 3 under 10,000 cycles of hit
-       streams of PARTIDs 1 and 2, not yet written. The new T0 source order
-       is not built, and the present one puts fills ahead of the ingress.
+     - ``test_fill_under_hit_streams``, one miss of PARTID 3 under 10,000
+       cycles of hit streams of PARTIDs 1 and 2
    * - S3
      - Hits X (line A) and Y (line B) of set S are granted three cycles
        apart. When X decides at T4, Y is in T1 and compares only with the
@@ -263,7 +266,7 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - ``make model``. With the forward limited to T2 and T3 the pipeline
        model fails its "replacement row at T4 is out of date" assertion.
        Tagpipe unit test of two hits of one set granted 1 to 7 cycles apart,
-       not yet written.
+       not yet written, because the row forward is not built.
    * - S4
      - An srv aggressor at 0.32 lines a cycle needs all 64 MSHRs. Its
        MSHR-available flag is set a cycle after an MSHR frees and clears
@@ -276,7 +279,7 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        the ingress issues a retry, or a new request of a held PARTID, only
        while that PARTID's requests between issue and T4 are fewer.
      - ``make test VARIANT=srv TESTS=test_isolation_stream`` with the
-       breakdown. The count is not built.
+       breakdown
    * - S5
      - The hit-latency plan of 12 cycles does not match the edge breakdown,
        14.2 cycles from the AR handshake to the first beat, with the data
@@ -305,8 +308,9 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - minor (latency of repeated reads)
      - An operation goes to the update queue only when an update of its set
        and way is queued or in progress.
-     - Data unit test with reads of one line six cycles apart behind three
-       fills of other ways, not yet written. The bank queues are not built.
+     - ``dv/unit/data/test_bll_data.py::test_reads_pass_fills`` (fails on the
+       single bank queue, where the first read lets two fills start before
+       its first beat)
    * - S8
      - With two bank queues and almost-full taken over their sum, every
        operation in T1 to T4 can be bound for an update queue that is
@@ -314,8 +318,8 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - minor (overflow)
      - Each queue takes the whole in-flight margin, and almost-full is set
        when either queue is short of it.
-     - Data unit assertion that no queue is pushed while full, not yet
-       written. The bank queues are not built.
+     - Assertions ``a_read_queue_room`` and ``a_update_queue_room`` in the
+       bank checker, bound in every data unit and top-level test
    * - S9
      - The interface between units still said that a bank runs its operations
        in arrival order, and the protocol models document justified serving

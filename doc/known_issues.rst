@@ -23,15 +23,14 @@ Features not built
        Its registers read 0 and ``MAINT_CMD.GO`` gets PSLVERR. A lowered
        ceiling only stops growth.
      - Maintenance comes last in the build order.
-   * - Most of the PARTID sharing change described in the architecture
-       document, Sharing the slice between PARTIDs. Only the PARTID
-       round-robin at the ingress issue is built. The two-entry holder, the T0
-       source order with fill forcing and aging, the shared-read interlock
-       with the tag writer's reservation and the row forward, the MSHR count
-       at issue, the bank read and update queues and the round-robin on R are
-       specified and reviewed but not built.
-     - The redesign was reviewed and its first part built and measured. The
-       rest did not fit.
+   * - Two parts of the PARTID sharing change described in the architecture
+       document, Sharing the slice between PARTIDs: the shared-read interlock
+       with the tag writer's reservation and the replacement-row forward, and
+       the PARTID round-robin on R. Reads still wait for every request of
+       their set, and R picks among all ROB heads round-robin.
+     - The breakdown put them last by payoff (0.4 cycles at the interlock
+       and 0.1 on R in edge before this attempt), and the row forward is the
+       largest and riskiest part of the change.
    * - ``make coverage``, ``make formal`` and ``make pnr``.
      - Coverage and formal join once every unit runs at the top level. The
        layout belongs to a release.
@@ -188,16 +187,20 @@ Verification and implementation not done
        open until the slice is synthesized.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So are ``bll_pctl_plan.v`` (about 710
-       lines) and ``bll_pctl.v`` (about 690).
-     - The controller files were not split for lack of time. The tagpipe
-       and the ingress read side are split (T0 admission in
-       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
-       channel in ``bll_ingress_rchan.v``).
-   * - The design review's tests for the sharing change (S1, S2, S3, S7 and
-       S8 in the design review document) are not written, and neither
-       protocol model has the two-entry holder, the fill aging or the bank
-       read and update queues.
-     - They cover parts of the change that are not built.
+       lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
+       810, of which the sequencer's case statement is about 200).
+     - The controller files and the bank sequencer were not split for lack
+       of time. The tagpipe and the ingress read side are split (T0
+       admission in ``bll_tagpipe_admit.v``, row updates in
+       ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
+       the bank queues are in ``bll_data_queues.v``.
+   * - The design review's test for S3 (two hits of one set granted 1 to 7
+       cycles apart) is not written, and neither protocol model has the
+       two-entry holder, the fill aging or the bank read and update queues.
+       The S1 test runs against the interlock that is built, so it checks the
+       fill aging and not the tag writer's reservation.
+     - S3 and the reservation belong to the shared-read interlock, which is
+       not built. The protocol models were not extended for lack of time.
    * - The new units ``bll_occring``, ``bll_umon`` and ``bll_pctl`` have no
        rows in the mutant table.
      - The table was drawn before they existed, and a new draw adds rows

@@ -415,7 +415,8 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        bucket could have held
 
 ``test_review`` holds the design review tests under the names of the review
-table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
+table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as
+``test_fill_under_hit_streams``) and the requirement corner cases
 ``test_quota_cut_under_misses``, ``test_stash_to_evicted_line`` and
 ``test_set_held_by_guarantees``. ``test_protocol_cases`` holds one test per
 counterexample of the protocol models in ``dv/tests/cases``.

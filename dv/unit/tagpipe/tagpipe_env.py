@@ -388,6 +388,9 @@ class TagpipeEnv:
         dut.mshr_fq_ok.value = self.levels_now["fq_ok"]
         dut.mshr_wbb_ok.value = self.levels_now["wbb_ok"]
         dut.mshr_wbb_free.value = self.random.randrange(NUM_WBB)
+        # fill queue nearly full: entries from the last data beat until they retire
+        fill_queue = sum(1 for entry in self.mshr.values() if entry["state"] in ("queued", "closed"))
+        dut.mshr_fq_force.value = 1 if fill_queue >= 6 else 0
 
         # CAM answer for last cycle's query
         answer = {"lb_hit": 0, "lb_idx": 0, "lb_closed": 0, "tgt_full": 0, "wrec_hit": 0, "wrec_full": 0,
