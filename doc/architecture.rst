@@ -296,17 +296,18 @@ Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
 
 The isolation tests trace slice 0 with a bound probe and print the protected
-tenant's cycles per step for its hits, solo and beside the aggressor. The
-figures below are from ``make test VARIANT=edge TESTS=test_isolation_stream``
-and ``make test VARIANT=edge TESTS=test_isolation_other_sets`` (seed 1, 400
-reads each way, all hits). Each cell is mean / 95th percentile in cycles. The
-solo run is the same in both tests.
+tenant's cycles per step for its hits, solo and beside the aggressor (seed 1,
+400 reads each way, all hits). Each cell is mean / 95th percentile in cycles,
+and the solo run is the same in both tests. The first table was taken with
+none of the sharing change built, from ``make test VARIANT=edge
+TESTS=test_isolation_stream`` and ``make test VARIANT=edge
+TESTS=test_isolation_other_sets``.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
-   * - Step
+   * - Step (edge, before the change)
      - Solo
      - Aggressor in the same sets
      - Aggressor in other sets
@@ -348,113 +349,87 @@ solo run is the same in both tests.
      - 22.5 / 30
 
 The steps add up to the total with the three beats of an edge burst after the
-first. Issue to T0 grant includes the cycle in the holder in front of T0, and
-the time a request spends behind another one in the holder. The interlock
-figure counts only cycles in which the tenant's read was at the head.
+first. Issue to T0 grant includes the cycle in the holder in front of T0 and
+the time a request spends behind another one there. The interlock figure
+counts only cycles in which the tenant's read was at the head.
 
-Two thirds of the added time is in the ingress issue (2.7 cycles) and the data
-banks (1.6 cycles), and it hardly depends on where the aggressor's sets are.
-In the issue arbiter, the aggressor's parked retries go ahead of the tenant's
-new reads, and with any request in the entry table the tenant's reads lose
-the direct path from the AR skid. In the data banks the tenant's hit reads
-wait behind the aggressor's fills in serialization order. The interlock adds
-0.4 cycles with the aggressor in the same sets, and head-of-line waits in the
-holder about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2
-measured.
+Two thirds of the added time was in the ingress issue (2.7 cycles) and the
+data banks (1.6 cycles), whichever sets the aggressor used. In the issue
+arbiter the aggressor's parked retries went ahead of the tenant's new reads,
+and with any request in the entry table the tenant's reads lost the direct
+path from the AR skid. In the data banks the tenant's hit reads waited behind
+the aggressor's fills in serialization order. The interlock added 0.4 cycles
+with the aggressor in the same sets, and head-of-line waits in the holder
+about 0.2. The limit is 15% of 17.2, so 2.6 cycles, against 5.2 measured.
 
-With the PARTID round-robin at the ingress issue built (the only part of the
-changes below in the RTL so far), the same edge runs give the figures below,
-mean / 95th percentile with the aggressor. The solo column is unchanged.
+With the parts listed above built, the same two make targets give the
+figures below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 34 22 22 22
 
-   * - Step
+   * - Step (edge, this release)
+     - Solo
      - Aggressor in the same sets
      - Aggressor in other sets
    * - AR handshake to issue
-     - 3.2 / 7
-     - 2.8 / 5
-   * - Issue to T0 grant
-     - 1.7 / 5
-     - 1.2 / 3
-   * - of which interlock waits at T0
-     - 0.4 / 3
-     - 0.1 / 0
-   * - T1 to T4
-     - 4.0 / 4
-     - 4.0 / 4
-   * - T4 to first data beat (data bank)
-     - 7.4 / 11
-     - 7.0 / 11
-   * - ROB wait
-     - 0.1 / 2
-     - 0.1 / 0
-   * - R-channel wait
-     - 1.1 / 2
-     - 1.1 / 2
-   * - AR handshake to last R beat
-     - 20.5 / 27
-     - 19.2 / 24
-
-The aggressor in other sets now stays within the limit (19.2 against 19.8).
-In the same sets the tenant is 0.7 cycles over it. The issue still adds 1.2
-cycles to the solo figure and the data banks 1.3, so the bank read queue is
-the next change by payoff. We have not yet traced where the remaining issue
-cycles go.
-
-The srv figures below are from ``make test VARIANT=srv
-TESTS=test_isolation_stream`` (seed 1, 400 reads each way, all hits), taken
-before the PARTID round-robin at the ingress issue was built. The run with
-the aggressor in other sets was not taken in srv.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Step (srv)
-     - Solo
-     - Aggressor in the same sets
-   * - AR handshake to issue
      - 2.0 / 2
-     - 34.9 / 95
+     - 2.2 / 4
+     - 2.2 / 3
    * - Issue to T0 grant
-     - 1.2 / 3
-     - 3.1 / 9
+     - 1.1 / 1
+     - 1.3 / 4
+     - 1.1 / 1
    * - of which interlock waits at T0
-     - 0.2 / 2
-     - 0.9 / 6
-   * - of which lost T0 arbitration
+     - 0.1 / 0
+     - 0.3 / 3
      - 0.0 / 0
-     - 0.3 / 1
+   * - of which lost T0 arbitration or bank credit
+     - 0.0 / 0
+     - 0.1 / 0
+     - 0.0 / 0
    * - T1 to T4
      - 4.0 / 4
      - 4.0 / 4
+     - 4.0 / 4
    * - T4 to first data beat (data bank)
-     - 4.1 / 4
-     - 4.7 / 7
+     - 6.1 / 6
+     - 6.7 / 9
+     - 6.4 / 8
    * - ROB wait
      - 0.0 / 0
      - 0.1 / 0
+     - 0.0 / 0
    * - R-channel wait
+     - 1.0 / 1
      - 1.0 / 1
      - 1.1 / 2
    * - AR handshake to last R beat
-     - 13.3 / 16
-     - 48.8 / 108
+     - 17.2 / 18
+     - 18.3 / 21
+     - 17.7 / 20
 
-In srv the picture is different from edge. Of the 35.5 cycles added, 32.9
-are spent between the AR handshake and the issue, with a 95th percentile of
-95 cycles, while T0 adds 1.9 and the data banks only 0.6. The aggressor was
-refused 0.19 times per miss, so retries for MSHRs (the design review, S4)
-are not the main cost in this run. We have not yet found where the tenant's
-reads wait before the issue. The candidates are the address queue, whose
-head holds every PARTID behind it while it waits for its limit or an ID
-slot, the per-ID issue order (the test's two tenants use some of the same
-ARIDs, and a slot issues in sequence order), and the issue arbiter itself,
-which the round-robin changes. The srv run with the round-robin will tell
-them apart.
+Both runs are now within the limit of 19.8 cycles, at 6% and 3% over the solo
+mean. Of the 1.1 cycles left with the aggressor in the same sets, the data
+banks take 0.6 and the ingress issue 0.2. A hit read still waits for an update
+that is already running in its bank, and for one update after four reads in
+a row, so part of the bank figure remains by design. The interlock still costs
+0.3 cycles in the same sets, which is what the shared-read interlock would
+remove. The unloaded hit latency is unchanged at 14 cycles
+(``make test VARIANT=edge TESTS=test_hit_latency``).
+
+In srv, the first attempt (the ingress round-robin alone) measured 13.3 to
+22.8 cycles with the aggressor in the same sets and 13.2 to 20.1 in other
+sets (``make test VARIANT=srv TESTS=test_isolation_stream`` and
+``TESTS=test_isolation_other_sets``), against a limit of 15.3. Before any of
+the change, srv spent almost all of its added time between the AR handshake
+and the issue (34.9 / 95 against 2.0 / 2 solo), while T0 added 1.9 cycles and
+the data banks 0.6. The MSHR count at issue (the design review, S4) is aimed
+at that wait, since an srv aggressor needs all 64 MSHRs and its refused
+retries took tagpipe slots from the tenant. This release has not been
+measured in srv: the srv top-level build did not finish in the time
+available, so the srv figures above are still those of the first attempt.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~

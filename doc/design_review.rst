@@ -251,8 +251,13 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
      - hang
      - The fill-holder head goes ahead of the ingress after four cycles in
        which it was eligible and lost.
-     - ``test_fill_under_hit_streams``, one miss of PARTID 3 under 10,000
-       cycles of hit streams of PARTIDs 1 and 2
+     - ``dv/unit/tagpipe/test_same_set.py::test_fill_among_hits``, one fill
+       while the ingress takes T0 in every cycle, and
+       ``test_fill_under_hit_streams``, one miss of PARTID 3 under 10,000
+       cycles of hit streams of PARTIDs 1 and 2. Through the port the
+       streams reach only 0.25 reads a cycle in edge, because every hit
+       writes all four rows of its line into the ROB, so the top-level test
+       does not hold T0 the way the case does.
    * - S3
      - Hits X (line A) and Y (line B) of set S are granted three cycles
        apart. When X decides at T4, Y is in T1 and compares only with the

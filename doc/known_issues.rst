@@ -44,16 +44,21 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation: the protected tenant's mean read latency grows from 13.3 to
-       22.8 cycles in srv and from 17.2 to 20.5 in edge beside a streaming
-       aggressor in its sets, against a limit of 15%
-       (``make test TESTS=test_isolation_stream``). With the aggressor in
-       other sets srv measures 13.2 to 20.1 and edge 17.2 to 19.2, which is
-       within the limit (``TESTS=test_isolation_other_sets``). The hit rate
-       stays at 100%. Before the ingress round-robin srv measured 13.3 to 45.7.
-     - The architecture document, Where the cycles went, gives the breakdown
-       per step. Most of the remaining cost is in the ingress issue and the
-       data banks, which the unbuilt parts of the sharing change address.
+   * - Isolation in srv is not shown. The first attempt (the ingress
+       round-robin alone) measured the protected tenant's mean read latency
+       at 13.3 solo and 22.8 beside a streaming aggressor in its sets, and
+       13.2 to 20.1 with the aggressor in other sets, against a limit of 15%
+       (``make test VARIANT=srv TESTS=test_isolation_stream`` and
+       ``TESTS=test_isolation_other_sets``). The second attempt (bank read and
+       update queues, T0 source order with fill forcing, two-entry holder,
+       MSHR count at issue) was not measured in srv. In edge it brings both
+       tests within the limit, 17.2 to 18.3 and 17.2 to 17.7
+       (``make test VARIANT=edge TESTS=test_isolation_stream`` and
+       ``TESTS=test_isolation_other_sets``). The hit rate stays at 100%.
+     - The srv top-level build did not finish in the time available on the
+       shared machine. The architecture document, Where the cycles went,
+       gives the breakdown per step. The srv wait before the issue, which
+       the MSHR count at issue addresses, is the open question.
    * - Controller quality: the fair speedup reaches 95% of the reference
        search on 35 of the 40 mixes, against all 40 required. The misses are
        mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
@@ -124,11 +129,12 @@ Failing tests
      - Reason
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
-     - The missed targets above.
+     - The missed or unshown targets above. Both isolation tests pass in
+       edge.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
      - In edge they compare against 0.32, which the specification asks of
        srv slices only, and an edge port carries at most 0.25 lines a cycle
-       (edge measures 0.250 and 0.249). In srv the ring slack case above
+       (edge measures 0.245 and 0.249). In srv the ring slack case above
        leaves fewer lines installed than the exact slice model expects.
    * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
        ``test_regulator_burst`` (srv)

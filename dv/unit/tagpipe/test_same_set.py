@@ -126,3 +126,38 @@ async def test_set_held_by_hits(dut):
     assert write_wait <= 100, "write of the set waited %d cycles" % write_wait
     env.check_image()
     env.check_errors()
+
+
+@cocotb.test()
+async def test_fill_among_hits(dut):
+    """One fill while the ingress sends hits to other sets at up to one a cycle. With the fill
+    queue below 6 the ingress goes first, and the fill head goes after four lost cycles (design
+    review, S2, at unit level)."""
+    env = TagpipeEnv(dut, 25)
+    await env.start()
+    await env.wait_init()
+    geometry = env.geometry
+    env.guarantee = [0] * geometry.partids
+    hit_sets = [4 * (20 + index) + (index % 4) for index in range(64)]
+    for set_index in hit_sets:
+        env.preload(set_index, [Entry(1, 0, 0, 1, 0x400 + way) for way in range(WAYS)], [3] * WAYS)
+    await env.cycles(4)
+
+    start = env.cycle + 2
+    for index in range(2000):
+        request = env.read(geometry.line_of(0x400 + index % WAYS, hit_sets[index % 64]), 1 + index % 2,
+                           slot=index % 16)
+        request.wake = start
+    await env.cycles(200)
+    waiting_since = env.cycle
+    fill = env.fill(geometry.line_of(0x4F0, 4 * 200 + 1), 3)
+    await env.drain(limit=40000)
+
+    window = [kind for cycle, kind in env.decision_log if waiting_since <= cycle <= waiting_since + 100]
+    fill_wait = fill.decision_cycle - waiting_since
+    env.log.info("S2: fill decided after %d cycles, %d ingress decisions in the 100 cycles after it arrived",
+                 fill_wait, window.count("request"))
+    assert window.count("request") >= 80, "the ingress was not loading T0 while the fill waited"
+    assert fill_wait <= 20, "fill waited %d cycles behind the ingress" % fill_wait
+    env.check_image()
+    env.check_errors()
