@@ -134,7 +134,7 @@ Failing tests
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
      - In edge they compare against 0.32, which the specification asks of
        srv slices only, and an edge port carries at most 0.25 lines a cycle
-       (edge measures 0.245 and 0.249). In srv the ring slack case above
+       (edge measures 0.245 and 0.250). In srv the ring slack case above
        leaves fewer lines installed than the exact slice model expects.
    * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
        ``test_regulator_burst`` (srv)
