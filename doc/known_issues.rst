@@ -23,15 +23,14 @@ Features not built
        Its registers read 0 and ``MAINT_CMD.GO`` gets PSLVERR. A lowered
        ceiling only stops growth.
      - Maintenance comes last in the build order.
-   * - Most of the PARTID sharing change described in the architecture
-       document, Sharing the slice between PARTIDs. Only the PARTID
-       round-robin at the ingress issue is built. The two-entry holder, the T0
-       source order with fill forcing and aging, the shared-read interlock
-       with the tag writer's reservation and the row forward, the MSHR count
-       at issue, the bank read and update queues and the round-robin on R are
-       specified and reviewed but not built.
-     - The redesign was reviewed and its first part built and measured. The
-       rest did not fit.
+   * - Two parts of the PARTID sharing change described in the architecture
+       document, Sharing the slice between PARTIDs: the shared-read interlock
+       with the tag writer's reservation and the replacement-row forward, and
+       the PARTID round-robin on R. Reads still wait for every request of
+       their set, and R picks among all ROB heads round-robin.
+     - The breakdown put them last by payoff (0.4 cycles at the interlock
+       and 0.1 on R in edge before this attempt), and the row forward is the
+       largest and riskiest part of the change.
    * - ``make coverage``, ``make formal`` and ``make pnr``.
      - Coverage and formal join once every unit runs at the top level. The
        layout belongs to a release.
@@ -45,16 +44,21 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation: the protected tenant's mean read latency grows from 13.3 to
-       22.8 cycles in srv and from 17.2 to 20.5 in edge beside a streaming
-       aggressor in its sets, against a limit of 15%
-       (``make test TESTS=test_isolation_stream``). With the aggressor in
-       other sets srv measures 13.2 to 20.1 and edge 17.2 to 19.2, which is
-       within the limit (``TESTS=test_isolation_other_sets``). The hit rate
-       stays at 100%. Before the ingress round-robin srv measured 13.3 to 45.7.
-     - The architecture document, Where the cycles went, gives the breakdown
-       per step. Most of the remaining cost is in the ingress issue and the
-       data banks, which the unbuilt parts of the sharing change address.
+   * - Isolation in srv is not shown. The first attempt (the ingress
+       round-robin alone) measured the protected tenant's mean read latency
+       at 13.3 solo and 22.8 beside a streaming aggressor in its sets, and
+       13.2 to 20.1 with the aggressor in other sets, against a limit of 15%
+       (``make test VARIANT=srv TESTS=test_isolation_stream`` and
+       ``TESTS=test_isolation_other_sets``). The second attempt (bank read and
+       update queues, T0 source order with fill forcing, two-entry holder,
+       MSHR count at issue) was not measured in srv. In edge it brings both
+       tests within the limit, 17.2 to 18.3 and 17.2 to 17.7
+       (``make test VARIANT=edge TESTS=test_isolation_stream`` and
+       ``TESTS=test_isolation_other_sets``). The hit rate stays at 100%.
+     - The srv top-level build did not finish in the time available on the
+       shared machine. The architecture document, Where the cycles went,
+       gives the breakdown per step. The srv wait before the issue, which
+       the MSHR count at issue addresses, is the open question.
    * - Controller quality: the fair speedup reaches 95% of the reference
        search on 35 of the 40 mixes, against all 40 required. The misses are
        mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
@@ -267,11 +271,12 @@ Failing tests
      - Reason
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
-     - The missed targets above.
+     - The missed or unshown targets above. Both isolation tests pass in
+       edge.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
      - In edge they compare against 0.32, which the specification asks of
        srv slices only, and an edge port carries at most 0.25 lines a cycle
-       (edge measures 0.250 and 0.249). In srv the ring slack case above
+       (edge measures 0.245 and 0.250). In srv the ring slack case above
        leaves fewer lines installed than the exact slice model expects.
    * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
        ``test_regulator_burst`` (srv)
@@ -343,16 +348,20 @@ Verification and implementation not done
        round-robin.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So are ``bll_pctl_plan.v`` (about 710
-       lines) and ``bll_pctl.v`` (about 690).
-     - The controller files were not split for lack of time. The tagpipe
-       and the ingress read side are split (T0 admission in
-       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
-       channel in ``bll_ingress_rchan.v``).
-   * - The design review's tests for the sharing change (S1, S2, S3, S7 and
-       S8 in the design review document) are not written, and neither
-       protocol model has the two-entry holder, the fill aging or the bank
-       read and update queues.
-     - They cover parts of the change that are not built.
+       lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
+       810, of which the sequencer's case statement is about 200).
+     - The controller files and the bank sequencer were not split for lack
+       of time. The tagpipe and the ingress read side are split (T0
+       admission in ``bll_tagpipe_admit.v``, row updates in
+       ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
+       the bank queues are in ``bll_data_queues.v``.
+   * - The design review's test for S3 (two hits of one set granted 1 to 7
+       cycles apart) is not written, and neither protocol model has the
+       two-entry holder, the fill aging or the bank read and update queues.
+       The S1 test runs against the interlock that is built, so it checks the
+       fill aging and not the tag writer's reservation.
+     - S3 and the reservation belong to the shared-read interlock, which is
+       not built. The protocol models were not extended for lack of time.
    * - The new units ``bll_occring``, ``bll_umon`` and ``bll_pctl`` have no
        rows in the mutant table.
      - The table was drawn before they existed, and a new draw adds rows

@@ -27,6 +27,7 @@ rtl/core/bll_tagpipe_wq.v
 rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
 rtl/core/bll_tagpipe_decide.v
+rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe.v
@@ -38,6 +39,8 @@ rtl/core/bll_mshr.v
 rtl/core/bll_data_merge.v
 rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
+rtl/core/bll_data_keys.v
+rtl/core/bll_data_queues.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/core/bll_egress_bucket.v

@@ -1,10 +1,11 @@
 `include "bll_defs.vh"
 
-// One data bank with its operation queue, row sequencer and SECDED check.
-// Operations run in arrival order at one RAM row a cycle, and every row read
-// is checked in the cycle its data leaves the RAM. Hit reads collect their
-// beats in return slots, and rows with a corrected word are written back from
-// the row store before any later write of the bank.
+// One data bank with its read and update queues, row sequencer and SECDED
+// check. Hit reads go ahead of fills, writes and victim read-outs, while the
+// operations of one set and way keep their arrival order. Every row read is
+// checked in the cycle its data leaves the RAM, hit reads collect their beats
+// in return slots, and rows with a corrected word are written back from the
+// row store before any later write of the bank.
 module bll_data_bank #(
     parameter integer SET_W      = 11,
     parameter integer DATA_W     = 256,
@@ -95,16 +96,6 @@ module bll_data_bank #(
   localparam integer CHECK_W = `BLL_WORD_ECC_W;
   localparam integer LINE_WORDS = `BLL_WORDS;
 
-  // Operation queue. The tagpipe stops at T0 on afull, and up to five
-  // operations (T0 to T4) can still arrive after the flag rises.
-  localparam integer QUEUE_DEPTH = `BLL_DATA_Q_DEPTH;
-  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam integer LATE_OPS = 5;
-  localparam integer AFULL_ABOVE = QUEUE_DEPTH - LATE_OPS;
-  localparam integer OP_W = `BLL_DOP_W + SET_W + `BLL_WAY_W + `BLL_LINE_W + PARTID_W +
-      `BLL_HANDLE_W + `BLL_LINE_BYTES + `BLL_LINE_BITS + 1 + `BLL_LB_IDX_W + `BLL_WBB_IDX_W + 1 +
-      `BLL_LINE_W + PARTID_W;
-
   // Result queues
   localparam integer ERR_DEPTH = 4;
   localparam integer IOP_DEPTH = 2;
@@ -159,19 +150,16 @@ module bll_data_bank #(
   // The queues' s_ready outputs are only read by the bound checker, which
   // shows that the start conditions keep every queue from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_ready;
   wire err_ready_in;
   wire iop_ready_in;
   wire wres_ready_in;
   wire fill_done_ready_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Queue
-  wire [QUEUE_COUNT_W-1:0] queue_count;
+  // Read and update queues
+  reg [2:0] state_reg;
   wire head_valid;
   wire head_pop;
-  wire [OP_W-1:0] head_data;
-
   wire [`BLL_DOP_W-1:0] head_op;
   wire [SET_W-1:0] head_set;
   wire [`BLL_WAY_W-1:0] head_way;
@@ -186,42 +174,53 @@ module bll_data_bank #(
   wire head_victim_dirty;
   wire [`BLL_LINE_W-1:0] head_victim_line;
   wire [PARTID_W-1:0] head_victim_partid;
+  wire queue_read_room;
+  wire queue_hit_room;
+  wire start_op_wire;
 
-  bll_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(OP_W)
-  ) u_queue (
+  bll_data_queues #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_queues (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(op_valid),
-      .s_ready(queue_ready),
-      .s_data({
-        op_op,
-        op_set,
-        op_way,
-        op_line,
-        op_partid,
-        op_handle,
-        op_mask,
-        op_wdata,
-        op_clean,
-        op_lb,
-        op_wbb,
-        op_victim_dirty,
-        op_victim_line,
-        op_victim_partid
-      }),
-      .m_valid(head_valid),
-      .m_ready(head_pop),
-      .m_data(head_data),
-      .count(queue_count)
+      .afull(afull),
+      .op_valid(op_valid),
+      .op_op(op_op),
+      .op_set(op_set),
+      .op_way(op_way),
+      .op_line(op_line),
+      .op_partid(op_partid),
+      .op_handle(op_handle),
+      .op_mask(op_mask),
+      .op_wdata(op_wdata),
+      .op_clean(op_clean),
+      .op_lb(op_lb),
+      .op_wbb(op_wbb),
+      .op_victim_dirty(op_victim_dirty),
+      .op_victim_line(op_victim_line),
+      .op_victim_partid(op_victim_partid),
+      .idle(state_reg == S_IDLE),
+      .read_room(queue_read_room),
+      .hit_room(queue_hit_room),
+      .start(start_op_wire),
+      .pop(head_pop),
+      .head_valid(head_valid),
+      .head_op(head_op),
+      .head_set(head_set),
+      .head_way(head_way),
+      .head_line(head_line),
+      .head_partid(head_partid),
+      .head_handle(head_handle),
+      .head_mask(head_mask),
+      .head_wdata(head_wdata),
+      .head_clean(head_clean),
+      .head_lb(head_lb),
+      .head_wbb(head_wbb),
+      .head_victim_dirty(head_victim_dirty),
+      .head_victim_line(head_victim_line),
+      .head_victim_partid(head_victim_partid)
   );
-
-  assign {head_op, head_set, head_way, head_line, head_partid, head_handle, head_mask, head_wdata,
-          head_clean, head_lb, head_wbb, head_victim_dirty, head_victim_line,
-          head_victim_partid} = head_data;
-
-  assign afull = (queue_count > AFULL_ABOVE[QUEUE_COUNT_W-1:0]);
 
   wire [SET_HI_W-1:0] head_set_hi = head_set[SET_W-1:`BLL_BANK_W];
 
@@ -247,7 +246,6 @@ module bll_data_bank #(
   wire head_has_partial = |word_partial;
 
   // Sequencer and result state
-  reg [2:0] state_reg;
   reg [2:0] state_next;
   reg [BEATS-1:0] todo_reg;
   reg [BEATS-1:0] todo_next;
@@ -313,6 +311,9 @@ module bll_data_bank #(
   wire [BEAT_W-1:0] drain_row = lowest_row(fix_pending_reg);
   wire fix_in_flight = ctx_valid_reg && (ctx_kind_reg == K_READ || ctx_kind_reg == K_SCRUB);
   wire quiet = !drain && !fix_in_flight;
+
+  assign queue_read_room = !drain && err_room;
+  assign queue_hit_room  = iop_room && slot_free;
 
   wire head_read = (head_op == `BLL_DOP_READ);
   wire head_scrub = (head_op == `BLL_DOP_SCRUB);
@@ -501,6 +502,7 @@ module bll_data_bank #(
   end
 
   assign head_pop = pop;
+  assign start_op_wire = start_op;
 
   assign lb_rd_valid = lb_issue;
   assign lb_rd_lb = head_lb;
