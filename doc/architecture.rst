@@ -899,6 +899,77 @@ that is within its guarantee, in a set full of protected lines, would bypass
 forever and its contents would freeze. Replacing its own line leaves its count
 unchanged, and no guarantee is reduced.
 
+Stash
+~~~~~
+
+``bll_stash`` keeps the stash occupancy of every PARTID in the slice, the
+lines it owns there with the stashed bit set. It is an array of 16-bit
+counters that T4 moves up and down, and a set of registered room flags that
+the tagpipe reads at T3, like the quota flags. The counters also serve
+``STASH_OCC`` (counter slot 15). ``STASH_HIT``, ``STASH_UNREAD`` and
+``STASH_FALLBACK`` are ordinary event counters in the configuration stop,
+driven by T4.
+
+The stash hint comes from the ingress with the write and is looked at only
+when a write misses the tags and matches no pending fetch. A whole-line
+stash write with room takes ``ALLOC_LINE`` with ``mop_stash`` set, and its
+stash count is taken at that T4, not at the fill pass. This way two stash
+writes in flight can never both squeeze under the quota. The fill queue hands
+the bit back as ``fq_req_stash``, and the fill pass installs the line with the
+stashed bit set. A stash write without room, and a partial stash write,
+become ``WRITE_THRU`` and count ``STASH_FALLBACK``. Stash writes that hit or
+merge are plain writes.
+
+The count taken at allocation is given back if the fill pass installs
+nothing (no victim, or an invalidating maintenance command in scope). Every
+other decrement is a mark that goes at T4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Decision at T4
+     - Stash count
+     - Event
+   * - Stash write miss with room
+     - +1 for the writer
+     -
+   * - Stash fill pass that installs nothing
+     - -1 for the writer
+     - ``BYPASS`` only
+   * - Read hit on a marked line
+     - -1 for the owner
+     - ``STASH_HIT``
+   * - Fill that evicts a marked line
+     - -1 for the victim owner
+     - ``STASH_UNREAD``
+   * - Invalidation of a marked line (maintenance, reclaim, ECC, RMW)
+     - -1 for the owner
+     - ``STASH_UNREAD``
+
+A decision makes at most one increment and one decrement, so the counter
+update is one add per PARTID. A TAG_FATAL invalidation does not know the
+owner and leaves the count one high, as it does for ``OCCUPANCY``.
+
+The room check has the same timing problem as the quota flags. The flags
+reach T4 two cycles after the counts they were formed from, and up to two
+decisions of the slice are missing from them. Rather than keep a margin,
+which would make a quota of 1 or 2 useless, ``bll_stash`` forms five flags per
+PARTID, ``room[k]`` = ``occ`` + ``k`` - 2 < ``quota`` for ``k`` = 0 to 4.
+T4 keeps the stash increments and decrements of its own last two decisions,
+counts ``n`` = increments - decrements for the requester among them, and uses
+``room[n + 2]``. The check is then exact. For example, with a quota of 2 and
+an occupancy of 1 two cycles ago, a stash allocation of the same PARTID in
+the previous cycle gives ``n`` = 1, and ``room[3]`` (1 + 1 < 2) is false, so
+the write falls back. The quota is taken from ``act_stash_quota`` as it
+stands, so a COMMIT changes the check from the cycle after the apply.
+
+A read hit that clears a mark writes the tag row, which reads normally do
+not. The same-set interlock holds every request behind an older one of its
+set in T1 to T4, so no request carries a row older than that write. If reads
+of a set are ever allowed to overlap, the clear must be forwarded to the rows
+they carry, or a later row write would restore the mark.
+
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
 
@@ -1035,6 +1106,82 @@ Init walk
 After reset the monitor writes every row of the shadow array empty, one row a
 cycle for 256 cycles, while the tagpipe clears its banks. The slice reports
 its walk done once both walks have ended. No sample is taken before that.
+
+
+Maintenance at T4
+-----------------
+
+``bll_maint`` walks the sets of its slice through the tagpipe's internal
+source, one ``mt_iop`` operation at a time. The operation names a set, a
+first way and, for a reclaim, a PARTID. T4 acts on at most one line of the
+set and answers on ``mt_rsp_*`` in the same cycle, so one slot acts on one
+line. The engine sends the set again from ``mt_rsp_next_way`` while
+``mt_rsp_more`` is set. The operation is a tag writer at T0 and holds its set
+like a fill.
+
+T3 builds two masks for the set. The action mask has a bit for every way
+that the operation would act on, and the scope mask has a bit for every valid
+way in the command scope (``mt_cmd_*``). A range scope takes two 34-bit
+compares per way, which is why they sit in T3 and not in T4. T4 then picks
+the lowest action way at or above ``mt_iop_way``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Operation
+     - Action mask
+     - At T4, for the picked way
+   * - CLEAN
+     - valid, dirty, in scope
+     - ``EVICT`` to ``mshr_wbb_free`` and a data ``EVICT``, then a tag write
+       that clears dirty. Needs ``mshr_wbb_ok``.
+   * - INVAL
+     - valid, in scope
+     - Tag write that clears the entry, count decrement for the owner
+   * - CLEAN_INVAL
+     - valid, in scope
+     - ``EVICT`` if dirty (needs ``mshr_wbb_ok``), then as INVAL
+   * - RECLAIM
+     - valid, owned by ``mt_iop_partid``
+     - As CLEAN_INVAL. The way with the highest RRPV is picked, the lowest
+       among equals, and ``mt_iop_way`` is ignored.
+   * - SCRUB
+     - valid
+     - Data ``SCRUB`` with the owner and the dirty bit of the entry
+
+An invalidation is refused while the owner has used its downward slack
+(``q_evict_blocked``), like any eviction, and an eviction is refused without
+a writeback-buffer entry. A refusal answers ``mt_rsp_retry`` and changes
+nothing, and the engine sends the same operation later. Otherwise
+``mt_rsp_acted`` is set when a line was acted on, and ``mt_rsp_more`` when an
+action way above the picked one remains, with ``mt_rsp_next_way`` one above
+the picked way. A RECLAIM acts on one line per visit and never sets
+``mt_rsp_more``. A line left valid keeps its owner, its RRPV and its mark,
+and an invalidated marked line counts ``STASH_UNREAD``.
+
+Tag errors are handled at T2 as for any lookup, so the masks are formed from
+corrected entries and an uncorrectable way reads as invalid. For an internal
+operation the log entry of a correctable tag error takes its address and
+PARTID from the corrected entry. An uncorrectable one logs the set with zero
+above it and PARTID 0, because the operation carries no other address.
+
+**Scrub in the data unit.** A data ``SCRUB`` reads and checks every row of
+the line like a hit read and returns no beat. Correctable words are written
+back and log one DATA_CORR for the line. An uncorrectable word on a dirty
+line logs DATA_DIRTY and the line stays. On a clean line it logs DATA_CLEAN
+and sends the internal operation ``SCRUB`` on ``dt_iop``, which invalidates the
+way at T4 if it still holds the line and is still clean, like ``ECC_INVAL``,
+but answers nothing because no request waits for it.
+
+**Bypass in scope.** While ``mt_cmd_busy`` is set and ``mt_cmd_op``
+invalidates, a fill pass whose line is in the command scope installs nothing
+and counts ``BYPASS``. This covers fetched lines and whole-line write misses
+alike, because both are installed by a fill pass. For a PARTID scope the line
+counts as owned by the requester. For a way scope the fill picks its victim
+as usual and bypasses if that is the command's way, since no other way of the
+line is known before. A fill pass holds no reservation to give back, except
+the stash count of a stash fill.
 
 
 Errors

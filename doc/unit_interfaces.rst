@@ -99,7 +99,8 @@ Internal operations
 valid/ready channels into the tagpipe's internal source. ``ECC_INVAL`` asks
 the tagpipe to invalidate ``way`` in the set of ``line`` if it still holds
 that line and is clean, and then to answer ``RETRY`` for ``handle`` (a read,
-``write`` = 0).
+``write`` = 0). ``SCRUB`` from the data unit does the same invalidation
+after a scrub found an uncorrectable word, and answers nothing.
 
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -149,9 +150,38 @@ answer              meaning
                     slack). Send the same operation again later
 =================== =======================================================
 
+``mt_iop_partid`` is the PARTID of a RECLAIM and is ignored by the other
+operations. ``mt_cmd_partid`` is 5 bits wide in both variants.
+
 A set is finished when an answer has neither ``more`` nor ``retry``. EVICTs of
 a command carry the command's tag in the writeback buffer, so that bll_maint
 can wait for their B before ``MAINT_DONE``.
+
+Stash
+~~~~~
+
+``bll_stash`` keeps the stash occupancy per PARTID. ``stash_inc_*`` and
+``stash_dec_*`` come from T4, may come together and change the count at the
+end of their cycle. ``ALLOC_LINE`` carries ``mop_stash`` for a stash
+allocation, and the fill queue returns it on ``fq_req_stash`` with the fill
+pass of that entry.
+
+================== ==========================================================
+port               meaning
+================== ==========================================================
+stash_inc_*        T4 took a stash count for ``partid`` (stash allocation)
+stash_dec_*        T4 dropped one for ``partid`` (a mark went, or a stash
+                   fill pass installed nothing)
+act_stash_quota    active ``STASH_QUOTA``, 16 bits per PARTID
+stash_room         5 bits per PARTID, registered. Bit ``k`` is set when
+                   occupancy + ``k`` - 2 < quota, formed from the count and
+                   quota of the previous cycle
+stash_occ          occupancy per PARTID, 16 bits, registered, counter slot 15
+================== ==========================================================
+
+The tagpipe reads ``stash_room`` of the requester at T3 and uses bit ``n`` +
+2 at T4, where ``n`` is its own stash increments less decrements for that
+PARTID in the two decisions before.
 
 Read-modify-write results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
