@@ -42,6 +42,7 @@ rtl/core/bll_egress.v
 rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
 rtl/core/bll_umon.v
+rtl/core/bll_stash.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_regs.v

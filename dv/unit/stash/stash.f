@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/core/bll_stash.v
+rtl/core/bll_stash_sva.sv
