@@ -87,7 +87,7 @@ module bll_data #(
   localparam integer CODE_W = WORDS_BEAT * `BLL_WORD_CODE_W;
   localparam integer BANKS = `BLL_BANKS;
   localparam integer ERR_W = `BLL_ERR_W + `BLL_LINE_W + PARTID_W + `BLL_WAY_W + 8;
-  localparam integer IOP_W = `BLL_LINE_W + `BLL_WAY_W + `BLL_HANDLE_W;
+  localparam integer IOP_W = 1 + `BLL_LINE_W + `BLL_WAY_W + `BLL_HANDLE_W;
   localparam integer WRES_W = 4 + `BLL_HANDLE_W + SET_W + `BLL_WAY_W;
   localparam integer LAST_BEAT_VALUE = BEATS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_VALUE[BEAT_W-1:0];
@@ -399,7 +399,7 @@ module bll_data #(
   assign err_valid = err_out_valid;
   assign {err_type, err_line, err_partid, err_way, err_syndrome} = err_out;
 
-  // ECC_INVAL requests
+  // ECC_INVAL and scrub invalidations
   wire [IOP_W-1:0] iop_out;
 
   bll_data_merge #(
@@ -416,8 +416,10 @@ module bll_data #(
       .m_data(iop_out)
   );
 
-  assign {dt_iop_line, dt_iop_way, dt_iop_handle} = iop_out;
-  assign dt_iop_op = `BLL_IOP_ECC_INVAL;
+  wire iop_scrub;
+
+  assign {iop_scrub, dt_iop_line, dt_iop_way, dt_iop_handle} = iop_out;
+  assign dt_iop_op = iop_scrub ? `BLL_IOP_SCRUB : `BLL_IOP_ECC_INVAL;
   assign dt_iop_write = 1'b0;
 
   // Write results

@@ -15,7 +15,7 @@ module bll_data_bank #(
     parameter integer ROW_W      = SET_W - `BLL_BANK_W + `BLL_WAY_W + BEAT_W,
     parameter integer CODE_W     = WORDS_BEAT * `BLL_WORD_CODE_W,
     parameter integer ERR_W      = `BLL_ERR_W + `BLL_LINE_W + PARTID_W + `BLL_WAY_W + 8,
-    parameter integer IOP_W      = `BLL_LINE_W + `BLL_WAY_W + `BLL_HANDLE_W,
+    parameter integer IOP_W      = 1 + `BLL_LINE_W + `BLL_WAY_W + `BLL_HANDLE_W,
     parameter integer WRES_W     = 4 + `BLL_HANDLE_W + SET_W + `BLL_WAY_W
 ) (
     input wire clk,
@@ -367,7 +367,7 @@ module bll_data_bank #(
     case (state_reg)
       S_IDLE: begin
         if (head_valid && (head_read || head_scrub)) begin
-          if (!drain && err_room && (head_scrub || (iop_room && slot_free))) begin
+          if (!drain && err_room && iop_room && (head_scrub || slot_free)) begin
             // hit read or scrub, every row
             seq_read = 1'b1;
             seq_row = {BEAT_W{1'b0}};
@@ -616,7 +616,9 @@ module bll_data_bank #(
     end
   end
 
-  wire iop_push = decide_read && read_killed;
+  wire decide_scrub = decide && (ctx_kind_reg == K_SCRUB);
+  wire scrub_killed = decide_scrub && op_double && ctx_clean_reg;
+  wire iop_push = (decide_read && read_killed) || scrub_killed;
   wire wres_push = decide_write && ctx_has_partial_reg;
 
 
@@ -643,7 +645,7 @@ module bll_data_bank #(
       .rst_n(rst_n),
       .s_valid(iop_push),
       .s_ready(iop_ready_in),
-      .s_data({ctx_line_reg, ctx_way_reg, ctx_handle_reg}),
+      .s_data({decide_scrub, ctx_line_reg, ctx_way_reg, ctx_handle_reg}),
       .m_valid(iop_valid),
       .m_ready(iop_ready),
       .m_data(iop_data),

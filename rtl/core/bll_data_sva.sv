@@ -94,7 +94,8 @@ module bll_data_sva #(
   logic [OPEN_W-1:0] fills_open_reg;
 
   wire read_in = dop_valid && dop_op == `BLL_DOP_READ;
-  wire read_out = (dt_rd_valid && dt_rd_beat == '0) || (dt_iop_valid && dt_iop_ready);
+  wire read_out = (dt_rd_valid && dt_rd_beat == '0) ||
+      (dt_iop_valid && dt_iop_ready && dt_iop_op == `BLL_IOP_ECC_INVAL);
   wire write_in = dop_valid && dop_op == `BLL_DOP_WRITE && has_partial(dop_mask);
   wire write_out = dt_wdone_valid || (dt_rmw_valid && dt_rmw_bad);
   wire fill_in = dop_valid && dop_op == `BLL_DOP_FILL;
@@ -180,7 +181,8 @@ module bll_data_sva #(
 
   a_iop_kind :
   assert property (@(posedge clk) disable iff (!checking)
-      dt_iop_valid |-> dt_iop_op == `BLL_IOP_ECC_INVAL && !dt_iop_write);
+      dt_iop_valid |-> (dt_iop_op == `BLL_IOP_ECC_INVAL || dt_iop_op == `BLL_IOP_SCRUB) &&
+      !dt_iop_write);
 
   // A bad clean merge writes nothing and completes nothing
   a_rmw_bad_no_done :

@@ -91,9 +91,14 @@ class DataModel:
             out.log = (kind, line, partid, way, syndrome)
         elif single:
             out.log = (ERR_DATA_CORR, line, partid, way, syndrome)
-        if not scrub:
+        if scrub:
+            # a scrub answers nothing, and a clean line with a bad word is
+            # handed to the tagpipe for invalidation
             if double and clean:
-                out.iop = (line, way, handle)
+                out.iop = ("SCRUB", line, way, None)
+        else:
+            if double and clean:
+                out.iop = ("ECC_INVAL", line, way, handle)
             else:
                 out.read = (handle, [self.beat_data(data, b) for b in range(self.beats)], double)
         self._fix_rows(stored, checks)

@@ -15,6 +15,7 @@ DOP_FILL = 2
 DOP_EVICT = 3
 DOP_SCRUB = 4
 IOP_ECC_INVAL = 0
+IOP_SCRUB = 1
 BANKS = 4
 WAYS = 16
 IDLE_CYCLES = 40
@@ -207,10 +208,13 @@ class Bench:
         if int(dut.dt_iop_valid.value):
             active = True
             if ready:
-                assert int(dut.dt_iop_op.value) == IOP_ECC_INVAL
+                op = int(dut.dt_iop_op.value)
+                assert op in (IOP_ECC_INVAL, IOP_SCRUB), "dt_iop_op %d" % op
                 assert int(dut.dt_iop_write.value) == 0
-                self.iop.append((int(dut.dt_iop_line.value), int(dut.dt_iop_way.value),
-                                 int(dut.dt_iop_handle.value)))
+                name = "ECC_INVAL" if op == IOP_ECC_INVAL else "SCRUB"
+                handle = int(dut.dt_iop_handle.value) if op == IOP_ECC_INVAL else None
+                self.iop.append((name, int(dut.dt_iop_line.value), int(dut.dt_iop_way.value),
+                                 handle))
         dut.dt_iop_ready.value = int(ready)
         if int(dut.err_valid.value):
             self.logs.append((int(dut.err_type.value), int(dut.err_line.value),
@@ -372,6 +376,39 @@ async def test_read_errors(dut):
     bench.queue(DOP_READ, *dirty_key, handle=3, clean=0)
     await bench.drain()
     assert len(bench.iop) == 1 and not any(b[1] == 2 for b in bench.rd_beats)
+    bench.check()
+
+
+@cocotb.test()
+async def test_scrub(dut):
+    """Scrubs of a good line, a correctable line, and uncorrectable clean and dirty lines."""
+    bench = await setup(dut)
+    good_key, corr_key, clean_key, dirty_key = (1, 2), (6, 9), (11, 0), (16, 15)
+    for key in (good_key, corr_key, clean_key, dirty_key):
+        bench.install(*key)
+
+    # Two correctable words in different rows make one DATA_CORR entry
+    bench.flip(*corr_key, 1, [9])
+    bench.flip(*corr_key, 7, [50])
+    bench.flip(*clean_key, 3, [4, 33])
+    bench.flip(*dirty_key, 5, [12, 60])
+    bench.iop_ready_rate = 0.5
+    bench.queue(DOP_SCRUB, *good_key, clean=1)
+    bench.queue(DOP_SCRUB, *corr_key, clean=0)
+    bench.queue(DOP_SCRUB, *clean_key, clean=1, handle=77)
+    bench.queue(DOP_SCRUB, *dirty_key, clean=0)
+    await bench.drain()
+    kinds = sorted(log[0] for log in bench.logs)
+    assert kinds == [3, 4, 5], "log types %s, expected DATA_CORR, DATA_CLEAN, DATA_DIRTY" % kinds
+    assert [entry[0] for entry in bench.iop] == ["SCRUB"], "invalidations %s" % bench.iop
+    assert bench.iop[0][1:3] == (bench.expect[2]["line"], clean_key[1])
+    assert not bench.rd_beats, "a scrub returned read beats"
+    bench.check()
+
+    # The corrected words were written back, so a second scrub finds nothing
+    bench.queue(DOP_SCRUB, *corr_key, clean=0)
+    await bench.drain()
+    assert not bench.logs, "corrected words were not written back: %s" % bench.logs
     bench.check()
 
 
