@@ -1174,10 +1174,12 @@ and sends the internal operation ``SCRUB`` on ``dt_iop``, which invalidates the
 way at T4 if it still holds the line and is still clean, like ``ECC_INVAL``,
 but answers nothing because no request waits for it.
 
-**Bypass in scope.** While ``mt_cmd_busy`` is set and ``mt_cmd_op``
-invalidates, a fill pass whose line is in the command scope installs nothing
-and counts ``BYPASS``. This covers fetched lines and whole-line write misses
-alike, because both are installed by a fill pass. For a PARTID scope the line
+**Bypass in scope.** While ``mt_cmd_busy`` is set, a fill pass whose line is
+in the command scope installs nothing and counts ``BYPASS``, whatever the
+command's operation. This covers fetched lines and whole-line write misses
+alike, because both are installed by a fill pass. For a clean it is what
+sends a write merged into a fetch before the GO to memory, since the walk may
+pass the set before the fill arrives. For a PARTID scope the line
 counts as owned by the requester. For a way scope the fill picks its victim
 as usual and bypasses if that is the command's way, since no other way of the
 line is known before. A fill pass holds no reservation to give back, except

@@ -134,8 +134,9 @@ The command scope is held on static signals from bll_regs through the config
 stop, stable while ``mt_cmd_busy`` is set: ``mt_cmd_op`` and
 ``mt_cmd_scope`` (the ``MAINT_CMD`` fields), ``mt_cmd_partid``,
 ``mt_cmd_way``, ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. While
-``mt_cmd_busy`` is set and ``mt_cmd_op`` invalidates, T4 bypasses every fill
-and whole-line write allocation of a line in scope.
+``mt_cmd_busy`` is set, T4 bypasses every fill pass of a line in scope, for
+any ``mt_cmd_op``. With ``SCOPE`` 3 the fill is in scope when its victim way
+is ``mt_cmd_way``.
 
 =================== =======================================================
 answer              meaning
