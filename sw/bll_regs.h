@@ -191,6 +191,7 @@
 #define BLL_CNT_STASH_FALLBACK    12u
 #define BLL_CNT_VIEW              13u
 #define BLL_CNT_UNREGULATED       14u
+#define BLL_CNT_STASH_OCC         15u
 #define BLL_SLICE_STATUS          0x800u
 #define BLL_SLICE_STATUS_INIT_DONE (1u << 0)
 #define BLL_SLICE_STATUS_IDLE     (1u << 1)

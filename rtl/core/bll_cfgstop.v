@@ -49,6 +49,7 @@ module bll_cfgstop #(
     input wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
     input wire [       NUM_PARTIDS*16-1:0] occupancy,
     input wire [       NUM_PARTIDS*19-1:0] view,
+    input wire [       NUM_PARTIDS*16-1:0] stash_occ,
     input wire [                     31:0] umon_snapshot,
 
     // error sources in the slice
@@ -222,6 +223,7 @@ module bll_cfgstop #(
   wire [CountW-1:0] count_value[0:`BLL_NUM_CNT*NUM_PARTIDS-1];
   wire [15:0] occupancy_value[0:NUM_PARTIDS-1];
   wire [18:0] view_value[0:NUM_PARTIDS-1];
+  wire [15:0] stash_occ_value[0:NUM_PARTIDS-1];
   genvar kind;
   generate
     for (index = 0; index < NUM_PARTIDS; index = index + 1) begin : g_part_count
@@ -243,9 +245,10 @@ module bll_cfgstop #(
         end
       end
 
-      // the ring stop keeps the levels
+      // the ring stop and the stash unit keep the levels
       assign occupancy_value[index] = occupancy[index*16+:16];
       assign view_value[index] = view[index*19+:19];
+      assign stash_occ_value[index] = stash_occ[index*16+:16];
     end
   endgenerate
 
@@ -280,6 +283,8 @@ module bll_cfgstop #(
           read_value = {16'd0, occupancy_value[read_part]};
         end else if (read_kind == `BLL_CNT_VIEW) begin
           read_value = {13'd0, view_value[read_part]};
+        end else if (read_kind == `BLL_CNT_STASH_OCC) begin
+          read_value = {16'd0, stash_occ_value[read_part]};
         end else begin
           read_value = count_value[{read_kind, read_part}];
         end

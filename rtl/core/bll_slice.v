@@ -122,10 +122,10 @@ module bll_slice #(
     output wire [PARTID_W-1:0] ring_out_partid,
     output wire [        15:0] ring_out_count,
     // monitor read-out bus
-    input  wire        umon_rd_valid,
-    input  wire [ 2:0] umon_rd_monitor,
-    input  wire [ 4:0] umon_rd_entry,
-    output wire [31:0] umon_rd_data,
+    input  wire                umon_rd_valid,
+    input  wire [         2:0] umon_rd_monitor,
+    input  wire [         4:0] umon_rd_entry,
+    output wire [        31:0] umon_rd_data,
 
     // status and error entries
     output wire                   init_done,
@@ -289,6 +289,26 @@ module bll_slice #(
   wire                             mt_iop_ready;
   wire                             mt_iop_valid;
   wire [           `BLL_WAY_W-1:0] mt_iop_way;
+  wire [             PARTID_W-1:0] mt_iop_partid;
+  wire                             mt_rsp_valid;
+  wire                             mt_rsp_acted;
+  wire                             mt_rsp_more;
+  wire [           `BLL_WAY_W-1:0] mt_rsp_next_way;
+  wire                             mt_rsp_retry;
+  wire                             mt_cmd_busy;
+  wire [                      1:0] mt_cmd_op;
+  wire [                      1:0] mt_cmd_scope;
+  wire [   `BLL_USER_PARTID_W-1:0] mt_cmd_partid;
+  wire [           `BLL_WAY_W-1:0] mt_cmd_way;
+  wire [          `BLL_LINE_W-1:0] mt_cmd_lo_line;
+  wire [          `BLL_LINE_W-1:0] mt_cmd_hi_line;
+  wire                             mop_stash;
+  wire [        NUM_PARTIDS*5-1:0] stash_room;
+  wire [       NUM_PARTIDS*16-1:0] stash_occ;
+  wire                             stash_inc_valid;
+  wire [             PARTID_W-1:0] stash_inc_partid;
+  wire                             stash_dec_valid;
+  wire [             PARTID_W-1:0] stash_dec_partid;
   wire [          `BLL_LINE_W-1:0] mw_line;
   wire [      `BLL_LINE_BYTES-1:0] mw_mask;
   wire [          NUM_PARTIDS-1:0] mw_pending;
@@ -349,6 +369,14 @@ module bll_slice #(
   assign mt_iop_op    = {`BLL_IOP_W{1'b0}};
   assign mt_iop_line  = {`BLL_LINE_W{1'b0}};
   assign mt_iop_way   = {`BLL_WAY_W{1'b0}};
+  assign mt_iop_partid = {PARTID_W{1'b0}};
+  assign mt_cmd_busy = 1'b0;
+  assign mt_cmd_op = 2'd0;
+  assign mt_cmd_scope = 2'd0;
+  assign mt_cmd_partid = {`BLL_USER_PARTID_W{1'b0}};
+  assign mt_cmd_way = {`BLL_WAY_W{1'b0}};
+  assign mt_cmd_lo_line = {`BLL_LINE_W{1'b0}};
+  assign mt_cmd_hi_line = {`BLL_LINE_W{1'b0}};
 
   // counter events, the egress owns the writeback and unregulated counts
   genvar cnt;
@@ -371,9 +399,14 @@ module bll_slice #(
   // built yet, and the tagpipe's unused counter slots
   wire unused_config = &{
     1'b0,
-    act_stash_quota,
     act_weight,
     mt_iop_ready,
+    mt_rsp_valid,
+    mt_rsp_acted,
+    mt_rsp_more,
+    mt_rsp_next_way,
+    mt_rsp_retry,
+    mop_stash,
     tp_ev_valid[`BLL_CNT_WRITEBACK],
     tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W],
     tp_ev_valid[`BLL_CNT_UNREGULATED],
@@ -545,6 +578,20 @@ module bll_slice #(
       .mshr_line_event(mshr_line_event)
   );
 
+  bll_stash #(
+      .PARTID_W(PARTID_W)
+  ) u_stash (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stash_inc_valid(stash_inc_valid),
+      .stash_inc_partid(stash_inc_partid),
+      .stash_dec_valid(stash_dec_valid),
+      .stash_dec_partid(stash_dec_partid),
+      .act_stash_quota(act_stash_quota),
+      .stash_room(stash_room),
+      .stash_occ(stash_occ)
+  );
+
   bll_tagpipe #(
       .SET_W(SET_W),
       .PARTID_W(PARTID_W)
@@ -589,6 +636,19 @@ module bll_slice #(
       .mt_iop_op(mt_iop_op),
       .mt_iop_line(mt_iop_line),
       .mt_iop_way(mt_iop_way),
+      .mt_iop_partid(mt_iop_partid),
+      .mt_rsp_valid(mt_rsp_valid),
+      .mt_rsp_acted(mt_rsp_acted),
+      .mt_rsp_more(mt_rsp_more),
+      .mt_rsp_next_way(mt_rsp_next_way),
+      .mt_rsp_retry(mt_rsp_retry),
+      .mt_cmd_busy(mt_cmd_busy),
+      .mt_cmd_op(mt_cmd_op),
+      .mt_cmd_scope(mt_cmd_scope),
+      .mt_cmd_partid(mt_cmd_partid),
+      .mt_cmd_way(mt_cmd_way),
+      .mt_cmd_lo_line(mt_cmd_lo_line),
+      .mt_cmd_hi_line(mt_cmd_hi_line),
       .dt_rmw_valid(dt_rmw_valid),
       .dt_rmw_set(dt_rmw_set),
       .dt_rmw_way(dt_rmw_way),
@@ -608,6 +668,7 @@ module bll_slice #(
       .mshr_wbb_free(mshr_wbb_free),
       .mop_valid(mop_valid),
       .mop_op(mop_op),
+      .mop_stash(mop_stash),
       .mop_line(mop_line),
       .mop_partid(mop_partid),
       .mop_lb(mop_lb),
@@ -643,6 +704,11 @@ module bll_slice #(
       .q_over_guarantee(q_over_guarantee),
       .q_alloc_blocked(q_alloc_blocked),
       .q_evict_blocked(q_evict_blocked),
+      .stash_room(stash_room),
+      .stash_inc_valid(stash_inc_valid),
+      .stash_inc_partid(stash_inc_partid),
+      .stash_dec_valid(stash_dec_valid),
+      .stash_dec_partid(stash_dec_partid),
       .occ_inc_valid(occ_inc_valid),
       .occ_inc_partid(occ_inc_partid),
       .occ_dec_valid(occ_dec_valid),
@@ -971,6 +1037,7 @@ module bll_slice #(
       .ev_partid(ev_partid),
       .occupancy(occupancy),
       .view(view),
+      .stash_occ(stash_occ),
       .umon_snapshot(umon_snapshot),
       .src_err_valid(src_err_valid),
       .src_err_type(src_err_type),

@@ -60,6 +60,23 @@ module bll_tagpipe #(
     input  wire [ `BLL_IOP_W-1:0] mt_iop_op,
     input  wire [`BLL_LINE_W-1:0] mt_iop_line,
     input  wire [ `BLL_WAY_W-1:0] mt_iop_way,
+    input  wire [   PARTID_W-1:0] mt_iop_partid,
+
+    // maintenance answers at T4
+    output wire                  mt_rsp_valid,
+    output wire                  mt_rsp_acted,
+    output wire                  mt_rsp_more,
+    output wire [`BLL_WAY_W-1:0] mt_rsp_next_way,
+    output wire                  mt_rsp_retry,
+
+    // maintenance command scope, static while busy
+    input wire                          mt_cmd_busy,
+    input wire [                   1:0] mt_cmd_op,
+    input wire [                   1:0] mt_cmd_scope,
+    input wire [`BLL_USER_PARTID_W-1:0] mt_cmd_partid,
+    input wire [        `BLL_WAY_W-1:0] mt_cmd_way,
+    input wire [       `BLL_LINE_W-1:0] mt_cmd_lo_line,
+    input wire [       `BLL_LINE_W-1:0] mt_cmd_hi_line,
 
     // read-modify-write check results
     input wire                  dt_rmw_valid,
@@ -87,6 +104,7 @@ module bll_tagpipe #(
     // T4 operations to the MSHR unit
     output wire                       mop_valid,
     output wire [     `BLL_MOP_W-1:0] mop_op,
+    output wire                       mop_stash,
     output wire [    `BLL_LINE_W-1:0] mop_line,
     output wire [       PARTID_W-1:0] mop_partid,
     output wire [  `BLL_LB_IDX_W-1:0] mop_lb,
@@ -127,6 +145,13 @@ module bll_tagpipe #(
     input wire [NUM_PARTIDS-1:0] q_alloc_blocked,
     input wire [NUM_PARTIDS-1:0] q_evict_blocked,
 
+    // stash room per PARTID, and the count changes decided at T4
+    input  wire [NUM_PARTIDS*5-1:0] stash_room,
+    output wire                     stash_inc_valid,
+    output wire [     PARTID_W-1:0] stash_inc_partid,
+    output wire                     stash_dec_valid,
+    output wire [     PARTID_W-1:0] stash_dec_partid,
+
     // occupancy and event counters
     output wire                             occ_inc_valid,
     output wire [             PARTID_W-1:0] occ_inc_partid,
@@ -160,6 +185,7 @@ module bll_tagpipe #(
   localparam integer RRPV_ROW_W = WAYS * `BLL_RRPV_W;
   localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
   localparam integer VALID_BIT = 30;
+  localparam [2:0] CODE_MT = `BLL_TP_SRC_MT;
   localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
 
   // Request fields carried from T0 to T4
@@ -182,6 +208,7 @@ module bll_tagpipe #(
   localparam integer P_PARTID = `BLL_TP_PARTID;
   localparam integer P_LINE = `BLL_TP_LINE;
   localparam integer P_SRC = `BLL_TP_SRC;
+  localparam integer P_STASH = `BLL_TP_STASH;
   localparam integer PAYLOAD_W = `BLL_TP_PAYLOAD_W;
 
   // Pipeline registers
@@ -218,6 +245,11 @@ module bll_tagpipe #(
   reg t4_cam_tgt_full_reg;
   reg t4_cam_wrec_hit_reg;
   reg t4_cam_wrec_full_reg;
+  reg [4:0] t4_stash_room_reg;
+  reg [WAYS-1:0] t4_action_mask_reg;
+  reg [WAYS-1:0] t4_evict_blocked_mask_reg;
+  reg t4_fill_in_scope_reg;
+  reg t4_fill_way_scope_reg;
   reg [`BLL_WBB_IDX_W-1:0] t4_cam_wrec_wbb_reg;
   wire row_write;
   wire [ENTRY_ROW_W-1:0] entries_next;
@@ -286,6 +318,7 @@ module bll_tagpipe #(
       .mt_iop_op(mt_iop_op),
       .mt_iop_line(mt_iop_line),
       .mt_iop_way(mt_iop_way),
+      .mt_iop_partid(mt_iop_partid),
       .dt_rmw_valid(dt_rmw_valid),
       .dt_rmw_set(dt_rmw_set),
       .dt_rmw_way(dt_rmw_way),
@@ -422,6 +455,7 @@ module bll_tagpipe #(
   reg [WAYS-1:0] t3_own_mask;
   reg [WAYS-1:0] t3_over_ceiling_mask;
   reg [WAYS-1:0] t3_over_guarantee_mask;
+  reg [WAYS-1:0] t3_evict_blocked_mask;
   reg [WAY_W-1:0] t3_hit_way;
   reg [WAY_W-1:0] t3_err_way;
   reg [ENTRY_W-1:0] t3_entry;
@@ -440,6 +474,7 @@ module bll_tagpipe #(
           !q_evict_blocked[t3_owner];
       t3_over_guarantee_mask[index] = t3_entry[VALID_BIT] && q_over_guarantee[t3_owner] &&
           !q_evict_blocked[t3_owner];
+      t3_evict_blocked_mask[index] = q_evict_blocked[t3_owner];
       if (t3_hit_mask[index]) begin
         t3_hit_way = index[WAY_W-1:0];
       end
@@ -453,6 +488,37 @@ module bll_tagpipe #(
       end
     end
   end
+
+  // Maintenance masks
+  wire [WAYS-1:0] t3_way_in_scope;
+  wire [WAYS-1:0] t3_action_mask;
+  wire t3_fill_in_scope;
+  wire t3_fill_way_scope;
+
+  bll_tagpipe_scope #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_scope (
+      .entries(t3_entries_reg),
+      .line(t3_payload_reg[P_LINE+:LINE_W]),
+      .partid(t3_partid),
+      .maint(t3_payload_reg[P_SRC+:3] == CODE_MT),
+      .op(t3_payload_reg[P_OP+:`BLL_IOP_W]),
+      .first_way(t3_payload_reg[P_WAY+:WAY_W]),
+      .cmd_busy(mt_cmd_busy),
+      .cmd_scope(mt_cmd_scope),
+      .cmd_partid(mt_cmd_partid),
+      .cmd_way(mt_cmd_way),
+      .cmd_lo_line(mt_cmd_lo_line),
+      .cmd_hi_line(mt_cmd_hi_line),
+      .way_in_scope(t3_way_in_scope),
+      .action_mask(t3_action_mask),
+      .fill_in_scope(t3_fill_in_scope),
+      .fill_way_scope(t3_fill_way_scope)
+  );
+
+  // The operation kind comes from mt_iop_op, and every command's scope bypasses fills
+  wire unused_scope = &{1'b0, mt_cmd_op, t3_way_in_scope};
 
   // Stage registers
   always @(posedge clk) begin
@@ -503,6 +569,11 @@ module bll_tagpipe #(
     t4_cam_wrec_hit_reg <= cam_wrec_hit;
     t4_cam_wrec_full_reg <= cam_wrec_full;
     t4_cam_wrec_wbb_reg <= cam_wrec_wbb;
+    t4_stash_room_reg <= stash_room[t3_partid*5+:5];
+    t4_action_mask_reg <= t3_action_mask;
+    t4_evict_blocked_mask_reg <= t3_evict_blocked_mask;
+    t4_fill_in_scope_reg <= t3_fill_in_scope;
+    t4_fill_way_scope_reg <= t3_fill_way_scope;
   end
 
   // T4 decision
@@ -536,6 +607,8 @@ module bll_tagpipe #(
       .t4_rmw_bad(t4_payload_reg[P_BAD]),
       .t4_op(t4_payload_reg[P_OP+:`BLL_IOP_W]),
       .t4_way(t4_payload_reg[P_WAY+:WAY_W]),
+      .t4_stash(t4_payload_reg[P_STASH]),
+      .t4_stash_room(t4_stash_room_reg),
       .t4_entries(t4_entries_reg),
       .t4_rrpv(t4_rrpv_row_reg),
       .t4_hit(t4_hit_reg),
@@ -552,6 +625,11 @@ module bll_tagpipe #(
       .t4_cam_tgt_full(t4_cam_tgt_full_reg),
       .t4_cam_wrec_hit(t4_cam_wrec_hit_reg),
       .t4_cam_wrec_full(t4_cam_wrec_full_reg),
+      .t4_action_mask(t4_action_mask_reg),
+      .t4_evict_blocked_mask(t4_evict_blocked_mask_reg),
+      .t4_fill_in_scope(t4_fill_in_scope_reg),
+      .t4_fill_way_scope(t4_fill_way_scope_reg),
+      .t4_cmd_way(mt_cmd_way),
       .mshr_alloc_ok(mshr_alloc_ok),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_wbb_ok(mshr_wbb_ok),
@@ -562,6 +640,7 @@ module bll_tagpipe #(
       .mop_valid(decide_mop_valid),
       .mop_op(mop_op),
       .mop_lb(mop_lb),
+      .mop_stash(mop_stash),
       .mop_copy(mop_copy),
       .mop_installed(mop_installed),
       .mop_victim_dirty(mop_victim_dirty),
@@ -580,6 +659,15 @@ module bll_tagpipe #(
       .ev_partid(ev_partid),
       .err_valid(err_valid),
       .err_type(err_type),
+      .stash_inc_valid(stash_inc_valid),
+      .stash_inc_partid(stash_inc_partid),
+      .stash_dec_valid(stash_dec_valid),
+      .stash_dec_partid(stash_dec_partid),
+      .mt_rsp_valid(mt_rsp_valid),
+      .mt_rsp_acted(mt_rsp_acted),
+      .mt_rsp_more(mt_rsp_more),
+      .mt_rsp_next_way(mt_rsp_next_way),
+      .mt_rsp_retry(mt_rsp_retry),
       .row_write(row_write),
       .entries_next(entries_next),
       .rrpv_next(rrpv_next),
@@ -598,16 +686,19 @@ module bll_tagpipe #(
   assign mop_wdata = t4_payload_reg[P_WDATA+:`BLL_LINE_BITS];
   assign mop_copy_wbb = t4_cam_wrec_wbb_reg;
   assign mop_way = victim_way;
-  assign mop_wbb = t4_payload_reg[P_WBB+:`BLL_WBB_IDX_W];
+
+  // A maintenance eviction writes into the free entry, and a scrub names its way's line
+  wire t4_maint = (t4_src == CODE_MT);
+  assign mop_wbb = t4_maint ? mshr_wbb_free : t4_payload_reg[P_WBB+:`BLL_WBB_IDX_W];
 
   assign dop_valid = decide_dop_valid;
   assign dop_set = t4_set;
-  assign dop_line = t4_payload_reg[P_LINE+:LINE_W];
+  assign dop_line = t4_maint ? mop_victim_line : t4_payload_reg[P_LINE+:LINE_W];
   assign dop_handle = t4_payload_reg[P_HANDLE+:`BLL_HANDLE_W];
   assign dop_mask = t4_payload_reg[P_MASK+:`BLL_LINE_BYTES];
   assign dop_wdata = t4_payload_reg[P_WDATA+:`BLL_LINE_BITS];
   assign dop_lb = t4_payload_reg[P_LB+:`BLL_LB_IDX_W];
-  assign dop_wbb = t4_payload_reg[P_WBB+:`BLL_WBB_IDX_W];
+  assign dop_wbb = mop_wbb;
   assign dop_victim_dirty = mop_victim_dirty;
   assign dop_victim_line = mop_victim_line;
   assign dop_victim_partid = mop_victim_partid;
@@ -615,12 +706,14 @@ module bll_tagpipe #(
   assign occ_inc_partid = t4_payload_reg[P_PARTID+:PARTID_W];
   assign ev_line = t4_payload_reg[P_LINE+:LINE_W];
 
-  assign err_line = t4_payload_reg[P_LINE+:LINE_W];
-  assign err_partid = t4_payload_reg[P_PARTID+:PARTID_W];
+  // An internal operation has only the set, so a corrected entry names the line
+  wire [TAG_W+PARTID_W-1:0] t4_err_entry = t4_entries_reg[t4_err_way_reg*ENTRY_W+:TAG_W+PARTID_W];
+  wire err_from_entry = t4_maint && !t4_err_fatal_reg;
+  assign err_line = err_from_entry ? {t4_err_entry[TAG_W-1:0], t4_set} :
+      t4_payload_reg[P_LINE+:LINE_W];
+  assign err_partid = err_from_entry ? t4_err_entry[TAG_W+:PARTID_W] :
+      t4_payload_reg[P_PARTID+:PARTID_W];
   assign err_way = t4_err_way_reg;
   assign err_syndrome = {1'b0, t4_err_syndrome_reg};
-
-  // Maintenance evictions are not built, so EVICT never needs a free entry
-  wire [`BLL_WBB_IDX_W-1:0] unused_wbb_free = mshr_wbb_free;
 
 endmodule

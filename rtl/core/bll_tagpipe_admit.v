@@ -53,6 +53,7 @@ module bll_tagpipe_admit #(
     input  wire [ `BLL_IOP_W-1:0] mt_iop_op,
     input  wire [`BLL_LINE_W-1:0] mt_iop_line,
     input  wire [ `BLL_WAY_W-1:0] mt_iop_way,
+    input  wire [   PARTID_W-1:0] mt_iop_partid,
 
     // read-modify-write check results
     input wire                  dt_rmw_valid,
@@ -120,15 +121,18 @@ module bll_tagpipe_admit #(
   wire ig_hold_ready;
   wire ig_hold_valid;
   wire [IG_HOLD_W-1:0] ig_hold;
+  wire ig_stash;
   wire fill_hold_ready;
   wire fill_hold_valid;
   wire [FILL_HOLD_W-1:0] fill_hold;
+  wire fill_stash;
   wire dt_hold_ready;
   wire dt_hold_valid;
   wire [DT_HOLD_W-1:0] dt_hold;
   wire mt_hold_ready;
   wire mt_hold_valid;
   wire [MT_HOLD_W-1:0] mt_hold;
+  wire [PARTID_W-1:0] mt_partid;
   wire [SOURCES-1:0] grant;
 
   assign ig_req_ready = ig_hold_ready && init_done;
@@ -137,13 +141,14 @@ module bll_tagpipe_admit #(
   assign mt_iop_ready = mt_hold_ready && init_done;
 
   bll_skid #(
-      .WIDTH(IG_HOLD_W)
+      .WIDTH(IG_HOLD_W + 1)
   ) u_ig_hold (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(ig_req_valid && init_done),
       .s_ready(ig_hold_ready),
       .s_data({
+        ig_req_stash,
         ig_req_line,
         ig_req_partid,
         ig_req_write,
@@ -155,22 +160,29 @@ module bll_tagpipe_admit #(
       }),
       .m_valid(ig_hold_valid),
       .m_ready(grant[SRC_IG]),
-      .m_data(ig_hold)
+      .m_data({ig_stash, ig_hold})
   );
 
   bll_skid #(
-      .WIDTH(FILL_HOLD_W)
+      .WIDTH(FILL_HOLD_W + 1)
   ) u_fill_hold (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(fq_req_valid && init_done),
       .s_ready(fill_hold_ready),
       .s_data({
-        fq_req_lb, fq_req_line, fq_req_partid, fq_req_wbb, fq_req_dirty, fq_req_full, fq_req_err
+        fq_req_stash,
+        fq_req_lb,
+        fq_req_line,
+        fq_req_partid,
+        fq_req_wbb,
+        fq_req_dirty,
+        fq_req_full,
+        fq_req_err
       }),
       .m_valid(fill_hold_valid),
       .m_ready(grant[SRC_FILL]),
-      .m_data(fill_hold)
+      .m_data({fill_stash, fill_hold})
   );
 
   bll_skid #(
@@ -187,20 +199,17 @@ module bll_tagpipe_admit #(
   );
 
   bll_skid #(
-      .WIDTH(MT_HOLD_W)
+      .WIDTH(MT_HOLD_W + PARTID_W)
   ) u_mt_hold (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(mt_iop_valid && init_done),
       .s_ready(mt_hold_ready),
-      .s_data({mt_iop_op, mt_iop_line, mt_iop_way}),
+      .s_data({mt_iop_partid, mt_iop_op, mt_iop_line, mt_iop_way}),
       .m_valid(mt_hold_valid),
       .m_ready(grant[SRC_MT]),
-      .m_data(mt_hold)
+      .m_data({mt_partid, mt_hold})
   );
-
-  // Stashing is not built in this release, so both hints are dropped here
-  wire unused_stash = ig_req_stash | fq_req_stash;
 
   // Partial-write locks
   wire lock_ready_valid;
@@ -269,6 +278,7 @@ module bll_tagpipe_admit #(
   };
 
   assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
+    1'b0,
     3'd0,
     lock_ready_line,
     lock_ready_partid,
@@ -287,6 +297,7 @@ module bll_tagpipe_admit #(
     lock_ready_way
   };
   assign candidate[SRC_FILL*PAYLOAD_W+:PAYLOAD_W] = {
+    fill_stash,
     3'd1,
     fill_hold[FILL_HOLD_W-`BLL_LB_IDX_W-1-:LINE_W],
     fill_hold[`BLL_WBB_IDX_W+3+:PARTID_W],
@@ -305,6 +316,7 @@ module bll_tagpipe_admit #(
     {WAY_W{1'b0}}
   };
   assign candidate[SRC_DT*PAYLOAD_W+:PAYLOAD_W] = {
+    1'b0,
     3'd2,
     dt_hold[DT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
     {PARTID_W{1'b0}},
@@ -322,9 +334,10 @@ module bll_tagpipe_admit #(
     dt_hold[1+`BLL_HANDLE_W+:WAY_W]
   };
   assign candidate[SRC_MT*PAYLOAD_W+:PAYLOAD_W] = {
+    1'b0,
     3'd3,
     mt_hold[MT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
-    {PARTID_W{1'b0}},
+    mt_partid,
     1'b0,
     {`BLL_IDSLOT_W{1'b0}},
     {`BLL_SEQ_W{1'b0}},
@@ -339,6 +352,7 @@ module bll_tagpipe_admit #(
     mt_hold[WAY_W-1:0]
   };
   assign candidate[SRC_IG*PAYLOAD_W+:PAYLOAD_W] = {
+    ig_stash,
     3'd4,
     ig_hold,
     ig_full_line,

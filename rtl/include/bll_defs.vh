@@ -148,6 +148,7 @@
 `define BLL_CNT_STASH_FALLBACK 4'd12
 `define BLL_CNT_VIEW        4'd13
 `define BLL_CNT_UNREGULATED 4'd14
+`define BLL_CNT_STASH_OCC   4'd15
 `define BLL_NUM_CNT         16
 
 // IRQ_STATUS bits

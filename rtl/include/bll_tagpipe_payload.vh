@@ -24,7 +24,8 @@
 // module that includes this file
 `define BLL_TP_LINE      (`BLL_TP_PARTID + PARTID_W)
 `define BLL_TP_SRC       (`BLL_TP_LINE + `BLL_LINE_W)
-`define BLL_TP_PAYLOAD_W (`BLL_TP_SRC + 3)
+`define BLL_TP_STASH     (`BLL_TP_SRC + 3)
+`define BLL_TP_PAYLOAD_W (`BLL_TP_STASH + 1)
 
 // Source codes in the payload, also the T0 priority order
 `define BLL_TP_SRC_RMW   0

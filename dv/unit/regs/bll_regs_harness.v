@@ -257,6 +257,7 @@ module bll_regs_harness #(
           .ev_partid       (ev_partid[slice*`BLL_NUM_CNT*PARTID_W+:`BLL_NUM_CNT*PARTID_W]),
           .occupancy       (occupancy[slice*NUM_PARTIDS*16+:NUM_PARTIDS*16]),
           .view            (view),
+          .stash_occ       ({NUM_PARTIDS * 16{1'b0}}),
           .src_err_valid   (src_err_valid[slice*3+:3]),
           .src_err_type    (src_err_type[slice*3*`BLL_ERR_W+:3*`BLL_ERR_W]),
           .src_err_line    (src_err_line[slice*3*`BLL_LINE_W+:3*`BLL_LINE_W]),

@@ -10,6 +10,8 @@ rtl/lib/bll_secded_dec_sva.sv
 rtl/core/bll_tagpipe_wq.v
 rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
+rtl/core/bll_tagpipe_scope.v
+rtl/core/bll_tagpipe_mtpick.v
 rtl/core/bll_tagpipe_decide.v
 rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v

@@ -25,8 +25,9 @@ NUM_TARGETS = tm.DEFS["NUM_TARGETS"]
 class Request:
     order = 0
 
-    def __init__(self, write, line, partid, slot, seq, handle, mask=0, wdata=0):
+    def __init__(self, write, line, partid, slot, seq, handle, mask=0, wdata=0, stash=0):
         self.write = write
+        self.stash = stash
         self.line = line
         self.partid = partid
         self.slot = slot
@@ -49,8 +50,9 @@ class Request:
 
 
 class Fill:
-    def __init__(self, lb, line, partid, wbb, dirty=0, full=0, err=0):
+    def __init__(self, lb, line, partid, wbb, dirty=0, full=0, err=0, stash=0):
         self.lb = lb
+        self.stash = stash
         self.line = line
         self.partid = partid
         self.wbb = wbb
@@ -66,14 +68,16 @@ class Fill:
 
 
 class Operation:
-    def __init__(self, op, line, way, handle=0, write=0, respond=True):
+    def __init__(self, op, line, way, handle=0, write=0, respond=True, partid=0):
         self.op = op
+        self.partid = partid
         self.line = line
         self.way = way
         self.handle = handle
         self.write = write
         self.respond = respond
         self.taken = None
+        self.answer = None
 
 
 class CheckError(AssertionError):
@@ -131,6 +135,13 @@ class TagpipeEnv:
         self.mt_queue = []
         self.mt_current = None
         self.mt_pending = []
+        self.scrub_pending = []
+
+        # stash unit model: counts as seen at T4, room flags two cycles late
+        self.stash_count = [0] * partids
+        self.stash_count_delayed = [0] * partids
+        self.stash_events = {"inc": 0, "dec": 0, "room_changes": 0}
+        self.mt_answers = {"acted": 0, "more": 0, "retry": 0, "nothing": 0}
 
         # MSHR and CAM model
         self.mshr = {}
@@ -186,7 +197,9 @@ class TagpipeEnv:
                      "dt_iop_op", "dt_iop_line", "dt_iop_way", "dt_iop_handle", "dt_iop_write", "mt_iop_op",
                      "mt_iop_line", "mt_iop_way", "dt_rmw_set", "dt_rmw_way", "dt_rmw_bad", "cam_lb_idx",
                      "cam_wrec_wbb", "mshr_wbb_free", "dt_bank_afull", "q_at_ceiling", "q_over_ceiling",
-                     "q_over_guarantee", "q_alloc_blocked", "q_evict_blocked"):
+                     "q_over_guarantee", "q_alloc_blocked", "q_evict_blocked", "mt_iop_partid", "mt_cmd_busy",
+                     "mt_cmd_op", "mt_cmd_scope", "mt_cmd_partid", "mt_cmd_way", "mt_cmd_lo_line",
+                     "mt_cmd_hi_line", "stash_room"):
             getattr(dut, name).value = 0
         dut.mshr_alloc_ok.value = (1 << self.geometry.partids) - 1
         dut.mshr_fq_ok.value = 1
@@ -209,7 +222,7 @@ class TagpipeEnv:
         return (not self.to_issue and not self.parked and self.ig_current is None and not self.in_pipe
                 and not self.fq_queue and self.fq_current is None and not self.fills_in_pipe
                 and not self.iop_queue and self.iop_current is None and not self.iop_pending
-                and not self.mt_queue and self.mt_current is None
+                and not self.mt_queue and self.mt_current is None and not self.mt_pending
                 and not self.rmw_schedule and not self.rmw_pending_bad
                 and not any(not request.done for request in self.requests))
 
@@ -238,7 +251,7 @@ class TagpipeEnv:
             raise CheckError("%d mismatches, first: %s" % (len(self.errors), "\n".join(self.errors[:10])))
 
     # Request helpers
-    def new_request(self, write, line, partid, slot=None, mask=None, wdata=None):
+    def new_request(self, write, line, partid, slot=None, mask=None, wdata=None, stash=0):
         if slot is None:
             slot = self.random.randrange(tm.DEFS["NUM_IDSLOT"])
         key = (write, slot)
@@ -249,7 +262,7 @@ class TagpipeEnv:
             wdata = self.random.getrandbits(512) if wdata is None else wdata
         else:
             mask, wdata = 0, 0
-        request = Request(write, line, partid, slot, seq, None, mask, wdata)
+        request = Request(write, line, partid, slot, seq, None, mask, wdata, stash)
         self.to_issue.append(request)
         self.requests.append(request)
         return request
@@ -257,15 +270,15 @@ class TagpipeEnv:
     def read(self, line, partid=0, slot=None):
         return self.new_request(0, line, partid, slot)
 
-    def write(self, line, partid=0, slot=None, mask=None, wdata=None):
-        return self.new_request(1, line, partid, slot, mask, wdata)
+    def write(self, line, partid=0, slot=None, mask=None, wdata=None, stash=0):
+        return self.new_request(1, line, partid, slot, mask, wdata, stash)
 
-    def fill(self, line, partid, dirty=0, full=0, err=0, delay=0):
+    def fill(self, line, partid, dirty=0, full=0, err=0, delay=0, stash=0):
         lb = self.free_lb.pop(0)
-        fill = Fill(lb, line, partid, self.random.randrange(NUM_WBB), dirty, full, err)
+        fill = Fill(lb, line, partid, self.random.randrange(NUM_WBB), dirty, full, err, stash)
         fill.wake = self.cycle + delay
         self.mshr[line] = {"lb": lb, "partid": partid, "targets": 0, "mask": 0, "dirty": dirty,
-                           "state": "queued", "retire": None, "full": full}
+                           "state": "queued", "retire": None, "full": full, "stash": stash}
         self.mshr[line]["fill"] = fill
         self.fq_queue.append(fill)
         return fill
@@ -276,6 +289,22 @@ class TagpipeEnv:
         operation = Operation(tm.IOP["ECC_INVAL"], line, way, handle, write)
         self.iop_queue.append(operation)
         return operation
+
+    def scrub_inval(self, line, way):
+        """The data unit's invalidation after a scrub, which gets no response."""
+        operation = Operation(tm.IOP["SCRUB"], line, way, 0, 0, respond=False)
+        self.iop_queue.append(operation)
+        return operation
+
+    def set_command(self, scope=None, partid=0, way=0, lo=0, hi=0, op=3):
+        """Hold a maintenance command scope on mt_cmd_*, or drop it with scope None."""
+        if scope is None:
+            self.model.command = None
+        else:
+            self.model.command = {"scope": scope, "partid": partid, "way": way, "lo": lo, "hi": hi, "op": op}
+
+    def set_stash_quota(self, partid, quota):
+        self.model.stash_quota[partid] = quota
 
     def preload(self, set_index, entries, rrpv=None, count_occupancy=True):
         """Write a set through the backdoor and into the model while the pipe is idle."""
@@ -380,6 +409,26 @@ class TagpipeEnv:
                              ("evict_blocked", dut.q_evict_blocked)):
             signal.value = sum(bit << p for p, bit in enumerate(flags[name]))
 
+        # stash room flags, formed like the quota flags from counts two cycles old
+        room = 0
+        for p in range(partids):
+            flags = sum(1 << k for k in range(5)
+                        if self.stash_count_delayed[p] + k - 2 < self.model.stash_quota[p])
+            room |= flags << (5 * p)
+        dut.stash_room.value = room
+        self.stash_count_delayed = list(self.stash_count)
+
+        # maintenance command scope
+        command = self.model.command
+        dut.mt_cmd_busy.value = 1 if command else 0
+        if command:
+            dut.mt_cmd_op.value = command["op"]
+            dut.mt_cmd_scope.value = command["scope"]
+            dut.mt_cmd_partid.value = command["partid"]
+            dut.mt_cmd_way.value = command["way"]
+            dut.mt_cmd_lo_line.value = command["lo"]
+            dut.mt_cmd_hi_line.value = command["hi"]
+
         # MSHR levels
         alloc = sum(1 << p for p in range(partids) if self.alloc_ok(p))
         self.levels_now = {"alloc_ok": alloc, "fq_ok": 1 if self.fq_ok() else 0,
@@ -387,7 +436,8 @@ class TagpipeEnv:
         dut.mshr_alloc_ok.value = alloc
         dut.mshr_fq_ok.value = self.levels_now["fq_ok"]
         dut.mshr_wbb_ok.value = self.levels_now["wbb_ok"]
-        dut.mshr_wbb_free.value = self.random.randrange(NUM_WBB)
+        self.levels_now["wbb_free"] = self.random.randrange(NUM_WBB)
+        dut.mshr_wbb_free.value = self.levels_now["wbb_free"]
 
         # CAM answer for last cycle's query
         answer = {"lb_hit": 0, "lb_idx": 0, "lb_closed": 0, "tgt_full": 0, "wrec_hit": 0, "wrec_full": 0,
@@ -416,7 +466,8 @@ class TagpipeEnv:
             if entry["state"] == "open" and self.auto_fill and self.cycle >= entry["fill_at"]:
                 err = 1 if self.random.random() < self.fill_error_rate else 0
                 fill = Fill(entry["lb"], line, entry["partid"], self.random.randrange(NUM_WBB),
-                            1 if entry["mask"] else 0, 1 if entry["mask"] == tm.FULL_MASK else 0, err)
+                            1 if entry["mask"] else 0, 1 if entry["mask"] == tm.FULL_MASK else 0, err,
+                            entry.get("stash", 0))
                 entry["state"] = "queued"
                 entry["fill"] = fill
                 self.fq_queue.append(fill)
@@ -457,7 +508,7 @@ class TagpipeEnv:
             dut.ig_req_write.value = request.write
             dut.ig_req_line.value = request.line
             dut.ig_req_partid.value = request.partid
-            dut.ig_req_stash.value = 0
+            dut.ig_req_stash.value = request.stash
             dut.ig_req_slot.value = request.slot
             dut.ig_req_seq.value = request.seq
             dut.ig_req_handle.value = request.handle
@@ -481,7 +532,7 @@ class TagpipeEnv:
             dut.fq_req_dirty.value = fill.dirty
             dut.fq_req_full.value = fill.full
             dut.fq_req_err.value = fill.err
-            dut.fq_req_stash.value = 0
+            dut.fq_req_stash.value = fill.stash
 
         # internal operations
         if self.iop_current is None and self.iop_queue:
@@ -504,6 +555,7 @@ class TagpipeEnv:
             dut.mt_iop_op.value = operation.op
             dut.mt_iop_line.value = operation.line
             dut.mt_iop_way.value = operation.way
+            dut.mt_iop_partid.value = operation.partid
 
         for hook in self.hooks:
             hook("drive")
@@ -574,7 +626,10 @@ class TagpipeEnv:
         if self.iop_current is not None and int(dut.dt_iop_ready.value):
             operation = self.iop_current
             operation.taken = cycle
-            self.iop_pending[(operation.write, operation.handle)] = operation
+            if operation.respond:
+                self.iop_pending[(operation.write, operation.handle)] = operation
+            else:
+                self.scrub_pending.append(operation)
             self.iop_current = None
 
         # CAM query for next cycle's answer
@@ -592,6 +647,12 @@ class TagpipeEnv:
         if outputs["occ_dec"] is not None:
             self.occ[outputs["occ_dec"]] -= 1
             events.append(outputs["occ_dec"])
+        if outputs["stash_inc"] is not None:
+            self.stash_count[outputs["stash_inc"]] += 1
+            self.stash_events["inc"] += 1
+        if outputs["stash_dec"] is not None:
+            self.stash_count[outputs["stash_dec"]] -= 1
+            self.stash_events["dec"] += 1
         self.occ_history[cycle] = events
         self.occ_history.pop(cycle - 8, None)
         for counter, partid in outputs["events"].items():
@@ -611,13 +672,13 @@ class TagpipeEnv:
         value = self.value
         partid_w = self.geometry.partid_w
         outputs = {"rsp": None, "mop": None, "dop": None, "occ_inc": None, "occ_dec": None, "events": {},
-                   "err": None}
+                   "err": None, "stash_inc": None, "stash_dec": None, "mt_rsp": None}
         if int(dut.tp_rsp_valid.value):
             outputs["rsp"] = (value("tp_rsp_write"), value("tp_rsp_handle"), value("tp_rsp_code"))
         if int(dut.mop_valid.value):
             outputs["mop"] = {name: value("mop_" + name) for name in (
                 "op", "line", "partid", "lb", "handle", "mask", "wdata", "copy", "copy_wbb", "installed", "way",
-                "wbb", "victim_dirty", "victim_line", "victim_partid")}
+                "wbb", "victim_dirty", "victim_line", "victim_partid", "stash")}
         if int(dut.dop_valid.value):
             outputs["dop"] = {name: value("dop_" + name) for name in (
                 "op", "set", "way", "line", "partid", "handle", "mask", "wdata", "clean", "lb", "wbb",
@@ -626,6 +687,13 @@ class TagpipeEnv:
             outputs["occ_inc"] = value("occ_inc_partid")
         if int(dut.occ_dec_valid.value):
             outputs["occ_dec"] = value("occ_dec_partid")
+        if int(dut.stash_inc_valid.value):
+            outputs["stash_inc"] = value("stash_inc_partid")
+        if int(dut.stash_dec_valid.value):
+            outputs["stash_dec"] = value("stash_dec_partid")
+        if int(dut.mt_rsp_valid.value):
+            outputs["mt_rsp"] = (value("mt_rsp_acted"), value("mt_rsp_more"), value("mt_rsp_next_way"),
+                                 value("mt_rsp_retry"))
         valid = value("ev_valid")
         partids = value("ev_partid")
         for counter in range(NUM_CNT):
@@ -699,13 +767,23 @@ class TagpipeEnv:
             fill.decision_cycle = self.cycle
             self.victim_classes[decision.note] = self.victim_classes.get(decision.note, 0) + 1
             source = ("fill", fill)
-        elif self.mt_pending and (outputs["occ_dec"] is not None or outputs["err"] is not None):
+        elif outputs["mt_rsp"] is not None:
+            if not self.mt_pending:
+                self.error("maintenance answer with no operation in flight")
+                return
             operation = self.mt_pending.pop(0)
-            decision = self.maintenance(operation)
+            quota = self.flags_before if self.flags_before is not None else self.flags_now
+            decision = self.model.maintenance(operation, self.levels_now, quota["evict_blocked"])
+            operation.answer = outputs["mt_rsp"]
             source = ("mt", operation)
+        elif self.scrub_pending and (outputs["occ_dec"] is not None or outputs["err"] is not None):
+            operation = self.scrub_pending.pop(0)
+            decision = self.model.scrub_inval(operation)
+            source = ("scrub", operation)
         else:
             if (mop is not None or outputs["dop"] is not None or outputs["occ_inc"] is not None
-                    or outputs["occ_dec"] is not None or outputs["events"] or outputs["err"] is not None):
+                    or outputs["occ_dec"] is not None or outputs["events"] or outputs["err"] is not None
+                    or outputs["stash_inc"] is not None or outputs["stash_dec"] is not None):
                 self.error("outputs without a decision: %r" % {key: value for key, value in outputs.items()
                                                                if value not in (None, {})})
             return
@@ -714,22 +792,17 @@ class TagpipeEnv:
         self.compare(decision, outputs, source)
         self.after_decision(decision, outputs, source)
 
-    def maintenance(self, operation):
-        if operation.op == tm.IOP["ECC_INVAL"]:
-            return self.model.ecc_inval(operation)
-        return self.model.scrub(operation)
-
-    def settle_maintenance(self):
-        """Operations that showed nothing at T4 must have been expected to show nothing."""
-        for operation in self.mt_pending:
-            decision = self.maintenance(operation)
+    def settle_scrubs(self):
+        """Scrub invalidations that showed nothing at T4 must have been expected to show nothing."""
+        for operation in self.scrub_pending:
+            decision = self.model.scrub_inval(operation)
             if decision.occ_dec is not None or decision.err is not None:
-                self.error("maintenance operation on %#x left no trace at T4" % operation.line)
-        self.mt_pending = []
+                self.error("scrub invalidation of %#x left no trace at T4" % operation.line)
+        self.scrub_pending = []
         self.check_errors()
 
-    def maintenance_op(self, op, line, way):
-        operation = Operation(op, line, way, respond=False)
+    def maintenance_op(self, op, line, way=0, partid=0):
+        operation = Operation(op, line, way, respond=False, partid=partid)
         self.mt_queue.append(operation)
         return operation
 
@@ -759,6 +832,22 @@ class TagpipeEnv:
                 {tm.CNT_NAME.get(k, k): v for k, v in decision.events.items()}))
         if decision.err != outputs["err"]:
             self.error("%s: error log %s, expected %s" % (label, outputs["err"], decision.err))
+        for name in ("stash_inc", "stash_dec"):
+            if getattr(decision, name) != outputs[name]:
+                self.error("%s: %s %s, expected %s" % (label, name, outputs[name], getattr(decision, name)))
+        expected = decision.mt_rsp
+        actual = outputs["mt_rsp"]
+        if (expected is None) != (actual is None):
+            self.error("%s: maintenance answer %s, expected %s" % (label, actual, expected))
+        elif expected is not None:
+            acted, more, next_way, retry = expected
+            if (actual[0], actual[1], actual[3]) != (acted, more, retry) or (
+                    next_way is not None and actual[2] != next_way):
+                self.error("%s: maintenance answer (acted, more, next_way, retry) %s, expected %s" % (
+                    label, actual, expected))
+            key = "retry" if retry else ("acted" if acted else "nothing")
+            self.mt_answers[key] += 1
+            self.mt_answers["more"] += more
 
     @staticmethod
     def describe_rsp(rsp):
@@ -825,7 +914,8 @@ class TagpipeEnv:
             latency = 2 if full else self.random.randint(*self.fill_latency)
             self.mshr[line] = {"lb": lb, "partid": mop["partid"], "targets": 0 if full else 1,
                                "mask": tm.FULL_MASK if full else 0, "state": "open",
-                               "fill_at": self.cycle + latency, "retire": None}
+                               "fill_at": self.cycle + latency, "retire": None,
+                               "stash": mop["stash"] if full else 0}
         elif op == MOP["ADD_READ"]:
             entry = self.mshr.get(line)
             if entry is not None:
@@ -839,6 +929,9 @@ class TagpipeEnv:
                     entry["fill"].merged = 1
                     if mop["mask"] == tm.FULL_MASK:
                         entry["fill"].merged_full = 1
+        elif op == MOP["EVICT"]:
+            self.records.append({"line": mop["victim_line"], "full": 1, "wbb": mop["wbb"],
+                                 "expire": self.cycle + self.random.randint(10, 60)})
         elif op == MOP["WRITE_THRU"]:
             self.records.append({"line": line, "full": 0, "wbb": self.random.randrange(NUM_WBB),
                                  "expire": self.cycle + self.random.randint(10, 60)})

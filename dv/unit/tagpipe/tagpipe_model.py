@@ -49,10 +49,11 @@ MOP = {name: DEFS["MOP_" + name] for name in
 MOP_NAME = {value: name for name, value in MOP.items()}
 DOP = {name: DEFS["DOP_" + name] for name in ("READ", "WRITE", "FILL", "EVICT", "SCRUB")}
 DOP_NAME = {value: name for name, value in DOP.items()}
-IOP = {name: DEFS["IOP_" + name] for name in ("ECC_INVAL", "SCRUB", "CLEAN", "INVAL", "CLEAN_INVAL")}
+IOP = {name: DEFS["IOP_" + name] for name in ("ECC_INVAL", "SCRUB", "CLEAN", "INVAL", "CLEAN_INVAL",
+                                             "RECLAIM")}
 CNT = {name: DEFS["CNT_" + name] for name in
        ("OCCUPANCY", "READ_HIT", "READ_MISS", "WRITE_HIT", "WRITE_MISS", "FILL", "BYPASS", "WRITEBACK",
-        "NACK", "EVICTED")}
+        "NACK", "EVICTED", "STASH_HIT", "STASH_UNREAD", "STASH_FALLBACK")}
 CNT_NAME = {value: name for name, value in CNT.items()}
 ERR = {"TAG_CORR": DEFS["ERR_TAG_CORR"], "TAG_FATAL": DEFS["ERR_TAG_FATAL"]}
 
@@ -135,6 +136,9 @@ class Decision:
         self.err = None      # dict type, line, partid, way, syndrome
         self.note = ""
         self.lock = False
+        self.stash_inc = None
+        self.stash_dec = None
+        self.mt_rsp = None   # (acted, more, next_way, retry)
 
 
 class TagModel:
@@ -145,6 +149,10 @@ class TagModel:
         self.faults = {}      # (set, way) -> flipped codeword
         self.blocked = {}     # (write, slot) -> seq
         self.stats = {}
+        self.stash_occ = [0] * geometry.partids
+        self.stash_quota = [0] * geometry.partids
+        # maintenance command scope: None, or dict busy, scope, partid, way, lo, hi
+        self.command = None
 
     # Tag state
     def row(self, set_index):
@@ -164,8 +172,12 @@ class TagModel:
         entries, _ = self.row(set_index)
         self.faults[(set_index, way)] = codeword(entries[way].pack(self.geometry)) ^ flip
 
-    def check_row(self, set_index, decision, line, partid):
-        """Apply the ECC result of a lookup of set_index and log one entry."""
+    def check_row(self, set_index, decision, line, partid, internal=False):
+        """Apply the ECC result of a lookup of set_index and log one entry.
+
+        For a maintenance operation a corrected entry gives the logged line and
+        owner, and an uncorrectable one logs the set with PARTID 0.
+        """
         entries, _ = self.row(set_index)
         fatal = []
         corrected = []
@@ -189,6 +201,9 @@ class TagModel:
             chosen = ("TAG_CORR", corrected[0])
         if chosen:
             self.count(chosen[0])
+            if internal and chosen[0] == "TAG_CORR":
+                entry = entries[chosen[1][0]]
+                line, partid = self.geometry.line_of(entry.tag, set_index), entry.owner
             decision.err = {"type": ERR[chosen[0]], "line": line, "partid": partid,
                             "way": chosen[1][0], "syndrome": chosen[1][1]}
 
@@ -199,6 +214,42 @@ class TagModel:
         hits = [way for way in range(WAYS) if entries[way].valid and entries[way].tag == tag]
         assert len(hits) <= 1, "model holds a line twice"
         return hits[0] if hits else None
+
+    # Stash marks
+    def unmark(self, decision, entry, event):
+        """A marked line loses its mark: the owner's stash count drops."""
+        if entry.valid and entry.stashed:
+            decision.events[CNT[event]] = entry.owner
+            decision.stash_dec = entry.owner
+            self.stash_occ[entry.owner] -= 1
+            entry.stashed = 0
+
+    # Maintenance scope
+    def way_in_scope(self, set_index, way, entry):
+        command = self.command
+        if not command or not entry.valid:
+            return False
+        scope = command["scope"]
+        if scope == 0:
+            return True
+        if scope == 1:
+            return command["lo"] <= self.geometry.line_of(entry.tag, set_index) <= command["hi"]
+        if scope == 2:
+            return entry.owner == command["partid"]
+        return way == command["way"]
+
+    def fill_in_scope(self, line, partid, way):
+        command = self.command
+        if not command:
+            return False
+        scope = command["scope"]
+        if scope == 0:
+            return True
+        if scope == 1:
+            return command["lo"] <= line <= command["hi"]
+        if scope == 2:
+            return partid == command["partid"]
+        return way == command["way"]
 
     # Blocked bits
     def block(self, key, seq):
@@ -239,6 +290,7 @@ class TagModel:
                    "handle": request.handle, "partid": entry.owner}
             if not request.write:
                 decision.dop = dop
+                self.unmark(decision, entry, "STASH_HIT")
                 decision.events[CNT["READ_HIT"]] = request.partid
                 self.accept(decision, request, "ACCEPT")
                 self.count("read_hit")
@@ -280,12 +332,26 @@ class TagModel:
             self.count(MOP_NAME[mop["op"]])
             return decision
         mop.update({"mask": request.mask, "wdata": request.wdata})
+        stash = getattr(request, "stash", 0)
+        room = self.stash_occ[request.partid] < self.stash_quota[request.partid]
+        full = request.mask == FULL_MASK
         if cam["lb_hit"]:
             mop.update({"op": MOP["MERGE_WRITE"], "lb": cam["lb_idx"]})
-        elif request.mask == FULL_MASK and levels["fq_ok"]:
-            mop["op"] = MOP["ALLOC_LINE"]
+        elif stash and full and room:
+            if not levels["fq_ok"]:
+                self.nack(decision, request, "NACK_MSHR")
+                return decision
+            mop.update({"op": MOP["ALLOC_LINE"], "stash": 1})
+            decision.stash_inc = request.partid
+            self.stash_occ[request.partid] += 1
+            self.count("stash_alloc")
+        elif full and levels["fq_ok"] and not stash:
+            mop.update({"op": MOP["ALLOC_LINE"], "stash": 0})
         elif levels["wbb_ok"]:
             mop["op"] = MOP["WRITE_THRU"]
+            if stash:
+                decision.events[CNT["STASH_FALLBACK"]] = request.partid
+                self.count("stash_fallback")
         else:
             self.nack(decision, request, "NACK_WBB")
             return decision
@@ -345,16 +411,23 @@ class TagModel:
             decision.note = "error"
             return decision
         way, name, aged = self.choose_victim(set_index, fill.partid, quota)
+        stash = getattr(fill, "stash", 0)
+        if way is not None and self.fill_in_scope(fill.line, fill.partid, way):
+            way, name = None, "maintenance"
         decision.note = name
         self.count("victim_" + name)
         if way is None:
             decision.events[CNT["BYPASS"]] = fill.partid
+            if stash:
+                decision.stash_dec = fill.partid
+                self.stash_occ[fill.partid] -= 1
             return decision
         old = entries[way]
+        self.unmark(decision, old, "STASH_UNREAD")
         if aged is not None:
             rrpv[:] = aged
         rrpv[way] = 2
-        entries[way] = Entry(1, 1 if (dirty or (fill.err and full)) else 0, 0, fill.partid,
+        entries[way] = Entry(1, 1 if (dirty or (fill.err and full)) else 0, stash, fill.partid,
                              geometry.tag_of(fill.line))
         victim = {"victim_dirty": 1 if (old.valid and old.dirty) else 0}
         if victim["victim_dirty"]:
@@ -381,6 +454,7 @@ class TagModel:
         entry = entries[operation.way]
         if entry.valid and not entry.dirty and entry.tag == self.geometry.tag_of(operation.line):
             decision.occ_dec = entry.owner
+            self.unmark(decision, entry, "STASH_UNREAD")
             entries[operation.way] = Entry()
             self.count("ecc_inval_done")
         else:
@@ -389,11 +463,79 @@ class TagModel:
             decision.rsp = (operation.write, operation.handle, RSP["RETRY"])
         return decision
 
-    def scrub(self, operation):
-        """A maintenance pass that only checks and corrects the tag row."""
+    def maintenance(self, operation, levels, evict_blocked):
+        """One maintenance operation on its set, as the unit interface lists them.
+
+        levels: MSHR levels of the T4 cycle with wbb_ok and wbb_free.
+        evict_blocked: downward slack flags per PARTID as T3 saw them.
+        """
         decision = Decision()
-        self.check_row(self.geometry.set_of(operation.line), decision, operation.line, 0)
+        geometry = self.geometry
+        set_index = geometry.set_of(operation.line)
+        self.check_row(set_index, decision, operation.line, 0, internal=True)
+        entries, rrpv = self.row(set_index)
+        op = operation.op
+        ways = []
+        for way in range(WAYS):
+            entry = entries[way]
+            if op == IOP["RECLAIM"]:
+                wanted = entry.valid and entry.owner == operation.partid
+            elif way < operation.way:
+                wanted = False
+            elif op == IOP["CLEAN"]:
+                wanted = self.way_in_scope(set_index, way, entry) and entry.dirty
+            elif op in (IOP["INVAL"], IOP["CLEAN_INVAL"]):
+                wanted = self.way_in_scope(set_index, way, entry)
+            elif op == IOP["SCRUB"]:
+                wanted = entry.valid
+            else:
+                wanted = False
+            if wanted:
+                ways.append(way)
+        if not ways:
+            decision.mt_rsp = (0, 0, None, 0)
+            self.count("mt_nothing")
+            return decision
+        if op == IOP["RECLAIM"]:
+            highest = max(rrpv[way] for way in ways)
+            way = min(way for way in ways if rrpv[way] == highest)
+        else:
+            way = ways[0]
+        entry = entries[way]
+        line = geometry.line_of(entry.tag, set_index)
+        reclaim = op == IOP["RECLAIM"]
+        invalidate = op in (IOP["INVAL"], IOP["CLEAN_INVAL"]) or reclaim
+        write_back = entry.dirty and op in (IOP["CLEAN"], IOP["CLEAN_INVAL"], IOP["RECLAIM"])
+        if (write_back and not levels["wbb_ok"]) or (invalidate and evict_blocked[entry.owner]):
+            decision.mt_rsp = (0, 0, None, 1)
+            self.count("mt_retry")
+            return decision
+        more = 1 if (len(ways) > 1 and not reclaim) else 0
+        decision.mt_rsp = (1, more, None if not more else (way + 1) % WAYS, 0)
+        if op == IOP["SCRUB"]:
+            decision.dop = {"op": DOP["SCRUB"], "set": set_index, "way": way, "line": line,
+                            "partid": entry.owner, "clean": 0 if entry.dirty else 1}
+            self.count("mt_scrub")
+            return decision
+        if write_back:
+            decision.mop = {"op": MOP["EVICT"], "wbb": levels["wbb_free"], "victim_line": line,
+                            "victim_partid": entry.owner}
+            decision.dop = {"op": DOP["EVICT"], "set": set_index, "way": way, "wbb": levels["wbb_free"],
+                            "victim_line": line, "victim_partid": entry.owner}
+            self.count("mt_evict")
+        if invalidate:
+            decision.occ_dec = entry.owner
+            self.unmark(decision, entry, "STASH_UNREAD")
+            entries[way] = Entry()
+            self.count("mt_inval")
+        else:
+            entry.dirty = 0
         return decision
+
+    def scrub_inval(self, operation):
+        """The data unit's invalidation after a scrub: like ECC_INVAL without a response."""
+        operation.respond = False
+        return self.ecc_inval(operation)
 
     def rmw_good(self, set_index, way):
         entries, _ = self.row(set_index)
@@ -406,6 +548,7 @@ class TagModel:
         entries, _ = self.row(set_index)
         if entries[way].valid:
             decision.occ_dec = entries[way].owner
+            self.unmark(decision, entries[way], "STASH_UNREAD")
             entries[way] = Entry()
         self.block((1, request.slot), request.seq)
         decision.rsp = (1, request.handle, RSP["RETRY"])

@@ -343,33 +343,6 @@ async def test_ecc_inval(dut):
 
 
 @cocotb.test()
-async def test_maintenance_source(dut):
-    """Maintenance ECC_INVAL acts without a response, and other operations only correct the row."""
-    env = await setup(dut, 12)
-    set_index = 94
-    entries = full_set([1, 2] + [None] * 14, tags=[0x61, 0x62] + [0] * 14, dirty=[0, 1] + [0] * 14)
-    env.preload(set_index, entries, [0] * 16)
-    await env.cycles(4)
-    steps = []
-    for label, op, tag, way, flip in (("ECC_INVAL clean line", "ECC_INVAL", 0x61, 0, None),
-                                      ("ECC_INVAL dirty line", "ECC_INVAL", 0x62, 1, None),
-                                      ("SCRUB with a flipped bit", "SCRUB", 0x62, 1, (1, [5])),
-                                      ("CLEAN_INVAL with a clean row", "CLEAN_INVAL", 0x62, 1, None)):
-        if flip:
-            env.flip(set_index, flip[0], flip[1])
-        before = env.decisions
-        env.maintenance_op(tm.IOP[op], line_of(env, set_index, tag), way)
-        await env.drain()
-        env.settle_maintenance()
-        steps.append((label, env.decisions - before))
-    env.check_image([set_index])
-    for label, seen in steps:
-        env.log.info("maintenance %-30s decisions with outputs %d", label, seen)
-    assert [seen for _, seen in steps] == [1, 0, 1, 0]
-    env.check_errors()
-
-
-@cocotb.test()
 async def test_throughput(dut):
     """One lookup a cycle on random sets, and the T0 to T4 latency."""
     env = await setup(dut, 8)
