@@ -17,3 +17,4 @@ rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_tagpipe_sva.sv
+rtl/core/bll_tagpipe_decide_sva.sv
