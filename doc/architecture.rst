@@ -957,6 +957,186 @@ cycles on average. The unit tests (``make test TESTS=test_regulators``)
 compare every take of the egress with a bucket model, cycle by cycle.
 
 
+Maintenance, forced reclaim and the scrubber
+--------------------------------------------
+
+Each slice has one ``bll_maint``. It holds three walkers (the command walk,
+forced reclaim and the scrubber) that share a single operation into the
+tagpipe's internal source. The engine never has more than one ``mt_iop``
+operation of its slice in the pipeline, and it sends the next one in the cycle
+after the answer on ``mt_rsp_*`` at the earliest. A round-robin pick between
+the walkers that have an operation ready is made whenever no operation is
+outstanding, so a walker waits at most two operations for its turn. The
+tagpipe does all the work on the line at T4 (scope check, tag write, count
+change, EVICT into the writeback buffer, data SCRUB) and the engine only
+chooses sets and ways and decides when it is done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Walker
+     - Started by
+     - Operations
+   * - Command
+     - ``MAINT_CMD.GO``
+     - CLEAN, INVAL or CLEAN_INVAL on every set of the slice, from set 0 up
+   * - Reclaim
+     - An apply that leaves a view above its ceiling
+     - RECLAIM for one PARTID, sets in order, wrapping
+   * - Scrubber
+     - The step timer
+     - SCRUB on one set per step, sets in order, wrapping
+
+A walker sends an operation for a set with a first way (0 for a new set). The
+answer says whether a line was acted on, whether a later way of the set may
+still need action (``more``, with the way to start from) and whether the
+operation must be sent again (``retry``). On ``more`` the walker sends the same
+set again from ``mt_rsp_next_way``. On ``retry`` it waits 16 cycles and sends
+the same operation again, because the missing resource (a writeback-buffer
+entry, a locked set, the downward slack) is not freed by the next cycle. A set
+is finished when an answer has neither.
+
+Command walk
+~~~~~~~~~~~~
+
+The register block keeps ``MAINT_CMD`` and the range registers and, at a
+GO, broadcasts a one-cycle ``mt_go`` pulse with the latched command on static
+nets. The broadcast and its answer are plain nets from ``bll_regs`` through
+``bll_top`` to every slice and back, not part of the configuration bus.
+``bll_maint`` registers the command at ``mt_go`` and drives the ``mt_cmd_*``
+scope signals of the tagpipe from those registers, so they are stable for the
+whole command. ``mt_cmd_busy`` follows the register block's ``BUSY`` one cycle
+late. We hold it low for a command whose scope is empty (a PARTID at or above
+``NUM_PARTIDS``, or a range whose end is below its start), because a PARTID of
+16 would alias to PARTID 0 in the 4-bit owner field of edge. Such a command
+visits no set.
+
+``OP`` 1, 2 and 3 become CLEAN, INVAL and CLEAN_INVAL. The walk visits sets 0
+to ``SETS`` - 1, and each set takes one operation plus one per line acted on.
+After the last answer of the last set the walk ends. One cycle later, when the
+EVICTs and allocations of that last T4 are visible in the MSHR unit, the
+engine pulses ``mt_snap`` to ``bll_mshr``, and the MSHR unit takes the
+walk-end snapshot described below. The slice is finished when the snapshot
+has drained. It then pulses ``mt_done`` once, and the register block raises
+``MAINT_DONE`` when it has seen that pulse from every slice since the GO.
+
+Walk-end snapshot
+~~~~~~~~~~~~~~~~~
+
+``MAINT_DONE`` waits for three things in each slice after its walk. The MSHR
+unit tracks them in three vectors, loaded at ``mt_snap`` and cleared bit by
+bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Vector
+     - Loaded at the snapshot with
+     - Bit cleared when
+   * - MSHRs (64)
+     - Busy MSHRs in scope
+     - The MSHR moves to the fill queue. Its fill-queue entry inherits the
+       bit in the same cycle.
+   * - Fill-queue entries (8)
+     - Busy entries in scope
+     - The entry retires
+   * - Write records (64)
+     - Live records (allocated and not yet answered by B)
+     - Memory's B for the record
+
+A tracked fill-queue entry whose FILL_DONE turns its credit into a write (a
+dirty victim, a bypassed line with merged writes, or the merged bytes of a
+failed fill) sets the bit of that write record in the same cycle, so the write
+a fill in scope causes is waited for too. Every EVICT of the walk was decided
+before the snapshot, so its record is either live in the snapshot or already
+answered. Nothing is tagged at the EVICT itself.
+
+For a PARTID command an MSHR or fill-queue entry is in scope when its PARTID
+is the command's PARTID, which is the owner its fill would give the line. For
+the other scopes every busy entry counts. A range command thus also waits for
+fills outside the range, which costs at most one memory round trip and saves
+72 range comparators. A way command cannot know the way a fill will take, and
+a command on all lines has every entry in scope anyway.
+
+Every record in the snapshot goes to memory without tokens until its B, and
+so does every maintenance EVICT. ``bll_mshr_wbb`` keeps an exempt bit per
+record, set for EVICTs, and adds the snapshot vector to it. An exempt record
+that can be sent marks its PARTID urgent, and the egress serves it as any
+urgent write, without tokens, counting ``WRITEBACK`` and ``UNREGULATED``. This
+is the fix of review case C4. A dirty line of a throttled PARTID that waits in
+the writeback buffer at the walk's end is in the snapshot, goes out at once
+and holds ``MAINT_DONE`` until its B.
+
+Forced reclaim
+~~~~~~~~~~~~~~
+
+``bll_occring`` has one more registered flag per PARTID, ``q_above_ceiling``,
+set while ``V(p)`` > ``C(p)``. It is formed from the view and the threshold
+register of the ceiling, so it follows an apply from its third cycle. Three
+cycles after ``act_apply`` the engine loads its pending set with these flags,
+replacing the set of any earlier apply, and starts the reclaim walk from set
+0. It serves the lowest pending PARTID. Before each RECLAIM operation it looks
+at that PARTID's flag, and a PARTID whose flag is clear leaves the set. The
+walk ends when the set is empty. Because the flag reaches the engine two
+cycles after the count changed at T4, the engine waits three cycles after an
+answer that acted before it looks again, so it never evicts a line after the
+view has reached the ceiling. On an answer with ``more`` it stays on the set,
+so a set full of the PARTID's lines is emptied in one visit.
+``SLICE_STATUS.RECLAIM`` is the pending set being non-empty, and
+``MAINT_STATUS.RECLAIM`` is the OR over the slices.
+
+Scrubber
+~~~~~~~~
+
+``SCRUB_INTERVAL`` is broadcast as a static 24-bit value. The step timer
+counts cycles from the start of the last step and saturates. A step starts
+when the timer has reached the interval and the previous step has ended, and
+the timer restarts from 0 in that cycle. While the interval is 0 the timer is
+held at 0 and no step starts, so the first step after the scrubber is turned
+on comes one interval later. The set pointer keeps its place while the
+scrubber is off. A step sends SCRUB for its set from way 0 and follows
+``more`` until the set is finished.
+
+Cycle figures
+~~~~~~~~~~~~~
+
+The operation is registered in ``bll_maint``, passes the tagpipe's hold
+register and T0 to T4, and the answer at T4 lets the next one out a cycle
+later. An operation therefore takes 7 cycles when the pipeline is otherwise
+idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Figure
+     - Cycles
+     - Limit in the interface document
+   * - Command walk, no line acted on
+     - 7 x ``SETS``
+     - 16 x ``SETS``
+   * - Each line written back or invalidated
+     - 7 more
+     - 16 per line written back
+   * - Reclaim, each line evicted
+     - 10
+     - 16 per line
+   * - Scrub step, 16 valid lines
+     - 7 x 16 = 112
+     - 128
+   * - ``mt_snap`` after the last answer
+     - 1
+     -
+   * - ``MAINT_DONE`` after the last slice's drain
+     - 3 (slice pulse, register block, status)
+     -
+
+These are counts from the pipeline, not measurements. The walk's writebacks
+add their memory round trip to the last one only, because they overlap.
+
+
 Utility monitors
 ----------------
 

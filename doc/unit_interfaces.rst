@@ -129,10 +129,12 @@ SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
                 check of T2 has corrected or invalidated tag errors already.
 =============== ===========================================================
 
-The command scope is held on static signals from bll_regs through the config
-stop, stable while ``mt_cmd_busy`` is set: ``mt_cmd_op`` and
-``mt_cmd_scope`` (the ``MAINT_CMD`` fields), ``mt_cmd_partid``,
-``mt_cmd_way``, ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. While
+The command scope is held on static signals from registers in bll_maint,
+loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
+is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
+``mt_cmd_partid``, ``mt_cmd_way``, ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``.
+``mt_cmd_busy`` stays low for a command whose scope is empty. RECLAIM carries
+its PARTID on ``mt_iop_partid``, which is zero for the other operations. While
 ``mt_cmd_busy`` is set and ``mt_cmd_op`` invalidates, T4 bypasses every fill
 and whole-line write allocation of a line in scope.
 
@@ -149,9 +151,33 @@ answer              meaning
                     slack). Send the same operation again later
 =================== =======================================================
 
-A set is finished when an answer has neither ``more`` nor ``retry``. EVICTs of
-a command carry the command's tag in the writeback buffer, so that bll_maint
-can wait for their B before ``MAINT_DONE``.
+A set is finished when an answer has neither ``more`` nor ``retry``. Every
+EVICT record is exempt from tokens in the writeback buffer. bll_maint waits for
+the B of the walk's EVICTs through the walk-end snapshot below, so an EVICT
+carries no command tag.
+
+Maintenance broadcast and snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register block drives ``mt_go`` (a pulse at GO), ``mt_busy`` (the
+``BUSY`` level), the latched command (``mt_op``, ``mt_scope``, ``mt_partid``
+in 5 bits, ``mt_way``, ``mt_lo_line``, ``mt_hi_line``) and
+``scrub_interval`` to every slice from registers. Each slice answers with a
+one-cycle ``mt_done`` pulse and a ``mt_reclaim`` level.
+
+=================== =======================================================
+signal              meaning
+=================== =======================================================
+``mt_snap``         bll_maint to bll_mshr, one-cycle pulse one cycle after the
+                    last answer of the walk. Loads the MSHR, fill-queue and
+                    write-record vectors
+``mt_snap_all``     with ``mt_snap``, every busy entry is in scope
+``mt_snap_partid``  with ``mt_snap``, otherwise entries of this PARTID are
+``mt_drained``      bll_mshr to bll_maint, all three vectors are empty. It
+                    reflects the snapshot from the cycle after ``mt_snap``
+``q_above_ceiling`` bll_occring to bll_maint, per PARTID, registered,
+                    ``V(p)`` > ``C(p)``
+=================== =======================================================
 
 Read-modify-write results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
