@@ -42,8 +42,10 @@ rtl/core/bll_egress.v
 rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
 rtl/core/bll_umon.v
+rtl/core/bll_maint.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
+rtl/core/bll_maint_cmd.v
 rtl/core/bll_regs.v
 rtl/core/bll_pctl_div.v
 rtl/core/bll_pctl_mul.v

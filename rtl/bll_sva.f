@@ -22,6 +22,7 @@ rtl/core/bll_egress_bucket_sva.sv
 rtl/core/bll_egress_sva.sv
 rtl/core/bll_occring_sva.sv
 rtl/core/bll_umon_sva.sv
+rtl/core/bll_maint_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
 rtl/core/bll_pctl_sva.sv

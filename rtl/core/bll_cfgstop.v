@@ -45,6 +45,7 @@ module bll_cfgstop #(
     // occupancy and event counters
     input wire                             init_done,
     input wire                             slice_idle,
+    input wire                             slice_reclaim,
     input wire [         `BLL_NUM_CNT-1:0] ev_valid,
     input wire [`BLL_NUM_CNT*PARTID_W-1:0] ev_partid,
     input wire [       NUM_PARTIDS*16-1:0] occupancy,
@@ -285,7 +286,7 @@ module bll_cfgstop #(
         end
       end
     end else if (read_offset_reg == 12'h800) begin
-      read_value = {30'd0, slice_idle, init_done};
+      read_value = {29'd0, slice_reclaim, slice_idle, init_done};
     end else if (read_offset_reg[11:10] == 2'b11) begin
       read_value = umon_snapshot;
     end

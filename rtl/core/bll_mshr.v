@@ -139,8 +139,13 @@ module bll_mshr #(
     output wire [`BLL_LINE_W-1:0] err_line,
     output wire [   PARTID_W-1:0] err_partid,
     output wire [ `BLL_WAY_W-1:0] err_way,
-    output wire [            7:0] err_syndrome
+    output wire [            7:0] err_syndrome,
 
+    // walk-end snapshot for MAINT_DONE
+    input  wire                mt_snap,
+    input  wire                mt_snap_all,
+    input  wire [PARTID_W-1:0] mt_snap_partid,
+    output wire                mt_drained
 );
 
   localparam integer LbW = `BLL_LB_IDX_W;
@@ -226,6 +231,9 @@ module bll_mshr #(
   wire retire_event;
   wire target_event;
   wire b_err_valid;
+  wire mt_fills_pending;
+  wire mt_records_pending;
+  wire conv_tracked;
   wire [LineW-1:0] b_err_line;
   wire [PARTID_W-1:0] b_err_partid;
 
@@ -328,7 +336,12 @@ module bll_mshr #(
       .lb_tgt_empty(lb_tgt_empty),
       .dt_fill_done_valid(dt_fill_done_valid),
       .dt_fill_done_lb(dt_fill_done_lb),
-      .retire_event(retire_event)
+      .retire_event(retire_event),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .mt_fills_pending(mt_fills_pending),
+      .conv_tracked(conv_tracked)
   );
 
   bll_mshr_lb #(
@@ -489,8 +502,13 @@ module bll_mshr #(
       .copy_wr_lb(copy_wr_lb),
       .copy_wr_beat(copy_wr_beat),
       .copy_wr_data(copy_wr_data),
-      .copy_wr_poison(copy_wr_poison)
+      .copy_wr_poison(copy_wr_poison),
+      .mt_snap(mt_snap),
+      .conv_tracked(conv_tracked),
+      .mt_records_pending(mt_records_pending)
   );
+
+  assign mt_drained = !mt_fills_pending && !mt_records_pending;
 
   // Fill pass flags come from the line buffer of the selected entry
   assign fq_req_dirty = req_dirty;

@@ -108,7 +108,14 @@ module bll_mshr_table #(
     input  wire [              `BLL_NUM_LB-1:0] lb_tgt_empty,
     input  wire                                 dt_fill_done_valid,
     input  wire [            `BLL_LB_IDX_W-1:0] dt_fill_done_lb,
-    output wire                                 retire_event
+    output wire                                 retire_event,
+
+    // walk-end snapshot for MAINT_DONE
+    input  wire                mt_snap,
+    input  wire                mt_snap_all,
+    input  wire [PARTID_W-1:0] mt_snap_partid,
+    output wire                mt_fills_pending,
+    output wire                conv_tracked
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -599,5 +606,46 @@ module bll_mshr_table #(
 
   assign fq_serve = fq_closed_vec;
   assign retire_event = |fq_retire_vec;
+
+  // Walk-end snapshot. An MSHR's bit follows it into the fill queue, and a
+  // tracked entry's FILL_DONE write is reported for the record snapshot.
+  reg [NumMshr-1:0] mshr_wait_reg;
+  reg [  NumFq-1:0] fq_wait_reg;
+  reg [NumMshr-1:0] mshr_wait_now;
+  reg [  NumFq-1:0] fq_wait_now;
+  reg [NumMshr-1:0] mshr_wait_next;
+  reg [  NumFq-1:0] fq_wait_next;
+
+  always @(*) begin : b_snapshot
+    integer index;
+
+    for (index = 0; index < NumMshr; index = index + 1) begin
+      mshr_wait_now[index] = mt_snap ? (!mshr_free_vec[index] &&
+          (mt_snap_all || mshr_partid_reg[index] == mt_snap_partid)) : mshr_wait_reg[index];
+    end
+    for (index = 0; index < NumFq; index = index + 1) begin
+      fq_wait_now[index] = mt_snap ? (fq_busy_reg[index] &&
+          (mt_snap_all || fq_partid_reg[index] == mt_snap_partid)) : fq_wait_reg[index];
+    end
+    mshr_wait_next = mshr_wait_now;
+    fq_wait_next   = fq_wait_now & ~fq_retire_vec;
+    if (move_valid) begin
+      mshr_wait_next[move_mshr] = 1'b0;
+      fq_wait_next[move_slot[FqW-1:0]] = mshr_wait_now[move_mshr];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_wait_reg <= {NumMshr{1'b0}};
+      fq_wait_reg   <= {NumFq{1'b0}};
+    end else begin
+      mshr_wait_reg <= mshr_wait_next;
+      fq_wait_reg   <= fq_wait_next;
+    end
+  end
+
+  assign mt_fills_pending = (|mshr_wait_reg) || (|fq_wait_reg);
+  assign conv_tracked = conv_valid && fq_wait_now[done_fq];
 
 endmodule

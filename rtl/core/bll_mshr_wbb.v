@@ -107,7 +107,12 @@ module bll_mshr_wbb #(
     output wire [  `BLL_LB_IDX_W-1:0] copy_wr_lb,
     output wire [         BEAT_W-1:0] copy_wr_beat,
     output wire [         DATA_W-1:0] copy_wr_data,
-    output wire [     WORDS_BEAT-1:0] copy_wr_poison
+    output wire [     WORDS_BEAT-1:0] copy_wr_poison,
+
+    // walk-end snapshot for MAINT_DONE
+    input  wire mt_snap,
+    input  wire conv_tracked,
+    output wire mt_records_pending
 );
 
   localparam integer NumWbb = `BLL_NUM_WBB;
@@ -144,6 +149,8 @@ module bll_mshr_wbb #(
   reg [NumWrec-1:0] rec_waits_reg;
   reg [NumWrec-1:0] rec_superseded_reg;
   reg [NumWrec-1:0] rec_link_reg;
+  reg [NumWrec-1:0] rec_exempt_reg;
+  reg [NumWrec-1:0] rec_wait_reg;
 
   // Writeback buffer entries
   reg [NumWbb-1:0] wbb_busy_reg;
@@ -241,7 +248,8 @@ module bll_mshr_wbb #(
           && (rec_line_reg[index] == op_key);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
           && wbb_ready_reg[rec_wbb_reg[index]];
-      urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full);
+      urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full ||
+          rec_exempt_reg[index] || rec_wait_reg[index]);
     end
 
     blocked_vec = {NumMshr{1'b0}};
@@ -413,6 +421,7 @@ module bll_mshr_wbb #(
         rec_state_reg[index] <= RecFree;
       end
       rec_link_reg <= {NumWrec{1'b0}};
+      rec_exempt_reg <= {NumWrec{1'b0}};
       rec_waits_reg <= {NumWrec{1'b0}};
       rec_has_data_reg <= {NumWrec{1'b0}};
       rec_superseded_reg <= {NumWrec{1'b0}};
@@ -451,6 +460,7 @@ module bll_mshr_wbb #(
       if (new_record) begin
         rec_state_reg[new_rec] <= RecLive;
         rec_link_reg[new_rec] <= 1'b0;
+        rec_exempt_reg[new_rec] <= evict_valid;
         rec_waits_reg[new_rec] <= op_young[WrecW];
         rec_superseded_reg[new_rec] <= 1'b0;
         rec_has_data_reg[new_rec] <= 1'b1;
@@ -644,6 +654,27 @@ module bll_mshr_wbb #(
   assign copy_done_valid = copy_done_reg;
   assign copy_done_mshr = copy_mshr_reg;
   assign copy_done_lb = copy_lb_reg;
+
+  // Walk-end snapshot: live records, and the writes that tracked fills make
+  wire [NumWrec-1:0] rec_wait_now = mt_snap ? rec_live_vec : rec_wait_reg;
+  reg  [NumWrec-1:0] rec_wait_next;
+
+  always @(*) begin
+    rec_wait_next = rec_wait_now & ~rec_b_vec;
+    if (conv_tracked && new_record_from_conv) begin
+      rec_wait_next[conv_wrec] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_wait_reg <= {NumWrec{1'b0}};
+    end else begin
+      rec_wait_reg <= rec_wait_next;
+    end
+  end
+
+  assign mt_records_pending = |rec_wait_reg;
 
   // Memory B errors
   assign b_err_valid = mem_b_valid && mem_b_err;

@@ -43,6 +43,7 @@ module bll_occring #(
     output wire [NUM_PARTIDS-1:0] q_over_guarantee,
     output wire [NUM_PARTIDS-1:0] q_alloc_blocked,
     output wire [NUM_PARTIDS-1:0] q_evict_blocked,
+    output wire [NUM_PARTIDS-1:0] q_above_ceiling,
 
     // levels for the counter slots
     output wire [NUM_PARTIDS*16-1:0] occupancy,
@@ -328,6 +329,22 @@ module bll_occring #(
       assign ack_flat[part*16+:16] = ack_reg;
       assign occupancy[part*16+:16] = count_reg;
       assign view[part*19+:19] = view_reg;
+
+      // Forced reclaim trigger, view strictly above the ceiling
+      reg [18:0] reclaim_limit_reg;
+      reg above_ceiling_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reclaim_limit_reg <= 19'h7FFFF;
+          above_ceiling_reg <= 1'b0;
+        end else begin
+          reclaim_limit_reg <= ceiling;
+          above_ceiling_reg <= view_reg > reclaim_limit_reg;
+        end
+      end
+
+      assign q_above_ceiling[part] = above_ceiling_reg;
     end
   endgenerate
 

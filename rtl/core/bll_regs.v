@@ -48,6 +48,19 @@ module bll_regs #(
     input  wire [     NUM_SLICES-1:0] cfg_rd_ack,
     input  wire [  NUM_SLICES*32-1:0] cfg_rd_data,
 
+    // maintenance broadcast and slice answers
+    output wire                          mt_go,
+    output wire                          mt_busy,
+    output wire [                   1:0] mt_op,
+    output wire [                   1:0] mt_scope,
+    output wire [`BLL_USER_PARTID_W-1:0] mt_partid,
+    output wire [        `BLL_WAY_W-1:0] mt_way,
+    output wire [       `BLL_LINE_W-1:0] mt_lo_line,
+    output wire [       `BLL_LINE_W-1:0] mt_hi_line,
+    output wire [                  23:0] scrub_interval,
+    input  wire [        NUM_SLICES-1:0] slice_mt_done,
+    input  wire [        NUM_SLICES-1:0] slice_mt_reclaim,
+
     // slice status
     input wire [NUM_SLICES-1:0] slice_init_done,
     input wire [NUM_SLICES-1:0] slice_partid_err,
@@ -247,10 +260,13 @@ module bll_regs #(
       log_out_valid ? log_out_data : {LogW{1'b0}};
   wire [39:0] head_address = {head_line, 6'd0};
 
-  // Registers of features not built in this release read 0
-  wire maint_space = (addr >= 20'h00020) && (addr <= 20'h00034);
   wire pctl_space = (HAS_PCTL != 0) && (addr[19:10] == 10'd0) && (addr[9]);
-  wire reserved = maint_space || (addr == 20'h00070);
+
+  // Maintenance registers
+  wire maint_hit;
+  wire maint_error;
+  wire [31:0] maint_rdata;
+  wire maint_done_event;
 
   // Read value of a global or mirrored register
   reg [31:0] read_value;
@@ -272,7 +288,7 @@ module bll_regs #(
       case (addr)
         20'h00000: read_value = 32'h424C_4C01;
         20'h00004: read_value = ConfigValue;
-        20'h00008: read_value = {29'd0, 1'b0, commit_busy, &slice_init_done};
+        20'h00008: read_value = {29'd0, mt_busy, commit_busy, &slice_init_done};
         20'h00010: read_value = epoch_len_reg;
         20'h00014: read_value = epoch_count_reg;
         20'h00018: begin
@@ -292,7 +308,10 @@ module bll_regs #(
         20'h0005C: read_value = {24'd0, head_address[39:32]};
         20'h00060: read_value = 32'd0;
         20'h00064: read_value = partid_err_count_reg;
-        default:   read_error = !reserved;
+        default: begin
+          read_value = maint_rdata;
+          read_error = !maint_hit;
+        end
       endcase
     end
   end
@@ -317,9 +336,8 @@ module bll_regs #(
   end
   wire owned_refused = write_part && (field_of_addr[2:1] == 2'b00) && owned_part && pctl_enable &&
       (HAS_PCTL != 0);
-  wire maint_go = (addr == 20'h00020) && s_apb_pstrb[3] && s_apb_pwdata[31];
-  wire write_error = !aligned || shadow_refused || owned_refused || maint_go ||
-      !(write_part || write_umon || write_global || reserved);
+  wire write_error = !aligned || shadow_refused || owned_refused ||
+      (maint_hit && maint_error) || !(write_part || write_umon || write_global || maint_hit);
 
   wire [31:0] part_old = shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
   wire [31:0] part_new = strobe_merge(
@@ -408,6 +426,32 @@ module bll_regs #(
   assign s_apb_pready  = (state_reg == StateDone);
   assign s_apb_prdata  = rdata_reg;
   assign s_apb_pslverr = (state_reg == StateDone) && slverr_reg;
+
+  bll_maint_cmd #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_maint_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_addr(addr),
+      .reg_write(do_write && maint_hit),
+      .reg_wdata(s_apb_pwdata),
+      .reg_strb(s_apb_pstrb),
+      .reg_hit(maint_hit),
+      .reg_error(maint_error),
+      .reg_rdata(maint_rdata),
+      .mt_go(mt_go),
+      .mt_busy(mt_busy),
+      .mt_op(mt_op),
+      .mt_scope(mt_scope),
+      .mt_partid(mt_partid),
+      .mt_way(mt_way),
+      .mt_lo_line(mt_lo_line),
+      .mt_hi_line(mt_hi_line),
+      .scrub_interval(scrub_interval),
+      .slice_mt_done(slice_mt_done),
+      .slice_mt_reclaim(slice_mt_reclaim),
+      .maint_done_event(maint_done_event)
+  );
 
   // Controller words land only in PART_CFG
   wire upd_in_part = (upd_wr_addr[19:10] == 10'h004) && ({1'b0, upd_wr_addr[9:5]} < NumParts);
@@ -655,7 +699,7 @@ module bll_regs #(
   // Interrupts and error counts
   wire [`BLL_IRQ_W-1:0] irq_events;
   assign irq_events[`BLL_IRQ_ERRLOG] = log_in_valid && log_in_ready;
-  assign irq_events[`BLL_IRQ_MAINT_DONE] = 1'b0;
+  assign irq_events[`BLL_IRQ_MAINT_DONE] = maint_done_event;
   assign irq_events[`BLL_IRQ_COMMIT_REJ] = checking_reg && last_check &&
       ((|reasons_reg) || (|check_errors));
   assign irq_events[`BLL_IRQ_PCTL_DONE] = pctl_done && (HAS_PCTL != 0);

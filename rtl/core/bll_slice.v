@@ -112,6 +112,19 @@ module bll_slice #(
     output wire                       cfg_rd_ack,
     output wire [               31:0] cfg_rd_data,
 
+    // maintenance broadcast
+    input  wire                          mt_go,
+    input  wire                          mt_busy,
+    input  wire [                   1:0] mt_op,
+    input  wire [                   1:0] mt_scope,
+    input  wire [`BLL_USER_PARTID_W-1:0] mt_partid,
+    input  wire [        `BLL_WAY_W-1:0] mt_way,
+    input  wire [       `BLL_LINE_W-1:0] mt_lo_line,
+    input  wire [       `BLL_LINE_W-1:0] mt_hi_line,
+    input  wire [                  23:0] scrub_interval,
+    output wire                          mt_done,
+    output wire                          mt_reclaim,
+
     // occupancy ring
     input  wire                ring_in_valid,
     input  wire [         2:0] ring_in_origin,
@@ -289,6 +302,24 @@ module bll_slice #(
   wire                             mt_iop_ready;
   wire                             mt_iop_valid;
   wire [           `BLL_WAY_W-1:0] mt_iop_way;
+  wire [             PARTID_W-1:0] mt_iop_partid;
+  wire                             mt_rsp_valid;
+  wire                             mt_rsp_acted;
+  wire                             mt_rsp_more;
+  wire [           `BLL_WAY_W-1:0] mt_rsp_next_way;
+  wire                             mt_rsp_retry;
+  wire                             mt_cmd_busy;
+  wire [                      1:0] mt_cmd_op;
+  wire [                      1:0] mt_cmd_scope;
+  wire [             PARTID_W-1:0] mt_cmd_partid;
+  wire [           `BLL_WAY_W-1:0] mt_cmd_way;
+  wire [          `BLL_LINE_W-1:0] mt_cmd_lo_line;
+  wire [          `BLL_LINE_W-1:0] mt_cmd_hi_line;
+  wire                             mt_snap;
+  wire                             mt_snap_all;
+  wire [             PARTID_W-1:0] mt_snap_partid;
+  wire                             mt_drained;
+  wire [          NUM_PARTIDS-1:0] q_above_ceiling;
   wire [          `BLL_LINE_W-1:0] mw_line;
   wire [      `BLL_LINE_BYTES-1:0] mw_mask;
   wire [          NUM_PARTIDS-1:0] mw_pending;
@@ -344,11 +375,12 @@ module bll_slice #(
   wire [           WORDS_BEAT-1:0] wbb_wr_poison;
   wire                             wbb_wr_valid;
 
-  // maintenance source, not built yet
-  assign mt_iop_valid = 1'b0;
-  assign mt_iop_op    = {`BLL_IOP_W{1'b0}};
-  assign mt_iop_line  = {`BLL_LINE_W{1'b0}};
-  assign mt_iop_way   = {`BLL_WAY_W{1'b0}};
+  // The tagpipe's answers to maintenance operations are not in this tagpipe
+  assign mt_rsp_valid = 1'b0;
+  assign mt_rsp_acted = 1'b0;
+  assign mt_rsp_more = 1'b0;
+  assign mt_rsp_next_way = {`BLL_WAY_W{1'b0}};
+  assign mt_rsp_retry = 1'b0;
 
   // counter events, the egress owns the writeback and unregulated counts
   genvar cnt;
@@ -373,7 +405,14 @@ module bll_slice #(
     1'b0,
     act_stash_quota,
     act_weight,
-    mt_iop_ready,
+    mt_iop_partid,
+    mt_cmd_busy,
+    mt_cmd_op,
+    mt_cmd_scope,
+    mt_cmd_partid,
+    mt_cmd_way,
+    mt_cmd_lo_line,
+    mt_cmd_hi_line,
     tp_ev_valid[`BLL_CNT_WRITEBACK],
     tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W],
     tp_ev_valid[`BLL_CNT_UNREGULATED],
@@ -457,8 +496,52 @@ module bll_slice #(
       .q_over_guarantee(q_over_guarantee),
       .q_alloc_blocked(q_alloc_blocked),
       .q_evict_blocked(q_evict_blocked),
+      .q_above_ceiling(q_above_ceiling),
       .occupancy(occupancy),
       .view(view)
+  );
+
+  bll_maint #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mt_go(mt_go),
+      .mt_busy(mt_busy),
+      .mt_op(mt_op),
+      .mt_scope(mt_scope),
+      .mt_partid(mt_partid),
+      .mt_way(mt_way),
+      .mt_lo_line(mt_lo_line),
+      .mt_hi_line(mt_hi_line),
+      .scrub_interval(scrub_interval),
+      .mt_done(mt_done),
+      .mt_reclaim(mt_reclaim),
+      .mt_iop_valid(mt_iop_valid),
+      .mt_iop_ready(mt_iop_ready),
+      .mt_iop_op(mt_iop_op),
+      .mt_iop_line(mt_iop_line),
+      .mt_iop_way(mt_iop_way),
+      .mt_iop_partid(mt_iop_partid),
+      .mt_rsp_valid(mt_rsp_valid),
+      .mt_rsp_acted(mt_rsp_acted),
+      .mt_rsp_more(mt_rsp_more),
+      .mt_rsp_next_way(mt_rsp_next_way),
+      .mt_rsp_retry(mt_rsp_retry),
+      .mt_cmd_busy(mt_cmd_busy),
+      .mt_cmd_op(mt_cmd_op),
+      .mt_cmd_scope(mt_cmd_scope),
+      .mt_cmd_partid(mt_cmd_partid),
+      .mt_cmd_way(mt_cmd_way),
+      .mt_cmd_lo_line(mt_cmd_lo_line),
+      .mt_cmd_hi_line(mt_cmd_hi_line),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .mt_drained(mt_drained),
+      .act_apply(act_apply),
+      .q_above_ceiling(q_above_ceiling)
   );
 
   bll_ingress #(
@@ -760,7 +843,11 @@ module bll_slice #(
       .err_line(ms_err_line),
       .err_partid(ms_err_partid),
       .err_way(ms_err_way),
-      .err_syndrome(ms_err_syndrome)
+      .err_syndrome(ms_err_syndrome),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .mt_drained(mt_drained)
   );
 
   bll_data #(
@@ -967,6 +1054,7 @@ module bll_slice #(
       .act_umon_bind(act_umon_bind),
       .init_done(init_done),
       .slice_idle(slice_idle),
+      .slice_reclaim(mt_reclaim),
       .ev_valid(ev_valid),
       .ev_partid(ev_partid),
       .occupancy(occupancy),

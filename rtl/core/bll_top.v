@@ -146,6 +146,17 @@ module bll_top #(
   wire [            NUM_SLICES*3-1:0] ring_origin;
   wire [     NUM_SLICES*PARTID_W-1:0] ring_partid;
   wire [           NUM_SLICES*16-1:0] ring_count;
+  wire                                mt_go;
+  wire                                mt_busy;
+  wire [                         1:0] mt_op;
+  wire [                         1:0] mt_scope;
+  wire [      `BLL_USER_PARTID_W-1:0] mt_partid;
+  wire [              `BLL_WAY_W-1:0] mt_way;
+  wire [             `BLL_LINE_W-1:0] mt_lo_line;
+  wire [             `BLL_LINE_W-1:0] mt_hi_line;
+  wire [                        23:0] scrub_interval;
+  wire [              NUM_SLICES-1:0] slice_mt_done;
+  wire [              NUM_SLICES-1:0] slice_mt_reclaim;
 
   // Controller side of the register block
   localparam integer NumPartids = 1 << PARTID_W;
@@ -276,6 +287,17 @@ module bll_top #(
           .cfg_rd_addr(cfg_rd_addr),
           .cfg_rd_ack(slice_cfg_rd_ack[slice]),
           .cfg_rd_data(slice_cfg_rd_data[slice*32+:32]),
+          .mt_go(mt_go),
+          .mt_busy(mt_busy),
+          .mt_op(mt_op),
+          .mt_scope(mt_scope),
+          .mt_partid(mt_partid),
+          .mt_way(mt_way),
+          .mt_lo_line(mt_lo_line),
+          .mt_hi_line(mt_hi_line),
+          .scrub_interval(scrub_interval),
+          .mt_done(slice_mt_done[slice]),
+          .mt_reclaim(slice_mt_reclaim[slice]),
           .ring_in_valid(ring_valid[Previous]),
           .ring_in_origin(ring_origin[Previous*3+:3]),
           .ring_in_partid(ring_partid[Previous*PARTID_W+:PARTID_W]),
@@ -335,6 +357,17 @@ module bll_top #(
       .cfg_rd_addr(cfg_rd_addr),
       .cfg_rd_ack(slice_cfg_rd_ack),
       .cfg_rd_data(slice_cfg_rd_data),
+      .mt_go(mt_go),
+      .mt_busy(mt_busy),
+      .mt_op(mt_op),
+      .mt_scope(mt_scope),
+      .mt_partid(mt_partid),
+      .mt_way(mt_way),
+      .mt_lo_line(mt_lo_line),
+      .mt_hi_line(mt_hi_line),
+      .scrub_interval(scrub_interval),
+      .slice_mt_done(slice_mt_done),
+      .slice_mt_reclaim(slice_mt_reclaim),
       .slice_init_done(slice_init_done),
       .slice_partid_err(slice_partid_err),
       .err_lost(slice_err_lost),
