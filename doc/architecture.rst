@@ -1076,14 +1076,18 @@ Forced reclaim
 set while ``V(p)`` > ``C(p)``. It is formed from the view and the threshold
 register of the ceiling, so it follows an apply from its third cycle. Three
 cycles after ``act_apply`` the engine loads its pending set with these flags,
-replacing the set of any earlier apply, and starts the reclaim walk from set
-0. It serves the lowest pending PARTID. Before each RECLAIM operation it looks
+replacing the set of any earlier apply. The reclaim walk carries on from the
+set where the last one stopped (set 0 after reset) and serves the lowest
+pending PARTID. Before each RECLAIM operation it looks
 at that PARTID's flag, and a PARTID whose flag is clear leaves the set. The
 walk ends when the set is empty. Because the flag reaches the engine two
 cycles after the count changed at T4, the engine waits three cycles after an
 answer that acted before it looks again, so it never evicts a line after the
-view has reached the ceiling. On an answer with ``more`` it stays on the set,
-so a set full of the PARTID's lines is emptied in one visit.
+view has reached the ceiling. The tagpipe evicts one line per RECLAIM and
+never answers ``more`` to it, so the walk moves to the next set after each
+answer and takes the next line of a set on its next pass. The interface
+document allows up to 3 lines more than needed, and the wait keeps the
+engine's own share of that at zero.
 ``SLICE_STATUS.RECLAIM`` is the pending set being non-empty, and
 ``MAINT_STATUS.RECLAIM`` is the OR over the slices.
 
@@ -1121,7 +1125,7 @@ idle.
      - 7 more
      - 16 per line written back
    * - Reclaim, each line evicted
-     - 10
+     - 10 (7 and the wait of 3)
      - 16 per line
    * - Scrub step, 16 valid lines
      - 7 x 16 = 112

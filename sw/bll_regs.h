@@ -59,6 +59,7 @@
 #define BLL_MAINT_STATUS          0x00034u
 #define BLL_MAINT_STATUS_BUSY     (1u << 0)
 #define BLL_MAINT_STATUS_DONE     (1u << 1)
+#define BLL_MAINT_STATUS_RECLAIM  (1u << 2)
 
 /* Interrupts */
 #define BLL_IRQ_STATUS            0x00040u
@@ -194,6 +195,7 @@
 #define BLL_SLICE_STATUS          0x800u
 #define BLL_SLICE_STATUS_INIT_DONE (1u << 0)
 #define BLL_SLICE_STATUS_IDLE     (1u << 1)
+#define BLL_SLICE_STATUS_RECLAIM  (1u << 2)
 #define BLL_SLICE_UMON_BASE       0xC00u
 #define BLL_SLICE_UMON_STRIDE     0x80u
 #define BLL_UMON_SNAP_HIT_STRIDE  0x4u

@@ -383,7 +383,6 @@ module bll_maint #(
       end
       if (rc_load) begin
         pending_reg <= q_above_ceiling;
-        rc_set_reg  <= {SET_W{1'b0}};
       end else if (rc_drop) begin
         pending_reg[rc_partid] <= 1'b0;
       end

@@ -50,6 +50,7 @@ module bll_mshr #(
     input wire                       mop_copy,
     input wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
     input wire                       mop_installed,
+    input wire                       mop_stash,
     // The way matters only to the data unit
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [     `BLL_WAY_W-1:0] mop_way,
@@ -275,6 +276,7 @@ module bll_mshr #(
       .mop_lb(mop_lb),
       .mop_copy_wbb(mop_copy_wbb),
       .mop_installed(mop_installed),
+      .mop_stash(mop_stash),
       .mop_victim_dirty(mop_victim_dirty),
       .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
@@ -331,6 +333,7 @@ module bll_mshr #(
       .fq_req_line(fq_req_line),
       .fq_req_partid(fq_req_partid),
       .fq_req_wbb(fq_req_wbb),
+      .fq_req_stash(fq_req_stash),
       .fq_serve(fq_serve),
       .fq_lb_flat(fq_lb_flat),
       .lb_tgt_empty(lb_tgt_empty),
@@ -514,9 +517,6 @@ module bll_mshr #(
   assign fq_req_dirty = req_dirty;
   assign fq_req_full = req_full;
   assign fq_req_err = req_err;
-
-  // No operation carries the stash hint, so no fill is a stash fill
-  assign fq_req_stash = 1'b0;
 
   assign mshr_line_event = retire_event || target_event;
 

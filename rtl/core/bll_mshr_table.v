@@ -31,6 +31,7 @@ module bll_mshr_table #(
     input  wire [  `BLL_LB_IDX_W-1:0] mop_lb,
     input  wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
     input  wire                       mop_installed,
+    input  wire                       mop_stash,
     input  wire                       mop_victim_dirty,
     input  wire [    `BLL_LINE_W-1:0] mop_victim_line,
     input  wire [       PARTID_W-1:0] mop_victim_partid,
@@ -101,6 +102,7 @@ module bll_mshr_table #(
     output wire [   `BLL_LINE_W-1:0] fq_req_line,
     output wire [      PARTID_W-1:0] fq_req_partid,
     output wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
+    output wire                      fq_req_stash,
 
     // target service and retirement
     output wire [              `BLL_NUM_FQ-1:0] fq_serve,
@@ -161,6 +163,7 @@ module bll_mshr_table #(
   reg [WbbW-1:0] fq_wbb_reg[0:NumFq-1];
   reg [WrecW-1:0] fq_wrec_reg[0:NumFq-1];
   reg [NumFq-1:0] fq_installed_reg;
+  reg [NumFq-1:0] fq_stash_reg;
   reg [NumFq-1:0] fq_data_done_reg;
   reg [NumFq-1:0] fq_wt_pending_reg;
   reg [NumFq-1:0] fq_wt_started_reg;
@@ -383,6 +386,7 @@ module bll_mshr_table #(
   assign fq_req_line = fq_line_reg[req_sel_reg];
   assign fq_req_partid = fq_partid_reg[req_sel_reg];
   assign fq_req_wbb = fq_wbb_reg[req_sel_reg];
+  assign fq_req_stash = fq_stash_reg[req_sel_reg];
 
   // Entries that reach FqReq this cycle may be chosen for the next one
   always @(*) begin : b_req_candidates
@@ -521,11 +525,13 @@ module bll_mshr_table #(
       fq_wrec_reg[credit_pick[FqW-1:0]] <= credit_wrec;
     end
     if (alloc_line_valid) begin
+      fq_stash_reg[fq_first[FqW-1:0]] <= mop_stash;
       fq_line_reg[fq_first[FqW-1:0]] <= mop_line;
       fq_partid_reg[fq_first[FqW-1:0]] <= mop_partid;
       fq_lb_reg[fq_first[FqW-1:0]] <= alloc_lb;
     end
     if (move_valid) begin
+      fq_stash_reg[move_slot[FqW-1:0]] <= 1'b0;
       fq_line_reg[move_slot[FqW-1:0]] <= mshr_line_reg[move_mshr];
       fq_partid_reg[move_slot[FqW-1:0]] <= mshr_partid_reg[move_mshr];
       fq_lb_reg[move_slot[FqW-1:0]] <= mshr_lb_reg[move_mshr];

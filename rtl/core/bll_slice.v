@@ -269,6 +269,7 @@ module bll_slice #(
   wire [       `BLL_WBB_IDX_W-1:0] mop_copy_wbb;
   wire [        `BLL_HANDLE_W-1:0] mop_handle;
   wire                             mop_installed;
+  wire                             mop_stash;
   wire [        `BLL_LB_IDX_W-1:0] mop_lb;
   wire [          `BLL_LINE_W-1:0] mop_line;
   wire [      `BLL_LINE_BYTES-1:0] mop_mask;
@@ -375,7 +376,9 @@ module bll_slice #(
   wire [           WORDS_BEAT-1:0] wbb_wr_poison;
   wire                             wbb_wr_valid;
 
-  // The tagpipe's answers to maintenance operations are not in this tagpipe
+  // The tagpipe's answers to maintenance operations and the stash hint of a
+  // whole-line write are not in this tagpipe
+  assign mop_stash = 1'b0;
   assign mt_rsp_valid = 1'b0;
   assign mt_rsp_acted = 1'b0;
   assign mt_rsp_more = 1'b0;
@@ -775,6 +778,7 @@ module bll_slice #(
       .mop_copy(mop_copy),
       .mop_copy_wbb(mop_copy_wbb),
       .mop_installed(mop_installed),
+      .mop_stash(mop_stash),
       .mop_way(mop_way),
       .mop_wbb(mop_wbb),
       .mop_victim_dirty(mop_victim_dirty),
