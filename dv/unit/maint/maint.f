@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/core/bll_maint.v
+rtl/core/bll_maint_sva.sv
