@@ -15,6 +15,7 @@ rtl/lib/bll_rr_arb_sva.sv
 rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
 rtl/core/bll_cfgstop.v
+rtl/core/bll_maint_cmd.v
 rtl/core/bll_regs.v
 rtl/core/bll_occring_sva.sv
 rtl/core/bll_cfgstop_sva.sv

@@ -104,7 +104,7 @@ class RegsBench:
                 "init_done", "slice_idle", "slice_partid_err", "occ_inc_valid", "occ_inc_partid", "occ_dec_valid",
                 "occ_dec_partid", "ev_valid", "ev_partid", "src_err_valid", "src_err_type", "src_err_line",
                 "src_err_partid", "src_err_way", "src_err_syndrome", "s_inst_valid", "s_inst_partid",
-                "s_inst_count",
+                "s_inst_count", "slice_mt_done", "slice_mt_reclaim",
             )
         }
         self.pulses = set()
@@ -191,7 +191,14 @@ class RegsBench:
                 done = self.inputs["init_done"] >> slice_index & 1
                 idle = self.inputs["slice_idle"] >> slice_index & 1
                 self.model.slice_status[slice_index] = (
-                    (self.h.SLICE_STATUS_INIT_DONE if done else 0) | (self.h.SLICE_STATUS_IDLE if idle else 0))
+                    (self.h.SLICE_STATUS_INIT_DONE if done else 0) | (self.h.SLICE_STATUS_IDLE if idle else 0)
+                    | (self.model.slice_status[slice_index] & self.h.SLICE_STATUS_RECLAIM))
+        if name == "slice_mt_reclaim":
+            for slice_index in range(self.ns):
+                bit = value >> slice_index & 1
+                self.model.maint_reclaim[slice_index] = bit
+                status = self.model.slice_status[slice_index] & ~self.h.SLICE_STATUS_RECLAIM
+                self.model.slice_status[slice_index] = status | (self.h.SLICE_STATUS_RECLAIM if bit else 0)
 
     def set_init_done(self, bits):
         self.set_level("init_done", bits)

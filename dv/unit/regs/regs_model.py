@@ -35,6 +35,10 @@ def lane_mask(strobe):
     return sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
 
 
+# MAINT_CMD fields: OP [1:0], SCOPE [3:2], PARTID [12:8], WAY [19:16]
+MAINT_CMD_MASK = mask(2) | mask(2, 2) | mask(5, 8) | mask(4, 16)
+
+
 class Variant:
     """Build parameters and the values derived from them."""
 
@@ -135,6 +139,25 @@ class RegsModel:
         self.inst_count = [0] * np
         self.counters = [[[0] * NUM_COUNTERS for _ in range(np)] for _ in range(self.v.num_slices)]
         self.slice_status = [0] * self.v.num_slices
+        self.maint = {"cmd": 0, "lo": 0, "lo_hi": 0, "end": 0, "end_hi": 0}
+        self.maint_busy = False
+        self.maint_done = False
+        self.maint_run = None
+        self.maint_slices_done = set()
+        self.maint_reclaim = [0] * self.v.num_slices
+        self.scrub_interval = 0
+
+    def maint_slice_done(self, slice_index):
+        """A slice's done pulse. The last one of a command raises MAINT_DONE."""
+        if not self.maint_busy:
+            return False
+        self.maint_slices_done.add(slice_index)
+        if len(self.maint_slices_done) == self.v.num_slices:
+            self.maint_busy = False
+            self.maint_done = True
+            self.irq_status |= self.h.IRQ_MAINT_DONE
+            return True
+        return False
 
     @property
     def pending(self):
@@ -178,10 +201,10 @@ class RegsModel:
             h.EPOCH_COUNT: ("EPOCH_COUNT",),
             h.COMMIT: ("COMMIT",),
             h.MAINT_CMD: ("MAINT_CMD",),
-            h.MAINT_ADDR_LO: ("MAINT_RESERVED",),
-            h.MAINT_ADDR_HI: ("MAINT_RESERVED",),
-            h.MAINT_END_LO: ("MAINT_RESERVED",),
-            h.MAINT_END_HI: ("MAINT_RESERVED",),
+            h.MAINT_ADDR_LO: ("MAINT_ADDR", "lo"),
+            h.MAINT_ADDR_HI: ("MAINT_ADDR", "lo_hi"),
+            h.MAINT_END_LO: ("MAINT_ADDR", "end"),
+            h.MAINT_END_HI: ("MAINT_ADDR", "end_hi"),
             h.MAINT_STATUS: ("MAINT_STATUS",),
             h.IRQ_STATUS: ("IRQ_STATUS",),
             h.IRQ_ENABLE: ("IRQ_ENABLE",),
@@ -231,17 +254,19 @@ class RegsModel:
         if reg is None:
             return True
         kind = reg[0]
-        if kind in ("MAINT_STATUS", "PCTL_RO"):
+        if kind == "PCTL_RO":
             # Read-only and reserved at once, the specification gives no error rule
             return None
-        if kind in ("ID", "CONFIG", "STATUS", "EPOCH_COUNT", "ERRLOG_STATUS", "ERRLOG_INFO", "ERRLOG_ADDR_LO",
+        if kind in ("MAINT_STATUS", "ID", "CONFIG", "STATUS", "EPOCH_COUNT", "ERRLOG_STATUS", "ERRLOG_INFO", "ERRLOG_ADDR_LO",
                     "ERRLOG_ADDR_HI", "PARTID_ERR_COUNT", "UMON_BIND_ACTIVE", "INST_COUNT", "PART_ACTIVE",
                     "COUNTER", "SLICE_STATUS", "SNAPSHOT"):
             return True
         if kind in ("PART_CFG", "UMON_BIND") and self.pending:
             return True
-        if kind == "MAINT_CMD":
-            return bool(data & lane_mask(strobe) & self.h.MAINT_GO)
+        if kind == "MAINT_CMD" and data & lane_mask(strobe) & self.h.MAINT_GO:
+            # GO while BUSY, or with OP 0 after the strobed merge, is refused
+            merged = (self.maint["cmd"] & ~lane_mask(strobe)) | (data & lane_mask(strobe))
+            return self.maint_busy or merged & 3 == 0
         return False
 
     def read_error(self, addr):
@@ -269,6 +294,23 @@ class RegsModel:
         elif kind == "PART_CFG":
             _, partid, name = reg
             self.shadow[partid][name] = merge(self.shadow[partid][name], self.part_masks[name])
+        elif kind == "MAINT_CMD":
+            self.maint["cmd"] = merge(self.maint["cmd"], MAINT_CMD_MASK)
+            if data & lanes & self.h.MAINT_GO:
+                self.maint_busy = True
+                self.maint_done = False
+                self.maint_slices_done = set()
+                m = self.maint
+                self.maint_run = {
+                    "op": m["cmd"] & 3, "scope": m["cmd"] >> 2 & 3, "partid": m["cmd"] >> 8 & 0x1F,
+                    "way": m["cmd"] >> 16 & 0xF, "lo_line": (m["lo_hi"] << 32 | m["lo"]) >> 6,
+                    "hi_line": (m["end_hi"] << 32 | m["end"]) >> 6,
+                }
+        elif kind == "MAINT_ADDR":
+            field_mask = mask(26, 6) if reg[1] in ("lo", "end") else mask(8)
+            self.maint[reg[1]] = merge(self.maint[reg[1]], field_mask)
+        elif kind == "SCRUB_INTERVAL":
+            self.scrub_interval = merge(self.scrub_interval, mask(24))
         elif kind == "ERRLOG_POP":
             written = data & lanes
             if written & self.h.ERRLOG_POP_HEAD and self.errlog:
@@ -295,8 +337,16 @@ class RegsModel:
             return self.epoch_len
         if kind == "COMMIT":
             return self.commit
-        if kind in ("MAINT_CMD", "MAINT_RESERVED", "MAINT_STATUS", "SCRUB_INTERVAL", "PCTL_RW", "PCTL_RO",
-                    "ERRLOG_POP", "SNAPSHOT"):
+        if kind == "MAINT_CMD":
+            return self.maint["cmd"]
+        if kind == "MAINT_ADDR":
+            return self.maint[reg[1]]
+        if kind == "MAINT_STATUS":
+            return (int(self.maint_busy) | int(self.maint_done) << 1
+                    | (4 if any(self.maint_reclaim) else 0))
+        if kind == "SCRUB_INTERVAL":
+            return self.scrub_interval
+        if kind in ("PCTL_RW", "PCTL_RO", "ERRLOG_POP", "SNAPSHOT"):
             return 0
         if kind == "IRQ_STATUS":
             return self.irq_status

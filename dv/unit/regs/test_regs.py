@@ -175,29 +175,38 @@ async def test_access_rules(dut):
     m, h, rng = bench.model, bench.h, bench.random
 
     # Reserved registers take writes without error and read 0
-    reserved = [h.MAINT_ADDR_LO, h.MAINT_ADDR_HI, h.MAINT_END_LO, h.MAINT_END_HI, h.SCRUB_INTERVAL]
+    reserved = []
     if bench.variant.has_pctl:
         reserved += [h.PCTL_CTRL, h.PCTL_MARGIN, h.PCTL_BASE_CPI, h.PCTL_MISS_PENALTY]
     for addr in reserved:
         await bench.read_check(addr, "reserved 0x%05x at reset" % addr)
         await bench.write(addr, 0xFFFFFFFF)
         await bench.read_check(addr, "reserved 0x%05x after write" % addr)
-    read_only_reserved = [h.MAINT_STATUS]
+    read_only_reserved = []
     if bench.variant.has_pctl:
         read_only_reserved += [h.PCTL_STATUS, h.PCTL_FAIR_SPEEDUP, h.PCTL_QOS, h.PCTL_SCHEDULE, h.PCTL_CYCLES]
     for addr in read_only_reserved:
         await bench.write(addr, 0xFFFFFFFF)
         await bench.read_check(addr, "reserved 0x%05x after write" % addr)
 
-    # MAINT_CMD: GO refused, other bits ignored
-    await bench.write(h.MAINT_CMD, 0x7FFFFFFF)
+    # Maintenance registers: fields only, GO with OP 0 refused, MAINT_STATUS read-only
+    for addr in (h.MAINT_CMD, h.MAINT_ADDR_LO, h.MAINT_ADDR_HI, h.MAINT_END_LO, h.MAINT_END_HI,
+                 h.MAINT_STATUS, h.SCRUB_INTERVAL):
+        await bench.read_check(addr, "0x%05x at reset" % addr)
+    await bench.write(h.MAINT_CMD, 0x7FFFFFFC)
     await bench.read_check(h.MAINT_CMD, "MAINT_CMD without GO")
-    await bench.write(h.MAINT_CMD, h.MAINT_GO | 3 << h.MAINT_SCOPE_LSB | 3)
-    await bench.write(h.MAINT_CMD, h.MAINT_GO | 1, strobe=0x7)
+    await bench.write(h.MAINT_CMD, h.MAINT_GO | 3 << h.MAINT_SCOPE_LSB)
     await bench.write(h.MAINT_CMD, h.MAINT_GO, strobe=0x8)
-    await bench.read_check(h.MAINT_CMD, "MAINT_CMD after GO")
-    await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS after GO")
-    await bench.read_check(h.IRQ_STATUS, "IRQ_STATUS after MAINT_CMD GO")
+    await bench.read_check(h.MAINT_CMD, "MAINT_CMD after a refused GO")
+    await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS after a refused GO")
+    await bench.write(h.MAINT_STATUS, 0xFFFFFFFF)
+    for addr in (h.MAINT_ADDR_LO, h.MAINT_ADDR_HI, h.MAINT_END_LO, h.MAINT_END_HI, h.SCRUB_INTERVAL):
+        await bench.write(addr, 0xFFFFFFFF)
+        await bench.read_check(addr, "0x%05x after writing ones" % addr)
+        await bench.write(addr, 0x12345678, strobe=0x5)
+        await bench.read_check(addr, "0x%05x after a strobed write" % addr)
+    await bench.write(h.SCRUB_INTERVAL, 0)
+    await bench.read_check(h.IRQ_STATUS, "IRQ_STATUS after the maintenance writes")
 
     # COMMIT without GO and the write-only ERRLOG_POP
     await bench.write(h.COMMIT, 0xFFFFFFFE)
@@ -1049,4 +1058,83 @@ async def test_reset_mid_operation(dut):
     await bench.next_cycle(50)
     for partid in (1, 2):
         await bench.read_check(m.inst_addr(partid), "INST_COUNT[%d] one epoch after reset" % partid)
+    bench.check.finish()
+
+
+@cocotb.test(**watchdog(200000))
+async def test_maint_command(dut):
+    """GO latches and broadcasts the command, BUSY until every slice is done, then DONE and the interrupt."""
+    bench = await make_bench(dut)
+    m, h, rng = bench.model, bench.h, bench.random
+    await bench.write(h.IRQ_ENABLE, h.IRQ_MAINT_DONE)
+
+    for round_index in range(3):
+        low = rng.randrange(1 << 40) & ~0x3F
+        high = rng.randrange(1 << 40) & ~0x3F
+        await bench.write(h.MAINT_ADDR_LO, low & 0xFFFFFFFF)
+        await bench.write(h.MAINT_ADDR_HI, low >> 32)
+        await bench.write(h.MAINT_END_LO, high & 0xFFFFFFFF)
+        await bench.write(h.MAINT_END_HI, high >> 32)
+        op = rng.randint(1, 3)
+        scope = rng.randrange(4)
+        partid = rng.randrange(32)
+        way = rng.randrange(16)
+        command = (op << h.MAINT_OP_LSB | scope << h.MAINT_SCOPE_LSB | partid << h.MAINT_PARTID_LSB
+                   | way << h.MAINT_WAY_LSB)
+        go_cycles = []
+
+        async def watch_go():
+            while not go_cycles:
+                await bench.next_cycle()
+                if int(dut.mt_go.value):
+                    go_cycles.append(bench.cycle)
+
+        watcher = cocotb.start_soon(watch_go())
+        await bench.write(h.MAINT_CMD, command | h.MAINT_GO)
+        await bench.next_cycle(3)
+        bench.check.equal("one mt_go pulse per GO", len(go_cycles), 1)
+        watcher.cancel()
+        run = m.maint_run
+        for name, port in (("op", "mt_op"), ("scope", "mt_scope"), ("partid", "mt_partid"), ("way", "mt_way"),
+                           ("lo_line", "mt_lo_line"), ("hi_line", "mt_hi_line")):
+            bench.check.equal("broadcast %s" % name, int(getattr(dut, port).value), run[name])
+        bench.check.equal("mt_busy after GO", int(dut.mt_busy.value), 1)
+        await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS while busy")
+        status = await bench.read(h.STATUS)
+        bench.check.equal("STATUS.MAINT_BUSY while busy", status & h.STATUS_MAINT_BUSY, h.STATUS_MAINT_BUSY)
+
+        # Later writes wait for the next GO, a second GO is refused
+        await bench.write(h.MAINT_ADDR_LO, 0)
+        await bench.write(h.MAINT_CMD, h.MAINT_GO | 1)
+        bench.check.equal("broadcast range start after a later write", int(dut.mt_lo_line.value), run["lo_line"])
+
+        # Slices finish one at a time, in a random order
+        order = list(range(bench.ns))
+        rng.shuffle(order)
+        for index, slice_index in enumerate(order):
+            bench.pulse("slice_mt_done", 1 << slice_index)
+            await bench.next_cycle()
+            last = m.maint_slice_done(slice_index)
+            await bench.next_cycle(3)
+            if not last:
+                bench.check.equal("BUSY after %d of %d slices" % (index + 1, bench.ns), int(dut.mt_busy.value), 1)
+                bench.check.equal("irq before the last slice", int(dut.irq.value), 0)
+        await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS after every slice")
+        await bench.read_check(h.IRQ_STATUS, "IRQ_STATUS.MAINT_DONE")
+        bench.check.equal("irq after MAINT_DONE", int(dut.irq.value), 1)
+        await bench.write(h.IRQ_STATUS, h.IRQ_MAINT_DONE)
+        await bench.next_cycle(3)
+        bench.check.equal("irq after the clear", int(dut.irq.value), 0)
+
+    # Reclaim status of one slice and of the block
+    slice_index = rng.randrange(bench.ns)
+    bench.set_level("slice_mt_reclaim", 1 << slice_index)
+    await bench.next_cycle(3)
+    await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS.RECLAIM")
+    await bench.read_check(m.slice_status_addr(slice_index), "SLICE_STATUS.RECLAIM")
+    await bench.read_check(m.slice_status_addr((slice_index + 1) % bench.ns), "SLICE_STATUS of another slice")
+    bench.set_level("slice_mt_reclaim", 0)
+    await bench.next_cycle(3)
+    await bench.read_check(h.MAINT_STATUS, "MAINT_STATUS after the reclaim")
+    await bench.read_check(h.IRQ_STATUS, "no interrupt from a reclaim")
     bench.check.finish()
