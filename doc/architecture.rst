@@ -992,10 +992,11 @@ A walker sends an operation for a set with a first way (0 for a new set). The
 answer says whether a line was acted on, whether a later way of the set may
 still need action (``more``, with the way to start from) and whether the
 operation must be sent again (``retry``). On ``more`` the walker sends the same
-set again from ``mt_rsp_next_way``. On ``retry`` it waits 16 cycles and sends
-the same operation again, because the missing resource (a writeback-buffer
-entry, a locked set, the downward slack) is not freed by the next cycle. A set
-is finished when an answer has neither.
+set again from ``mt_rsp_next_way``. On ``retry`` it sends the same operation
+again after 16 cycles, or after 2 once ``mshr_wbb_ok`` shows a free
+writeback entry, because a full writeback buffer is the usual reason and the
+other ones (a locked set, the downward slack) are not gone by the next cycle
+either. A set is finished when an answer has neither.
 
 Command walk
 ~~~~~~~~~~~~

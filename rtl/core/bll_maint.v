@@ -53,6 +53,7 @@ module bll_maint #(
     output wire                mt_snap_all,
     output wire [PARTID_W-1:0] mt_snap_partid,
     input  wire                mt_drained,
+    input  wire                mshr_wbb_ok,
 
     // reclaim trigger
     input wire                   act_apply,
@@ -141,6 +142,16 @@ module bll_maint #(
   reg [WayW-1:0] sc_way_reg;
   reg [4:0] sc_backoff_reg;
 
+  // A retry waits out its back-off, or less once a writeback entry is free
+  // again, since a full writeback buffer is the usual reason for one
+  function automatic waited;
+    input [4:0] backoff;
+    input wbb_ok;
+    begin
+      waited = (backoff == 5'd0) || (wbb_ok && backoff <= RetryWait - 5'd2);
+    end
+  endfunction
+
   // Walker requests
   // The lowest pending PARTID is registered, so it lags a drop by a cycle.
   // Its found bit is not needed because the pending bit is checked again.
@@ -151,13 +162,13 @@ module bll_maint #(
   wire [PARTID_W-1:0] rc_partid = rc_partid_reg;
   wire rc_active = pending_reg[rc_partid_reg];
   wire rc_above = q_above_ceiling[rc_partid_reg];
-  wire rc_quiet = (rc_settle_reg == 2'd0) && (rc_backoff_reg == 5'd0);
+  wire rc_quiet = (rc_settle_reg == 2'd0) && waited(rc_backoff_reg, mshr_wbb_ok);
   wire rc_in_flight = (outstanding_reg && owner_reg == WalkReclaim) ||
       (hold_reg && hold_owner_reg == WalkReclaim);
 
-  wire cmd_request = (cmd_state_reg == CmdWalk) && (cmd_backoff_reg == 5'd0);
+  wire cmd_request = (cmd_state_reg == CmdWalk) && waited(cmd_backoff_reg, mshr_wbb_ok);
   wire rc_request = rc_active && rc_quiet && rc_above;
-  wire sc_request = step_reg && (sc_backoff_reg == 5'd0);
+  wire sc_request = step_reg && waited(sc_backoff_reg, mshr_wbb_ok);
   wire [2:0] requests = {sc_request, rc_request, cmd_request};
 
   // Round robin, starting after the last grant
@@ -280,7 +291,9 @@ module bll_maint #(
     end else begin
       busy_reg <= mt_busy;
       done_reg <= 1'b0;
-      if (cmd_backoff_reg != 5'd0) begin
+      if (issue && grant == WalkCmd) begin
+        cmd_backoff_reg <= 5'd0;
+      end else if (cmd_backoff_reg != 5'd0) begin
         cmd_backoff_reg <= cmd_backoff_reg - 5'd1;
       end
       case (cmd_state_reg)
@@ -363,7 +376,9 @@ module bll_maint #(
     end else begin
       apply_delay_reg <= {apply_delay_reg[2:0], act_apply};
       rc_partid_reg   <= rc_lowest[PARTID_W-1:0];
-      if (rc_backoff_reg != 5'd0) begin
+      if (issue && grant == WalkReclaim) begin
+        rc_backoff_reg <= 5'd0;
+      end else if (rc_backoff_reg != 5'd0) begin
         rc_backoff_reg <= rc_backoff_reg - 5'd1;
       end
       if (rc_settle_reg != 2'd0) begin
@@ -410,7 +425,9 @@ module bll_maint #(
       end else if (timer_reg != 24'hFFFFFF) begin
         timer_reg <= timer_reg + 24'd1;
       end
-      if (sc_backoff_reg != 5'd0) begin
+      if (issue && grant == WalkScrub) begin
+        sc_backoff_reg <= 5'd0;
+      end else if (sc_backoff_reg != 5'd0) begin
         sc_backoff_reg <= sc_backoff_reg - 5'd1;
       end
       if (step_start) begin

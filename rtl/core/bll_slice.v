@@ -543,6 +543,7 @@ module bll_slice #(
       .mt_snap_all(mt_snap_all),
       .mt_snap_partid(mt_snap_partid),
       .mt_drained(mt_drained),
+      .mshr_wbb_ok(mshr_wbb_ok),
       .act_apply(act_apply),
       .q_above_ceiling(q_above_ceiling)
   );

@@ -150,7 +150,7 @@ class Bench:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for name in ("mt_go", "mt_busy", "mt_op", "mt_scope", "mt_partid", "mt_way", "mt_lo_line",
                      "mt_hi_line", "scrub_interval", "mt_iop_ready", "mt_rsp_valid", "mt_rsp_acted",
-                     "mt_rsp_more", "mt_rsp_next_way", "mt_rsp_retry", "mt_drained", "act_apply",
+                     "mt_rsp_more", "mt_rsp_next_way", "mt_rsp_retry", "mt_drained", "mshr_wbb_ok", "act_apply",
                      "q_above_ceiling"):
             getattr(d, name).value = 0
         d.mt_drained.value = 1
@@ -205,6 +205,7 @@ class Bench:
             d.q_above_ceiling.value = flags
             d.mt_drained.value = 1 if self.cycle > self.drain_until else 0
             d.mt_iop_ready.value = 1 if self.rng.random() < self.ready_rate else 0
+            d.mshr_wbb_ok.value = 1 if self.rng.random() < 0.3 else 0
 
             await Timer(1, unit="ns")
             if int(d.mt_iop_valid.value) and int(d.mt_iop_ready.value):
