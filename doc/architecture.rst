@@ -1075,7 +1075,7 @@ Forced reclaim
 
 ``bll_occring`` has one more registered flag per PARTID, ``q_above_ceiling``,
 set while ``V(p)`` > ``C(p)``. It is formed from the view and the threshold
-register of the ceiling, so it follows an apply from its third cycle. Three
+register of the ceiling, so it follows an apply from its third cycle. Four
 cycles after ``act_apply`` the engine loads its pending set with these flags,
 replacing the set of any earlier apply. The reclaim walk carries on from the
 set where the last one stopped (set 0 after reset) and serves the lowest

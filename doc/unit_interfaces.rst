@@ -132,8 +132,8 @@ SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
 The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
 is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
-``mt_cmd_partid``, ``mt_cmd_way``, ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``.
-``mt_cmd_busy`` stays low for a command whose scope is empty. RECLAIM carries
+``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
+``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a command whose scope is empty. RECLAIM carries
 its PARTID on ``mt_iop_partid``, which is zero for the other operations. While
 ``mt_cmd_busy`` is set and ``mt_cmd_op`` invalidates, T4 bypasses every fill
 and whole-line write allocation of a line in scope.

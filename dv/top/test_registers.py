@@ -77,17 +77,24 @@ async def identity_and_reset_values(bench):
         value = await bench.apb.read(r.umon_bind(monitor))
         bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
 
-    # reserved in this release: maintenance and scrubber read 0, ignore writes
-    reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
-                "MAINT_STATUS", "SCRUB_INTERVAL"]
     if v.has_pctl:
         await controller_registers(bench)
     else:
         await bench.apb.read(r.PCTL_CTRL, error_expected=True)
-    for name in reserved:
+
+    # maintenance registers keep their fields, MAINT_STATUS is read-only
+    maint_fields = {"MAINT_CMD": 0x000F1F0F, "MAINT_ADDR_LO": 0xFFFFFFC0, "MAINT_ADDR_HI": 0xFF,
+                    "MAINT_END_LO": 0xFFFFFFC0, "MAINT_END_HI": 0xFF, "SCRUB_INTERVAL": 0x00FFFFFF}
+    for name, fields in maint_fields.items():
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == 0, f"{name} resets to {value:#x}")
         await bench.apb.write(getattr(r, name), 0x0000FFFF)
         value = await bench.apb.read(getattr(r, name))
-        bench.expect(value == 0, f"reserved {name} reads {value:#x} after a write")
+        bench.expect(value == 0x0000FFFF & fields, f"{name} reads {value:#x} after writing 0xffff")
+        await bench.apb.write(getattr(r, name), 0)
+    await bench.apb.write(r.MAINT_STATUS, 0x0000FFFF, error_expected=True)
+    value = await bench.apb.read(r.MAINT_STATUS)
+    bench.expect(value == 0, f"MAINT_STATUS reads {value:#x} with no command run")
     for monitor in range(r.UMON_COUNT):
         value = await bench.apb.read(r.SLICE_BASE + r.SLICE_UMON_BASE + monitor * r.SLICE_UMON_STRIDE)
         bench.expect(value == 0, f"monitor {monitor} snapshot reads {value:#x}")
@@ -101,7 +108,7 @@ async def identity_and_reset_values(bench):
         await bench.apb.read(r.part_cfg(v.num_partids, "CEILING"), error_expected=True)
     if v.num_slices < 8:
         await bench.apb.read(r.counter(v.num_slices, 0, "OCCUPANCY"), error_expected=True)
-    await bench.apb.write(r.MAINT_CMD, r.MAINT_GO | r.MAINT_OP_CLEAN, error_expected=True)
+    await bench.apb.write(r.MAINT_CMD, r.MAINT_GO, error_expected=True)
     await bench.apb.read(r.ID + 2, error_expected=True)
     await bench.apb.write(r.IRQ_ENABLE + 1, 1, error_expected=True)
     await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 15 * 4, error_expected=True)

@@ -43,7 +43,7 @@ module bll_maint #(
     output wire                   mt_cmd_busy,
     output wire [            1:0] mt_cmd_op,
     output wire [            1:0] mt_cmd_scope,
-    output wire [   PARTID_W-1:0] mt_cmd_partid,
+    output wire [`BLL_USER_PARTID_W-1:0] mt_cmd_partid,
     output wire [ `BLL_WAY_W-1:0] mt_cmd_way,
     output wire [`BLL_LINE_W-1:0] mt_cmd_lo_line,
     output wire [`BLL_LINE_W-1:0] mt_cmd_hi_line,
@@ -118,7 +118,7 @@ module bll_maint #(
   reg empty_reg;
   reg [1:0] cmd_op_reg;
   reg [1:0] cmd_scope_reg;
-  reg [PARTID_W-1:0] cmd_partid_reg;
+  reg [`BLL_USER_PARTID_W-1:0] cmd_partid_reg;
   reg [WayW-1:0] cmd_way_reg;
   reg [LineW-1:0] cmd_lo_reg;
   reg [LineW-1:0] cmd_hi_reg;
@@ -340,7 +340,7 @@ module bll_maint #(
     if (cmd_state_reg == CmdIdle && mt_go) begin
       cmd_op_reg <= mt_op;
       cmd_scope_reg <= mt_scope;
-      cmd_partid_reg <= mt_partid[PARTID_W-1:0];
+      cmd_partid_reg <= mt_partid;
       cmd_way_reg <= mt_way;
       cmd_lo_reg <= mt_lo_line;
       cmd_hi_reg <= mt_hi_line;
@@ -358,7 +358,7 @@ module bll_maint #(
 
   assign mt_snap = (cmd_state_reg == CmdSnap);
   assign mt_snap_all = (cmd_scope_reg != ScopePartid);
-  assign mt_snap_partid = cmd_partid_reg;
+  assign mt_snap_partid = cmd_partid_reg[PARTID_W-1:0];
 
   // Forced reclaim. The flags show a new ceiling from the third cycle after
   // act_apply, so the pending set is loaded one cycle after that.

@@ -19,7 +19,7 @@ module bll_maint_sva #(
     input wire                   mt_cmd_busy,
     input wire [            1:0] mt_cmd_op,
     input wire [            1:0] mt_cmd_scope,
-    input wire [   PARTID_W-1:0] mt_cmd_partid,
+    input wire [`BLL_USER_PARTID_W-1:0] mt_cmd_partid,
     input wire [ `BLL_WAY_W-1:0] mt_cmd_way,
     input wire [`BLL_LINE_W-1:0] mt_cmd_lo_line,
     input wire [`BLL_LINE_W-1:0] mt_cmd_hi_line,

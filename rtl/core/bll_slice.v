@@ -312,7 +312,7 @@ module bll_slice #(
   wire                             mt_cmd_busy;
   wire [                      1:0] mt_cmd_op;
   wire [                      1:0] mt_cmd_scope;
-  wire [             PARTID_W-1:0] mt_cmd_partid;
+  wire [   `BLL_USER_PARTID_W-1:0] mt_cmd_partid;
   wire [           `BLL_WAY_W-1:0] mt_cmd_way;
   wire [          `BLL_LINE_W-1:0] mt_cmd_lo_line;
   wire [          `BLL_LINE_W-1:0] mt_cmd_hi_line;
