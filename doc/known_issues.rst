@@ -19,10 +19,6 @@ Features not built
    * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
        writes and the stash counters read 0.
      - Stash comes last in the build order.
-   * - ``bll_maint``: maintenance commands, forced reclaim and the scrubber.
-       Its registers read 0 and ``MAINT_CMD.GO`` gets PSLVERR. A lowered
-       ceiling only stops growth.
-     - Maintenance comes last in the build order.
    * - Most of the PARTID sharing change described in the architecture
        document, Sharing the slice between PARTIDs. Only the PARTID
        round-robin at the ingress issue is built. The two-entry holder, the T0
@@ -252,9 +248,32 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
-   * - Test ``test_flush_throttled_eviction`` (review case C4) and the flush
-       race of the requirements.
-     - Maintenance is not built.
+   * - The ``MAINT_DONE`` bound of the interface document (16 x ``SETS``
+       cycles plus 16 per line written back) is not met when a command
+       invalidates many clean lines. Each invalidated line takes its own
+       tag-pipeline operation of about 7 cycles, which the bound does not
+       count. The maintenance unit test ``test_command_bound`` fails on it
+       (``make test VARIANT=edge TESTS=test_command_bound``: 878 cycles
+       against 256 for 143 clean lines in a 16-set stub cache).
+     - The bound or the one-line-per-operation rule of the unit interfaces
+       must change. Counting invalidated lines like written-back ones would
+       cover it.
+   * - A range or way command waits at its end for every MSHR and fill that
+       was busy when its walk ended, in scope or not. A PARTID command waits
+       only for those of its PARTID. A fill of a throttled tenant outside
+       the range can therefore hold ``MAINT_DONE`` for its read's token wait.
+     - Checking 72 entries against the range would need 72 pairs of 34-bit
+       comparators, and a way command cannot know a fill's way before its
+       fill pass.
+   * - Forced reclaim serves one PARTID at a time, the lowest first. When an
+       apply leaves several PARTIDs above their ceilings, the reclaim time of
+       the interface document applies to each in turn.
+     - One RECLAIM operation names one PARTID, and the engine has one
+       operation in flight.
+   * - A slice whose view stays above the ceiling after its own lines of the
+       PARTID are gone keeps walking its sets, one operation per set, until
+       the ring brings the view down.
+     - The view is the only stop condition the interface document gives.
 
 Points settled by the specification
 -----------------------------------
