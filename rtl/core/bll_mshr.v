@@ -50,6 +50,7 @@ module bll_mshr #(
     input wire                       mop_copy,
     input wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
     input wire                       mop_installed,
+    input wire                       mop_stash,
     // The way matters only to the data unit
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [     `BLL_WAY_W-1:0] mop_way,
@@ -139,8 +140,13 @@ module bll_mshr #(
     output wire [`BLL_LINE_W-1:0] err_line,
     output wire [   PARTID_W-1:0] err_partid,
     output wire [ `BLL_WAY_W-1:0] err_way,
-    output wire [            7:0] err_syndrome
+    output wire [            7:0] err_syndrome,
 
+    // walk-end snapshot for MAINT_DONE
+    input  wire                mt_snap,
+    input  wire                mt_snap_all,
+    input  wire [PARTID_W-1:0] mt_snap_partid,
+    output wire                mt_drained
 );
 
   localparam integer LbW = `BLL_LB_IDX_W;
@@ -226,6 +232,9 @@ module bll_mshr #(
   wire retire_event;
   wire target_event;
   wire b_err_valid;
+  wire mt_fills_pending;
+  wire mt_records_pending;
+  wire conv_tracked;
   wire [LineW-1:0] b_err_line;
   wire [PARTID_W-1:0] b_err_partid;
 
@@ -267,6 +276,7 @@ module bll_mshr #(
       .mop_lb(mop_lb),
       .mop_copy_wbb(mop_copy_wbb),
       .mop_installed(mop_installed),
+      .mop_stash(mop_stash),
       .mop_victim_dirty(mop_victim_dirty),
       .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
@@ -323,12 +333,18 @@ module bll_mshr #(
       .fq_req_line(fq_req_line),
       .fq_req_partid(fq_req_partid),
       .fq_req_wbb(fq_req_wbb),
+      .fq_req_stash(fq_req_stash),
       .fq_serve(fq_serve),
       .fq_lb_flat(fq_lb_flat),
       .lb_tgt_empty(lb_tgt_empty),
       .dt_fill_done_valid(dt_fill_done_valid),
       .dt_fill_done_lb(dt_fill_done_lb),
-      .retire_event(retire_event)
+      .retire_event(retire_event),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .mt_fills_pending(mt_fills_pending),
+      .conv_tracked(conv_tracked)
   );
 
   bll_mshr_lb #(
@@ -489,16 +505,18 @@ module bll_mshr #(
       .copy_wr_lb(copy_wr_lb),
       .copy_wr_beat(copy_wr_beat),
       .copy_wr_data(copy_wr_data),
-      .copy_wr_poison(copy_wr_poison)
+      .copy_wr_poison(copy_wr_poison),
+      .mt_snap(mt_snap),
+      .conv_tracked(conv_tracked),
+      .mt_records_pending(mt_records_pending)
   );
+
+  assign mt_drained = !mt_fills_pending && !mt_records_pending;
 
   // Fill pass flags come from the line buffer of the selected entry
   assign fq_req_dirty = req_dirty;
   assign fq_req_full = req_full;
   assign fq_req_err = req_err;
-
-  // No operation carries the stash hint, so no fill is a stash fill
-  assign fq_req_stash = 1'b0;
 
   assign mshr_line_event = retire_event || target_event;
 
