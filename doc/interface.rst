@@ -2813,8 +2813,6 @@ known issues document lists them with the reason.
 
    * - Part
      - Behaviour in this release
-   * - Stash
-     - The stash hint is ignored, stash counters read 0
    * - Maintenance and scrubber
      - Their registers read 0, and ``MAINT_CMD.GO`` gets PSLVERR
    * - Forced reclaim

@@ -16,9 +16,6 @@ Features not built
 
    * - Item
      - Reason
-   * - ``bll_stash``. The stash hint is ignored, stash writes are ordinary
-       writes and the stash counters read 0.
-     - Stash comes last in the build order.
    * - Most of the PARTID sharing change described in the architecture
        document, Sharing the slice between PARTIDs. Only the PARTID
        round-robin at the ingress issue is built. The two-entry holder, the T0
