@@ -271,6 +271,7 @@ class Bench:
         self.recent = {}
         self.watch_task = None
         self.watch_stop = []
+        self.stash_used = False
 
         v = self.variant
         self.check_parameters()
@@ -430,7 +431,11 @@ class Bench:
         # within 64 cycles of the last transaction of its line (SLICE_STATUS.IDLE).
         # A row is therefore read until 128 cycles after the last upstream request,
         # memory transfer or write of its set.
+        # Maintenance walks, forced reclaims and the scrubber change rows that no
+        # request touches, so every row ever touched is read again now and then.
         window = 128
+        full_every = 512
+        last_full = self.cycle()
         while not self.watch_stop:
             await ClockCycles(self.dut.clk, interval)
             if self.monitor.in_reset:
@@ -439,7 +444,11 @@ class Bench:
             stale = [key for key, last in self.recent.items() if now - last > window]
             for key in stale:
                 del self.recent[key]
-            self.sample_rows(list(self.recent), now)
+            if now - last_full >= full_every:
+                last_full = now
+                self.sample_rows(sorted(self.touched), now)
+            else:
+                self.sample_rows(list(self.recent), now)
 
     async def stop_watch(self):
         if self.watch_task is None:
@@ -498,6 +507,9 @@ class Bench:
                         self.expect(False, f"slice {slice_index} set {key[0]} way {key[1]}: tag RAM "
                                            f"(dirty, owner, tag) {seen.get(key)}, model {expected.get(key)}")
                         break
+                marks = {(e.set_index, e.way) for e in entries if e.stashed}
+                self.expect(marks == exact.marks(), f"slice {slice_index}: stashed marks at (set, way) "
+                                                    f"{sorted(marks)[:6]}, model {sorted(exact.marks())[:6]}")
             else:
                 bound = self.model.ownership.exact_occupancy(slice_index, self.model.config)
                 if bound is not None:
@@ -512,11 +524,30 @@ class Bench:
                 self.expect(value == expected,
                             f"slice {slice_index} PARTID {partid}: OCCUPANCY reads {value}, "
                             f"expected {expected}, the valid lines it owns in the model")
+            if self.stash_used:
+                await self.check_stash_occupancy(slice_index, entries)
             if exact.enabled:
                 await self.check_counters(slice_index)
         if views:
             await self.check_views(slices, occupancy)
         self.fail_now_if_errors()
+
+    async def check_stash_occupancy(self, slice_index, entries):
+        """STASH_OCC of every PARTID against the marked lines it owns in the tag RAM."""
+        marked = {}
+        for e in entries:
+            if e.valid and e.stashed:
+                marked[e.owner] = marked.get(e.owner, 0) + 1
+        for partid in range(self.variant.num_partids):
+            value = await self.apb.counter(slice_index, partid, "STASH_OCC")
+            self.expect(value == marked.get(partid, 0), f"slice {slice_index} PARTID {partid}: STASH_OCC "
+                                                        f"reads {value}, {marked.get(partid, 0)} marked lines "
+                                                        f"in the tag RAM")
+            exact = self.model.exact[slice_index]
+            if exact.enabled:
+                self.expect(value == exact.stash_occupancy(partid), f"slice {slice_index} PARTID {partid}: "
+                                                                    f"STASH_OCC {value}, model "
+                                                                    f"{exact.stash_occupancy(partid)}")
 
     async def mapped_counter(self, slice_index, partid, name):
         """A counter that must be mapped. PSLVERR is a failed check, and reads as 0."""
@@ -644,8 +675,8 @@ class Bench:
         return status
 
     def apply_config(self):
-        """The model takes the shadow as active. A PARTID whose ceiling went down
-        only stops growing, so the tracker holds it to its present occupancy."""
+        """The model takes the shadow as active. A PARTID whose ceiling went below its
+        occupancy is reclaimed, and the tracker bounds its growth meanwhile."""
         config = self.model.config
         before = [p["CEILING"] for p in config.active]
         config.apply()

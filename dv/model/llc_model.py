@@ -180,6 +180,63 @@ class Way:
     owner: int = 0
     tag: int = 0
     rrpv: int = 0
+    stashed: bool = False
+
+
+# MAINT_CMD encodings
+OP_CLEAN = 1
+OP_INVAL = 2
+OP_CLEAN_INVAL = 3
+SCOPE_ALL = 0
+SCOPE_RANGE = 1
+SCOPE_PARTID = 2
+SCOPE_WAY = 3
+
+
+@dataclass(frozen=True)
+class MaintCommand:
+    """One maintenance command as latched at its GO. lo and hi are byte addresses."""
+    op: int
+    scope: int
+    partid: int = 0
+    way: int = 0
+    lo: int = 0
+    hi: int = 0
+
+    @property
+    def cleans(self):
+        return self.op in (OP_CLEAN, OP_CLEAN_INVAL)
+
+    @property
+    def invalidates(self):
+        return self.op in (OP_INVAL, OP_CLEAN_INVAL)
+
+    def cmd_word(self, regs):
+        return ((self.op << regs.MAINT_OP_LSB) | (self.scope << regs.MAINT_SCOPE_LSB)
+                | (self.partid << regs.MAINT_PARTID_LSB) | (self.way << regs.MAINT_WAY_LSB))
+
+    def covers_line(self, variant, line_addr, way=None, owner=None):
+        """Whether a valid line is in scope. way and owner matter only for their scopes."""
+        if self.scope == SCOPE_ALL:
+            return True
+        if self.scope == SCOPE_RANGE:
+            return self.lo >> 6 <= line_addr >> 6 <= self.hi >> 6
+        if self.scope == SCOPE_PARTID:
+            return self.partid < variant.num_partids and owner == self.partid
+        return way == self.way
+
+    def walk_bound(self, variant, written_back):
+        """Cycles from GO to MAINT_DONE without other traffic."""
+        return 16 * variant.sets + 16 * written_back
+
+
+def reclaim_bound(variant, lines):
+    """Cycles from the apply to the end of a forced reclaim of lines, without traffic."""
+    return 16 * variant.sets + 16 * lines
+
+
+def scrub_pass_bound(variant, interval):
+    return variant.sets * max(interval, 128)
 
 
 class ExactSlice:
@@ -283,7 +340,16 @@ class ExactSlice:
                 return ways, k
         return ways, None
 
-    def _fill(self, ways, addr, requester, dirty):
+    def _leave(self, w, set_index):
+        """A valid line leaves the cache: counts and the mark go with it."""
+        self.local[w.owner] -= 1
+        if w.stashed:
+            self.count(w.owner, "STASH_UNREAD")
+        if w.dirty:
+            self.count(w.owner, "WRITEBACK")
+            self.writebacks.append(self.variant.line_address(self.index, set_index, w.tag))
+
+    def _fill(self, ways, addr, requester, dirty, stashed=False):
         victim = self._victim(ways, requester)
         if victim is None:
             self.count(requester, "BYPASS")
@@ -293,15 +359,15 @@ class ExactSlice:
         w = ways[victim]
         if w.valid:
             self.count(w.owner, "EVICTED")
-            self.local[w.owner] -= 1
-            if w.dirty:
-                self.count(w.owner, "WRITEBACK")
-                self.writebacks.append(self.variant.line_address(self.index,
-                                                                 self.variant.set_of(addr), w.tag))
-        ways[victim] = Way(True, dirty, requester, self.variant.tag_of(addr), 2)
+            self._leave(w, self.variant.set_of(addr))
+        ways[victim] = Way(True, dirty, requester, self.variant.tag_of(addr), 2, stashed)
         self.local[requester] = self.local.get(requester, 0) + 1
         self.count(requester, "FILL")
         return True
+
+    def stash_occupancy(self, partid):
+        return sum(1 for ways in self.sets.values() for w in ways
+                   if w.valid and w.stashed and w.owner == partid)
 
     def read(self, addr, partid):
         self.touched = True
@@ -309,12 +375,15 @@ class ExactSlice:
         if hit is not None:
             ways[hit].rrpv = 0
             self.count(partid, "READ_HIT")
+            if ways[hit].stashed:
+                self.count(ways[hit].owner, "STASH_HIT")
+                ways[hit].stashed = False
             return True
         self.count(partid, "READ_MISS")
         self._fill(ways, addr, partid, dirty=False)
         return False
 
-    def write(self, addr, partid, full_line, any_strobe=True):
+    def write(self, addr, partid, full_line, any_strobe=True, stash=False):
         self.touched = True
         ways, hit = self._lookup(addr)
         if hit is not None:
@@ -324,11 +393,76 @@ class ExactSlice:
             self.count(partid, "WRITE_HIT")
             return True
         self.count(partid, "WRITE_MISS")
-        if full_line:
+        if stash and full_line:
+            quota = self.config.active[partid]["STASH_QUOTA"]
+            if self.stash_occupancy(partid) < quota:
+                self._fill(ways, addr, partid, dirty=True, stashed=True)
+            else:
+                self.count(partid, "STASH_FALLBACK")
+                self.count(partid, "WRITEBACK")
+        elif full_line:
             self._fill(ways, addr, partid, dirty=True)
         elif any_strobe:
+            if stash:
+                self.count(partid, "STASH_FALLBACK")
             self.count(partid, "WRITEBACK")
         return False
+
+    def maintain(self, command):
+        """A whole maintenance walk with no traffic beside it. Returns the lines
+        written to memory."""
+        written = []
+        for set_index in sorted(self.sets):
+            for k, w in enumerate(self.sets[set_index]):
+                if not w.valid:
+                    continue
+                line_addr = self.variant.line_address(self.index, set_index, w.tag)
+                if not command.covers_line(self.variant, line_addr, k, w.owner):
+                    continue
+                if w.dirty and command.cleans:
+                    self.count(w.owner, "WRITEBACK")
+                    self.count(w.owner, "UNREGULATED")
+                    written.append(line_addr)
+                    w.dirty = False
+                if command.invalidates:
+                    self.local[w.owner] -= 1
+                    if w.stashed:
+                        self.count(w.owner, "STASH_UNREAD")
+                    self.sets[set_index][k] = Way()
+        return written
+
+    def reclaim(self, partid, lines):
+        """Forced reclaim of lines of one PARTID in this slice alone: one line a set
+        per visit, in set order, the highest RRPV and then the lowest way. Returns
+        the lines written to memory and the lines evicted."""
+        written = []
+        evicted = []
+        while len(evicted) < lines:
+            progress = False
+            for set_index in sorted(self.sets):
+                if len(evicted) >= lines:
+                    break
+                ways = self.sets[set_index]
+                own = [k for k, w in enumerate(ways) if w.valid and w.owner == partid]
+                if not own:
+                    continue
+                highest = max(ways[k].rrpv for k in own)
+                victim = min(k for k in own if ways[k].rrpv == highest)
+                w = ways[victim]
+                line_addr = self.variant.line_address(self.index, set_index, w.tag)
+                self.local[partid] -= 1
+                if w.stashed:
+                    self.count(partid, "STASH_UNREAD")
+                if w.dirty:
+                    self.count(partid, "WRITEBACK")
+                    self.count(partid, "UNREGULATED")
+                    written.append(line_addr)
+                evicted.append(line_addr)
+                ways[victim] = Way()
+                progress = True
+            if not progress:
+                break
+        return written, evicted
 
     def entries(self):
         """Expected valid tag entries as (set, way) -> (dirty, owner, tag)."""
@@ -338,6 +472,11 @@ class ExactSlice:
                 if w.valid:
                     result[(set_index, k)] = (w.dirty, w.owner, w.tag)
         return result
+
+    def marks(self):
+        """(set, way) of every valid line marked stashed."""
+        return {(set_index, k) for set_index, ways in self.sets.items()
+                for k, w in enumerate(ways) if w.valid and w.stashed}
 
 
 class ConfigModel:
@@ -535,7 +674,7 @@ class LlcModel:
         if concurrent:
             exact.disable("concurrent requests")
         if exact.enabled:
-            exact.write(txn.addr, partid, txn.full_line(), bool(txn.data))
+            exact.write(txn.addr, partid, txn.full_line(), bool(txn.data), self.stash_of(txn.user))
 
     def disturb(self, slice_index, reason):
         """An event the exact model does not follow (error injection, reset in traffic)."""
@@ -630,12 +769,13 @@ class OccupancyTracker:
             if over > self.worst.get(partid, -(1 << 30)):
                 self.worst[partid] = over
                 self.worst_cycle[partid] = cycle
+            # A forced reclaim window lasts while the PARTID is above its ceiling.
+            if partid in self.cut_level and total <= high:
+                del self.cut_level[partid]
             allowed = max(high + self.limit, self.cut_level.get(partid, 0))
             if total > allowed:
                 self.problem(f"cycle {cycle}: PARTID {partid} holds {total} lines, ceiling {high}, "
                              f"at most {allowed} allowed")
-            if partid in self.cut_level:
-                self.cut_level[partid] = min(self.cut_level[partid], max(total, high + self.limit))
         for victim, taker, line_addr, way in evictions:
             self.evictions += 1
             guarantee, _ = self.config.in_force(victim, "GUARANTEE")
@@ -648,9 +788,12 @@ class OccupancyTracker:
                              f"of {guarantee}")
 
     def ceiling_lowered(self, partid):
-        """From now on the PARTID may not grow above its present occupancy while that
-        is above its new ceiling plus the limit."""
-        self.cut_level[partid] = self.totals.get(partid, 0)
+        """A ceiling cut below the occupancy starts a forced reclaim. Until the PARTID
+        is back at or under its ceiling, it may grow by at most MARGIN lines above
+        its occupancy at the apply."""
+        margin = 8 * (self.variant.num_slices - 1)
+        total = self.totals.get(partid, 0)
+        self.cut_level[partid] = max(self.cut_level.get(partid, 0), total + margin)
 
     def report(self):
         """Worst overshoot per PARTID as text lines."""

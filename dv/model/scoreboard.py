@@ -40,12 +40,21 @@ class OrderingScoreboard:
     PRUNE_AT = 12
 
     def __init__(self, initial):
-        self.initial = initial
+        self.base = initial
+        self.rebased = {}
         self.history = {}
         self.ever = {}
+        self.loss_windows = {}
         self.next_uid = 1
         self.reads_checked = 0
+        self.reads_waived = 0
         self.bytes_checked = 0
+
+    def initial(self, addr):
+        line = self.rebased.get(addr // 64)
+        if line is not None:
+            return line[addr % 64]
+        return self.base(addr)
 
     # Writes
     def add_write(self, port, awid, seq, start, data):
@@ -93,6 +102,9 @@ class OrderingScoreboard:
     def check(self, byte_values, ar_cycle, end_cycle):
         """byte_values: list of (address, value). Returns (address, seen, allowed) problems."""
         problems = []
+        if byte_values and self.in_loss_window(byte_values[0][0] // 64, ar_cycle, end_cycle):
+            self.reads_waived += 1
+            return problems
         self.reads_checked += 1
         sources = {}
         for addr, value in byte_values:
@@ -128,6 +140,32 @@ class OrderingScoreboard:
 
     def rebase(self, initial):
         """After a reset the cache holds nothing, so memory becomes the reference."""
-        self.initial = initial
+        self.base = initial
+        self.rebased = {}
         self.history = {}
         self.ever = {}
+        self.loss_windows = {}
+
+    # Invalidation without writeback
+    def open_loss_window(self, lines, start):
+        """An invalidate may discard dirty data of these lines from cycle start on.
+        Reads that overlap the window are not checked byte by byte."""
+        for line in lines:
+            self.loss_windows[line] = [start, None]
+
+    def close_loss_window(self, lines, end, memory_lines):
+        """The invalidate has completed and nothing of these lines is cached, so what
+        memory holds is the value from here on. memory_lines maps line to 64 bytes."""
+        for line in lines:
+            window = self.loss_windows.get(line)
+            if window is not None:
+                window[1] = end
+            self.rebased[line] = bytes(memory_lines[line])
+            self.history.pop(line, None)
+
+    def in_loss_window(self, line, ar_cycle, end_cycle):
+        window = self.loss_windows.get(line)
+        if window is None:
+            return False
+        start, end = window
+        return end_cycle >= start and (end is None or ar_cycle <= end)

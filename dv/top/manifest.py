@@ -22,6 +22,9 @@ BUILDS = [
             "test_tenant_setup",
             "test_monitors",
             "test_controller",
+            "test_maintenance",
+            "test_stash",
+            "test_scrubber",
         ],
     },
 ]

@@ -108,20 +108,30 @@ async def ce2_partial_write_meets_invalidate(bench):
     await bench.wait_quiet()
     await bench.wait_idle([0])
     before = await bench.apb.counter(0, 0, "OCCUPANCY")
+    original = memory_line(bench, b)
     bench.backdoor.flip_data(b, [3, 40], word=0)
     bench.model.disturb(0, "uncorrectable word")
-    result = await port.write(b, fill(0x33)[:8], awid=3, partid=0)
+
+    # Four of the eight bytes of word 0, so the old word has to be checked and merged.
+    # A write of all eight would replace the word and never meet the error.
+    written = fill(0x33)[:4]
+    result = await port.write(b, written, awid=3, partid=0)
     bench.expect(result.resp == axi.OKAY, f"partial write got {result.resp}")
     await bench.wait_quiet()
     await bench.wait_idle([0])
     after = await bench.apb.counter(0, 0, "OCCUPANCY")
     bench.expect(after == before - 1, f"PARTID 0 occupancy {before} -> {after}, the line must be invalidated")
-    bench.expect(memory_line(bench, b)[:8] == fill(0x33)[:8], "write-through did not reach memory")
+    expected = written + original[4:]
+    bench.expect(memory_line(bench, b) == expected, "memory's copy of B is not D(B) with the written bytes")
+    bench.expect(bench.backdoor.find(b) is None, "B is still valid after the partial write met its bad word")
     result = await port.read(b, 64, arid=1, partid=0)
-    bench.expect(result.data[:8] == fill(0x33)[:8], "read of B misses the written word")
+    bench.expect(result.resp == axi.OKAY and result.data == expected, "read of B misses the written bytes")
     await bench.wait_quiet()
+    kinds = []
     while (entry := await bench.pop_log()) is not None:
+        kinds.append(entry["type"])
         bench.expect(entry["type"] != bench.regs.ERR_DATA_DIRTY, f"dirty-line data error logged: {entry}")
+    bench.expect(bench.regs.ERR_DATA_CLEAN in kinds, f"no DATA_CLEAN entry for the bad word, log types {kinds}")
 
 
 @cocotb.test()

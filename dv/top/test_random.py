@@ -1,4 +1,5 @@
-"""Random mixed traffic with backpressure on every side.
+"""Random mixed traffic with backpressure on every side, stash writes, the
+scrubber and a maintenance command in each half.
 
 BLL_LONG_RUNS=1 runs ten times as many transactions (not set in CI).
 """
@@ -12,9 +13,11 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
+from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.env.memory import random_pause  # noqa: E402
 from dv.model import axi  # noqa: E402
+from dv.model.llc_model import OP_INVAL, SCOPE_PARTID, SCOPE_RANGE, SCOPE_WAY, MaintCommand  # noqa: E402
 
 SCALE = 10 if os.environ.get("BLL_LONG_RUNS") else 1
 
@@ -71,7 +74,8 @@ def random_partition(rng, variant, partids):
         reserve = rng.randint(0, min(6, reserve_left))
         reserve_left -= reserve
         cap = rng.randint(max(1, reserve, 4), 64)
-        cfg = dict(guarantee=guarantee, ceiling=ceiling, mshr=(cap << 8) | reserve)
+        cfg = dict(guarantee=guarantee, ceiling=ceiling, mshr=(cap << 8) | reserve,
+                   stash_quota=rng.choice([0, rng.randint(1, 6), 64]))
         for name in ("fill_bw", "wb_bw"):
             if rng.random() < 0.5:
                 cfg[name] = 0x80100000
@@ -90,11 +94,69 @@ async def commit_partition(bench, partids):
     await bench.commit()
 
 
+def random_command(bench, rng, slice_index, hot_set, partids):
+    """One maintenance command. An invalidate only covers a range of lines whose
+    writes the workers hold back while it runs, because it may discard them."""
+    v = bench.variant
+    op = rng.randint(1, 3)
+    scope = rng.randrange(4) if op != OP_INVAL else SCOPE_RANGE
+    if scope == SCOPE_RANGE:
+        low = max(0, hot_set - 2)
+        high = min(v.sets - 1, hot_set + 2)
+        return MaintCommand(op, scope, lo=bench.address(slice_index, low, 0),
+                            hi=bench.address(slice_index, high, rng.choice([0, 0, 1])))
+    if scope == SCOPE_PARTID:
+        return MaintCommand(op, scope, partid=rng.choice(partids))
+    if scope == SCOPE_WAY:
+        return MaintCommand(op, scope, way=rng.randrange(16))
+    return MaintCommand(op, scope)
+
+
+def range_lines(bench, command):
+    return [line * 64 for line in range(command.lo // 64, command.hi // 64 + 1)]
+
+
+async def random_maintenance(bench, rng, slice_indices, hot_sets, partids, held):
+    command = random_command(bench, rng, rng.choice(slice_indices), rng.choice(hot_sets), partids)
+    loss = []
+    if command.op == OP_INVAL:
+        loss = range_lines(bench, command)
+        held.update(loss)
+
+        # writes already in flight to the range finish before the GO
+        def range_writes():
+            return any(t.addr // 64 * 64 in held for p in bench.monitor.ports
+                       for q in p.writes.values() for t in q)
+        await bench.until(lambda: not range_writes(), limit=20000, what="writes to the range done")
+    maint_run = await mt.start(bench, command, exact=False, loss_lines=loss)
+    bound = 8 * command.walk_bound(bench.variant, 64) + 20000
+    await mt.wait_done(bench, maint_run, bound)
+    mt.check_done(bench, maint_run, quiet=False)
+    held.clear()
+    bench.sample_rows(sorted(bench.touched), bench.cycle())
+    bench.log.info("random maintenance %s: %d lines in scope at the GO, %d cycles", command,
+                   len(maint_run.in_scope_at_go), maint_run.done_cycle - maint_run.go_cycle)
+
+
+def plant_correctable(bench, rng, slice_indices, planted):
+    """One data bit in a few valid lines, for the scrubber or a demand read to find."""
+    for slice_index in slice_indices:
+        entries = bench.backdoor.slice_entries(slice_index)
+        for entry in rng.sample(entries, min(2, len(entries))):
+            addr = bench.variant.line_address(slice_index, entry.set_index, entry.tag)
+            bench.backdoor.flip_data(addr, [rng.randrange(64)], word=rng.randrange(8))
+            planted.add((slice_index, addr))
+
+
 async def random_traffic(bench, slice_indices, ids_per_port, transactions, partids):
     rng = bench.rng
-    hot_sets = [rng.randrange(bench.variant.sets) for _ in range(4)]
+    hot_sets = [rng.randrange(2, bench.variant.sets - 2) for _ in range(4)]
     await bench.set_epoch(256)
     bench.watch_occupancy(interval=2)
+    bench.stash_used = True
+    held = set()
+    planted = set()
+    await mt.set_scrub_interval(bench, rng.randint(1, 48))
 
     # backpressure and latency everywhere
     for slice_index in slice_indices:
@@ -110,9 +172,10 @@ async def random_traffic(bench, slice_indices, ids_per_port, transactions, parti
             request = random_request(bench, rng, slice_index, hot_sets)
             partid = rng.choice(partids)
             lock = int(rng.random() < 0.05)
-            if rng.random() < 0.45:
+            stash = rng.random() < 0.3
+            if rng.random() < 0.45 and request["addr"] // 64 * 64 not in held:
                 await port.write(request["addr"], bench.random_bytes(request["length"]),
-                                 awid=worker_id, partid=partid, burst=request["burst"],
+                                 awid=worker_id, partid=partid, stash=stash, burst=request["burst"],
                                  size=request["size"], lock=lock)
             else:
                 await port.read(request["addr"], request["length"], arid=worker_id, partid=partid,
@@ -126,9 +189,11 @@ async def random_traffic(bench, slice_indices, ids_per_port, transactions, parti
                  for s in slice_indices for k in range(ids_per_port)]
         await bench.cycles(rng.randint(100, 600))
         await commit_partition(bench, partids)
+        await random_maintenance(bench, rng, slice_indices, hot_sets, partids, held)
         for task in tasks:
             await task
         await bench.check_occupancy()
+        plant_correctable(bench, rng, slice_indices, planted)
 
     # read back every line written, with no backpressure left
     for slice_index in slice_indices:
@@ -140,6 +205,17 @@ async def random_traffic(bench, slice_indices, ids_per_port, transactions, parti
     for slice_index in slice_indices:
         for line in sorted(bench.model.ownership.lines[slice_index]):
             await bench.ports[slice_index].read(line * 64, 64, arid=1, partid=0)
+
+    # the only log entries are corrections of the planted bits
+    await mt.set_scrub_interval(bench, 0)
+    await bench.wait_quiet()
+    found = set()
+    while (entry := await bench.pop_log()) is not None:
+        key = (entry["slice"], entry["addr"])
+        bench.expect(entry["type"] == bench.regs.ERR_DATA_CORR and key in planted,
+                     f"error log entry {entry} is not the correction of a planted bit")
+        found.add(key)
+    bench.log.info("random: %d correctable bits planted, %d lines logged", len(planted), len(found))
 
 
 async def random_one_slice(bench):

@@ -77,17 +77,19 @@ async def identity_and_reset_values(bench):
         value = await bench.apb.read(r.umon_bind(monitor))
         bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
 
-    # reserved in this release: maintenance and scrubber read 0, ignore writes
-    reserved = ["MAINT_CMD", "MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI",
-                "MAINT_STATUS", "SCRUB_INTERVAL"]
+    # maintenance registers keep their fields, MAINT_STATUS is read-only
     if v.has_pctl:
         await controller_registers(bench)
     else:
         await bench.apb.read(r.PCTL_CTRL, error_expected=True)
-    for name in reserved:
-        await bench.apb.write(getattr(r, name), 0x0000FFFF)
+    for name in ("MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI"):
         value = await bench.apb.read(getattr(r, name))
-        bench.expect(value == 0, f"reserved {name} reads {value:#x} after a write")
+        bench.expect(value == 0, f"{name} resets to {value:#x}")
+    await bench.apb.write(r.MAINT_CMD, 0x0000FFFF)
+    value = await bench.apb.read(r.MAINT_CMD)
+    bench.expect(value == 0x00001F0F, f"MAINT_CMD reads {value:#x} after writing 0xffff, expected 0x1f0f")
+    await bench.apb.write(r.MAINT_CMD, 0)
+    await bench.apb.write(r.MAINT_STATUS, 0x7, error_expected=True)
     for monitor in range(r.UMON_COUNT):
         value = await bench.apb.read(r.SLICE_BASE + r.SLICE_UMON_BASE + monitor * r.SLICE_UMON_STRIDE)
         bench.expect(value == 0, f"monitor {monitor} snapshot reads {value:#x}")
@@ -101,15 +103,15 @@ async def identity_and_reset_values(bench):
         await bench.apb.read(r.part_cfg(v.num_partids, "CEILING"), error_expected=True)
     if v.num_slices < 8:
         await bench.apb.read(r.counter(v.num_slices, 0, "OCCUPANCY"), error_expected=True)
-    await bench.apb.write(r.MAINT_CMD, r.MAINT_GO | r.MAINT_OP_CLEAN, error_expected=True)
+    await bench.apb.write(r.MAINT_CMD, r.MAINT_GO, error_expected=True)
     await bench.apb.read(r.ID + 2, error_expected=True)
     await bench.apb.write(r.IRQ_ENABLE + 1, 1, error_expected=True)
-    await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 15 * 4, error_expected=True)
+    await bench.apb.read(r.slice_status(0) + 4, error_expected=True)
 
     # quota view and unregulated writes start at 0 like every counter
     for slice_index in range(v.num_slices):
         for partid in (0, v.num_partids - 1):
-            for name in ("VIEW", "UNREGULATED"):
+            for name in ("VIEW", "UNREGULATED", "STASH_OCC"):
                 value = await bench.mapped_counter(slice_index, partid, name)
                 bench.expect(value == 0, f"slice {slice_index} PARTID {partid}: {name} reads "
                                          f"{value:#x} after reset")

@@ -13,8 +13,10 @@ from dv.env.bench import PERIOD_PS, run  # noqa: E402
 from dv.model import axi  # noqa: E402
 from test_reset import first_access  # noqa: E402
 
-MISS_BANDWIDTH_TARGET = 0.32
-WRITEBACK_BANDWIDTH_TARGET = 0.32
+# Edge has no bandwidth target of its own, because its 128-bit memory port
+# carries at most 0.25 lines a cycle. Its tests check that the port is kept busy.
+MISS_BANDWIDTH_TARGET = {"srv": 0.32, "edge": 0.24}
+WRITEBACK_BANDWIDTH_TARGET = {"srv": 0.32, "edge": 0.24}
 MEMORY_LATENCY = 197
 
 
@@ -473,9 +475,10 @@ async def miss_bandwidth(bench):
     issued = [cycle for _, _, _, cycle in bench.memory_reads[first:]]
     window = done[-1] - done[0]
     rate = (count - 1) / max(1, window)
+    target = MISS_BANDWIDTH_TARGET[bench.variant.name]
     report(bench, f"miss bandwidth {rate:.3f} lines a cycle with {MEMORY_LATENCY}-cycle memory "
-                  f"({len(issued)} line reads, target at least {MISS_BANDWIDTH_TARGET})")
-    bench.expect(rate >= MISS_BANDWIDTH_TARGET, f"miss bandwidth {rate:.3f} below {MISS_BANDWIDTH_TARGET}")
+                  f"({len(issued)} line reads, {bench.variant.name} needs at least {target})")
+    bench.expect(rate >= target, f"miss bandwidth {rate:.3f} below {target}")
 
 
 @cocotb.test()
@@ -507,11 +510,11 @@ async def writeback_bandwidth(bench):
     await bench.wait_quiet()
     writebacks = sorted(w["cycle"] for w in bench.memory_writes[first:] if w["full"])
     rate = (len(writebacks) - 1) / max(1, writebacks[-1] - writebacks[0]) if len(writebacks) > 1 else 0.0
+    target = WRITEBACK_BANDWIDTH_TARGET[bench.variant.name]
     report(bench, f"writeback bandwidth {rate:.3f} lines a cycle ({len(writebacks)} dirty victims, "
-                  f"reported against {WRITEBACK_BANDWIDTH_TARGET})")
+                  f"{bench.variant.name} needs at least {target})")
     bench.expect(len(writebacks) == count, f"{len(writebacks)} writebacks for {count} dirty victims")
-    bench.expect(rate >= WRITEBACK_BANDWIDTH_TARGET, f"writeback bandwidth {rate:.3f} below "
-                                                     f"{WRITEBACK_BANDWIDTH_TARGET}")
+    bench.expect(rate >= target, f"writeback bandwidth {rate:.3f} below {target}")
 
 
 @cocotb.test()
@@ -725,61 +728,126 @@ async def test_partial_write_bad_clean_word(dut):
 # Requirement corner cases
 async def quota_cut_under_misses(bench):
     port = bench.ports[0]
+    v = bench.variant
+    r = bench.regs
+    tenant = 1
     await bench.set_epoch(200)
+    bench.watch_occupancy(interval=1)
     stop = []
+    served = [0]
 
     async def misses(worker_id):
         tag = worker_id * 10000
         while not stop:
-            await port.read(bench.address(0, tag % 64 + 820, tag // 64 + 1), 16, arid=worker_id, partid=1)
+            await port.read(bench.address(0, tag % 64 + 820, tag // 64 + 1), 16, arid=worker_id, partid=tenant)
+            served[0] += 1
             tag += 1
 
     workers = [cocotb.start_soon(misses(k)) for k in range(8)]
     await bench.cycles(1500)
-    before = await bench.apb.counter(0, 1, "OCCUPANCY")
+
+    # the ceiling goes to half the occupancy while the misses go on
+    before = await bench.apb.counter(0, tenant, "OCCUPANCY")
     ceiling = max(8, before // 2)
-    await bench.configure(1, ceiling=ceiling)
+    await bench.configure(tenant, ceiling=ceiling)
     await bench.commit()
-    after = await bench.apb.counter(0, 1, "OCCUPANCY")
-    highest = after
+    at_apply = bench.model.tracker.totals.get(tenant, 0)
+    bound = at_apply + 8 * (v.num_slices - 1)
+    reads_at_apply = served[0]
+    highest = 0
+    seen_reclaim = False
     for _ in range(40):
         await Timer(25 * PERIOD_PS, "ps")
-        highest = max(highest, await bench.apb.counter(0, 1, "OCCUPANCY"))
+        value = await bench.apb.counter(0, tenant, "OCCUPANCY")
+        status = await bench.apb.read(r.MAINT_STATUS)
+        seen_reclaim |= bool(status & r.MAINT_STATUS_RECLAIM)
+        if value > ceiling:
+            highest = max(highest, value)
     stop.append(True)
     for worker in workers:
         await worker
-    report(bench, f"quota cut: {before} lines before, ceiling {ceiling}, {after} at the apply, "
-                  f"highest {highest} after")
-    bench.expect(highest <= after, f"occupancy grew from {after} to {highest} after the ceiling was cut")
+
+    # once the tenant and the ring are quiet the reclaim ends at or under the ceiling
+    await bench.wait_quiet()
+    await bench.cycles(view_settle(bench))
+    from dv.model.llc_model import reclaim_bound
+    limit = bench.cycle() + reclaim_bound(v, max(0, before - ceiling))
+    while True:
+        status = await bench.apb.read(r.MAINT_STATUS)
+        if not status & r.MAINT_STATUS_RECLAIM or bench.cycle() > limit:
+            break
+        await Timer(16 * PERIOD_PS, "ps")
+    final = await bench.apb.counter(0, tenant, "OCCUPANCY")
+    await bench.stop_watch()
+    report(bench, f"quota cut: {before} lines before, ceiling {ceiling}, {at_apply} at the apply, highest "
+                  f"{highest} while above the ceiling (bound {bound}), {final} at the end, "
+                  f"{served[0] - reads_at_apply} reads served after the apply, RECLAIM seen {seen_reclaim}")
+    bench.expect(before > ceiling + 2, f"occupancy {before} was not above the new ceiling {ceiling}")
+    bench.expect(highest <= bound, f"occupancy reached {highest} above the ceiling, more than {bound}")
+    bench.expect(seen_reclaim, "MAINT_STATUS.RECLAIM never seen set after the cut")
+    bench.expect(not status & r.MAINT_STATUS_RECLAIM, "forced reclaim still running after the quiet bound")
+    bench.expect(final <= ceiling, f"OCCUPANCY {final} above the ceiling {ceiling} once quiet")
+    bench.expect(served[0] > reads_at_apply, "no read was served after the ceiling cut")
+    bench.model.ownership.disturb(0)
+
+
+def view_settle(bench):
+    from dv.model.llc_model import view_settle_cycles
+    return view_settle_cycles(bench.variant)
 
 
 @cocotb.test()
 async def test_quota_cut_under_misses(dut):
-    await run(dut, quota_cut_under_misses, budget=30000)
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, quota_cut_under_misses, budget=16 * sets + 16 * 1024 + 30000)
 
 
 async def stash_to_evicted_line(bench):
+    """A stash write meets the writeback of its own line. Decided before the
+    eviction it is a write hit on an unmarked line, decided after it a miss that
+    installs a marked line. Both are legal, and the counters must agree with the
+    one that happened."""
     port = bench.ports[0]
-    set_index = 830
-    x = bench.address(0, set_index, 0)
-    evictor = await make_victim(bench, port, 0, set_index, x, partid=1)
-    bench.memory[0].set_latency(read=(60, 60), write=(60, 60))
-    data = bench.random_bytes(64)
-    evicting = port.start_read(evictor, 64, arid=2, partid=1)
-    await bench.cycles(55)
-    written = await port.write(x, data, awid=3, partid=1, stash=True)
-    bench.expect(written.resp == axi.OKAY, f"stash write got {written.resp}")
-    await evicting.wait()
-    result = await port.read(x, 64, arid=4, partid=1)
-    bench.expect(result.data == data, "stash write to an evicted line was lost")
-    for name in ("STASH_HIT", "STASH_UNREAD", "STASH_FALLBACK"):
-        value = await bench.apb.counter(0, 1, name)
-        bench.expect(value == 0, f"{name} is {value}, stash is not built in this release")
+    tenant = 1
+    bench.stash_used = True
+    await set_config(bench, p1=dict(stash_quota=4))
+    outcomes = {"hit": 0, "stashed": 0}
+    for delay in range(40, 76, 5):
+        set_index = 830 + (delay - 40) // 5
+        x = bench.address(0, set_index, 0)
+        evictor = await make_victim(bench, port, 0, set_index, x, partid=tenant)
+        bench.model.disturb(0, "stash write racing an eviction")
+        bench.memory[0].set_latency(read=(60, 60), write=(60, 60))
+        hits = await bench.apb.counter(0, tenant, "STASH_HIT")
+        fallbacks = await bench.apb.counter(0, tenant, "STASH_FALLBACK")
+        data = bench.random_bytes(64)
+        evicting = port.start_read(evictor, 64, arid=2, partid=tenant)
+        await bench.cycles(delay)
+        written = await port.write(x, data, awid=3, partid=tenant, stash=True)
+        bench.expect(written.resp == axi.OKAY, f"delay {delay}: stash write got {written.resp}")
+        await evicting.wait()
+        await bench.wait_quiet()
+        entry = bench.backdoor.find(x)
+        reads = len(bench.memory_reads)
+        result = await port.read(x, 64, arid=4, partid=tenant)
+        bench.expect(result.data == data, f"delay {delay}: stash write to an evicted line was lost")
+        hit_count = await bench.apb.counter(0, tenant, "STASH_HIT") - hits
+        fallback_count = await bench.apb.counter(0, tenant, "STASH_FALLBACK") - fallbacks
+        if entry is not None and entry.stashed:
+            outcomes["stashed"] += 1
+            bench.expect(hit_count == 1 and len(bench.memory_reads) == reads,
+                         f"delay {delay}: read of the stashed line counted {hit_count} stash hits")
+        else:
+            outcomes["hit"] += 1
+            bench.expect(hit_count == 0, f"delay {delay}: {hit_count} stash hits without a mark")
+        bench.expect(fallback_count == 0, f"delay {delay}: {fallback_count} fallbacks below the quota")
+        bench.memory[0].set_latency()
+    report(bench, f"stash to an evicted line: {outcomes}")
 
 
 @cocotb.test()
 async def test_stash_to_evicted_line(dut):
-    await run(dut, stash_to_evicted_line, budget=30000)
+    await run(dut, stash_to_evicted_line, budget=60000)
 
 
 async def set_held_by_guarantees(bench):
@@ -805,3 +873,57 @@ async def set_held_by_guarantees(bench):
 @cocotb.test()
 async def test_set_held_by_guarantees(dut):
     await run(dut, set_held_by_guarantees, budget=30000)
+
+
+async def guaranteed_set_full(bench):
+    port = bench.ports[0]
+    bench.stash_used = True
+    await set_config(bench, p1=dict(guarantee=4096), p2=dict(guarantee=4096), p3=dict(stash_quota=4))
+    bench.watch_occupancy(interval=1)
+    set_index = 850
+    for k in range(8):
+        if k % 3 == 0:
+            await port.write(bench.address(0, set_index, k), bench.random_bytes(64), awid=1, partid=1)
+        else:
+            await port.read(bench.address(0, set_index, k), 64, arid=1, partid=1)
+        if k % 2:
+            await port.write(bench.address(0, set_index, 8 + k), bench.random_bytes(64), awid=2, partid=2)
+        else:
+            await port.read(bench.address(0, set_index, 8 + k), 64, arid=2, partid=2)
+
+    # a tenant that owns none of the set bypasses reads, whole-line and stash writes
+    reads = len(bench.memory_reads)
+    x, y, z = (bench.address(0, set_index, 50 + k) for k in range(3))
+    await port.read(x, 64, arid=3, partid=3)
+    await port.read(x, 64, arid=3, partid=3)
+    bench.expect(len(bench.memory_reads) == reads + 2, "a bypassed line was served from the cache")
+    await port.write(y, bench.random_bytes(64), awid=3, partid=3)
+    await port.write(z, bench.random_bytes(64), awid=3, partid=3, stash=True)
+    await bench.wait_quiet()
+    full = [w for w in bench.memory_writes if w["addr"] in (y, z)]
+    bench.expect(len(full) == 2 and all(w["full"] and w["partid"] == 3 for w in full),
+                 f"bypassed whole-line writes reached memory as {full}")
+
+    # guaranteed tenants recycle their own lines, the other's stay
+    await port.read(bench.address(0, set_index, 60), 64, arid=1, partid=1)
+    await port.write(bench.address(0, set_index, 61), bench.random_bytes(64), awid=2, partid=2)
+    await port.write(bench.address(0, set_index, 62), bench.random_bytes(64), awid=2, partid=2, stash=True)
+    await bench.check_occupancy()
+    bench.expect(owned(bench, 0, set_index, 1) == 8 and owned(bench, 0, set_index, 2) == 8,
+                 "a line of a tenant at its guarantee was taken")
+
+    # the same from several IDs at once
+    events = [port.start_read(bench.address(0, set_index, 70 + k), 64, arid=8 + k, partid=3) for k in range(6)]
+    events += [port.start_read(bench.address(0, set_index, 80 + k), 64, arid=16 + k, partid=1) for k in range(3)]
+    for event in events:
+        await event.wait()
+    await bench.wait_quiet()
+    bench.expect(owned(bench, 0, set_index, 1) == 8 and owned(bench, 0, set_index, 2) == 8,
+                 "a line of a tenant at its guarantee was taken by racing misses")
+    for k in list(range(16)) + [50, 51, 52, 60, 61, 62] + list(range(70, 76)) + [80, 81, 82]:
+        await port.read(bench.address(0, set_index, k), 64, arid=5, partid=4)
+
+
+@cocotb.test()
+async def test_guaranteed_set_full(dut):
+    await run(dut, guaranteed_set_full, budget=40000)

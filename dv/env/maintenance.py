@@ -1,0 +1,229 @@
+"""Maintenance commands, forced reclaim and the scrubber, driven over APB and
+checked against the model and the memory image."""
+
+from cocotb.triggers import RisingEdge, Timer
+
+from ..model.llc_model import MaintCommand, scrub_pass_bound
+from .bench import PERIOD_PS, TestFailure
+
+# APB polls and the irq register add a few cycles to every bound we wait on
+APB_SLACK = 64
+
+
+def all_entries(bench):
+    """Every valid tag entry of every slice, read through the backdoor."""
+    entries = []
+    for slice_index in range(bench.variant.num_slices):
+        entries.extend(bench.backdoor.slice_entries(slice_index))
+    return entries
+
+
+def entry_line(bench, entry):
+    return bench.variant.line_address(entry.slice_index, entry.set_index, entry.tag)
+
+
+def in_scope(bench, command, entries):
+    return [e for e in entries
+            if command.covers_line(bench.variant, entry_line(bench, e), e.way, e.owner)]
+
+
+def memory_problems(bench, lines, go_cycle):
+    """Lines whose memory copy lacks a write that had its B before go_cycle. The
+    scoreboard gives, per byte, the values still allowed for a read at go_cycle
+    and any write since."""
+    sb = bench.model.scoreboard
+    now = bench.cycle()
+    problems = []
+    for line_addr in sorted(set(lines)):
+        data = bench.store.line(line_addr // 64)
+        for offset in range(64):
+            addr = line_addr + offset
+            allowed = sb.allowed(addr, go_cycle, now)
+            if data[offset] not in allowed:
+                problems.append(f"line {line_addr:#x} byte {offset}: memory holds {data[offset]:#04x}, "
+                                f"allowed {sorted(allowed)[:4]}")
+                break
+    return problems
+
+
+class MaintRun:
+    """One command from its GO to MAINT_DONE, with what was seen on the way."""
+
+    def __init__(self, bench, command):
+        self.bench = bench
+        self.command = command
+        self.go_cycle = None
+        self.done_cycle = None
+        self.at_go = []
+        self.at_done = []
+        self.discarded = []
+        self.written = []
+
+    @property
+    def in_scope_at_go(self):
+        return in_scope(self.bench, self.command, self.at_go)
+
+    def memory_writes(self):
+        return [w for w in self.bench.memory_writes
+                if self.go_cycle <= w["cycle"] <= self.done_cycle]
+
+
+async def write_command_registers(bench, command):
+    r = bench.regs
+    await bench.apb.write(r.MAINT_ADDR_LO, command.lo & 0xFFFFFFC0)
+    await bench.apb.write(r.MAINT_ADDR_HI, (command.lo >> 32) & 0xFF)
+    await bench.apb.write(r.MAINT_END_LO, command.hi & 0xFFFFFFC0)
+    await bench.apb.write(r.MAINT_END_HI, (command.hi >> 32) & 0xFF)
+
+
+async def start(bench, command, exact=True, loss_lines=None):
+    """GO of one command. With exact, the exact slice models take the whole walk
+    now, so no request may touch a line in scope until MAINT_DONE. Otherwise
+    they stop following the slices. An invalidate may discard the dirty lines in
+    scope and any of loss_lines (lines written beside it), so their reads are
+    waived until the command is done and memory is their reference after it."""
+    r = bench.regs
+    run = MaintRun(bench, command)
+    await write_command_registers(bench, command)
+    await bench.apb.write(r.IRQ_ENABLE, r.IRQ_MAINT_DONE)
+    await bench.apb.write(r.IRQ_STATUS, r.IRQ_MAINT_DONE)
+    if command.invalidates:
+        for slice_index in range(bench.variant.num_slices):
+            bench.model.ownership.disturb(slice_index)
+    run.at_go = all_entries(bench)
+    if command.op == 2:
+        dirty = [entry_line(bench, e) for e in run.in_scope_at_go if e.dirty]
+        run.discarded = sorted({line // 64 for line in dirty + list(loss_lines or ())})
+        bench.model.scoreboard.open_loss_window(run.discarded, bench.cycle())
+    await bench.apb.write(r.MAINT_CMD, command.cmd_word(r) | r.MAINT_GO)
+    run.go_cycle = bench.cycle()
+    for exact_slice in bench.model.exact:
+        if not exact:
+            exact_slice.disable("traffic beside a maintenance walk")
+        elif exact_slice.enabled:
+            run.written += exact_slice.maintain(command)
+    status = await bench.apb.read(r.MAINT_STATUS)
+    bench.expect(status & r.MAINT_STATUS_BUSY and not status & r.MAINT_STATUS_DONE,
+                 f"MAINT_STATUS {status:#x} just after GO, BUSY must be set and DONE clear")
+    return run
+
+
+async def wait_done(bench, run, bound):
+    """Wait for MAINT_DONE through irq (only MAINT_DONE enabled), read the tags in
+    that cycle, then check the status registers and clear the cause."""
+    r = bench.regs
+    while not int(bench.dut.irq.value):
+        if bench.cycle() - run.go_cycle > bound:
+            raise TestFailure(f"MAINT_DONE not raised within {bound} cycles of the GO "
+                              f"({run.command})")
+        await RisingEdge(bench.dut.clk)
+    run.done_cycle = bench.cycle() - 1
+    run.at_done = all_entries(bench)
+    status = await bench.apb.read(r.MAINT_STATUS)
+    bench.expect(status & r.MAINT_STATUS_DONE and not status & r.MAINT_STATUS_BUSY,
+                 f"MAINT_STATUS {status:#x} after MAINT_DONE, DONE must be set and BUSY clear")
+    global_status = await bench.apb.read(r.STATUS)
+    bench.expect(not global_status & r.STATUS_MAINT_BUSY, f"STATUS {global_status:#x} still shows MAINT_BUSY")
+    pending = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(pending & r.IRQ_MAINT_DONE, f"IRQ_STATUS {pending:#x} lacks MAINT_DONE")
+    await bench.apb.write(r.IRQ_STATUS, r.IRQ_MAINT_DONE)
+    await bench.apb.write(r.IRQ_ENABLE, 0)
+    bench.log.info("maintenance %s: GO at %d, MAINT_DONE at %d (%d cycles, bound %d)", run.command,
+                   run.go_cycle, run.done_cycle, run.done_cycle - run.go_cycle, bound)
+    return run
+
+
+def check_done(bench, run, quiet=True):
+    """The state the specification promises at MAINT_DONE. With quiet, nothing
+    but the walk ran, so every in-scope dirty line at the GO was written once."""
+    command = run.command
+    scope_go = run.in_scope_at_go
+    scope_done = in_scope(bench, command, run.at_done)
+
+    # tags
+    if command.invalidates:
+        for e in scope_done[:4]:
+            bench.expect(False, f"{command}: line {entry_line(bench, e):#x} (slice {e.slice_index} "
+                                f"way {e.way} owner {e.owner}) in scope and valid at MAINT_DONE")
+    elif quiet:
+        for e in scope_done:
+            if e.dirty:
+                bench.expect(False, f"{command}: line {entry_line(bench, e):#x} still dirty after a clean")
+                break
+
+    # memory
+    dirty_go = [entry_line(bench, e) for e in scope_go if e.dirty]
+    written = [w for w in run.memory_writes() if w["full"]]
+    if command.cleans:
+        for problem in memory_problems(bench, dirty_go, run.go_cycle)[:4]:
+            bench.expect(False, f"{command}: {problem}")
+        owners = {entry_line(bench, e): e.owner for e in scope_go if e.dirty}
+        for w in written:
+            if w["addr"] in owners and w["partid"] != owners[w["addr"]]:
+                bench.expect(False, f"{command}: writeback of {w['addr']:#x} carries PARTID "
+                                    f"{w['partid']}, the owner is {owners[w['addr']]}")
+        if quiet:
+            seen = sorted(w["addr"] for w in written)
+            bench.expect(seen == sorted(dirty_go), f"{command}: lines written during the walk "
+                                                   f"{[hex(a) for a in seen][:6]}, expected the "
+                                                   f"{len(dirty_go)} dirty lines in scope")
+    elif quiet:
+        lines = {entry_line(bench, e) for e in scope_go}
+        leaked = [w["addr"] for w in written if w["addr"] in lines]
+        bench.expect(not leaked, f"{command}: invalidate wrote {[hex(a) for a in leaked][:4]} to memory")
+    if run.discarded:
+        bench.model.scoreboard.close_loss_window(run.discarded, bench.cycle(),
+                                                 {line: bench.store.line(line) for line in run.discarded})
+    return dirty_go
+
+
+async def maintain(bench, command, exact=True, quiet=True, loss_lines=None, slack=0):
+    """GO, wait for MAINT_DONE within the specification's bound, and check it."""
+    run = await start(bench, command, exact=exact, loss_lines=loss_lines)
+    written_back = sum(1 for e in run.in_scope_at_go if e.dirty and command.cleans)
+    bound = command.walk_bound(bench.variant, written_back) + APB_SLACK + slack
+    await wait_done(bench, run, bound)
+    check_done(bench, run, quiet=quiet)
+    return run
+
+
+def flush_partid(partid):
+    return MaintCommand(op=3, scope=2, partid=partid)
+
+
+# Forced reclaim
+async def reclaiming(bench):
+    status = await bench.apb.read(bench.regs.MAINT_STATUS)
+    return bool(status & bench.regs.MAINT_STATUS_RECLAIM)
+
+
+async def wait_reclaim_end(bench, since, bound):
+    """Poll MAINT_STATUS.RECLAIM until it clears, at most bound cycles after since."""
+    while await reclaiming(bench):
+        if bench.cycle() - since > bound:
+            raise TestFailure(f"forced reclaim still running {bound} cycles after the apply")
+        await Timer(8 * PERIOD_PS, "ps")
+    return bench.cycle()
+
+
+# Scrubber
+async def set_scrub_interval(bench, interval):
+    await bench.apb.write(bench.regs.SCRUB_INTERVAL, interval)
+
+
+async def wait_log_entries(bench, count, bound):
+    """Poll ERRLOG_STATUS until it holds count entries, at most bound cycles."""
+    r = bench.regs
+    start_cycle = bench.cycle()
+    while True:
+        status = await bench.apb.read(r.ERRLOG_STATUS)
+        if status & r.ERRLOG_COUNT_MASK >= count:
+            return bench.cycle() - start_cycle
+        if bench.cycle() - start_cycle > bound:
+            raise TestFailure(f"error log holds {status & r.ERRLOG_COUNT_MASK} entries "
+                              f"{bound} cycles after the scrubber started, expected {count}")
+        await Timer(32 * PERIOD_PS, "ps")
+
+
+def scrub_bound(bench, interval):
+    return scrub_pass_bound(bench.variant, interval) + APB_SLACK
