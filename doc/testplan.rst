@@ -72,15 +72,24 @@ expected responses.
      - Content
    * - ``OrderingScoreboard``
      - Every upstream write with its start, B cycle and bytes, and the memory
-       image before any of them. Checks every byte of every OKAY read.
+       image before any of them. Checks every byte of every OKAY read. An
+       invalidate may discard dirty lines, so from its GO to ``MAINT_DONE`` the
+       reads of those lines are waived, and afterwards memory is their
+       reference.
    * - ``OwnershipModel``
      - For each line and slice, the PARTIDs that sent a request able to
        install it (a read, or a write covering the whole line) and whether a
        write reached it.
    * - ``ExactSlice``
-     - Tags, owners, dirty bits, RRPVs, local counts and all event counters of
-       one slice, following the victim rules and quota flags of the
-       specification. Exact while the slice sees one request at a time.
+     - Tags, owners, dirty bits, stash marks, RRPVs, local counts and all event
+       counters of one slice, following the victim rules, quota flags and stash
+       quota of the specification. It also takes a whole maintenance walk and a
+       forced reclaim of one slice. Exact while the slice sees one request at a
+       time and no request meets a walk.
+   * - ``MaintCommand``
+     - A command as latched at its GO: which valid lines its scope covers, what
+       its operation does to them, and the specification's bound on the time to
+       ``MAINT_DONE``
    * - ``ConfigModel``
      - Shadow and active ``PART_CFG`` with field masks, PSTRB merging and the
        COMMIT checks in PARTID order. Between an accepted GO and the apply
@@ -179,6 +188,27 @@ Whole-cache quotas
   by its old owner within one sample is missed. The replacement
   array is not read, so RRPVs are checked only through the victims they
   choose.
+
+Maintenance
+  ``MAINT_DONE`` is taken from ``irq`` with only ``IRQ_ENABLE.MAINT_DONE`` set,
+  and the tag arrays are read in that cycle. After an invalidating command no
+  line in its scope may be valid. After a clean every byte of each line that
+  was dirty and in scope at the GO must be in the memory model, checked
+  against the values a read at the GO could return (or newer), and without
+  other traffic exactly those lines are written, each with its owner's PARTID.
+  An invalidate writes none of them. ``MAINT_DONE`` must come within the
+  specification's bound of 16 x ``SETS`` cycles plus 16 per line written back,
+  measured from the GO, when nothing else runs. Beside traffic the tests allow
+  four times that or more and print the time taken.
+
+Stash and scrubber
+  Stash marks are read from the tag entries. Whenever the exact model is on,
+  the marks must match it entry for entry and ``STASH_HIT``,
+  ``STASH_UNREAD``, ``STASH_FALLBACK`` and ``STASH_OCC`` its counts. In tests
+  that use the stash, ``STASH_OCC`` of every PARTID must equal its marked
+  lines in the tag array at every quiet point. Scrubber errors are planted in
+  the RAM models and must be logged within one pass, at most ``SETS`` x
+  max(``SCRUB_INTERVAL``, 128) cycles.
 
 Registers
   Reset values, field masks, PSTRB, access types, reserved and unmapped
@@ -307,8 +337,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - Test
      - Stimulus and specific checks
    * - ``test_identity_and_reset_values``
-     - ``CONFIG``, every reset value, reserved registers, PSLVERR for unmapped,
-       misaligned and read-only addresses and for ``MAINT_CMD.GO``
+     - ``CONFIG``, every reset value, the maintenance fields, PSLVERR for
+       unmapped, misaligned and read-only addresses and for ``MAINT_CMD.GO``
+       with ``OP`` 0
    * - ``test_shadow_and_strobes``
      - Field masks, PSTRB, active copies unchanged without COMMIT
    * - ``test_commit_mid_traffic``
@@ -416,8 +447,39 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
-``test_quota_cut_under_misses``, ``test_stash_to_evicted_line`` and
-``test_set_held_by_guarantees``. ``test_protocol_cases`` holds one test per
+``test_quota_cut_under_misses``, ``test_stash_to_evicted_line``,
+``test_set_held_by_guarantees`` and ``test_guaranteed_set_full``. The
+uncorrectable error on a dirty victim is ``test_dirty_victim_uncorrectable``
+(R7).
+
+.. list-table:: Checks of some ``test_review`` tests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
+     - Checked against 0.32 lines a cycle in srv and against 0.24 in edge,
+       where the memory port carries at most 0.25
+   * - ``test_quota_cut_under_misses``
+     - Slice 0, eight IDs of PARTID 1 miss on new lines, and its ceiling is cut
+       to half its occupancy. While above the ceiling its occupancy must stay
+       within ``MARGIN`` of its value at the apply, ``MAINT_STATUS.RECLAIM``
+       must be seen, and once the misses stop the reclaim must end at or under
+       the ceiling within the specification's reclaim bound
+   * - ``test_stash_to_evicted_line``
+     - A whole-line stash write (quota 4) to a dirty line whose eviction is
+       under way, swept over 40 to 75 cycles. Either outcome of the race is
+       legal, a write hit that leaves the line unmarked or a miss that installs
+       it marked, and the data and ``STASH_HIT`` must match the one seen. No
+       fallback
+   * - ``test_guaranteed_set_full``
+     - All 16 ways of a set held by two PARTIDs at their guarantees. A third
+       PARTID bypasses its reads, its whole-line write and its stash write
+       (``BYPASS``, not ``STASH_FALLBACK``), and the guaranteed tenants recycle
+       their own lines, one request at a time against the exact model and then
+       from several IDs at once. Neither tenant loses a line, checked every
+       cycle ``test_protocol_cases`` holds one test per
 counterexample of the protocol models in ``dv/tests/cases``.
 
 .. list-table:: ``test_protocol_cases``
@@ -431,7 +493,9 @@ counterexample of the protocol models in ``dv/tests/cases``.
        committed after B is resident, because with the two-line flag margin a
        PARTID with that ceiling cannot install B in the first place
    * - ``test_ce2_partial_write_meets_invalidate``
-     - Occupancy drops by one, write-through in memory, no ``DATA_DIRTY``
+     - Four bytes of the bad word, so the old word must be checked. Occupancy
+       drops by one, memory holds D(B) with the four bytes, ``DATA_CLEAN`` and
+       no ``DATA_DIRTY``
    * - ``test_ce3a_same_id_nack_writeback_credit``
      - Gaps 0 to 6, memory AWREADY held for 200 cycles
    * - ``test_ce3b_same_id_nack_line``
@@ -445,8 +509,8 @@ counterexample of the protocol models in ``dv/tests/cases``.
    * - ``test_ce6_read_error_with_merged_write``
      - Partial and whole-line merge
    * - ``test_ce7_pinned_copies_fill_queue_full``
-     - Stash is not built, so the stash writes install as ordinary writes and
-       the writeback buffer does not fill as the case intends
+     - Stash quota 0, so the 32 stash writes fall back to memory and fill the
+       writeback buffer as the case intends
    * - ``test_ce8_failed_check_blocks_same_id`` to ``test_ce10_lookup_while_check_pending``
      - Gaps 0 to 6, a fresh line per gap
 
@@ -514,6 +578,110 @@ at its ceiling before its first fill and leave set 0 empty.
        In both, new lines of every tenant stream into two slices throughout,
        and the sampled occupancy must stay within the ceiling in force plus 8
        lines a slice, or not grow while a cut leaves it above
+
+.. list-table:: ``test_maintenance``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_maint_clean``, ``test_maint_invalidate``,
+       ``test_maint_clean_invalidate``
+     - One operation in each scope (range, PARTID 7, way 3, all) over fresh
+       lines of five owners on slices 0 and 1, dirty and clean. Range and
+       PARTID commands run beside one-at-a-time traffic of PARTID 9 in other
+       sets, the others alone. The exact model takes the walk, so tags, marks
+       and counters must match it, ``UNREGULATED`` included, and reads
+       after the invalidate return memory's old data. A clean must leave
+       owners and tags as they were. The clean and invalidate also runs a
+       range whose end is below its start, which must change nothing
+   * - ``test_maint_registers``
+     - Field masks of the maintenance registers, ``GO`` reading 0, PSLVERR and
+       no change for ``OP`` 0 and for a GO while ``BUSY``,
+       ``STATUS.MAINT_BUSY``, ``MAINT_DONE`` and ``SCRUB_INTERVAL``
+   * - ``test_teardown_flush_partid``
+     - The teardown of the requirements. PARTIDs 1 to 3 run reads, whole-line
+       and partial writes on all used slices while PARTID 7 writes and reads
+       its own lines in the same sets and then stops. ``FLUSH_PARTID 7``
+       beside the running tenants: at ``MAINT_DONE`` no line of PARTID 7 is
+       valid, its ``OCCUPANCY`` is 0 in every slice, and the memory model, read
+       directly, holds all its writes. The others run on and every line is
+       read back. Whole-cache quotas are watched throughout
+   * - ``test_flush_throttled_eviction``
+     - Review case C4. PARTID 7 gets a write rate of ``RATE`` 1 and ``BURST``
+       1, writes 16 dirty lines in one set and then misses four new lines into
+       it, so that at most one of its four dirty victims finds a token. The
+       test fails if none waits. ``FLUSH_PARTID 7`` must then put every victim
+       and every line in memory by ``MAINT_DONE``, and all but one of its line
+       writes count ``UNREGULATED``
+   * - ``test_flush_races_fill``
+     - The requirement corner case. Misses of PARTID 7 with a 300-cycle
+       memory start 200 and 60 cycles before the GO of ``FLUSH_PARTID 7``,
+       at it and 100 and 400 cycles after it, and one miss has a write merged
+       into it. Every read returns its data, a fill that retires while the
+       command runs must bypass (``BYPASS``), each fill either installs or
+       bypasses, and the merged bytes are in memory at ``MAINT_DONE``. Then a
+       clean of one line races its fill with a merged write whose B came before
+       the GO, and memory must hold that write at ``MAINT_DONE``
+   * - ``test_forced_reclaim_victims``
+     - Slice 0 alone, PARTID 4 with three lines in each of 13 sets, dirty and
+       stashed lines among them, and a ceiling cut by 13 lines. Each set must
+       give up its highest-RRPV, lowest-way line of PARTID 4, the dirty ones
+       reach memory, ``WRITEBACK``, ``UNREGULATED`` and ``STASH_UNREAD`` match
+       the model, and ``RECLAIM`` clears within 16 x ``SETS`` + 16 x 13 cycles
+
+.. list-table:: ``test_stash``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_stash_quota_and_fallback``
+     - Slices 0 and 1, quota 3 per slice. Three whole-line stash writes are
+       installed dirty and marked, the fourth and a partial stash miss fall
+       back to memory with the writer's PARTID. A write hit keeps a mark and a
+       read hit of another PARTID clears it and counts for the owner. A quota
+       lowered below the stash occupancy keeps the marks and stops new ones,
+       and a stash write merged into a pending fetch installs unmarked
+   * - ``test_stash_unread_counts``
+     - Four unread marked lines replaced by their owner's fills, and two
+       dropped by an invalidate of a range, against the exact model. Reads after
+       the invalidate return memory's data
+   * - ``test_stash_across_flush``
+     - Four stashed lines of PARTID 7 in each of two slices, two of them read,
+       then ``FLUSH_PARTID 7``. Memory holds them all, each slice counts two
+       ``STASH_HIT`` and two ``STASH_UNREAD`` and ``STASH_OCC`` is 0. A stash
+       write of PARTID 7 during the flush is not installed, counts ``BYPASS``
+       and not ``STASH_FALLBACK``, and is in memory
+
+.. list-table:: ``test_scrubber``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_scrub_correctable``
+     - One bit flipped in the tags of two lines and in two words of two more
+       lines, on slices 0 and 1, in sets 1 to 4. With ``SCRUB_INTERVAL`` 64,
+       one ``TAG_CORR`` per tag and one ``DATA_CORR`` per line with the
+       owner's PARTID and the way, within one pass, and every codeword
+       written back corrected
+   * - ``test_scrub_uncorrectable``
+     - Two bits in a word of a clean line, of a dirty line and in a tag entry.
+       The clean line is dropped with ``DATA_CLEAN`` and leaves ``OCCUPANCY``,
+       the dirty line stays with ``DATA_DIRTY``, and the tag gives
+       ``TAG_FATAL`` with the set as address and PARTID 0. The clean line is
+       then fetched again, the dirty one reads SLVERR and leaves by eviction
+       with poison and ``VICTIM``, and memory then answers with poison
+
+In the random tests every drawn ``PART_CFG`` has a stash quota, 30% of the
+writes carry the stash hint, the scrubber runs with an interval of 1 to 48
+cycles, and one maintenance command of a random operation and scope runs
+beside the traffic in each half. An invalidate covers only a range of five
+lines around a hot set, and the workers hold back their writes there while it
+runs. At each quiet point ``STASH_OCC`` is checked against the marks, and
+single data bits are flipped in two valid lines per slice. At the end the
+error log may hold only ``DATA_CORR`` entries of those lines.
 
 Partition controller unit testbench
 -----------------------------------
@@ -614,16 +782,14 @@ phase.
 Not covered
 -----------
 
-The maintenance engine, scrubber and stash are not built in this release,
-and their tests (C4 and the flush race) are not written. The C4 case is planned as
-``test_flush_throttled_eviction``: PARTID 7 gets a low writeback token rate, a
-dirty line of PARTID 7 is evicted by ordinary replacement and waits in the
-writeback buffer for tokens, and software then issues ``FLUSH_PARTID 7``. When
-``MAINT_DONE`` is raised, the line must already be in the memory model, read
-there directly without going through the cache. The stash test checks only that a
-stash write is served as an ordinary write. The regulator bounds are checked
-on one slice only, and the writeback lower bound only in windows where no
-write went without a token.
+The regulator bounds are checked on one slice only, and the writeback lower
+bound only in windows where no write went without a token. A forced reclaim
+on several slices at once is checked only by its bounds, because how many
+lines each slice gives up depends on ring timing. The scrubber tests use the
+low sets, which the first pass reaches first, and wait for the log rather
+than for a whole pass. With traffic beside a maintenance command, the tags are
+read in the cycle after ``MAINT_DONE``, so a fill decided in the cycle of
+``MAINT_DONE`` itself is not told apart from one decided before it.
 
 Running
 -------

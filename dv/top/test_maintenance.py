@@ -182,7 +182,7 @@ async def maint_registers(bench):
     v = bench.variant
 
     # fields are stored without GO, GO reads 0
-    word = (3 << r.MAINT_OP_LSB) | (2 << r.MAINT_SCOPE_LSB) | (0x1F << r.MAINT_PARTID_LSB) | (0xF << r.MAINT_WAY_LSB)
+    word = (3 << r.MAINT_OP_LSB) | (3 << r.MAINT_SCOPE_LSB) | (0x1F << r.MAINT_PARTID_LSB) | (0xF << r.MAINT_WAY_LSB)
     await bench.apb.write(r.MAINT_CMD, 0x7FFFFFFF)
     value = await bench.apb.read(r.MAINT_CMD)
     bench.expect(value == word, f"MAINT_CMD reads {value:#x} after writing 0x7fffffff, expected {word:#x}")
@@ -372,8 +372,9 @@ async def flush_races_fill(bench):
     offsets = (-200, -60, 0, 100, 400)
     targets = [bench.address(0, 620 + k, 0) for k in range(len(offsets))]
     merged = bench.address(0, 630, 0)
-    for addr in targets + [merged]:
+    for addr in targets:
         memory.line_latency[addr // 64] = latency
+    memory.line_latency[merged // 64] = 2 * latency
     fills_before = await bench.apb.counter(0, tenant, "FILL")
     bypass_before = await bench.apb.counter(0, tenant, "BYPASS")
 
@@ -393,7 +394,7 @@ async def flush_races_fill(bench):
     await bench.wait_until(start_cycle)
     maint_run = await mt.start(bench, command, exact=False)
     issuers += [cocotb.start_soon(issue(k, o)) for k, o in enumerate(offsets) if o >= 0]
-    await mt.wait_done(bench, maint_run, command.walk_bound(v, 0) + latency + mt.APB_SLACK)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, 0) + 2 * latency + mt.APB_SLACK)
     mt.check_done(bench, maint_run, quiet=False)
     for task in issuers:
         await task
