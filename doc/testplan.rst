@@ -196,9 +196,11 @@ Maintenance
   was dirty and in scope at the GO must be in the memory model, checked
   against the values a read at the GO could return (or newer), and without
   other traffic exactly those lines are written, each with its owner's PARTID.
-  An invalidate writes none of them. ``MAINT_DONE`` must come within the
-  specification's bound of 16 x ``SETS`` cycles plus 16 per line written back,
-  measured from the GO, when nothing else runs. Beside traffic the tests allow
+  An invalidate writes none of them. Nothing in scope may be valid at ``MAINT_DONE`` that was
+  not valid at the GO, because allocations in scope bypass while any command
+  runs. ``MAINT_DONE`` must come within the specification's bound of 16 x
+  ``SETS`` cycles plus 16 per line written back by the slice that writes back
+  most, measured from the GO, when nothing else runs. Beside traffic the tests allow
   four times that or more and print the time taken.
 
 Stash and scrubber
@@ -625,10 +627,12 @@ at its ceiling before its first fill and leave set 0 empty.
        the GO, and memory must hold that write at ``MAINT_DONE``
    * - ``test_forced_reclaim_victims``
      - Slice 0 alone, PARTID 4 with three lines in each of 13 sets, dirty and
-       stashed lines among them, and a ceiling cut by 13 lines. Each set must
-       give up its highest-RRPV, lowest-way line of PARTID 4, the dirty ones
-       reach memory, ``WRITEBACK``, ``UNREGULATED`` and ``STASH_UNREAD`` match
-       the model, and ``RECLAIM`` clears within 16 x ``SETS`` + 16 x 13 cycles
+       stashed lines among them, and a ceiling cut by 13 lines. The first
+       reclaim after reset walks from set 0, so each set must give up its
+       highest-RRPV, lowest-way line of PARTID 4, and at most 3 lines more may
+       go. The dirty ones reach memory, ``WRITEBACK``, ``UNREGULATED`` and
+       ``STASH_UNREAD`` match the model when exactly 13 went, and ``RECLAIM``
+       clears within 16 x ``SETS`` + 16 x 13 cycles
 
 .. list-table:: ``test_stash``
    :header-rows: 1

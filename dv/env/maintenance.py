@@ -140,7 +140,14 @@ def check_done(bench, run, quiet=True):
     scope_go = run.in_scope_at_go
     scope_done = in_scope(bench, command, run.at_done)
 
-    # tags
+    # tags. Allocations in scope bypass while any command runs, so nothing in
+    # scope can be valid at MAINT_DONE that was not there at the GO.
+    before = {(e.slice_index, e.set_index, e.way, e.tag) for e in scope_go}
+    for e in scope_done:
+        if (e.slice_index, e.set_index, e.way, e.tag) not in before:
+            bench.expect(False, f"{command}: line {entry_line(bench, e):#x} (slice {e.slice_index} way "
+                                f"{e.way} owner {e.owner}) in scope was installed while the command ran")
+            break
     if command.invalidates:
         for e in scope_done[:4]:
             bench.expect(False, f"{command}: line {entry_line(bench, e):#x} (slice {e.slice_index} "
@@ -180,11 +187,21 @@ def check_done(bench, run, quiet=True):
 async def maintain(bench, command, exact=True, quiet=True, loss_lines=None, slack=0):
     """GO, wait for MAINT_DONE within the specification's bound, and check it."""
     run = await start(bench, command, exact=exact, loss_lines=loss_lines)
-    written_back = sum(1 for e in run.in_scope_at_go if e.dirty and command.cleans)
-    bound = command.walk_bound(bench.variant, written_back) + APB_SLACK + slack
+    bound = command.walk_bound(bench.variant, most_written(run)) + APB_SLACK + slack
     await wait_done(bench, run, bound)
     check_done(bench, run, quiet=quiet)
     return run
+
+
+def most_written(run):
+    """Lines written back by the slice that writes back most, as the bound counts them."""
+    if not run.command.cleans:
+        return 0
+    per_slice = {}
+    for e in run.in_scope_at_go:
+        if e.dirty:
+            per_slice[e.slice_index] = per_slice.get(e.slice_index, 0) + 1
+    return max(per_slice.values(), default=0)
 
 
 def flush_partid(partid):

@@ -226,7 +226,8 @@ class MaintCommand:
         return way == self.way
 
     def walk_bound(self, variant, written_back):
-        """Cycles from GO to MAINT_DONE without other traffic."""
+        """Cycles from GO to MAINT_DONE without other traffic, written_back being the
+        lines written by the slice that writes back most."""
         return 16 * variant.sets + 16 * written_back
 
 

@@ -333,7 +333,7 @@ async def flush_throttled_eviction(bench):
 
     command = mt.flush_partid(tenant)
     maint_run = await mt.start(bench, command)
-    await mt.wait_done(bench, maint_run, command.walk_bound(v, 16) + mt.APB_SLACK)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, 12) + mt.APB_SLACK)
     mt.check_done(bench, maint_run, quiet=False)
 
     # read the memory model directly, not through the cache
@@ -456,9 +456,9 @@ async def forced_reclaim_victims(bench):
     await set_config(bench, p4=dict(stash_quota=4))
     bench.stash_used = True
 
-    # three lines of the tenant in each of 13 sets, way 0 dirty in every other set
-    # and stashed in every fourth, and a hit on way 2. Every set gives up exactly
-    # one line, way 0, wherever the walk starts.
+    # Three lines of the tenant in each of 13 sets, way 0 dirty in every other set
+    # and stashed in every fourth, and a hit on way 2. The first reclaim after
+    # reset walks from set 0, so each set gives up way 0 first.
     for j, set_index in enumerate(sets):
         for k in range(3):
             addr = bench.address(0, set_index, k)
@@ -487,7 +487,8 @@ async def forced_reclaim_victims(bench):
     report(bench, f"forced reclaim: {held} lines, ceiling {held - len(sets)}, {len(gone)} evicted, "
                   f"RECLAIM seen {seen_reclaim}, ended {ended - applied_by} cycles after the GO "
                   f"(bound {reclaim_bound(v, len(sets))})")
-    bench.expect(len(gone) >= len(sets), f"{len(gone)} lines reclaimed, at least {len(sets)} needed")
+    bench.expect(len(sets) <= len(gone) <= len(sets) + 3,
+                 f"{len(gone)} lines reclaimed, {len(sets)} needed and at most 3 more allowed")
     bench.expect(set(expected_evicted) <= set(gone_lines),
                  f"reclaimed lines differ from the highest-RRPV lowest-way line of each set: "
                  f"expected {[hex(a) for a in sorted(expected_evicted)][:4]}, got {[hex(a) for a in gone_lines][:4]}")
