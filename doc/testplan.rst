@@ -676,7 +676,9 @@ at its ceiling before its first fill and leave set 0 empty.
        the dirty line stays with ``DATA_DIRTY``, and the tag gives
        ``TAG_FATAL`` with the set as address and PARTID 0. The clean line is
        then fetched again, the dirty one reads SLVERR and leaves by eviction
-       with poison and ``VICTIM``, and memory then answers with poison
+       with poison and ``VICTIM``, and memory then answers with poison. A
+       clean and invalidate of another dirty line with a bad word sends it
+       with poison and ``VICTIM`` as well
 
 In the random tests every drawn ``PART_CFG`` has a stash quota, 30% of the
 writes carry the stash hint, the scrubber runs with an interval of 1 to 48

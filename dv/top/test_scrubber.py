@@ -11,6 +11,7 @@ from dv.env import coverage  # noqa: E402
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.model import axi  # noqa: E402
+from dv.model.llc_model import OP_CLEAN_INVAL, SCOPE_RANGE, MaintCommand  # noqa: E402
 from dv.model.variant import TAG_CODE_W, WORD_CODE_W  # noqa: E402
 
 # Long enough that a pass takes far longer than the test needs, so a bad line
@@ -199,6 +200,24 @@ async def scrub_uncorrectable(bench):
     await port.read(dirty, 64, arid=4, partid=owner)
     await bench.wait_quiet()
     await bench.expect_log(r.ERR_MEM_POISON, slice_index=0, addr=dirty, partid=owner)
+
+    # a maintenance writeback of a dirty line with a bad word carries poison too
+    flushed = bench.address(0, 6, 0)
+    await port.write(flushed, bench.random_bytes(64), awid=5, partid=owner)
+    await bench.wait_quiet()
+    flushed_way = bench.backdoor.flip_data(flushed, [1, 2], word=7).way
+    command = MaintCommand(OP_CLEAN_INVAL, SCOPE_RANGE, lo=flushed, hi=flushed)
+    maint_run = await mt.start(bench, command, exact=False)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, 1) + mt.APB_SLACK)
+    writebacks = [w for w in bench.memory_writes if w["addr"] == flushed]
+    wanted = [0] * v.beats
+    wanted[7 // v.words_per_beat] = 1 << (7 % v.words_per_beat)
+    bench.expect(len(writebacks) == 1 and writebacks[0]["wuser"] == wanted,
+                 f"clean and invalidate of the bad dirty line: {writebacks}, expected poison {wanted}")
+    await bench.expect_log(r.ERR_VICTIM, slice_index=0, addr=flushed, partid=owner, way=flushed_way)
+    await bench.expect_log_empty()
+    bench.model.expect_read_error(flushed)
+    await port.read(flushed, 64, arid=4, partid=owner)
 
 
 @cocotb.test()
