@@ -123,7 +123,10 @@ async def random_maintenance(bench, rng, slice_indices, hot_sets, partids, held)
         loss = range_lines(bench, command)
         held.update(loss)
 
-        # writes already in flight to the range finish before the GO
+        # writes already in flight to the range finish before the GO. A worker
+        # may have passed its check just before, so its AW is waited for too.
+        await bench.cycles(50)
+
         def range_writes():
             return any(t.addr // 64 * 64 in held for p in bench.monitor.ports
                        for q in p.writes.values() for t in q)
