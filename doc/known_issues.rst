@@ -126,21 +126,17 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
      - The missed targets above.
-   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
-     - In edge they compare against 0.32, which the specification asks of
-       srv slices only, and an edge port carries at most 0.25 lines a cycle
-       (edge measures 0.250 and 0.249). In srv the ring slack case above
-       leaves fewer lines installed than the exact slice model expects.
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
+     - The ring slack case above leaves fewer lines installed than the exact
+       slice model expects. In edge both pass against the 0.24 lines a cycle
+       that the specification asks there
+       (``make test VARIANT=edge TESTS=test_miss_bandwidth``).
    * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
        ``test_regulator_burst`` (srv)
      - The end-of-test check finds 1 to 6 fewer lines of the busy PARTID in
        slice 0 than the exact slice model, the ring slack case above. They
        pass in edge. Whether the model or the slice follows the
        specification's slack timing exactly is not settled.
-   * - ``test_ce2_partial_write_meets_invalidate``
-     - Its stimulus writes all 8 bytes of the bad word, which the
-       specification treats as a whole-word write that replaces the word, so
-       the case it names is not reached.
    * - ``test_regulator_three_rates``
      - PARTID 1, at 0.1 reads a cycle, gets 267 line reads in 4000 cycles in
        edge and 284 in srv, below the specification's lower bound of rate x
