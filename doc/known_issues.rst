@@ -129,8 +129,8 @@ Failing tests
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
      - The ring slack case above leaves fewer lines installed than the exact
        slice model expects. In edge both pass against the 0.24 lines a cycle
-       that the specification asks there
-       (``make test VARIANT=edge TESTS=test_miss_bandwidth``).
+       that the specification asks there, at 0.250 and 0.249
+       (``make test VARIANT=edge TESTS=test_miss_bandwidth,test_writeback_bandwidth``).
    * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
        ``test_regulator_burst`` (srv)
      - The end-of-test check finds 1 to 6 fewer lines of the busy PARTID in
