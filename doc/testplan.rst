@@ -622,9 +622,12 @@ at its ceiling before its first fill and leave set 0 empty.
        at it and 100 and 400 cycles after it, and one miss has a write merged
        into it. Every read returns its data, a fill that retires while the
        command runs must bypass (``BYPASS``), each fill either installs or
-       bypasses, and the merged bytes are in memory at ``MAINT_DONE``. Then a
-       clean of one line races its fill with a merged write whose B came before
-       the GO, and memory must hold that write at ``MAINT_DONE``
+       bypasses, and the merged bytes are in memory at ``MAINT_DONE``
+   * - ``test_clean_merged_write_before_go``
+     - The first case of the protocol models for maintenance. A clean of one
+       line races the line's fill, which carries a write merged (and answered)
+       before the GO, with the GO 40 to 280 cycles ahead of the fill. The fill
+       must bypass, and memory must hold the write at ``MAINT_DONE``
    * - ``test_forced_reclaim_victims``
      - Slice 0 alone, PARTID 4 with three lines in each of 13 sets, dirty and
        stashed lines among them, and a ceiling cut by 13 lines. The first

@@ -425,26 +425,48 @@ async def flush_races_fill(bench):
     for addr in targets + [merged]:
         await port.read(addr, 64, arid=20, partid=tenant)
 
-    # a clean of a range racing a fill with a merged write: the write had its B
-    # before the GO, so it must be in memory at MAINT_DONE
-    racing = bench.address(0, 640, 0)
-    memory.line_latency[racing // 64] = latency
-    read = port.start_read(racing, 64, arid=11, partid=tenant)
-    await bench.cycles(40)
-    await port.write(racing + 8, bench.random_bytes(8), awid=11, partid=tenant)
-    clean = MaintCommand(OP_CLEAN, SCOPE_RANGE, lo=racing, hi=racing)
-    maint_run = await mt.start(bench, clean, exact=False)
-    await mt.wait_done(bench, maint_run, clean.walk_bound(v, 1) + latency + mt.APB_SLACK)
-    await read.wait()
-    for problem in mt.memory_problems(bench, [racing], maint_run.go_cycle)[:2]:
-        bench.expect(False, f"clean racing a fill with a merged write: {problem}")
-    await port.read(racing, 64, arid=12, partid=tenant)
-
 
 @cocotb.test()
 async def test_flush_races_fill(dut):
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
-    await run(dut, flush_races_fill, budget=2 * 16 * sets + 20000)
+    await run(dut, flush_races_fill, budget=16 * sets + 20000)
+
+
+# Protocol model case: a clean meets a fill that carries a write merged before the GO
+async def clean_merged_write_before_go(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    tenant = 7
+    latency = 300
+
+    # The write has its B before the GO, so it must be in memory at MAINT_DONE
+    # wherever the fill lands in the walk. The GO comes 40 to 280 cycles before
+    # the fill returns.
+    for step, lead in enumerate(range(40, 281, 80)):
+        racing = bench.address(0, 640 + step, 0)
+        bench.memory[0].line_latency[racing // 64] = latency
+        read = port.start_read(racing, 64, arid=11, partid=tenant)
+        start_cycle = bench.cycle()
+        await bench.cycles(20)
+        await port.write(racing + 8, bench.random_bytes(8), awid=11, partid=tenant)
+        await bench.wait_until(start_cycle + latency - lead)
+        clean = MaintCommand(OP_CLEAN, SCOPE_RANGE, lo=racing, hi=racing)
+        maint_run = await mt.start(bench, clean, exact=False)
+        await mt.wait_done(bench, maint_run, clean.walk_bound(v, 1) + latency + mt.APB_SLACK)
+        mt.check_done(bench, maint_run, quiet=False)
+        await read.wait()
+        for problem in mt.memory_problems(bench, [racing], maint_run.go_cycle)[:2]:
+            bench.expect(False, f"GO {lead} cycles before the fill: {problem}")
+        bypass = await bench.apb.counter(0, tenant, "BYPASS")
+        bench.expect(bypass == step + 1, f"GO {lead} cycles before the fill: BYPASS {bypass}, "
+                                         f"expected {step + 1}")
+        await port.read(racing, 64, arid=12, partid=tenant)
+
+
+@cocotb.test()
+async def test_clean_merged_write_before_go(dut):
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, clean_merged_write_before_go, budget=4 * 16 * sets + 20000)
 
 
 # Forced reclaim without traffic
