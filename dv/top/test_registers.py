@@ -77,19 +77,24 @@ async def identity_and_reset_values(bench):
         value = await bench.apb.read(r.umon_bind(monitor))
         bench.expect(value == 0, f"UMON_BIND[{monitor}] resets to {value:#x}")
 
-    # maintenance registers keep their fields, MAINT_STATUS is read-only
     if v.has_pctl:
         await controller_registers(bench)
     else:
         await bench.apb.read(r.PCTL_CTRL, error_expected=True)
-    for name in ("MAINT_ADDR_LO", "MAINT_ADDR_HI", "MAINT_END_LO", "MAINT_END_HI"):
+
+    # maintenance registers keep their fields, MAINT_STATUS is read-only
+    maint_fields = {"MAINT_CMD": 0x000F1F0F, "MAINT_ADDR_LO": 0xFFFFFFC0, "MAINT_ADDR_HI": 0xFF,
+                    "MAINT_END_LO": 0xFFFFFFC0, "MAINT_END_HI": 0xFF, "SCRUB_INTERVAL": 0x00FFFFFF}
+    for name, fields in maint_fields.items():
         value = await bench.apb.read(getattr(r, name))
         bench.expect(value == 0, f"{name} resets to {value:#x}")
-    await bench.apb.write(r.MAINT_CMD, 0x0000FFFF)
-    value = await bench.apb.read(r.MAINT_CMD)
-    bench.expect(value == 0x00001F0F, f"MAINT_CMD reads {value:#x} after writing 0xffff, expected 0x1f0f")
-    await bench.apb.write(r.MAINT_CMD, 0)
-    await bench.apb.write(r.MAINT_STATUS, 0x7, error_expected=True)
+        await bench.apb.write(getattr(r, name), 0x0000FFFF)
+        value = await bench.apb.read(getattr(r, name))
+        bench.expect(value == 0x0000FFFF & fields, f"{name} reads {value:#x} after writing 0xffff")
+        await bench.apb.write(getattr(r, name), 0)
+    await bench.apb.write(r.MAINT_STATUS, 0x0000FFFF, error_expected=True)
+    value = await bench.apb.read(r.MAINT_STATUS)
+    bench.expect(value == 0, f"MAINT_STATUS reads {value:#x} with no command run")
     for monitor in range(r.UMON_COUNT):
         value = await bench.apb.read(r.SLICE_BASE + r.SLICE_UMON_BASE + monitor * r.SLICE_UMON_STRIDE)
         bench.expect(value == 0, f"monitor {monitor} snapshot reads {value:#x}")
