@@ -199,8 +199,8 @@ Maintenance
   An invalidate writes none of them. Nothing in scope may be valid at ``MAINT_DONE`` that was
   not valid at the GO, because allocations in scope bypass while any command
   runs. ``MAINT_DONE`` must come within the specification's bound of 16 x
-  ``SETS`` cycles plus 16 per line written back by the slice that writes back
-  most, measured from the GO, when nothing else runs. Beside traffic the tests allow
+  ``SETS`` cycles plus 16 per line written back or invalidated in the slice
+  that acts on most lines, measured from the GO, when nothing else runs. Beside traffic the tests allow
   four times that or more and print the time taken.
 
 Stash and scrubber

@@ -187,19 +187,18 @@ def check_done(bench, run, quiet=True):
 async def maintain(bench, command, exact=True, quiet=True, loss_lines=None, slack=0):
     """GO, wait for MAINT_DONE within the specification's bound, and check it."""
     run = await start(bench, command, exact=exact, loss_lines=loss_lines)
-    bound = command.walk_bound(bench.variant, most_written(run)) + APB_SLACK + slack
+    bound = command.walk_bound(bench.variant, most_acted(run)) + APB_SLACK + slack
     await wait_done(bench, run, bound)
     check_done(bench, run, quiet=quiet)
     return run
 
 
-def most_written(run):
-    """Lines written back by the slice that writes back most, as the bound counts them."""
-    if not run.command.cleans:
-        return 0
+def most_acted(run):
+    """Lines written back or invalidated in the slice that acts on most lines, as
+    the bound counts them."""
     per_slice = {}
     for e in run.in_scope_at_go:
-        if e.dirty:
+        if run.command.invalidates or e.dirty and run.command.cleans:
             per_slice[e.slice_index] = per_slice.get(e.slice_index, 0) + 1
     return max(per_slice.values(), default=0)
 

@@ -225,10 +225,10 @@ class MaintCommand:
             return self.partid < variant.num_partids and owner == self.partid
         return way == self.way
 
-    def walk_bound(self, variant, written_back):
-        """Cycles from GO to MAINT_DONE without other traffic, written_back being the
-        lines written by the slice that writes back most."""
-        return 16 * variant.sets + 16 * written_back
+    def walk_bound(self, variant, acted):
+        """Cycles from GO to MAINT_DONE without other traffic, acted being the lines
+        written back or invalidated in the slice that acts on most lines."""
+        return 16 * variant.sets + 16 * acted
 
 
 def reclaim_bound(variant, lines):

@@ -276,7 +276,7 @@ async def teardown_flush_partid(bench):
     command = mt.flush_partid(tenant)
     maint_run = await mt.start(bench, command, exact=False)
     dirty = sum(1 for e in maint_run.in_scope_at_go if e.dirty)
-    bound = command.walk_bound(v, dirty) + mt.APB_SLACK
+    bound = command.walk_bound(v, mt.most_acted(maint_run)) + mt.APB_SLACK
     await mt.wait_done(bench, maint_run, 4 * bound)
     mt.check_done(bench, maint_run, quiet=False)
     took = maint_run.done_cycle - maint_run.go_cycle
@@ -333,7 +333,7 @@ async def flush_throttled_eviction(bench):
 
     command = mt.flush_partid(tenant)
     maint_run = await mt.start(bench, command)
-    await mt.wait_done(bench, maint_run, command.walk_bound(v, 12) + mt.APB_SLACK)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, 16) + mt.APB_SLACK)
     mt.check_done(bench, maint_run, quiet=False)
 
     # read the memory model directly, not through the cache
@@ -394,7 +394,7 @@ async def flush_races_fill(bench):
     await bench.wait_until(start_cycle)
     maint_run = await mt.start(bench, command, exact=False)
     issuers += [cocotb.start_soon(issue(k, o)) for k, o in enumerate(offsets) if o >= 0]
-    await mt.wait_done(bench, maint_run, command.walk_bound(v, 0) + 2 * latency + mt.APB_SLACK)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, len(offsets) + 1) + 2 * latency + mt.APB_SLACK)
     mt.check_done(bench, maint_run, quiet=False)
     for task in issuers:
         await task

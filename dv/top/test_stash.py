@@ -195,7 +195,7 @@ async def stash_across_flush(bench):
     late_data = bench.random_bytes(64)
     written = await bench.ports[0].write(late, late_data, awid=2, partid=tenant, stash=True)
     bench.expect(written.resp == axi.OKAY, f"stash write during the flush got {written.resp}")
-    await mt.wait_done(bench, maint_run, command.walk_bound(bench.variant, len(lines)) + mt.APB_SLACK)
+    await mt.wait_done(bench, maint_run, command.walk_bound(bench.variant, len(lines) // 2) + mt.APB_SLACK)
     mt.check_done(bench, maint_run, quiet=False)
     bench.expect(bench.backdoor.find(late) is None, "a stash write in scope installed during the flush")
     for problem in mt.memory_problems(bench, lines + [late], maint_run.go_cycle)[:4]:
