@@ -967,8 +967,10 @@ stands, so a COMMIT changes the check from the cycle after the apply.
 A read hit that clears a mark writes the tag row, which reads normally do
 not. The same-set interlock holds every request behind an older one of its
 set in T1 to T4, so no request carries a row older than that write. If reads
-of a set are ever allowed to overlap, the clear must be forwarded to the rows
-they carry, or a later row write would restore the mark.
+of a set are ever allowed to overlap, a later read's row write would restore
+the mark. The protocol models settle that case by moving the clear into an
+internal operation that is a tag writer and counts ``STASH_HIT`` when it
+clears, and that must be built together with such an interlock.
 
 MSHR reservations
 ~~~~~~~~~~~~~~~~~

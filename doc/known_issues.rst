@@ -157,6 +157,28 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
+       forms the room flags itself. The stash unit and the tagpipe meet only
+       in the slice, so their timing together is checked by the top-level
+       stash tests alone.
+     - The unit tests drive the tagpipe's ports, as for the quota flags.
+   * - A read hit that clears a stash mark writes the tag row. It is correct
+       only because the same-set interlock holds every request of a set
+       behind an older one. The protocol model found that with reads of one
+       set overlapping, as the shared-read interlock listed under Features
+       not built allows, a later read's row restores an earlier read's
+       cleared mark. Its rule moves the clear into an internal operation that
+       is a tag writer, and counts ``STASH_HIT`` there. That rule is not
+       built, and must come with the shared-read interlock.
+     - The built interlock never lets two requests of a set overlap, so the
+       case cannot arise in this release and no test can show it.
+   * - A whole-line write miss that finds no fill-queue entry goes to memory
+       as a write-through, while the unit interface answers it
+       ``NACK_MSHR``. A whole-line stash write with room is answered
+       ``NACK_MSHR`` in that case, as the unit interface says, so that it is
+       still stashed.
+     - Found while building the stash check. The plain write keeps its old
+       behaviour, which no test has shown to be wrong at the ports.
    * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
@@ -286,6 +308,14 @@ Points settled by the specification
        owner stays one too high until reset.
      - The owner field is part of the lost entry, and no counter can be
        corrected.
+   * - After an uncorrectable tag error on a stashed line, ``STASH_OCC`` of
+       its owner also stays one too high, and no ``STASH_UNREAD`` is counted.
+     - As for ``OCCUPANCY``. The interface document does not state this yet.
+   * - The stash count of a whole-line stash write is taken when the write
+       is decided, not when its fill pass installs the line, and is given
+       back if the fill pass installs nothing.
+     - Two stash writes in flight could otherwise both pass a quota with
+       room for one.
    * - Writebacks are regulated only while the writeback buffer has room.
        When dirty evictions outrun the writeback rates, the buffer fills and
        every write goes out without a token, counted in ``UNREGULATED``.
