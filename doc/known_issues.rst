@@ -119,6 +119,19 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
      - The missed targets above.
+   * - ``test_stash_quota_and_fallback``, ``test_stash_unread_counts``,
+       ``test_stash_across_flush``, ``test_forced_reclaim_victims``
+     - The register block answers a read of counter slot 15 (``STASH_OCC``)
+       with PSLVERR, because its slice-window decode stops at slot 14, while
+       the interface document, Slice windows, has counters 0 to 15. With the
+       decode opened to slot 15 in a local run (not committed), the last
+       three pass in edge
+       (``make test VARIANT=edge TESTS=test_stash,test_forced_reclaim_victims``).
+       ``test_stash_quota_and_fallback`` still fails there because it reads the
+       tag RAM right after the B of a whole-line stash write, about 10 cycles
+       before the fill pass installs the line, which then is marked. Its
+       second finding (no mark after a read freed room) comes from the same
+       kind of check and was not traced further.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
      - The ring slack case above leaves fewer lines installed than the exact
        slice model expects. In edge both pass against the 0.24 lines a cycle
