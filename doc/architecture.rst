@@ -961,8 +961,8 @@ counts ``n`` = increments - decrements for the requester among them, and uses
 ``room[n + 2]``. The check is then exact. For example, with a quota of 2 and
 an occupancy of 1 two cycles ago, a stash allocation of the same PARTID in
 the previous cycle gives ``n`` = 1, and ``room[3]`` (1 + 1 < 2) is false, so
-the write falls back. The quota is taken from ``act_stash_quota`` as it
-stands, so a COMMIT changes the check from the cycle after the apply.
+the write falls back. The flags use ``act_stash_quota``, so decisions from the third
+cycle after an apply check against the new quota.
 
 A read hit that clears a mark writes the tag row, which reads normally do
 not. The same-set interlock holds every request behind an older one of its
