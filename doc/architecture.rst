@@ -920,6 +920,79 @@ that is within its guarantee, in a set full of protected lines, would bypass
 forever and its contents would freeze. Replacing its own line leaves its count
 unchanged, and no guarantee is reduced.
 
+Stash
+~~~~~
+
+``bll_stash`` keeps the stash occupancy of every PARTID in the slice, the
+lines it owns there with the stashed bit set. It is an array of 16-bit
+counters that T4 moves up and down, and a set of registered room flags that
+the tagpipe reads at T3, like the quota flags. The counters also serve
+``STASH_OCC`` (counter slot 15). ``STASH_HIT``, ``STASH_UNREAD`` and
+``STASH_FALLBACK`` are ordinary event counters in the configuration stop,
+driven by T4.
+
+The stash hint comes from the ingress with the write and is looked at only
+when a write misses the tags and matches no pending fetch. A whole-line
+stash write with room takes ``ALLOC_LINE`` with ``mop_stash`` set, and its
+stash count is taken at that T4, not at the fill pass. This way two stash
+writes in flight can never both squeeze under the quota. The fill queue hands
+the bit back as ``fq_req_stash``, and the fill pass installs the line with the
+stashed bit set. A stash write without room, and a partial stash write,
+become ``WRITE_THRU`` and count ``STASH_FALLBACK``. Stash writes that hit or
+merge are plain writes.
+
+The count taken at allocation is given back if the fill pass installs
+nothing (no victim, or an invalidating maintenance command in scope). Every
+other decrement is a mark that goes at T4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Decision at T4
+     - Stash count
+     - Event
+   * - Stash write miss with room
+     - +1 for the writer
+     -
+   * - Stash fill pass that installs nothing
+     - -1 for the writer
+     - ``BYPASS`` only
+   * - Read hit on a marked line
+     - -1 for the owner
+     - ``STASH_HIT``
+   * - Fill that evicts a marked line
+     - -1 for the victim owner
+     - ``STASH_UNREAD``
+   * - Invalidation of a marked line (maintenance, reclaim, ECC, RMW)
+     - -1 for the owner
+     - ``STASH_UNREAD``
+
+A decision makes at most one increment and one decrement, so the counter
+update is one add per PARTID. A TAG_FATAL invalidation does not know the
+owner and leaves the count one high, as it does for ``OCCUPANCY``.
+
+The room check has the same timing problem as the quota flags. The flags
+reach T4 two cycles after the counts they were formed from, and up to two
+decisions of the slice are missing from them. Rather than keep a margin,
+which would make a quota of 1 or 2 useless, ``bll_stash`` forms five flags per
+PARTID, ``room[k]`` = ``occ`` + ``k`` - 2 < ``quota`` for ``k`` = 0 to 4.
+T4 keeps the stash increments and decrements of its own last two decisions,
+counts ``n`` = increments - decrements for the requester among them, and uses
+``room[n + 2]``. The check is then exact. For example, with a quota of 2 and
+an occupancy of 1 two cycles ago, a stash allocation of the same PARTID in
+the previous cycle gives ``n`` = 1, and ``room[3]`` (1 + 1 < 2) is false, so
+the write falls back. The flags use ``act_stash_quota``, so decisions from the third
+cycle after an apply check against the new quota.
+
+A read hit that clears a mark writes the tag row, which reads normally do
+not. The same-set interlock holds every request behind an older one of its
+set in T1 to T4, so no request carries a row older than that write. If reads
+of a set are ever allowed to overlap, a later read's row write would restore
+the mark. The protocol models settle that case by moving the clear into an
+internal operation that is a tag writer and counts ``STASH_HIT`` when it
+clears, and that must be built together with such an interlock.
+
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
 
@@ -976,6 +1049,191 @@ For example, with ``RATE`` 0x0CCD and ``BURST`` 4 a saturating reader takes
 four lines in four cycles after an idle spell, and then one line every 20
 cycles on average. The unit tests (``make test TESTS=test_regulators``)
 compare every take of the egress with a bucket model, cycle by cycle.
+
+
+Maintenance, forced reclaim and the scrubber
+--------------------------------------------
+
+Each slice has one ``bll_maint``. It holds three walkers (the command walk,
+forced reclaim and the scrubber) that share a single operation into the
+tagpipe's internal source. The engine never has more than one ``mt_iop``
+operation of its slice in the pipeline, and it sends the next one in the cycle
+after the answer on ``mt_rsp_*`` at the earliest. A round-robin pick between
+the walkers that have an operation ready is made whenever no operation is
+outstanding, so a walker waits at most two operations for its turn. The
+tagpipe does all the work on the line at T4 (scope check, tag write, count
+change, EVICT into the writeback buffer, data SCRUB) and the engine only
+chooses sets and ways and decides when it is done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Walker
+     - Started by
+     - Operations
+   * - Command
+     - ``MAINT_CMD.GO``
+     - CLEAN, INVAL or CLEAN_INVAL on every set of the slice, from set 0 up
+   * - Reclaim
+     - An apply that leaves a view above its ceiling
+     - RECLAIM for one PARTID, sets in order, wrapping
+   * - Scrubber
+     - The step timer
+     - SCRUB on one set per step, sets in order, wrapping
+
+A walker sends an operation for a set with a first way (0 for a new set). The
+answer says whether a line was acted on, whether a later way of the set may
+still need action (``more``, with the way to start from) and whether the
+operation must be sent again (``retry``). On ``more`` the walker sends the same
+set again from ``mt_rsp_next_way``. On ``retry`` it sends the same operation
+again after 16 cycles, or after 2 once ``mshr_wbb_ok`` shows a free
+writeback entry, because a full writeback buffer is the usual reason and the
+other ones (a locked set, the downward slack) are not gone by the next cycle
+either. A set is finished when an answer has neither.
+
+Command walk
+~~~~~~~~~~~~
+
+The register block keeps ``MAINT_CMD`` and the range registers and, at a
+GO, broadcasts a one-cycle ``mt_go`` pulse with the latched command on static
+nets. The broadcast and its answer are plain nets from ``bll_regs`` through
+``bll_top`` to every slice and back, not part of the configuration bus.
+``bll_maint`` registers the command at ``mt_go`` and drives the ``mt_cmd_*``
+scope signals of the tagpipe from those registers, so they are stable for the
+whole command. ``mt_cmd_busy`` follows the register block's ``BUSY`` one cycle
+late. We hold it low for a command whose scope is empty (a PARTID at or above
+``NUM_PARTIDS``, or a range whose end is below its start), because a PARTID of
+16 would alias to PARTID 0 in the 4-bit owner field of edge. Such a command
+visits no set.
+
+``OP`` 1, 2 and 3 become CLEAN, INVAL and CLEAN_INVAL. The walk visits sets 0
+to ``SETS`` - 1, and each set takes one operation plus one per line acted on.
+After the last answer of the last set the walk ends. One cycle later, when the
+EVICTs and allocations of that last T4 are visible in the MSHR unit, the
+engine pulses ``mt_snap`` to ``bll_mshr``, and the MSHR unit takes the
+walk-end snapshot described below. The slice is finished when the snapshot
+has drained. It then pulses ``mt_done`` once, and the register block raises
+``MAINT_DONE`` when it has seen that pulse from every slice since the GO.
+
+Walk-end snapshot
+~~~~~~~~~~~~~~~~~
+
+``MAINT_DONE`` waits for three things in each slice after its walk. The MSHR
+unit tracks them in three vectors, loaded at ``mt_snap`` and cleared bit by
+bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Vector
+     - Loaded at the snapshot with
+     - Bit cleared when
+   * - MSHRs (64)
+     - Busy MSHRs in scope
+     - The MSHR moves to the fill queue. Its fill-queue entry inherits the
+       bit in the same cycle.
+   * - Fill-queue entries (8)
+     - Busy entries in scope
+     - The entry retires
+   * - Write records (64)
+     - Live records (allocated and not yet answered by B)
+     - Memory's B for the record
+
+A tracked fill-queue entry whose FILL_DONE turns its credit into a write (a
+dirty victim, a bypassed line with merged writes, or the merged bytes of a
+failed fill) sets the bit of that write record in the same cycle, so the write
+a fill in scope causes is waited for too. Every EVICT of the walk was decided
+before the snapshot, so its record is either live in the snapshot or already
+answered. Nothing is tagged at the EVICT itself.
+
+For a PARTID command an MSHR or fill-queue entry is in scope when its PARTID
+is the command's PARTID, which is the owner its fill would give the line. For
+the other scopes every busy entry counts. A range command thus also waits for
+fills outside the range, which costs at most one memory round trip and saves
+72 range comparators. A way command cannot know the way a fill will take, and
+a command on all lines has every entry in scope anyway.
+
+Every record in the snapshot goes to memory without tokens until its B, and
+so does every maintenance EVICT. ``bll_mshr_wbb`` keeps an exempt bit per
+record, set for EVICTs, and adds the snapshot vector to it. An exempt record
+that can be sent marks its PARTID urgent, and the egress serves it as any
+urgent write, without tokens, counting ``WRITEBACK`` and ``UNREGULATED``. This
+is the fix of review case C4. A dirty line of a throttled PARTID that waits in
+the writeback buffer at the walk's end is in the snapshot, goes out at once
+and holds ``MAINT_DONE`` until its B.
+
+Forced reclaim
+~~~~~~~~~~~~~~
+
+``bll_occring`` has one more registered flag per PARTID, ``q_above_ceiling``,
+set while ``V(p)`` > ``C(p)``. It is formed from the view and the threshold
+register of the ceiling, so it follows an apply from its third cycle. Four
+cycles after ``act_apply`` the engine loads its pending set with these flags,
+replacing the set of any earlier apply. The reclaim walk carries on from the
+set where the last one stopped (set 0 after reset) and serves the lowest
+pending PARTID. Before each RECLAIM operation it looks
+at that PARTID's flag, and a PARTID whose flag is clear leaves the set. The
+walk ends when the set is empty. Because the flag reaches the engine two
+cycles after the count changed at T4, the engine waits three cycles after an
+answer that acted before it looks again, so it never evicts a line after the
+view has reached the ceiling. The tagpipe evicts one line per RECLAIM and
+never answers ``more`` to it, so the walk moves to the next set after each
+answer and takes the next line of a set on its next pass. The interface
+document allows up to 3 lines more than needed, and the wait keeps the
+engine's own share of that at zero.
+``SLICE_STATUS.RECLAIM`` is the pending set being non-empty, and
+``MAINT_STATUS.RECLAIM`` is the OR over the slices.
+
+Scrubber
+~~~~~~~~
+
+``SCRUB_INTERVAL`` is broadcast as a static 24-bit value. The step timer
+counts cycles from the start of the last step and saturates. A step starts
+when the timer has reached the interval and the previous step has ended, and
+the timer restarts from 0 in that cycle. While the interval is 0 the timer is
+held at 0 and no step starts, so the first step after the scrubber is turned
+on comes one interval later. The set pointer keeps its place while the
+scrubber is off. A step sends SCRUB for its set from way 0 and follows
+``more`` until the set is finished.
+
+Cycle figures
+~~~~~~~~~~~~~
+
+The operation is registered in ``bll_maint``, passes the tagpipe's hold
+register and T0 to T4, and the answer at T4 lets the next one out a cycle
+later. An operation therefore takes 7 cycles when the pipeline is otherwise
+idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Figure
+     - Cycles
+     - Limit in the interface document
+   * - Command walk, no line acted on
+     - 7 x ``SETS``
+     - 16 x ``SETS``
+   * - Each line written back or invalidated
+     - 7 more
+     - 16 per line written back
+   * - Reclaim, each line evicted
+     - 10 (7 and the wait of 3)
+     - 16 per line
+   * - Scrub step, 16 valid lines
+     - 7 x 16 = 112
+     - 128
+   * - ``mt_snap`` after the last answer
+     - 1
+     -
+   * - ``MAINT_DONE`` after the last slice's drain
+     - 3 (slice pulse, register block, status)
+     -
+
+These are counts from the pipeline, not measurements. The walk's writebacks
+add their memory round trip to the last one only, because they overlap.
 
 
 Utility monitors
@@ -1056,6 +1314,84 @@ Init walk
 After reset the monitor writes every row of the shadow array empty, one row a
 cycle for 256 cycles, while the tagpipe clears its banks. The slice reports
 its walk done once both walks have ended. No sample is taken before that.
+
+
+Maintenance at T4
+-----------------
+
+``bll_maint`` walks the sets of its slice through the tagpipe's internal
+source, one ``mt_iop`` operation at a time. The operation names a set, a
+first way and, for a reclaim, a PARTID. T4 acts on at most one line of the
+set and answers on ``mt_rsp_*`` in the same cycle, so one slot acts on one
+line. The engine sends the set again from ``mt_rsp_next_way`` while
+``mt_rsp_more`` is set. The operation is a tag writer at T0 and holds its set
+like a fill.
+
+T3 builds two masks for the set. The action mask has a bit for every way
+that the operation would act on, and the scope mask has a bit for every valid
+way in the command scope (``mt_cmd_*``). A range scope takes two 34-bit
+compares per way, which is why they sit in T3 and not in T4. T4 then picks
+the lowest action way at or above ``mt_iop_way``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Operation
+     - Action mask
+     - At T4, for the picked way
+   * - CLEAN
+     - valid, dirty, in scope
+     - ``EVICT`` to ``mshr_wbb_free`` and a data ``EVICT``, then a tag write
+       that clears dirty. Needs ``mshr_wbb_ok``.
+   * - INVAL
+     - valid, in scope
+     - Tag write that clears the entry, count decrement for the owner
+   * - CLEAN_INVAL
+     - valid, in scope
+     - ``EVICT`` if dirty (needs ``mshr_wbb_ok``), then as INVAL
+   * - RECLAIM
+     - valid, owned by ``mt_iop_partid``
+     - As CLEAN_INVAL. The way with the highest RRPV is picked, the lowest
+       among equals, and ``mt_iop_way`` is ignored.
+   * - SCRUB
+     - valid
+     - Data ``SCRUB`` with the owner and the dirty bit of the entry
+
+An invalidation is refused while the owner has used its downward slack
+(``q_evict_blocked``), like any eviction, and an eviction is refused without
+a writeback-buffer entry. A refusal answers ``mt_rsp_retry`` and changes
+nothing, and the engine sends the same operation later. Otherwise
+``mt_rsp_acted`` is set when a line was acted on, and ``mt_rsp_more`` when an
+action way above the picked one remains, with ``mt_rsp_next_way`` one above
+the picked way. A RECLAIM acts on one line per visit and never sets
+``mt_rsp_more``. A line left valid keeps its owner, its RRPV and its mark,
+and an invalidated marked line counts ``STASH_UNREAD``.
+
+Tag errors are handled at T2 as for any lookup, so the masks are formed from
+corrected entries and an uncorrectable way reads as invalid. For an internal
+operation the log entry of a correctable tag error takes its address and
+PARTID from the corrected entry. An uncorrectable one logs the set with zero
+above it and PARTID 0, because the operation carries no other address.
+
+**Scrub in the data unit.** A data ``SCRUB`` reads and checks every row of
+the line like a hit read and returns no beat. Correctable words are written
+back and log one DATA_CORR for the line. An uncorrectable word on a dirty
+line logs DATA_DIRTY and the line stays. On a clean line it logs DATA_CLEAN
+and sends the internal operation ``SCRUB`` on ``dt_iop``, which invalidates the
+way at T4 if it still holds the line and is still clean, like ``ECC_INVAL``,
+but answers nothing because no request waits for it.
+
+**Bypass in scope.** While ``mt_cmd_busy`` is set, a fill pass whose line is
+in the command scope installs nothing and counts ``BYPASS``, whatever the
+command's operation. This covers fetched lines and whole-line write misses
+alike, because both are installed by a fill pass. For a clean it is what
+sends a write merged into a fetch before the GO to memory, since the walk may
+pass the set before the fill arrives. For a PARTID scope the line
+counts as owned by the requester. For a way scope the fill picks its victim
+as usual and bypasses if that is the command's way, since no other way of the
+line is known before. A fill pass holds no reservation to give back, except
+the stash count of a stash fill.
 
 
 Errors

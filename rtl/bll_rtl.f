@@ -26,6 +26,8 @@ rtl/core/bll_ingress.v
 rtl/core/bll_tagpipe_wq.v
 rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
+rtl/core/bll_tagpipe_scope.v
+rtl/core/bll_tagpipe_mtpick.v
 rtl/core/bll_tagpipe_decide.v
 rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v
@@ -48,8 +50,11 @@ rtl/core/bll_egress.v
 rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
 rtl/core/bll_umon.v
+rtl/core/bll_stash.v
+rtl/core/bll_maint.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
+rtl/core/bll_maint_cmd.v
 rtl/core/bll_regs.v
 rtl/core/bll_pctl_div.v
 rtl/core/bll_pctl_mul.v

@@ -12,6 +12,7 @@ rtl/lib/bll_secded_dec_sva.sv
 // Units, one line per rtl/core checker
 rtl/core/bll_ingress_sva.sv
 rtl/core/bll_tagpipe_sva.sv
+rtl/core/bll_tagpipe_decide_sva.sv
 rtl/core/bll_tagpipe_probe_sva.sv
 rtl/core/bll_mshr_sva.sv
 rtl/core/bll_data_merge_sva.sv
@@ -22,6 +23,8 @@ rtl/core/bll_egress_bucket_sva.sv
 rtl/core/bll_egress_sva.sv
 rtl/core/bll_occring_sva.sv
 rtl/core/bll_umon_sva.sv
+rtl/core/bll_stash_sva.sv
+rtl/core/bll_maint_sva.sv
 rtl/core/bll_cfgstop_sva.sv
 rtl/core/bll_regs_sva.sv
 rtl/core/bll_pctl_sva.sv

@@ -31,6 +31,7 @@ module bll_mshr_table #(
     input  wire [  `BLL_LB_IDX_W-1:0] mop_lb,
     input  wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
     input  wire                       mop_installed,
+    input  wire                       mop_stash,
     input  wire                       mop_victim_dirty,
     input  wire [    `BLL_LINE_W-1:0] mop_victim_line,
     input  wire [       PARTID_W-1:0] mop_victim_partid,
@@ -102,6 +103,7 @@ module bll_mshr_table #(
     output wire [   `BLL_LINE_W-1:0] fq_req_line,
     output wire [      PARTID_W-1:0] fq_req_partid,
     output wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
+    output wire                      fq_req_stash,
 
     // target service and retirement
     output wire [              `BLL_NUM_FQ-1:0] fq_serve,
@@ -109,7 +111,14 @@ module bll_mshr_table #(
     input  wire [              `BLL_NUM_LB-1:0] lb_tgt_empty,
     input  wire                                 dt_fill_done_valid,
     input  wire [            `BLL_LB_IDX_W-1:0] dt_fill_done_lb,
-    output wire                                 retire_event
+    output wire                                 retire_event,
+
+    // walk-end snapshot for MAINT_DONE
+    input  wire                mt_snap,
+    input  wire                mt_snap_all,
+    input  wire [PARTID_W-1:0] mt_snap_partid,
+    output wire                mt_fills_pending,
+    output wire                conv_tracked
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -155,6 +164,7 @@ module bll_mshr_table #(
   reg [WbbW-1:0] fq_wbb_reg[0:NumFq-1];
   reg [WrecW-1:0] fq_wrec_reg[0:NumFq-1];
   reg [NumFq-1:0] fq_installed_reg;
+  reg [NumFq-1:0] fq_stash_reg;
   reg [NumFq-1:0] fq_data_done_reg;
   reg [NumFq-1:0] fq_wt_pending_reg;
   reg [NumFq-1:0] fq_wt_started_reg;
@@ -402,6 +412,7 @@ module bll_mshr_table #(
   assign fq_req_line = fq_line_reg[req_sel_reg];
   assign fq_req_partid = fq_partid_reg[req_sel_reg];
   assign fq_req_wbb = fq_wbb_reg[req_sel_reg];
+  assign fq_req_stash = fq_stash_reg[req_sel_reg];
 
   // Entries that reach FqReq this cycle may be chosen for the next one
   always @(*) begin : b_req_candidates
@@ -540,11 +551,13 @@ module bll_mshr_table #(
       fq_wrec_reg[credit_pick[FqW-1:0]] <= credit_wrec;
     end
     if (alloc_line_valid) begin
+      fq_stash_reg[fq_first[FqW-1:0]] <= mop_stash;
       fq_line_reg[fq_first[FqW-1:0]] <= mop_line;
       fq_partid_reg[fq_first[FqW-1:0]] <= mop_partid;
       fq_lb_reg[fq_first[FqW-1:0]] <= alloc_lb;
     end
     if (move_valid) begin
+      fq_stash_reg[move_slot[FqW-1:0]] <= 1'b0;
       fq_line_reg[move_slot[FqW-1:0]] <= mshr_line_reg[move_mshr];
       fq_partid_reg[move_slot[FqW-1:0]] <= mshr_partid_reg[move_mshr];
       fq_lb_reg[move_slot[FqW-1:0]] <= mshr_lb_reg[move_mshr];
@@ -641,5 +654,46 @@ module bll_mshr_table #(
 
   assign fq_serve = fq_closed_vec;
   assign retire_event = |fq_retire_vec;
+
+  // Walk-end snapshot. An MSHR's bit follows it into the fill queue, and a
+  // tracked entry's FILL_DONE write is reported for the record snapshot.
+  reg [NumMshr-1:0] mshr_wait_reg;
+  reg [  NumFq-1:0] fq_wait_reg;
+  reg [NumMshr-1:0] mshr_wait_now;
+  reg [  NumFq-1:0] fq_wait_now;
+  reg [NumMshr-1:0] mshr_wait_next;
+  reg [  NumFq-1:0] fq_wait_next;
+
+  always @(*) begin : b_snapshot
+    integer index;
+
+    for (index = 0; index < NumMshr; index = index + 1) begin
+      mshr_wait_now[index] = mt_snap ? (!mshr_free_vec[index] &&
+          (mt_snap_all || mshr_partid_reg[index] == mt_snap_partid)) : mshr_wait_reg[index];
+    end
+    for (index = 0; index < NumFq; index = index + 1) begin
+      fq_wait_now[index] = mt_snap ? (fq_busy_reg[index] &&
+          (mt_snap_all || fq_partid_reg[index] == mt_snap_partid)) : fq_wait_reg[index];
+    end
+    mshr_wait_next = mshr_wait_now;
+    fq_wait_next   = fq_wait_now & ~fq_retire_vec;
+    if (move_valid) begin
+      mshr_wait_next[move_mshr] = 1'b0;
+      fq_wait_next[move_slot[FqW-1:0]] = mshr_wait_now[move_mshr];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_wait_reg <= {NumMshr{1'b0}};
+      fq_wait_reg   <= {NumFq{1'b0}};
+    end else begin
+      mshr_wait_reg <= mshr_wait_next;
+      fq_wait_reg   <= fq_wait_next;
+    end
+  end
+
+  assign mt_fills_pending = (|mshr_wait_reg) || (|fq_wait_reg);
+  assign conv_tracked = conv_valid && fq_wait_now[done_fq];
 
 endmodule
