@@ -99,7 +99,8 @@ Internal operations
 valid/ready channels into the tagpipe's internal source. ``ECC_INVAL`` asks
 the tagpipe to invalidate ``way`` in the set of ``line`` if it still holds
 that line and is clean, and then to answer ``RETRY`` for ``handle`` (a read,
-``write`` = 0).
+``write`` = 0). ``SCRUB`` from the data unit does the same invalidation
+after a scrub found an uncorrectable word, and answers nothing.
 
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -132,11 +133,11 @@ SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
 The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
 is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
-``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
-``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a command whose scope is empty. RECLAIM carries
-its PARTID on ``mt_iop_partid``, which is zero for the other operations. While
-``mt_cmd_busy`` is set and ``mt_cmd_op`` invalidates, T4 bypasses every fill
-and whole-line write allocation of a line in scope.
+``mt_cmd_partid``, ``mt_cmd_way``, ``mt_cmd_lo_line`` and
+``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a command whose scope is
+empty. While ``mt_cmd_busy`` is set, T4 bypasses every fill pass of a line in
+scope, for any ``mt_cmd_op``. With ``SCOPE`` 3 the fill is in scope when its
+victim way is ``mt_cmd_way``.
 
 =================== =======================================================
 answer              meaning
@@ -150,6 +151,9 @@ answer              meaning
                     writeback-buffer entry, the set locked, or the downward
                     slack). Send the same operation again later
 =================== =======================================================
+
+``mt_iop_partid`` is the PARTID of a RECLAIM and is zero for the other
+operations. ``mt_cmd_partid`` is 5 bits wide in both variants.
 
 A set is finished when an answer has neither ``more`` nor ``retry``. Every
 EVICT record is exempt from tokens in the writeback buffer. bll_maint waits for
@@ -178,6 +182,32 @@ signal              meaning
 ``q_above_ceiling`` bll_occring to bll_maint, per PARTID, registered,
                     ``V(p)`` > ``C(p)``
 =================== =======================================================
+
+Stash
+~~~~~
+
+``bll_stash`` keeps the stash occupancy per PARTID. ``stash_inc_*`` and
+``stash_dec_*`` come from T4, may come together and change the count at the
+end of their cycle. ``ALLOC_LINE`` carries ``mop_stash`` for a stash
+allocation, and the fill queue returns it on ``fq_req_stash`` with the fill
+pass of that entry.
+
+================== ==========================================================
+port               meaning
+================== ==========================================================
+stash_inc_*        T4 took a stash count for ``partid`` (stash allocation)
+stash_dec_*        T4 dropped one for ``partid`` (a mark went, or a stash
+                   fill pass installed nothing)
+act_stash_quota    active ``STASH_QUOTA``, 16 bits per PARTID
+stash_room         5 bits per PARTID, registered. Bit ``k`` is set when
+                   occupancy + ``k`` - 2 < quota, formed from the count and
+                   quota of the previous cycle
+stash_occ          occupancy per PARTID, 16 bits, registered, counter slot 15
+================== ==========================================================
+
+The tagpipe reads ``stash_room`` of the requester at T3 and uses bit ``n`` +
+2 at T4, where ``n`` is its own stash increments less decrements for that
+PARTID in the two decisions before.
 
 Read-modify-write results
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -135,10 +135,10 @@ module bll_slice #(
     output wire [PARTID_W-1:0] ring_out_partid,
     output wire [        15:0] ring_out_count,
     // monitor read-out bus
-    input  wire        umon_rd_valid,
-    input  wire [ 2:0] umon_rd_monitor,
-    input  wire [ 4:0] umon_rd_entry,
-    output wire [31:0] umon_rd_data,
+    input  wire                umon_rd_valid,
+    input  wire [         2:0] umon_rd_monitor,
+    input  wire [         4:0] umon_rd_entry,
+    output wire [        31:0] umon_rd_data,
 
     // status and error entries
     output wire                   init_done,
@@ -321,6 +321,12 @@ module bll_slice #(
   wire [             PARTID_W-1:0] mt_snap_partid;
   wire                             mt_drained;
   wire [          NUM_PARTIDS-1:0] q_above_ceiling;
+  wire [        NUM_PARTIDS*5-1:0] stash_room;
+  wire [       NUM_PARTIDS*16-1:0] stash_occ;
+  wire                             stash_inc_valid;
+  wire [             PARTID_W-1:0] stash_inc_partid;
+  wire                             stash_dec_valid;
+  wire [             PARTID_W-1:0] stash_dec_partid;
   wire [          `BLL_LINE_W-1:0] mw_line;
   wire [      `BLL_LINE_BYTES-1:0] mw_mask;
   wire [          NUM_PARTIDS-1:0] mw_pending;
@@ -376,14 +382,6 @@ module bll_slice #(
   wire [           WORDS_BEAT-1:0] wbb_wr_poison;
   wire                             wbb_wr_valid;
 
-  // The tagpipe's answers to maintenance operations and the stash hint of a
-  // whole-line write are not in this tagpipe
-  assign mop_stash = 1'b0;
-  assign mt_rsp_valid = 1'b0;
-  assign mt_rsp_acted = 1'b0;
-  assign mt_rsp_more = 1'b0;
-  assign mt_rsp_next_way = {`BLL_WAY_W{1'b0}};
-  assign mt_rsp_retry = 1'b0;
 
   // counter events, the egress owns the writeback and unregulated counts
   genvar cnt;
@@ -402,20 +400,11 @@ module bll_slice #(
     end
   endgenerate
 
-  // Configuration for the stash, monitors and controller, which are not
-  // built yet, and the tagpipe's unused counter slots
+  // The controller weight has no reader in the slice, and the tagpipe's
+  // writeback and unregulated counter slots are driven by the egress
   wire unused_config = &{
     1'b0,
-    act_stash_quota,
     act_weight,
-    mt_iop_partid,
-    mt_cmd_busy,
-    mt_cmd_op,
-    mt_cmd_scope,
-    mt_cmd_partid,
-    mt_cmd_way,
-    mt_cmd_lo_line,
-    mt_cmd_hi_line,
     tp_ev_valid[`BLL_CNT_WRITEBACK],
     tp_ev_partid[`BLL_CNT_WRITEBACK*PARTID_W+:PARTID_W],
     tp_ev_valid[`BLL_CNT_UNREGULATED],
@@ -632,6 +621,20 @@ module bll_slice #(
       .mshr_line_event(mshr_line_event)
   );
 
+  bll_stash #(
+      .PARTID_W(PARTID_W)
+  ) u_stash (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stash_inc_valid(stash_inc_valid),
+      .stash_inc_partid(stash_inc_partid),
+      .stash_dec_valid(stash_dec_valid),
+      .stash_dec_partid(stash_dec_partid),
+      .act_stash_quota(act_stash_quota),
+      .stash_room(stash_room),
+      .stash_occ(stash_occ)
+  );
+
   bll_tagpipe #(
       .SET_W(SET_W),
       .PARTID_W(PARTID_W)
@@ -676,6 +679,19 @@ module bll_slice #(
       .mt_iop_op(mt_iop_op),
       .mt_iop_line(mt_iop_line),
       .mt_iop_way(mt_iop_way),
+      .mt_iop_partid(mt_iop_partid),
+      .mt_rsp_valid(mt_rsp_valid),
+      .mt_rsp_acted(mt_rsp_acted),
+      .mt_rsp_more(mt_rsp_more),
+      .mt_rsp_next_way(mt_rsp_next_way),
+      .mt_rsp_retry(mt_rsp_retry),
+      .mt_cmd_busy(mt_cmd_busy),
+      .mt_cmd_op(mt_cmd_op),
+      .mt_cmd_scope(mt_cmd_scope),
+      .mt_cmd_partid(mt_cmd_partid),
+      .mt_cmd_way(mt_cmd_way),
+      .mt_cmd_lo_line(mt_cmd_lo_line),
+      .mt_cmd_hi_line(mt_cmd_hi_line),
       .dt_rmw_valid(dt_rmw_valid),
       .dt_rmw_set(dt_rmw_set),
       .dt_rmw_way(dt_rmw_way),
@@ -695,6 +711,7 @@ module bll_slice #(
       .mshr_wbb_free(mshr_wbb_free),
       .mop_valid(mop_valid),
       .mop_op(mop_op),
+      .mop_stash(mop_stash),
       .mop_line(mop_line),
       .mop_partid(mop_partid),
       .mop_lb(mop_lb),
@@ -730,6 +747,11 @@ module bll_slice #(
       .q_over_guarantee(q_over_guarantee),
       .q_alloc_blocked(q_alloc_blocked),
       .q_evict_blocked(q_evict_blocked),
+      .stash_room(stash_room),
+      .stash_inc_valid(stash_inc_valid),
+      .stash_inc_partid(stash_inc_partid),
+      .stash_dec_valid(stash_dec_valid),
+      .stash_dec_partid(stash_dec_partid),
       .occ_inc_valid(occ_inc_valid),
       .occ_inc_partid(occ_inc_partid),
       .occ_dec_valid(occ_dec_valid),
@@ -1064,6 +1086,7 @@ module bll_slice #(
       .ev_partid(ev_partid),
       .occupancy(occupancy),
       .view(view),
+      .stash_occ(stash_occ),
       .umon_snapshot(umon_snapshot),
       .src_err_valid(src_err_valid),
       .src_err_type(src_err_type),
