@@ -111,12 +111,12 @@ async def identity_and_reset_values(bench):
     await bench.apb.write(r.MAINT_CMD, r.MAINT_GO, error_expected=True)
     await bench.apb.read(r.ID + 2, error_expected=True)
     await bench.apb.write(r.IRQ_ENABLE + 1, 1, error_expected=True)
-    await bench.apb.read(r.counter(0, 0, "OCCUPANCY") + 15 * 4, error_expected=True)
+    await bench.apb.read(r.slice_status(0) + 4, error_expected=True)
 
     # quota view and unregulated writes start at 0 like every counter
     for slice_index in range(v.num_slices):
         for partid in (0, v.num_partids - 1):
-            for name in ("VIEW", "UNREGULATED"):
+            for name in ("VIEW", "UNREGULATED", "STASH_OCC"):
                 value = await bench.mapped_counter(slice_index, partid, name)
                 bench.expect(value == 0, f"slice {slice_index} PARTID {partid}: {name} reads "
                                          f"{value:#x} after reset")
