@@ -2815,8 +2815,3 @@ known issues document lists them with the reason.
      - Behaviour in this release
    * - Stash
      - The stash hint is ignored, stash counters read 0
-   * - Maintenance and scrubber
-     - Their registers read 0, and ``MAINT_CMD.GO`` gets PSLVERR
-   * - Forced reclaim
-     - A lowered ceiling only stops growth, a PARTID above it replaces its own
-       lines
