@@ -196,7 +196,7 @@ read. A partial write miss goes to memory as a write-through. A write that
 matches an MSHR merges its bytes into the line buffer.
 
 The tagpipe takes one request a cycle from four sources: partial-write lock
-passes, internal operations (ECC invalidations, later maintenance), the
+passes, internal operations (ECC invalidations and maintenance), the
 ingress and fill passes. How they and the tenants behind them share the
 pipeline is described in Sharing the slice between PARTIDs below.
 
