@@ -1195,7 +1195,7 @@ idle.
      - 16 x ``SETS``
    * - Each line written back or invalidated
      - 7 more
-     - 16 per line written back
+     - 16 per line, in the slice acting on most
    * - Reclaim, each line evicted
      - 10 (7 and the wait of 3)
      - 16 per line

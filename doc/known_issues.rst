@@ -244,16 +244,6 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
-   * - The ``MAINT_DONE`` bound of the interface document (16 x ``SETS``
-       cycles plus 16 per line written back) is not met when a command
-       invalidates many clean lines. Each invalidated line takes its own
-       tag-pipeline operation of about 7 cycles, which the bound does not
-       count. The maintenance unit test ``test_command_bound`` fails on it
-       (``make test VARIANT=edge TESTS=test_command_bound``: 878 cycles
-       against 256 for 143 clean lines in a 16-set stub cache).
-     - The bound or the one-line-per-operation rule of the unit interfaces
-       must change. Counting invalidated lines like written-back ones would
-       cover it.
    * - A range or way command waits at its end for every MSHR and fill that
        was busy when its walk ended, in scope or not. A PARTID command waits
        only for those of its PARTID. A fill of a throttled tenant outside

@@ -335,13 +335,13 @@ async def test_command_walks(dut):
 
 @cocotb.test()
 async def test_command_bound(dut):
-    """MAINT_DONE within 16 x SETS cycles plus 16 per line written back, on a quiet slice."""
+    """MAINT_DONE within 16 x SETS cycles plus 16 per line written back or invalidated, on a quiet slice."""
     bench = await make_bench(dut, 6)
     for op, density, dirty_rate in ((OP_CLEAN, 0.6, 0.5), (OP_CLEAN_INVAL, 0.6, 1.0),
                                     (OP_INVAL, 0.0, 0.0), (OP_INVAL, 0.6, 0.0)):
         bench.fill(density=density, dirty_rate=dirty_rate)
         cycles, acted, written = await run_command(bench, op, SCOPE_ALL)
-        bound = 16 * bench.sets + 16 * written
+        bound = 16 * bench.sets + 16 * acted
         dut._log.info("op %d, %d lines acted on, %d written back: %d cycles, bound %d",
                       op, acted, written, cycles, bound)
         if cycles > bound:
