@@ -192,8 +192,8 @@ module bll_regs #(
   wire [3:0] slice_of_addr = addr[15:12];
   wire slice_ok = addr[19:16] == 4'h1 && ({1'b0, slice_of_addr[2:0]} < NumSlices) &&
       !slice_of_addr[3];
-  wire slice_counter = !addr[11] && ({1'b0, addr[10:6]} < NumParts) &&
-      (addr[5:2] <= `BLL_CNT_UNREGULATED);
+  // all 16 counter slots are mapped, STASH_OCC being the last
+  wire slice_counter = !addr[11] && ({1'b0, addr[10:6]} < NumParts);
   wire slice_snapshot = (addr[11:10] == 2'b11) && (addr[6:2] <= 5'd17);
   wire in_slice = slice_ok && (slice_counter || slice_snapshot || addr[11:0] == 12'h800);
   wire aligned = (addr[1:0] == 2'b00);
