@@ -183,8 +183,7 @@ Second reading
      - data loss
      - ``MAINT_DONE`` waits for the B of each write record valid at the end
        of the walk, and those writes skip the regulator.
-     - ``test_flush_throttled_eviction``, not yet written. Maintenance is
-       not built.
+     - ``test_flush_throttled_eviction`` (passes in edge)
    * - C5
      - A throttled tenant sends 200 missing reads and holds all 128 ROB
        entries. ARREADY falls and a protected tenant's hits wait hundreds of

@@ -90,7 +90,11 @@ and macro libraries.
 - The partition controller in srv: all seven decision steps on one
   sequential divider, its registers, and updates of the chosen round through
   the shadow registers and COMMIT.
-- Not built yet: stash and maintenance. See the known issues.
+- The maintenance engine in every slice: clean, invalidate and clean and
+  invalidate by range, PARTID, way or all with `MAINT_DONE` after the walk's
+  writebacks and racing fills, forced reclaim after a lowered ceiling, and
+  the background scrubber.
+- Not built yet: stash. See the known issues.
 
 ## Measured results
 
