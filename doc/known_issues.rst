@@ -160,6 +160,17 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The top-level maintenance, scrubber and register tests
+       (``test_maintenance``, ``test_scrubber``, ``test_registers``) were
+       run in edge only. The srv build was stopped unfinished.
+     - An srv top-level build took over 30 minutes on the shared machine
+       and did not fit the time left.
+   * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
+       written from the unit interfaces, with 16 or 32 sets. The engine's
+       cycle figures in the architecture document are counted from the
+       pipeline, not measured at the top level.
+     - The top-level tests check the outcomes and the ``MAINT_DONE`` bound,
+       not the engine's own cycle counts.
    * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
