@@ -169,8 +169,8 @@ Verification and implementation not done
        written from the unit interfaces, with 16 or 32 sets. The engine's
        cycle figures in the architecture document are counted from the
        pipeline, not measured at the top level.
-     - The top-level tests check the outcomes and the ``MAINT_DONE`` bound,
-       not the engine's own cycle counts.
+     - The top-level tests check the outcomes of the commands, and their
+       time limits are looser than the cycle figures.
    * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
