@@ -196,7 +196,7 @@ read. A partial write miss goes to memory as a write-through. A write that
 matches an MSHR merges its bytes into the line buffer.
 
 The tagpipe takes one request a cycle from four sources: partial-write lock
-passes, internal operations (ECC invalidations, later maintenance), the
+passes, internal operations (ECC invalidations and maintenance), the
 ingress and fill passes. How they and the tenants behind them share the
 pipeline is described in Sharing the slice between PARTIDs below.
 
@@ -1218,7 +1218,7 @@ idle.
      - 16 x ``SETS``
    * - Each line written back or invalidated
      - 7 more
-     - 16 per line written back
+     - 16 per line, in the slice acting on most
    * - Reclaim, each line evicted
      - 10 (7 and the wait of 3)
      - 16 per line

@@ -2799,22 +2799,3 @@ We take the memory latency of the miss-bandwidth target as the round trip that
 an MSHR sees, from allocation to the last R beat. It includes up to 3 cycles
 spent in the slice. The memory model therefore answers 197 cycles after the AR
 handshake.
-
-
-Not built in this release
--------------------------
-
-The following parts are specified above but not built in this release. The
-known issues document lists them with the reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part
-     - Behaviour in this release
-   * - Maintenance and scrubber
-     - Their registers read 0, and ``MAINT_CMD.GO`` gets PSLVERR
-   * - Forced reclaim
-     - A lowered ceiling only stops growth, a PARTID above it replaces its own
-       lines

@@ -339,6 +339,17 @@ Verification and implementation not done
        still stashed.
      - Found while building the stash check. The plain write keeps its old
        behaviour, which no test has shown to be wrong at the ports.
+   * - The top-level maintenance, scrubber and register tests
+       (``test_maintenance``, ``test_scrubber``, ``test_registers``) were
+       run in edge only. The srv build was stopped unfinished.
+     - An srv top-level build took over 30 minutes on the shared machine
+       and did not fit the time left.
+   * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
+       written from the unit interfaces, with 16 or 32 sets. The engine's
+       cycle figures in the architecture document are counted from the
+       pipeline, not measured at the top level.
+     - The top-level tests check the outcomes of the commands, and their
+       time limits are looser than the cycle figures.
    * - ``bll_slice`` is not timed. The suspected long paths (the tagpipe's
        T0 set compare to the RAM address, the ingress issue arbiter, the T3
        CAMs and the T4 decision, the line-buffer read mux, the ring stop's
@@ -444,16 +455,6 @@ Verification and implementation not done
        unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
-   * - The ``MAINT_DONE`` bound of the interface document (16 x ``SETS``
-       cycles plus 16 per line written back) is not met when a command
-       invalidates many clean lines. Each invalidated line takes its own
-       tag-pipeline operation of about 7 cycles, which the bound does not
-       count. The maintenance unit test ``test_command_bound`` fails on it
-       (``make test VARIANT=edge TESTS=test_command_bound``: 878 cycles
-       against 256 for 143 clean lines in a 16-set stub cache).
-     - The bound or the one-line-per-operation rule of the unit interfaces
-       must change. Counting invalidated lines like written-back ones would
-       cover it.
    * - A range or way command waits at its end for every MSHR and fill that
        was busy when its walk ended, in scope or not. A PARTID command waits
        only for those of its PARTID. A fill of a throttled tenant outside

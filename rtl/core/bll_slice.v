@@ -402,8 +402,8 @@ module bll_slice #(
     end
   endgenerate
 
-  // Configuration for the stash, monitors and controller, which are not
-  // built yet, and the tagpipe's unused counter slots
+  // The controller weight has no reader in the slice, and the tagpipe's
+  // writeback and unregulated counter slots are driven by the egress
   wire unused_config = &{
     1'b0,
     act_weight,
