@@ -14,7 +14,7 @@ from dv.model.llc_model import (OP_CLEAN, OP_CLEAN_INVAL, OP_INVAL, SCOPE_ALL,  
                                 SCOPE_PARTID, SCOPE_RANGE, SCOPE_WAY, MaintCommand, reclaim_bound)
 
 OWNERS = (7, 3, 7, 5, 3, 7)
-DIRTY = (False, True, False, True, True, False)
+DIRTY = (True, True, False, True, False, False)
 BACKGROUND = 9
 
 
