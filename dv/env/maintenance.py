@@ -87,9 +87,10 @@ async def start(bench, command, exact=True, loss_lines=None):
     await write_command_registers(bench, command)
     await bench.apb.write(r.IRQ_ENABLE, r.IRQ_MAINT_DONE)
     await bench.apb.write(r.IRQ_STATUS, r.IRQ_MAINT_DONE)
-    if command.invalidates:
-        for slice_index in range(bench.variant.num_slices):
-            bench.model.ownership.disturb(slice_index)
+    # Lines go, and allocations in scope bypass, so installs no longer follow
+    # from the requests alone.
+    for slice_index in range(bench.variant.num_slices):
+        bench.model.ownership.disturb(slice_index)
     run.at_go = all_entries(bench)
     if command.op == 2:
         dirty = [entry_line(bench, e) for e in run.in_scope_at_go if e.dirty]

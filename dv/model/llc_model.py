@@ -669,6 +669,9 @@ class LlcModel:
         if self.protocol_error(txn):
             return
         self.ownership.access(txn.addr, partid, allocating=txn.full_line(), writes=bool(txn.data))
+        if txn.full_line() and self.stash_of(txn.user):
+            # installed or sent to memory, as the stash occupancy stands
+            self.ownership.disturb(txn.port)
         self.monitors.access(txn.port, txn.addr, partid)
         exact = self.exact[txn.port]
         exact.touched = True
