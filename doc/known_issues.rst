@@ -148,6 +148,31 @@ Failing tests
        ``SLICE_STATUS.IDLE`` gives up after 5000 cycles, while the
        specification lets a write at ``RATE`` 1 wait up to 65536 cycles for
        its token.
+   * - ``test_identity_and_reset_values``, ``test_stash_unread_counts``,
+       ``test_stash_across_flush``, ``test_stash_to_evicted_line``,
+       ``test_guaranteed_set_full``, ``test_forced_reclaim_victims``,
+       ``test_random_one_slice``, ``test_random_several_slices``
+     - A read of counter 15 (``STASH_OCC``) in a slice window gets PSLVERR,
+       where the interface document maps it. Every test that uses the stash
+       reads it at its quiet points. With ``STASH_OCC`` counted from the tag
+       marks instead, in a scratch copy, the stash tests, the corner cases
+       and ``test_random_one_slice`` pass. Measured in edge on the
+       maintenance branch with the stash merged (``make test VARIANT=edge
+       TESTS=test_stash_unread_counts``).
+   * - ``test_stash_quota_and_fallback``
+     - Besides ``STASH_OCC``, with a stash quota of 3 the third whole-line
+       stash write of a slice is not installed, and a mark that a read has
+       cleared is not reused, as if the stash occupancy were counted too
+       high.
+   * - ``test_maint_clean``, ``test_maint_invalidate``,
+       ``test_maint_clean_invalidate``, ``test_maint_registers``,
+       ``test_teardown_flush_partid``, ``test_flush_throttled_eviction``,
+       ``test_flush_races_fill``, ``test_clean_merged_write_before_go``,
+       ``test_scrub_correctable``, ``test_scrub_uncorrectable``,
+       ``test_quota_cut_under_misses``
+     - They need the maintenance engine, the scrubber and the forced reclaim,
+       which are not on this branch alone. In edge with the maintenance
+       branch merged they pass. Srv was not run.
    * - ``test_mshr_caps``
      - After a COMMIT lowers PARTID 1's MSHR cap from 40 to 20, the check
        sees 37 to 39 memory reads outstanding for up to about 300 cycles in
@@ -164,6 +189,11 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The maintenance, forced reclaim, scrubber and stash tests ran in edge
+       only, on seed 1, against the maintenance branch with the stash merged.
+       None of them ran in srv.
+     - An srv top build took over an hour on the shared machine at the time,
+       and only one top build could run.
    * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
