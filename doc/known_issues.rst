@@ -192,8 +192,8 @@ Verification and implementation not done
    * - The maintenance, forced reclaim, scrubber and stash tests ran in edge
        only, on seed 1, against the maintenance branch with the stash merged.
        None of them ran in srv.
-     - An srv top build took over an hour on the shared machine at the time,
-       and only one top build could run.
+     - No srv top build was started. The shared machine ran at a load of 40
+       to 60, and the edge top build with the maintenance branch took 1,274 s.
    * - ``bll_slice`` is not synthesized or timed. The suspected long paths (the tagpipe's T0 set compare to the RAM address, the
        ingress issue arbiter, the T3 CAMs and the T4 decision, the
        line-buffer read mux, the configuration stop's counter read mux, the
