@@ -156,7 +156,7 @@ Failing tests
        where the interface document maps it. Every test that uses the stash
        reads it at its quiet points. With ``STASH_OCC`` counted from the tag
        marks instead, in a scratch copy, the stash tests, the corner cases
-       and ``test_random_one_slice`` pass. Measured in edge on the
+       and both random tests pass. Measured in edge on the
        maintenance branch with the stash merged (``make test VARIANT=edge
        TESTS=test_stash_unread_counts``).
    * - ``test_stash_quota_and_fallback``
