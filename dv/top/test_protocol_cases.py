@@ -418,3 +418,198 @@ async def ce10_lookup_while_check_pending(bench):
 @cocotb.test()
 async def test_ce10_lookup_while_check_pending(dut):
     await run(dut, ce10_lookup_while_check_pending, budget=30000)
+
+
+# Maintenance and stash race cases of the protocol models
+def one_line(op, addr):
+    from dv.model.llc_model import MaintCommand, SCOPE_RANGE
+    return MaintCommand(op, SCOPE_RANGE, lo=addr, hi=addr)
+
+
+def walk_limit(bench, lines=1):
+    return 16 * bench.variant.sets + 16 * lines + 2000
+
+
+async def clean_after_merged_write(bench, op):
+    from dv.env import maintenance as mt
+    port = bench.ports[0]
+    b = line(bench, 1, 900)
+    bench.memory[0].line_latency[b // 64] = 300
+    occupancy = await bench.apb.counter(0, 0, "OCCUPANCY")
+    reading = port.start_read(b, 64, arid=1, partid=0)
+    await bench.cycles(20)
+    written = await port.write(b, fill(0x44)[:8], awid=2, partid=0)
+    bench.expect(written.resp == axi.OKAY, f"merged write got {written.resp}")
+    maint_run = await mt.start(bench, one_line(op, b), exact=False)
+    await mt.wait_done(bench, maint_run, walk_limit(bench))
+    mt.check_done(bench, maint_run, quiet=False)
+    await reading.wait()
+    fetched = memory_read_of(bench, b)
+    bench.expect(fetched is not None and fetched.get("last_r_cycle", 1 << 60) < maint_run.done_cycle,
+                 "MAINT_DONE came before the fill retired")
+    bench.expect(memory_line(bench, b)[:8] == fill(0x44)[:8], "memory lacks the merged word at MAINT_DONE")
+    bench.expect(reading.data.data[:8] == fill(0x44)[:8], "the read misses the merged word")
+    bench.expect(bench.backdoor.find(b) is None, "B installed while the command ran")
+    after = await bench.apb.counter(0, 0, "OCCUPANCY")
+    bench.expect(after == occupancy, f"OCCUPANCY {occupancy} -> {after}, B must not be installed")
+
+
+async def ce11_clean_after_merged_write(bench):
+    await clean_after_merged_write(bench, 1)
+
+
+@cocotb.test()
+async def test_ce11_clean_after_merged_write(dut):
+    await run(dut, ce11_clean_after_merged_write, budget=60000)
+
+
+async def ce12_flush_waits_for_merged_fill(bench):
+    await clean_after_merged_write(bench, 3)
+
+
+@cocotb.test()
+async def test_ce12_flush_waits_for_merged_fill(dut):
+    await run(dut, ce12_flush_waits_for_merged_fill, budget=60000)
+
+
+async def ce13_clean_waits_for_write_through(bench):
+    from dv.env import maintenance as mt
+    port = bench.ports[0]
+    b = line(bench, 1, 901)
+    bench.memory[0].set_latency(write=(500, 500))
+    written = await port.write(b, fill(0x66)[:8], awid=1, partid=0)
+    bench.expect(written.resp == axi.OKAY, f"write-through got {written.resp}")
+    maint_run = await mt.start(bench, one_line(1, b), exact=False)
+    await mt.wait_done(bench, maint_run, walk_limit(bench) + 500)
+    through = [w for w in bench.memory_writes if w["addr"] == b]
+    bench.expect(len(through) == 1, f"{len(through)} memory writes of B")
+    if through:
+        bench.expect(maint_run.done_cycle >= through[0]["cycle"] + 500,
+                     f"MAINT_DONE at {maint_run.done_cycle}, before memory's B for the write-through "
+                     f"(AW at {through[0]['cycle']}, B 500 cycles later)")
+    bench.expect(memory_line(bench, b)[:8] == fill(0x66)[:8], "memory lacks the write-through")
+    bench.memory[0].set_latency()
+
+
+@cocotb.test()
+async def test_ce13_clean_waits_for_write_through(dut):
+    await run(dut, ce13_clean_waits_for_write_through, budget=60000)
+
+
+async def ce14_invalidate_blocks_allocation(bench):
+    from dv.env import maintenance as mt
+    port = bench.ports[0]
+    for step, delay in enumerate(range(10, 101, 10)):
+        a = line(bench, 40 + step, 1)
+        b = line(bench, 20 + step, 0)
+        await port.read(b, 64, arid=3, partid=0)
+        await bench.wait_quiet()
+        bench.memory[0].set_latency(write=(400, 400))
+        await port.write(a, fill(0x11)[:8], awid=1, partid=0)
+        maint_run = await mt.start(bench, one_line(2, b), exact=False, loss_lines=[b])
+        await bench.wait_until(maint_run.go_cycle + delay)
+        written = await port.write(b, fill(0x55), awid=2, partid=0)
+        bench.expect(written.resp == axi.OKAY, f"delay {delay}: write of B got {written.resp}")
+        await mt.wait_done(bench, maint_run, walk_limit(bench) + 400)
+        mt.check_done(bench, maint_run, quiet=False)
+        bench.expect(bench.backdoor.find(b) is None, f"delay {delay}: B valid at MAINT_DONE")
+        bench.memory[0].set_latency()
+        await bench.wait_quiet()
+        bench.expect(memory_line(bench, b) == fill(0x55), f"delay {delay}: the write of B is not in memory")
+        result = await port.read(b, 64, arid=3, partid=0)
+        bench.expect(result.data == fill(0x55), f"delay {delay}: B does not read 0x55")
+
+
+@cocotb.test()
+async def test_ce14_invalidate_blocks_allocation(dut):
+    await run(dut, ce14_invalidate_blocks_allocation, budget=10 * (16 * 2048 + 3000) + 20000)
+
+
+async def ce15_walk_without_writeback_entry(bench):
+    from dv.env import maintenance as mt
+    port = bench.ports[0]
+    memory = bench.memory[0]
+    b = line(bench, 1, 902)
+    await port.write(b, fill(0x77), awid=1, partid=0)
+    await bench.wait_quiet()
+    memory.hold_writes(True)
+    events = [port.start_write(0x10_0000_0000 + 64 * k, fill(0x70 + k % 8)[:8], awid=7, partid=0)
+              for k in range(32)]
+    await bench.until(lambda: len([t for t in bench.monitor.aw_log if t.awid == 7]) >= 32, limit=4000,
+                      what="AW of the 32 write-throughs")
+    await bench.cycles(50)
+    maint_run = await mt.start(bench, one_line(1, b), exact=False)
+    await bench.cycles(1000)
+    released = bench.cycle()
+    memory.hold_writes(False)
+    await mt.wait_done(bench, maint_run, walk_limit(bench) + 1000)
+    for event in events:
+        await event.wait()
+    bench.expect(maint_run.done_cycle > released, "MAINT_DONE before memory took writes again")
+    writes = [w for w in bench.memory_writes if w["addr"] == b]
+    bench.expect(len(writes) == 1, f"B written to memory {len(writes)} times")
+    bench.expect(memory_line(bench, b) == fill(0x77), "memory does not hold 0x77 for B")
+    entry = bench.backdoor.find(b)
+    bench.expect(entry is not None and not entry.dirty, f"B after the clean: {entry}")
+
+
+@cocotb.test()
+async def test_ce15_walk_without_writeback_entry(dut):
+    await run(dut, ce15_walk_without_writeback_entry, budget=60000)
+
+
+async def ce16_invalidate_drops_dirty_line(bench):
+    from dv.env import maintenance as mt
+    port = bench.ports[0]
+    b = line(bench, 1, 903)
+    original = memory_line(bench, b)
+    await port.write(b, fill(0x88), awid=1, partid=0)
+    await bench.wait_quiet()
+    await bench.wait_idle([0])
+    occupancy = await bench.apb.counter(0, 0, "OCCUPANCY")
+    maint_run = await mt.start(bench, one_line(2, b), exact=False)
+    await mt.wait_done(bench, maint_run, walk_limit(bench))
+    mt.check_done(bench, maint_run)
+    bench.expect(not [w for w in bench.memory_writes if w["addr"] == b], "the invalidate wrote B to memory")
+    after = await bench.apb.counter(0, 0, "OCCUPANCY")
+    bench.expect(after == occupancy - 1, f"OCCUPANCY {occupancy} -> {after}, expected one less")
+    result = await port.read(b, 64, arid=1, partid=0)
+    bench.expect(result.data == original, "B does not read D(B) after the invalidate")
+
+
+@cocotb.test()
+async def test_ce16_invalidate_drops_dirty_line(dut):
+    await run(dut, ce16_invalidate_drops_dirty_line, budget=60000)
+
+
+async def ce17_stash_marks_two_reads(bench):
+    port = bench.ports[0]
+    await configure(bench, p1=dict(stash_quota=2))
+    for gap in range(0, 7):
+        set_index = 910 + gap
+        a, b = line(bench, 0, set_index), line(bench, 1, set_index)
+        await port.write(a, fill(0xA1), awid=1, partid=1, stash=True)
+        await port.write(b, fill(0xB1), awid=1, partid=1, stash=True)
+        hits = await bench.apb.counter(0, 1, "STASH_HIT")
+        unread = await bench.apb.counter(0, 1, "STASH_UNREAD")
+        read_b = port.start_read(b, 64, arid=1, partid=1)
+        await bench.until(lambda: any(t.addr == b for t in bench.read_log[-2:]), what="AR of B")
+        await bench.cycles(gap)
+        read_a = port.start_read(a, 64, arid=2, partid=1)
+        await read_b.wait()
+        await read_a.wait()
+        bench.expect(read_a.data.data == fill(0xA1) and read_b.data.data == fill(0xB1),
+                     f"gap {gap}: stashed data not returned")
+        await bench.wait_quiet()
+        grown = await bench.apb.counter(0, 1, "STASH_HIT") - hits
+        bench.expect(grown == 2, f"gap {gap}: STASH_HIT grew by {grown}, expected 2")
+        for k in range(2, 18):
+            await port.read(line(bench, k, set_index), 64, arid=3, partid=1)
+        await bench.wait_quiet()
+        later = await bench.apb.counter(0, 1, "STASH_UNREAD")
+        bench.expect(later == unread, f"gap {gap}: STASH_UNREAD {unread} -> {later} for lines that were read")
+
+
+@cocotb.test()
+async def test_ce17_stash_marks_two_reads(dut):
+    await run(dut, ce17_stash_marks_two_reads, budget=60000)
