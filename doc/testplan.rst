@@ -448,7 +448,8 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        bucket could have held
 
 ``test_review`` holds the design review tests under the names of the review
-table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
+table (R2, R4, R6 to R11, C1 to C3, C5, C6, C4 being in ``test_maintenance``)
+and the requirement corner cases
 ``test_quota_cut_under_misses``, ``test_stash_to_evicted_line``,
 ``test_set_held_by_guarantees`` and ``test_guaranteed_set_full``. The
 uncorrectable error on a dirty victim is ``test_dirty_victim_uncorrectable``
@@ -515,6 +516,26 @@ counterexample of the protocol models in ``dv/tests/cases``.
        writeback buffer as the case intends
    * - ``test_ce8_failed_check_blocks_same_id`` to ``test_ce10_lookup_while_check_pending``
      - Gaps 0 to 6, a fresh line per gap
+   * - ``test_ce11_clean_after_merged_write``,
+       ``test_ce12_flush_waits_for_merged_fill``
+     - A one-line clean, or clean and invalidate, after a write merged into a
+       300-cycle fill. ``MAINT_DONE`` after the fill's last R beat, memory
+       holds the merged word, B not installed and ``OCCUPANCY`` unchanged
+   * - ``test_ce13_clean_waits_for_write_through``
+     - Memory B 500 cycles after the write-through. ``MAINT_DONE`` no earlier
+   * - ``test_ce14_invalidate_blocks_allocation``
+     - B in set 0, a write-through of A holding the command open, and a
+       whole-line write of B 10 to 100 cycles after the GO of a one-line
+       invalidate. B not valid at ``MAINT_DONE``, 0x55 in memory and read back
+   * - ``test_ce15_walk_without_writeback_entry``
+     - 32 write-throughs with memory AWREADY held, a one-line clean of dirty B,
+       AWREADY released 1000 cycles later. ``MAINT_DONE`` after the release,
+       B written once, B valid and clean
+   * - ``test_ce16_invalidate_drops_dirty_line``
+     - No memory write of B, D(B) read back, ``OCCUPANCY`` one lower
+   * - ``test_ce17_stash_marks_two_reads``
+     - Stash quota 2, reads of B and A 0 to 6 cycles apart. ``STASH_HIT``
+       grows by 2, and ``STASH_UNREAD`` stays when 16 more lines evict them
 
 In the "bypass set-up" PARTID 1 gets a guarantee of 4096 lines and keeps the
 reset ceiling. A 16-line ceiling, as the case text has it, would put PARTID 1
