@@ -169,9 +169,10 @@ Failing tests
        ``test_teardown_flush_partid``, ``test_flush_throttled_eviction``,
        ``test_flush_races_fill``, ``test_clean_merged_write_before_go``,
        ``test_scrub_correctable``, ``test_scrub_uncorrectable``,
-       ``test_quota_cut_under_misses``
-     - They need the maintenance engine, the scrubber and the forced reclaim,
-       which are not on this branch alone. In edge with the maintenance
+       ``test_quota_cut_under_misses``, ``test_ce11_clean_after_merged_write``
+       to ``test_ce17_stash_marks_two_reads``
+     - They need the maintenance engine, the scrubber, the forced reclaim or
+       the stash, which are not on this branch alone. In edge with the maintenance
        branch merged they pass. Srv was not run.
    * - ``test_mshr_caps``
      - After a COMMIT lowers PARTID 1's MSHR cap from 40 to 20, the check
