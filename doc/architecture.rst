@@ -884,6 +884,81 @@ so three T3 samples can still see flags formed from the old values. For those
 three cycles the stop masks the over flags, which can only protect lines. The
 interface document, Quota view, gives the rules and the bounds that follow.
 
+Waived slack
+^^^^^^^^^^^^
+
+The slack of 8 lines costs nothing near a ceiling, but far from it a single
+PARTID filling one srv slice at the memory's rate runs into it. Its reference
+``A_lo`` is the count of two sends back, so the slice may only grow 5 or 6
+lines in about 16 cycles, and at 0.3 to 0.5 lines a cycle it starts recycling
+its own lines in an almost empty cache. We waive the upward slack for one
+PARTID per slice, the waiver holder, while its view is at least
+``WAIVE_MARGIN`` below its ceiling. Its upward flag then trips at ``A_lo`` +
+30 instead of ``A_lo`` + 6.
+
+The stop adds a holder register, one more threshold per PARTID (the ceiling
+less ``WAIVE_MARGIN`` + 2) and a publish override. The flag stage forms
+three upward tests from ``L - A_lo`` (at least 2, 6 and 30) and the far below
+test from the view. The holder moves when its own 2-line test is clear, to
+the lowest PARTID whose far below and 2-line tests are both set, through a
+32-way priority encoder on registered flags. A separate register holds
+"holder differs by more than 8 from what we last sent", and when it is set
+the stop sends the holder instead of the search result. The override is two
+cycles behind the counts, one less than the search.
+
+Why one holder and the override. Growth that the other slices have not seen
+is what lets the occupancy overshoot. With the slack of 8 the unseen growth of
+a slice is at most 8 lines, so a view is at most ``MARGIN`` low. If every
+PARTID could waive, unseen growth could stay unpublished for as long as the
+search prefers other PARTIDs, and another slice could then fill up to its own
+view of the ceiling with all of it still hidden, 24 lines per slice over the
+bound. With one holder and the override, a slice's growth beyond 8 lines is
+always recent. A waived install decided in cycle ``t`` is in the count from
+``t`` + 1, in the override register from ``t`` + 2, and in the first send from
+then on, at the latest ``t`` + ``NUM_SLICES`` + 1. The last stop on the loop
+has it in the flags it uses at T4 ``NUM_SLICES`` + 3 cycles after the send,
+so from ``t`` + 2 x ``NUM_SLICES`` + 4 on every stop sees the slice within 8
+lines again. A holder lets go only with its count below ``A_lo`` + 2, so it
+never leaves unseen growth behind.
+
+The ceiling bound then follows in two cases, with ``N`` = ``NUM_SLICES`` and
+``M`` = ``MARGIN``. Take an ordinary install decided in slice ``s``.
+
+1. Every other slice is within 8 lines of what ``s`` sees. This is the
+   ordinary slack argument, and the occupancy stays at most ``C`` + ``M``.
+2. Some slice ``r`` is more than 8 lines ahead. Then ``r`` decided a waived
+   install at some ``t_r`` at most 2N + 4 cycles earlier. Its flag was formed
+   from a view at most ``C`` - ``WAIVE_MARGIN`` - 2, two decisions stale, so
+   ``r``'s view at ``t_r`` was at most ``C`` - ``WAIVE_MARGIN``. Each of the
+   other N - 1 slices was at most 32 lines ahead of ``r``, so the occupancy
+   was at most ``C`` - ``WAIVE_MARGIN`` + 4M + 1 after ``r``'s install. Up to
+   and including ``s``'s install, the N slices decide at most N (2N + 5) more
+   installs, in the cycle of ``t_r`` and the 2N + 4 after it. The occupancy
+   is then at most ``C`` - ``WAIVE_MARGIN`` + 4M + N (2N + 5) + 1.
+
+``WAIVE_MARGIN`` = 3M + N (2N + 6) makes the second case at most ``C`` + M -
+N + 1, under the first. A waived install itself leaves at most ``C`` -
+``WAIVE_MARGIN`` + 4M + N, which is below ``C``. In srv ``WAIVE_MARGIN`` is
+344 lines (the two cases need 337), and in edge 128 (they need 125).
+
+An apply can lower the ceiling under a holder that was allowed to grow by the
+old one, and the second case then has no bound against the new ceiling. So
+``cfg_apply`` loads a counter of 2N + 8 cycles, and while it runs the at
+ceiling threshold is the ceiling less 2 + 3M. With 32 lines of unseen growth
+from every other slice an ordinary install then stays within ``C`` + M, and
+by the time the counter ends the growth that the old flags allowed, decided
+at most 3 cycles after the apply, is in every stop's flags. Outside that
+window the extra margin never applies, so a PARTID filling slowly still
+reaches ``C`` - 2.
+
+Hard cases. Two hot PARTIDs in one slice share one waiver, and the one
+without it recycles its own lines as before. A holder that fills one line a
+cycle wins the override in every round, and the other PARTIDs of that slice
+are published only when it pauses. Their slack is unchanged, so the bounds
+hold, but a lower PARTID may be blocked by its downward slack for longer and
+lose candidates. Once counts are quiet the override sends the holder at most
+once, so the quiet time of the interface document is unchanged.
+
 Victim selection
 ~~~~~~~~~~~~~~~~
 

@@ -84,6 +84,10 @@ Some values follow from these and are used throughout this document.
      - 56
      - 24
      - 8 x (``NUM_SLICES`` - 1)
+   * - Waiver margin (``WAIVE_MARGIN``)
+     - 344
+     - 128
+     - 3 x ``MARGIN`` + ``NUM_SLICES`` x (2 x ``NUM_SLICES`` + 6)
 
 ``bll_top`` also has a parameter ``WORDS_BEAT`` that defaults to ``DATA_W``/64
 and must be left at that value. Addresses are 40 bits wide. Inside a slice the
@@ -712,7 +716,9 @@ cycles before the send, and the message carries the count of the cycle in
 which it is sent. For example, in edge a slice whose count of PARTID 5 has
 risen by 4 since its acknowledged count and whose count of PARTID 2 has fallen
 by 6 sends PARTID 2 next, and PARTID 5 four cycles later if nothing else has
-moved further.
+moved further. The one exception is the waiver holder (below). When its count
+differs by more than 8 from the count last sent for it, judged two cycles
+before the send, it is sent whatever the other differences are.
 
 **Slack.** Another slice may be using either of two counts of ``p`` from
 slice ``s``: the acknowledged count, or the count in the message of ``s``
@@ -724,6 +730,31 @@ allocation that could take ``L(p)`` above ``A_lo(p)`` + 8 is handled as at
 ceiling, so ``p`` recycles its own lines. A line whose eviction could take its
 owner's count below ``A_hi(q)`` - 8 is not a candidate. The slack does not
 hold back an invalidation after an uncorrectable error.
+
+**Waived slack.** A burst of fills of one PARTID into one slice can outrun the
+ring, which publishes a slice's count only every ``NUM_SLICES`` cycles. Each
+slice therefore holds one waiver, for one PARTID at a time. While the holder
+``p`` is far below its ceiling, its upward slack is ``RING_WAIVED_SLACK`` = 32
+lines instead of 8. Every other PARTID of the slice, and ``p`` itself once it
+is no longer far below its ceiling, keeps the slack of 8. The downward slack
+is never waived.
+
+The waiver passes from its holder to another PARTID ``q`` only while the
+holder's count is below ``A_lo`` + 2, so the holder has no unpublished growth
+beyond the ordinary slack when it lets go. It then goes to the lowest ``q``
+that is far below its ceiling and whose count is at least ``A_lo(q)`` + 2.
+After reset PARTID 0 holds it. A holder whose count has moved more than 8
+lines from what the slice last sent for it is published next (see Ring), so
+no growth beyond the ordinary slack stays unpublished for long. For example,
+in srv with the reset configuration a slice filling lines of PARTID 3 at one
+line every two cycles takes the waiver after two fills and is never held back
+by the slack, where the slack of 8 would stop it about every 16 cycles.
+
+For three cycles after an apply, flags formed from the old ceiling may still
+grant the waiver. Every slice therefore keeps an extra 3 x ``MARGIN`` lines
+in hand in its at ceiling test for fill decisions from the fourth cycle after
+an apply through the (2 x ``NUM_SLICES`` + 11)th, by which time growth allowed
+by the old flags has been published.
 
 **Flags.** Every slice forms the flags below for every PARTID in every cycle.
 They are registered and are formed from the counts and the view as they stood
@@ -741,10 +772,15 @@ made).
      - Condition
      - Effect at a fill
    * - At ceiling
-     - ``V(p)`` + 2 >= ``C(p)``
+     - ``V(p)`` + 2 >= ``C(p)``, or ``V(p)`` + 2 + 3 x ``MARGIN`` >=
+       ``C(p)`` in the window after an apply
      - Requester ``p`` takes only its own lines
+   * - Far below ceiling
+     - ``V(p)`` + 2 + ``WAIVE_MARGIN`` <= ``C(p)``
+     - The waiver holder ``p`` may use the waived slack
    * - Upward slack used
-     - ``L(p)`` >= ``A_lo(p)`` + 6
+     - ``L(p)`` >= ``A_lo(p)`` + 30 if ``p`` holds the waiver and is far
+       below its ceiling, else ``L(p)`` >= ``A_lo(p)`` + 6
      - As at ceiling
    * - Over guarantee
      - ``V(q)`` - 2 > ``G(q)`` + ``MARGIN``
@@ -763,13 +799,26 @@ true occupancy is still at its guarantee. The requester's own lines stay
 candidates whatever its flags say, because recycling one leaves its count
 unchanged.
 
-**Bounds.** Every decision sees each other slice's count within 8 lines of its
-value after the decision, so every view is within ``MARGIN`` = 8 x
-(``NUM_SLICES`` - 1) lines of the truth. The same holds for ``VIEW`` against
-the sum of all slices' ``OCCUPANCY`` in the same cycle. From this:
+**Bounds.** A view counts a line of another slice late for as long as that
+slice has not published it, and counts an evicted line for as long as the
+eviction is unpublished. The downward slack keeps the second within 8 lines
+per slice, so a view is never more than ``MARGIN`` = 8 x (``NUM_SLICES`` - 1)
+lines above the truth. Without the waiver the first is within 8 lines per
+slice as well. A waiver holder can be up to 32 lines ahead of what the other
+slices have, so a view can be up to 4 x ``MARGIN`` lines below the truth. The
+same holds for ``VIEW`` against the sum of all slices' ``OCCUPANCY`` in the
+same cycle. From this:
 
 * Whole-cache occupancy of a PARTID never exceeds its ceiling by more than
-  ``MARGIN`` lines, inside the target of 8 lines per slice.
+  ``MARGIN`` lines, inside the target of 8 lines per slice. An allocation
+  under the waived slack is decided with a view at most ``C`` -
+  ``WAIVE_MARGIN`` and leaves the occupancy at most ``C`` - ``WAIVE_MARGIN``
+  + 4 x ``MARGIN`` + ``NUM_SLICES``. Growth beyond the ordinary slack is in
+  the flags of every slice within 2 x ``NUM_SLICES`` + 4 cycles, and the
+  slices decide at most ``NUM_SLICES`` installs a cycle, so an ordinary
+  allocation decided while such growth is still unseen leaves the occupancy
+  below ``C``. Once it is seen the bound of the ordinary slack holds. The
+  architecture document, Occupancy counts and the ring, gives the steps.
 * A fill takes a line of another PARTID ``q`` only while ``q``'s whole-cache
   occupancy is above ``G(q)``, counting the fills of the other slices in the
   same cycle as made first. A PARTID at or below its guarantee therefore never
@@ -787,9 +836,12 @@ the sum of all slices' ``OCCUPANCY`` in the same cycle. From this:
    * - Ring round trip, and cycles between two messages of one slice
      - 8
      - 4
-   * - Largest error of a view (``MARGIN``), lines
+   * - Largest view above the truth (``MARGIN``), lines
      - 56
      - 24
+   * - Largest view below the truth (4 x ``MARGIN``), lines
+     - 224
+     - 96
    * - Largest ceiling overshoot, lines (target)
      - 56 (64)
      - 24 (32)
@@ -806,7 +858,8 @@ flags follow the new guarantees and ceilings from the fourth cycle after the
 apply. Fill decisions in the first three cycles after it still use flags
 formed from the old values. In them no owner counts as over its ceiling or its
 guarantee, so no line of another PARTID is taken except an invalid way, and
-the requester's at ceiling test uses the old ceiling. A PARTID
+the requester's at ceiling test uses the old ceiling. The window of the
+extra at ceiling margin (see Waived slack) follows. A PARTID
 whose ceiling is lowered can so gain up to 3 lines per slice above the new
 ceiling, which stays within ``MARGIN`` when its occupancy was at or below the
 new ceiling at the apply. A ceiling lowered below the occupancy only stops

@@ -304,6 +304,15 @@ decisions before ``x``):
 * The PARTID sent in cycle ``k`` is the one with the largest ``|L(k-3) -
   P|``, where ``P`` is the count last sent for that PARTID, saturated at 31,
   lowest PARTID on ties. The message carries ``L(k)``.
+* The waiver holder of cycle ``k`` - 2 is sent instead when ``|L(k-2) - P|``
+  of that PARTID, saturated as above, is more than 8.
+* The holder in cycle ``x`` + 1 is formed from the flag registers of cycle
+  ``x``. It moves when the holder's ``L - A_lo`` >= 2 test is clear, to the
+  lowest other PARTID whose far below and ``L - A_lo`` >= 2 tests are both set.
+  It is PARTID 0 out of reset.
+* ``cfg_apply`` in cycle ``c`` selects the at ceiling threshold less 3 x
+  ``MARGIN`` for the flags of cycles ``c`` + 3 to ``c`` + 2 x ``NUM_SLICES`` +
+  10.
 * A message received in cycle ``r`` is in ``view`` from cycle ``r`` + 2.
   ``view`` takes a T4 change in the next cycle, like ``occupancy``.
 * The flags in cycle ``x`` + 1 are formed from ``view``, ``occupancy`` and the
