@@ -717,7 +717,7 @@ which it is sent. For example, in edge a slice whose count of PARTID 5 has
 risen by 4 since its acknowledged count and whose count of PARTID 2 has fallen
 by 6 sends PARTID 2 next, and PARTID 5 four cycles later if nothing else has
 moved further. The one exception is the waiver holder (below). When its count
-differs by more than 8 from the count last sent for it, judged two cycles
+differs by more than 8 from the count last sent for it, judged one cycle
 before the send, it is sent whatever the other differences are.
 
 **Slack.** Another slice may be using either of two counts of ``p`` from

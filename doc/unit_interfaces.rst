@@ -304,8 +304,9 @@ decisions before ``x``):
 * The PARTID sent in cycle ``k`` is the one with the largest ``|L(k-3) -
   P|``, where ``P`` is the count last sent for that PARTID, saturated at 31,
   lowest PARTID on ties. The message carries ``L(k)``.
-* The waiver holder of cycle ``k`` - 2 is sent instead when ``|L(k-2) - P|``
-  of that PARTID, saturated as above, is more than 8.
+* The waiver holder of cycle ``k`` - 1 is sent instead when ``|L(k-1) - P|``
+  of that PARTID, saturated as above and with ``P`` as in cycle ``k`` - 1, is
+  more than 8.
 * The holder in cycle ``x`` + 1 is formed from the flag registers of cycle
   ``x``. It moves when the holder's ``L - A_lo`` >= 2 test is clear, to the
   lowest other PARTID whose far below and ``L - A_lo`` >= 2 tests are both set.
