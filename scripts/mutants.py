@@ -68,6 +68,9 @@ UNIT_AREAS = [
     ("bll_egress", "egress"),
     ("bll_regs", "regs"),
     ("bll_cfgstop", "regs"),
+    ("bll_occring", "occring"),
+    ("bll_umon", "umon"),
+    ("bll_pctl", "pctl"),
     ("bll_slice", "top"),
     ("bll_top", "top"),
 ]
@@ -101,12 +104,14 @@ def tests_of(unit):
     return modules
 
 
-def candidates():
+def candidates(units=None):
     files = sorted(ROOT.glob("rtl/core/*.v")) + sorted(ROOT.glob("rtl/lib/*.v"))
     control, data = [], []
     for path in files:
         # macro tiling is built only for synthesis, where no test can reach it
         if path.name.endswith(("_tile.v", "_tiles.v")) or unit_of(path) is None:
+            continue
+        if units and unit_of(path) not in units:
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             # reset lines would only test that the design comes out of reset
@@ -142,10 +147,10 @@ def read_table():
     return rows
 
 
-def draw(count):
+def draw(count, units=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates()
+    control, data = candidates(units)
     control = [key for key in control if tuple(key.rsplit(":", 1)) not in taken]
     data = [key for key in data if tuple(key.rsplit(":", 1)) not in taken]
     picked = [(key, "control") for key in shuf(control, count // 2)]
@@ -270,6 +275,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--units", default="", help="draw only from these units (comma list)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--ci", action="store_true")
@@ -277,7 +283,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, [item for item in args.units.split(",") if item] or None)
         return 0
     ids = [item for item in args.ids.split(",") if item]
     return run(ids, args.ci, args.variant, args.jobs)
