@@ -916,6 +916,15 @@ is the number of free MSHRs less the sum over all PARTIDs ``q`` of max(0,
 ``RESERVE(q)`` - ``used(q)``). A PARTID with a reservation therefore always
 gets an MSHR within one MSHR lifetime.
 
+A lowered cap governs every allocation decided after the apply cycle. The
+MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,
+and until it is done it decides with the previous reservations and with the
+smaller of the previous and the new cap. A raised cap or a changed
+reservation therefore governs from the (``NUM_PARTIDS`` + 1)th cycle after the
+apply. MSHRs allocated before the apply stay until they free. After a cap is
+lowered, ``used(p)`` can so stay above the new cap until those MSHRs free, and
+``p`` takes no new MSHR until ``used(p)`` is below it.
+
 
 Errors
 ------

@@ -76,22 +76,47 @@ async def misses(bench, slice_index, partid, ids, stop, first_set=0, sets=256, f
     return [cocotb.start_soon(worker(ident)) for ident in ids]
 
 
-async def dirty_lines(bench, slice_index, partid, ids, stop, first_set=0, sets=16, first_tag=2000):
-    """Whole-line writes to fresh lines of a few sets, so every install evicts a dirty line."""
+async def dirty_lines(bench, slice_index, partid, ids, stop, first_set=0, sets=16, first_tag=2000, period=0):
+    """Whole-line writes to fresh lines of a few sets, so every install evicts a dirty line.
+    With a period, each writer starts one write every period cycles at most."""
     port = bench.ports[slice_index]
 
     async def worker(ident):
         count = 0
         while not stop:
+            begin = bench.cycle()
             addr = bench.address(slice_index, first_set + count % sets, first_tag + ident + 40 * (count // sets))
             await port.write(addr, bench.random_bytes(64), awid=ident, partid=partid)
             count += 1
+            if period and bench.cycle() - begin < period:
+                await bench.cycles(period - (bench.cycle() - begin))
 
     return [cocotb.start_soon(worker(ident)) for ident in ids]
 
 
 async def counters(bench, slice_index, partids, name):
     return {p: await bench.mapped_counter(slice_index, p, name) for p in partids}
+
+
+def bucket_floor(word, issues, start, end):
+    """Cycles of [start, end) in which the bucket of a PARTID was surely full.
+
+    The level is modelled from 0 at start with the observed issues, each charged a
+    few cycles before its AR handshake, which gives a lower bound of the real
+    level. A full bucket throws tokens away, which the lower bound of the
+    regulator assumes never happens."""
+    rate = word & 0xFFFF
+    burst = burst_of(word) << 16
+    taken = {}
+    for cycle in issues:
+        taken[cycle - 4] = taken.get(cycle - 4, 0) + 1
+    level = 0
+    full = 0
+    for cycle in range(start, end):
+        level = max(0, min(level - (taken.get(cycle, 0) << 16) + rate, burst))
+        if level >= burst:
+            full += 1
+    return full
 
 
 # Three tenants, each with its own read and write rate, all saturating
@@ -102,17 +127,35 @@ async def three_rates(bench):
                                             ceiling=64 * bench.variant.num_slices)
                                for p in fill})
     bench.memory[0].set_latency(read=(40, 60), write=(20, 30))
+
+    # A read round trip is about 90 cycles here, so a PARTID needs more than
+    # rate x 90 reads in flight to keep one waiting for a token. Each reader has
+    # one read in flight, and the 30 ARIDs stay within the 32 slots.
+    readers = {1: 16, 2: 8, 3: 6}
+
+    # Dirty evictions faster than the write rates fill the writeback buffer, and
+    # then every fill waits for a credit and no read waits at the AR. The two
+    # writers of a PARTID together make 0.8 of its write rate.
+    period = {p: round(2 / (0.8 * rate_of(writeback[p]))) for p in writeback}
     stop = []
     tasks = []
+    first_id = 0
     for k, partid in enumerate(fill):
-        tasks += await misses(bench, 0, partid, range(8 * k, 8 * k + 6), stop, first_set=256 * k)
-        tasks += await dirty_lines(bench, 0, partid, range(8 * k + 6, 8 * k + 8), stop,
-                                   first_set=800 + 16 * k)
+        tasks += await misses(bench, 0, partid, range(first_id, first_id + readers[partid]), stop,
+                              first_set=256 * k)
+        first_id += readers[partid]
+        tasks += await dirty_lines(bench, 0, partid, range(40 + 2 * k, 42 + 2 * k), stop,
+                                   first_set=800 + 16 * k, period=period[partid])
     await bench.cycles(1000)
     unregulated = await counters(bench, 0, fill, "UNREGULATED")
     start = bench.cycle()
     await bench.cycles(4000)
     end = bench.cycle()
+    for partid in fill:
+        issues = [c for (s, _, p, c) in bench.memory_reads if s == 0 and p == partid]
+        full = bucket_floor(fill[partid], issues, start, end)
+        bench.expect(full == 0, f"PARTID {partid}: read bucket full in {full} cycles, so it had no read "
+                                f"waiting and the lower bound does not apply")
     unregulated_end = await counters(bench, 0, fill, "UNREGULATED")
     stop.append(True)
     for task in tasks:
@@ -122,12 +165,14 @@ async def three_rates(bench):
         check_rate(bench, f"PARTID {partid} reads", reads_between(bench, 0, partid, start, end),
                    fill[partid], window)
 
-        # the lower bound only holds while every write takes a token
+        # The writers stay below the write rate, so only the upper bound applies.
+        # The egress unit tests compare every take with a bucket model.
         written = writes_between(bench, 0, partid, start, end)
         bypassed = unregulated_end[partid] - unregulated[partid]
         check_rate(bench, f"PARTID {partid} writes with a token ({bypassed} more without)",
-                   max(0, written - bypassed), writeback[partid], window,
-                   saturated=not any(unregulated_end[p] - unregulated[p] for p in fill))
+                   max(0, written - bypassed), writeback[partid], window, saturated=False)
+        bench.expect(bypassed == 0, f"PARTID {partid}: {bypassed} writes without a token, the writeback "
+                                    f"buffer filled")
 
 
 @cocotb.test()
@@ -206,6 +251,7 @@ async def test_regulator_rate_change(dut):
 async def writeback_buffer_full(bench):
     # RATE 0 with UNLIMITED clear is rejected, so 1/65536 line a cycle stands for zero.
     word = (1 << 16) | 1
+    configured = bench.cycle()
     await set_config(bench, p1=dict(wb_bw=word, ceiling=16 * bench.variant.num_slices))
     bench.memory[0].set_latency(read=(30, 30), write=(20, 20))
     start = bench.cycle()
@@ -220,19 +266,30 @@ async def writeback_buffer_full(bench):
     stop.append(True)
     for task in writers + readers:
         await task
+
+    # Once the traffic stops the buffer is no longer full, and each write left in
+    # it would wait up to 65536 cycles for a token. Lifting the regulation lets
+    # them drain. Writes before this point are the ones the token bound covers.
+    lifted = bench.cycle()
+    regulated = writes_between(bench, 0, 1, start, lifted)
+    await bench.configure(1, wb_bw=(1 << 31) | (16 << 16))
+    await bench.commit()
     await bench.wait_quiet()
+    await bench.wait_idle([0])
     end = bench.cycle()
     written = writes_between(bench, 0, 1, start, end)
     unregulated = await bench.mapped_counter(0, 1, "UNREGULATED")
     writebacks = await bench.apb.counter(0, 1, "WRITEBACK")
-    tokens = 1 + (end - start) // ONE
-    report(bench, f"writeback buffer full: {written} writes to memory in {end - start} cycles, "
-                  f"UNREGULATED {unregulated}, WRITEBACK {writebacks}, at most {tokens} tokens")
-    bench.expect(written >= 200, f"only {written} writebacks in {limit} cycles with the buffer full, "
-                                 f"the cache is not making progress")
+    tokens = 1 + (lifted - configured) // ONE
+    report(bench, f"writeback buffer full: {regulated} writes to memory in {lifted - start} cycles at "
+                  f"RATE 1, {written} in all, UNREGULATED {unregulated}, WRITEBACK {writebacks}, "
+                  f"at most {tokens} tokens")
+    bench.expect(regulated >= 200, f"only {regulated} writebacks in {limit} cycles with the buffer full, "
+                                   f"the cache is not making progress")
     bench.expect(writebacks == written, f"WRITEBACK {writebacks}, memory received {written}")
-    bench.expect(written - tokens <= unregulated <= written,
-                 f"UNREGULATED {unregulated} of {written} writes, with at most {tokens} tokens")
+    bench.expect(regulated - tokens <= unregulated <= written,
+                 f"UNREGULATED {unregulated}, with {regulated} writes at RATE 1 and at most {tokens} "
+                 f"tokens, {written} writes in all")
 
 
 @cocotb.test()

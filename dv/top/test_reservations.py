@@ -29,38 +29,52 @@ def memory_reads_of(bench, slice_index, partid):
 
 class CapWatch:
     """Checks at every memory AR that no PARTID has more line reads outstanding on
-    the slice than its MSHR cap in force. Each outstanding read holds an MSHR."""
+    the slice than its MSHR cap in force. Each outstanding read holds an MSHR.
 
-    # An MSHR allocated just before an apply may issue its read a few cycles after it.
-    GRACE = 16
+    MSHRs allocated before an apply stay until they free, so after a cap is
+    lowered the reads of those MSHRs are marked old and are allowed while they
+    last. A new MSHR is allocated only while the PARTID holds fewer than the new
+    cap, so the reads outstanding are at most the larger of the new cap and the
+    old reads still outstanding. The old reads are those at memory when the
+    apply is seen, and after it at most as many more as the old cap leaves room
+    for, the MSHRs that were allocated and had not yet sent their read."""
 
     def __init__(self, bench, slice_index):
         self.bench = bench
         self.slice_index = slice_index
         self.highest = {}
-        self.previous = {}
+        self.unsent = {}
+        self.old_seen = 0
         bench.monitor.add_listener(self)
 
     def applied(self, old_config):
         """Call after the model applied a COMMIT, with the active copy from before it."""
-        cycle = self.bench.cycle()
+        reads = self.bench.monitor.mem_reads[self.slice_index].values()
         for partid, cfg in enumerate(old_config):
-            self.previous[partid] = ((cfg["MSHR"] >> 8) & 0x7F, cycle + self.GRACE)
+            held = sum(1 for r in reads if r["user"] & 0x1F == partid)
+            self.unsent[partid] = max(0, ((cfg["MSHR"] >> 8) & 0x7F) - held)
+        for request in reads:
+            request["old"] = True
 
     def on_memory_read(self, slice_index, request):
         if slice_index != self.slice_index:
             return
         bench = self.bench
         partid = request["user"] & 0x1F
-        count = memory_reads_of(bench, slice_index, partid)
+        if self.unsent.get(partid, 0) > 0:
+            self.unsent[partid] -= 1
+            request["old"] = True
+        reads = [r for r in bench.monitor.mem_reads[slice_index].values() if r["user"] & 0x1F == partid]
+        count = len(reads)
+        old = sum(1 for r in reads if r.get("old"))
         self.highest[partid] = max(self.highest.get(partid, 0), count)
         cap = max((cfg["MSHR"] >> 8) & 0x7F for cfg in self.configs(partid))
-        old_cap, until = self.previous.get(partid, (0, 0))
-        if request["cycle"] <= until:
-            cap = max(cap, old_cap)
         if count > cap:
+            self.old_seen = max(self.old_seen, old)
+        if count > max(cap, old):
             bench.expect(False, f"cycle {request['cycle']}: PARTID {partid} has {count} memory reads "
-                                f"outstanding on slice {slice_index}, its MSHR cap is {cap}")
+                                f"outstanding on slice {slice_index}, {old} of them from before the "
+                                f"apply, and its MSHR cap is {cap} (ARID {request['id']})")
 
     def configs(self, partid):
         config = self.bench.model.config
@@ -173,7 +187,8 @@ async def mshr_caps(bench):
     for task in aggressor + tenant:
         await task
     report(bench, f"MSHR caps ({bench.variant.name}): highest outstanding {watch.highest}, caps {caps}; "
-                  f"{served_aggressor[0]} aggressor and {served_tenant[0]} tenant reads served")
+                  f"{served_aggressor[0]} aggressor and {served_tenant[0]} tenant reads served; "
+                  f"up to {watch.old_seen} reads from before the apply seen over the cap")
     bench.expect(served_tenant[0] > 0 and served_aggressor[0] > 0, "a PARTID made no progress")
     bench.expect(watch.highest.get(TENANT, 0) == caps[TENANT],
                  f"tenant peaked at {watch.highest.get(TENANT, 0)} reads, it should reach its cap "

@@ -4,7 +4,7 @@
 // total of unused reservations incrementally, since at most one MSHR is taken
 // and one freed per cycle. After an apply the total is rebuilt one PARTID a
 // cycle, and until it is whole we keep deciding with the previous reservations
-// and caps and their own running total.
+// and their own running total, and with the smaller of the two caps.
 module bll_mshr_alloc #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -147,9 +147,11 @@ module bll_mshr_alloc #(
     integer partid;
 
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      // A lowered cap holds from the apply on, so the rebuild takes both caps
       if (scan_next) begin
         alloc_ok_next[partid] = (total_next < NumMshr)
             && (used_next[partid*CountW+:CountW] < prior_cap_reg[partid*CountW+:CountW])
+            && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
             && ((used_next[partid*CountW+:CountW] < prior_reserve_reg[partid*CountW+:CountW])
                 || prior_pool_open);
       end else begin
