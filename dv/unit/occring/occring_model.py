@@ -3,8 +3,20 @@
 from collections import deque
 
 SLACK = 8
+WAIVED_SLACK = 32
 DIFF_MAX = 31
 COUNT_MASK = 0xFFFF
+TESTS = ("rising", "blocked", "waived_blocked", "far")
+
+
+def waive_margin(num_slices):
+    margin = SLACK * (num_slices - 1)
+    return 3 * margin + num_slices * (2 * num_slices + 6)
+
+
+def apply_window(num_slices):
+    """Cycles after an apply in which the at ceiling test keeps the extra margin."""
+    return 2 * num_slices + 8
 
 
 class Message:
@@ -40,6 +52,24 @@ class Stop:
         self.references_used = self.references()
         self.flags = {name: [0] * num_partids for name in
                       ("at_ceiling", "over_ceiling", "over_guarantee", "alloc_blocked", "evict_blocked")}
+        # upward tests behind alloc_blocked, the waiver holder and the publish override
+        self.tests = {name: [0] * num_partids for name in TESTS}
+        self.holder = 0
+        self.override = (0, 0)
+
+    def alloc_blocked(self, p):
+        if p == self.holder and self.tests["far"][p]:
+            return self.tests["waived_blocked"][p]
+        return self.tests["blocked"][p]
+
+    def next_holder(self):
+        """Holder of the next cycle, from this cycle's tests."""
+        if self.tests["rising"][self.holder]:
+            return self.holder
+        for p in range(self.np):
+            if p != self.holder and self.tests["far"][p] and self.tests["rising"][p]:
+                return p
+        return self.holder
 
     def published(self):
         partid, count = self.flight
@@ -87,6 +117,8 @@ class RingModel:
         # thresholds follow the active values one cycle late, none out of reset
         self.thresholds = None
         self.apply_history = deque([0, 0], maxlen=2)
+        self.waive = waive_margin(self.ns)
+        self.window = 0
 
     # Outputs of the current cycle
     def ring_out(self, s):
@@ -94,6 +126,8 @@ class RingModel:
 
     def flag(self, name, s, p, apply_now=False):
         """Flag output in the current cycle, with cfg_apply of this cycle."""
+        if name == "alloc_blocked":
+            return self.stops[s].alloc_blocked(p)
         value = self.stops[s].flags[name][p]
         if name in ("over_ceiling", "over_guarantee") and (apply_now or any(self.apply_history)):
             return 0
@@ -114,26 +148,40 @@ class RingModel:
             view = stop.view()
             low, high = stop.references_used
 
+            # Holder and publish override of the next cycle, from this cycle
+            holder = stop.next_holder()
+            published = stop.published()
+            distance = min(abs(stop.count[stop.holder] - published[stop.holder]), DIFF_MAX)
+            override = (int(distance > SLACK), stop.holder)
+
             # Flags of the next cycle
             for p in range(self.np):
                 if thresholds is None:
-                    at, over_c, over_g = 0, 0, 0
+                    at, over_c, over_g, far = 0, 0, 0, 0
                 else:
-                    at_limit, oc_limit, og_limit = thresholds[p]
+                    at_limit, oc_limit, og_limit, far_limit = thresholds[p]
                     at = int(view[p] >= at_limit)
                     over_g = int(view[p] >= og_limit)
                     over_c = int(over_g and view[p] >= oc_limit)
+                    far = int(view[p] <= far_limit)
                 stop.flags["at_ceiling"][p] = at
                 stop.flags["over_ceiling"][p] = over_c
                 stop.flags["over_guarantee"][p] = over_g
-                stop.flags["alloc_blocked"][p] = int(stop.count[p] >= low[p] + SLACK - 2)
+                stop.tests["rising"][p] = int(stop.count[p] >= low[p] + 2)
+                stop.tests["blocked"][p] = int(stop.count[p] >= low[p] + SLACK - 2)
+                stop.tests["waived_blocked"][p] = int(stop.count[p] >= low[p] + WAIVED_SLACK - 2)
+                stop.tests["far"][p] = far
                 stop.flags["evict_blocked"][p] = int(high[p] >= SLACK - 2 and
                                                      stop.count[p] <= high[p] - (SLACK - 2))
 
             # Ring: references in use lag the acknowledged and sent counts by one cycle
             stop.references_used = stop.references()
             best = stop.best_pipeline.popleft()
-            stop.best_pipeline.append(Stop.argmax(stop.count, stop.published()))
+            stop.best_pipeline.append(Stop.argmax(stop.count, published))
+            if stop.override[0]:
+                best = stop.override[1]
+            stop.holder = holder
+            stop.override = override
 
             # Counts that reach the view: taken in one cycle, in the view the next
             for t, p, c in stop.pending_view:
@@ -160,11 +208,17 @@ class RingModel:
         for stop in self.stops:
             stop.out = stop.next_out
 
-        # Thresholds of the next cycle come from the active values of this one
-        self.thresholds = [(max(self.ceiling[p] - 2, 0), self.ceiling[p] + 3,
-                            self.guarantee[p] + self.margin + 3) for p in range(self.np)]
+        # Thresholds of the next cycle come from the active values of this one,
+        # with the extra at ceiling margin while the apply window runs
+        extra = 3 * self.margin if self.window else 0
+        self.thresholds = [(max(self.ceiling[p] - 2 - extra, 0), self.ceiling[p] + 3,
+                            self.guarantee[p] + self.margin + 3,
+                            self.ceiling[p] - self.waive - 2) for p in range(self.np)]
         if apply:
             self.guarantee = list(guarantee)
             self.ceiling = list(ceiling)
+            self.window = apply_window(self.ns)
+        elif self.window:
+            self.window -= 1
         self.apply_history.append(1 if apply else 0)
         self.cycle += 1

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from occring_model import DIFF_MAX, SLACK, RingModel
+from occring_model import DIFF_MAX, SLACK, WAIVED_SLACK, RingModel, waive_margin
 
 FLAGS = ("at_ceiling", "over_ceiling", "over_guarantee", "alloc_blocked", "evict_blocked")
 PORTS = {"at_ceiling": "q_at_ceiling", "over_ceiling": "q_over_ceiling",
@@ -41,13 +41,19 @@ class Bench:
         # publish rule, from what is seen at the ports
         self.sent = [[0] * self.np for _ in range(self.ns)]
         self.count_history = []
+        self.holder_history = []
         self.last_messages = None
         self.sends = [[] for _ in range(self.ns)]
+        self.waive = waive_margin(self.ns)
+        # cycle of the last waiver hold of each (slice, PARTID)
+        self.held = {}
         self.coverage = {name: 0 for name in FLAGS}
         self.coverage["takes"] = 0
         self.coverage["apply_masked"] = 0
         self.coverage["choices"] = 0
         self.coverage["ties"] = 0
+        self.coverage["overrides"] = 0
+        self.coverage["waived"] = 0
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -74,6 +80,8 @@ class Bench:
         self.model.reset(self.guarantee, self.ceiling)
         self.sent = [[0] * self.np for _ in range(self.ns)]
         self.count_history = []
+        self.holder_history = []
+        self.held = {}
         self.last_messages = None
         self.flags = None
         self.forced = False
@@ -142,6 +150,7 @@ class Bench:
     def check_publish(self, counts, messages):
         """A message sent in cycle x shows at the ring output in x + 1."""
         self.count_history.append(counts)
+        self.holder_history.append([stop.holder for stop in self.model.stops])
         previous = self.last_messages
         self.last_messages = messages
         if previous is None:
@@ -160,6 +169,14 @@ class Bench:
                     self.coverage["choices"] += 1
                 if max(distance) and distance.count(max(distance)) > 1:
                     self.coverage["ties"] += 1
+
+                # the waiver holder of the cycle before goes first once it is 9 or more away
+                holder = self.holder_history[send_cycle - 1][s]
+                recent = self.count_history[send_cycle - 1][s][holder]
+                if min(abs(recent - self.sent[s][holder]), DIFF_MAX) > SLACK:
+                    if expected != holder:
+                        self.coverage["overrides"] += 1
+                    expected = holder
             else:
                 expected = 0
             if origin != s or partid != expected:
@@ -181,12 +198,21 @@ class Bench:
             if self.forced:
                 continue
             for s in range(self.ns):
-                if abs(views[s][p] - truth[p]) > self.margin:
+                if views[s][p] - truth[p] > self.margin or truth[p] - views[s][p] > 4 * self.margin:
                     self.error("slice %d views PARTID %d at %d, truth %d" % (s, p, views[s][p], truth[p]))
                 for t in range(self.ns):
-                    if t != s and abs(m.stops[s].in_view[t][p] - counts[t][p]) > SLACK:
+                    if t == s:
+                        continue
+                    ahead = counts[t][p] - m.stops[s].in_view[t][p]
+                    # only a PARTID that held the waiver lately may be more than the slack ahead
+                    limit = WAIVED_SLACK if self.cycle - self.held.get((t, p), -10**9) <= 4 * self.ns else SLACK
+                    if ahead > limit or -ahead > SLACK:
                         self.error("slice %d uses %d for slice %d PARTID %d, count %d" %
                                    (s, m.stops[s].in_view[t][p], t, p, counts[t][p]))
+                    if ahead > SLACK:
+                        self.coverage["waived"] += 1
+        for t, stop in enumerate(m.stops):
+            self.held[(t, stop.holder)] = self.cycle
         return truth
 
     async def step(self, decisions=None, apply=None):
@@ -343,6 +369,11 @@ async def test_slack_up(dut):
     """One slice allocating every cycle stays within the slack of what it sent."""
     bench = await make_bench(dut, seed=3)
     ns = bench.ns
+
+    # a ceiling that the slice's own lines can bring within the waiver margin
+    ceiling = [bench.total] * bench.np
+    ceiling[4 % bench.np] = bench.total // 2
+    await bench.step(apply=([0] * bench.np, ceiling))
     blocked = 0
     for _ in range(60 * ns):
         decisions = [None] * ns
@@ -352,6 +383,98 @@ async def test_slack_up(dut):
         await bench.step(decisions)
     dut._log.info("upward slack used in %d cycles", blocked)
     assert blocked > 0, "the upward slack was never used"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_waiver_burst(dut):
+    """A burst of one PARTID into one slice far below its ceiling is never held back."""
+    bench = await make_bench(dut, seed=11)
+    ns = bench.ns
+    partid = 3 % bench.np
+    await bench.quiet(2 * ns)
+    blocked = 0
+    for _ in range(80):
+        decisions = [None] * ns
+        if bench.flags["alloc_blocked"][0][partid] or bench.flags["at_ceiling"][0][partid]:
+            blocked += 1
+        decisions[0] = (partid, None)
+        await bench.step(decisions)
+    await bench.quiet(bench.settle_cycles())
+    dut._log.info("burst of 80: held back in %d cycles, coverage %s", blocked, bench.coverage)
+    assert blocked == 0, "the burst was held back in %d cycles far below its ceiling" % blocked
+    assert bench.coverage["waived"] > 0, "the burst never used the waived slack"
+    assert bench.coverage["overrides"] > 0 or ns == 4, "the holder never went ahead of the search"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_waiver_handover(dut):
+    """Bursts of two PARTIDs in turn in one slice, with other traffic on every slice."""
+    bench = await make_bench(dut, seed=12)
+    ns, np_ = bench.ns, bench.np
+    first, second = 4 % np_, 6 % np_
+    holders = set()
+    for round_index in range(8):
+        partid = first if round_index % 2 == 0 else second
+        for _ in range(3 * ns):
+            decisions = bench.traffic(lambda s: bench.rng.randrange(np_), rate=0.2)
+            decisions[0] = bench.fill(0, partid)
+            await bench.step(decisions)
+            holders.add(bench.model.stops[0].holder)
+        await bench.quiet(3 * ns)
+    dut._log.info("slice 0 holders %s, coverage %s", sorted(holders), bench.coverage)
+    assert {first, second} <= holders, "the waiver did not move between the two PARTIDs"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_waiver_race_to_ceiling(dut):
+    """Every slice fills one PARTID every cycle from empty to its ceiling and past."""
+    bench = await make_bench(dut, seed=13)
+    ns = bench.ns
+    partid = 2 % bench.np
+    ceiling = [bench.total] * bench.np
+    ceiling[partid] = bench.total - bench.margin - 2 * ns
+    await bench.step(apply=([0] * bench.np, ceiling))
+    await bench.quiet(2 * ns)
+    peak = 0
+    for _ in range(SLICE_LINES + 40):
+        await bench.step([bench.fill(s, partid) for s in range(ns)])
+        peak = max(peak, sum(stop.count[partid] for stop in bench.model.stops))
+    dut._log.info("peak %d against ceiling %d, margin %d, waiver margin %d, coverage %s",
+                  peak, ceiling[partid], bench.margin, bench.waive, bench.coverage)
+    assert bench.coverage["waived"] > 0, "no slice used the waived slack"
+    assert peak >= ceiling[partid] - 2, "the PARTID never reached its ceiling"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_waiver_apply_lowers(dut):
+    """A ceiling lowered to just above the occupancy while every slice uses the waiver."""
+    bench = await make_bench(dut, seed=14)
+    ns = bench.ns
+    partid = 5 % bench.np
+    results = []
+    for lead in (4, 8, 12, 16, 20):
+        bench.guarantee = [0] * bench.np
+        bench.ceiling = [bench.total] * bench.np
+        bench.ceiling_exempt = set()
+        await bench.reset()
+        await bench.quiet(2 * ns)
+        for _ in range(lead):
+            await bench.step([bench.fill(s, partid) for s in range(ns)])
+        truth = sum(stop.count[partid] for stop in bench.model.stops)
+        ceiling = [bench.total] * bench.np
+        ceiling[partid] = truth + ns
+        await bench.step([bench.fill(s, partid) for s in range(ns)], apply=([0] * bench.np, ceiling))
+        peak = 0
+        for _ in range(6 * ns):
+            await bench.step([bench.fill(s, partid) for s in range(ns)])
+            peak = max(peak, sum(stop.count[partid] for stop in bench.model.stops))
+        results.append((lead, ceiling[partid], peak))
+    dut._log.info("lead, new ceiling, peak: %s, coverage %s", results, bench.coverage)
+    assert bench.coverage["waived"] > 0, "no slice used the waived slack before the apply"
     bench.finish()
 
 
