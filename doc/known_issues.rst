@@ -32,6 +32,12 @@ Features not built
        specified and reviewed but not built.
      - The redesign was reviewed and its first part built and measured. The
        rest did not fit.
+   * - The waived upward ring slack (the interface document, Quota view,
+       Waived slack). It is specified, and the ring stop's cycle model and
+       unit tests follow it, but ``bll_occring`` still keeps the slack of 8
+       for every PARTID. The change has not had its design review yet.
+     - The RTL waits for the review of the change, which had not come back
+       when this work stopped.
    * - ``make coverage``, ``make formal`` and ``make pnr``.
      - Coverage and formal join once every unit runs at the top level. The
        layout belongs to a release.
@@ -78,9 +84,9 @@ Targets missed
        port limit.
      - The slack of 8 lines is kept against the count in flight as well as
        the acknowledged one, so a slice can move about 6 lines ahead in two
-       ring round trips (16 cycles in srv). The rule protects only the
-       ceiling target, so it could be waived for a PARTID whose view is far
-       below its ceiling. That change is not specified or reviewed.
+       ring round trips (16 cycles in srv). The specification now waives it
+       for one PARTID per slice that is far below its ceiling, which is not
+       built (see Features not built).
    * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. The whole srv
        slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
@@ -137,27 +143,25 @@ Failing tests
        slice 0 than the exact slice model, the ring slack case above. They
        pass in edge. Whether the model or the slice follows the
        specification's slack timing exactly is not settled.
+   * - The ring stop unit tests ``test_slack_up``, ``test_slack_down``,
+       ``test_random_quota``, ``test_apply_mid_traffic``,
+       ``test_apply_message_in_flight``, ``test_error_invalidation`` and the
+       new ``test_waiver_burst``, ``test_waiver_handover``,
+       ``test_waiver_race_to_ceiling`` and ``test_waiver_apply_lowers``
+     - The cycle model follows the waived slack of the specification and
+       ``bll_occring`` does not have it yet (edge, 4 of 14 pass,
+       ``make test VARIANT=edge TESTS=test_occring``).
    * - ``test_ce2_partial_write_meets_invalidate``
      - Its stimulus writes all 8 bytes of the bad word, which the
        specification treats as a whole-word write that replaces the word, so
        the case it names is not reached.
-   * - ``test_regulator_three_rates``
-     - PARTID 1, at 0.1 reads a cycle, gets 267 line reads in 4000 cycles in
-       edge and 284 in srv, below the specification's lower bound of rate x
-       window - 2. Whether the stimulus keeps a read waiting in every cycle,
-       which the bound assumes, is not established.
-   * - ``test_regulator_writeback_full``
-     - The writebacks flow without tokens and are counted in
-       ``UNREGULATED`` (215 of 216), but the end-of-test wait for
-       ``SLICE_STATUS.IDLE`` gives up after 5000 cycles, while the
-       specification lets a write at ``RATE`` 1 wait up to 65536 cycles for
-       its token.
-   * - ``test_mshr_caps``
-     - After a COMMIT lowers PARTID 1's MSHR cap from 40 to 20, the check
-       sees 37 to 39 memory reads outstanding for up to about 300 cycles in
-       both variants. It allows the old cap for only 16 cycles after the
-       apply, and whether these reads belong to MSHRs allocated before the
-       apply is not established.
+   * - ``test_regulator_three_rates``, ``test_regulator_writeback_full``,
+       ``test_mshr_caps`` (srv)
+     - Their stimulus and checks were brought in line with the
+       specification and they pass in edge, but the srv top build ran past
+       the time limit of the test runner on the loaded build machine, so they
+       have not been rerun in srv. Before, PARTID 1 got 284 of at least 398
+       reads in srv, the end-of-test wait gave up, and the cap check failed.
 
 Verification and implementation not done
 ----------------------------------------
@@ -199,10 +203,11 @@ Verification and implementation not done
        protocol model has the two-entry holder, the fill aging or the bank
        read and update queues.
      - They cover parts of the change that are not built.
-   * - The new units ``bll_occring``, ``bll_umon`` and ``bll_pctl`` have no
-       rows in the mutant table.
-     - The table was drawn before they existed, and a new draw adds rows
-       across all units. It was not run.
+   * - ``bll_occring`` has no rows in the mutant table. Rows 31 to 38 for
+       ``bll_umon`` and ``bll_pctl`` are killed by their unit tests
+       (``make mutants VARIANT=srv``) and run in CI.
+     - The ring stop is changing for the waived slack, and its rows are
+       drawn once that RTL is in.
    * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
        which the specification adds to the seven steps of the plan, has had
        no design review of its own.
@@ -228,6 +233,13 @@ Verification and implementation not done
        guarantee.
      - Reading every row each cycle would slow the simulation several times
        over, and top-level tests must stay within a few minutes each.
+   * - The write lower bound of the regulators is not checked at the top
+       level. In ``test_regulator_three_rates`` the writers stay at 0.8 of
+       the write rates.
+     - Dirty evictions beyond the write rates fill the writeback buffer, and
+       then every fill waits for a writeback credit and no read waits at the
+       memory AR, which the read bound needs. The egress unit tests compare
+       every take with a bucket model.
    * - The regulator tests use slice 0 only. A writeback rate of zero is
        tested at unit level only, as ``RATE`` 1 (``test_full_buffer_zero_rate``).
      - A COMMIT with ``RATE`` 0 and ``UNLIMITED`` clear is rejected.
@@ -280,6 +292,13 @@ Points settled by the specification
        every write goes out without a token, counted in ``UNREGULATED``.
      - A full buffer must drain, or fills get no writeback credit and the
        slice stops. Read bandwidth stays regulated.
+   * - After an apply the MSHR unit rebuilds its total of unused
+       reservations for ``NUM_PARTIDS`` cycles. A lowered cap holds from the
+       cycle after the apply, and a raised cap or a changed reservation from
+       the (``NUM_PARTIDS`` + 1)th cycle.
+     - The unit used to decide with the old caps during the rebuild, which
+       ``test_mshr_caps`` found as one or two reads over a lowered cap. It
+       now takes the smaller of the old and the new cap.
    * - ``SLICE_STATUS.IDLE`` waits for lines that wait for tokens. At
        ``RATE`` 1 a PARTID's last write can hold ``IDLE`` low for up to 65536
        cycles.

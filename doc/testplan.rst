@@ -381,8 +381,10 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_mshr_caps``
      - Caps of 40 and 6 with 72 and 18 reads in flight, then the cap of 40
        lowered to 20 by a COMMIT. At every memory AR the PARTID's outstanding
-       line reads must not exceed its cap in force (the old one for 16 cycles
-       after the apply is seen)
+       line reads must not exceed the larger of its cap in force and its reads
+       from MSHRs allocated before the apply. Those are the reads at memory
+       when the apply is seen and at most as many later ones as the old cap
+       left room for
 
 .. list-table:: ``test_regulation``
    :header-rows: 1
@@ -392,13 +394,14 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
      - Stimulus and specific checks
    * - ``test_regulator_three_rates``
      - Slice 0, PARTIDs 1 to 3 with read rates of 1/10, 1/20 and 1/40 and
-       write rates of 1/16, 1/32 and 1/64 lines a cycle, burst 4, all
-       saturating with misses and with whole-line writes that evict their own
-       dirty lines. Over 4000 cycles, reads must lie within the regulator
-       bounds of the specification (at most r x W + b + 1, at least r x W -
-       2). Writes with a token (memory writes less the growth of
-       ``UNREGULATED``) must stay under the upper bound, and the lower bound
-       is checked only when no write went without a token
+       write rates of 1/16, 1/32 and 1/64 lines a cycle, burst 4. Reads
+       saturate (16, 8 and 6 readers), and two writers per PARTID make 0.8 of
+       its write rate in whole-line writes that evict its own dirty lines, so
+       the writeback buffer never fills. Over 4000 cycles, reads must lie
+       within the regulator bounds of the specification (at most r x W + b +
+       1, at least r x W - 2), and a bucket model fed with the observed reads
+       must never be full, which shows that a read was waiting. Writes must
+       stay under the upper bound, and none may go without a token
    * - ``test_regulator_burst``
      - Rate 1/50, burst 8, a full bucket. 24 reads at once: no read beyond
        the tokens the bucket can have held, and the 16 after the burst no
@@ -410,9 +413,11 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_regulator_writeback_full``
      - Write rate at ``RATE`` 1 (a rate of 0 is rejected) and burst 1, with
        whole-line writes and reads that evict dirty lines on four sets. 200
-       writebacks must reach memory within 6000 cycles, ``WRITEBACK`` must
-       equal them, and ``UNREGULATED`` must count all but the tokens the
-       bucket could have held
+       writebacks must reach memory within 6000 cycles. The writes left in
+       the buffer are then let out by a COMMIT that sets ``UNLIMITED``,
+       because each could wait 65536 cycles for a token. ``WRITEBACK`` must
+       equal the memory writes, and ``UNREGULATED`` must count all writes
+       before that COMMIT but the tokens the bucket could have held
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6) and the requirement corner cases
