@@ -60,9 +60,23 @@ module bll_occring #(
   // those two: 2 lines on the view, and 3 on the slack with the decision made.
   localparam integer SlackLimit = Slack - 2;
   localparam integer GuaranteeLimit = MarginLines + 3;
-  localparam [16:0] SlackRoom = SlackLimit[16:0];
   localparam [15:0] SlackFloor = SlackLimit[15:0];
   localparam [19:0] AtCeilingRoom = 20'd2;
+
+  // Waived slack of the holder, and the extra room after an apply
+  localparam integer WaivedSlack = 32;
+  localparam integer WaiveMargin = 3 * MarginLines + NUM_SLICES * (2 * NUM_SLICES + 6);
+  localparam integer FarRoomValue = WaiveMargin + 2;
+  localparam integer WindowRoomValue = 3 * MarginLines + 2;
+  localparam integer ApplyWindowValue = 2 * NUM_SLICES + 8;
+  localparam [16:0] RiseStep = 17'd2;
+  localparam [16:0] BlockStep = SlackLimit[16:0];
+  localparam integer WaivedLimit = WaivedSlack - 2;
+  localparam [16:0] WaivedStep = WaivedLimit[16:0];
+  localparam [19:0] FarRoom = FarRoomValue[19:0];
+  localparam [19:0] WindowRoom = WindowRoomValue[19:0];
+  localparam [4:0] ApplyWindow = ApplyWindowValue[4:0];
+  localparam [DiffW-1:0] OverrideLimit = Slack[DiffW-1:0];
   localparam [19:0] OverRoom = 20'd3;
   localparam [19:0] GuaranteeRoom = GuaranteeLimit[19:0];
 
@@ -122,9 +136,12 @@ module bll_occring #(
   reg [15:0] out_count_reg;
   reg [PARTID_W-1:0] flight_partid_reg;
   reg [15:0] flight_count_reg;
-  wire [15:0] send_count = count_flat[best_partid*16+:16];
-  wire [15:0] send_ack = (best_partid == ring_in_partid) ? ring_in_count :
-      ack_flat[best_partid*16+:16];
+  reg override_valid_reg;
+  reg [PARTID_W-1:0] override_partid_reg;
+  wire [PARTID_W-1:0] send_partid = override_valid_reg ? override_partid_reg : best_partid;
+  wire [15:0] send_count = count_flat[send_partid*16+:16];
+  wire [15:0] send_ack = (send_partid == ring_in_partid) ? ring_in_count :
+      ack_flat[send_partid*16+:16];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -137,9 +154,9 @@ module bll_occring #(
     end else if (own_return) begin
       out_valid_reg <= 1'b1;
       out_origin_reg <= slice_id;
-      out_partid_reg <= best_partid;
+      out_partid_reg <= send_partid;
       out_count_reg <= send_count;
-      flight_partid_reg <= best_partid;
+      flight_partid_reg <= send_partid;
       flight_count_reg <= send_count;
     end else begin
       out_valid_reg  <= ring_in_valid;
@@ -174,7 +191,7 @@ module bll_occring #(
       event_valid_reg <= own_return;
       event_return_partid_reg <= ring_in_partid;
       event_return_count_reg <= ring_in_count;
-      event_send_partid_reg <= best_partid;
+      event_send_partid_reg <= send_partid;
       event_send_count_reg <= send_count;
       event_send_ack_reg <= send_ack;
     end
@@ -198,6 +215,26 @@ module bll_occring #(
       apply_two_reg <= apply_one_reg;
     end
   end
+
+  // Growth that old far below flags allowed is unseen for a while after an
+  // apply, so the at ceiling test keeps extra room until it is published.
+  reg [4:0] window_count_reg;
+  wire window_open = window_count_reg != 5'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_count_reg <= 5'd0;
+    end else if (cfg_apply) begin
+      window_count_reg <= ApplyWindow;
+    end else if (window_open) begin
+      window_count_reg <= window_count_reg - 5'd1;
+    end
+  end
+
+  // Upward tests of every PARTID for the waiver holder
+  wire [NUM_PARTIDS-1:0] rising_flat;
+  wire [NUM_PARTIDS-1:0] far_flat;
+  reg [PARTID_W-1:0] holder_reg;
 
   genvar part;
   generate
@@ -235,9 +272,9 @@ module bll_occring #(
         end
       end
 
-      // Acknowledged count and slack limits
+      // Acknowledged count and slack references
       reg [15:0] ack_reg;
-      reg [16:0] up_limit_reg;
+      reg [15:0] low_ref_reg;
       reg [15:0] down_limit_reg;
       reg down_armed_reg;
       wire event_send = event_valid_reg && (event_send_partid_reg == PartId);
@@ -246,7 +283,7 @@ module bll_occring #(
       always @(posedge clk) begin
         if (!rst_n) begin
           ack_reg <= 16'd0;
-          up_limit_reg <= SlackRoom;
+          low_ref_reg <= 16'd0;
           down_limit_reg <= 16'd0;
           down_armed_reg <= 1'b0;
         end else begin
@@ -254,11 +291,11 @@ module bll_occring #(
             ack_reg <= ring_in_count;
           end
           if (event_send) begin
-            up_limit_reg   <= {1'b0, send_low} + SlackRoom;
+            low_ref_reg    <= send_low;
             down_limit_reg <= send_high - SlackFloor;
             down_armed_reg <= send_high >= SlackFloor;
           end else if (event_return) begin
-            up_limit_reg   <= {1'b0, event_return_count_reg} + SlackRoom;
+            low_ref_reg    <= event_return_count_reg;
             down_limit_reg <= event_return_count_reg - SlackFloor;
             down_armed_reg <= event_return_count_reg >= SlackFloor;
           end
@@ -276,20 +313,28 @@ module bll_occring #(
       // Thresholds, one cycle behind the active values
       wire [18:0] ceiling = act_ceiling[part*19+:19];
       wire [18:0] guarantee = act_guarantee[part*19+:19];
+      wire [19:0] ceiling_room = window_open ? WindowRoom : AtCeilingRoom;
       reg  [19:0] at_ceiling_limit_reg;
       reg  [19:0] over_ceiling_limit_reg;
       reg  [19:0] over_guarantee_limit_reg;
+      reg  [19:0] far_limit_reg;
+      reg         far_possible_reg;
 
+      // A ceiling below the room saturates: always at ceiling, never far below
       always @(posedge clk) begin
         if (!rst_n) begin
           at_ceiling_limit_reg <= 20'hFFFFF;
           over_ceiling_limit_reg <= 20'hFFFFF;
           over_guarantee_limit_reg <= 20'hFFFFF;
+          far_limit_reg <= 20'd0;
+          far_possible_reg <= 1'b0;
         end else begin
-          at_ceiling_limit_reg <= ({1'b0, ceiling} >= AtCeilingRoom) ?
-              {1'b0, ceiling} - AtCeilingRoom : 20'd0;
+          at_ceiling_limit_reg <= ({1'b0, ceiling} >= ceiling_room) ?
+              {1'b0, ceiling} - ceiling_room : 20'd0;
           over_ceiling_limit_reg <= {1'b0, ceiling} + OverRoom;
           over_guarantee_limit_reg <= {1'b0, guarantee} + GuaranteeRoom;
+          far_limit_reg <= {1'b0, ceiling} - FarRoom;
+          far_possible_reg <= {1'b0, ceiling} >= FarRoom;
         end
       end
 
@@ -298,9 +343,14 @@ module bll_occring #(
       reg over_ceiling_reg;
       reg over_guarantee_reg;
       reg alloc_blocked_reg;
+      reg rising_reg;
+      reg waived_blocked_reg;
+      reg far_reg;
       reg evict_blocked_reg;
       wire [19:0] view_wide = {1'b0, view_reg};
       wire over_guarantee = view_wide >= over_guarantee_limit_reg;
+      wire [16:0] above = {1'b0, count_reg} - {1'b0, low_ref_reg};
+      wire above_valid = !above[16];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -308,12 +358,18 @@ module bll_occring #(
           over_ceiling_reg <= 1'b0;
           over_guarantee_reg <= 1'b0;
           alloc_blocked_reg <= 1'b0;
+          rising_reg <= 1'b0;
+          waived_blocked_reg <= 1'b0;
+          far_reg <= 1'b0;
           evict_blocked_reg <= 1'b0;
         end else begin
           at_ceiling_reg <= view_wide >= at_ceiling_limit_reg;
           over_ceiling_reg <= over_guarantee && (view_wide >= over_ceiling_limit_reg);
           over_guarantee_reg <= over_guarantee;
-          alloc_blocked_reg <= {1'b0, count_reg} >= up_limit_reg;
+          alloc_blocked_reg <= above_valid && (above >= BlockStep);
+          rising_reg <= above_valid && (above >= RiseStep);
+          waived_blocked_reg <= above_valid && (above >= WaivedStep);
+          far_reg <= far_possible_reg && (view_wide <= far_limit_reg);
           evict_blocked_reg <= down_armed_reg && (count_reg <= down_limit_reg);
         end
       end
@@ -321,7 +377,10 @@ module bll_occring #(
       assign q_at_ceiling[part] = at_ceiling_reg;
       assign q_over_ceiling[part] = over_ceiling_reg && !apply_window;
       assign q_over_guarantee[part] = over_guarantee_reg && !apply_window;
-      assign q_alloc_blocked[part] = alloc_blocked_reg;
+      assign q_alloc_blocked[part] = (holder_reg == PartId && far_reg) ? waived_blocked_reg :
+          alloc_blocked_reg;
+      assign rising_flat[part] = rising_reg;
+      assign far_flat[part] = far_reg;
       assign q_evict_blocked[part] = evict_blocked_reg;
 
       assign count_flat[part*16+:16] = count_reg;
@@ -330,6 +389,39 @@ module bll_occring #(
       assign view[part*19+:19] = view_reg;
     end
   endgenerate
+
+  // Waiver holder: it lets go only without unpublished growth, to the lowest
+  // rising PARTID far below its ceiling
+  reg [PARTID_W-1:0] holder_next;
+  wire [NUM_PARTIDS-1:0] holder_onehot = {{(NUM_PARTIDS - 1) {1'b0}}, 1'b1} << holder_reg;
+  wire [NUM_PARTIDS-1:0] takers = rising_flat & far_flat & ~holder_onehot;
+  wire holder_rising = rising_flat[holder_reg];
+
+  integer candidate;
+  always @(*) begin
+    holder_next = holder_reg;
+    if (!holder_rising) begin
+      for (candidate = NUM_PARTIDS - 1; candidate >= 0; candidate = candidate - 1) begin
+        if (takers[candidate]) begin
+          holder_next = candidate[PARTID_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire [DiffW-1:0] holder_diff = diff_flat[holder_reg*DiffW+:DiffW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holder_reg <= {PARTID_W{1'b0}};
+      override_valid_reg <= 1'b0;
+      override_partid_reg <= {PARTID_W{1'b0}};
+    end else begin
+      holder_reg <= holder_next;
+      override_valid_reg <= holder_diff > OverrideLimit;
+      override_partid_reg <= holder_reg;
+    end
+  end
 
   bll_occring_pick #(
       .PARTID_W(PARTID_W),

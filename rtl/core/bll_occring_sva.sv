@@ -24,10 +24,20 @@ module bll_occring_sva #(
     input wire [15:0] ring_out_count,
     input wire [NUM_PARTIDS-1:0] q_over_ceiling,
     input wire [NUM_PARTIDS-1:0] q_over_guarantee,
-    input wire [NUM_PARTIDS*16-1:0] occupancy
+    input wire [NUM_PARTIDS*16-1:0] occupancy,
+    input wire [PARTID_W-1:0] holder
 );
 
   localparam integer Slack = `BLL_RING_SLACK;
+  localparam integer WaivedSlack = 32;
+
+  // Waiver holders of the last three cycles
+  reg [PARTID_W-1:0] holder_one_reg;
+  reg [PARTID_W-1:0] holder_two_reg;
+  always @(posedge clk) begin
+    holder_one_reg <= holder;
+    holder_two_reg <= holder_one_reg;
+  end
 
   wire own_return = ring_in_valid && (ring_in_origin == slice_id);
   wire passing = ring_in_valid && !own_return;
@@ -107,8 +117,11 @@ module bll_occring_sva #(
           !(occ_inc_valid && (occ_inc_partid == index));
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0) down |-> count != 16'd0);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0) up |-> count != 16'hFFFF);
+      wire held = (holder == index) || (holder_one_reg == index) || (holder_two_reg == index);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-          {16'd0, count} <= {16'd0, low} + Slack);
+          {16'd0, count} <= {16'd0, low} + WaivedSlack);
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+          {16'd0, count} > {16'd0, low} + Slack |-> held);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           q_over_ceiling[index] |-> q_over_guarantee[index]);
     end
@@ -138,5 +151,6 @@ bind bll_occring bll_occring_sva #(
     .ring_out_count(ring_out_count),
     .q_over_ceiling(q_over_ceiling),
     .q_over_guarantee(q_over_guarantee),
-    .occupancy(occupancy)
+    .occupancy(occupancy),
+    .holder(holder_reg)
 );
