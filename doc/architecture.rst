@@ -897,14 +897,18 @@ PARTID per slice, the waiver holder, while its view is at least
 30 instead of ``A_lo`` + 6.
 
 The stop adds a holder register, one more threshold per PARTID (the ceiling
-less ``WAIVE_MARGIN`` + 2) and a publish override. The flag stage forms
+less ``WAIVE_MARGIN`` + 2) and a publish override. The far below and at
+ceiling thresholds saturate: a ceiling below ``WAIVE_MARGIN`` + 2 is never
+far below, and a ceiling below the at ceiling room is always at ceiling,
+so no threshold wraps for a small ceiling. The flag stage forms
 three upward tests from ``L - A_lo`` (at least 2, 6 and 30) and the far below
 test from the view. The holder moves when its own 2-line test is clear, to
 the lowest PARTID whose far below and 2-line tests are both set, through a
 32-way priority encoder on registered flags. A separate register holds
 "holder differs by more than 8 from what we last sent", and when it is set
-the stop sends the holder instead of the search result. The override is two
-cycles behind the counts, one less than the search.
+the stop sends the holder instead of the search result. The override judges
+the counts of the cycle before the send and is registered once, so a waived
+install decided in cycle ``t`` can go out in a send at ``t`` + 2.
 
 Why one holder and the override. Growth that the other slices have not seen
 is what lets the occupancy overshoot. With the slack of 8 the unseen growth of
@@ -952,11 +956,14 @@ window the extra margin never applies, so a PARTID filling slowly still
 reaches ``C`` - 2.
 
 Hard cases. Two hot PARTIDs in one slice share one waiver, and the one
-without it recycles its own lines as before. A holder that fills one line a
-cycle wins the override in every round, and the other PARTIDs of that slice
-are published only when it pauses. Their slack is unchanged, so the bounds
-hold, but a lower PARTID may be blocked by its downward slack for longer and
-lose candidates. Once counts are quiet the override sends the holder at most
+without it recycles its own lines as before. The override sends the holder at
+most every other round, because one round adds at most ``NUM_SLICES`` - 1
+installs. In srv a holder filling at about 0.7 lines a cycle or more also wins
+the search in the other rounds (its difference covers 13 cycles of growth,
+and every other PARTID is bounded at 8), so the other PARTIDs of that slice
+are published only when it slows. Their slack is unchanged, so the bounds
+hold, but a PARTID may be blocked by its downward slack for longer and lose
+candidates. In edge this does not happen. Once counts are quiet the override sends the holder at most
 once, so the quiet time of the interface document is unchanged.
 
 Victim selection

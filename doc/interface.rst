@@ -817,7 +817,10 @@ same cycle. From this:
   the flags of every slice within 2 x ``NUM_SLICES`` + 4 cycles, and the
   slices decide at most ``NUM_SLICES`` installs a cycle, so an ordinary
   allocation decided while such growth is still unseen leaves the occupancy
-  below ``C``. Once it is seen the bound of the ordinary slack holds. The
+  at most ``C`` + ``MARGIN`` - ``NUM_SLICES`` + 1. Once it is seen the bound
+  of the ordinary slack holds. The tests compare without wrap, so a ceiling
+  below ``WAIVE_MARGIN`` + 2 is never far below, and one below 3 x
+  ``MARGIN`` + 2 is at ceiling in the window after an apply. The
   architecture document, Occupancy counts and the ring, gives the steps.
 * A fill takes a line of another PARTID ``q`` only while ``q``'s whole-cache
   occupancy is above ``G(q)``, counting the fills of the other slices in the
