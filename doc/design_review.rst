@@ -7,7 +7,8 @@ full queues, errors and resets in mid-operation) and recomputed its budgets,
 and they reported only faults they could show with a failing case. The
 architecture was then fixed. A second reading of the architecture found six
 more cases, listed as C1 to C6. The redesign for sharing the slice between
-PARTIDs had its own review before its RTL, listed as S1 to S9.
+PARTIDs had its own review before its RTL, listed as S1 to S9, and so did
+the waived ring slack, listed as W1 to W3.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -326,3 +327,63 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        holder, the fill aging and the bank queues are argued in the
        architecture only.
      - Not model-checked, listed in the known issues
+
+
+Waived ring slack
+-----------------
+
+The review worked the change against the quota target and the third
+invariant with the cycle of each step, and checked the bounds on a cycle
+model of the specified timing with fill timing and search choices picked at
+random. It found the bounds held for bursts at one decision a cycle in every
+slice from just below the far below edge (worst C + 53 in srv and C + 24 in
+edge against the stated 56 and 24), several PARTIDs changing in one slice, a
+ceiling lowered by an apply during a burst, two slices evicting a tenant at
+its guarantee plus ``MARGIN`` + 3, and reset with the first fills. Its
+findings were all in the text of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - The architecture document put the publish override two cycles behind
+       the counts, the interface document one. Read as two, a waived install
+       at t goes out at t + 3 at the earliest, the last stop has it by
+       t + 2N + 5, and ``WAIVE_MARGIN`` needs 345 in srv and 129 in edge
+       against 344 and 128, a bound of C + 57 and C + 25.
+     - minor (documents)
+     - The architecture document now says the override judges the counts of
+       the cycle before the send and is registered once, as the interface
+       document has it.
+     - ``test_publish_order`` and ``test_waiver_burst`` in the ring stop unit
+       tests check every send against the rule, override included.
+   * - W2
+     - The architecture document said a holder filling one line a cycle
+       wins the override in every round. One round adds at most N - 1
+       installs, so the override fires at most every other round, and in srv
+       the search takes the holder in the other rounds from about 0.7 lines
+       a cycle.
+     - minor (documents)
+     - The hard cases are reworded with the real mechanism.
+     - Ring stop unit test of a holder at one line a cycle beside a PARTID 8
+       lines away, not yet written.
+   * - W3
+     - The architecture document gave the far below threshold as the
+       ceiling less ``WAIVE_MARGIN`` + 2 with no sign. Held unsigned, a
+       ceiling of 64 in edge wraps, every slice waives, and the occupancy
+       reaches C + 64. The apply window threshold wraps the same way.
+     - quota target missed, if built as described
+     - Both documents state that the thresholds saturate. The ring stop
+       keeps a valid bit for the far below threshold and clamps the at
+       ceiling threshold at 0.
+     - ``test_random_quota`` (ceilings of a sixth of the unit's lines, below
+       ``WAIVE_MARGIN``) and ``test_waiver_apply_lowers``. The directed
+       test over ceilings of 0, 64, 3M + 1, 3M + 2 and W + 1 to W + 3 is not
+       yet written.
+

@@ -32,12 +32,6 @@ Features not built
        specified and reviewed but not built.
      - The redesign was reviewed and its first part built and measured. The
        rest did not fit.
-   * - The waived upward ring slack (the interface document, Quota view,
-       Waived slack). It is specified, and the ring stop's cycle model and
-       unit tests follow it, but ``bll_occring`` still keeps the slack of 8
-       for every PARTID. The change has not had its design review yet.
-     - The RTL waits for the review of the change, which had not come back
-       when this work stopped.
    * - ``make coverage``, ``make formal`` and ``make pnr``.
      - Coverage and formal join once every unit runs at the top level. The
        layout belongs to a release.
@@ -85,8 +79,11 @@ Targets missed
      - The slack of 8 lines is kept against the count in flight as well as
        the acknowledged one, so a slice can move about 6 lines ahead in two
        ring round trips (16 cycles in srv). The specification now waives it
-       for one PARTID per slice that is far below its ceiling, which is not
-       built (see Features not built).
+       for one PARTID per slice that is far below its ceiling, and the ring
+       stop has it (its unit tests pass in both variants,
+       ``make test TESTS=test_occring``), but these srv top tests have not
+       been rerun with it. The srv top build ran past the runner's time limit
+       twice on the loaded build machine.
    * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. The whole srv
        slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
@@ -143,25 +140,10 @@ Failing tests
        slice 0 than the exact slice model, the ring slack case above. They
        pass in edge. Whether the model or the slice follows the
        specification's slack timing exactly is not settled.
-   * - The ring stop unit tests ``test_slack_up``, ``test_slack_down``,
-       ``test_random_quota``, ``test_apply_mid_traffic``,
-       ``test_apply_message_in_flight``, ``test_error_invalidation`` and the
-       new ``test_waiver_burst``, ``test_waiver_handover``,
-       ``test_waiver_race_to_ceiling`` and ``test_waiver_apply_lowers``
-     - The cycle model follows the waived slack of the specification and
-       ``bll_occring`` does not have it yet (edge, 4 of 14 pass,
-       ``make test VARIANT=edge TESTS=test_occring``).
    * - ``test_ce2_partial_write_meets_invalidate``
      - Its stimulus writes all 8 bytes of the bad word, which the
        specification treats as a whole-word write that replaces the word, so
        the case it names is not reached.
-   * - ``test_regulator_three_rates``, ``test_regulator_writeback_full``,
-       ``test_mshr_caps`` (srv)
-     - Their stimulus and checks were brought in line with the
-       specification and they pass in edge, but the srv top build ran past
-       the time limit of the test runner on the loaded build machine, so they
-       have not been rerun in srv. Before, PARTID 1 got 284 of at least 398
-       reads in srv, the end-of-test wait gave up, and the cap check failed.
 
 Verification and implementation not done
 ----------------------------------------
@@ -203,6 +185,10 @@ Verification and implementation not done
        protocol model has the two-entry holder, the fill aging or the bank
        read and update queues.
      - They cover parts of the change that are not built.
+   * - The ring stop's waived slack has no top-level run yet, and the review
+       findings W2 and W3 have no directed test of their own (see the design
+       review document).
+     - It was built at the end of this work, after its review.
    * - ``bll_occring`` has no rows in the mutant table. Rows 31 to 38 for
        ``bll_umon`` and ``bll_pctl`` are killed by their unit tests
        (``make mutants VARIANT=srv``) and run in CI.

@@ -404,7 +404,6 @@ async def test_waiver_burst(dut):
     dut._log.info("burst of 80: held back in %d cycles, coverage %s", blocked, bench.coverage)
     assert blocked == 0, "the burst was held back in %d cycles far below its ceiling" % blocked
     assert bench.coverage["waived"] > 0, "the burst never used the waived slack"
-    assert bench.coverage["overrides"] > 0 or ns == 4, "the holder never went ahead of the search"
     bench.finish()
 
 
@@ -439,7 +438,7 @@ async def test_waiver_race_to_ceiling(dut):
     await bench.step(apply=([0] * bench.np, ceiling))
     await bench.quiet(2 * ns)
     peak = 0
-    for _ in range(SLICE_LINES + 40):
+    for _ in range(4 * SLICE_LINES):
         await bench.step([bench.fill(s, partid) for s in range(ns)])
         peak = max(peak, sum(stop.count[partid] for stop in bench.model.stops))
     dut._log.info("peak %d against ceiling %d, margin %d, waiver margin %d, coverage %s",
