@@ -189,11 +189,6 @@ Verification and implementation not done
        findings W2 and W3 have no directed test of their own (see the design
        review document).
      - It was built at the end of this work, after its review.
-   * - ``bll_occring`` has no rows in the mutant table. Rows 31 to 38 for
-       ``bll_umon`` and ``bll_pctl`` are killed by their unit tests
-       (``make mutants VARIANT=srv``) and run in CI.
-     - The ring stop is changing for the waived slack, and its rows are
-       drawn once that RTL is in.
    * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
        which the specification adds to the seven steps of the plan, has had
        no design review of its own.
