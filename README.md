@@ -84,7 +84,8 @@ and macro libraries.
   boundaries with its rejection rules, per-slice counters, the error log and
   interrupts, and the C header in `sw/bll_regs.h`.
 - The occupancy ring: exact per-slice counts, whole-cache views and quota
-  flags with a slack of 8 lines each way.
+  flags with a slack of 8 lines each way, widened to 32 upward for one PARTID
+  per slice while it is far below its ceiling.
 - Token-bucket regulators on memory reads and writes per PARTID.
 - The utility monitors in every slice.
 - The partition controller in srv: all seven decision steps on one
