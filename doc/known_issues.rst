@@ -185,10 +185,15 @@ Verification and implementation not done
        protocol model has the two-entry holder, the fill aging or the bank
        read and update queues.
      - They cover parts of the change that are not built.
-   * - The ring stop's waived slack has no top-level run yet, and the review
-       findings W2 and W3 have no directed test of their own (see the design
-       review document).
-     - It was built at the end of this work, after its review.
+   * - The ring stop's waived slack has run at the top level in edge only,
+       where ``test_quota_even``, ``test_quota_skewed``,
+       ``test_quota_one_slice``, ``test_guarantee_margin_two_slices``,
+       ``test_regulator_burst`` and ``test_outstanding_limit`` pass. The srv
+       top tests, including the five listed as failing for the ring slack,
+       were not rerun. The review findings W2 and W3 have no directed test of
+       their own (see the design review document).
+     - It was built at the end of this work, after its review, and the srv
+       top build did not fit in the time left.
    * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
        which the specification adds to the seven steps of the plan, has had
        no design review of its own.
