@@ -60,7 +60,7 @@ make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
-bash .ci/run                      # what CI runs: lint, test, elab for both variants
+bash .ci/run                      # what CI runs: lint, test, elab for both variants, and the CI mutant rows
 ```
 
 `make test` builds each test area once per variant and starts its tests as
@@ -95,7 +95,9 @@ and macro libraries.
   invalidate by range, PARTID, way or all with `MAINT_DONE` after the walk's
   writebacks and racing fills, forced reclaim after a lowered ceiling, and
   the background scrubber.
-- Not built yet: stash. See the known issues.
+- I/O stashing: whole-line stash writes allocate within a per-PARTID stash
+  quota in each slice and fall back to memory when it is full, with the
+  stash hit, unread and fallback counters and the stash occupancy.
 
 ## Measured results
 
