@@ -427,9 +427,62 @@ the change, srv spent almost all of its added time between the AR handshake
 and the issue (34.9 / 95 against 2.0 / 2 solo), while T0 added 1.9 cycles and
 the data banks 0.6. The MSHR count at issue (the design review, S4) is aimed
 at that wait, since an srv aggressor needs all 64 MSHRs and its refused
-retries took tagpipe slots from the tenant. This release has not been
-measured in srv: the srv top-level build did not finish in the time
-available, so the srv figures above are still those of the first attempt.
+retries took tagpipe slots from the tenant.
+
+The second attempt, as built, gives the srv figures below
+(``make test VARIANT=srv TESTS=test_isolation_stream`` and
+``TESTS=test_isolation_other_sets``, seed 1, same probe). The limit is 15.2
+cycles, so srv still misses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - Solo
+     - Aggressor in the same sets
+     - Aggressor in other sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 5.9 / 15
+     - 5.0 / 14
+   * - Issue to T0 grant
+     - 1.2 / 3
+     - 2.6 / 7
+     - 1.7 / 4
+   * - of which interlock waits at T0
+     - 0.2 / 2
+     - 0.9 / 5
+     - 0.1 / 0
+   * - of which lost T0 arbitration
+     - 0.0 / 0
+     - 0.6 / 3
+     - 0.6 / 3
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 4.0 / 4
+     - 4.3 / 6
+     - 4.4 / 6
+   * - ROB wait
+     - 0.0 / 0
+     - 0.2 / 2
+     - 0.4 / 2
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.2 / 2
+     - 1.3 / 2
+   * - AR handshake to last R beat
+     - 13.2 / 15
+     - 19.2 / 30
+     - 17.8 / 28
+
+The wait before the issue is still the largest share, about 4 of the 6 added
+cycles, and it barely depends on where the aggressor's sets are. The test
+prints no finer split of it, so which of the issue arbiter's rules holds the
+tenant's reads there is not yet known.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~

@@ -37,21 +37,25 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation in srv is not shown. The first attempt (the ingress
-       round-robin alone) measured the protected tenant's mean read latency
-       at 13.3 solo and 22.8 beside a streaming aggressor in its sets, and
-       13.2 to 20.1 with the aggressor in other sets, against a limit of 15%
-       (``make test VARIANT=srv TESTS=test_isolation_stream`` and
-       ``TESTS=test_isolation_other_sets``). The second attempt (bank read and
-       update queues, T0 source order with fill forcing, two-entry holder,
-       MSHR count at issue) was not measured in srv. In edge it brings both
-       tests within the limit, 17.2 to 18.3 and 17.2 to 17.7
-       (``make test VARIANT=edge TESTS=test_isolation_stream`` and
-       ``TESTS=test_isolation_other_sets``). The hit rate stays at 100%.
-     - The srv top-level build did not finish in the time available on the
-       shared machine. The architecture document, Where the cycles went,
-       gives the breakdown per step. The srv wait before the issue, which
-       the MSHR count at issue addresses, is the open question.
+   * - Isolation in srv is missed after two measured attempts of the
+       redesign. Beside a streaming aggressor in its sets the protected
+       tenant's mean read latency goes from 13.2 cycles solo to 19.2, and
+       from 13.2 to 17.8 with the aggressor in other sets, against a limit of
+       15% (15.2 cycles) (``make test VARIANT=srv
+       TESTS=test_isolation_stream`` and ``TESTS=test_isolation_other_sets``).
+       The first attempt, the ingress round-robin alone, measured 22.8 and
+       20.1. In edge both tests pass, 17.2 to 18.3 and 17.2 to 17.7. The hit
+       rate stays at 100%.
+     - Most of the added time is now before the issue: from the AR handshake
+       to the issue the tenant's reads take 5.9 cycles (95th percentile 15)
+       beside the aggressor in its sets against 2.0 solo, and 5.0 with the
+       aggressor in other sets. Issue to T0 grant adds 1.4 cycles in the same
+       sets (0.7 of it at the set interlock) and 0.5 in other sets, and the
+       data banks, ROB and R add about 1 cycle together. The parts of the
+       change that are not built (the shared-read interlock and the
+       round-robin on R) address the smaller shares. What holds the reads
+       before the issue in srv, where eight slices' worth of aggressor
+       retries share the ingress, is not yet traced.
    * - Controller quality: the fair speedup reaches 95% of the reference
        search on 35 of the 40 mixes, against all 40 required. The misses are
        mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
