@@ -69,22 +69,6 @@ Targets missed
        the rounds built with every non-supplier as a thrashing tenant brings
        39 of the 40 mixes to 95%, with mix22 still at 0.948. That change is
        not specified or built.
-   * - Fills of one PARTID into one srv slice faster than the ring publishes
-       run into the upward ring slack, and the excess fills recycle the
-       PARTID's own lines instead of taking invalid ways. In the
-       miss-bandwidth run 225 of 320 fetched lines stay installed in srv
-       (``TESTS=test_miss_bandwidth``), and the writeback-bandwidth run sees
-       154 writebacks for 256 dirty victims, 0.196 lines a cycle
-       (``TESTS=test_writeback_bandwidth``). Edge is not affected at its
-       port limit.
-     - The slack of 8 lines is kept against the count in flight as well as
-       the acknowledged one, so a slice can move about 6 lines ahead in two
-       ring round trips (16 cycles in srv). The specification now waives it
-       for one PARTID per slice that is far below its ceiling, and the ring
-       stop has it (its unit tests pass in both variants,
-       ``make test TESTS=test_occring``), but these srv top tests have not
-       been rerun with it. The srv top build ran past the runner's time limit
-       twice on the loaded build machine.
    * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. The whole srv
        slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
@@ -271,32 +255,7 @@ Failing tests
      - Reason
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
-     - The missed or unshown targets above. Both isolation tests pass in
-       edge.
-   * - ``test_stash_quota_and_fallback``, ``test_stash_unread_counts``,
-       ``test_stash_across_flush``, ``test_forced_reclaim_victims``
-     - The register block answers a read of counter slot 15 (``STASH_OCC``)
-       with PSLVERR, because its slice-window decode stops at slot 14, while
-       the interface document, Slice windows, has counters 0 to 15. With the
-       decode opened to slot 15 in a local run (not committed), the last
-       three pass in edge
-       (``make test VARIANT=edge TESTS=test_stash,test_forced_reclaim_victims``).
-       ``test_stash_quota_and_fallback`` still fails there because it reads the
-       tag RAM right after the B of a whole-line stash write, about 10 cycles
-       before the fill pass installs the line, which then is marked. Its
-       second finding (no mark after a read freed room) comes from the same
-       kind of check and was not traced further.
-   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
-     - The ring slack case above leaves fewer lines installed than the exact
-       slice model expects. In edge both pass against the 0.24 lines a cycle
-       that the specification asks there, at 0.250 and 0.249
-       (``make test VARIANT=edge TESTS=test_miss_bandwidth,test_writeback_bandwidth``).
-   * - ``test_ce7_pinned_copies_fill_queue_full``, ``test_outstanding_limit``,
-       ``test_regulator_burst`` (srv)
-     - The end-of-test check finds 1 to 6 fewer lines of the busy PARTID in
-       slice 0 than the exact slice model, the ring slack case above. They
-       pass in edge. Whether the model or the slice follows the
-       specification's slack timing exactly is not settled.
+     - The missed targets above. Both isolation tests pass in edge.
    * - ``test_stash_quota_and_fallback``
      - With a stash quota of 3 the test finds the third whole-line stash
        write of a slice not installed, and a mark that a read has cleared not
@@ -393,15 +352,11 @@ Verification and implementation not done
        fill aging and not the tag writer's reservation.
      - S3 and the reservation belong to the shared-read interlock, which is
        not built. The protocol models were not extended for lack of time.
-   * - The ring stop's waived slack has run at the top level in edge only,
-       where ``test_quota_even``, ``test_quota_skewed``,
-       ``test_quota_one_slice``, ``test_guarantee_margin_two_slices``,
-       ``test_regulator_burst`` and ``test_outstanding_limit`` pass. The srv
-       top tests, including the five listed as failing for the ring slack,
-       were not rerun. The review findings W2 and W3 have no directed test of
-       their own (see the design review document).
-     - It was built at the end of this work, after its review, and the srv
-       top build did not fit in the time left.
+   * - The review findings W2 and W3 of the ring stop's waived slack have no
+       directed test of their own (see the design review document).
+     - The waived slack was built last, after its review. Its unit tests and
+       the quota, bandwidth and regulator tests at the top level pass in
+       both variants.
    * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
        which the specification adds to the seven steps of the plan, has had
        no design review of its own.

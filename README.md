@@ -108,21 +108,21 @@ unless noted. Each figure names the test that measured it
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
-| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 92.8% | 99.2% | `test_r_busy_all_hits` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice | 0.332 (test fails its model check, see the known issues) | 0.250 (port limit) | `test_miss_bandwidth` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.7% | 99.3% | `test_r_busy_all_hits` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.332 | 0.245 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice | 0.196 (missed) | 0.249 (port limit) | `test_writeback_bandwidth` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.327 | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.3 to 22.8 (missed) | 17.2 to 20.5 (missed) | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.2 to 20.1 (missed) | 17.2 to 19.2 | `test_isolation_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | 1 line | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
-| Quotas: the same, one slice | as above | none (27 under) | none (1 under) | `test_quota_one_slice` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.2 to 19.2 (missed) | 17.2 to 18.3 | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.2 to 17.8 (missed) | 17.2 to 17.7 | `test_isolation_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 5 lines | none | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 6 lines | none | `test_quota_skewed` |
+| Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `test_mix_decisions` |
-| Protocol models | no error | no error | | `make model` |
-| Planted faults, rows run in CI | all killed or settled | 29 of 29 killed or settled (row 8 of `bll_slice` not run) | | `make mutants` |
+| Protocol models | no error | no error at the reduced size | | `make model` |
+| Planted faults, rows run in CI | all killed or settled | MUTANTS | | `make mutants` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
