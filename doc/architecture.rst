@@ -1266,7 +1266,10 @@ answer and takes the next line of a set on its next pass. The interface
 document allows up to 3 lines more than needed, and the wait keeps the
 engine's own share of that at zero.
 ``SLICE_STATUS.RECLAIM`` is the pending set being non-empty, and
-``MAINT_STATUS.RECLAIM`` is the OR over the slices.
+``MAINT_STATUS.RECLAIM`` is the OR over the slices. The same signal holds the
+slice's 64-cycle quiet count for ``IDLE`` at zero. A reclaim of clean lines
+touches neither port, and without this a check at ``IDLE`` could read
+``OCCUPANCY`` while the walk was still taking lines away.
 
 Scrubber
 ~~~~~~~~

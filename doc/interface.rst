@@ -2259,11 +2259,13 @@ the slice's init walk.
      - Snapshot of monitor ``m``
 
 ``IDLE`` is set once no transaction has been outstanding or requested on
-the slice's upstream port or its memory port for 64 cycles in a row. A line
-that waits for a token counts as requested on the memory port. Every
-internal operation that follows a transaction ends within that time, so the
-slice then holds no request, MSHR, fill, write record, writeback or queued tag
-write. Any offset not listed is not in the map.
+the slice's upstream port or its memory port for 64 cycles in a row, and the
+slice has not been reclaiming (``RECLAIM``) in that time. A line that waits
+for a token counts as requested on the memory port. Every internal operation
+that follows a transaction ends within that time, so the slice then holds no
+request, MSHR, fill, write record, writeback or queued tag write. A forced
+reclaim of clean lines uses neither port, which is why it holds ``IDLE`` low
+by itself. Any offset not listed is not in the map.
 
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
 to 0. Requests are counted once, when they are accepted at the serialization
