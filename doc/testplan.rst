@@ -732,6 +732,12 @@ through the cache. Each case notes the model and the rule it checks.
        go. The dirty ones reach memory, ``WRITEBACK``, ``UNREGULATED`` and
        ``STASH_UNREAD`` match the model when exactly 13 went, and ``RECLAIM``
        clears within 16 x ``SETS`` + 16 x 13 cycles
+   * - ``test_reclaim_then_idle``
+     - Slice 0 alone, PARTID 13 with one clean line in each of the first
+       ``SETS`` / 4 sets, then a ceiling of 8 and straight to the quiet-point
+       check. ``SLICE_STATUS.IDLE`` must not be seen before ``RECLAIM`` clears,
+       ``OCCUPANCY`` must equal the lines PARTID 13 owns in the tag array, and
+       it must be 8 or less
 
 .. list-table:: ``test_stash``
    :header-rows: 1

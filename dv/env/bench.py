@@ -13,7 +13,7 @@ from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_root, uvm_test
 
 from ..model import axi
 from ..model import variant as variants
-from ..model.llc_model import LlcModel
+from ..model.llc_model import LlcModel, reclaim_bound
 from ..model.regmap import RegisterMap
 from ..model.variant import LINE_BYTES
 from . import coverage
@@ -469,14 +469,19 @@ class Bench:
 
     # Quiet-point ownership and occupancy
     async def wait_idle(self, slices, limit=5000):
-        """Wait for SLICE_STATUS.IDLE of every slice in slices."""
+        """Wait for SLICE_STATUS.IDLE of every slice in slices. A forced reclaim
+        holds IDLE low, so its bound is allowed on top while RECLAIM is set."""
+        v = self.variant
         for slice_index in slices:
             start = self.cycle()
+            allowed = limit
             while True:
                 status = await self.apb.read(self.regs.slice_status(slice_index))
                 if status & self.regs.SLICE_STATUS_IDLE:
                     break
-                if self.cycle() - start > limit:
+                if status & self.regs.SLICE_STATUS_RECLAIM:
+                    allowed = limit + reclaim_bound(v, v.lines_per_slice)
+                if self.cycle() - start > allowed:
                     raise TestFailure(f"slice {slice_index} not idle {limit} cycles after traffic stopped")
                 await Timer(8 * PERIOD_PS, "ps")
 

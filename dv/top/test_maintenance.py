@@ -537,3 +537,44 @@ async def forced_reclaim_victims(bench):
 async def test_forced_reclaim_victims(dut):
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
     await run(dut, forced_reclaim_victims, budget=16 * sets + 40000)
+
+
+
+async def reclaim_then_idle(bench):
+    """A tenant holds one clean line in each of the first sets of slice 0, its
+    ceiling is cut to 8 lines, and the test goes straight to the quiet-point
+    check. The reclaim uses no port, so SLICE_STATUS.IDLE must wait for it, or
+    OCCUPANCY moves while the check compares it with the tag RAM."""
+    port = bench.ports[0]
+    v = bench.variant
+    tenant = 13
+    count = v.sets // 4
+    await bench.set_epoch(64)
+
+    async def load(worker):
+        for set_index in range(worker, count, 8):
+            await port.read(bench.address(0, set_index, 1), 64, arid=worker, partid=tenant)
+
+    workers = [cocotb.start_soon(load(k)) for k in range(8)]
+    for worker in workers:
+        await worker
+    held = await bench.apb.counter(0, tenant, "OCCUPANCY")
+    bench.expect(held == count, f"OCCUPANCY {held} after {count} misses of the tenant")
+
+    await bench.configure(tenant, ceiling=8)
+    await bench.commit()
+    bench.model.exact[0].disable("the forced reclaim picks lines the exact model does not follow")
+    bench.model.ownership.disturb(0)
+    await bench.check_occupancy()
+    status = await bench.apb.read(bench.regs.slice_status(0))
+    bench.expect(not status & bench.regs.SLICE_STATUS_RECLAIM, f"SLICE_STATUS {status:#x}: IDLE seen with RECLAIM set")
+    final = await bench.apb.counter(0, tenant, "OCCUPANCY")
+    report(bench, f"reclaim then idle: {held} lines, ceiling 8, {final} at the quiet point")
+    bench.expect(final <= 8, f"OCCUPANCY {final} above the ceiling of 8 at the quiet point")
+
+
+@cocotb.test()
+async def test_reclaim_then_idle(dut):
+    """SLICE_STATUS.IDLE waits for a forced reclaim, so OCCUPANCY matches the tag RAM once it is set."""
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, reclaim_then_idle, budget=2 * (16 * sets + 16 * sets // 4) + 60000)
