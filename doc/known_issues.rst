@@ -118,12 +118,16 @@ Targets missed
        the figure stands until placement adds the buffer tree. We did not
        add a register, because the hit latency in edge is exactly at its
        target.
-   * - CI runs past its ten-minute aim. On a dedicated 8-core machine
-       ``bash .ci/run`` is estimated at 30 to 35 minutes after set-up.
-     - The srv run of ``test_epoch_apply_wait`` simulates the 2^20-cycle
-       epoch of the requirements' set-up on a single-threaded model, and
-       takes an estimated 25 CPU minutes on its own. See `CI time`_ for the
-       breakdown and what was tried.
+   * - CI runs past its ten-minute aim. The last full ``bash .ci/run`` took
+       about 63 minutes, on the 8-core build machine while a slice synthesis
+       and another person's builds ran beside it.
+     - The chain that bounds it is the srv top build (394 s on all cores)
+       and then the srv run of ``test_epoch_apply_wait``, which simulates the
+       2^20-cycle epoch of the requirements' set-up on a single-threaded
+       model and took 3,164 s (2,464 CPU seconds) in that run. Lint and elab
+       ran at a lower priority and finished after 3,840 s. On a dedicated
+       machine the run is estimated at 45 to 50 minutes. See `CI time`_ for
+       the breakdown and what was tried.
 
 CI time
 -------
@@ -294,11 +298,6 @@ Verification and implementation not done
        still stashed.
      - Found while building the stash check. The plain write keeps its old
        behaviour, which no test has shown to be wrong at the ports.
-   * - The top-level maintenance, scrubber and register tests
-       (``test_maintenance``, ``test_scrubber``, ``test_registers``) were
-       run in edge only. The srv build was stopped unfinished.
-     - An srv top-level build took over 30 minutes on the shared machine
-       and did not fit the time left.
    * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
        written from the unit interfaces, with 16 or 32 sets. The engine's
        cycle figures in the architecture document are counted from the
