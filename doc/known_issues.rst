@@ -304,25 +304,29 @@ Verification and implementation not done
        pipeline, not measured at the top level.
      - The top-level tests check the outcomes of the commands, and their
        time limits are looser than the cycle figures.
-   * - ``bll_slice`` is not timed. The suspected long paths (the tagpipe's
-       T0 set compare to the RAM address, the ingress issue arbiter, the T3
-       CAMs and the T4 decision, the line-buffer read mux, the ring stop's
-       view update, the controller's 40-bit sums, 45-bit compares and 56-bit
-       leading-one search) and the writeback handshake between
-       ``bll_mshr_wbb`` and ``bll_egress`` are not timed in place.
-     - The first run (``make synth VARIANT=srv SYNTH_TOPS="bll_slice
-       bll_regs"``, on the design before the ingress round-robin) took 57
-       minutes in Yosys and gave 898,503 cells, 141,099 flops and 1,059,811
-       um2 for the slice with its 500 macros (256 fakeram7_2048x39 of them
-       for the data array). OpenSTA then stopped on 64 unmapped ``$mux``
-       cells, one in each ``bll_egress_bucket``. They came from
-       ``opt -full`` after the fine-grained mapping, whose ``opt_share``
-       step puts a word-level ``$mux`` back in front of mapped cells. The
-       flow now lowers such cells again and stops on any cell left
-       unmapped. A second run with that fix (``make synth VARIANT=srv
-       SYNTH_TOPS=bll_slice``, before the Kogge-Stone carries) had not
-       finished Yosys after two hours on a shared, loaded machine.
-       ``bll_pctl`` has not been run alone either.
+   * - ``bll_slice`` misses 384 MHz by 7,403 ps
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``, 980,184 cells,
+       147,149 flops, 1,068,312 um2, 500 macros, WNS over 175,053 endpoints).
+       The worst path runs from a tagpipe stage flop through the T4 decision,
+       the answer to the ingress and both issue arbiters of
+       ``bll_ingress_issue`` into the ingress write side. By unit the worst
+       slacks are ``u_ingress`` -7,403 (and -5,645 into the ROB and
+       write-buffer RAM read addresses), ``u_data`` -1,888 (an update-queue
+       flop to the data macros' ``ce_in``), ``u_egress`` -1,554 and
+       ``u_mshr`` -1,423 (the writeback handshake between ``bll_mshr_wbb``
+       and the egress write arbiter), ``bll_mshr_alloc`` -851 from a T4
+       flop, ``u_tagpipe`` -708 (a partial-write lock flop to the tag RAM
+       enable), ``bll_mshr_lb`` -514, the data bank queues -299 and
+       ``u_occring`` -31. ``u_cfgstop``, ``u_stash``, ``u_maint`` and
+       ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
+       been timed, and ``bll_pctl`` not alone either.
+     - This is the first slice run that reached OpenSTA. The T4 answer
+       reaches the ingress issue in the same cycle, where it updates the
+       parked state that both issue arbiters read. Registering the answer
+       at the ingress (one cycle more on every NACK and retry) is the
+       obvious cut. It was not made, because it changes the issue timing
+       that the isolation and hit-latency figures depend on, and it was found
+       at the end of this work.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops

@@ -153,7 +153,13 @@ line is not understood. Every run below used the srv parameters.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
 |---|---|---|---|---|---|---|---|
-| `bll_slice` | not timed | | | | | see below | `make synth VARIANT=srv SYNTH_TOPS=bll_slice` |
+| `bll_slice` | 980,184 | 147,149 | 500: 256 x fakeram7_2048x39, 144 x fakeram7_256x34, 8 x fakeram7_256x32, 39 x fakeregfile_128x64, 29 x fakeregfile_64x64, 24 x fakeregfile_32x46 | 1,068,312 | -7,403 | a tagpipe stage flop through the T4 decision (`bll_tagpipe_decide`), the answer to the ingress and both issue arbiters of `bll_ingress_issue` | `make synth VARIANT=srv SYNTH_TOPS=bll_slice` |
+| `u_ingress` in the slice | 181,253 | 21,911 | 9 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 27,198 | -7,403 | as above. Into the write side -6,195, into the ROB and write-buffer RAM read addresses -5,645 | as above |
+| `u_data` in the slice | 196,760 | 34,462 | 256 x fakeram7_2048x39 | 886,464 | -1,888 | an update-queue flop to the `ce_in` pins of the bank's data macros | as above |
+| `u_egress` in the slice | 29,188 | 3,408 | none | 3,997 | -1,554 | a `bll_mshr_wbb` flop through the write arbiter | as above |
+| `u_mshr` in the slice | 219,632 | 24,466 | 65 register files | 42,442 | -1,423 | inside `bll_mshr_wbb`, then -851 into `bll_mshr_alloc` from a T4 flop and -514 into `bll_mshr_lb` | as above |
+| `u_tagpipe` in the slice | 94,241 | 18,485 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,644 | -708 | a partial-write lock flop to the tag RAM enable | as above |
+| `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in the slice | 76,456, 8,167, 110,788, 1,489, 61,856 | | | | -31, 77, 39, 1,116, 694 | | as above |
 | `bll_regs` | 76,548 | 16,660 | none | 12,118 | 120 | `slice_partid_err` into the PARTID error count, from a half-cycle input budget | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
 | `bll_mshr`, alone | 210,478 | 24,161 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,393 | -556 (133 register to register) | `mop_lb` through the merge-mask lookup and the FILL_DONE conversion into `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_mshr_lb` in it | 92,819 | 12,456 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 24,344 | 427 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
@@ -163,14 +169,10 @@ line is not understood. Every run below used the srv parameters.
 | `bll_umon` | 61,444 | 10,167 | 6 x fakeregfile_128x64 | 10,170 | 1,122 | a state flop to `init_done` | `make synth VARIANT=srv SYNTH_TOPS=bll_umon` |
 | `bll_data` | 180,771 | 31,361 | 256 x fakeram7_2048x39 | 884,916 | -1,366 | a bank queue flop to the `ce_in` pins of the bank's 64 data macros, one unbuffered net | `make synth VARIANT=srv SYNTH_TOPS=bll_data` |
 
-The `bll_cfgstop`, `bll_occring`, `bll_umon` and `bll_data` runs were made
-before the carries were switched to Kogge-Stone trees. Outside its macro
-inputs, `bll_data` has 587 ps of slack. The slice itself has not been timed
-yet. Its first run, on the design before the ingress round-robin, gave
-898,503 cells, 141,099 flops and 1,059,811 um2 with 500 macros (256
-fakeram7_2048x39, 144 fakeram7_256x34, 8 fakeram7_256x32, 39
-fakeregfile_128x64, 29 fakeregfile_64x64 and 24 fakeregfile_32x46) from
-`make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"`, after 57 minutes
-in Yosys, and OpenSTA stopped on cells the flow had left unmapped. The known
-issues list what is still untimed and the failing paths.
-
+The `bll_cfgstop`, `bll_occring`, `bll_umon` and `bll_data` runs alone were
+made before the carries were switched to Kogge-Stone trees. The slice run
+(Yosys 55 minutes, then OpenSTA) was made on the design with maintenance,
+stash, the second isolation attempt and the ring's waived slack, before the
+forced reclaim joined `SLICE_STATUS.IDLE`. Its worst negative slack is
+-7,403 ps over 175,053 endpoints, so the slice does not yet close at 384
+MHz. The known issues list the failing paths.
