@@ -99,6 +99,13 @@ class Backdoor:
         ram[set_index // BANKS].value = row
         return entry
 
+    def tag_codeword(self, addr):
+        """Codeword of the way holding addr, as it stands in the tag RAM."""
+        v = self.variant
+        entry = self.require(addr)
+        row = self.tag_row(v.slice_of(addr), v.set_of(addr))
+        return (row >> (entry.way * TAG_CODE_W)) & ((1 << TAG_CODE_W) - 1)
+
     # Data
     def data_row_index(self, set_index, way, beat):
         v = self.variant
@@ -121,3 +128,12 @@ class Backdoor:
             row ^= 1 << (position * WORD_CODE_W + bit)
         ram[row_index].value = row
         return entry
+
+    def data_codeword(self, addr, word):
+        """72-bit codeword of word index `word` of the line holding addr."""
+        v = self.variant
+        entry = self.require(addr)
+        set_index = v.set_of(addr)
+        ram = self.data_ram(v.slice_of(addr), set_index % BANKS)
+        row = int(ram[self.data_row_index(set_index, entry.way, word // v.words_per_beat)].value)
+        return (row >> ((word % v.words_per_beat) * WORD_CODE_W)) & ((1 << WORD_CODE_W) - 1)

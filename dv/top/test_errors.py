@@ -10,7 +10,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env import coverage  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.model import axi  # noqa: E402
-from dv.model.variant import TAG_CODE_W, WORD_CODE_W  # noqa: E402
 
 
 def error_types(bench):
@@ -19,21 +18,6 @@ def error_types(bench):
             ("TAG_CORR", "TAG_FATAL", "DATA_CORR", "DATA_CLEAN", "DATA_DIRTY", "VICTIM",
              "MEM_READ", "MEM_WRITE", "MEM_POISON")}
 
-
-def tag_codeword(bench, addr):
-    v = bench.variant
-    entry = bench.backdoor.require(addr)
-    row = bench.backdoor.tag_row(v.slice_of(addr), v.set_of(addr))
-    return (row >> (entry.way * TAG_CODE_W)) & ((1 << TAG_CODE_W) - 1)
-
-
-def data_codeword(bench, addr, word):
-    v = bench.variant
-    entry = bench.backdoor.require(addr)
-    set_index = v.set_of(addr)
-    ram = bench.backdoor.data_ram(v.slice_of(addr), set_index % 4)
-    row = int(ram[bench.backdoor.data_row_index(set_index, entry.way, word // v.words_per_beat)].value)
-    return (row >> ((word % v.words_per_beat) * WORD_CODE_W)) & ((1 << WORD_CODE_W) - 1)
 
 
 def flip_data(bench, addr, word, bits, kind):
@@ -48,12 +32,12 @@ async def tag_correctable(bench):
     a = bench.address(0, 100, 0)
     await port.read(a, 64, arid=1, partid=4)
     await bench.wait_quiet()
-    original = tag_codeword(bench, a)
+    original = bench.backdoor.tag_codeword(a)
     entry = bench.backdoor.flip_tag(a, [3])
     coverage.sample_ecc("tag_correctable")
     await port.read(a, 64, arid=1, partid=9)
     await bench.wait_quiet()
-    bench.expect(tag_codeword(bench, a) == original, "tag entry not written back corrected")
+    bench.expect(bench.backdoor.tag_codeword(a) == original, "tag entry not written back corrected")
     await bench.expect_log(types["TAG_CORR"], slice_index=0, addr=a, partid=9, way=entry.way)
     await bench.expect_log_empty()
 
@@ -94,11 +78,11 @@ async def data_correctable(bench):
     a = bench.address(0, 102, 0)
     await port.read(a, 64, arid=1, partid=4)
     await bench.wait_quiet()
-    original = data_codeword(bench, a, 6)
+    original = bench.backdoor.data_codeword(a, 6)
     entry = flip_data(bench, a, 6, [17], "data_correctable")
     await port.read(a, 64, arid=1, partid=4)
     await bench.wait_quiet()
-    bench.expect(data_codeword(bench, a, 6) == original, "data word not written back corrected")
+    bench.expect(bench.backdoor.data_codeword(a, 6) == original, "data word not written back corrected")
     await bench.expect_log(types["DATA_CORR"], slice_index=0, addr=a, partid=4, way=entry.way)
 
     # a read hit checks every word of the line, not only the beats it returns

@@ -12,7 +12,6 @@ from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.model import axi  # noqa: E402
 from dv.model.llc_model import OP_CLEAN_INVAL, SCOPE_RANGE, MaintCommand  # noqa: E402
-from dv.model.variant import TAG_CODE_W, WORD_CODE_W  # noqa: E402
 
 # Long enough that a pass takes far longer than the test needs, so a bad line
 # that stays is not found a second time
@@ -23,21 +22,6 @@ def report(bench, text):
     bench.log.info(text)
     print(text)
 
-
-def tag_codeword(bench, addr):
-    v = bench.variant
-    entry = bench.backdoor.require(addr)
-    row = bench.backdoor.tag_row(v.slice_of(addr), v.set_of(addr))
-    return (row >> (entry.way * TAG_CODE_W)) & ((1 << TAG_CODE_W) - 1)
-
-
-def data_codeword(bench, addr, word):
-    v = bench.variant
-    entry = bench.backdoor.require(addr)
-    set_index = v.set_of(addr)
-    ram = bench.backdoor.data_ram(v.slice_of(addr), set_index % 4)
-    row = int(ram[bench.backdoor.data_row_index(set_index, entry.way, word // v.words_per_beat)].value)
-    return (row >> ((word % v.words_per_beat) * WORD_CODE_W)) & ((1 << WORD_CODE_W) - 1)
 
 
 async def drain_log(bench):
@@ -73,12 +57,12 @@ async def scrub_correctable(bench):
     for s in bench.slices:
         a, b, c, d = lines[s]
         for addr in (a, b):
-            originals[(addr, "tag")] = tag_codeword(bench, addr)
+            originals[(addr, "tag")] = bench.backdoor.tag_codeword(addr)
             bench.backdoor.flip_tag(addr, [5])
             coverage.sample_ecc("tag_correctable")
         for addr in (c, d):
             for word in (1, 6):
-                originals[(addr, word)] = data_codeword(bench, addr, word)
+                originals[(addr, word)] = bench.backdoor.data_codeword(addr, word)
                 bench.backdoor.flip_data(addr, [20 + word], word=word)
             coverage.sample_ecc("data_correctable")
     expected = 4 * len(bench.slices)
@@ -97,7 +81,7 @@ async def scrub_correctable(bench):
             way = bench.backdoor.find(addr).way
             bench.expect(entry is not None and entry["partid"] == owners[s] and entry["way"] == way,
                          f"slice {s} line {addr:#x}: TAG_CORR entry {entry}, owner {owners[s]} way {way}")
-            bench.expect(tag_codeword(bench, addr) == originals[(addr, "tag")],
+            bench.expect(bench.backdoor.tag_codeword(addr) == originals[(addr, "tag")],
                          f"slice {s} line {addr:#x}: tag entry not written back corrected")
         for addr in lines[s][2:]:
             entry = find_entry(entries, r.ERR_DATA_CORR, s, addr)
@@ -105,7 +89,7 @@ async def scrub_correctable(bench):
             bench.expect(entry is not None and entry["partid"] == owners[s] and entry["way"] == way,
                          f"slice {s} line {addr:#x}: DATA_CORR entry {entry}, owner {owners[s]} way {way}")
             for word in (1, 6):
-                bench.expect(data_codeword(bench, addr, word) == originals[(addr, word)],
+                bench.expect(bench.backdoor.data_codeword(addr, word) == originals[(addr, word)],
                              f"slice {s} line {addr:#x} word {word}: not written back corrected")
     for s in bench.slices:
         for addr in lines[s]:
