@@ -12,7 +12,8 @@ the waived ring slack, listed as W1 to W3.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
-``dv/unit/mshr/``, ``dv/unit/ingress/`` and ``dv/unit/data/``. A test marked
+``dv/unit/mshr/``, ``dv/unit/ingress/``, ``dv/unit/data/`` and
+``dv/unit/occring/``. A test marked
 "not yet written" does not exist in this release, and the known issues
 document lists it.
 
@@ -270,8 +271,14 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        already forwarded into T1, and the architecture's table now agrees.
      - ``make model``. With the forward limited to T2 and T3 the pipeline
        model fails its "replacement row at T4 is out of date" assertion.
-       Tagpipe unit test of two hits of one set granted 1 to 7 cycles apart,
-       not yet written, because the row forward is not built.
+       ``dv/unit/tagpipe/test_row_forward.py::test_two_hits_one_set`` offers
+       the hit of B 1 to 7 cycles after the hit of A is taken and checks
+       that the RRPV row afterwards has both ways at 0 and the others
+       unchanged, and ``test_write_then_read_hit_one_set`` does the same
+       with a whole-line write hit first (pass in srv and edge). The
+       interlock that is built grants the second hit 7 cycles after the
+       first at every offer, so the forward itself is not exercised until
+       the shared-read interlock is built.
    * - S4
      - An srv aggressor at 0.32 lines a cycle needs all 64 MSHRs. Its
        MSHR-available flag is set a cycle after an MSHR frees and clears
@@ -379,8 +386,17 @@ findings were all in the text of the specification.
        a cycle.
      - minor (documents)
      - The hard cases are reworded with the real mechanism.
-     - Ring stop unit test of a holder at one line a cycle beside a PARTID 8
-       lines away, not yet written.
+     - ``dv/unit/occring/test_ring_review.py::test_holder_beside_partid_at_slack``
+       (passes in srv and edge). The holder's fills evict the other PARTID
+       as far as its downward slack allows. Every send is checked against
+       the publish rule, the override must never hold at two sends of the
+       slice in a row, and the quota bounds are checked in every cycle. In
+       srv the other PARTID reaches 8 lines from its sent count, and at all
+       5 sends where the override held the search named the holder too. In
+       edge the two PARTIDs take turns at the sends, the other PARTID gets
+       no further than 5 lines, and the override never holds
+       (``make test TESTS=test_holder_beside_partid_at_slack`` in each
+       variant).
    * - W3
      - The architecture document gave the far below threshold as the
        ceiling less ``WAIVE_MARGIN`` + 2 with no sign. Held unsigned, a
@@ -391,7 +407,14 @@ findings were all in the text of the specification.
        keeps a valid bit for the far below threshold and clamps the at
        ceiling threshold at 0.
      - ``test_random_quota`` (ceilings of a sixth of the unit's lines, below
-       ``WAIVE_MARGIN``) and ``test_waiver_apply_lowers``. The directed
-       test over ceilings of 0, 64, 3M + 1, 3M + 2 and W + 1 to W + 3 is not
-       yet written.
+       ``WAIVE_MARGIN``), ``test_waiver_apply_lowers`` and
+       ``dv/unit/occring/test_ring_review.py::test_small_ceiling_thresholds``
+       (passes in srv and edge). The last sets ceilings of 0, 64, 3M + 1,
+       3M + 2 and W + 1 to W + 3 on two PARTIDs, from reset and through an
+       apply, while every slice fills them as fast as the flags allow. It
+       recomputes at ceiling from the view and ceiling of every cycle, and
+       requires that no slice gets more than 8 lines ahead of another's copy
+       under a ceiling below W + 2, that the apply window adds no line
+       beyond the 3 a slice of the old flags, and that the occupancy stays
+       within C + ``MARGIN``.
 

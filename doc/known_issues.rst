@@ -348,18 +348,15 @@ Verification and implementation not done
        admission in ``bll_tagpipe_admit.v``, row updates in
        ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
        the bank queues are in ``bll_data_queues.v``.
-   * - The design review's test for S3 (two hits of one set granted 1 to 7
-       cycles apart) is not written, and neither protocol model has the
-       two-entry holder, the fill aging or the bank read and update queues.
-       The S1 test runs against the interlock that is built, so it checks the
-       fill aging and not the tag writer's reservation.
+   * - The design review's test for S3 passes, but the interlock that is
+       built grants the second hit of the set 7 cycles after the first
+       whatever the gap it is offered at, so the row forward is not
+       exercised. Neither protocol model has the two-entry holder, the fill
+       aging or the bank read and update queues. The S1 test runs against
+       the interlock that is built, so it checks the fill aging and not the
+       tag writer's reservation.
      - S3 and the reservation belong to the shared-read interlock, which is
        not built. The protocol models were not extended for lack of time.
-   * - The review findings W2 and W3 of the ring stop's waived slack have no
-       directed test of their own (see the design review document).
-     - The waived slack was built last, after its review. Its unit tests and
-       the quota, bandwidth and regulator tests at the top level pass in
-       both variants.
    * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
        which the specification adds to the seven steps of the plan, has had
        no design review of its own.

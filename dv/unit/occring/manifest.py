@@ -1,7 +1,7 @@
 # Ring stops of every slice in one harness, one build per variant
 
 SOURCES = ["dv/unit/occring/occring.f"]
-TESTS = ["test_occring"]
+TESTS = ["test_occring", "test_ring_review"]
 
 BUILDS = [
     {
