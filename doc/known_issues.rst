@@ -362,13 +362,16 @@ Verification and implementation not done
        no design review of its own.
      - It was specified together with the controller, and its cases are
        covered only by the 40 mixes and the directed tests.
-   * - The controller has no unit test of software writes racing an update
-       at the register block, of a boundary exactly at the end of the
-       read-out, or of a decision that completes while an update is on the
-       bus.
-     - Its bound checker covers the update handshake in every test, and
-       ``test_controller_updates`` covers the register block's side on empty
-       curves.
+   * - The controller's read-out test places one boundary in the cycle of
+       the last read-out request, which abandons the decision, and one 152
+       cycles after the decision's boundary, just past the drain bound of the
+       architecture document, which does not. No boundary is placed in the
+       cycle in which the read-out drains.
+     - The ports do not show that cycle, and the specification gives the
+       drain only as a bound.
+   * - The register block's side of the update port is tested at unit level
+       in srv only (``test_update_races_apb``).
+     - Edge has no controller.
    * - The guarantee invariant is not checked while the controller's
        schedule runs (``test_partition_control``), and monitor drops are not
        modelled at the top level.

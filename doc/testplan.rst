@@ -834,6 +834,23 @@ instructions and no samples, saturated counters, or no instructions).
        against a bit-serial restoring divider, the search against a literal
        enumeration of every allocation and round shape on small cases, and
        the committed mixes against their generator
+   * - ``test_boundary_at_readout_end``
+     - A boundary in the cycle of the last read-out request must abandon the
+       decision (``ABORTED`` set, ``BUSY`` clear, no done pulse), and one 152
+       cycles after the decision's boundary must not
+   * - ``test_decision_done_during_update``
+     - The grant for the old schedule's next update is held until four
+       cycles before the next decision completes. That update must keep its
+       words on consecutive cycles with GO next, ``POSITION`` must then read
+       0, and the update after the apply must be the new schedule's
+       position 0
+
+The register block's side of the update port is tested in
+``dv/unit/regs/test_regs_update.py`` (srv). An update requested during a
+slice counter read must be granted only after the read, one requested while
+a COMMIT is pending only after the apply, and a shadow write that arrives
+while the update's words are on the bus must wait for the GO and then get
+PSLVERR from the pending COMMIT.
 
 The reference search scores every allocation held for M of N epochs
 (N up to 8) with sharing in the rest, and every candidate round of every

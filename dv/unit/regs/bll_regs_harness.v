@@ -2,7 +2,7 @@
 
 // Register block with one configuration stop and one ring stop per slice, for the unit tests.
 // The controller port answers every access with 0 and no error, and every
-// monitor snapshot reads 0.
+// monitor snapshot reads 0. The test plays the controller's side of the update port.
 module bll_regs_harness #(
     parameter integer NUM_SLICES = 8,
     parameter integer SET_W      = 11,
@@ -82,6 +82,17 @@ module bll_regs_harness #(
     output wire [NUM_SLICES*(1<<PARTID_W)*16-1:0] occupancy,
     output wire [                 NUM_SLICES-1:0] err_lost,
     output wire                                   cfg_apply,
+
+    // controller side of the update port
+    input  wire                       upd_req,
+    output wire                       upd_grant,
+    input  wire                       upd_wr_valid,
+    input  wire [`BLL_APB_ADDR_W-1:0] upd_wr_addr,
+    input  wire [               31:0] upd_wr_data,
+    input  wire                       upd_go,
+    output wire                       commit_pending,
+    output wire                       commit_rejected,
+    input  wire                       pctl_enable,
 
     // build parameters, for the tests to pick their variant
     output wire [31:0] param_num_slices,
@@ -183,15 +194,15 @@ module bll_regs_harness #(
       .inst_count      (),
       .part_weight     (),
       .umon_bind_active(),
-      .upd_req         (1'b0),
-      .upd_grant       (),
-      .upd_wr_valid    (1'b0),
-      .upd_wr_addr     ({`BLL_APB_ADDR_W{1'b0}}),
-      .upd_wr_data     (32'd0),
-      .upd_go          (1'b0),
-      .commit_pending  (),
-      .commit_rejected (),
-      .pctl_enable     (1'b0),
+      .upd_req         (upd_req),
+      .upd_grant       (upd_grant),
+      .upd_wr_valid    (upd_wr_valid),
+      .upd_wr_addr     (upd_wr_addr),
+      .upd_wr_data     (upd_wr_data),
+      .upd_go          (upd_go),
+      .commit_pending  (commit_pending),
+      .commit_rejected (commit_rejected),
+      .pctl_enable     (pctl_enable),
       .pctl_done       (1'b0)
   );
 

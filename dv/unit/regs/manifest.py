@@ -10,7 +10,7 @@ BUILDS = [
         "toplevel": "bll_regs_harness",
         "sources": SOURCES,
         "parameters": {"NUM_SLICES": 8, "SET_W": 11, "DATA_W": 256, "PARTID_W": 5, "HAS_PCTL": 1},
-        "tests": TESTS,
+        "tests": TESTS + ["test_regs_update"],
     },
     {
         "name": "regs_edge",

@@ -104,7 +104,8 @@ class RegsBench:
                 "init_done", "slice_idle", "slice_partid_err", "occ_inc_valid", "occ_inc_partid", "occ_dec_valid",
                 "occ_dec_partid", "ev_valid", "ev_partid", "src_err_valid", "src_err_type", "src_err_line",
                 "src_err_partid", "src_err_way", "src_err_syndrome", "s_inst_valid", "s_inst_partid",
-                "s_inst_count", "slice_mt_done", "slice_mt_reclaim",
+                "s_inst_count", "slice_mt_done", "slice_mt_reclaim", "upd_req", "upd_wr_valid", "upd_wr_addr",
+                "upd_wr_data", "upd_go", "pctl_enable",
             )
         }
         self.pulses = set()
