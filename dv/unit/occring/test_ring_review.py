@@ -51,7 +51,7 @@ async def test_holder_beside_partid_at_slack(dut):
 
     sends_before = len(bench.sends[s])
     state = {"override_last": None, "overrides": 0, "changed": 0, "search_holder": 0,
-             "q_far": 0, "installs": 0, "held_far": 0, "first_ceiling": None}
+             "q_far": 0, "installs": 0, "first_ceiling": None}
     run = 1500 if ns == 8 else 900
     installed = set()
     for _ in range(run):
@@ -67,7 +67,6 @@ async def test_holder_beside_partid_at_slack(dut):
         view = bench.read_outputs()[2][s][h]
         blocked = bench.flags["at_ceiling"][s][h] or bench.flags["alloc_blocked"][s][h]
         if view + 4 + waive <= ceiling[h] and blocked:
-            state["held_far"] += 1
             bench.error("holder held back with view %d, ceiling %d" % (view, ceiling[h]))
         if bench.flags["at_ceiling"][s][h] and state["first_ceiling"] is None:
             state["first_ceiling"] = bench.cycle
