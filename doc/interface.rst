@@ -2259,13 +2259,16 @@ the slice's init walk.
      - Snapshot of monitor ``m``
 
 ``IDLE`` is set once no transaction has been outstanding or requested on
-the slice's upstream port or its memory port for 64 cycles in a row, and the
-slice has not been reclaiming (``RECLAIM``) in that time. A line that waits
-for a token counts as requested on the memory port. Every internal operation
-that follows a transaction ends within that time, so the slice then holds no
+the slice's upstream port or its memory port for 64 cycles in a row, and in
+that time the slice has not been reclaiming (``RECLAIM``) and no maintenance
+command has been in progress (``MAINT_STATUS.BUSY``). A line that waits for a
+token counts as requested on the memory port. Every internal operation that
+follows a transaction ends within that time, so the slice then holds no
 request, MSHR, fill, write record, writeback or queued tag write. A forced
-reclaim of clean lines uses neither port, which is why it holds ``IDLE`` low
-by itself. Any offset not listed is not in the map.
+reclaim and an INVAL or CLEAN_INVAL walk over clean lines use neither port,
+which is why they hold ``IDLE`` low by themselves. A command whose PARTID
+scope is beyond the variant's PARTIDs walks nothing and does not hold
+``IDLE`` low. Any offset not listed is not in the map.
 
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
 to 0. Requests are counted once, when they are accepted at the serialization
