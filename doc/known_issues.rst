@@ -480,15 +480,14 @@ Points settled by the specification
        ``RATE`` 1 a PARTID's last write can hold ``IDLE`` low for up to 65536
        cycles.
      - ``IDLE`` promises that no writeback is left in the slice.
-   * - ``SLICE_STATUS.IDLE`` waits for a forced reclaim to end, which with
-       no traffic takes up to 16 x ``SETS`` + 16 x ``n`` cycles for ``n``
-       lines. A maintenance command is not waited for, so an INVAL or
-       CLEAN_INVAL walk over clean lines can still change ``OCCUPANCY`` after
-       ``IDLE`` is set. Tests wait for ``MAINT_DONE`` before they compare.
-     - Without the wait a reclaim of clean lines, which uses no port, ran on
-       after ``IDLE``, and test_partition_control in srv read ``OCCUPANCY``
-       below the tag array. The command case was found by reading the RTL and
-       has no test of its own.
+   * - ``SLICE_STATUS.IDLE`` waits for a forced reclaim and for a
+       maintenance command in progress. With no traffic a reclaim takes up to
+       16 x ``SETS`` + 16 x ``n`` cycles for ``n`` lines, and a command up to
+       its ``MAINT_DONE`` bound.
+     - Both change ``OCCUPANCY`` without using a port. Without the wait a
+       reclaim of clean lines ran on after ``IDLE`` (test_partition_control
+       in srv read ``OCCUPANCY`` below the tag array), and an INVAL walk did
+       the same (``test_walk_then_idle`` read 254 of 256 lines still held).
    * - The ring slack is kept against the count of a message still on the
        ring as well as the acknowledged count.
      - Other slices may already use the count on the ring. Kept against the

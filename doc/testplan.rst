@@ -738,6 +738,12 @@ through the cache. Each case notes the model and the rule it checks.
        check. ``SLICE_STATUS.IDLE`` must not be seen before ``RECLAIM`` clears,
        ``OCCUPANCY`` must equal the lines PARTID 13 owns in the tag array, and
        it must be 8 or less
+   * - ``test_walk_then_idle``
+     - Slice 0 alone, PARTID 11 with one clean line in every fourth set of
+       the first ``SETS`` sets, then an INVAL of PARTID 11 without waiting for
+       ``MAINT_DONE``. From 32 cycles after the GO, ``SLICE_STATUS`` of slice 0
+       is read until ``IDLE`` is set. The first read must not show ``IDLE``,
+       and once it is set ``OCCUPANCY`` of PARTID 11 must be 0
 
 .. list-table:: ``test_stash``
    :header-rows: 1

@@ -4,6 +4,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
@@ -578,3 +579,56 @@ async def test_reclaim_then_idle(dut):
     """SLICE_STATUS.IDLE waits for a forced reclaim, so OCCUPANCY matches the tag RAM once it is set."""
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
     await run(dut, reclaim_then_idle, budget=2 * (16 * sets + 16 * sets // 4) + 60000)
+
+
+async def walk_then_idle(bench):
+    """A tenant holds clean lines spread over the sets of slice 0, and an INVAL
+    of its PARTID walks them. The walk uses no port, so SLICE_STATUS.IDLE must
+    stay low until the command is no longer BUSY. Whenever slice 0 reads IDLE
+    after the GO, its OCCUPANCY for the tenant must already be 0."""
+    port = bench.ports[0]
+    v = bench.variant
+    tenant = 11
+    count = v.sets // 4
+    await bench.set_epoch(64)
+
+    async def load(worker):
+        for set_index in range(worker, count, 8):
+            await port.read(bench.address(0, set_index * 4, 1), 64, arid=worker, partid=tenant)
+
+    workers = [cocotb.start_soon(load(k)) for k in range(8)]
+    for worker in workers:
+        await worker
+    await bench.wait_quiet()
+    await bench.wait_idle([0])
+    held = await bench.apb.counter(0, tenant, "OCCUPANCY")
+    bench.expect(held == count, f"OCCUPANCY {held} after {count} misses of the tenant")
+
+    command = MaintCommand(op=OP_INVAL, scope=SCOPE_PARTID, partid=tenant)
+    maint_run = await mt.start(bench, command)
+    bound = command.walk_bound(v, count) + mt.APB_SLACK
+    await ClockCycles(bench.dut.clk, 32)
+    reads = 0
+    while True:
+        status = await bench.apb.read(bench.regs.slice_status(0))
+        reads += 1
+        if status & bench.regs.SLICE_STATUS_IDLE:
+            break
+        if bench.cycle() - maint_run.go_cycle > bound + 5000:
+            raise TestFailure(f"slice 0 not idle {bound + 5000} cycles after the GO")
+        await ClockCycles(bench.dut.clk, 8)
+    left = await bench.apb.counter(0, tenant, "OCCUPANCY")
+    idle_cycle = bench.cycle()
+    report(bench, f"walk then idle: {held} clean lines, IDLE read {idle_cycle - maint_run.go_cycle} "
+                  f"cycles after the GO ({reads} reads), OCCUPANCY {left}")
+    bench.expect(reads > 1, "SLICE_STATUS.IDLE read set at the first read after the GO")
+    bench.expect(left == 0, f"OCCUPANCY {left} of the tenant when slice 0 read IDLE during its walk")
+    await mt.wait_done(bench, maint_run, bound)
+    mt.check_done(bench, maint_run)
+
+
+@cocotb.test()
+async def test_walk_then_idle(dut):
+    """SLICE_STATUS.IDLE waits for a maintenance walk over clean lines, so OCCUPANCY is final once it is set."""
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, walk_then_idle, budget=2 * 16 * sets + 80000)

@@ -435,8 +435,8 @@ module bll_slice #(
       (mem_reads_reg != 9'd0) || (mem_writes_reg != 9'd0);
   wire slice_idle = (quiet_reg == 7'd64);
 
-  // A forced reclaim of clean lines uses no port but still changes OCCUPANCY,
-  // so the quiet count also waits for its pending set to empty.
+  // A forced reclaim or a maintenance walk over clean lines uses no port but
+  // still changes OCCUPANCY, so the quiet count also waits for both to end.
   always @(posedge clk) begin
     if (!rst_n) begin
       up_reads_reg   <= 9'd0;
@@ -449,7 +449,7 @@ module bll_slice #(
       up_writes_reg  <= up_writes_reg + {8'd0, up_write_start} - {8'd0, up_write_end};
       mem_reads_reg  <= mem_reads_reg + {8'd0, mem_read_start} - {8'd0, mem_read_end};
       mem_writes_reg <= mem_writes_reg + {8'd0, mem_write_start} - {8'd0, mem_write_end};
-      if (port_requests || port_outstanding || mt_reclaim || !init_done) begin
+      if (port_requests || port_outstanding || mt_reclaim || mt_cmd_busy || !init_done) begin
         quiet_reg <= 7'd0;
       end else if (!slice_idle) begin
         quiet_reg <= quiet_reg + 7'd1;
