@@ -260,12 +260,6 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
      - The missed targets above. Both isolation tests pass in edge.
-   * - ``test_stash_quota_and_fallback``
-     - With a stash quota of 3 the test finds the third whole-line stash
-       write of a slice not installed, and a mark that a read has cleared not
-       reused. The first finding reads the tag RAM right after the write's B,
-       about 10 cycles before the fill pass installs the line, which is then
-       marked. The second was not traced.
 
 Verification and implementation not done
 ----------------------------------------

@@ -757,7 +757,9 @@ through the cache. Each case notes the model and the rule it checks.
        back to memory with the writer's PARTID. A write hit keeps a mark and a
        read hit of another PARTID clears it and counts for the owner. A quota
        lowered below the stash occupancy keeps the marks and stops new ones,
-       and a stash write merged into a pending fetch installs unmarked
+       and a stash write merged into a pending fetch installs unmarked. The
+       tag array is read only once the slice reads ``IDLE``, the first point
+       at which the interface document has it match the requests
    * - ``test_stash_unread_counts``
      - Four unread marked lines replaced by their owner's fills, and two
        dropped by an invalidate of a range, against the exact model. Reads after

@@ -31,6 +31,13 @@ def marked(bench, addr):
     return entry is not None and entry.stashed
 
 
+async def settle(bench, slice_index):
+    """The tag array matches the requests only once the slice reads IDLE
+    (the interface document, Counters), so every backdoor look waits for it."""
+    await bench.wait_quiet()
+    await bench.wait_idle([slice_index])
+
+
 async def counters(bench, slice_index, partid):
     names = ("STASH_HIT", "STASH_UNREAD", "STASH_FALLBACK", "STASH_OCC", "BYPASS")
     return {name: await bench.apb.counter(slice_index, partid, name) for name in names}
@@ -57,6 +64,7 @@ async def stash_quota_and_fallback(bench):
         # up to the quota the lines are installed dirty and marked
         for addr in lines[:quota]:
             await port.write(addr, bench.random_bytes(64), awid=1, partid=tenant, stash=True)
+        await settle(bench, s)
         for addr in lines[:quota]:
             entry = bench.backdoor.find(addr)
             bench.expect(entry is not None and entry.dirty and entry.stashed,
@@ -66,7 +74,7 @@ async def stash_quota_and_fallback(bench):
         writes = len(bench.memory_writes)
         await port.write(lines[quota], bench.random_bytes(64), awid=1, partid=tenant, stash=True)
         await port.write(lines[quota + 1] + 8, bench.random_bytes(8), awid=1, partid=tenant, stash=True)
-        await bench.wait_quiet()
+        await settle(bench, s)
         through = [w for w in bench.memory_writes[writes:] if w["addr"] in lines[quota:]]
         bench.expect(len(through) == 2 and all(w["partid"] == tenant for w in through),
                      f"slice {s}: fallback writes to memory {through}")
@@ -75,8 +83,10 @@ async def stash_quota_and_fallback(bench):
 
         # hits: a write leaves the mark, a read (of any PARTID) clears it and counts for the owner
         await port.write(lines[0] + 16, bench.random_bytes(16), awid=1, partid=tenant, stash=True)
+        await settle(bench, s)
         bench.expect(marked(bench, lines[0]), f"slice {s}: a write hit cleared the mark")
         await port.read(lines[0], 64, arid=2, partid=reader)
+        await settle(bench, s)
         bench.expect(not marked(bench, lines[0]), f"slice {s}: a read hit left the mark")
         await port.read(lines[0], 64, arid=2, partid=reader)
         expect_counters(bench, await counters(bench, s, tenant), s, tenant, "after hits")
@@ -84,12 +94,14 @@ async def stash_quota_and_fallback(bench):
         # below the quota again, a new line is stashed
         fresh = bench.address(s, 60, 0)
         await port.write(fresh, bench.random_bytes(64), awid=1, partid=tenant, stash=True)
+        await settle(bench, s)
         bench.expect(marked(bench, fresh), f"slice {s}: no mark below the quota after a read freed one")
 
         # a stash write to an unmarked resident line stays unmarked
         plain = bench.address(s, 61, 0)
         await port.write(plain, bench.random_bytes(64), awid=1, partid=tenant)
         await port.write(plain, bench.random_bytes(64), awid=1, partid=tenant, stash=True)
+        await settle(bench, s)
         bench.expect(not marked(bench, plain), f"slice {s}: a stash write hit marked a resident line")
     await bench.check_occupancy()
 
@@ -98,6 +110,7 @@ async def stash_quota_and_fallback(bench):
     for s in bench.slices:
         await bench.ports[s].write(bench.address(s, 62, 0), bench.random_bytes(64), awid=1, partid=tenant,
                                    stash=True)
+        await settle(bench, s)
         bench.expect(not marked(bench, bench.address(s, 62, 0)), f"slice {s}: stashed above a lowered quota")
     await bench.check_occupancy()
 
