@@ -738,6 +738,12 @@ through the cache. Each case notes the model and the rule it checks.
        check. ``SLICE_STATUS.IDLE`` must not be seen before ``RECLAIM`` clears,
        ``OCCUPANCY`` must equal the lines PARTID 13 owns in the tag array, and
        it must be 8 or less
+   * - ``test_walk_then_idle``
+     - Slice 0 alone, PARTID 11 with one clean line in every fourth set of
+       the first ``SETS`` sets, then an INVAL of PARTID 11 without waiting for
+       ``MAINT_DONE``. From 32 cycles after the GO, ``SLICE_STATUS`` of slice 0
+       is read until ``IDLE`` is set. The first read must not show ``IDLE``,
+       and once it is set ``OCCUPANCY`` of PARTID 11 must be 0
 
 .. list-table:: ``test_stash``
    :header-rows: 1
@@ -751,7 +757,9 @@ through the cache. Each case notes the model and the rule it checks.
        back to memory with the writer's PARTID. A write hit keeps a mark and a
        read hit of another PARTID clears it and counts for the owner. A quota
        lowered below the stash occupancy keeps the marks and stops new ones,
-       and a stash write merged into a pending fetch installs unmarked
+       and a stash write merged into a pending fetch installs unmarked. The
+       tag array is read only once the slice reads ``IDLE``, the first point
+       at which the interface document has it match the requests
    * - ``test_stash_unread_counts``
      - Four unread marked lines replaced by their owner's fills, and two
        dropped by an invalidate of a range, against the exact model. Reads after
