@@ -1622,11 +1622,15 @@ this section.
    * - Module
      - Job
    * - ``bll_pctl``
-     - Registers, decision start and abort, tenant capture, result registers
+     - Decision start and abort, tenant capture
+   * - ``bll_pctl_regs``
+     - The ``PCTL_*`` registers, status and results, and the round in force
    * - ``bll_pctl_curve``
      - Steps 1 and 2, the curve RAM and the throughput RAM
    * - ``bll_pctl_plan``
-     - Steps 3 to 6 and the sharing estimate
+     - Steps 3 to 5
+   * - ``bll_pctl_round``
+     - Step 6 and the sharing estimate
    * - ``bll_pctl_score``
      - Step 7, the candidate rounds and the choice
    * - ``bll_pctl_update``
@@ -1641,16 +1645,21 @@ The controller drives the monitor read-out bus that ``bll_top`` broadcasts to
 every slice (``umon_rd_valid``, ``umon_rd_monitor``, ``umon_rd_entry``). Each
 slice answers on its own ``umon_rd_data`` a fixed ``UMON_RD_LAT`` cycles later
 without back-pressure, so the controller issues one request a cycle and
-expects the answers in the same order. A three-stage adder tree inside the
-controller sums the eight answers into 35 bits. We read each tenant's entries
+expects the answers in the same order. The answers reach the controller late
+in the cycle, so they are registered first, and a three-stage adder tree then
+sums the eight of them into 35 bits. We read each tenant's entries
 from 16 (misses) down to 0, which lets a running sum produce ``misses(16)``,
 ``misses(15)``, down to ``misses(0)`` as the answers arrive. ``misses(k)`` (40
 bits) goes into the curve RAM, a ``bll_ram_1r1w`` of 136 words at address
 ``17 * t + k``. Entry 17 (dropped samples) is never requested.
 
-The decision starts in the cycle after the boundary, captures its inputs in
-that cycle and sends its first request two cycles after the boundary, when the
-slices already show the new snapshots. ``bll_regs`` gives the controller its
+The decision starts in the cycle after the boundary and samples
+``UMON_BIND_ACTIVE`` and its own settings in that cycle. The tenants are formed
+from the sampled bindings in the second cycle, and each tenant's
+``INST_COUNT`` and ``WEIGHT`` are taken in the third, by its PARTID. Both
+change only at a boundary, which aborts the decision in these cycles, so they
+are the values of the first cycle. The first request goes out four cycles
+after the boundary cycle, when the slices already show the new snapshots. ``bll_regs`` gives the controller its
 boundary pulse (``epoch_pulse``), which leaves out the restart caused by an
 ``EPOCH_LEN`` write. A boundary from the decision's first cycle until the
 read-out pipeline has drained (at most 150 cycles) aborts the decision,
@@ -1736,11 +1745,11 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - Cycles
      - Count
    * - Capture and tenant check
-     - 2
+     - 3
      -
    * - Read-out and curves
-     - 143
-     - 136 requests, latency, adder tree, running sum
+     - 144
+     - 136 requests, latency, answer register, adder tree, running sum
    * - Throughput
      - 5,504
      - per tenant 8 cycles for ``I * CPI`` and C(0), then 17 x (6-cycle
@@ -1755,8 +1764,9 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - 80
      - 8 partitions x 9 cycles + 8
    * - M and slot assignment
-     - 110
-     - weights, 1 multiply, 1 division, 64 compares
+     - 111
+     - start of ``bll_pctl_round``, weights, 1 multiply, 1 division, 64
+       compares
    * - Sharing estimate
      - 2,241
      - 16 grants x (8 tenants x 17 reads + 4)
@@ -1767,13 +1777,13 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - 1
      -
    * - Total
-     - 14,664
+     - 14,667
      - 307 divisions
 
 That leaves more than 5,300 cycles of the 20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
 passes, the sharing grants, M and the early exits of the divider. The
-directed tests measure 5,692 cycles for the worked example and 8,291 for
+directed tests measure 5,695 cycles for the worked example and 8,294 for
 eight thrashing tenants (``make test VARIANT=srv TESTS=test_pctl_directed``).
 
 
@@ -1890,7 +1900,7 @@ Budgets
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
    * - Controller decision
-     - 14,664 cycles by count
+     - 14,667 cycles by count
      - 307 divisions of 34 cycles, scans one word a cycle, against a
        target of 20,000 (see Partition controller)
    * - Clock
