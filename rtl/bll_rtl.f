@@ -62,5 +62,6 @@ rtl/core/bll_pctl_curve.v
 rtl/core/bll_pctl_plan.v
 rtl/core/bll_pctl_score.v
 rtl/core/bll_pctl_update.v
+rtl/core/bll_pctl_regs.v
 rtl/core/bll_pctl.v
 rtl/core/bll_top.v

@@ -11,9 +11,12 @@ set_output_delay [expr {$period * 0.3}] -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# A slice and bll_regs are timed apart. Their shared ports get half a cycle
-# on each side, so a path through both still fits one cycle at the top.
-set shared {slice_id cfg_* slice_* err_* init_done partid_err}
+# A slice, bll_regs and bll_pctl are timed apart. Their shared ports get half
+# a cycle on each side, so a path through two of them still fits one cycle at
+# the top. Every port of bll_pctl but the clock and reset faces bll_regs or
+# the slices' monitor read-out, which is why its names are listed as well.
+set shared {slice_id cfg_* slice_* err_* init_done partid_err
+    pctl_* epoch_* inst_count* part_weight* umon_* upd_* commit_*}
 set_input_delay [expr {$period * 0.5}] -clock clk \
     [get_ports -quiet -filter "direction == input" $shared]
 set_output_delay [expr {$period * 0.5}] -clock clk \

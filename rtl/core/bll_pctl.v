@@ -53,82 +53,12 @@ module bll_pctl #(
 
   localparam [2:0] StateIdle = 3'd0;
   localparam [2:0] StateCapture = 3'd1;
-  localparam [2:0] StateCheck = 3'd2;
-  localparam [2:0] StateCurve = 3'd3;
-  localparam [2:0] StatePlan = 3'd4;
-  localparam [2:0] StateScore = 3'd5;
-  localparam [2:0] StateFinish = 3'd6;
-
-  // Register addresses, APB address bits [9:2]
-  localparam [7:0] AddrCtrl = 8'h80;
-  localparam [7:0] AddrMargin = 8'h81;
-  localparam [7:0] AddrBaseCpi = 8'h82;
-  localparam [7:0] AddrPenalty = 8'h83;
-  localparam [7:0] AddrStatus = 8'h84;
-  localparam [7:0] AddrFairSpeedup = 8'h85;
-  localparam [7:0] AddrQos = 8'h86;
-  localparam [7:0] AddrSchedule = 8'h87;
-  localparam [7:0] AddrCycles = 8'h88;
-  localparam [7:0] AddrQosLimit = 8'h89;
-
-  function automatic [31:0] strobe_merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strobe;
-    integer lane;
-    begin
-      strobe_merge = old_value;
-      for (lane = 0; lane < 4; lane = lane + 1) begin
-        if (strobe[lane]) begin
-          strobe_merge[lane*8+:8] = new_value[lane*8+:8];
-        end
-      end
-    end
-  endfunction
-
-  // Low half of a strobed write to a 16-bit register
-  function automatic [15:0] merged_low;
-    input [15:0] old_value;
-    begin
-      merged_low = {
-        pctl_reg_strb[1] ? pctl_reg_wdata[15:8] : old_value[15:8],
-        pctl_reg_strb[0] ? pctl_reg_wdata[7:0] : old_value[7:0]
-      };
-    end
-  endfunction
-
-  // Programmable registers
-  reg enable_reg;
-  reg [7:0] epochs_reg;
-  reg [15:0] margin_reg;
-  reg [15:0] cpi_reg;
-  reg [15:0] penalty_reg;
-  reg [15:0] limit_reg;
-
-  // Status and results
-  reg busy_reg;
-  reg valid_reg;
-  reg short_reg;
-  reg aborted_reg;
-  reg rejected_reg;
-  reg [3:0] res_tenants_reg;
-  reg [15:0] decisions_reg;
-  reg [31:0] fair_reg;
-  reg [31:0] qos_reg;
-  reg [3:0] res_m_reg;
-  reg [3:0] res_n_reg;
-  reg [7:0] res_thrash_reg;
-  reg [7:0] res_expanded_reg;
-  reg [7:0] res_supplier_reg;
-  reg [31:0] cycles_reg;
-  reg [7:0] res_is_tenant_reg;
-  reg [2:0] res_mon_tenant_reg[0:7];
-  reg [4:0] res_guarantee_reg[0:7];
-  reg [4:0] res_expand_reg[0:7];
-  reg [4:0] res_shrink_reg[0:7];
-  reg [4:0] res_sharing_reg[0:7];
-  reg [4:0] res_alloc_reg[0:7][0:7];
-  reg [4:0] res_partid_reg[0:7];
+  localparam [2:0] StateTenants = 3'd2;
+  localparam [2:0] StateCheck = 3'd3;
+  localparam [2:0] StateCurve = 3'd4;
+  localparam [2:0] StatePlan = 3'd5;
+  localparam [2:0] StateScore = 3'd6;
+  localparam [2:0] StateFinish = 3'd7;
 
   // Decision control
   reg [2:0] state_reg;
@@ -136,6 +66,7 @@ module bll_pctl #(
   reg [31:0] cycle_count_reg;
 
   // Captured inputs, tenant t at [t*W +: W]
+  reg [47:0] bind_reg;
   reg [3:0] tenants_reg;
   reg [23:0] tenant_monitor_reg;
   reg [39:0] tenant_partid_reg;
@@ -161,10 +92,9 @@ module bll_pctl #(
       monitor_of_tenant[monitor] = 3'd0;
     end
     for (monitor = 0; monitor < 8; monitor = monitor + 1) begin
-      is_tenant[monitor] = umon_bind_active[monitor*6+5];
+      is_tenant[monitor] = bind_reg[monitor*6+5];
       for (other = 0; other < monitor; other = other + 1) begin
-        if (umon_bind_active[other*6+5] &&
-            umon_bind_active[other*6+:5] == umon_bind_active[monitor*6+:5]) begin
+        if (bind_reg[other*6+5] && bind_reg[other*6+:5] == bind_reg[monitor*6+:5]) begin
           is_tenant[monitor] = 1'b0;
         end
       end
@@ -176,19 +106,24 @@ module bll_pctl #(
     end
   end
 
+  // Programmable fields and results
+  wire enable;
+  wire enable_set;
+  wire [7:0] epochs;
+  wire [15:0] margin;
+  wire [15:0] base_cpi;
+  wire [15:0] miss_penalty;
+  wire [15:0] qos_limit;
+
   // Decision triggers
   wire curve_readout_busy;
-  wire write_ctrl = pctl_reg_valid && pctl_reg_write && (pctl_reg_addr == AddrCtrl);
-  wire [31:0] ctrl_new = strobe_merge(
-      {16'd0, epochs_reg, 7'd0, enable_reg}, pctl_reg_wdata, pctl_reg_strb
-  );
-  wire [7:0] epochs_target = (epochs_reg == 8'd0) ? 8'd1 : epochs_reg;
-  wire decision_boundary = enable_reg && epoch_boundary &&
-      (epoch_count_reg + 8'd1 >= epochs_target);
-  wire in_readout = (state_reg == StateCapture) || (state_reg == StateCheck) ||
-      ((state_reg == StateCurve) && curve_readout_busy);
+  wire [7:0] epochs_target = (epochs == 8'd0) ? 8'd1 : epochs;
+  wire decision_boundary = enable && epoch_boundary && (epoch_count_reg + 8'd1 >= epochs_target);
+  wire decision_start = (state_reg == StateIdle) && decision_boundary;
+  wire in_readout = (state_reg == StateCapture) || (state_reg == StateTenants) ||
+      (state_reg == StateCheck) || ((state_reg == StateCurve) && curve_readout_busy);
   wire abort_decision = in_readout && epoch_boundary;
-  wire abandon = !enable_reg && (state_reg != StateIdle);
+  wire abandon = !enable && (state_reg != StateIdle);
   wire sub_abort = abort_decision || abandon;
 
   // Steps 1 and 2
@@ -373,35 +308,27 @@ module bll_pctl #(
   wire finish_short = (state_reg == StateCheck) && (tenants_reg < 4'd4);
   wire [3:0] position;
   wire update_rejected;
-  reg [319:0] round_alloc;
-  reg [39:0] res_partid_bus;
-  reg [39:0] res_guarantee_bus;
-  integer position_index;
-  integer tenant;
-  always @(*) begin
-    for (tenant = 0; tenant < 8; tenant = tenant + 1) begin
-      res_partid_bus[tenant*5+:5] = res_partid_reg[tenant];
-      res_guarantee_bus[tenant*5+:5] = res_guarantee_reg[tenant];
-      for (position_index = 0; position_index < 8; position_index = position_index + 1) begin
-        round_alloc[(position_index*8+tenant)*5+:5] = res_alloc_reg[position_index][tenant];
-      end
-    end
-  end
-
+  wire [3:0] round_tenants;
+  wire [39:0] round_partid;
+  wire [39:0] round_guarantee;
+  wire [319:0] round_alloc;
+  wire [3:0] round_m;
+  wire [3:0] round_n;
   reg load_reg;
+
   bll_pctl_update u_update (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(enable_reg),
+      .enable(enable),
       .load(load_reg),
       .stop(finish_short),
       .epoch_boundary(epoch_boundary),
-      .tenants(res_tenants_reg),
-      .tenant_partid(res_partid_bus),
-      .guarantee(res_guarantee_bus),
+      .tenants(round_tenants),
+      .tenant_partid(round_partid),
+      .guarantee(round_guarantee),
       .round_alloc(round_alloc),
-      .round_m(res_m_reg),
-      .round_n(res_n_reg),
+      .round_m(round_m),
+      .round_n(round_n),
       .upd_req(upd_req),
       .upd_grant(upd_grant),
       .upd_wr_valid(upd_wr_valid),
@@ -414,6 +341,57 @@ module bll_pctl #(
       .rejected(update_rejected)
   );
 
+  // Registers and results
+  bll_pctl_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pctl_reg_valid(pctl_reg_valid),
+      .pctl_reg_write(pctl_reg_write),
+      .pctl_reg_addr(pctl_reg_addr),
+      .pctl_reg_wdata(pctl_reg_wdata),
+      .pctl_reg_strb(pctl_reg_strb),
+      .pctl_reg_rdata(pctl_reg_rdata),
+      .pctl_reg_err(pctl_reg_err),
+      .enable(enable),
+      .enable_set(enable_set),
+      .epochs(epochs),
+      .margin(margin),
+      .base_cpi(base_cpi),
+      .miss_penalty(miss_penalty),
+      .qos_limit(qos_limit),
+      .decision_start(decision_start),
+      .finish(finish),
+      .finish_short(finish_short),
+      .abort_decision(abort_decision),
+      .abandon(abandon),
+      .update_rejected(update_rejected),
+      .cycle_count(cycle_count_reg),
+      .position(position),
+      .tenants(tenants_reg),
+      .is_tenant(is_tenant_reg),
+      .mon_tenant(mon_tenant_reg),
+      .tenant_partid(tenant_partid_reg),
+      .guarantee(plan_guarantee),
+      .expand(plan_expand),
+      .shrink(plan_shrink),
+      .sharing(plan_sharing),
+      .supplier(plan_supplier),
+      .thrashing(plan_thrashing),
+      .expanded(plan_expanded),
+      .part_alloc(plan_part_alloc),
+      .position_part(plan_position_part),
+      .chosen_m(chosen_m),
+      .chosen_n(chosen_n),
+      .chosen_fair(chosen_fair),
+      .chosen_qos(chosen_qos),
+      .round_tenants(round_tenants),
+      .round_partid(round_partid),
+      .round_guarantee(round_guarantee),
+      .round_alloc(round_alloc),
+      .round_m(round_m),
+      .round_n(round_n)
+  );
+
   // Decision sequence
   integer slot;
   always @(posedge clk) begin
@@ -421,32 +399,16 @@ module bll_pctl #(
       state_reg <= StateIdle;
       epoch_count_reg <= 8'd0;
       cycle_count_reg <= 32'd0;
-      busy_reg <= 1'b0;
-      valid_reg <= 1'b0;
-      short_reg <= 1'b0;
-      aborted_reg <= 1'b0;
-      rejected_reg <= 1'b0;
-      res_tenants_reg <= 4'd0;
-      decisions_reg <= 16'd0;
-      fair_reg <= 32'd0;
-      qos_reg <= 32'd0;
-      res_m_reg <= 4'd0;
-      res_n_reg <= 4'd0;
-      res_thrash_reg <= 8'd0;
-      res_expanded_reg <= 8'd0;
-      res_supplier_reg <= 8'd0;
-      res_is_tenant_reg <= 8'd0;
-      cycles_reg <= 32'd0;
       tenants_reg <= 4'd0;
       load_reg <= 1'b0;
     end else begin
-      load_reg <= 1'b0;
+      load_reg <= finish;
       cycle_count_reg <= cycle_count_reg + 32'd1;
 
       // epoch count
-      if (write_ctrl && ctrl_new[0] && !enable_reg) begin
+      if (enable_set) begin
         epoch_count_reg <= 8'd0;
-      end else if (enable_reg && epoch_boundary) begin
+      end else if (enable && epoch_boundary) begin
         epoch_count_reg <= decision_boundary ? 8'd0 : epoch_count_reg + 8'd1;
       end
 
@@ -454,28 +416,13 @@ module bll_pctl #(
         StateIdle: begin
           if (decision_boundary) begin
             state_reg <= StateCapture;
-            busy_reg <= 1'b1;
             cycle_count_reg <= 32'd1;
           end
         end
-        StateCapture: begin
-          tenants_reg   <= tenant_total;
-          is_tenant_reg <= is_tenant;
-          for (slot = 0; slot < 8; slot = slot + 1) begin
-            tenant_monitor_reg[slot*3+:3] <= monitor_of_tenant[slot];
-            mon_tenant_reg[slot*3+:3] <= tenant_of_monitor[slot];
-            tenant_partid_reg[slot*5+:5] <= umon_bind_active[monitor_of_tenant[slot]*6+:5];
-            tenant_inst_reg[slot*32+:32] <=
-                inst_count[umon_bind_active[monitor_of_tenant[slot]*6+:PARTID_W]*32+:32];
-            tenant_weight_reg[slot*8+:8] <=
-                (part_weight[umon_bind_active[monitor_of_tenant[slot]*6+:PARTID_W]*8+:8] == 8'd0) ?
-                8'd1 : part_weight[umon_bind_active[monitor_of_tenant[slot]*6+:PARTID_W]*8+:8];
-          end
-          cap_margin_reg <= margin_reg;
-          cap_cpi_reg <= cpi_reg;
-          cap_penalty_reg <= penalty_reg;
-          cap_limit_reg <= limit_reg;
-          state_reg <= StateCheck;
+        StateCapture: state_reg <= StateTenants;
+        StateTenants: begin
+          tenants_reg <= tenant_total;
+          state_reg   <= StateCheck;
         end
         StateCheck: begin
           state_reg <= (tenants_reg < 4'd4) ? StateIdle : StateCurve;
@@ -500,195 +447,51 @@ module bll_pctl #(
         end
       endcase
 
-      // completion, all result registers in one cycle
-      if (finish || finish_short) begin
-        busy_reg <= 1'b0;
-        valid_reg <= 1'b1;
-        short_reg <= finish_short;
-        aborted_reg <= 1'b0;
-        rejected_reg <= 1'b0;
-        res_tenants_reg <= tenants_reg;
-        decisions_reg <= decisions_reg + 16'd1;
-        cycles_reg <= cycle_count_reg + 32'd1;
-        res_is_tenant_reg <= finish ? is_tenant_reg : 8'd0;
-        fair_reg <= finish ? chosen_fair : 32'd0;
-        qos_reg <= finish ? chosen_qos : 32'd0;
-        res_m_reg <= finish ? chosen_m : 4'd0;
-        res_n_reg <= finish ? chosen_n : 4'd0;
-        res_thrash_reg <= finish ? plan_thrashing : 8'd0;
-        res_expanded_reg <= finish ? plan_expanded : 8'd0;
-        res_supplier_reg <= finish ? plan_supplier : 8'd0;
-        load_reg <= finish;
-      end
-      if (update_rejected) begin
-        rejected_reg <= 1'b1;
-      end
-
       // abandoned decisions
-      if (abort_decision) begin
+      if (sub_abort) begin
         state_reg <= StateIdle;
-        busy_reg <= 1'b0;
-        aborted_reg <= 1'b1;
-      end
-      if (abandon) begin
-        state_reg <= StateIdle;
-        busy_reg  <= 1'b0;
       end
     end
   end
 
-  // Tenant-indexed results
+  // Input capture over three cycles. UMON_BIND_ACTIVE comes late from the
+  // register block, so it is registered before the tenants are formed from
+  // it. INST_COUNT and WEIGHT are taken in the third cycle by the registered
+  // PARTIDs. They change only at an epoch boundary, which abandons the
+  // decision in these cycles, so the values are those of the first cycle.
   always @(posedge clk) begin
-    if (finish) begin
-      for (slot = 0; slot < 8; slot = slot + 1) begin
-        res_mon_tenant_reg[slot] <= mon_tenant_reg[slot*3+:3];
-        res_partid_reg[slot] <= tenant_partid_reg[slot*5+:5];
-        res_guarantee_reg[slot] <= plan_guarantee[slot*5+:5];
-        res_expand_reg[slot] <= plan_expand[slot*5+:5];
-        res_shrink_reg[slot] <= plan_shrink[slot*5+:5];
-        res_sharing_reg[slot] <= plan_sharing[slot*5+:5];
-        for (position_index = 0; position_index < 8; position_index = position_index + 1) begin
-          res_alloc_reg[position_index][slot] <= plan_part_alloc[
-              ({2'd0, plan_position_part[position_index*3+:3]}*5'd8+slot[4:0])*5+:5];
+    case (state_reg)
+      StateCapture: begin
+        bind_reg <= umon_bind_active;
+        cap_margin_reg <= margin;
+        cap_cpi_reg <= base_cpi;
+        cap_penalty_reg <= miss_penalty;
+        cap_limit_reg <= qos_limit;
+      end
+      StateTenants: begin
+        is_tenant_reg <= is_tenant;
+        for (slot = 0; slot < 8; slot = slot + 1) begin
+          tenant_monitor_reg[slot*3+:3] <= monitor_of_tenant[slot];
+          mon_tenant_reg[slot*3+:3] <= tenant_of_monitor[slot];
+          tenant_partid_reg[slot*5+:5] <= bind_reg[monitor_of_tenant[slot]*6+:5];
         end
       end
-    end
-  end
-
-  // Register writes
-  wire reg_write = pctl_reg_valid && pctl_reg_write;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enable_reg <= 1'b0;
-      epochs_reg <= 8'd16;
-      margin_reg <= 16'h0CCD;
-      cpi_reg <= 16'h0100;
-      penalty_reg <= 16'd200;
-      limit_reg <= 16'h0CCC;
-    end else if (reg_write) begin
-      case (pctl_reg_addr)
-        AddrCtrl: begin
-          enable_reg <= ctrl_new[0];
-          epochs_reg <= ctrl_new[15:8];
-        end
-        AddrMargin:   margin_reg <= merged_low(margin_reg);
-        AddrBaseCpi:  cpi_reg <= merged_low(cpi_reg);
-        AddrPenalty:  penalty_reg <= merged_low(penalty_reg);
-        AddrQosLimit: limit_reg <= merged_low(limit_reg);
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // Register reads
-  wire [2:0] read_monitor = pctl_reg_addr[2:0];
-  wire [2:0] read_position = pctl_reg_addr[5:3];
-  wire [2:0] read_tenant = res_mon_tenant_reg[read_monitor];
-  wire read_is_tenant = res_is_tenant_reg[read_monitor];
-  reg [7:0] thrash_by_monitor;
-  reg [7:0] expanded_by_monitor;
-  always @(*) begin
-    for (monitor = 0; monitor < 8; monitor = monitor + 1) begin
-      thrash_by_monitor[monitor] = res_is_tenant_reg[monitor] &&
-          res_thrash_reg[res_mon_tenant_reg[monitor]];
-      expanded_by_monitor[monitor] = res_is_tenant_reg[monitor] &&
-          res_expanded_reg[res_mon_tenant_reg[monitor]];
-    end
-  end
-
-  reg [31:0] read_value;
-  reg read_error;
-  always @(*) begin
-    read_value = 32'd0;
-    read_error = 1'b0;
-    if (pctl_reg_addr[7:3] == 5'b10010) begin
-      if (read_is_tenant) begin
-        read_value = {
-          6'd0,
-          res_supplier_reg[read_tenant],
-          1'b1,
-          3'd0,
-          res_shrink_reg[read_tenant],
-          3'd0,
-          res_expand_reg[read_tenant],
-          3'd0,
-          res_guarantee_reg[read_tenant]
-        };
-      end
-      read_error = pctl_reg_write;
-    end else if (pctl_reg_addr[7:6] == 2'b11) begin
-      if (read_is_tenant && {1'b0, read_position} < res_n_reg) begin
-        if ({1'b0, read_position} < res_m_reg) begin
-          read_value = {27'd0, res_alloc_reg[read_position][read_tenant]};
-        end else begin
-          read_value = {23'd0, 1'b1, 3'd0, res_sharing_reg[read_tenant]};
+      StateCheck: begin
+        for (slot = 0; slot < 8; slot = slot + 1) begin
+          tenant_inst_reg[slot*32+:32] <= inst_count[tenant_partid_reg[slot*5+:PARTID_W]*32+:32];
+          tenant_weight_reg[slot*8+:8] <=
+              (part_weight[tenant_partid_reg[slot*5+:PARTID_W]*8+:8] == 8'd0) ?
+              8'd1 : part_weight[tenant_partid_reg[slot*5+:PARTID_W]*8+:8];
         end
       end
-      read_error = pctl_reg_write;
-    end else begin
-      case (pctl_reg_addr)
-        AddrCtrl: read_value = {16'd0, epochs_reg, 7'd0, enable_reg};
-        AddrMargin: read_value = {16'd0, margin_reg};
-        AddrBaseCpi: read_value = {16'd0, cpi_reg};
-        AddrPenalty: read_value = {16'd0, penalty_reg};
-        AddrStatus: begin
-          read_value = {
-            decisions_reg,
-            4'd0,
-            res_tenants_reg,
-            3'd0,
-            rejected_reg,
-            aborted_reg,
-            short_reg,
-            valid_reg,
-            busy_reg
-          };
-          read_error = pctl_reg_write;
-        end
-        AddrFairSpeedup: begin
-          read_value = fair_reg;
-          read_error = pctl_reg_write;
-        end
-        AddrQos: begin
-          read_value = qos_reg;
-          read_error = pctl_reg_write;
-        end
-        AddrSchedule: begin
-          read_value = {
-            thrash_by_monitor, expanded_by_monitor, 4'd0, position, res_n_reg, res_m_reg
-          };
-          read_error = pctl_reg_write;
-        end
-        AddrCycles: begin
-          read_value = cycles_reg;
-          read_error = pctl_reg_write;
-        end
-        AddrQosLimit: read_value = {16'd0, limit_reg};
-        default: read_error = 1'b1;
-      endcase
-    end
+      default: begin
+      end
+    endcase
   end
 
-  reg [31:0] rdata_reg;
-  reg err_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_reg <= 32'd0;
-      err_reg   <= 1'b0;
-    end else begin
-      rdata_reg <= (pctl_reg_valid && !pctl_reg_write && !read_error) ? read_value : 32'd0;
-      err_reg   <= pctl_reg_valid && read_error;
-    end
-  end
+  assign pctl_enable = enable;
+  assign pctl_done   = finish || finish_short;
 
-  assign pctl_reg_rdata = rdata_reg;
-  assign pctl_reg_err = err_reg;
-  assign pctl_enable = enable_reg;
-  assign pctl_done = finish || finish_short;
-
-  wire unused_signals = &{
-    1'b0, commit_rejected, div_busy, is_tenant_reg, ctrl_new[31:16], ctrl_new[7:1]
-  };
+  wire unused_signals = &{1'b0, commit_rejected, div_busy};
 
 endmodule

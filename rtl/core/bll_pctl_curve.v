@@ -49,7 +49,7 @@ module bll_pctl_curve #(
 );
 
   localparam integer TableDepth = 8 * 17;
-  localparam integer Drain = UMON_RD_LAT + 4;
+  localparam integer Drain = UMON_RD_LAT + 5;
 
   localparam [3:0] StateIdle = 4'd0;
   localparam [3:0] StateRead = 4'd1;
@@ -92,49 +92,51 @@ module bll_pctl_curve #(
   wire answer_valid = tag_valid_reg[UMON_RD_LAT-1];
   wire [7:0] answer_tag = tag_reg[(UMON_RD_LAT-1)*8+:8];
 
-  // Adder tree over the slices, three registered levels
+  // Adder tree over the slices. The answers arrive late in the cycle from
+  // the slices, so they are registered before the first add.
+  reg [31:0] slice_word_reg[0:7];
   reg [32:0] level1_reg[0:3];
   reg [33:0] level2_reg[0:1];
   reg [34:0] level3_reg;
-  reg [2:0] level_valid_reg;
-  reg [7:0] level_tag_reg[0:2];
-  reg [31:0] slice_word[0:7];
+  reg [3:0] level_valid_reg;
+  reg [7:0] level_tag_reg[0:3];
   integer slice;
-  always @(*) begin
+  always @(posedge clk) begin
     for (slice = 0; slice < 8; slice = slice + 1) begin
-      slice_word[slice] = (slice < NUM_SLICES) ? umon_rd_data[slice*32+:32] : 32'd0;
+      slice_word_reg[slice] <= (slice < NUM_SLICES) ? umon_rd_data[slice*32+:32] : 32'd0;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      level_valid_reg <= 3'd0;
+      level_valid_reg <= 4'd0;
     end else begin
-      level_valid_reg <= {level_valid_reg[1:0], answer_valid};
+      level_valid_reg <= {level_valid_reg[2:0], answer_valid};
     end
   end
 
   always @(posedge clk) begin
-    level1_reg[0] <= {1'b0, slice_word[0]} + {1'b0, slice_word[1]};
-    level1_reg[1] <= {1'b0, slice_word[2]} + {1'b0, slice_word[3]};
-    level1_reg[2] <= {1'b0, slice_word[4]} + {1'b0, slice_word[5]};
-    level1_reg[3] <= {1'b0, slice_word[6]} + {1'b0, slice_word[7]};
+    level1_reg[0] <= {1'b0, slice_word_reg[0]} + {1'b0, slice_word_reg[1]};
+    level1_reg[1] <= {1'b0, slice_word_reg[2]} + {1'b0, slice_word_reg[3]};
+    level1_reg[2] <= {1'b0, slice_word_reg[4]} + {1'b0, slice_word_reg[5]};
+    level1_reg[3] <= {1'b0, slice_word_reg[6]} + {1'b0, slice_word_reg[7]};
     level2_reg[0] <= {1'b0, level1_reg[0]} + {1'b0, level1_reg[1]};
     level2_reg[1] <= {1'b0, level1_reg[2]} + {1'b0, level1_reg[3]};
     level3_reg <= {1'b0, level2_reg[0]} + {1'b0, level2_reg[1]};
     level_tag_reg[0] <= answer_tag;
     level_tag_reg[1] <= level_tag_reg[0];
     level_tag_reg[2] <= level_tag_reg[1];
+    level_tag_reg[3] <= level_tag_reg[2];
   end
 
   // Running suffix sum, misses(16) first
   reg [39:0] running_reg;
-  wire [2:0] sum_tenant = level_tag_reg[2][7:5];
-  wire [4:0] sum_entry = level_tag_reg[2][4:0];
+  wire [2:0] sum_tenant = level_tag_reg[3][7:5];
+  wire [4:0] sum_entry = level_tag_reg[3][4:0];
   wire [39:0] running_next = (sum_entry == 5'd16) ? {5'd0, level3_reg} :
       running_reg + {5'd0, level3_reg};
   always @(posedge clk) begin
-    if (level_valid_reg[2]) begin
+    if (level_valid_reg[3]) begin
       running_reg <= running_next;
     end
   end
@@ -300,7 +302,7 @@ module bll_pctl_curve #(
       .WIDTH(40)
   ) u_curve_ram (
       .clk(clk),
-      .we(level_valid_reg[2]),
+      .we(level_valid_reg[3]),
       .waddr(table_addr(sum_tenant, sum_entry)),
       .wdata(running_next),
       .re(own_curve_re || ext_curve_re),

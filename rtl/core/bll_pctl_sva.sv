@@ -65,7 +65,7 @@ bind bll_pctl bll_pctl_sva u_pctl_sva (
     .umon_rd_valid(umon_rd_valid),
     .umon_rd_entry(umon_rd_entry),
     .pctl_done(pctl_done),
-    .busy(busy_reg),
+    .busy(u_regs.busy_reg),
     .cycle_count(cycle_count_reg),
     .div_start(u_div.start),
     .div_saturate(u_div.saturate),

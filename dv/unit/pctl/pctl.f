@@ -8,6 +8,7 @@ rtl/core/bll_pctl_curve.v
 rtl/core/bll_pctl_plan.v
 rtl/core/bll_pctl_score.v
 rtl/core/bll_pctl_update.v
+rtl/core/bll_pctl_regs.v
 rtl/core/bll_pctl.v
 rtl/core/bll_pctl_sva.sv
 dv/unit/pctl/bll_pctl_harness.v
