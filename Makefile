@@ -108,10 +108,10 @@ mutants:
 	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }
 	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py run --variant $(VARIANT)
 
-# Synthesis to ASAP7 and slow-corner timing at 384 MHz, outside CI. A slice
-# and the register block are synthesized apart, because bll_top only wires
-# NUM_SLICES copies of the one and a copy of the other together. SYNTH_TOPS
-# can name one unit instead (make synth SYNTH_TOPS=bll_mshr).
+# Synthesis to ASAP7 and slow-corner timing at 384 MHz, outside CI. A slice,
+# the register block and the partition controller are synthesized apart,
+# because bll_top only wires NUM_SLICES slices and one of each of the others
+# together. SYNTH_TOPS can name one unit instead (make synth SYNTH_TOPS=bll_mshr).
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_SEQ_LIB := $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 # ABC refuses a first library that holds only buffers and inverters, so
@@ -122,7 +122,9 @@ SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS = $(wildcard $(SYNTH_LIB_DIR)/fakeram7_*.lib $(SYNTH_LIB_DIR)/fakeregfile_*.lib)
 SYNTH_DIR = $(BUILD_DIR)/synth
 SYNTH_SLICE_PARAMS = $(filter-out HAS_PCTL=%,$(TOP_PARAMS))
-SYNTH_TOPS ?= bll_slice bll_regs
+SYNTH_PCTL_PARAMS = $(filter NUM_SLICES=% PARTID_W=%,$(TOP_PARAMS))
+SYNTH_HAS_PCTL := $(filter HAS_PCTL=1,$(TOP_PARAMS))
+SYNTH_TOPS ?= bll_slice bll_regs $(if $(SYNTH_HAS_PCTL),bll_pctl)
 
 synth:
 	@set -e; \
@@ -130,6 +132,9 @@ synth:
 	  test -f $$lib || { echo "ERROR: $$lib not found, FLOW_HOME must point to the OpenROAD flow"; exit 1; }; \
 	done; \
 	test -n "$(SYNTH_MACRO_LIBS)" || { echo "ERROR: no fakeram7 or fakeregfile library in $(SYNTH_LIB_DIR)"; exit 1; }; \
+	if [ -z "$(SYNTH_HAS_PCTL)" ] && echo " $(SYNTH_TOPS) " | grep -q ' bll_pctl '; then \
+	  echo "ERROR: the $(VARIANT) variant has no bll_pctl"; exit 1; \
+	fi; \
 	mkdir -p $(SYNTH_DIR); \
 	scratch=$$(mktemp -d /tmp/bll_synth.XXXXXX); trap 'rm -rf $$scratch' EXIT; \
 	export SYNTH_PERIOD_PS=2604 SYNTH_SEQ_LIB="$(SYNTH_SEQ_LIB)" SYNTH_LIBS="$(SYNTH_CELL_LIBS)" \
@@ -138,6 +143,7 @@ synth:
 	for top in $(SYNTH_TOPS); do \
 	  params="$(TOP_PARAMS)"; \
 	  if [ $$top = bll_slice ]; then params="$(SYNTH_SLICE_PARAMS)"; fi; \
+	  if [ $$top = bll_pctl ]; then params="$(SYNTH_PCTL_PARAMS)"; fi; \
 	  out=$(SYNTH_DIR)/$${top}_$(VARIANT); outputs="$$outputs $$out"; \
 	  rm -f $$out.*; mkdir -p $$scratch/$$top; \
 	  echo "synth $$top ($(VARIANT))"; \

@@ -94,7 +94,7 @@ def read_timing(path):
             result["internal"] = (float(internal.group(1)), internal.group(2), internal.group(3))
         else:
             raise ReportError("%s: unparsed line %r" % (path, line))
-    for key in ("wns", "tns", "endpoints"):
+    for key in ("wns", "tns", "endpoints", "internal"):
         if key not in result:
             raise ReportError("%s: no %s line" % (path, key))
     units = {}
@@ -195,9 +195,8 @@ def main():
             timing, table = summarize(prefix)
             lines.append("%s: WNS %.0f ps, TNS %.0f ps over %d endpoints" % (
                 Path(prefix).name, timing["wns"], timing["tns"], timing["endpoints"]))
-            if "internal" in timing:
-                lines.append("")
-                lines.append("Worst register-to-register path: %.0f ps, %s to %s" % timing["internal"])
+            lines.append("")
+            lines.append("Worst register-to-register path: %.0f ps, %s to %s" % timing["internal"])
             lines.append("")
             header = ["Instance", "Module", "Cells", "Flops", "Area (um2)", "Macros",
                       "Worst slack (ps)", "Worst path"]
