@@ -59,6 +59,7 @@ rtl/core/bll_regs.v
 rtl/core/bll_pctl_div.v
 rtl/core/bll_pctl_mul.v
 rtl/core/bll_pctl_curve.v
+rtl/core/bll_pctl_round.v
 rtl/core/bll_pctl_plan.v
 rtl/core/bll_pctl_score.v
 rtl/core/bll_pctl_update.v

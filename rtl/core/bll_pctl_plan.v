@@ -1,9 +1,8 @@
-// Controller steps 3 to 6. From the throughput and curve tables we find each
-// tenant's baseline, guarantee, expand and shrink capacities, run the
-// thrashing test until the set is stable, build one partition per thrashing
-// tenant, choose M and N and the partition of each position, and estimate
-// the capacities under unconstrained sharing. Every step is a scan over the
-// tables or over a few bits per tenant, one word a cycle.
+// Controller steps 3 to 6. From the throughput table we find each tenant's
+// baseline, guarantee, expand and shrink capacities, run the thrashing test
+// until the set is stable and build one partition per thrashing tenant. Every
+// step is a scan over the table or over a few bits per tenant, one word a
+// cycle. Step 6 and the sharing estimate then run in bll_pctl_round.
 module bll_pctl_plan (
     input wire clk,
     input wire rst_n,
@@ -63,17 +62,9 @@ module bll_pctl_plan (
   localparam [4:0] StatePassEnd = 5'd12;
   localparam [4:0] StatePartNext = 5'd13;
   localparam [4:0] StatePartGive = 5'd14;
-  localparam [4:0] StateWeights = 5'd15;
-  localparam [4:0] StateRoundMul = 5'd16;
-  localparam [4:0] StateRoundDiv = 5'd17;
-  localparam [4:0] StateRoundWait = 5'd18;
-  localparam [4:0] StateSlot = 5'd19;
-  localparam [4:0] StateShareInit = 5'd20;
-  localparam [4:0] StateShareTenant = 5'd21;
-  localparam [4:0] StateShareStep = 5'd22;
-  localparam [4:0] StateShareApply = 5'd23;
-  localparam [4:0] StateDone = 5'd24;
-  localparam [4:0] StateWait = 5'd25;
+  localparam [4:0] StateRoundStart = 5'd15;
+  localparam [4:0] StateRound = 5'd16;
+  localparam [4:0] StateWait = 5'd17;
 
   // Read tags
   localparam [2:0] TagNone = 3'd0;
@@ -111,10 +102,8 @@ module bll_pctl_plan (
   reg [4:0] shrink_reg[0:7];
   reg [23:0] drop_reg[0:7];
   reg [23:0] slack_reg[0:7];
-  reg [4:0] sharing_reg[0:7];
   reg [4:0] alloc_reg[0:7][0:7];
   reg [2:0] owner_reg[0:7];
-  reg [2:0] position_reg[0:7];
   reg [7:0] supplier_reg;
   reg [7:0] thrash_reg;
   reg [7:0] expanded_reg;
@@ -233,68 +222,55 @@ module bll_pctl_plan (
     end
   end
 
-  // Round size and slot assignment
-  reg [11:0] weight_sum_reg;
-  reg [11:0] expanded_weight_reg;
-  reg [3:0] round_m_reg;
-  reg [3:0] round_n_reg;
-  reg [3:0] held_reg[0:7];
-  reg [2:0] best_part_reg;
-  reg [3:0] slot_part_reg;
-  wire [7:0] tenant_weight_word = tenant_weight[tenant_reg*8+:8];
-  wire [7:0] weight_slot = tenant_weight[owner_reg[slot_part_reg[2:0]]*8+:8];
-  wire [7:0] weight_best = tenant_weight[owner_reg[best_part_reg]*8+:8];
-  wire [11:0] slot_score = weight_slot * {8'd0, held_reg[best_part_reg] + 4'd1};
-  wire [11:0] best_score = weight_best * {8'd0, held_reg[slot_part_reg[2:0]] + 4'd1};
-
-  // Sharing estimate
-  reg [39:0] share_base_reg;
-  reg [39:0] share_gain_reg;
-  reg [4:0] share_step_reg;
-  reg [2:0] share_tenant_reg;
-  reg share_gain_valid_reg;
-  reg share_base_tag_reg;
-  reg share_read_tag_reg;
-  reg [4:0] share_read_step_reg;
-  reg [39:0] best_gain_reg;
-  reg [4:0] best_step_reg;
-  reg [2:0] best_tenant_reg;
-  reg best_valid_reg;
-  reg [6:0] guarantee_sum;
-  always @(*) begin
-    guarantee_sum = 7'd0;
-    for (tenant = 0; tenant < 8; tenant = tenant + 1) begin
-      if (tenant_mask[tenant]) begin
-        guarantee_sum = guarantee_sum + {2'd0, guarantee_reg[tenant]};
-      end
-    end
-  end
-  wire [4:0] share_room = 5'd16 - sharing_reg[tenant_reg];
-  wire [4:0] share_limit = (share_room < spare_reg) ? share_room : spare_reg;
-  wire share_issue = (state_reg == StateShareTenant && tenant_mask[tenant_reg] &&
-                      sharing_reg[tenant_reg] != 5'd16) || (state_reg == StateShareStep);
-  wire [44:0] gain_by_best = share_gain_reg * best_step_reg;
-  wire [44:0] best_by_gain = best_gain_reg * share_step_reg;
-
   // Table read ports
   assign thr_re = (read_tag != TagNone) || (state_reg == StateTestIssue);
   assign thr_raddr = table_addr(
       tenant_reg, (state_reg == StateTestIssue) ? test_capacity : read_capacity
   );
-  assign curve_re = share_issue;
-  assign curve_raddr = table_addr(
-      tenant_reg, sharing_reg[tenant_reg] + ((state_reg == StateShareStep) ? index_reg : 5'd0)
+
+  // Step 6 and the sharing estimate
+  wire [31:0] round_mul_a;
+  wire [15:0] round_mul_b;
+  wire [23:0] owner_bus;
+  genvar owner_part;
+  generate
+    for (owner_part = 0; owner_part < 8; owner_part = owner_part + 1) begin : g_owner
+      assign owner_bus[owner_part*3+:3] = owner_reg[owner_part];
+    end
+  endgenerate
+
+  bll_pctl_round u_round (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(state_reg == StateRoundStart),
+      .abort(abort),
+      .tenants(tenants),
+      .tenant_weight(tenant_weight),
+      .guarantee(guarantee),
+      .expanded(expanded),
+      .part_count(part_count_reg),
+      .owner(owner_bus),
+      .done(done),
+      .curve_re(curve_re),
+      .curve_raddr(curve_raddr),
+      .curve_rdata(curve_rdata),
+      .mul_a(round_mul_a),
+      .mul_b(round_mul_b),
+      .mul_product(mul_product),
+      .div_start(div_start),
+      .div_dividend(div_dividend),
+      .div_divisor(div_divisor),
+      .div_done(div_done),
+      .div_quotient(div_quotient),
+      .round_m(round_m),
+      .round_n(round_n),
+      .position_part(position_part),
+      .sharing(sharing)
   );
 
-  // Multiplier and divider operands
-  assign mul_a = (state_reg == StateSlack) ? {8'd0, base_reg[tenant_reg]} :
-      (state_reg == StateRoundMul) ? {20'd0, expanded_weight_reg} : 32'd0;
-  assign mul_b = (state_reg == StateSlack) ? margin : (state_reg == StateRoundMul) ?
-      {11'd0, tenants, 1'b0} : 16'd0;
-  assign div_start = (state_reg == StateRoundDiv);
-  assign div_dividend = (state_reg == StateRoundDiv) ?
-      {16'd0, mul_product + {36'd0, weight_sum_reg}} : 64'd0;
-  assign div_divisor = (state_reg == StateRoundDiv) ? {19'd0, weight_sum_reg, 1'b0} : 32'd0;
+  // Multiplier operands
+  assign mul_a = (state_reg == StateSlack) ? {8'd0, base_reg[tenant_reg]} : round_mul_a;
+  assign mul_b = (state_reg == StateSlack) ? margin : round_mul_b;
 
   // Sequencer
   integer part;
@@ -309,10 +285,7 @@ module bll_pctl_plan (
       thrash_reg <= 8'd0;
       expanded_reg <= 8'd0;
       part_count_reg <= 4'd0;
-      round_m_reg <= 4'd0;
-      round_n_reg <= 4'd0;
       spare_reg <= 5'd0;
-      best_valid_reg <= 1'b0;
     end else begin
       case (state_reg)
         StateIdle: begin
@@ -443,11 +416,7 @@ module bll_pctl_plan (
             give_count_reg <= 4'd0;
             state_reg <= StatePartGive;
           end else if (last_tenant) begin
-            state_reg <= StateWeights;
-            tenant_reg <= 3'd0;
-            weight_sum_reg <= 12'd0;
-            expanded_weight_reg <= 12'd0;
-            expanded_reg <= expanded_reg | thrash_reg;
+            state_reg <= StateRoundStart;
           end else begin
             tenant_reg <= tenant_reg + 3'd1;
           end
@@ -468,10 +437,7 @@ module bll_pctl_plan (
             part_count_reg <= part_count_reg + 4'd1;
             state_reg <= StatePartNext;
             if (last_tenant) begin
-              state_reg <= StateWeights;
-              tenant_reg <= 3'd0;
-              weight_sum_reg <= 12'd0;
-              expanded_weight_reg <= 12'd0;
+              state_reg <= StateRoundStart;
             end else begin
               tenant_reg <= tenant_reg + 3'd1;
             end
@@ -484,125 +450,18 @@ module bll_pctl_plan (
           end
         end
 
-        // step 6, round size
-        StateWeights: begin
-          weight_sum_reg <= weight_sum_reg + {4'd0, tenant_weight_word};
-          if (expanded_reg[tenant_reg] || thrash_reg[tenant_reg]) begin
-            expanded_weight_reg <= expanded_weight_reg + {4'd0, tenant_weight_word};
+        // step 6 and the sharing estimate
+        StateRoundStart: state_reg <= StateRound;
+        StateRound: begin
+          if (done) begin
+            state_reg <= StateIdle;
           end
-          expanded_reg <= expanded_reg | thrash_reg;
-          if (last_tenant) begin
-            if (part_count_reg == 4'd0) begin
-              round_m_reg <= 4'd0;
-              round_n_reg <= 4'd1;
-              state_reg   <= StateShareInit;
-            end else begin
-              state_reg <= StateRoundMul;
-              wait_reg  <= 2'd1;
-            end
-          end else begin
-            tenant_reg <= tenant_reg + 3'd1;
-          end
-        end
-        StateRoundMul: begin
-          // hold the operands until the product is out
-          wait_reg <= wait_reg - 2'd1;
-          if (wait_reg == 2'd0) begin
-            state_reg <= StateRoundDiv;
-          end
-        end
-        StateRoundDiv: state_reg <= StateRoundWait;
-        StateRoundWait: begin
-          if (div_done) begin
-            for (part = 0; part < 8; part = part + 1) begin
-              held_reg[part] <= 4'd0;
-            end
-            index_reg <= 5'd0;
-            best_part_reg <= 3'd0;
-            slot_part_reg <= 4'd1;
-            if (div_quotient == 32'd0) begin
-              round_m_reg <= 4'd0;
-              round_n_reg <= 4'd1;
-              state_reg   <= StateShareInit;
-            end else begin
-              round_m_reg <= div_quotient[3:0];
-              round_n_reg <= tenants;
-              state_reg   <= StateSlot;
-            end
-          end
-        end
-        StateSlot: begin
-          if (slot_part_reg >= part_count_reg) begin
-            position_reg[index_reg[2:0]] <= best_part_reg;
-            held_reg[best_part_reg] <= held_reg[best_part_reg] + 4'd1;
-            best_part_reg <= 3'd0;
-            slot_part_reg <= 4'd1;
-            index_reg <= index_reg + 5'd1;
-            if (index_reg[3:0] == round_m_reg - 4'd1) begin
-              state_reg <= StateShareInit;
-            end
-          end else begin
-            if (slot_score > best_score) begin
-              best_part_reg <= slot_part_reg[2:0];
-            end
-            slot_part_reg <= slot_part_reg + 4'd1;
-          end
-        end
-
-        // sharing estimate, one grant per scan
-        StateShareInit: begin
-          for (part = 0; part < 8; part = part + 1) begin
-            sharing_reg[part] <= guarantee_reg[part];
-          end
-          spare_reg <= 5'd16 - guarantee_sum[4:0];
-          tenant_reg <= 3'd0;
-          best_valid_reg <= 1'b0;
-          state_reg <= (guarantee_sum == 7'd16) ? StateDone : StateShareTenant;
-        end
-        StateShareTenant: begin
-          index_reg <= 5'd1;
-          if (share_issue) begin
-            state_reg <= StateShareStep;
-          end else if (last_tenant) begin
-            state_reg  <= StateWait;
-            resume_reg <= StateShareApply;
-            wait_reg   <= 2'd2;
-          end else begin
-            tenant_reg <= tenant_reg + 3'd1;
-          end
-        end
-        StateShareStep: begin
-          index_reg <= index_reg + 5'd1;
-          if (index_reg == share_limit) begin
-            if (last_tenant) begin
-              state_reg  <= StateWait;
-              resume_reg <= StateShareApply;
-              wait_reg   <= 2'd2;
-            end else begin
-              tenant_reg <= tenant_reg + 3'd1;
-              state_reg  <= StateShareTenant;
-            end
-          end
-        end
-        StateShareApply: begin
-          sharing_reg[best_tenant_reg] <= sharing_reg[best_tenant_reg] + best_step_reg;
-          spare_reg <= spare_reg - best_step_reg;
-          best_valid_reg <= 1'b0;
-          tenant_reg <= 3'd0;
-          state_reg <= (spare_reg == best_step_reg) ? StateDone : StateShareTenant;
         end
         default: begin
           state_reg <= StateIdle;
         end
       endcase
 
-      // sharing candidates, compared as gain times step
-      if (share_gain_valid_reg && (!best_valid_reg || gain_by_best > best_by_gain)) begin
-        best_valid_reg  <= 1'b1;
-        best_gain_reg   <= share_gain_reg;
-        best_step_reg   <= share_step_reg;
-        best_tenant_reg <= share_tenant_reg;
-      end
     end
   end
 
@@ -655,27 +514,6 @@ module bll_pctl_plan (
     end
   end
 
-  // Sharing answers: the base word, then one gain a cycle
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      share_read_tag_reg   <= 1'b0;
-      share_gain_valid_reg <= 1'b0;
-    end else begin
-      share_read_tag_reg   <= share_issue;
-      share_gain_valid_reg <= share_read_tag_reg && !share_base_tag_reg;
-    end
-    share_base_tag_reg  <= (state_reg == StateShareTenant);
-    share_read_step_reg <= (state_reg == StateShareTenant) ? 5'd0 : index_reg;
-    if (share_read_tag_reg && share_base_tag_reg) begin
-      share_base_reg <= curve_rdata;
-    end
-    share_gain_reg   <= share_base_reg - curve_rdata;
-    share_step_reg   <= share_read_step_reg;
-    share_tenant_reg <= tag_tenant_reg;
-  end
-
-  assign done = (state_reg == StateDone);
-
   // Outputs
   genvar out_tenant;
   genvar out_part;
@@ -685,8 +523,6 @@ module bll_pctl_plan (
       assign guarantee[out_tenant*5+:5] = guarantee_reg[out_tenant];
       assign expand[out_tenant*5+:5] = expand_reg[out_tenant];
       assign shrink[out_tenant*5+:5] = shrink_reg[out_tenant];
-      assign sharing[out_tenant*5+:5] = sharing_reg[out_tenant];
-      assign position_part[out_tenant*3+:3] = position_reg[out_tenant];
       for (out_part = 0; out_part < 8; out_part = out_part + 1) begin : g_part
         assign part_alloc[(out_part*8+out_tenant)*5+:5] = alloc_reg[out_part][out_tenant];
       end
@@ -694,12 +530,10 @@ module bll_pctl_plan (
   endgenerate
   assign supplier  = supplier_reg;
   assign thrashing = thrash_reg;
-  assign expanded  = expanded_reg;
-  assign round_m   = round_m_reg;
-  assign round_n   = round_n_reg;
 
-  wire unused_signals = &{
-    1'b0, test_capacity_reg, mul_product[47:40], div_quotient[31:4], candidates_reg[3]
-  };
+  // Every thrashing tenant counts as expanded from step 6 on
+  assign expanded  = expanded_reg | thrash_reg;
+
+  wire unused_signals = &{1'b0, test_capacity_reg, candidates_reg[3]};
 
 endmodule
