@@ -352,6 +352,10 @@ module bll_regs #(
       {{(32 - `BLL_IRQ_W) {1'b0}}, irq_enable_reg}, s_apb_pwdata, s_apb_pstrb
   );
   wire do_write = access && s_apb_pwrite && !write_error;
+  // A write to EPOCH_LEN is never refused, so it is decoded without the write
+  // checks. That keeps pctl_enable, which reaches them, off the path from
+  // bll_pctl back into it through epoch_pulse.
+  wire epoch_len_write = access && s_apb_pwrite && (addr == 20'h00010);
   wire pctl_access = access && pctl_space && aligned;
   wire upd_write = grant_reg && upd_wr_valid;
   wire upd_commit = grant_reg && upd_go;
@@ -585,7 +589,7 @@ module bll_regs #(
       end
 
       // epochs and apply
-      if (do_write && addr == 20'h00010) begin
+      if (epoch_len_write) begin
         epoch_cycle_reg <= 32'd0;
       end else if (epoch_boundary) begin
         epoch_cycle_reg <= 32'd0;
@@ -609,7 +613,7 @@ module bll_regs #(
       end else begin
         epoch_cycle_reg <= epoch_cycle_reg + 32'd1;
       end
-      if (!epoch_boundary || (do_write && addr == 20'h00010)) begin
+      if (!epoch_boundary || epoch_len_write) begin
         if (inst_in_range) begin
           inst_accum_reg[s_inst_partid[PARTID_W-1:0]] <=
               inst_accum_reg[s_inst_partid[PARTID_W-1:0]] + inst_add;
@@ -633,7 +637,7 @@ module bll_regs #(
   assign pctl_reg_addr = addr[9:2];
   assign pctl_reg_wdata = s_apb_pwdata;
   assign pctl_reg_strb = s_apb_pstrb;
-  assign epoch_pulse = epoch_boundary && !(do_write && addr == 20'h00010);
+  assign epoch_pulse = epoch_boundary && !epoch_len_write;
   assign upd_grant = grant_reg;
   assign commit_pending = commit_busy;
   assign commit_rejected = rejected_reg;
