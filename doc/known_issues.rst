@@ -318,8 +318,10 @@ Verification and implementation not done
        flop, ``u_tagpipe`` -708 (a partial-write lock flop to the tag RAM
        enable), ``bll_mshr_lb`` -514, the data bank queues -299 and
        ``u_occring`` -31. ``u_cfgstop``, ``u_stash``, ``u_maint`` and
-       ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
-       been timed, and ``bll_pctl`` not alone either.
+       ``u_umon`` meet timing. This run gave the monitor read-out ports
+       (``umon_rd_*``) 30% of the cycle outside the slice. They now get
+       half a cycle, as ports shared with ``bll_pctl``, and no slice run has
+       been made since.
      - This is the first slice run that reached OpenSTA. The T4 answer
        reaches the ingress issue in the same cycle, where it updates the
        parked state that both issue arbiters read. Registering the answer
@@ -327,6 +329,27 @@ Verification and implementation not done
        obvious cut. It was not made, because it changes the issue timing
        that the isolation and hit-latency figures depend on, and it was found
        at the end of this work.
+   * - ``bll_regs`` misses 384 MHz by 25 ps on one path, from
+       ``s_apb_paddr`` through the ``EPOCH_LEN`` write decode to
+       ``epoch_pulse`` (``make synth VARIANT=srv SYNTH_TOPS=bll_regs``,
+       77,088 cells, 16,859 flops, 12,219 um2). Every other endpoint meets
+       timing, and the worst register-to-register path has 1,281 ps.
+     - ``epoch_pulse`` became a port shared with ``bll_pctl`` and got half a
+       cycle outside the block, which leaves 20% of the cycle for a path
+       from an APB port. The first run with that budget failed by 380 ps
+       from ``pctl_enable``, through the write checks that a write to
+       ``EPOCH_LEN`` never fails. The decode without those checks is the one
+       attempt made. The controller's side of ``epoch_boundary`` has at
+       least 660 ps to spare within its half cycle (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_pctl``).
+   * - The shared-port rule of the timing constraints leaves out the
+       maintenance ports (``mt_*``) and ``scrub_interval`` between
+       ``bll_regs`` and the slices, and the ring ports (``ring_in_*``,
+       ``ring_out_*``) between neighbouring slices. Both ends of these ports
+       are timed with 30% of the cycle outside the block, so a path through
+       two blocks is not known to fit one cycle at the top.
+     - Found while the controller's ports were added to the rule. Adding
+       these changes the slice's budgets, which takes a slice run to check.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
@@ -340,14 +363,14 @@ Verification and implementation not done
        the Kogge-Stone carries, and the slice run predates the ingress
        round-robin.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
-       port lists and instances. So are ``bll_pctl_plan.v`` (about 710
-       lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
-       810, of which the sequencer's case statement is about 200).
-     - The controller files and the bank sequencer were not split for lack
-       of time. The tagpipe and the ingress read side are split (T0
-       admission in ``bll_tagpipe_admit.v``, row updates in
-       ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
-       the bank queues are in ``bll_data_queues.v``.
+       port lists and instances. So is ``bll_data_bank.v`` (about 810, of
+       which the sequencer's case statement is about 200).
+     - The bank sequencer was not split for lack of time. The tagpipe, the
+       ingress read side and the controller are split (T0 admission in
+       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
+       channel in ``bll_ingress_rchan.v``, the controller registers in
+       ``bll_pctl_regs.v`` and its step 6 in ``bll_pctl_round.v``), and the
+       bank queues are in ``bll_data_queues.v``.
    * - The design review's test for S3 (two hits of one set granted 1 to 7
        cycles apart) is not written, and neither protocol model has the
        two-entry holder, the fill aging or the bank read and update queues.

@@ -120,7 +120,7 @@ unless noted. Each figure names the test that measured it
 | Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
-| Controller decision time | at most 20,000 cycles | worst 12,332, median 8,208 | no controller | `test_mix_decisions` |
+| Controller decision time | at most 20,000 cycles | worst 12,335, median 8,211 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 39 in the CI run, and rows 9 and 14 after their lines moved into the split tagpipe and ingress files (row 8 of `bll_slice` not run) | | `make mutants` |
 
@@ -134,17 +134,18 @@ hierarchy kept) and times it with OpenSTA at the slow corner (SS, 0.63 V,
 100 C) at 384 MHz (2,604 ps). Carries are built as Kogge-Stone trees. Every
 RAM wrapper over 4,096 bits is tiled with the platform's fakeram7 and
 fakeregfile macros, which are black boxes timed from their Liberty files.
-`bll_top` only wires the slices and the register block together, so a slice
-and `bll_regs` are synthesized and timed apart, and `SYNTH_TOPS` can name a
-single unit instead (`make synth VARIANT=srv SYNTH_TOPS=bll_mshr`).
+`bll_top` only wires the slices, the register block and (in srv) the
+partition controller together, so a slice, `bll_regs` and `bll_pctl` are
+synthesized and timed apart, and `SYNTH_TOPS` can name a single unit instead
+(`make synth VARIANT=srv SYNTH_TOPS=bll_mshr`).
 
 AXI, APB and interrupt ports get 30% of the cycle as input or output delay.
-The ports that a slice shares with `bll_regs` get half a cycle on each side,
-so a path through both blocks still fits one cycle at the top. A unit timed
-alone has 30% on each of its ports as well, so its port-to-port paths are
-only indicative until the slice is timed. `rst_n` is the one timing
-exception: it fans out to every control flop and gets its buffer tree only at
-placement, so it is left out of the synthesis timing.
+The ports that a slice, `bll_regs` and `bll_pctl` share get half a cycle on
+each side, so a path through two of these blocks still fits one cycle at the
+top. A unit timed alone has 30% on each of its ports as well, so its
+port-to-port paths are only indicative until the slice is timed. `rst_n` is
+the one timing exception: it fans out to every control flop and gets its
+buffer tree only at placement, so it is left out of the synthesis timing.
 
 The figures are from synthesis without placement or wire load. The flow
 stops when the netlist holds an unmapped internal cell (a `$`-prefixed
@@ -160,7 +161,8 @@ line is not understood. Every run below used the srv parameters.
 | `u_mshr` in the slice | 219,632 | 24,466 | 65 register files | 42,442 | -1,423 | inside `bll_mshr_wbb`, then -851 into `bll_mshr_alloc` from a T4 flop and -514 into `bll_mshr_lb` | as above |
 | `u_tagpipe` in the slice | 94,241 | 18,485 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,644 | -708 | a partial-write lock flop to the tag RAM enable | as above |
 | `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in the slice | 76,456, 8,167, 110,788, 1,489, 61,856 | | | | -31, 77, 39, 1,116, 694 | | as above |
-| `bll_regs` | 76,548 | 16,660 | none | 12,118 | 120 | `slice_partid_err` into the PARTID error count, from a half-cycle input budget | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
+| `bll_pctl` | 76,273 | 8,688 | 5 x fakeregfile_32x46 | 10,036 | 292 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into the first stage of `bll_pctl_mul` | `make synth VARIANT=srv SYNTH_TOPS=bll_pctl` |
+| `bll_regs` | 77,088 | 16,859 | none | 12,219 | -25 | `s_apb_paddr` through the `EPOCH_LEN` write decode to `epoch_pulse`, from an APB port to a port shared with `bll_pctl` | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
 | `bll_mshr`, alone | 210,478 | 24,161 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,393 | -556 (133 register to register) | `mop_lb` through the merge-mask lookup and the FILL_DONE conversion into `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_mshr_lb` in it | 92,819 | 12,456 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 24,344 | 427 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
