@@ -337,9 +337,9 @@ Verification and implementation not done
      - ``epoch_pulse`` became a port shared with ``bll_pctl`` and got half a
        cycle outside the block, which leaves 20% of the cycle for a path
        from an APB port. The first run with that budget failed by 380 ps
-       from ``pctl_enable``, through the write checks that a write to
-       ``EPOCH_LEN`` never fails. The decode without those checks is the one
-       attempt made. The controller's side of ``epoch_boundary`` has at
+       from ``pctl_enable`` through the write checks, although a write to
+       ``EPOCH_LEN`` always passes them. Decoding that write without the
+       checks is the one attempt made. The controller's side of ``epoch_boundary`` has at
        least 660 ps to spare within its half cycle (``make synth VARIANT=srv
        SYNTH_TOPS=bll_pctl``).
    * - The shared-port rule of the timing constraints leaves out the
