@@ -345,12 +345,25 @@ The egress arbitrates memory reads and writes round-robin over PARTIDs.
 ``mr_pending[p]`` says that PARTID p has an MSHR whose read may go to memory
 now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
-``mr_take_partid``. Writes work the same way with ``mw_*``. ``mw_urgent[p]``
-marks writes that a miss is waiting on, or a full writeback buffer, and these
-go to memory without tokens. When PARTID p is granted while ``mw_urgent[p]``
-is set, the MSHR unit must hand over one of p's urgent records. The buckets
-take ``RATE``, ``BURST`` and ``UNLIMITED`` from ``act_fill_bw`` and
-``act_wb_bw`` of the configuration stop in every cycle. After taking a
+``mr_take_partid``. ``mw_urgent[p]`` marks writes that a miss is waiting
+on, or a full writeback buffer, and these go to memory without tokens.
+
+Writes are granted a cycle ahead of the take, so that neither unit has the
+other's logic in front of its own registers. The egress grants PARTID p from
+``mw_pending`` and ``mw_urgent`` in cycle N and registers the grant.
+``mw_take`` and ``mw_take_partid`` come from that register in cycle N+1, when
+the MSHR unit takes one of p's records, an urgent one first if p has any. The
+MSHR unit registers the record, so ``mw_wrec``, ``mw_wbb``, ``mw_line`` and
+``mw_mask`` are valid in cycle N+2 and are not looked at otherwise. The taken
+record still shows in ``mw_pending`` in cycle N+1, so the egress leaves p out
+of the write arbitration in that cycle. A record that is pending stays
+pending until it is taken, so p always has a record to hand over in cycle
+N+1. The bucket of p is charged in cycle N, and a grant counts as urgent
+(no token, no charge, ``ev_unregulated`` later) when any PARTID taking part
+in cycle N's arbitration was urgent.
+
+The buckets take ``RATE``, ``BURST`` and ``UNLIMITED`` from ``act_fill_bw``
+and ``act_wb_bw`` of the configuration stop in every cycle. After taking a
 write, the egress reads its rows through ``wbb_rd`` (data one cycle later),
 sends AW with AWID = ``mw_wrec`` and WSTRB from ``mw_mask``, and pulses
 ``wbb_release`` after the last W handshake. RREADY and BREADY stay high.
