@@ -24,6 +24,14 @@ module bll_rr_arb_sva #(
   a_index_matches :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (grant != '0) |-> grant[grant_index]);
 
+  // The first request at or above the pointer, found by subtraction
+  wire [2*N-1:0] double_request = {request, request};
+  wire [2*N-1:0] double_grant = double_request & ~(double_request - {{N{1'b0}}, priority_reg});
+
+  a_grant_from_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      grant == (double_grant[N-1:0] | double_grant[2*N-1:N]));
+
   a_priority_onehot :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot(priority_reg));
 
