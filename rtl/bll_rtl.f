@@ -36,6 +36,7 @@ rtl/core/bll_tagpipe.v
 rtl/core/bll_mshr_alloc.v
 rtl/core/bll_mshr_table.v
 rtl/core/bll_mshr_lb.v
+rtl/core/bll_mshr_wbb_data.v
 rtl/core/bll_mshr_wbb.v
 rtl/core/bll_mshr.v
 rtl/core/bll_data_merge.v

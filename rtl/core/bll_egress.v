@@ -1,10 +1,12 @@
 `include "bll_defs.vh"
 
 // Memory master of a slice. Line reads and line writes are picked round-robin
-// over the PARTIDs that have work and a token, one AR or AW at a time from a
-// holding register, and writes that must not wait go first without tokens.
-// W beats of a write follow its AW handshake, read row by row from the
-// writeback buffer into a small beat queue. R and B are always taken.
+// over the PARTIDs that have work and a token, and writes that must not wait
+// go first without tokens. A read goes out from a holding register. A write
+// grant is registered, and its record arrives two cycles later and goes to AW
+// at once or waits in a small queue. W beats of a write follow its AW
+// handshake, read row by row from the writeback buffer into a small beat
+// queue. R and B are always taken.
 module bll_egress #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -121,8 +123,14 @@ module bll_egress #(
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam integer NUM_IDS = 1 << `BLL_MEM_ID_W;
 
-  // Write jobs wait here from the AW handshake until their last row is read
-  localparam integer JOB_DEPTH = 4;
+  // Writes can wait in the AW queue from the record to the AW handshake, and
+  // then as jobs until their last row is read. Grants stop while JOB_DEPTH
+  // writes are anywhere from the take to the last row read.
+  localparam integer AW_DEPTH = 4;
+  localparam integer AW_COUNT_W = $clog2(AW_DEPTH + 1);
+  localparam integer AW_W = `BLL_WREC_IDX_W + `BLL_LINE_W + PARTID_W + 1 + `BLL_WBB_IDX_W +
+      `BLL_LINE_BYTES;
+  localparam integer JOB_DEPTH = 6;
   localparam integer JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam integer JOB_W = `BLL_WBB_IDX_W + `BLL_LINE_BYTES;
 
@@ -217,26 +225,33 @@ module bll_egress #(
   assign m_axi_aruser = {{USER_PAD_W{1'b0}}, ar_partid_reg};
 
   // Write arbitration. Urgent writes go first and take no token.
-  reg aw_valid_reg;
-  reg aw_urgent_reg;
-  reg [`BLL_WREC_IDX_W-1:0] aw_id_reg;
-  reg [`BLL_LINE_W-1:0] aw_line_reg;
-  reg [PARTID_W-1:0] aw_partid_reg;
-  reg [`BLL_WBB_IDX_W-1:0] aw_wbb_reg;
-  reg [`BLL_LINE_BYTES-1:0] aw_mask_reg;
+  // The grant is registered and becomes the take in the next cycle, and the
+  // record arrives from the MSHR unit's registers a cycle after that. The
+  // PARTID in the take register is left out of the arbitration because its
+  // taken record still shows as pending.
+  reg take_valid_reg;
+  reg take_urgent_reg;
+  reg [PARTID_W-1:0] take_partid_reg;
+  reg record_valid_reg;
+  reg record_urgent_reg;
+  reg [PARTID_W-1:0] record_partid_reg;
 
   wire [JOB_COUNT_W-1:0] job_count;
-  wire [NUM_PARTIDS-1:0] urgent_request = mw_pending & mw_urgent;
+  wire [AW_COUNT_W-1:0] aw_count;
+  wire [NUM_PARTIDS-1:0] held = {{(NUM_PARTIDS - 1) {1'b0}}, take_valid_reg} << take_partid_reg;
+  wire [NUM_PARTIDS-1:0] open_pending = mw_pending & ~held;
+  wire [NUM_PARTIDS-1:0] urgent_request = open_pending & mw_urgent;
   wire any_urgent = (urgent_request != {NUM_PARTIDS{1'b0}});
-  wire [NUM_PARTIDS-1:0] write_request = any_urgent ? urgent_request : (mw_pending & write_tokens);
+  wire [NUM_PARTIDS-1:0] write_request = any_urgent ? urgent_request : (open_pending & write_tokens);
   wire [NUM_PARTIDS-1:0] write_grant;
   wire [PARTID_W-1:0] write_grant_index;
-  wire aw_handshake = aw_valid_reg && m_axi_awready;
-  wire aw_free = !aw_valid_reg || m_axi_awready;
 
-  // The write in the AW register and the one taken now both need a job slot
-  wire job_room = ({{(32 - JOB_COUNT_W) {1'b0}}, job_count} + {31'd0, aw_valid_reg}) < JOB_DEPTH;
-  wire write_take = aw_free && job_room && (write_request != {NUM_PARTIDS{1'b0}});
+  // Writes between the grant and their last row read, all from registers
+  wire [2:0] write_in_flight = {2'd0, take_valid_reg} + {2'd0, record_valid_reg};
+  wire aw_room = ({{(32 - AW_COUNT_W) {1'b0}}, aw_count} + {29'd0, write_in_flight}) < AW_DEPTH;
+  wire job_room = ({{(32 - JOB_COUNT_W) {1'b0}}, job_count} +
+      {{(32 - AW_COUNT_W) {1'b0}}, aw_count} + {29'd0, write_in_flight}) < JOB_DEPTH;
+  wire write_take = aw_room && job_room && (write_request != {NUM_PARTIDS{1'b0}});
 
   bll_rr_arb #(
       .N(NUM_PARTIDS)
@@ -249,34 +264,72 @@ module bll_egress #(
       .grant_index(write_grant_index)
   );
 
-  assign mw_take = write_take;
-  assign mw_take_partid = write_grant_index;
   assign write_charge = write_grant & {NUM_PARTIDS{write_take && !any_urgent}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-    end else if (write_take) begin
-      aw_valid_reg <= 1'b1;
-    end else if (m_axi_awready) begin
-      aw_valid_reg <= 1'b0;
+      take_valid_reg   <= 1'b0;
+      record_valid_reg <= 1'b0;
+    end else begin
+      take_valid_reg   <= write_take;
+      record_valid_reg <= take_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (write_take) begin
-      aw_id_reg <= mw_wrec;
-      aw_line_reg <= mw_line;
-      aw_partid_reg <= write_grant_index;
-      aw_urgent_reg <= any_urgent;
-      aw_wbb_reg <= mw_wbb;
-      aw_mask_reg <= mw_mask;
-    end
+    take_partid_reg   <= write_grant_index;
+    take_urgent_reg   <= any_urgent;
+    record_partid_reg <= take_partid_reg;
+    record_urgent_reg <= take_urgent_reg;
   end
 
-  assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_awid = aw_id_reg;
-  assign m_axi_awaddr = {aw_line_reg, {ADDR_PAD_W{1'b0}}};
+  assign mw_take = take_valid_reg;
+  assign mw_take_partid = take_partid_reg;
+
+  // AW requests in take order. A record that finds the queue empty goes
+  // out in the cycle it arrives, and waits in the queue only if AWREADY is
+  // low. This takes back one of the two cycles of the registered grant.
+  wire queue_valid;
+  wire [AW_W-1:0] queue_data;
+  wire [AW_W-1:0] record_data = {
+    mw_wrec, mw_line, record_partid_reg, record_urgent_reg, mw_wbb, mw_mask
+  };
+  wire aw_valid = queue_valid || record_valid_reg;
+  wire [AW_W-1:0] aw_data = queue_valid ? queue_data : record_data;
+  wire aw_urgent;
+  wire [`BLL_WREC_IDX_W-1:0] aw_id;
+  wire [`BLL_LINE_W-1:0] aw_line;
+  wire [PARTID_W-1:0] aw_partid;
+  wire [`BLL_WBB_IDX_W-1:0] aw_wbb;
+  wire [`BLL_LINE_BYTES-1:0] aw_mask;
+  wire aw_handshake = aw_valid && m_axi_awready;
+  wire record_queued = record_valid_reg && (queue_valid || !m_axi_awready);
+
+  // aw_room keeps the AW queue from overflowing, checked by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire aw_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bll_fifo #(
+      .DEPTH(AW_DEPTH),
+      .WIDTH(AW_W)
+  ) u_aw_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(record_queued),
+      .s_ready(aw_ready),
+      .s_data(record_data),
+      .m_valid(queue_valid),
+      .m_ready(m_axi_awready),
+      .m_data(queue_data),
+      .count(aw_count)
+  );
+
+  assign {aw_id, aw_line, aw_partid, aw_urgent, aw_wbb, aw_mask} = aw_data;
+
+  assign m_axi_awvalid = aw_valid;
+  assign m_axi_awid = aw_id;
+  assign m_axi_awaddr = {aw_line, {ADDR_PAD_W{1'b0}}};
   assign m_axi_awlen = BURST_LEN;
   assign m_axi_awsize = BURST_SIZE;
   assign m_axi_awburst = BURST_INCR;
@@ -284,7 +337,7 @@ module bll_egress #(
   assign m_axi_awcache = CACHE_ATTR;
   assign m_axi_awprot = 3'b000;
   assign m_axi_awqos = 4'b0000;
-  assign m_axi_awuser = {{USER_PAD_W{1'b0}}, aw_partid_reg};
+  assign m_axi_awuser = {{USER_PAD_W{1'b0}}, aw_partid};
 
   // Writeback and unregulated counters
   reg writeback_valid_reg;
@@ -297,13 +350,13 @@ module bll_egress #(
       unregulated_valid_reg <= 1'b0;
     end else begin
       writeback_valid_reg   <= aw_handshake;
-      unregulated_valid_reg <= aw_handshake && aw_urgent_reg;
+      unregulated_valid_reg <= aw_handshake && aw_urgent;
     end
   end
 
   always @(posedge clk) begin
     if (aw_handshake) begin
-      writeback_partid_reg <= aw_partid_reg;
+      writeback_partid_reg <= aw_partid;
     end
   end
 
@@ -319,7 +372,8 @@ module bll_egress #(
   wire [`BLL_WBB_IDX_W-1:0] job_wbb;
   wire [`BLL_LINE_BYTES-1:0] job_mask;
 
-  // job_room keeps the job queue from overflowing, checked by the assertions
+  // job_room and beat_room keep these queues from overflowing, checked by the
+  // assertions
   /* verilator lint_off UNUSEDSIGNAL */
   wire job_ready;
   wire beat_ready;
@@ -333,7 +387,7 @@ module bll_egress #(
       .rst_n(rst_n),
       .s_valid(aw_handshake),
       .s_ready(job_ready),
-      .s_data({aw_wbb_reg, aw_mask_reg}),
+      .s_data({aw_wbb, aw_mask}),
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data(job_data),

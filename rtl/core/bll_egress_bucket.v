@@ -33,8 +33,12 @@ module bll_egress_bucket (
   wire [LEVEL_W:0] kept_level = (gained > full) ? full : gained;
   wire [LEVEL_W:0] spent_level = (spent > full) ? full : spent;
 
-  // A charge only follows a token, so spent never wraps
-  wire [LEVEL_W:0] next_level = unlimited ? full : (charge ? spent_level : kept_level);
+  // The token bits of both outcomes are ready too, so the charge only steers
+  // two muxes. A charge only follows a token, so spent never wraps.
+  wire [LEVEL_W:0] idle_level = unlimited ? full : kept_level;
+  wire idle_token = (idle_level[LEVEL_W:16] != 9'd0);
+  wire spent_token = (spent_level[LEVEL_W:16] != 9'd0);
+  wire [LEVEL_W:0] next_level = (charge && !unlimited) ? spent_level : idle_level;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -42,7 +46,7 @@ module bll_egress_bucket (
       token_reg <= 1'b1;
     end else begin
       level_reg <= next_level[LEVEL_W-1:0];
-      token_reg <= (next_level[LEVEL_W:16] != 9'd0);
+      token_reg <= (charge && !unlimited) ? spent_token : idle_token;
     end
   end
 

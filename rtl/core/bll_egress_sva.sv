@@ -95,7 +95,13 @@ module bll_egress_sva #(
     input wire [    NUM_PARTIDS-1:0] write_tokens,
     input wire [    NUM_PARTIDS-1:0] read_charge,
     input wire [    NUM_PARTIDS-1:0] write_charge,
-    input wire                       aw_urgent_reg,
+    input wire                       write_take,
+    input wire [       PARTID_W-1:0] write_grant_index,
+    input wire                       any_urgent,
+    input wire                       take_urgent_reg,
+    input wire                       record_valid_reg,
+    input wire                       aw_urgent,
+    input wire                       aw_ready,
     input wire                       job_ready,
     input wire                       beat_ready,
     input wire                       fetch_valid_reg
@@ -145,19 +151,38 @@ module bll_egress_sva #(
   a_write_take_pending :
   assert property (@(posedge clk) disable iff (!checking) mw_take |-> mw_pending[mw_take_partid]);
 
+  // Write grants a cycle ahead of the take, never twice in a row for a PARTID
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!checking)
+      write_take |-> mw_pending[write_grant_index] &&
+      !(mw_take && (mw_take_partid == write_grant_index)));
+
+  a_take_from_grant :
+  assert property (@(posedge clk) disable iff (!checking)
+      write_take |=> mw_take && (mw_take_partid == $past(
+      write_grant_index
+  )));
+
+  a_take_only_granted :
+  assert property (@(posedge clk) disable iff (!checking) mw_take |-> $past(write_take));
+
+  a_urgent_set :
+  assert property (@(posedge clk) disable iff (!checking)
+      any_urgent == ((mw_pending & mw_urgent &
+      ~(mw_take ? NUM_PARTIDS'(1) << mw_take_partid : '0)) != '0));
+
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!checking)
-      mw_take && (mw_pending & mw_urgent) != '0 |-> mw_urgent[mw_take_partid]);
+      write_take && any_urgent |-> mw_urgent[write_grant_index]);
 
-  // Regulated takes need a token, and only they are charged
-  wire any_urgent = (mw_pending & mw_urgent) != '0;
+  // Regulated grants need a token, and only they are charged
 
   a_read_take_token :
   assert property (@(posedge clk) disable iff (!checking) mr_take |-> read_tokens[mr_take_partid]);
 
   a_write_take_token :
   assert property (@(posedge clk) disable iff (!checking)
-      mw_take && !any_urgent |-> write_tokens[mw_take_partid]);
+      write_take && !any_urgent |-> write_tokens[write_grant_index]);
 
   a_read_charge :
   assert property (@(posedge clk) disable iff (!checking)
@@ -165,7 +190,7 @@ module bll_egress_sva #(
 
   a_write_charge :
   assert property (@(posedge clk) disable iff (!checking)
-      write_charge == (mw_take && !any_urgent ? NUM_PARTIDS'(1) << mw_take_partid : '0));
+      write_charge == (write_take && !any_urgent ? NUM_PARTIDS'(1) << write_grant_index : '0));
 
   // Unlimited PARTIDs are never held for tokens
   genvar part;
@@ -183,14 +208,14 @@ module bll_egress_sva #(
 
   // Every urgent write counts once as unregulated, at its writeback event
   a_urgent_remembered :
-  assert property (@(posedge clk) disable iff (!checking) mw_take |=> aw_urgent_reg == $past(
+  assert property (@(posedge clk) disable iff (!checking) write_take |=> take_urgent_reg == $past(
       any_urgent
   ));
 
   a_unregulated_event :
   assert property (@(posedge clk) disable iff (!checking)
       aw_handshake |=> ev_unregulated_valid == $past(
-      aw_urgent_reg
+      aw_urgent
   ));
 
   a_unregulated_partid :
@@ -208,15 +233,9 @@ module bll_egress_sva #(
       mr_take_partid
   )));
 
-  a_aw_from_take :
-  assert property (@(posedge clk) disable iff (!checking)
-      mw_take |=> m_axi_awvalid && m_axi_awid == $past(
-      mw_wrec
-  ) && m_axi_awaddr == {$past(
-      mw_line
-  ), 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
-      mw_take_partid
-  )));
+  // The record follows the take by a cycle
+  a_record_from_take :
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg == $past(mw_take));
 
   logic [COUNT_W-1:0] ar_owed_reg;
   logic [COUNT_W-1:0] aw_owed_reg;
@@ -241,13 +260,21 @@ module bll_egress_sva #(
     end
   end
 
+  // A record with nothing queued ahead of it goes straight to AW
+  a_aw_from_record :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_valid_reg && aw_owed_reg == 1 |-> m_axi_awvalid && m_axi_awid == mw_wrec &&
+      m_axi_awaddr == {mw_line, 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
+      mw_take_partid
+  )));
+
   a_ar_one_per_take :
   assert property (@(posedge clk) disable iff (!checking)
       ar_owed_reg <= 1 && m_axi_arvalid == (ar_owed_reg == 1));
 
   a_aw_one_per_take :
   assert property (@(posedge clk) disable iff (!checking)
-      aw_owed_reg <= 1 && m_axi_awvalid == (aw_owed_reg == 1));
+      m_axi_awvalid == (aw_owed_reg != '0));
 
   // W beats only after their AW handshake, in order, WLAST on the last
   a_w_after_aw :
@@ -278,6 +305,9 @@ module bll_egress_sva #(
   ));
 
   // Internal queues never overflow
+  a_aw_room :
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg |-> aw_ready);
+
   a_job_room :
   assert property (@(posedge clk) disable iff (!checking) aw_handshake |-> job_ready);
 
@@ -400,7 +430,13 @@ bind bll_egress bll_egress_sva #(
     .write_tokens(write_tokens),
     .read_charge(read_charge),
     .write_charge(write_charge),
-    .aw_urgent_reg(aw_urgent_reg),
+    .write_take(write_take),
+    .write_grant_index(write_grant_index),
+    .any_urgent(any_urgent),
+    .take_urgent_reg(take_urgent_reg),
+    .record_valid_reg(record_valid_reg),
+    .aw_urgent(aw_urgent),
+    .aw_ready(aw_ready),
     .job_ready(job_ready),
     .beat_ready(beat_ready),
     .fetch_valid_reg(fetch_valid_reg)

@@ -121,13 +121,8 @@ module bll_mshr_wbb #(
   localparam integer WbbW = `BLL_WBB_IDX_W;
   localparam integer WrecW = `BLL_WREC_IDX_W;
   localparam integer MshrW = `BLL_MSHR_IDX_W;
-  localparam integer LbW = `BLL_LB_IDX_W;
   localparam integer LineW = `BLL_LINE_W;
-  localparam integer LineBits = `BLL_LINE_BITS;
   localparam integer LineBytes = `BLL_LINE_BYTES;
-  localparam integer VictimW = DATA_W + WORDS_BEAT;
-  localparam integer LastBeatValue = BEATS - 1;
-  localparam [BEAT_W-1:0] LastBeat = LastBeatValue[BEAT_W-1:0];
 
   localparam [1:0] RecFree = 2'd0;
   localparam [1:0] RecReserved = 2'd1;
@@ -155,25 +150,11 @@ module bll_mshr_wbb #(
   // Writeback buffer entries
   reg [NumWbb-1:0] wbb_busy_reg;
   reg [NumWbb-1:0] wbb_ready_reg;
-  reg [NumWbb-1:0] wbb_from_line_reg;
   reg [NumWbb-1:0] wbb_released_reg;
   reg [NumWbb-1:0] wbb_copy_pin_reg;
   reg [LineBytes-1:0] wbb_mask_reg[0:NumWbb-1];
   reg [WrecW-1:0] wbb_rec_reg[0:NumWbb-1];
-
-  // Copy engine and read port
-  reg copy_busy_reg;
-  reg copy_wait_reg;
-  reg copy_hold_reg;
-  reg copy_done_reg;
-  reg [BEAT_W-1:0] copy_beat_reg;
-  reg [MshrW-1:0] copy_mshr_reg;
-  reg [LbW-1:0] copy_lb_reg;
-  reg [WbbW-1:0] copy_wbb_reg;
-  reg [DATA_W-1:0] copy_data_reg;
-  reg [WORDS_BEAT-1:0] copy_poison_reg;
-  reg read_from_line_reg;
-  reg [BEAT_W-1:0] read_beat_reg;
+  wire [WbbW-1:0] copy_done_wbb;
 
   // Priority encoders, shallow as in the MSHR table
   function automatic [WbbW:0] first_wbb;
@@ -252,13 +233,9 @@ module bll_mshr_wbb #(
           rec_exempt_reg[index] || rec_wait_reg[index]);
     end
 
-    blocked_vec = {NumMshr{1'b0}};
     pending_vec = {NUM_PARTIDS{1'b0}};
     urgent_partid_vec = {NUM_PARTIDS{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
-      if (rec_live_vec[index] && rec_link_reg[index]) begin
-        blocked_vec[rec_link_mshr_reg[index]] = 1'b1;
-      end
       if (send_vec[index]) begin
         pending_vec[rec_partid_reg[index]] = 1'b1;
       end
@@ -277,20 +254,63 @@ module bll_mshr_wbb #(
     end
   end
 
-  assign mshr_blocked = blocked_vec;
+  // Blocked MSHRs as the records will stand after this edge, registered so
+  // that the table's read requests start from a flop. A record linked now
+  // counts for the new MSHR only, and a record that sees its B drops out.
+  reg [NumMshr-1:0] blocked_reg;
+
+  always @(*) begin : b_blocked
+    integer index;
+
+    blocked_vec = {NumMshr{1'b0}};
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      if (rec_live_vec[index] && !rec_b_vec[index] && rec_link_reg[index]
+          && !(link_read && op_match_vec[index])) begin
+        blocked_vec[rec_link_mshr_reg[index]] = 1'b1;
+      end
+    end
+    if (link_read && (|op_match_vec)) begin
+      blocked_vec[alloc_mshr] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_reg <= {NumMshr{1'b0}};
+    end else begin
+      blocked_reg <= blocked_vec;
+    end
+  end
+
+  assign mshr_blocked = blocked_reg;
   assign mw_pending = pending_vec;
   assign mw_urgent = urgent_partid_vec;
 
-  // Memory write take, combinational on mw_take_partid, urgent records first
+  // Memory write take, urgent records first. The egress grant arrives
+  // registered, and the record goes back from registers a cycle later.
   wire [WrecW:0] take_any = first_wrec(take_vec);
   wire [WrecW:0] take_urgent = first_wrec(take_urgent_vec);
   wire [WrecW-1:0] take_index = take_urgent[WrecW] ? take_urgent[WrecW-1:0] : take_any[WrecW-1:0];
   wire take_valid = mw_take && take_any[WrecW];
 
-  assign mw_wrec = take_index;
-  assign mw_wbb  = rec_wbb_reg[take_index];
-  assign mw_line = rec_line_reg[take_index];
-  assign mw_mask = wbb_mask_reg[rec_wbb_reg[take_index]];
+  reg [WrecW-1:0] out_wrec_reg;
+  reg [WbbW-1:0] out_wbb_reg;
+  reg [LineW-1:0] out_line_reg;
+  reg [LineBytes-1:0] out_mask_reg;
+
+  always @(posedge clk) begin
+    if (take_valid) begin
+      out_wrec_reg <= take_index;
+      out_wbb_reg  <= rec_wbb_reg[take_index];
+      out_line_reg <= rec_line_reg[take_index];
+      out_mask_reg <= wbb_mask_reg[rec_wbb_reg[take_index]];
+    end
+  end
+
+  assign mw_wrec = out_wrec_reg;
+  assign mw_wbb  = out_wbb_reg;
+  assign mw_line = out_line_reg;
+  assign mw_mask = out_mask_reg;
 
   // Youngest record of the CAM line and whether it still holds a whole line
   wire [WrecW:0] cam_young = first_wrec(cam_match_vec & ~rec_superseded_reg);
@@ -524,7 +544,7 @@ module bll_mshr_wbb #(
         wbb_copy_pin_reg[mop_copy_wbb] <= 1'b1;
       end
       if (copy_done_valid) begin
-        wbb_copy_pin_reg[copy_wbb_reg] <= 1'b0;
+        wbb_copy_pin_reg[copy_done_wbb] <= 1'b0;
       end
       if (credit_grant) begin
         wbb_ready_reg[credit_wbb] <= 1'b0;
@@ -540,120 +560,61 @@ module bll_mshr_wbb #(
   always @(posedge clk) begin
     if (new_record_from_mop) begin
       wbb_mask_reg[new_wbb] <= write_thru_valid ? mop_mask : {LineBytes{1'b1}};
-      wbb_from_line_reg[new_wbb] <= write_thru_valid;
-      wbb_rec_reg[new_wbb] <= new_rec;
+      wbb_rec_reg[new_wbb]  <= new_rec;
     end
     if (new_record_from_conv) begin
       wbb_mask_reg[conv_wbb] <= (conv_kind == ConvMerged) ? conv_mask : {LineBytes{1'b1}};
-      wbb_from_line_reg[conv_wbb] <= (conv_kind != ConvVictim);
-      wbb_rec_reg[conv_wbb] <= conv_wrec;
+      wbb_rec_reg[conv_wbb]  <= conv_wrec;
     end
   end
 
-  // Data: victim rows by beat with their poison bits, whole lines from the
-  // tagpipe and the line buffers in a line-wide RAM. The egress reads first.
-
-  wire copy_read = copy_busy_reg && !copy_wait_reg && !copy_hold_reg && !wbb_rd_valid;
-  wire read_valid = wbb_rd_valid || copy_read;
-  wire [WbbW-1:0] read_wbb = wbb_rd_valid ? wbb_rd_idx : copy_wbb_reg;
-  wire [BEAT_W-1:0] read_beat = wbb_rd_valid ? wbb_rd_beat : copy_beat_reg;
-  wire [VictimW-1:0] victim_rdata;
-  wire [LineBits-1:0] line_rdata;
-
-  always @(posedge clk) begin
-    if (read_valid) begin
-      read_from_line_reg <= wbb_from_line_reg[read_wbb];
-      read_beat_reg <= read_beat;
-    end
-  end
-
-  bll_ram_1r1w #(
-      .DEPTH(NumWbb * BEATS),
-      .WIDTH(VictimW)
-  ) u_victim_ram (
-      .clk  (clk),
-      .we   (wbb_wr_valid),
-      .waddr({wbb_wr_idx, wbb_wr_beat}),
-      .wdata({wbb_wr_poison, wbb_wr_data}),
-      .re   (read_valid),
-      .raddr({read_wbb, read_beat}),
-      .rdata(victim_rdata)
+  // Line data and the copy engine
+  bll_mshr_wbb_data #(
+      .DATA_W(DATA_W),
+      .BEATS(BEATS),
+      .BEAT_W(BEAT_W),
+      .WORDS_BEAT(WORDS_BEAT)
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mop_entry_valid(new_record_from_mop),
+      .mop_entry_wbb(new_wbb),
+      .mop_entry_from_line(write_thru_valid),
+      .conv_entry_valid(new_record_from_conv),
+      .conv_entry_wbb(conv_wbb),
+      .conv_entry_from_line(conv_kind != ConvVictim),
+      .mop_line_valid(line_ram_mop_write),
+      .mop_line_wbb(wbb_first_reg),
+      .mop_line_data(mop_wdata),
+      .wt_wr_valid(wt_wr_valid),
+      .wt_wr_wbb(wt_wr_wbb),
+      .wt_wr_data(wt_wr_data),
+      .wbb_wr_valid(wbb_wr_valid),
+      .wbb_wr_idx(wbb_wr_idx),
+      .wbb_wr_beat(wbb_wr_beat),
+      .wbb_wr_data(wbb_wr_data),
+      .wbb_wr_poison(wbb_wr_poison),
+      .wbb_rd_valid(wbb_rd_valid),
+      .wbb_rd_idx(wbb_rd_idx),
+      .wbb_rd_beat(wbb_rd_beat),
+      .wbb_rd_data(wbb_rd_data),
+      .wbb_rd_poison(wbb_rd_poison),
+      .copy_req_valid(copy_req_valid),
+      .copy_req_ready(copy_req_ready),
+      .copy_req_mshr(copy_req_mshr),
+      .copy_req_lb(copy_req_lb),
+      .copy_req_wbb(copy_req_wbb),
+      .copy_done_valid(copy_done_valid),
+      .copy_done_mshr(copy_done_mshr),
+      .copy_done_lb(copy_done_lb),
+      .copy_done_wbb(copy_done_wbb),
+      .copy_wr_valid(copy_wr_valid),
+      .copy_wr_ready(copy_wr_ready),
+      .copy_wr_lb(copy_wr_lb),
+      .copy_wr_beat(copy_wr_beat),
+      .copy_wr_data(copy_wr_data),
+      .copy_wr_poison(copy_wr_poison)
   );
-
-  bll_ram_1r1w #(
-      .DEPTH(NumWbb),
-      .WIDTH(LineBits)
-  ) u_line_ram (
-      .clk  (clk),
-      .we   (line_ram_mop_write || line_ram_wt_write),
-      .waddr(line_ram_mop_write ? wbb_first_reg : wt_wr_wbb),
-      .wdata(line_ram_mop_write ? mop_wdata : wt_wr_data),
-      .re   (read_valid),
-      .raddr(read_wbb),
-      .rdata(line_rdata)
-  );
-
-  wire [DATA_W-1:0] read_data = read_from_line_reg ? line_rdata[read_beat_reg*DATA_W+:DATA_W]
-      : victim_rdata[DATA_W-1:0];
-  wire [WORDS_BEAT-1:0] read_poison = read_from_line_reg ? {WORDS_BEAT{1'b0}}
-      : victim_rdata[DATA_W+:WORDS_BEAT];
-
-  assign wbb_rd_data = read_data;
-  assign wbb_rd_poison = read_poison;
-
-  // Copy engine: one beat at a time, read, then write into the line buffer
-  assign copy_req_ready = !copy_busy_reg;
-  wire copy_start = copy_req_valid && !copy_busy_reg;
-  wire copy_write_done = copy_hold_reg && copy_wr_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      copy_busy_reg <= 1'b0;
-      copy_wait_reg <= 1'b0;
-      copy_hold_reg <= 1'b0;
-      copy_done_reg <= 1'b0;
-      copy_beat_reg <= {BEAT_W{1'b0}};
-    end else begin
-      copy_done_reg <= 1'b0;
-      if (copy_start) begin
-        copy_busy_reg <= 1'b1;
-        copy_beat_reg <= {BEAT_W{1'b0}};
-      end
-      copy_wait_reg <= copy_read;
-      if (copy_wait_reg) begin
-        copy_hold_reg <= 1'b1;
-      end
-      if (copy_write_done) begin
-        copy_hold_reg <= 1'b0;
-        copy_beat_reg <= copy_beat_reg + 1'b1;
-        if (copy_beat_reg == LastBeat) begin
-          copy_busy_reg <= 1'b0;
-          copy_done_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (copy_start) begin
-      copy_mshr_reg <= copy_req_mshr;
-      copy_lb_reg   <= copy_req_lb;
-      copy_wbb_reg  <= copy_req_wbb;
-    end
-    if (copy_wait_reg) begin
-      copy_data_reg   <= read_data;
-      copy_poison_reg <= read_poison;
-    end
-  end
-
-  assign copy_wr_valid = copy_hold_reg;
-  assign copy_wr_lb = copy_lb_reg;
-  assign copy_wr_beat = copy_beat_reg;
-  assign copy_wr_data = copy_data_reg;
-  assign copy_wr_poison = copy_poison_reg;
-  assign copy_done_valid = copy_done_reg;
-  assign copy_done_mshr = copy_mshr_reg;
-  assign copy_done_lb = copy_lb_reg;
 
   // Walk-end snapshot: live records, and the writes that tracked fills make
   wire [NumWrec-1:0] rec_wait_now = mt_snap ? rec_live_vec : rec_wait_reg;

@@ -72,6 +72,9 @@ class Bench:
         self.cycle_hooks = []
         self.producers = []
         self.inputs = {}
+        self.record = None
+        self.before = None
+        self.before_inputs = {}
 
     # MSHR-side requests. IDs and buffer entries come from free pools and
     # return when memory is done with them, as in the MSHR unit.
@@ -153,23 +156,24 @@ class Bench:
                 dut.wbb_rd_poison.value = poison
             self.drive_r()
             self.drive_b()
+
+            # The record of last cycle's write take comes from registers
+            if self.record is not None:
+                wrec, wbb, line, mask = self.record
+                dut.mw_wrec.value = wrec
+                dut.mw_wbb.value = wbb
+                dut.mw_line.value = line
+                dut.mw_mask.value = mask
+                self.record = None
             await Timer(1, unit="ns")
 
-            # The MSHR unit answers a take in the same cycle
+            # The MSHR unit answers a read take in the same cycle
             if int(dut.mr_take.value):
                 partid = int(dut.mr_take_partid.value)
                 assert self.reads[partid], "read take of PARTID %d with nothing pending" % partid
                 mshr, line = self.reads[partid][0]
                 dut.mr_mshr.value = mshr
                 dut.mr_line.value = line
-            if int(dut.mw_take.value):
-                partid = int(dut.mw_take_partid.value)
-                assert self.writes[partid], "write take of PARTID %d with nothing pending" % partid
-                wrec, wbb, line, mask = self.writes[partid][0][:4]
-                dut.mw_wrec.value = wrec
-                dut.mw_wbb.value = wbb
-                dut.mw_line.value = line
-                dut.mw_mask.value = mask
             await Timer(1, unit="ns")
             self.sample(ready)
 
@@ -251,13 +255,16 @@ class Bench:
         if self.b_driven is not None:
             self.expect_b.append(self.b_driven)
 
-        # Channel state in this cycle, for the regulator model
+        # Channel state in this cycle, for the regulator model. A write take
+        # is the grant of the cycle before, so the hooks run a cycle late.
         ar_free = not int(dut.m_axi_arvalid.value) or ready["ar"]
         aw_free = not int(dut.m_axi_awvalid.value) or ready["aw"]
         read_take = int(dut.mr_take_partid.value) if int(dut.mr_take.value) else None
         write_take = int(dut.mw_take_partid.value) if int(dut.mw_take.value) else None
-        for hook in self.cycle_hooks:
-            hook(cycle, self.inputs, ar_free, aw_free, read_take, write_take)
+        if self.before is not None:
+            for hook in self.cycle_hooks:
+                hook(*self.before, write_take)
+        self.before = (cycle, self.inputs, ar_free, aw_free, read_take)
 
         # Takes pop the MSHR queues
         if int(dut.mr_take.value):
@@ -266,9 +273,13 @@ class Bench:
             self.read_takes.append((partid, mshr, line))
         if int(dut.mw_take.value):
             partid = int(dut.mw_take_partid.value)
+            assert self.writes[partid], "write take of PARTID %d with nothing pending" % partid
             wrec, wbb, line, mask, _, rows = self.writes[partid].popleft()
-            urgent = bool((self.inputs["mw_urgent"] >> partid) & 1)
+            self.record = (wrec, wbb, line, mask)
+            granted_from = self.before_inputs
+            urgent = bool((granted_from["mw_urgent"] >> partid) & 1)
             self.write_takes.append((partid, wrec, wbb, line, mask, urgent, rows))
+        self.before_inputs = self.inputs
 
         # Handshakes at the coming edge
         if int(dut.m_axi_arvalid.value) and ready["ar"]:

@@ -78,16 +78,22 @@ class RegulatorModel:
         self.writes = Direction(count)
         self.unregulated = [0] * count
         self.token_writes = [0] * count
+        self.held = 0
 
     def read_requests(self, inputs):
         return inputs["mr_pending"] & self.reads.tokens(inputs["fill_bw"])
 
     def write_requests(self, inputs):
-        """Requests and whether they are the urgent set."""
-        urgent = inputs["mw_pending"] & inputs["mw_urgent"]
+        """Requests and whether they are the urgent set.
+
+        The PARTID granted in the cycle before is left out, because its taken
+        record still shows as pending.
+        """
+        pending = inputs["mw_pending"] & ~self.held
+        urgent = pending & inputs["mw_urgent"]
         if urgent:
             return urgent, True
-        return inputs["mw_pending"] & self.writes.tokens(inputs["wb_bw"]), False
+        return pending & self.writes.tokens(inputs["wb_bw"]), False
 
     def expected_read(self, inputs):
         return self.reads.arbiter.pick(self.read_requests(inputs))
@@ -105,3 +111,4 @@ class RegulatorModel:
                 self.token_writes[write_take] += 1
         self.reads.end_cycle(inputs["fill_bw"], read_take, True)
         self.writes.end_cycle(inputs["wb_bw"], write_take, not urgent)
+        self.held = 0 if write_take is None else 1 << write_take

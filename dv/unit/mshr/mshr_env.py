@@ -202,6 +202,7 @@ class MshrEnv:
         self.data_stall = 0.2
         self.mw_enable_at = None
         self.p_mw_take = 1.0
+        self.mw_granted = None
 
     # ------------------------------------------------------------------
     # Helpers
@@ -371,6 +372,9 @@ class MshrEnv:
         self.drive = {}
 
         self.sample_outputs()
+        if self.mw_granted is not None:
+            self.write_record(self.mw_granted)
+            self.mw_granted = None
         self.tagpipe_cycle()
         self.ingress_cycle()
         self.data_unit_cycle()
@@ -841,7 +845,7 @@ class MshrEnv:
             self.mw_enable = True
             self.mw_enable_at = None
         if (self.mw_enable and self.mw_pending and self.w_active is None and not self.w_queue
-                and self.rng.random() < self.p_mw_take):
+                and self.mw_granted is None and self.rng.random() < self.p_mw_take):
             source = self.mw_urgent if self.mw_urgent else self.mw_pending
             self.urgent_takes += int(self.mw_urgent != 0)
             choices = [p for p in range(self.num_partids) if (source >> p) & 1]
@@ -946,31 +950,35 @@ class MshrEnv:
             self.r_queue.append(read)
             self.ar_log.append((self.cycle, line, mshr))
         if self.drive.get("mw_take"):
-            partid = self.drive["mw_take_partid"]
-            wrec = int(dut.mw_wrec.value)
-            wbb = int(dut.mw_wbb.value)
-            line = int(dut.mw_line.value)
-            mask = int(dut.mw_mask.value)
-            recs = self.live_records(line)
-            unsent = [r for r in recs if not r.sent]
-            if not unsent:
-                self.fail("memory write of line 0x%x that the model does not hold" % line)
-            rec = unsent[0]
-            if any(r.sent for r in recs):
-                self.fail("second write of line 0x%x sent before the first one's B" % line)
-            if rec.partid != partid:
-                self.fail("memory write of line 0x%x under PARTID %d, model %d" % (line, partid, rec.partid))
-            if rec.wbb is not None and rec.wbb != wbb:
-                self.fail("memory write from entry %d, model %d" % (wbb, rec.wbb))
-            if mask != rec.mask:
-                self.fail("memory write of line 0x%x with strobes 0x%x, model 0x%x" % (line, mask, rec.mask))
-            rec.sent = True
-            rec.wrec = wrec
-            rec.b_err = line in self.b_err_lines
-            self.writes_outstanding[line] = self.writes_outstanding.get(line, 0) + 1
-            self.w_queue.append({"rec": rec, "wbb": wbb, "wrec": wrec, "line": line, "mask": mask, "data": 0,
-                                 "poison": 0})
-            self.aw_log.append((self.cycle, line, wrec, wbb))
+            self.mw_granted = self.drive["mw_take_partid"]
+
+    def write_record(self, partid):
+        """The record of the write taken in the cycle before, from registers."""
+        dut = self.dut
+        wrec = int(dut.mw_wrec.value)
+        wbb = int(dut.mw_wbb.value)
+        line = int(dut.mw_line.value)
+        mask = int(dut.mw_mask.value)
+        recs = self.live_records(line)
+        unsent = [r for r in recs if not r.sent]
+        if not unsent:
+            self.fail("memory write of line 0x%x that the model does not hold" % line)
+        rec = unsent[0]
+        if any(r.sent for r in recs):
+            self.fail("second write of line 0x%x sent before the first one's B" % line)
+        if rec.partid != partid:
+            self.fail("memory write of line 0x%x under PARTID %d, model %d" % (line, partid, rec.partid))
+        if rec.wbb is not None and rec.wbb != wbb:
+            self.fail("memory write from entry %d, model %d" % (wbb, rec.wbb))
+        if mask != rec.mask:
+            self.fail("memory write of line 0x%x with strobes 0x%x, model 0x%x" % (line, mask, rec.mask))
+        rec.sent = True
+        rec.wrec = wrec
+        rec.b_err = line in self.b_err_lines
+        self.writes_outstanding[line] = self.writes_outstanding.get(line, 0) + 1
+        self.w_queue.append({"rec": rec, "wbb": wbb, "wrec": wrec, "line": line, "mask": mask, "data": 0,
+                             "poison": 0})
+        self.aw_log.append((self.cycle, line, wrec, wbb))
 
     def finish_write(self, write):
         rec = write["rec"]
