@@ -94,20 +94,23 @@ Targets missed
        beside the merge mask would take the 64-bit reduction off the
        ``mop_lb`` path. That change was not made for lack of time. The
        ``mw_take_partid`` path is the writeback handshake of the next item.
-   * - ``bll_egress`` misses by 370 ps from ``mw_pending`` to
-       ``mw_take_partid`` (``make synth VARIANT=srv SYNTH_TOPS=bll_egress``).
-       Register to register it has 1,016 ps of slack.
-     - The writeback handshake is combinational across two units. The
-       pending vector of the writeback buffer goes through the egress write
-       arbiter to ``mw_take_partid``, and from there through the record pick
-       of ``bll_mshr_wbb`` back to ``mw_mask`` and ``mw_line``, which the
-       egress registers. Adding the shares measured in the two unit runs
-       (about 1.1 ns in the egress arbiter and 1.5 ns in the record pick)
-       gives more than a cycle. The fix we intend is to register the write grant in the egress
-       and let the writeback buffer take the record a cycle later, with the
-       granted PARTID held out of the next arbitration. It changes the
-       handshake on both sides and the regulator logic that is being
-       reworked, so it was not done here.
+   * - The memory read handshake may still miss in the slice, although both
+       unit runs meet on it. ``mr_pending`` leaves ``bll_mshr`` 602 ps after
+       the clock, the egress read arbiter needs about 800 ps to
+       ``mr_take_partid``, and in the first slice run the table logic behind
+       ``mr_take_partid`` was about 1.3 ns deep. Measured were 1,171 ps of
+       slack to ``mr_pending`` and -32 ps from ``mr_take_partid`` to
+       ``mr_line`` (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``), and
+       196 ps for ``bll_egress`` (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_egress``).
+     - The -740 ps path of the first slice run from a ``bll_mshr_wbb``
+       register into ``bll_mshr_table`` is gone, because the blocked MSHR
+       vector now leaves ``bll_mshr_wbb`` from a register and the
+       round-robin arbiter finds the grant with prefix ORs instead of a
+       64-bit subtraction. Registering the read grant as we did for writes
+       would cut the rest, at the price of a cycle on every miss round trip,
+       which the miss bandwidth (0.332 against 0.32) can hardly spare. We
+       have not made that change or a slice run.
    * - ``bll_data`` misses by 1,366 ps, register to register, from a bank
        queue flop to the ``ce_in`` pins of its data macros
        (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, run before the
