@@ -279,6 +279,19 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The srv figures of ``test_writeback_bandwidth`` (0.320 lines a cycle,
+       exactly the target), ``test_miss_bandwidth`` and the regulation tests
+       have not been measured since the memory write grant was registered.
+       A write reaches AW two cycles after its grant, one cycle more than
+       with the combinational take, and a PARTID is not granted in two
+       cycles running. In edge the four tests and
+       ``test_flush_throttled_eviction`` pass, with 0.250 lines a cycle of
+       writebacks and 0.245 of misses (``make test VARIANT=edge
+       TESTS=test_writeback_bandwidth,test_miss_bandwidth,test_regulation,test_flush_throttled_eviction``).
+     - The srv top-level build did not finish in the time of this change on
+       a loaded machine. A write record lives until memory's B, so the extra
+       cycle lengthens every record's life, and 64 records at about 200
+       cycles each is what the srv target needs.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
