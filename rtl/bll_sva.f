@@ -15,6 +15,7 @@ rtl/core/bll_tagpipe_sva.sv
 rtl/core/bll_tagpipe_decide_sva.sv
 rtl/core/bll_tagpipe_probe_sva.sv
 rtl/core/bll_mshr_sva.sv
+rtl/core/bll_mshr_wbb_sva.sv
 rtl/core/bll_data_merge_sva.sv
 rtl/core/bll_data_slots_sva.sv
 rtl/core/bll_data_bank_sva.sv

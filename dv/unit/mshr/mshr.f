@@ -12,3 +12,4 @@ rtl/core/bll_mshr_wbb.v
 rtl/core/bll_mshr_table.v
 rtl/core/bll_mshr.v
 rtl/core/bll_mshr_sva.sv
+rtl/core/bll_mshr_wbb_sva.sv
