@@ -289,7 +289,9 @@ Verification and implementation not done
        writebacks and 0.245 of misses (``make test VARIANT=edge
        TESTS=test_writeback_bandwidth,test_miss_bandwidth,test_regulation,test_flush_throttled_eviction``).
      - The srv top-level build did not finish in the time of this change on
-       a loaded machine. A write record lives until memory's B, so the extra
+       a loaded machine, and ``make elab VARIANT=srv`` was killed for memory
+       (exit 137) before it ended. ``make lint`` in both variants and
+       ``make elab VARIANT=edge`` are clean. A write record lives until memory's B, so the extra
        cycle lengthens every record's life, and 64 records at about 200
        cycles each is what the srv target needs.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
