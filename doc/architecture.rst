@@ -211,12 +211,13 @@ The tag pipeline
    * - Stage
      - Work
    * - T0
-     - Arbitration result registered. Same-set interlock against T1 to T4 and
-       against queued tag and replacement writes of the set.
+     - Arbitration result registered, together with the address and enables
+       of the tag and replacement banks. Same-set interlock against T1 to T4
+       and against queued tag and replacement writes of the set.
    * - T1
-     - Tag and replacement bank read
+     - Tag and replacement bank read from the registered address
    * - T2
-     - SECDED check and correction of all 16 ways
+     - Bank output, SECDED check and correction of all 16 ways
    * - T3
      - Tag compare, MSHR and fill-queue CAM, write-record CAM
    * - T4
@@ -226,7 +227,9 @@ The tag pipeline
 
 Tag and replacement arrays are split into four banks by the low set bits, like
 the data array. The macros have one port, and a tag write takes a bank cycle
-that no lookup uses. Each bank has a write queue of four entries. Queued
+that no lookup uses. The bank controls are registered at T0 from the grant
+and the queue's choice, so a bank never sees the arbitration logic in front
+of it. Each bank has a write queue of four entries. Queued
 writes take the bank when the queue is half full, and a queued write to a set
 that a waiting lookup needs goes first. On random sets the pipeline sustains
 one lookup a cycle.
