@@ -3,8 +3,9 @@
 
 // Tag lookup and serialization point of a slice. A request granted at T0
 // reads the tag and SRRIP banks (T1), has them corrected (T2) and compared
-// (T3), and is decided in T4. The admission in front and the row updates
-// behind are in their own modules.
+// (T3), and is decided in T4. The bank controls are registered at T0, so the
+// read data comes back in T2. The admission in front, the per-way compare and
+// the row updates behind are in their own modules.
 module bll_tagpipe #(
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
@@ -185,7 +186,6 @@ module bll_tagpipe #(
   localparam integer TAG_ROW_W = WAYS * CODE_W;
   localparam integer RRPV_ROW_W = WAYS * `BLL_RRPV_W;
   localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
-  localparam integer VALID_BIT = 30;
   localparam [2:0] CODE_MT = `BLL_TP_SRC_MT;
   localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
 
@@ -217,29 +217,13 @@ module bll_tagpipe #(
   reg [PAYLOAD_W-1:0] t1_payload_reg;
   reg t2_valid_reg;
   reg [PAYLOAD_W-1:0] t2_payload_reg;
-  reg [TAG_ROW_W-1:0] t2_tag_row_reg;
-  reg [RRPV_ROW_W-1:0] t2_rrpv_row_reg;
   reg t3_valid_reg;
   reg [PAYLOAD_W-1:0] t3_payload_reg;
-  reg [ENTRY_ROW_W-1:0] t3_entries_reg;
   reg [RRPV_ROW_W-1:0] t3_rrpv_row_reg;
-  reg [WAYS-1:0] t3_fatal_reg;
-  reg [WAYS-1:0] t3_corr_reg;
-  reg [WAYS*ECC_W-1:0] t3_syndrome_reg;
   reg t4_valid_reg;
   reg [PAYLOAD_W-1:0] t4_payload_reg;
-  reg [WAY_W-1:0] t4_hit_way_reg;
-  reg [ENTRY_ROW_W-1:0] t4_entries_reg;
   reg [RRPV_ROW_W-1:0] t4_rrpv_row_reg;
-  reg t4_hit_reg;
-  reg [WAYS-1:0] t4_own_mask_reg;
-  reg [WAYS-1:0] t4_over_ceiling_mask_reg;
-  reg [WAYS-1:0] t4_over_guarantee_mask_reg;
   reg t4_own_only_reg;
-  reg t4_row_err_reg;
-  reg t4_err_fatal_reg;
-  reg [WAY_W-1:0] t4_err_way_reg;
-  reg [ECC_W-1:0] t4_err_syndrome_reg;
   reg t4_cam_lb_hit_reg;
   reg [`BLL_LB_IDX_W-1:0] t4_cam_lb_idx_reg;
   reg t4_cam_lb_closed_reg;
@@ -248,10 +232,24 @@ module bll_tagpipe #(
   reg t4_cam_wrec_full_reg;
   reg [4:0] t4_stash_room_reg;
   reg [WAYS-1:0] t4_action_mask_reg;
-  reg [WAYS-1:0] t4_evict_blocked_mask_reg;
   reg t4_fill_in_scope_reg;
   reg t4_fill_way_scope_reg;
   reg [`BLL_WBB_IDX_W-1:0] t4_cam_wrec_wbb_reg;
+
+  // T4 row and flags from the compare
+  wire [ENTRY_ROW_W-1:0] t4_entries;
+  wire t4_hit;
+  wire [WAY_W-1:0] t4_hit_way;
+  wire [WAYS-1:0] t4_own_mask;
+  wire [WAYS-1:0] t4_over_ceiling_mask;
+  wire [WAYS-1:0] t4_over_guarantee_mask;
+  wire [WAYS-1:0] t4_evict_blocked_mask;
+  wire t4_row_err;
+  wire t4_err_fatal;
+  wire [WAY_W-1:0] t4_err_way;
+  wire [ECC_W-1:0] t4_err_syndrome;
+
+  // T4 row update
   wire row_write;
   wire [ENTRY_ROW_W-1:0] entries_next;
   wire [RRPV_ROW_W-1:0] rrpv_next;
@@ -341,7 +339,7 @@ module bll_tagpipe #(
       .dt_bank_afull(dt_bank_afull),
       .fq_force(mshr_fq_force),
       .lock_alloc(lock_alloc),
-      .lock_alloc_way(t4_hit_way_reg),
+      .lock_alloc_way(t4_hit_way),
       .lock_alloc_line(t4_payload_reg[P_LINE+:LINE_W]),
       .lock_alloc_partid(t4_payload_reg[P_PARTID+:PARTID_W]),
       .lock_alloc_handle(t4_payload_reg[P_HANDLE+:`BLL_HANDLE_W]),
@@ -420,76 +418,42 @@ module bll_tagpipe #(
   endgenerate
 
 
-  // T2 correction of all 16 ways
-  wire [ENTRY_ROW_W-1:0] t2_entries;
-  wire [WAYS-1:0] t2_fatal;
-  wire [WAYS-1:0] t2_corr;
-  wire [WAYS*ECC_W-1:0] t2_syndromes;
+  // T2 bank read, correction and T3 compare
+  wire [TAG_ROW_W-1:0] t2_tag_row = tag_rdata_all[t2_set[1:0]*TAG_ROW_W+:TAG_ROW_W];
+  wire [RRPV_ROW_W-1:0] t2_rrpv_row = rrpv_rdata_all[t2_set[1:0]*RRPV_ROW_W+:RRPV_ROW_W];
+  wire [PARTID_W-1:0] t3_partid = t3_payload_reg[P_PARTID+:PARTID_W];
+  wire [ENTRY_ROW_W-1:0] t3_entries;
+  wire [WAYS-1:0] t3_hit_mask;
 
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_decode
-      wire [ENTRY_W-1:0] corrected;
-
-      bll_secded_dec #(
-          .DATA_W(ENTRY_W)
-      ) u_dec (
-          .data(t2_tag_row_reg[way*CODE_W+:ENTRY_W]),
-          .check(t2_tag_row_reg[way*CODE_W+ENTRY_W+:ECC_W]),
-          .corrected_data(corrected),
-          .syndrome(t2_syndromes[way*ECC_W+:ECC_W]),
-          .single_error(t2_corr[way]),
-          .double_error(t2_fatal[way])
-      );
-
-      // An uncorrectable entry reads as an invalid way from here on
-      assign t2_entries[way*ENTRY_W+:ENTRY_W] = t2_fatal[way] ? {ENTRY_W{1'b0}} : corrected;
-    end
-  endgenerate
+  bll_tagpipe_compare #(
+      .SET_W(SET_W),
+      .PARTID_W(PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS)
+  ) u_compare (
+      .clk(clk),
+      .t2_tag_row(t2_tag_row),
+      .t3_tag(t3_payload_reg[P_LINE+SET_W+:TAG_W]),
+      .t3_partid(t3_partid),
+      .q_over_ceiling(q_over_ceiling),
+      .q_over_guarantee(q_over_guarantee),
+      .q_evict_blocked(q_evict_blocked),
+      .t3_entries(t3_entries),
+      .t3_hit_mask(t3_hit_mask),
+      .t4_entries(t4_entries),
+      .t4_hit(t4_hit),
+      .t4_hit_way(t4_hit_way),
+      .t4_own_mask(t4_own_mask),
+      .t4_over_ceiling_mask(t4_over_ceiling_mask),
+      .t4_over_guarantee_mask(t4_over_guarantee_mask),
+      .t4_evict_blocked_mask(t4_evict_blocked_mask),
+      .t4_row_err(t4_row_err),
+      .t4_err_fatal(t4_err_fatal),
+      .t4_err_way(t4_err_way),
+      .t4_err_syndrome(t4_err_syndrome)
+  );
 
   assign cam_valid = t2_valid_reg && (t2_payload_reg[P_SRC+:3] == CODE_IG);
   assign cam_line  = t2_payload_reg[P_LINE+:LINE_W];
-
-  // T3 compare and quota flags per way
-  wire [TAG_W-1:0] t3_tag = t3_payload_reg[P_LINE+SET_W+:TAG_W];
-  wire [PARTID_W-1:0] t3_partid = t3_payload_reg[P_PARTID+:PARTID_W];
-  reg [WAYS-1:0] t3_hit_mask;
-  reg [WAYS-1:0] t3_own_mask;
-  reg [WAYS-1:0] t3_over_ceiling_mask;
-  reg [WAYS-1:0] t3_over_guarantee_mask;
-  reg [WAYS-1:0] t3_evict_blocked_mask;
-  reg [WAY_W-1:0] t3_hit_way;
-  reg [WAY_W-1:0] t3_err_way;
-  reg [ENTRY_W-1:0] t3_entry;
-  reg [PARTID_W-1:0] t3_owner;
-  integer index;
-
-  always @(*) begin
-    t3_hit_way = {WAY_W{1'b0}};
-    t3_err_way = {WAY_W{1'b0}};
-    for (index = WAYS - 1; index >= 0; index = index - 1) begin
-      t3_entry = t3_entries_reg[index*ENTRY_W+:ENTRY_W];
-      t3_owner = t3_entry[TAG_W+:PARTID_W];
-      t3_hit_mask[index] = t3_entry[VALID_BIT] && (t3_entry[TAG_W-1:0] == t3_tag);
-      t3_own_mask[index] = t3_entry[VALID_BIT] && (t3_owner == t3_partid);
-      t3_over_ceiling_mask[index] = t3_entry[VALID_BIT] && q_over_ceiling[t3_owner] &&
-          !q_evict_blocked[t3_owner];
-      t3_over_guarantee_mask[index] = t3_entry[VALID_BIT] && q_over_guarantee[t3_owner] &&
-          !q_evict_blocked[t3_owner];
-      t3_evict_blocked_mask[index] = q_evict_blocked[t3_owner];
-      if (t3_hit_mask[index]) begin
-        t3_hit_way = index[WAY_W-1:0];
-      end
-      if (t3_corr_reg[index] && !(|t3_fatal_reg)) begin
-        t3_err_way = index[WAY_W-1:0];
-      end
-    end
-    for (index = WAYS - 1; index >= 0; index = index - 1) begin
-      if (t3_fatal_reg[index]) begin
-        t3_err_way = index[WAY_W-1:0];
-      end
-    end
-  end
 
   // Maintenance masks
   wire [WAYS-1:0] t3_way_in_scope;
@@ -501,7 +465,7 @@ module bll_tagpipe #(
       .SET_W(SET_W),
       .PARTID_W(PARTID_W)
   ) u_scope (
-      .entries(t3_entries_reg),
+      .entries(t3_entries),
       .line(t3_payload_reg[P_LINE+:LINE_W]),
       .partid(t3_partid),
       .maint(t3_payload_reg[P_SRC+:3] == CODE_MT),
@@ -541,29 +505,13 @@ module bll_tagpipe #(
     t1_payload_reg <= grant_payload;
 
     t2_payload_reg <= t1_payload_reg;
-    t2_tag_row_reg <= tag_rdata_all[t1_set[1:0]*TAG_ROW_W+:TAG_ROW_W];
-    t2_rrpv_row_reg <= rrpv_rdata_all[t1_set[1:0]*RRPV_ROW_W+:RRPV_ROW_W];
 
     t3_payload_reg <= t2_payload_reg;
-    t3_entries_reg <= t2_entries;
-    t3_rrpv_row_reg <= t2_rrpv_row_reg;
-    t3_fatal_reg <= t2_fatal;
-    t3_corr_reg <= t2_corr;
-    t3_syndrome_reg <= t2_syndromes;
+    t3_rrpv_row_reg <= t2_rrpv_row;
 
     t4_payload_reg <= t3_payload_reg;
-    t4_entries_reg <= t3_entries_reg;
     t4_rrpv_row_reg <= t3_rrpv_row_reg;
-    t4_hit_reg <= |t3_hit_mask;
-    t4_hit_way_reg <= t3_hit_way;
-    t4_own_mask_reg <= t3_own_mask;
-    t4_over_ceiling_mask_reg <= t3_over_ceiling_mask;
-    t4_over_guarantee_mask_reg <= t3_over_guarantee_mask;
     t4_own_only_reg <= q_at_ceiling[t3_partid] || q_alloc_blocked[t3_partid];
-    t4_row_err_reg <= |{t3_fatal_reg, t3_corr_reg};
-    t4_err_fatal_reg <= |t3_fatal_reg;
-    t4_err_way_reg <= t3_err_way;
-    t4_err_syndrome_reg <= t3_syndrome_reg[t3_err_way*ECC_W+:ECC_W];
     t4_cam_lb_hit_reg <= cam_lb_hit;
     t4_cam_lb_idx_reg <= cam_lb_idx;
     t4_cam_lb_closed_reg <= cam_lb_closed;
@@ -573,7 +521,6 @@ module bll_tagpipe #(
     t4_cam_wrec_wbb_reg <= cam_wrec_wbb;
     t4_stash_room_reg <= stash_room[t3_partid*5+:5];
     t4_action_mask_reg <= t3_action_mask;
-    t4_evict_blocked_mask_reg <= t3_evict_blocked_mask;
     t4_fill_in_scope_reg <= t3_fill_in_scope;
     t4_fill_way_scope_reg <= t3_fill_way_scope;
   end
@@ -611,16 +558,16 @@ module bll_tagpipe #(
       .t4_way(t4_payload_reg[P_WAY+:WAY_W]),
       .t4_stash(t4_payload_reg[P_STASH]),
       .t4_stash_room(t4_stash_room_reg),
-      .t4_entries(t4_entries_reg),
+      .t4_entries(t4_entries),
       .t4_rrpv(t4_rrpv_row_reg),
-      .t4_hit(t4_hit_reg),
-      .t4_hit_way(t4_hit_way_reg),
-      .t4_own_mask(t4_own_mask_reg),
-      .t4_over_ceiling_mask(t4_over_ceiling_mask_reg),
-      .t4_over_guarantee_mask(t4_over_guarantee_mask_reg),
+      .t4_hit(t4_hit),
+      .t4_hit_way(t4_hit_way),
+      .t4_own_mask(t4_own_mask),
+      .t4_over_ceiling_mask(t4_over_ceiling_mask),
+      .t4_over_guarantee_mask(t4_over_guarantee_mask),
       .t4_own_only(t4_own_only_reg),
-      .t4_row_err(t4_row_err_reg),
-      .t4_err_fatal(t4_err_fatal_reg),
+      .t4_row_err(t4_row_err),
+      .t4_err_fatal(t4_err_fatal),
       .t4_cam_lb_hit(t4_cam_lb_hit_reg),
       .t4_cam_lb_idx(t4_cam_lb_idx_reg),
       .t4_cam_lb_closed(t4_cam_lb_closed_reg),
@@ -628,7 +575,7 @@ module bll_tagpipe #(
       .t4_cam_wrec_hit(t4_cam_wrec_hit_reg),
       .t4_cam_wrec_full(t4_cam_wrec_full_reg),
       .t4_action_mask(t4_action_mask_reg),
-      .t4_evict_blocked_mask(t4_evict_blocked_mask_reg),
+      .t4_evict_blocked_mask(t4_evict_blocked_mask),
       .t4_fill_in_scope(t4_fill_in_scope_reg),
       .t4_fill_way_scope(t4_fill_way_scope_reg),
       .t4_cmd_way(mt_cmd_way),
@@ -709,13 +656,13 @@ module bll_tagpipe #(
   assign ev_line = t4_payload_reg[P_LINE+:LINE_W];
 
   // An internal operation has only the set, so a corrected entry names the line
-  wire [TAG_W+PARTID_W-1:0] t4_err_entry = t4_entries_reg[t4_err_way_reg*ENTRY_W+:TAG_W+PARTID_W];
-  wire err_from_entry = t4_maint && !t4_err_fatal_reg;
+  wire [TAG_W+PARTID_W-1:0] t4_err_entry = t4_entries[t4_err_way*ENTRY_W+:TAG_W+PARTID_W];
+  wire err_from_entry = t4_maint && !t4_err_fatal;
   assign err_line = err_from_entry ? {t4_err_entry[TAG_W-1:0], t4_set} :
       t4_payload_reg[P_LINE+:LINE_W];
   assign err_partid = err_from_entry ? t4_err_entry[TAG_W+:PARTID_W] :
       t4_payload_reg[P_PARTID+:PARTID_W];
-  assign err_way = t4_err_way_reg;
-  assign err_syndrome = {1'b0, t4_err_syndrome_reg};
+  assign err_way = t4_err_way;
+  assign err_syndrome = {1'b0, t4_err_syndrome};
 
 endmodule

@@ -3,6 +3,8 @@
 // Row updates of the tag and SRRIP banks. A row decided at T4 is encoded in
 // the write stage and queued for its bank, and the queue writes it in a cycle
 // that no lookup takes. After reset the init walk clears every row first.
+// The bank controls are registered, so every access reaches the RAM one cycle
+// after its T0 decision and the read data is back in T2.
 module bll_tagpipe_rows #(
     parameter integer SET_W = 11
 ) (
@@ -51,7 +53,7 @@ module bll_tagpipe_rows #(
   localparam integer LAST_ROW_VALUE = ROWS - 1;
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[ROW_W-1:0];
 
-  // Init walk
+  // Init walk, done once the last registered clear has reached the banks
   reg init_active_reg;
   reg init_done_reg;
   reg [ROW_W-1:0] init_row_reg;
@@ -65,8 +67,9 @@ module bll_tagpipe_rows #(
       init_row_reg <= init_row_reg + 1'b1;
       if (init_row_reg == LAST_ROW) begin
         init_active_reg <= 1'b0;
-        init_done_reg   <= 1'b1;
       end
+    end else begin
+      init_done_reg <= 1'b1;
     end
   end
 
@@ -144,15 +147,35 @@ module bll_tagpipe_rows #(
           .count(wq_count_all[bank*3+:3])
       );
 
+      // Bank port, registered at T0
+      reg en_reg;
+      reg we_reg;
+      reg clear_reg;
+      reg [ROW_W-1:0] addr_reg;
+
       // The init walk clears one row a cycle in every bank
-      assign ram_en[bank] = init_active_reg || write_go || lookup_here;
-      assign ram_we[bank] = init_active_reg || write_go;
-      assign ram_addr[bank*ROW_W+:ROW_W] = init_active_reg ? init_row_reg :
-          (write_go ? write_row : lookup_set[SET_W-1:2]);
-      assign ram_tag_wdata[bank*TAG_ROW_W+:TAG_ROW_W] =
-          init_active_reg ? {TAG_ROW_W{1'b0}} : write_tag_row;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          en_reg <= 1'b0;
+          we_reg <= 1'b0;
+          clear_reg <= 1'b0;
+        end else begin
+          en_reg <= init_active_reg || write_go || lookup_here;
+          we_reg <= init_active_reg || write_go;
+          clear_reg <= init_active_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        addr_reg <= init_active_reg ? init_row_reg : (write_go ? write_row : lookup_set[SET_W-1:2]);
+      end
+
+      assign ram_en[bank] = en_reg;
+      assign ram_we[bank] = we_reg;
+      assign ram_addr[bank*ROW_W+:ROW_W] = addr_reg;
+      assign ram_tag_wdata[bank*TAG_ROW_W+:TAG_ROW_W] = clear_reg ? {TAG_ROW_W{1'b0}} : write_tag_row;
       assign ram_rrpv_wdata[bank*RRPV_ROW_W+:RRPV_ROW_W] =
-          init_active_reg ? {RRPV_ROW_W{1'b0}} : write_rrpv_row;
+          clear_reg ? {RRPV_ROW_W{1'b0}} : write_rrpv_row;
     end
   endgenerate
 

@@ -308,10 +308,10 @@ bind bll_tagpipe bll_tagpipe_sva #(
     .lock_set(u_admit.lock_set),
     .lock_count(u_admit.lock_count),
     .lock_reserved_reg(u_admit.lock_reserved_reg),
-    .t4_entries_reg(t4_entries_reg),
-    .t4_over_ceiling_mask_reg(t4_over_ceiling_mask_reg),
-    .t4_over_guarantee_mask_reg(t4_over_guarantee_mask_reg),
-    .t4_own_mask_reg(t4_own_mask_reg),
+    .t4_entries_reg(t4_entries),
+    .t4_over_ceiling_mask_reg(t4_over_ceiling_mask),
+    .t4_over_guarantee_mask_reg(t4_over_guarantee_mask),
+    .t4_own_mask_reg(t4_own_mask),
     .t4_own_only_reg(t4_own_only_reg),
-    .t4_hit_reg(t4_hit_reg)
+    .t4_hit_reg(t4_hit)
 );

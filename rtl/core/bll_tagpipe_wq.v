@@ -2,6 +2,8 @@
 
 // Tag and replacement write queue of one bank. The tagpipe only lets one write
 // per set into the queue (same-set interlock), so slots drain in any order.
+// The bank port registers its controls, so the row leaves the slot one cycle
+// after write_go and the data is read from the slot that was picked.
 module bll_tagpipe_wq #(
     parameter integer SET_W      = 11,
     parameter integer TAG_ROW_W  = `BLL_WAYS * `BLL_TAG_CODE_W,
@@ -42,6 +44,7 @@ module bll_tagpipe_wq #(
   reg [RRPV_ROW_W-1:0] rrpv_row_reg[0:DEPTH-1];
 
   reg [INDEX_W-1:0] pick;
+  reg [INDEX_W-1:0] pick_reg;
   reg [INDEX_W-1:0] free_slot;
   reg [2:0] count_value;
   integer slot;
@@ -72,8 +75,8 @@ module bll_tagpipe_wq #(
   assign force_write = (count_value >= HALF_FULL) || |(valid_reg & needed);
   assign write_go = |valid_reg && (force_write || !lookup_busy);
   assign write_row = set_reg[pick][SET_W-1:2];
-  assign write_tag_row = tag_row_reg[pick];
-  assign write_rrpv_row = rrpv_row_reg[pick];
+  assign write_tag_row = tag_row_reg[pick_reg];
+  assign write_rrpv_row = rrpv_row_reg[pick_reg];
   assign slot_valid = valid_reg;
   assign count = count_value;
 
@@ -98,7 +101,10 @@ module bll_tagpipe_wq #(
     end
   end
 
+  // A push may refill the picked slot a cycle after write_go, but the bank
+  // takes its data at that same edge and so still sees the old row
   always @(posedge clk) begin
+    pick_reg <= pick;
     if (push_valid) begin
       set_reg[free_slot] <= push_set;
       tag_row_reg[free_slot] <= push_tag_row;

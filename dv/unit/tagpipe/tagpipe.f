@@ -16,6 +16,7 @@ rtl/core/bll_tagpipe_decide.v
 rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v
+rtl/core/bll_tagpipe_compare.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_tagpipe_sva.sv
 rtl/core/bll_tagpipe_decide_sva.sv
