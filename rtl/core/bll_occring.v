@@ -249,6 +249,7 @@ module bll_occring #(
       wire down = occ_dec_valid && (occ_dec_partid == PartId);
       wire grow = up && !down;
       wire shrink = down && !up;
+      wire hold = !grow && !shrink;
       wire ring_hit = update_valid_reg && (update_partid_reg == PartId);
       // the ring deltas are two's complement, so the sums wrap correctly
       wire [18:0] step_none = ring_hit ? delta_reg : 19'd0;
@@ -257,19 +258,24 @@ module bll_occring #(
       wire [18:0] view_none = view_reg + step_none;
       wire [18:0] view_grow = view_reg + step_grow;
       wire [18:0] view_shrink = view_reg + step_shrink;
+      wire [15:0] count_up = count_reg + 16'd1;
+      wire [15:0] count_down = count_reg - 16'd1;
+
+      // The T4 count changes arrive late in the cycle, so they pick between
+      // finished sums with AND-OR terms. A mux here lets opt_share fold the
+      // sums into one adder behind the pick.
+      wire [18:0] view_next = ({19{grow}} & view_grow) | ({19{shrink}} & view_shrink) |
+          ({19{hold}} & view_none);
+      wire [15:0] count_next = ({16{grow}} & count_up) | ({16{shrink}} & count_down) |
+          ({16{hold}} & count_reg);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg <= 16'd0;
           view_reg  <= 19'd0;
-        end else if (grow) begin
-          count_reg <= count_reg + 16'd1;
-          view_reg  <= view_grow;
-        end else if (shrink) begin
-          count_reg <= count_reg - 16'd1;
-          view_reg  <= view_shrink;
         end else begin
-          view_reg <= view_none;
+          count_reg <= count_next;
+          view_reg  <= view_next;
         end
       end
 
