@@ -321,6 +321,25 @@ Verification and implementation not done
        obvious cut. It was not made, because it changes the issue timing
        that the isolation and hit-latency figures depend on, and it was found
        at the end of this work.
+   * - The timing fixes in the tagpipe and the ring stop have not been
+       checked in a slice run yet. The tag and replacement bank controls are now registered at
+       T0, so the partial-write lock paths end at those registers, and in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_tagpipe`` the tag RAM inputs
+       have 1,798 ps of slack (-708 in the slice run) and the replacement RAM
+       inputs 2,096 ps (-568). The bank output reaches the T3 registers with
+       1,350 ps to spare. The unit's worst path there is +211 ps, from a T4
+       flop to ``stash_dec_partid`` against the 30% port budget, and its
+       worst register-to-register path is +664 ps. The ring stop's view
+       and count registers now pick between finished sums, so in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_occring`` the count changes
+       from T4 need 539 ps after the port (1,226 ps of slack, -31 in the
+       slice run).
+     - The T4 outputs that leave the tagpipe were not made shallower. They
+       leave at 1,449 ps (``occ_dec_partid``), 1,516 ps (``dop_line``) and
+       1,562 ps (``stash_dec_partid``) in the tagpipe unit run. The stash (77 ps in the slice run) and
+       ``bll_cfgstop`` (39 ps) should keep their margins, which only a slice
+       run can confirm. The path into the data unit's update queues (-299 ps) is left
+       to the data unit.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
@@ -339,8 +358,9 @@ Verification and implementation not done
        810, of which the sequencer's case statement is about 200).
      - The controller files and the bank sequencer were not split for lack
        of time. The tagpipe and the ingress read side are split (T0
-       admission in ``bll_tagpipe_admit.v``, row updates in
-       ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
+       admission in ``bll_tagpipe_admit.v``, the per-way work of T2 and T3
+       in ``bll_tagpipe_compare.v``, row updates in ``bll_tagpipe_rows.v``,
+       the R channel in ``bll_ingress_rchan.v``), and
        the bank queues are in ``bll_data_queues.v``.
    * - The design review's test for S3 (two hits of one set granted 1 to 7
        cycles apart) is not written, and neither protocol model has the
