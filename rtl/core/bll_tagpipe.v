@@ -417,7 +417,6 @@ module bll_tagpipe #(
     end
   endgenerate
 
-
   // T2 bank read, correction and T3 compare
   wire [TAG_ROW_W-1:0] t2_tag_row = tag_rdata_all[t2_set[1:0]*TAG_ROW_W+:TAG_ROW_W];
   wire [RRPV_ROW_W-1:0] t2_rrpv_row = rrpv_rdata_all[t2_set[1:0]*RRPV_ROW_W+:RRPV_ROW_W];
