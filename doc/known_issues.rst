@@ -336,10 +336,19 @@ Verification and implementation not done
        slice run).
      - The T4 outputs that leave the tagpipe were not made shallower. They
        leave at 1,449 ps (``occ_dec_partid``), 1,516 ps (``dop_line``) and
-       1,562 ps (``stash_dec_partid``) in the tagpipe unit run. The stash (77 ps in the slice run) and
-       ``bll_cfgstop`` (39 ps) should keep their margins, which only a slice
-       run can confirm. The path into the data unit's update queues (-299 ps) is left
-       to the data unit.
+       1,562 ps (``stash_dec_partid``) in the tagpipe unit run. The stash
+       (77 ps in the slice run) and ``bll_cfgstop`` (39 ps) should keep
+       their margins, which only a slice run can confirm. The path into the
+       data unit's update queues (-299 ps) is left to the data unit.
+   * - The bank control registers have not been checked in srv at the top
+       level. The srv build for ``make test VARIANT=srv
+       TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth,test_quota_even,test_quota_skewed``
+       stopped in the C++ compile with no error in its log, and
+       ``make elab VARIANT=srv`` was killed, both while the shared machine
+       had no free memory, so neither has a result.
+     - The edge top-level tests, the srv tagpipe unit tests and
+       ``make lint`` in both variants pass. Both srv checks must be run
+       before this work is relied on.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
