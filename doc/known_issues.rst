@@ -362,6 +362,34 @@ Verification and implementation not done
        two blocks is not known to fit one cycle at the top.
      - Found while the controller's ports were added to the rule. Adding
        these changes the slice's budgets, which takes a slice run to check.
+   * - The timing fixes in the tagpipe and the ring stop have not been
+       checked in a slice run yet. The tag and replacement bank controls are now registered at
+       T0, so the partial-write lock paths end at those registers, and in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_tagpipe`` the tag RAM inputs
+       have 1,798 ps of slack (-708 in the slice run) and the replacement RAM
+       inputs 2,096 ps (-568). The bank output reaches the T3 registers with
+       1,350 ps to spare. The unit's worst path there is +211 ps, from a T4
+       flop to ``stash_dec_partid`` against the 30% port budget, and its
+       worst register-to-register path is +664 ps. The ring stop's view
+       and count registers now pick between finished sums, so in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_occring`` the count changes
+       from T4 need 539 ps after the port (1,226 ps of slack, -31 in the
+       slice run).
+     - The T4 outputs that leave the tagpipe were not made shallower. They
+       leave at 1,449 ps (``occ_dec_partid``), 1,516 ps (``dop_line``) and
+       1,562 ps (``stash_dec_partid``) in the tagpipe unit run. The stash
+       (77 ps in the slice run) and ``bll_cfgstop`` (39 ps) should keep
+       their margins, which only a slice run can confirm. The path into the
+       data unit's update queues (-299 ps) is left to the data unit.
+   * - The bank control registers have not been checked in srv at the top
+       level. The srv build for ``make test VARIANT=srv
+       TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth,test_quota_even,test_quota_skewed``
+       stopped in the C++ compile with no error in its log, and
+       ``make elab VARIANT=srv`` was killed, both while the shared machine
+       had no free memory, so neither has a result.
+     - The edge top-level tests, the srv tagpipe unit tests and
+       ``make lint`` in both variants pass. Both srv checks must be run
+       before this work is relied on.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
