@@ -2201,8 +2201,11 @@ port is bounded as follows. Let ``r`` be its ``RATE`` / 65536 in lines a
 cycle and ``b`` its ``BURST``, both unchanged over a window of ``W``
 consecutive cycles, and count lines at their AR or AW handshake.
 
-* At most ``r`` x ``W`` + ``b`` + 1 lines of ``p`` are issued with a token in
-  the window. This holds in every case.
+* At most ``r`` x ``W`` + ``b`` + 1 reads and ``r`` x ``W`` + ``b`` + 4
+  writes of ``p`` are issued with a token in the window. This holds in every
+  case. Writes have the larger bound because the egress takes the token when
+  it grants a write and can hold up to four granted writes while AWREADY is
+  low.
 * At least ``r`` x ``W`` - 2 lines of ``p`` are issued in the window when
   all of the following hold in every cycle of it: ``p`` has a line waiting,
   ARREADY (for writes AWREADY and WREADY) is high, no write goes without a

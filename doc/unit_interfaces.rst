@@ -359,8 +359,16 @@ record still shows in ``mw_pending`` in cycle N+1, so the egress leaves p out
 of the write arbitration in that cycle. A record that is pending stays
 pending until it is taken, so p always has a record to hand over in cycle
 N+1. The bucket of p is charged in cycle N, and a grant counts as urgent
-(no token, no charge, ``ev_unregulated`` later) when any PARTID taking part
-in cycle N's arbitration was urgent.
+(no token, no charge, ``ev_unregulated`` later) when any PARTID with a
+pending record was urgent in cycle N, the one held out included. While only
+the held-out PARTID is urgent, nothing is granted in that cycle, so a
+regulated write never goes between two exempt writes of one PARTID.
+
+The egress grants only while it has room for the record. The AW queue holds
+four writes, and a grant in cycle N counts against it from cycle N, together
+with the grant of cycle N-1 whose record has not arrived yet. Granted writes
+therefore wait in the egress while AWREADY is low, at most four of them, each
+already charged to its bucket.
 
 The buckets take ``RATE``, ``BURST`` and ``UNLIMITED`` from ``act_fill_bw``
 and ``act_wb_bw`` of the configuration stop in every cycle. After taking a
