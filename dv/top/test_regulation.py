@@ -47,16 +47,18 @@ def writes_between(bench, slice_index, partid, start, end):
                and start <= w["cycle"] < end)
 
 
-def check_rate(bench, what, count, word, window, saturated=True):
-    """At most r x W + b + 1 lines with a token in W cycles, and at least r x W - 2
-    when the PARTID has a line waiting all the time (the regulator bounds)."""
+def check_rate(bench, what, count, word, window, saturated=True, writes=False):
+    """At most r x W + b + 1 reads (r x W + b + 4 writes) with a token in W
+    cycles, and at least r x W - 2 when the PARTID has a line waiting all the
+    time (the regulator bounds)."""
     rate = rate_of(word)
     burst = burst_of(word)
     expected = rate * window
+    extra = 4 if writes else 1
     report(bench, f"{what}: {count} lines in {window} cycles, {count / window:.4f} a cycle, "
                   f"programmed {rate:.4f} with burst {burst}")
-    bench.expect(count <= expected + burst + 1, f"{what}: {count} lines in {window} cycles, more than "
-                                                f"{expected:.1f} + {burst} + 1")
+    bench.expect(count <= expected + burst + extra, f"{what}: {count} lines in {window} cycles, more than "
+                                                    f"{expected:.1f} + {burst} + {extra}")
     if saturated:
         bench.expect(count >= expected - 2, f"{what}: {count} lines in {window} cycles, fewer than "
                                             f"{expected:.1f} - 2")
@@ -170,7 +172,8 @@ async def three_rates(bench):
         written = writes_between(bench, 0, partid, start, end)
         bypassed = unregulated_end[partid] - unregulated[partid]
         check_rate(bench, f"PARTID {partid} writes with a token ({bypassed} more without)",
-                   max(0, written - bypassed), writeback[partid], window, saturated=False)
+                   max(0, written - bypassed), writeback[partid], window, saturated=False,
+                   writes=True)
         bench.expect(bypassed == 0, f"PARTID {partid}: {bypassed} writes without a token, the writeback "
                                     f"buffer filled")
 

@@ -241,7 +241,9 @@ module bll_egress #(
   wire [NUM_PARTIDS-1:0] held = {{(NUM_PARTIDS - 1) {1'b0}}, take_valid_reg} << take_partid_reg;
   wire [NUM_PARTIDS-1:0] open_pending = mw_pending & ~held;
   wire [NUM_PARTIDS-1:0] urgent_request = open_pending & mw_urgent;
-  wire any_urgent = (urgent_request != {NUM_PARTIDS{1'b0}});
+  // Urgent-only mode also counts the PARTID held out this cycle, so a
+  // regulated write never slips in between two exempt writes of one PARTID.
+  wire any_urgent = ((mw_pending & mw_urgent) != {NUM_PARTIDS{1'b0}});
   wire [NUM_PARTIDS-1:0] write_request = any_urgent ? urgent_request : (open_pending & write_tokens);
   wire [NUM_PARTIDS-1:0] write_grant;
   wire [PARTID_W-1:0] write_grant_index;

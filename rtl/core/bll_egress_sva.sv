@@ -168,8 +168,7 @@ module bll_egress_sva #(
 
   a_urgent_set :
   assert property (@(posedge clk) disable iff (!checking)
-      any_urgent == ((mw_pending & mw_urgent &
-      ~(mw_take ? NUM_PARTIDS'(1) << mw_take_partid : '0)) != '0));
+      any_urgent == ((mw_pending & mw_urgent) != '0));
 
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!checking)
