@@ -55,6 +55,8 @@ rtl/core/bll_maint.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_slice.v
 rtl/core/bll_maint_cmd.v
+rtl/core/bll_regs_part.v
+rtl/core/bll_regs_errlog.v
 rtl/core/bll_regs.v
 rtl/core/bll_pctl_div.v
 rtl/core/bll_pctl_mul.v

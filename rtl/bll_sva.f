@@ -26,5 +26,6 @@ rtl/core/bll_umon_sva.sv
 rtl/core/bll_stash_sva.sv
 rtl/core/bll_maint_sva.sv
 rtl/core/bll_cfgstop_sva.sv
+rtl/core/bll_regs_errlog_sva.sv
 rtl/core/bll_regs_sva.sv
 rtl/core/bll_pctl_sva.sv

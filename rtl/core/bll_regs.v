@@ -1,11 +1,10 @@
 `include "bll_defs.vh"
 
-// APB4 register block. Global registers, the shadow and active mirrors of
-// PART_CFG and the monitor bindings, COMMIT checking and the epoch counter
-// live here. Shadow writes and the apply pulse go to every slice's
-// configuration stop over one registered broadcast, so every stop applies in
-// the same cycle. Slice-local reads are forwarded and answered with wait
-// states. Every access takes at least one wait state.
+// APB4 register block. Global registers, the epoch counter and the
+// instruction counts live here, the PART_CFG tables with COMMIT in
+// bll_regs_part and the error log in bll_regs_errlog. Slice-local reads are
+// forwarded and answered with wait states. Every access takes at least one
+// wait state.
 module bll_regs #(
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
@@ -99,14 +98,11 @@ module bll_regs #(
     input  wire                       pctl_done
 );
 
-  localparam integer TotalLinesValue = NUM_SLICES * (1 << SET_W) * `BLL_WAYS;
-  localparam [24:0] TotalLines = TotalLinesValue[24:0];
   localparam integer PartCount = NUM_PARTIDS;
   localparam [5:0] NumParts = PartCount[5:0];
   localparam integer SliceCount = NUM_SLICES;
   localparam [3:0] NumSlices = SliceCount[3:0];
   localparam integer IndexW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
-  localparam integer LogW = `BLL_ERR_W + 3 + 5 + `BLL_WAY_W + 8 + `BLL_LINE_W;
   localparam integer WordsBeat = DATA_W / 64;
   localparam [31:0] ConfigValue = {
     3'd0, HAS_PCTL[0], WordsBeat[3:0], SET_W[7:0], PartCount[7:0], SliceCount[7:0]
@@ -121,36 +117,6 @@ module bll_regs #(
   localparam [1:0] StateSlice = 2'd1;
   localparam [1:0] StateWait = 2'd2;
   localparam [1:0] StateDone = 2'd3;
-
-  // PART_CFG field masks, one per word of a PARTID's block
-  function automatic [31:0] part_mask;
-    input [2:0] field;
-    begin
-      case (field)
-        3'd0, 3'd1: part_mask = 32'h0007_FFFF;
-        3'd2: part_mask = 32'h0000_7F7F;
-        3'd3, 3'd4: part_mask = 32'h80FF_FFFF;
-        3'd5: part_mask = 32'h0000_FFFF;
-        3'd6: part_mask = 32'h0000_00FF;
-        default: part_mask = 32'h003F_00FF;
-      endcase
-    end
-  endfunction
-
-  function automatic [31:0] part_reset;
-    input [2:0] field;
-    begin
-      case (field)
-        3'd0: part_reset = 32'd0;
-        3'd1: part_reset = {7'd0, TotalLines};
-        3'd2: part_reset = 32'h0000_4000;
-        3'd3, 3'd4: part_reset = 32'h8010_0000;
-        3'd5: part_reset = 32'd0;
-        3'd6: part_reset = 32'd1;
-        default: part_reset = 32'h0020_0080;
-      endcase
-    end
-  endfunction
 
   function automatic [31:0] strobe_merge;
     input [31:0] old_value;
@@ -182,7 +148,6 @@ module bll_regs #(
 
   // Address decode
   wire [4:0] part_of_addr = addr[9:5];
-  wire [2:0] field_of_addr = addr[4:2];
   wire part_ok = ({1'b0, part_of_addr} < NumParts);
   wire in_part_shadow = (addr[19:10] == 10'h004) && part_ok;
   wire in_part_active = (addr[19:10] == 10'h008) && part_ok;
@@ -207,39 +172,26 @@ module bll_regs #(
   reg irq_reg;
   reg [31:0] partid_err_count_reg;
 
-  // Commit state
-  reg checking_reg;
-  reg pending_reg;
-  reg applied_reg;
-  reg rejected_reg;
-  reg [7:0] reasons_reg;
-  reg [4:0] offender_reg;
-  reg offender_valid_reg;
-  reg [5:0] check_index_reg;
-  reg [10:0] reserve_sum_reg;
-  reg [24:0] guarantee_sum_reg;
-  reg apply_reg;
   reg epoch_reg;
-  wire commit_busy = checking_reg || pending_reg;
 
-  // Shadow and active mirrors
-  reg [31:0] shadow_reg[0:NUM_PARTIDS*8-1];
-  reg [31:0] active_reg[0:NUM_PARTIDS*8-1];
-  reg [5:0] umon_shadow_reg[0:7];
-  reg [5:0] umon_active_reg[0:7];
-
-  // Broadcast registers
-  reg bus_wr_valid_reg;
-  reg [`BLL_APB_ADDR_W-1:0] bus_wr_addr_reg;
-  reg [31:0] bus_wr_data_reg;
+  // PART_CFG tables and COMMIT
+  wire commit_busy;
+  wire [7:0] reasons;
+  wire [4:0] offender;
+  wire applied;
+  wire rejected;
+  wire commit_reject_event;
+  wire owned_part;
+  wire [31:0] read_shadow;
+  wire [31:0] read_active;
+  wire [31:0] read_umon_shadow;
+  wire [31:0] read_umon_active;
 
   // Error log
-  wire log_in_valid;
-  wire log_in_ready;
-  wire [LogW-1:0] log_in_data;
-  wire log_out_valid;
-  wire [LogW-1:0] log_out_data;
+  wire log_head_valid;
   wire [4:0] log_count;
+  wire log_logged;
+  wire log_dropped;
   reg log_pop;
   reg overflow_reg;
 
@@ -256,8 +208,6 @@ module bll_regs #(
   wire [`BLL_WAY_W-1:0] head_way;
   wire [7:0] head_syndrome;
   wire [`BLL_LINE_W-1:0] head_line;
-  assign {head_type, head_slice, head_partid, head_way, head_syndrome, head_line} =
-      log_out_valid ? log_out_data : {LogW{1'b0}};
   wire [39:0] head_address = {head_line, 6'd0};
 
   wire pctl_space = (HAS_PCTL != 0) && (addr[19:10] == 10'd0) && (addr[9]);
@@ -275,13 +225,13 @@ module bll_regs #(
     read_value = 32'd0;
     read_error = 1'b0;
     if (in_part_shadow) begin
-      read_value = shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
+      read_value = read_shadow;
     end else if (in_part_active) begin
-      read_value = active_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
+      read_value = read_active;
     end else if (in_umon_shadow) begin
-      read_value = {umon_shadow_reg[addr[4:2]][5], 26'd0, umon_shadow_reg[addr[4:2]][4:0]};
+      read_value = read_umon_shadow;
     end else if (in_umon_active) begin
-      read_value = {umon_active_reg[addr[4:2]][5], 26'd0, umon_active_reg[addr[4:2]][4:0]};
+      read_value = read_umon_active;
     end else if (in_inst) begin
       read_value = inst_count_reg[addr[2+:PARTID_W]];
     end else begin
@@ -292,9 +242,7 @@ module bll_regs #(
         20'h00010: read_value = epoch_len_reg;
         20'h00014: read_value = epoch_count_reg;
         20'h00018: begin
-          read_value = {
-            11'd0, offender_reg, 4'd0, reasons_reg, 1'b0, applied_reg, rejected_reg, commit_busy
-          };
+          read_value = {11'd0, offender, 4'd0, reasons, 1'b0, applied, rejected, commit_busy};
         end
         20'h00040: read_value = {{(32 - `BLL_IRQ_W) {1'b0}}, irq_status_reg};
         20'h00044: read_value = {{(32 - `BLL_IRQ_W) {1'b0}}, irq_enable_reg};
@@ -324,29 +272,11 @@ module bll_regs #(
   wire shadow_refused = (write_part || write_umon) && commit_busy;
 
   // While the controller is enabled it owns GUARANTEE and CEILING of watched PARTIDs
-  reg owned_part;
-  integer owner;
-  always @(*) begin
-    owned_part = 1'b0;
-    for (owner = 0; owner < 8; owner = owner + 1) begin
-      if (umon_active_reg[owner][5] && umon_active_reg[owner][4:0] == part_of_addr) begin
-        owned_part = 1'b1;
-      end
-    end
-  end
-  wire owned_refused = write_part && (field_of_addr[2:1] == 2'b00) && owned_part && pctl_enable &&
+  wire owned_refused = write_part && (addr[4:3] == 2'b00) && owned_part && pctl_enable &&
       (HAS_PCTL != 0);
   wire write_error = !aligned || shadow_refused || owned_refused ||
       (maint_hit && maint_error) || !(write_part || write_umon || write_global || maint_hit);
 
-  wire [31:0] part_old = shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}];
-  wire [31:0] part_new = strobe_merge(
-      part_old, s_apb_pwdata, s_apb_pstrb
-  ) & part_mask(
-      field_of_addr
-  );
-  wire [31:0] umon_old = {umon_shadow_reg[addr[4:2]][5], 26'd0, umon_shadow_reg[addr[4:2]][4:0]};
-  wire [31:0] umon_new = strobe_merge(umon_old, s_apb_pwdata, s_apb_pstrb);
   wire [31:0] write_word = strobe_merge(32'd0, s_apb_pwdata, s_apb_pstrb);
   wire [31:0] enable_new = strobe_merge(
       {{(32 - `BLL_IRQ_W) {1'b0}}, irq_enable_reg}, s_apb_pwdata, s_apb_pstrb
@@ -453,35 +383,46 @@ module bll_regs #(
       .maint_done_event(maint_done_event)
   );
 
-  // Controller words land only in PART_CFG
-  wire upd_in_part = (upd_wr_addr[19:10] == 10'h004) && ({1'b0, upd_wr_addr[9:5]} < NumParts);
+  bll_regs_part #(
+      .NUM_SLICES (NUM_SLICES),
+      .SET_W      (SET_W),
+      .PARTID_W   (PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS)
+  ) u_part (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .addr               (addr),
+      .wdata              (s_apb_pwdata),
+      .strb               (s_apb_pstrb),
+      .write_part         (do_write && write_part),
+      .write_umon         (do_write && write_umon),
+      .read_addr          (addr),
+      .read_shadow        (read_shadow),
+      .read_active        (read_active),
+      .read_umon_shadow   (read_umon_shadow),
+      .read_umon_active   (read_umon_active),
+      .owned_part         (owned_part),
+      .upd_write          (upd_write && !do_write),
+      .upd_wr_addr        (upd_wr_addr),
+      .upd_wr_data        (upd_wr_data),
+      .start_commit       (start_commit),
+      .epoch_pulse        (epoch_pulse),
+      .commit_busy        (commit_busy),
+      .commit_reasons     (reasons),
+      .commit_offender    (offender),
+      .commit_applied     (applied),
+      .commit_rejected    (rejected),
+      .commit_reject_event(commit_reject_event),
+      .cfg_wr_valid       (cfg_wr_valid),
+      .cfg_wr_addr        (cfg_wr_addr),
+      .cfg_wr_data        (cfg_wr_data),
+      .cfg_apply          (cfg_apply),
+      .part_weight        (part_weight),
+      .umon_bind_active   (umon_bind_active)
+  );
 
-  // Register writes, commit check and epochs
+  // Global registers, epochs and instruction counts
   integer entry;
-  integer mon;
-  wire [PARTID_W-1:0] check_part = check_index_reg[PARTID_W-1:0];
-  wire [31:0] check_guarantee = shadow_reg[{check_part, 3'd0}];
-  wire [31:0] check_ceiling = shadow_reg[{check_part, 3'd1}];
-  wire [31:0] check_mshr = shadow_reg[{check_part, 3'd2}];
-  wire [31:0] check_outstanding = shadow_reg[{check_part, 3'd7}];
-  wire [10:0] reserve_sum_next = reserve_sum_reg + {4'd0, check_mshr[6:0]};
-  wire [24:0] guarantee_sum_next = guarantee_sum_reg + {6'd0, check_guarantee[18:0]};
-  wire [31:0] check_fill_bw = shadow_reg[{check_part, 3'd3}];
-  wire [31:0] check_wb_bw = shadow_reg[{check_part, 3'd4}];
-  wire bw_bad = (!check_fill_bw[31] && (check_fill_bw[15:0] == 16'd0 || check_fill_bw[23:16] == 8'd0)) ||
-      (!check_wb_bw[31] && (check_wb_bw[15:0] == 16'd0 || check_wb_bw[23:16] == 8'd0));
-  wire [7:0] check_errors = {
-    bw_bad,
-    (check_outstanding[7:0] == 8'd0) || (check_outstanding[7:0] > 8'd128) ||
-        (check_outstanding[21:16] == 6'd0) || (check_outstanding[21:16] > 6'd32),
-    ({6'd0, check_ceiling[18:0]} > TotalLines),
-    (guarantee_sum_next > TotalLines),
-    (check_guarantee[18:0] > check_ceiling[18:0]),
-    (check_mshr[14:8] == 7'd0) || (check_mshr[14:8] > 7'd64),
-    (check_mshr[6:0] > check_mshr[14:8]),
-    (reserve_sum_next > 11'd64)
-  };
-  wire last_check = (check_index_reg == NumParts - 6'd1);
   wire [31:0] inst_add = {{(32 - `BLL_INST_COUNT_W) {1'b0}}, s_inst_count};
   wire inst_in_range = s_inst_valid && ({1'b0, s_inst_partid} < NumParts);
 
@@ -491,100 +432,23 @@ module bll_regs #(
       epoch_count_reg <= 32'd0;
       epoch_cycle_reg <= 32'd0;
       irq_enable_reg <= {`BLL_IRQ_W{1'b0}};
-      checking_reg <= 1'b0;
-      pending_reg <= 1'b0;
-      applied_reg <= 1'b0;
-      rejected_reg <= 1'b0;
-      reasons_reg <= 8'd0;
-      offender_reg <= 5'd0;
-      offender_valid_reg <= 1'b0;
-      check_index_reg <= 6'd0;
-      reserve_sum_reg <= 11'd0;
-      guarantee_sum_reg <= 25'd0;
-      apply_reg <= 1'b0;
       epoch_reg <= 1'b0;
-      bus_wr_valid_reg <= 1'b0;
-      bus_wr_addr_reg <= {`BLL_APB_ADDR_W{1'b0}};
-      bus_wr_data_reg <= 32'd0;
-      for (entry = 0; entry < NUM_PARTIDS * 8; entry = entry + 1) begin
-        shadow_reg[entry] <= part_reset(entry[2:0]);
-        active_reg[entry] <= part_reset(entry[2:0]);
-      end
-      for (mon = 0; mon < 8; mon = mon + 1) begin
-        umon_shadow_reg[mon] <= 6'd0;
-        umon_active_reg[mon] <= 6'd0;
-      end
       for (entry = 0; entry < NUM_PARTIDS; entry = entry + 1) begin
         inst_accum_reg[entry] <= 32'd0;
         inst_count_reg[entry] <= 32'd0;
       end
     end else begin
-      bus_wr_valid_reg <= 1'b0;
-      apply_reg <= 1'b0;
       epoch_reg <= epoch_pulse;
 
       // register writes
-      if (do_write) begin
-        if (write_part) begin
-          shadow_reg[{part_of_addr[PARTID_W-1:0], field_of_addr}] <= part_new;
-          bus_wr_valid_reg <= 1'b1;
-          bus_wr_addr_reg <= addr;
-          bus_wr_data_reg <= part_new;
-        end
-        if (write_umon) begin
-          umon_shadow_reg[addr[4:2]] <= {umon_new[31], umon_new[4:0]};
-          bus_wr_valid_reg <= 1'b1;
-          bus_wr_addr_reg <= addr;
-          bus_wr_data_reg <= {umon_new[31], 26'd0, umon_new[4:0]};
-        end
-        if (addr == 20'h00010) begin
-          epoch_len_reg <= strobe_merge(epoch_len_reg, s_apb_pwdata, s_apb_pstrb);
-        end
-        if (addr == 20'h00044) begin
-          irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0] & EnableMask;
-        end
-      end else if (upd_write && upd_in_part) begin
-        shadow_reg[{
-          upd_wr_addr[5+:PARTID_W], upd_wr_addr[4:2]
-        }] <= upd_wr_data & part_mask(
-            upd_wr_addr[4:2]
-        );
-        bus_wr_valid_reg <= 1'b1;
-        bus_wr_addr_reg <= upd_wr_addr;
-        bus_wr_data_reg <= upd_wr_data & part_mask(upd_wr_addr[4:2]);
+      if (do_write && addr == 20'h00010) begin
+        epoch_len_reg <= strobe_merge(epoch_len_reg, s_apb_pwdata, s_apb_pstrb);
+      end
+      if (do_write && addr == 20'h00044) begin
+        irq_enable_reg <= enable_new[`BLL_IRQ_W-1:0] & EnableMask;
       end
 
-      // commit check, one PARTID a cycle
-      if (start_commit) begin
-        checking_reg <= 1'b1;
-        applied_reg <= 1'b0;
-        rejected_reg <= 1'b0;
-        reasons_reg <= 8'd0;
-        offender_reg <= 5'd0;
-        offender_valid_reg <= 1'b0;
-        check_index_reg <= 6'd0;
-        reserve_sum_reg <= 11'd0;
-        guarantee_sum_reg <= 25'd0;
-      end else if (checking_reg) begin
-        reserve_sum_reg <= reserve_sum_next;
-        guarantee_sum_reg <= guarantee_sum_next;
-        reasons_reg <= reasons_reg | check_errors;
-        if (!offender_valid_reg && (|check_errors)) begin
-          offender_valid_reg <= 1'b1;
-          offender_reg <= {{(5 - PARTID_W) {1'b0}}, check_part};
-        end
-        check_index_reg <= check_index_reg + 6'd1;
-        if (last_check) begin
-          checking_reg <= 1'b0;
-          if ((|reasons_reg) || (|check_errors)) begin
-            rejected_reg <= 1'b1;
-          end else begin
-            pending_reg <= 1'b1;
-          end
-        end
-      end
-
-      // epochs and apply
+      // epochs
       if (do_write && addr == 20'h00010) begin
         epoch_cycle_reg <= 32'd0;
       end else if (epoch_boundary) begin
@@ -594,17 +458,6 @@ module bll_regs #(
           inst_count_reg[entry] <= inst_accum_reg[entry] +
               ((inst_in_range && {27'd0, s_inst_partid} == entry) ? inst_add : 32'd0);
           inst_accum_reg[entry] <= 32'd0;
-        end
-        if (pending_reg) begin
-          pending_reg <= 1'b0;
-          applied_reg <= 1'b1;
-          apply_reg   <= 1'b1;
-          for (entry = 0; entry < NUM_PARTIDS * 8; entry = entry + 1) begin
-            active_reg[entry] <= shadow_reg[entry];
-          end
-          for (mon = 0; mon < 8; mon = mon + 1) begin
-            umon_active_reg[mon] <= umon_shadow_reg[mon];
-          end
         end
       end else begin
         epoch_cycle_reg <= epoch_cycle_reg + 32'd1;
@@ -618,10 +471,6 @@ module bll_regs #(
     end
   end
 
-  assign cfg_wr_valid = bus_wr_valid_reg;
-  assign cfg_wr_addr  = bus_wr_addr_reg;
-  assign cfg_wr_data  = bus_wr_data_reg;
-  assign cfg_apply    = apply_reg;
   assign cfg_epoch    = epoch_reg;
   assign cfg_rd_valid = rd_valid_reg;
   assign cfg_rd_slice = slice_sel_reg;
@@ -636,102 +485,51 @@ module bll_regs #(
   assign epoch_pulse = epoch_boundary && !(do_write && addr == 20'h00010);
   assign upd_grant = grant_reg;
   assign commit_pending = commit_busy;
-  assign commit_rejected = rejected_reg;
+  assign commit_rejected = rejected;
   genvar out_part;
   generate
     for (out_part = 0; out_part < NUM_PARTIDS; out_part = out_part + 1) begin : g_pctl_out
       assign inst_count[out_part*32+:32] = inst_count_reg[out_part];
-      assign part_weight[out_part*8+:8]  = active_reg[out_part*8+6][7:0];
-    end
-    for (out_part = 0; out_part < 8; out_part = out_part + 1) begin : g_bind_out
-      assign umon_bind_active[out_part*6+:6] = umon_active_reg[out_part];
     end
   endgenerate
 
-  // Error log intake, one held entry per slice
-  // The entries are registered so that err_ready depends on flops only and no
-  // path runs from err_valid back to err_ready through the arbiter.
-  localparam integer EntryW = `BLL_ERR_W + 5 + `BLL_WAY_W + 8 + `BLL_LINE_W;
-  reg [NUM_SLICES-1:0] held_valid_reg;
-  reg [NUM_SLICES*EntryW-1:0] held_entry_reg;
-  wire [NUM_SLICES-1:0] grant;
-  wire [IndexW-1:0] grant_index;
-  bll_rr_arb #(
-      .N(NUM_SLICES)
-  ) u_log_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(held_valid_reg),
-      .advance(|held_valid_reg),
-      .grant(grant),
-      .grant_index(grant_index)
-  );
-
-  // A full log drops the entry and keeps the slices moving
-  assign err_ready = ~held_valid_reg | grant;
-
-  wire [NUM_SLICES*EntryW-1:0] err_entry;
-  genvar err_slice;
-  generate
-    for (err_slice = 0; err_slice < NUM_SLICES; err_slice = err_slice + 1) begin : g_err_entry
-      wire [4:0] slice_partid = {{(5 - PARTID_W) {1'b0}}, err_partid[err_slice*PARTID_W+:PARTID_W]};
-      assign err_entry[err_slice*EntryW+:EntryW] = {
-        err_type[err_slice*`BLL_ERR_W+:`BLL_ERR_W],
-        slice_partid,
-        err_way[err_slice*`BLL_WAY_W+:`BLL_WAY_W],
-        err_syndrome[err_slice*8+:8],
-        err_line[err_slice*`BLL_LINE_W+:`BLL_LINE_W]
-      };
-    end
-  endgenerate
-
-  integer held_index;
-  always @(posedge clk) begin
-    for (held_index = 0; held_index < NUM_SLICES; held_index = held_index + 1) begin
-      if (err_valid[held_index] && err_ready[held_index]) begin
-        held_entry_reg[held_index*EntryW+:EntryW] <= err_entry[held_index*EntryW+:EntryW];
-      end
-    end
-    if (!rst_n) begin
-      held_valid_reg <= {NUM_SLICES{1'b0}};
-    end else begin
-      held_valid_reg <= (held_valid_reg & ~grant) | (err_valid & err_ready);
-    end
-  end
-
-  assign log_in_valid = |held_valid_reg;
-  wire [EntryW-1:0] grant_entry = held_entry_reg[grant_index*EntryW+:EntryW];
-  wire [2:0] grant_slice = {{(3 - IndexW) {1'b0}}, grant_index};
-  assign log_in_data = {
-    grant_entry[EntryW-1-:`BLL_ERR_W], grant_slice, grant_entry[EntryW-1-`BLL_ERR_W:0]
-  };
-  wire log_dropped = (log_in_valid && !log_in_ready) || (|err_lost);
-
-  bll_fifo #(
-      .DEPTH(`BLL_ERRLOG_DEPTH),
-      .WIDTH(LogW)
-  ) u_log (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(log_in_valid),
-      .s_ready(log_in_ready),
-      .s_data(log_in_data),
-      .m_valid(log_out_valid),
-      .m_ready(log_pop),
-      .m_data(log_out_data),
-      .count(log_count)
+  // Error log
+  bll_regs_errlog #(
+      .NUM_SLICES(NUM_SLICES),
+      .PARTID_W  (PARTID_W)
+  ) u_errlog (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .err_lost     (err_lost),
+      .err_valid    (err_valid),
+      .err_ready    (err_ready),
+      .err_type     (err_type),
+      .err_line     (err_line),
+      .err_partid   (err_partid),
+      .err_way      (err_way),
+      .err_syndrome (err_syndrome),
+      .pop          (log_pop),
+      .head_valid   (log_head_valid),
+      .head_type    (head_type),
+      .head_slice   (head_slice),
+      .head_partid  (head_partid),
+      .head_way     (head_way),
+      .head_syndrome(head_syndrome),
+      .head_line    (head_line),
+      .count        (log_count),
+      .logged       (log_logged),
+      .dropped      (log_dropped)
   );
 
   always @(*) begin
-    log_pop = do_write && (addr == 20'h00060) && write_word[0] && log_out_valid;
+    log_pop = do_write && (addr == 20'h00060) && write_word[0] && log_head_valid;
   end
 
   // Interrupts and error counts
   wire [`BLL_IRQ_W-1:0] irq_events;
-  assign irq_events[`BLL_IRQ_ERRLOG] = log_in_valid && log_in_ready;
+  assign irq_events[`BLL_IRQ_ERRLOG] = log_logged;
   assign irq_events[`BLL_IRQ_MAINT_DONE] = maint_done_event;
-  assign irq_events[`BLL_IRQ_COMMIT_REJ] = checking_reg && last_check &&
-      ((|reasons_reg) || (|check_errors));
+  assign irq_events[`BLL_IRQ_COMMIT_REJ] = commit_reject_event;
   assign irq_events[`BLL_IRQ_PCTL_DONE] = pctl_done && (HAS_PCTL != 0);
   assign irq_events[`BLL_IRQ_PARTID_ERR] = |slice_partid_err;
   assign irq_events[`BLL_IRQ_LOG_OVF] = log_dropped;
@@ -767,20 +565,6 @@ module bll_regs #(
   assign irq = irq_reg;
 
   // PPROT and the upper log count bit carry no meaning here
-  wire unused_inputs = &{
-    1'b0,
-    s_apb_pprot,
-    umon_new[30:5],
-    write_word[31:6],
-    enable_new[31:`BLL_IRQ_W],
-    check_guarantee[31:19],
-    check_ceiling[31:19],
-    check_mshr[31:15],
-    check_mshr[7],
-    check_outstanding[31:22],
-    check_fill_bw[30:24],
-    check_wb_bw[30:24],
-    check_outstanding[15:8]
-  };
+  wire unused_inputs = &{1'b0, s_apb_pprot, write_word[31:6], enable_new[31:`BLL_IRQ_W]};
 
 endmodule

@@ -12,11 +12,7 @@ module bll_regs_sva #(
     input wire cfg_apply,
     input wire cfg_rd_valid,
     input wire [2:0] cfg_rd_slice,
-    input wire [NUM_SLICES-1:0] slice_init_done,
-    input wire [NUM_SLICES-1:0] err_valid,
-    input wire [NUM_SLICES-1:0] err_ready,
-    input wire [NUM_SLICES-1:0] held_valid,
-    input wire [NUM_SLICES-1:0] grant
+    input wire [NUM_SLICES-1:0] slice_init_done
 );
 
   // APB response only in an access phase
@@ -30,21 +26,6 @@ module bll_regs_sva #(
   // slice reads only after that slice's init walk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       cfg_rd_valid |-> |(slice_init_done & (NUM_SLICES'(1) << cfg_rd_slice)));
-
-  // error intake grants one held entry, and a held entry blocks its slice
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(grant));
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (grant & ~held_valid) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      (err_ready & held_valid & ~grant) == '0);
-
-  // a refused slice finds its earlier entry still held
-  genvar slice;
-  generate
-    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_err_held
-      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-          err_valid[slice] && !err_ready[slice] |=> held_valid[slice]);
-    end
-  endgenerate
 
 endmodule
 
@@ -61,9 +42,5 @@ bind bll_regs bll_regs_sva #(
     .cfg_apply(cfg_apply),
     .cfg_rd_valid(cfg_rd_valid),
     .cfg_rd_slice(cfg_rd_slice),
-    .slice_init_done(slice_init_done),
-    .err_valid(err_valid),
-    .err_ready(err_ready),
-    .held_valid(held_valid_reg),
-    .grant(grant)
+    .slice_init_done(slice_init_done)
 );

@@ -16,8 +16,11 @@ rtl/core/bll_occring_pick.v
 rtl/core/bll_occring.v
 rtl/core/bll_cfgstop.v
 rtl/core/bll_maint_cmd.v
+rtl/core/bll_regs_part.v
+rtl/core/bll_regs_errlog.v
 rtl/core/bll_regs.v
 rtl/core/bll_occring_sva.sv
 rtl/core/bll_cfgstop_sva.sv
+rtl/core/bll_regs_errlog_sva.sv
 rtl/core/bll_regs_sva.sv
 dv/unit/regs/bll_regs_harness.v
