@@ -100,7 +100,7 @@ module bll_ingress_rchan #(
   reg [2:0] cur_size_reg;
   reg [1:0] cur_burst_reg;
   reg cur_error_reg;
-  reg [IdW-1:0] cur_id_reg;
+  reg [SlotW-1:0] cur_slot_reg;
   reg nxt_valid_reg;
   reg [RobW-1:0] nxt_index_reg;
   reg [OffsetW-1:0] nxt_offset_reg;
@@ -108,16 +108,46 @@ module bll_ingress_rchan #(
   reg [2:0] nxt_size_reg;
   reg [1:0] nxt_burst_reg;
   reg nxt_error_reg;
-  reg [IdW-1:0] nxt_id_reg;
+  reg [SlotW-1:0] nxt_slot_reg;
+  reg pick_clash_reg;
 
-  // A burst may start from an incoming beat when nothing else is queued
-  wire in_first = (in_beat == offset_reg[in_index][OffsetW-1:RowLsb]);
-  wire in_start = in_valid && entry_valid[in_index] && entry_head[in_index] &&
-      !entry_started[in_index] && !entry_burst_error[in_index] && in_first;
+  // The pick reaches the entry state a cycle late, so the entry it named is
+  // held out here for that cycle
+  reg taken_valid_reg;
+  reg [NumRob-1:0] taken_grant_reg;
+  reg [RobW-1:0] taken_index_reg;
+  wire [NumRob-1:0] taken_mask = taken_valid_reg ? taken_grant_reg : {NumRob{1'b0}};
+
+  // A burst may start from an incoming beat when nothing else is queued. The
+  // beat arrives late in the cycle, so its checks are single-bit lookups on
+  // in_index and it is always sent from in_data, never from the ROB.
+  reg [NumRob*BEAT_W-1:0] first_rows;
+  reg [NumRob-1:0] single;
+  always @(*) begin
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      first_rows[candidate*BEAT_W+:BEAT_W] = offset_reg[candidate][OffsetW-1:RowLsb];
+      single[candidate] = (len_reg[candidate] == 8'd0);
+    end
+  end
+  wire [NumRob-1:0] in_ready = entry_valid & entry_head & ~entry_started & ~entry_burst_error &
+      ~taken_mask;
+  wire in_first = (in_beat == first_rows[in_index*BEAT_W+:BEAT_W]);
+  wire in_start = in_valid && in_ready[in_index] && in_first;
+
+  wire nxt_live = nxt_valid_reg && !pick_clash_reg;
   wire use_cur = cur_valid_reg;
-  wire use_nxt = !cur_valid_reg && nxt_valid_reg;
-  assign use_in = !cur_valid_reg && !nxt_valid_reg && in_start;
-  wire active_valid = use_cur || use_nxt || use_in;
+  wire use_nxt = !cur_valid_reg && nxt_live;
+  wire use_reg = cur_valid_reg || nxt_live;
+  assign use_in = !use_reg && in_start;
+  wire active_valid = use_reg || use_in;
+
+  // Burst from the registers, the one in progress first
+  wire [RobW-1:0] reg_index = use_cur ? cur_index_reg : nxt_index_reg;
+  wire [7:0] reg_left = use_cur ? cur_left_reg : nxt_len_reg;
+  wire reg_error = use_cur ? cur_error_reg : nxt_error_reg;
+  wire [BEAT_W-1:0] reg_row = use_cur ? cur_offset_reg[OffsetW-1:RowLsb] :
+      nxt_offset_reg[OffsetW-1:RowLsb];
+  wire reg_present = entry_present[{reg_index, reg_row}];
 
   reg [OffsetW-1:0] active_offset;
   reg [7:0] active_left;
@@ -125,7 +155,7 @@ module bll_ingress_rchan #(
   reg [2:0] active_size;
   reg [1:0] active_burst;
   reg active_error;
-  reg [IdW-1:0] active_id;
+  reg [SlotW-1:0] active_slot;
 
   always @(*) begin
     if (use_cur) begin
@@ -136,7 +166,7 @@ module bll_ingress_rchan #(
       active_size = cur_size_reg;
       active_burst = cur_burst_reg;
       active_error = cur_error_reg;
-      active_id = cur_id_reg;
+      active_slot = cur_slot_reg;
     end else if (use_nxt) begin
       active_index = nxt_index_reg;
       active_offset = nxt_offset_reg;
@@ -145,7 +175,7 @@ module bll_ingress_rchan #(
       active_size = nxt_size_reg;
       active_burst = nxt_burst_reg;
       active_error = nxt_error_reg;
-      active_id = nxt_id_reg;
+      active_slot = nxt_slot_reg;
     end else begin
       active_index = in_index;
       active_offset = offset_reg[in_index];
@@ -154,14 +184,18 @@ module bll_ingress_rchan #(
       active_size = size_reg[in_index];
       active_burst = burst_reg[in_index];
       active_error = 1'b0;
-      active_id = slot_id[entry_slot[in_index*SlotW+:SlotW]*IdW+:IdW];
+      active_slot = entry_slot[in_index*SlotW+:SlotW];
     end
   end
 
-  wire [BEAT_W-1:0] active_row = active_offset[OffsetW-1:RowLsb];
-  wire active_present = entry_present[{active_index, active_row}];
-  wire active_bypass = in_valid && (in_index == active_index) && (in_beat == active_row);
-  wire active_last = (active_left == 8'd0);
+  wire [IdW-1:0] active_id = slot_id[active_slot*IdW+:IdW];
+
+  // A beat sent on arrival is never read from the ROB, so the late in_* only
+  // reach the fire decision through short paths
+  wire reg_bypass = in_valid && (in_index == reg_index) && (in_beat == reg_row);
+  wire active_present = use_reg && reg_present;
+  wire active_bypass = use_reg ? reg_bypass : 1'b1;
+  wire active_last = use_reg ? (reg_left == 8'd0) : single[in_index];
   wire [OffsetW-1:0] active_next_offset;
 
   bll_ingress_step u_step (
@@ -178,11 +212,11 @@ module bll_ingress_rchan #(
   wire r_room = ({1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg}) < RLimit;
   wire active_data_error = entry_data_error[active_index] ||
       (active_bypass && !active_present && in_error);
-  assign beat_fire = active_valid && r_room && (active_error || active_present || active_bypass);
+  assign beat_fire = r_room && (use_reg ? (reg_error || reg_present || reg_bypass) : in_start);
   assign burst_done = beat_fire && active_last;
 
-  assign rob_read = beat_fire && !active_error && active_present;
-  assign rob_read_row = {active_index, active_row};
+  assign rob_read = beat_fire && !reg_error && active_present;
+  assign rob_read_row = {reg_index, reg_row};
 
   // Beat stage in front of the R queue. A beat that needs no ROB read goes
   // straight into the queue when the stage is empty, which saves a cycle of
@@ -254,34 +288,96 @@ module bll_ingress_rchan #(
 
   // Next burst, picked one cycle ahead among heads whose first row is here
   reg [NumRob-1:0] startable;
-  wire pick_open = !nxt_valid_reg || use_nxt;
-  // Only the index of the grant is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NumRob-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign pick_valid = pick_open && (|startable);
+  wire pick_open = !nxt_live || use_nxt;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      startable[candidate] = entry_valid[candidate] && entry_head[candidate] && !entry_started[candidate] &&
-          (entry_burst_error[candidate] ||
-           entry_present[{candidate[RobW-1:0], offset_reg[candidate][OffsetW-1:RowLsb]}]);
-    end
-    if (use_in) begin
-      startable[in_index] = 1'b0;
+      startable[candidate] = entry_valid[candidate] && entry_head[candidate] &&
+          !entry_started[candidate] && !taken_mask[candidate] && (entry_burst_error[candidate] ||
+          entry_present[{candidate[RobW-1:0], first_rows[candidate*BEAT_W+:BEAT_W]}]);
     end
   end
 
-  bll_rr_arb #(
-      .N(NumRob)
-  ) u_pick_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (startable),
-      .advance    (pick_valid),
-      .grant      (pick_grant),
-      .grant_index(pick_index)
-  );
+  // Round-robin pick as two prefix-OR trees, one over the heads at or above
+  // the pointer and one over all heads. A 128-entry subtracting arbiter was
+  // about three times too slow here.
+  reg [NumRob-1:0] pick_mask_reg;
+  wire [NumRob-1:0] upper_request = startable & pick_mask_reg;
+  wire [NumRob-1:0] upper_scan[0:RobW];
+  wire [NumRob-1:0] all_scan[0:RobW];
+  assign upper_scan[0] = upper_request;
+  assign all_scan[0]   = startable;
+
+  genvar level;
+  generate
+    for (level = 0; level < RobW; level = level + 1) begin : g_scan
+      assign upper_scan[level+1] = upper_scan[level] | (upper_scan[level] << (1 << level));
+      assign all_scan[level+1]   = all_scan[level] | (all_scan[level] << (1 << level));
+    end
+  endgenerate
+
+  wire upper_any = upper_scan[RobW][NumRob-1];
+  wire [NumRob-1:0] pick_grant = upper_any ?
+      (upper_request & ~(upper_scan[RobW] << 1)) : (startable & ~(all_scan[RobW] << 1));
+  wire [NumRob-1:0] pick_mask_next = upper_any ? (upper_scan[RobW] << 1) : (all_scan[RobW] << 1);
+  wire pick_fire = pick_open && all_scan[RobW][NumRob-1];
+
+  // Grant index and the picked entry's fields
+  reg [RobW-1:0] pick_index_value;
+  reg [OffsetW-1:0] pick_offset;
+  reg [7:0] pick_len;
+  reg [2:0] pick_size;
+  reg [1:0] pick_burst;
+  reg [SlotW-1:0] pick_slot;
+  reg pick_error;
+
+  always @(*) begin
+    pick_index_value = {RobW{1'b0}};
+    pick_offset = {OffsetW{1'b0}};
+    pick_len = 8'd0;
+    pick_size = 3'd0;
+    pick_burst = 2'd0;
+    pick_slot = {SlotW{1'b0}};
+    pick_error = 1'b0;
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      if (pick_grant[candidate]) begin
+        pick_index_value = pick_index_value | candidate[RobW-1:0];
+        pick_offset = pick_offset | offset_reg[candidate];
+        pick_len = pick_len | len_reg[candidate];
+        pick_size = pick_size | size_reg[candidate];
+        pick_burst = pick_burst | burst_reg[candidate];
+        pick_slot = pick_slot | entry_slot[candidate*SlotW+:SlotW];
+        pick_error = pick_error | entry_burst_error[candidate];
+      end
+    end
+  end
+  assign pick_valid = taken_valid_reg;
+  assign pick_index = taken_index_reg;
+
+  // An entry that the incoming beat starts in the same cycle must not also go
+  // to the next-burst slot. The pick does not wait for that late decision.
+  // Instead, a flag set in the rare cycle where both name the same entry
+  // drops the slot again before it can be used.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_mask_reg   <= {NumRob{1'b1}};
+      pick_clash_reg  <= 1'b0;
+      taken_valid_reg <= 1'b0;
+    end else begin
+      if (pick_fire) begin
+        pick_mask_reg <= pick_mask_next;
+      end
+      pick_clash_reg  <= pick_fire && use_in && pick_grant[in_index];
+      taken_valid_reg <= pick_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_fire) begin
+      taken_grant_reg <= pick_grant;
+      taken_index_reg <= pick_index_value;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,9 +389,9 @@ module bll_ingress_rchan #(
       end else if (active_valid) begin
         cur_valid_reg <= 1'b1;
       end
-      if (pick_valid) begin
+      if (pick_fire) begin
         nxt_valid_reg <= 1'b1;
-      end else if (use_nxt) begin
+      end else if (use_nxt || pick_clash_reg) begin
         nxt_valid_reg <= 1'b0;
       end
     end
@@ -304,11 +400,11 @@ module bll_ingress_rchan #(
   always @(posedge clk) begin
     if (active_valid) begin
       cur_index_reg <= active_index;
-      cur_len_reg <= active_len;
-      cur_size_reg <= active_size;
+      cur_len_reg   <= active_len;
+      cur_size_reg  <= active_size;
       cur_burst_reg <= active_burst;
       cur_error_reg <= active_error;
-      cur_id_reg <= active_id;
+      cur_slot_reg  <= active_slot;
       if (beat_fire) begin
         cur_offset_reg <= active_next_offset;
         cur_left_reg   <= active_left - 8'd1;
@@ -317,14 +413,14 @@ module bll_ingress_rchan #(
         cur_left_reg   <= active_left;
       end
     end
-    if (pick_valid) begin
-      nxt_index_reg <= pick_index;
-      nxt_offset_reg <= offset_reg[pick_index];
-      nxt_len_reg <= len_reg[pick_index];
-      nxt_size_reg <= size_reg[pick_index];
-      nxt_burst_reg <= burst_reg[pick_index];
-      nxt_error_reg <= entry_burst_error[pick_index];
-      nxt_id_reg <= slot_id[entry_slot[pick_index*SlotW+:SlotW]*IdW+:IdW];
+    if (pick_fire) begin
+      nxt_index_reg <= pick_index_value;
+      nxt_offset_reg <= pick_offset;
+      nxt_len_reg <= pick_len;
+      nxt_size_reg <= pick_size;
+      nxt_burst_reg <= pick_burst;
+      nxt_error_reg <= pick_error;
+      nxt_slot_reg <= pick_slot;
     end
   end
 
