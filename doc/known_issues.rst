@@ -327,6 +327,22 @@ Verification and implementation not done
        obvious cut. It was not made, because it changes the issue timing
        that the isolation and hit-latency figures depend on, and it was found
        at the end of this work.
+   * - The R channel alone meets 384 MHz with 108 ps to spare
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress_rchan``). In the
+       slice run it had -3,133 ps, from a data bank slot flop through the
+       return arbiter and the next-burst pick into a next-burst register.
+       Its tightest path is now the incoming beat (``in_index``) to
+       ``burst_done``, port to port.
+     - The pick no longer waits for the incoming beat, and it is built as a
+       prefix-OR round-robin. The incoming beat still decides in the same
+       cycle whether it starts a burst, which keeps the hit latency. In the
+       slice run that beat reached the R channel at about 1,120 to 1,250 ps,
+       later than the 30% a unit run assumes, because ``bll_ingress_read``
+       spreads ``in_valid`` to every ROB entry through one slow inverter.
+       ``burst_done`` then goes on into the head and per-ID count updates of
+       ``bll_ingress_read``, so this path has to be checked again in the next
+       slice run. Registering the beat at the R channel would cut it, but it
+       adds a cycle to every hit, which edge does not have.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops

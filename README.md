@@ -160,7 +160,9 @@ line is not understood. Every run below used the srv parameters.
 | `u_mshr` in the slice | 219,632 | 24,466 | 65 register files | 42,442 | -1,423 | inside `bll_mshr_wbb`, then -851 into `bll_mshr_alloc` from a T4 flop and -514 into `bll_mshr_lb` | as above |
 | `u_tagpipe` in the slice | 94,241 | 18,485 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,644 | -708 | a partial-write lock flop to the tag RAM enable | as above |
 | `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in the slice | 76,456, 8,167, 110,788, 1,489, 61,856 | | | | -31, 77, 39, 1,116, 694 | | as above |
-| `bll_regs` | 76,548 | 16,660 | none | 12,118 | 120 | `slice_partid_err` into the PARTID error count, from a half-cycle input budget | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
+| `bll_regs` | 88,807 | 16,859 | none | 13,339 | 113 (1,187 register to register) | `slice_partid_err` into the PARTID error count, from a half-cycle input budget. The APB read into PRDATA has 810, the slice read data 949 | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
+| `bll_regs_part` in it | 66,557 | 13,008 | none | 10,102 | 252 | `s_apb_paddr` through the strobe merge into a shadow PART_CFG word | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
+| `bll_ingress_rchan`, alone | 28,247 | 4,140 | none | 3,788 | 108 (1,146 register to register) | `in_index` to `burst_done`, port to port | `make synth VARIANT=srv SYNTH_TOPS=bll_ingress_rchan` |
 | `bll_mshr`, alone | 210,478 | 24,161 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,393 | -556 (133 register to register) | `mop_lb` through the merge-mask lookup and the FILL_DONE conversion into `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_mshr_lb` in it | 92,819 | 12,456 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 24,344 | 427 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
