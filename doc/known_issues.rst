@@ -342,7 +342,13 @@ Verification and implementation not done
        ``burst_done`` then goes on into the head and per-ID count updates of
        ``bll_ingress_read``, so this path has to be checked again in the next
        slice run. Registering the beat at the R channel would cut it, but it
-       adds a cycle to every hit, which edge does not have.
+       adds a cycle to every hit, which edge does not have. The change was
+       measured in edge only: 14 cycles of hit latency
+       (``make test VARIANT=edge TESTS=test_hit_latency``) and 99.3% R
+       channel use (``TESTS=test_r_busy_all_hits``). The srv run of those two
+       tests and the whole-unit run
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``) were started but
+       did not finish in time, so neither figure is known for this design.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
