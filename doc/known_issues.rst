@@ -349,6 +349,9 @@ Verification and implementation not done
        tests and the whole-unit run
        (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``) were started but
        did not finish in time, so neither figure is known for this design.
+       ``make elab VARIANT=srv`` was stopped by the build machine running
+       out of memory both times it was started. ``make elab VARIANT=edge``
+       and ``make lint`` in both variants are clean.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
