@@ -544,11 +544,10 @@ module bll_ingress_issue #(
   end
 
   // Pointer moves. A slot's pointer steps to the next entry when its entry
-  // leaves the pick register, is found accepted, or leaves the unit. A
-  // refusal can pull the pointer back to an older entry while the pick
-  // register holds a younger one, and that one then leaves without a step. Only one found entry
-  // steps per cycle, which is enough because that only happens after a
-  // refusal pulled a pointer back.
+  // leaves the pick register, is found accepted, or leaves the unit. Only
+  // one found entry steps per cycle, which is enough because that only
+  // happens after a refusal pulled a pointer back. An entry that leaves the
+  // pick register while its pointer is elsewhere leaves without a step.
   //
   // A pointer that was pulled back waits at an entry still in flight until
   // its response arrives. If it stepped over it, a younger request could be
