@@ -320,13 +320,19 @@ Verification and implementation not done
        ``u_occring`` -31. ``u_cfgstop``, ``u_stash``, ``u_maint`` and
        ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
        been timed, and ``bll_pctl`` not alone either.
-     - This is the first slice run that reached OpenSTA. The T4 answer
-       reaches the ingress issue in the same cycle, where it updates the
-       parked state that both issue arbiters read. Registering the answer
-       at the ingress (one cycle more on every NACK and retry) is the
-       obvious cut. It was not made, because it changes the issue timing
-       that the isolation and hit-latency figures depend on, and it was found
-       at the end of this work.
+     - This is the first slice run that reached OpenSTA. The ingress part
+       of it is changed since: the T4 answer is now registered where it
+       enters the ingress, and the issue has a pick register between the
+       arbiters and the request register (see the next row). The slice has
+       not been run again.
+   * - The ingress issue was changed to meet 384 MHz (registered T4 answer,
+       pick register, log-depth round-robins), and its timing after the
+       change is not yet measured. ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_ingress`` did not finish in the time of this work.
+     - The unit tests of the ingress pass in both variants. The edge and srv
+       top-level performance and isolation tests were started and had not
+       finished either, so the isolation figures of this release are still
+       the ones measured before the change.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
