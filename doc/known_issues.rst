@@ -332,7 +332,11 @@ Verification and implementation not done
      - The unit tests of the ingress pass in both variants. The edge and srv
        top-level performance and isolation tests were started and had not
        finished either, so the isolation figures of this release are still
-       the ones measured before the change.
+       the ones measured before the change. By reasoning, a fresh read from
+       the AR skid now goes ahead of a waiting pick every other cycle
+       whatever its PARTID, so a tenant whose reads all take the direct path
+       can get half of the issue slots beside several busy tenants, where
+       the PARTID round-robin gave it one share.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
