@@ -329,10 +329,16 @@ Verification and implementation not done
        pick register, log-depth round-robins), and its timing after the
        change is not yet measured. ``make synth VARIANT=srv
        SYNTH_TOPS=bll_ingress`` did not finish in the time of this work.
-     - The unit tests of the ingress pass in both variants. The edge and srv
-       top-level performance and isolation tests were started and had not
-       finished either, so the isolation figures of this release are still
-       the ones measured before the change. By reasoning, a fresh read from
+     - The unit tests of the ingress pass in both variants
+       (``make test VARIANT=edge TESTS=test_ingress,test_ingress_read_side,test_ingress_write_side``
+       and the same in srv, 15 of 15 each). The edge top-level build for
+       ``test_hit_latency``, ``test_r_busy_all_hits``, the isolation,
+       ``test_outstanding_limit``, directed and protocol-case tests timed out
+       after 2,400 s on a loaded machine, and the srv run of the performance
+       and isolation tests did not finish, so none of them has run on the
+       changed issue. Hit latency, R-channel use, miss bandwidth and the
+       isolation figures of this release are still the ones measured before
+       the change. By reasoning, a fresh read from
        the AR skid now goes ahead of a waiting pick every other cycle
        whatever its PARTID, so a tenant whose reads all take the direct path
        can get half of the issue slots beside several busy tenants, where
