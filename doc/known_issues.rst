@@ -357,7 +357,8 @@ Verification and implementation not done
        round-robin.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So are ``bll_pctl_plan.v`` (about 710
-       lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
+       lines), ``bll_pctl.v`` (about 690), ``bll_ingress_issue.v`` (about
+       810 with the pick register) and ``bll_data_bank.v`` (about
        810, of which the sequencer's case statement is about 200).
      - The controller files and the bank sequencer were not split for lack
        of time. The tagpipe and the ingress read side are split (T0
