@@ -415,6 +415,31 @@ Verification and implementation not done
        ``make elab VARIANT=srv`` was stopped by the build machine running
        out of memory both times it was started. ``make elab VARIANT=edge``
        and ``make lint`` in both variants are clean.
+       ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
+       been timed, and ``bll_pctl`` not alone either.
+     - This is the first slice run that reached OpenSTA. The ingress part
+       of it is changed since: the T4 answer is now registered where it
+       enters the ingress, and the issue has a pick register between the
+       arbiters and the request register (see the next row). The slice has
+       not been run again.
+   * - The ingress issue was changed to meet 384 MHz (registered T4 answer,
+       pick register, log-depth round-robins), and its timing after the
+       change is not yet measured. ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_ingress`` did not finish in the time of this work.
+     - The unit tests of the ingress pass in both variants
+       (``make test VARIANT=edge TESTS=test_ingress,test_ingress_read_side,test_ingress_write_side``
+       and the same in srv, 15 of 15 each). The edge top-level build for
+       ``test_hit_latency``, ``test_r_busy_all_hits``, the isolation,
+       ``test_outstanding_limit``, directed and protocol-case tests timed out
+       after 2,400 s on a loaded machine, and the srv run of the performance
+       and isolation tests did not finish, so none of them has run on the
+       changed issue. Hit latency, R-channel use, miss bandwidth and the
+       isolation figures of this release are still the ones measured before
+       the change. By reasoning, a fresh read from
+       the AR skid now goes ahead of a waiting pick every other cycle
+       whatever its PARTID, so a tenant whose reads all take the direct path
+       can get half of the issue slots beside several busy tenants, where
+       the PARTID round-robin gave it one share.
    * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
        merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
        24,359 of 40,911 um2 and 12,456 of 24,149 flops
