@@ -50,36 +50,171 @@ module bll_mshr_alloc #(
   reg [UnusedW-1:0] prior_unused_reg;
   reg [UnusedW-1:0] prior_unused_next;
 
-  wire [CountW-1:0] alloc_used = used_reg[alloc_partid*CountW+:CountW];
-  wire [CountW-1:0] alloc_reserve = cfg_mshr_reserve[alloc_partid*CountW+:CountW];
-  wire [CountW-1:0] free_used = used_reg[free_partid*CountW+:CountW];
-  wire [CountW-1:0] free_reserve = cfg_mshr_reserve[free_partid*CountW+:CountW];
-  wire same_partid = alloc_valid && free_valid && (alloc_partid == free_partid);
-  wire [CountW-1:0] alloc_prior_reserve = prior_reserve_reg[alloc_partid*CountW+:CountW];
-  wire [CountW-1:0] free_prior_reserve = prior_reserve_reg[free_partid*CountW+:CountW];
+  localparam integer MarginW = UnusedW + 1;
+  localparam integer MarginBaseValue = `BLL_NUM_MSHR + 2;
+  localparam [MarginW-1:0] MarginBase = MarginBaseValue[MarginW-1:0];
 
-  // Taking an MSHR inside the reservation uses up one reserved entry, and
-  // freeing one at or below it gives one back.
-  wire alloc_takes_reserved = alloc_valid && !same_partid && (alloc_used < alloc_reserve);
-  wire free_returns_reserved = free_valid && !same_partid && (free_used <= free_reserve);
+  // Operation decode per PARTID
+  reg [NUM_PARTIDS-1:0] grow_vec;
+  reg [NUM_PARTIDS-1:0] shrink_vec;
 
-  // During a rebuild only PARTIDs already summed may move the partial sum
-  wire alloc_counts = alloc_takes_reserved && (!scan_reg || (alloc_partid < scan_index_reg));
-  wire free_counts = free_returns_reserved && (!scan_reg || (free_partid < scan_index_reg));
+  always @(*) begin : b_ops
+    integer partid;
+    reg alloc_hit;
+    reg free_hit;
 
-  wire [CountW-1:0] scan_used = used_next[scan_index_reg*CountW+:CountW];
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      alloc_hit = alloc_valid && (alloc_partid == partid[PARTID_W-1:0]);
+      free_hit = free_valid && (free_partid == partid[PARTID_W-1:0]);
+      grow_vec[partid] = alloc_hit && !free_hit;
+      shrink_vec[partid] = free_hit && !alloc_hit;
+    end
+  end
+
+  // Scan end and the mode of the next cycle. Both come from registers and
+  // the apply pulse only.
+  wire scan_last = scan_reg && (scan_index_reg == LastPartid);
+  wire scan_end = !cfg_apply && scan_last;
+  wire scan_next_early = cfg_apply || (scan_reg && !scan_last);
+
+  // Register-side candidates
+  // Every compare that the flags need is made on the held count and on the
+  // count one up and one down, so the operation only picks among results.
+  reg [NUM_PARTIDS*CountW-1:0] used_up;
+  reg [NUM_PARTIDS*CountW-1:0] used_down;
+  reg [NUM_PARTIDS-1:0] cap_ok_hold;
+  reg [NUM_PARTIDS-1:0] cap_ok_up;
+  reg [NUM_PARTIDS-1:0] cap_ok_down;
+  reg [NUM_PARTIDS-1:0] own_ok_hold;
+  reg [NUM_PARTIDS-1:0] own_ok_up;
+  reg [NUM_PARTIDS-1:0] own_ok_down;
+  reg [NUM_PARTIDS-1:0] takes_reserved_vec;
+  reg [NUM_PARTIDS-1:0] returns_reserved_vec;
+  reg [NUM_PARTIDS-1:0] prior_takes_vec;
+  reg [NUM_PARTIDS-1:0] prior_returns_vec;
+
+  function fits_cap;
+    input [CountW-1:0] value;
+    input [CountW-1:0] cap;
+    input [CountW-1:0] prior_cap;
+    input both;
+    begin
+      fits_cap = (value < cap) && (!both || (value < prior_cap));
+    end
+  endfunction
+
+  always @(*) begin : b_candidates
+    integer partid;
+    reg [CountW-1:0] used;
+    reg [CountW-1:0] cap;
+    reg [CountW-1:0] reserve;
+    reg [CountW-1:0] prior_cap;
+    reg [CountW-1:0] prior_reserve;
+    reg [CountW-1:0] own_limit;
+    reg below_scan;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      used = used_reg[partid*CountW+:CountW];
+      cap = cfg_mshr_cap[partid*CountW+:CountW];
+      reserve = cfg_mshr_reserve[partid*CountW+:CountW];
+      prior_cap = prior_cap_reg[partid*CountW+:CountW];
+      prior_reserve = prior_reserve_reg[partid*CountW+:CountW];
+      own_limit = scan_next_early ? prior_reserve : reserve;
+      used_up[partid*CountW+:CountW] = used + 1'b1;
+      used_down[partid*CountW+:CountW] = used - 1'b1;
+
+      // A lowered cap holds from the apply on, so the rebuild takes both caps
+      cap_ok_hold[partid] = fits_cap(used, cap, prior_cap, scan_next_early);
+      cap_ok_up[partid] = fits_cap(used + 1'b1, cap, prior_cap, scan_next_early);
+      cap_ok_down[partid] = fits_cap(used - 1'b1, cap, prior_cap, scan_next_early);
+      own_ok_hold[partid] = used < own_limit;
+      own_ok_up[partid] = (used + 1'b1) < own_limit;
+      own_ok_down[partid] = (used - 1'b1) < own_limit;
+
+      // Taking an MSHR inside the reservation uses up one reserved entry, and
+      // freeing one at or below it gives one back. During a rebuild only
+      // PARTIDs already summed may move the partial sum.
+      below_scan = !scan_reg || (partid[PARTID_W-1:0] < scan_index_reg);
+      takes_reserved_vec[partid] = below_scan && (used < reserve);
+      returns_reserved_vec[partid] = below_scan && (used <= reserve);
+      prior_takes_vec[partid] = used < prior_reserve;
+      prior_returns_vec[partid] = used <= prior_reserve;
+    end
+  end
+
+  wire alloc_counts = |(grow_vec & takes_reserved_vec);
+  wire free_counts = |(shrink_vec & returns_reserved_vec);
+  wire prior_alloc_counts = |(grow_vec & prior_takes_vec);
+  wire prior_free_counts = |(shrink_vec & prior_returns_vec);
+  wire total_up = alloc_valid && !free_valid;
+  wire total_down = free_valid && !alloc_valid;
+
+  // Counts
+  always @(*) begin : b_counts
+    integer partid;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      used_next[partid*CountW+:CountW] = grow_vec[partid] ? used_up[partid*CountW+:CountW]
+          : shrink_vec[partid] ? used_down[partid*CountW+:CountW]
+          : used_reg[partid*CountW+:CountW];
+    end
+    total_next = total_up ? total_reg + 1'b1 : total_down ? total_reg - 1'b1 : total_reg;
+  end
+
+  // Unused reservations and the rebuild after an apply. The PARTID that ends
+  // the scan adds its own unused reservation from its next count, so its
+  // three candidates are summed ahead.
+  wire [CountW-1:0] scan_used = used_reg[scan_index_reg*CountW+:CountW];
   wire [CountW-1:0] scan_reserve = cfg_mshr_reserve[scan_index_reg*CountW+:CountW];
-  wire [CountW-1:0] scan_unused = (scan_reserve > scan_used) ? scan_reserve - scan_used : {CountW{1'b0}};
+  wire scan_grow = grow_vec[scan_index_reg];
+  wire scan_shrink = shrink_vec[scan_index_reg];
 
-  wire [CountW:0] free_next = {1'b0, NumMshr} - {1'b0, total_next};
-  wire pool_open = {{(UnusedW - CountW - 1) {1'b0}}, free_next} > unused_next;
-  wire prior_pool_open = {{(UnusedW - CountW - 1) {1'b0}}, free_next} > prior_unused_next;
+  function [UnusedW-1:0] unused_of;
+    input [CountW-1:0] reserve;
+    input [CountW-1:0] used;
+    begin
+      unused_of = (reserve > used) ? {{(UnusedW - CountW) {1'b0}}, reserve - used}
+          : {UnusedW{1'b0}};
+    end
+  endfunction
+
+  wire [UnusedW-1:0] scan_sum_hold = scan_sum_reg + unused_of(scan_reserve, scan_used);
+  wire [UnusedW-1:0] scan_sum_up = scan_sum_reg + unused_of(scan_reserve, scan_used + 1'b1);
+  wire [UnusedW-1:0] scan_sum_down = scan_sum_reg + unused_of(scan_reserve, scan_used - 1'b1);
+  wire [UnusedW-1:0] scan_sum_base = scan_grow ? scan_sum_up : scan_shrink ? scan_sum_down
+      : scan_sum_hold;
+  wire [UnusedW-1:0] unused_base = scan_end ? scan_sum_base : unused_reg;
+
+  always @(*) begin
+    unused_next = unused_base;
+    scan_next = scan_next_early;
+    scan_index_next = scan_index_reg;
+    scan_sum_next = scan_sum_reg;
+    if (alloc_counts) begin
+      unused_next = unused_next - 1'b1;
+    end
+    if (free_counts) begin
+      unused_next = unused_next + 1'b1;
+    end
+
+    if (cfg_apply) begin
+      scan_index_next = {PARTID_W{1'b0}};
+      scan_sum_next   = {UnusedW{1'b0}};
+    end else if (scan_reg) begin
+      scan_sum_next = scan_sum_base;
+      if (alloc_counts) begin
+        scan_sum_next = scan_sum_next - 1'b1;
+      end
+      if (free_counts) begin
+        scan_sum_next = scan_sum_next + 1'b1;
+      end
+      scan_index_next = scan_index_reg + 1'b1;
+    end
+  end
 
   // The active values change with the apply pulse, so the copy taken in the
   // cycle before it is the previous configuration.
   wire prior_track = !scan_reg && !cfg_apply;
-  wire prior_alloc_counts = alloc_valid && !same_partid && (alloc_used < alloc_prior_reserve);
-  wire prior_free_counts = free_valid && !same_partid && (free_used <= free_prior_reserve);
 
   always @(*) begin
     prior_unused_next = prior_unused_reg;
@@ -95,72 +230,59 @@ module bll_mshr_alloc #(
     end
   end
 
-
-  // Counts
-  always @(*) begin
-    used_next  = used_reg;
-    total_next = total_reg;
-    if (alloc_valid) begin
-      used_next[alloc_partid*CountW+:CountW] = alloc_used + 1'b1;
-      total_next = total_next + 1'b1;
-    end
-    if (free_valid) begin
-      used_next[free_partid*CountW+:CountW] = used_next[free_partid*CountW+:CountW] - 1'b1;
-      total_next = total_next - 1'b1;
-    end
-  end
-
-  // Unused reservations and the rebuild after an apply
-  always @(*) begin
-    unused_next = unused_reg;
-    scan_next = scan_reg;
-    scan_index_next = scan_index_reg;
-    scan_sum_next = scan_sum_reg;
-    if (alloc_counts) begin
-      unused_next = unused_next - 1'b1;
-    end
-    if (free_counts) begin
-      unused_next = unused_next + 1'b1;
-    end
-
-    if (cfg_apply) begin
-      scan_next = 1'b1;
-      scan_index_next = {PARTID_W{1'b0}};
-      scan_sum_next = {UnusedW{1'b0}};
-    end else if (scan_reg) begin
-      scan_sum_next = scan_sum_reg + {{(UnusedW - CountW) {1'b0}}, scan_unused};
-      if (alloc_counts) begin
-        scan_sum_next = scan_sum_next - 1'b1;
-      end
-      if (free_counts) begin
-        scan_sum_next = scan_sum_next + 1'b1;
-      end
-      scan_index_next = scan_index_reg + 1'b1;
-      if (scan_index_reg == LastPartid) begin
-        scan_next   = 1'b0;
-        unused_next = scan_sum_next;
+  // Pool margins
+  // The pool is open when the free MSHRs of the next cycle outnumber the
+  // unused reservations. Both sides move by at most one each, so we compare
+  // the held margin against the five possible steps and let the operation
+  // pick one. The prior total is only used while scanning, and then it never
+  // tracks the live one.
+  function [4:0] margin_steps;
+    input [CountW-1:0] total;
+    input [UnusedW-1:0] unused;
+    reg [MarginW-1:0] free_side;
+    reg [MarginW-1:0] unused_side;
+    integer step;
+    begin
+      free_side = MarginBase - {{(MarginW - CountW) {1'b0}}, total};
+      unused_side = {1'b0, unused};
+      for (step = 0; step < 5; step = step + 1) begin
+        margin_steps[step] = free_side > (unused_side + step[MarginW-1:0]);
       end
     end
-  end
+  endfunction
+
+  wire [4:0] pool_hold_steps = margin_steps(total_reg, unused_reg);
+  wire [4:0] pool_scan_hold_steps = margin_steps(total_reg, scan_sum_hold);
+  wire [4:0] pool_scan_up_steps = margin_steps(total_reg, scan_sum_up);
+  wire [4:0] pool_scan_down_steps = margin_steps(total_reg, scan_sum_down);
+  wire [4:0] prior_steps = margin_steps(total_reg, prior_unused_reg);
+  wire [4:0] pool_steps = !scan_end ? pool_hold_steps : scan_grow ? pool_scan_up_steps
+      : scan_shrink ? pool_scan_down_steps : pool_scan_hold_steps;
+
+  // Step index is 2 plus the total change plus the unused change
+  wire [2:0] pool_step = 3'd2 + {2'd0, total_up} - {2'd0, total_down}
+      + {2'd0, free_counts} - {2'd0, alloc_counts};
+  wire [2:0] prior_step = 3'd2 + {2'd0, total_up} - {2'd0, total_down}
+      + {2'd0, prior_free_counts} - {2'd0, prior_alloc_counts};
+  wire pool_open = pool_steps[pool_step];
+  wire prior_pool_open = prior_steps[prior_step];
+  wire pool_pick = scan_next_early ? prior_pool_open : pool_open;
 
   // Flags for the next cycle
+  wire total_ok = total_up ? ((total_reg + 1'b1) < NumMshr)
+      : total_down ? ((total_reg - 1'b1) < NumMshr) : (total_reg < NumMshr);
+
   always @(*) begin : b_flags
     integer partid;
+    reg cap_ok;
+    reg own_ok;
 
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
-      // A lowered cap holds from the apply on, so the rebuild takes both caps
-      if (scan_next) begin
-        alloc_ok_next[partid] = (total_next < NumMshr)
-            && (used_next[partid*CountW+:CountW] < prior_cap_reg[partid*CountW+:CountW])
-            && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
-            && ((used_next[partid*CountW+:CountW] < prior_reserve_reg[partid*CountW+:CountW])
-                || prior_pool_open);
-      end else begin
-        alloc_ok_next[partid] = (total_next < NumMshr)
-            && (used_next[partid*CountW+:CountW] < cfg_mshr_cap[partid*CountW+:CountW])
-            && ((used_next[partid*CountW+:CountW] < cfg_mshr_reserve[partid*CountW+:CountW])
-                || pool_open);
-      end
+      cap_ok = grow_vec[partid] ? cap_ok_up[partid]
+          : shrink_vec[partid] ? cap_ok_down[partid] : cap_ok_hold[partid];
+      own_ok = grow_vec[partid] ? own_ok_up[partid]
+          : shrink_vec[partid] ? own_ok_down[partid] : own_ok_hold[partid];
+      alloc_ok_next[partid] = total_ok && cap_ok && (own_ok || pool_pick);
     end
   end
 

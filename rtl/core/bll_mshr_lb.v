@@ -118,6 +118,8 @@ module bll_mshr_lb #(
   reg [NumLb-1:0] read_err_reg;
   reg [NumLb-1:0] poison_reg;
   reg [PARTID_W-1:0] writer_reg[0:NumLb-1];
+  reg [NumLb-1:0] dirty_reg;
+  reg [NumLb-1:0] full_reg;
 
 
   function automatic [DATA_W-1:0] pick_bytes;
@@ -155,14 +157,13 @@ module bll_mshr_lb #(
     end
   endgenerate
 
-  wire [LineBytes-1:0] req_mask = mask_reg[req_lb];
-  assign req_dirty = |req_mask;
-  assign req_full = &req_mask;
+  assign req_dirty = dirty_reg[req_lb];
+  assign req_full = full_reg[req_lb];
   assign req_err = read_err_reg[req_lb] || poison_reg[req_lb];
 
   assign fd_mask = mask_reg[mop_lb];
-  assign fd_dirty = |fd_mask;
-  assign fd_full = &fd_mask;
+  assign fd_dirty = dirty_reg[mop_lb];
+  assign fd_full = full_reg[mop_lb];
   assign fd_err = read_err_reg[mop_lb] || poison_reg[mop_lb];
   assign fd_writer = writer_reg[mop_lb];
   assign poison_seen = poison_reg[poison_lb];
@@ -255,10 +256,16 @@ module bll_mshr_lb #(
     end
   end
 
+  // The dirty and full flags follow the mask, so that FILL_DONE reads two
+  // bits instead of reducing 64.
+  wire [LineBytes-1:0] merge_s1_new_mask = mask_reg[merge_s1_lb_reg] | merge_s1_mask_reg;
+
   always @(posedge clk) begin
     if (alloc_read_valid) begin
       target_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_handle;
       mask_reg[alloc_lb] <= {LineBytes{1'b0}};
+      dirty_reg[alloc_lb] <= 1'b0;
+      full_reg[alloc_lb] <= 1'b0;
       writer_reg[alloc_lb] <= mop_partid;
       read_err_reg[alloc_lb] <= 1'b0;
       poison_reg[alloc_lb] <= 1'b0;
@@ -272,8 +279,9 @@ module bll_mshr_lb #(
       target_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_handle;
     end
     if (merge_s1_reg) begin
-      mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}}
-          : (mask_reg[merge_s1_lb_reg] | merge_s1_mask_reg);
+      mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}} : merge_s1_new_mask;
+      dirty_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (|merge_s1_new_mask);
+      full_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (&merge_s1_new_mask);
       writer_reg[merge_s1_lb_reg] <= merge_s1_partid_reg;
     end
     if (mem_r_valid) begin
@@ -293,16 +301,21 @@ module bll_mshr_lb #(
   assign copy_wr_ready = !mem_r_valid;
 
   // Data unit port
+  // The mask is looked up in the data cycle from the registered index, which
+  // keeps the 72-way mask mux off the late read address. The data unit reads
+  // a buffer only after its FILL_DONE, when no merge or allocation can change
+  // the mask between the two cycles.
   wire [DATA_W-1:0] port_l_fill;
   wire [LineBits-1:0] port_l_merge;
   reg [BEAT_W-1:0] port_l_beat_reg;
-  reg [BeatBytes-1:0] port_l_mask_reg;
-  wire [LineBytes-1:0] lb_rd_mask = mask_reg[lb_rd_lb];
+  reg [LbW-1:0] port_l_lb_reg;
+  wire [LineBytes-1:0] port_l_line_mask = mask_reg[port_l_lb_reg];
+  wire [BeatBytes-1:0] port_l_mask = port_l_line_mask[port_l_beat_reg*BeatBytes+:BeatBytes];
 
   always @(posedge clk) begin
     if (lb_rd_valid) begin
       port_l_beat_reg <= lb_rd_beat;
-      port_l_mask_reg <= lb_rd_mask[lb_rd_beat*BeatBytes+:BeatBytes];
+      port_l_lb_reg   <= lb_rd_lb;
     end
   end
 
@@ -333,7 +346,7 @@ module bll_mshr_lb #(
   );
 
   assign lb_rd_data = pick_bytes(
-      port_l_mask_reg, port_l_merge[port_l_beat_reg*DATA_W+:DATA_W], port_l_fill
+      port_l_mask, port_l_merge[port_l_beat_reg*DATA_W+:DATA_W], port_l_fill
   );
 
   // Target and write-through port. A write-through copy reads every beat of
