@@ -34,6 +34,7 @@ rtl/core/bll_tagpipe_admit.v
 rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_mshr_alloc.v
+rtl/core/bll_mshr_fq.v
 rtl/core/bll_mshr_table.v
 rtl/core/bll_mshr_lb.v
 rtl/core/bll_mshr_wbb.v

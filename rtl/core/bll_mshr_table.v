@@ -1,10 +1,8 @@
 `include "bll_defs.vh"
 
-// The 64 MSHRs and the 8-entry fill queue. An MSHR tracks one line read from
-// allocation to its last R beat (or to the end of a copy), then hands its line
-// buffer to a fill-queue entry. A fill-queue entry takes a writeback credit,
-// requests its fill pass, closes at FILL_DONE and retires once its targets are
-// served and its data has gone to the data array or to memory.
+// The 64 MSHRs, the line buffer pool and the CAM, with the fill queue below
+// them. An MSHR tracks one line read from allocation to its last R beat (or to
+// the end of a copy), then hands its line buffer to a fill-queue entry.
 module bll_mshr_table #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -125,11 +123,9 @@ module bll_mshr_table #(
   localparam integer NumFq = `BLL_NUM_FQ;
   localparam integer NumLb = `BLL_NUM_LB;
   localparam integer MshrW = `BLL_MSHR_IDX_W;
-  localparam integer FqW = `BLL_FQ_IDX_W;
   localparam integer LbW = `BLL_LB_IDX_W;
   localparam integer LineW = `BLL_LINE_W;
   localparam integer WbbW = `BLL_WBB_IDX_W;
-  localparam integer WrecW = `BLL_WREC_IDX_W;
 
   localparam [2:0] MshrFree = 3'd0;
   localparam [2:0] MshrWait = 3'd1;
@@ -138,16 +134,6 @@ module bll_mshr_table #(
   localparam [2:0] MshrCopy = 3'd4;
   localparam [2:0] MshrData = 3'd5;
 
-  localparam [1:0] FqCredit = 2'd0;
-  localparam [1:0] FqReq = 2'd1;
-  localparam [1:0] FqPass = 2'd2;
-  localparam [1:0] FqClosed = 2'd3;
-
-  localparam [1:0] ConvReturn = 2'd0;
-  localparam [1:0] ConvVictim = 2'd1;
-  localparam [1:0] ConvWholeLine = 2'd2;
-  localparam [1:0] ConvMerged = 2'd3;
-
   // MSHR entries
   reg [2:0] mshr_state_reg[0:NumMshr-1];
   reg [LineW-1:0] mshr_line_reg[0:NumMshr-1];
@@ -155,25 +141,7 @@ module bll_mshr_table #(
   reg [LbW-1:0] mshr_lb_reg[0:NumMshr-1];
   reg [WbbW-1:0] mshr_copy_wbb_reg[0:NumMshr-1];
 
-  // Fill-queue entries
-  reg [NumFq-1:0] fq_busy_reg;
-  reg [1:0] fq_state_reg[0:NumFq-1];
-  reg [LineW-1:0] fq_line_reg[0:NumFq-1];
-  reg [PARTID_W-1:0] fq_partid_reg[0:NumFq-1];
-  reg [LbW-1:0] fq_lb_reg[0:NumFq-1];
-  reg [WbbW-1:0] fq_wbb_reg[0:NumFq-1];
-  reg [WrecW-1:0] fq_wrec_reg[0:NumFq-1];
-  reg [NumFq-1:0] fq_installed_reg;
-  reg [NumFq-1:0] fq_stash_reg;
-  reg [NumFq-1:0] fq_data_done_reg;
-  reg [NumFq-1:0] fq_wt_pending_reg;
-  reg [NumFq-1:0] fq_wt_started_reg;
-
   reg [NumLb-1:0] lb_busy_reg;
-  reg [NumFq-1:0] fq_busy_next;
-  reg fq_ok_reg;
-  reg req_sel_valid_reg;
-  reg [FqW-1:0] req_sel_reg;
 
   reg cam_hit_reg;
   reg [LbW-1:0] cam_lb_reg;
@@ -187,12 +155,11 @@ module bll_mshr_table #(
   reg [NumMshr-1:0] mshr_issue_vec;
   reg [NumMshr-1:0] mshr_take_vec;
   reg [NUM_PARTIDS-1:0] mr_pending_vec;
-  reg [NumFq-1:0] fq_closed_vec;
-  reg [NumFq-1:0] fq_credit_vec;
-  reg [NumFq-1:0] fq_retire_vec;
-  reg [NumFq-1:0] fq_fill_done_hit;
-  reg [NumFq-1:0] fq_data_hit;
-  reg [NumFq-1:0] fq_wt_vec;
+  wire [NumFq-1:0] fq_retire;
+  wire fq_cam_hit;
+  wire fq_cam_closed;
+  wire [LbW-1:0] fq_cam_lb;
+  wire fq_waiting;
 
 
   // Priority encoders
@@ -207,19 +174,6 @@ module bll_mshr_table #(
       first_mshr = {|vector, {MshrW{1'b0}}};
       for (bit_index = 0; bit_index < NumMshr; bit_index = bit_index + 1) begin
         first_mshr[MshrW-1:0] = first_mshr[MshrW-1:0] | ({MshrW{lowest[bit_index]}} & bit_index[MshrW-1:0]);
-      end
-    end
-  endfunction
-
-  function automatic [FqW:0] first_fq;
-    input [NumFq-1:0] vector;
-    reg [NumFq-1:0] lowest;
-    integer bit_index;
-    begin
-      lowest   = vector & (~vector + 1'b1);
-      first_fq = {|vector, {FqW{1'b0}}};
-      for (bit_index = 0; bit_index < NumFq; bit_index = bit_index + 1) begin
-        first_fq[FqW-1:0] = first_fq[FqW-1:0] | ({FqW{lowest[bit_index]}} & bit_index[FqW-1:0]);
       end
     end
   endfunction
@@ -253,18 +207,6 @@ module bll_mshr_table #(
         mr_pending_vec[mshr_partid_reg[index]] = 1'b1;
       end
     end
-    for (index = 0; index < NumFq; index = index + 1) begin
-      fq_closed_vec[index] = fq_busy_reg[index] && (fq_state_reg[index] == FqClosed);
-      fq_credit_vec[index] = fq_busy_reg[index] && (fq_state_reg[index] == FqCredit);
-      fq_retire_vec[index] = fq_closed_vec[index] && lb_tgt_empty[fq_lb_reg[index]]
-          && (fq_installed_reg[index] ? fq_data_done_reg[index] : !fq_wt_pending_reg[index]);
-      fq_fill_done_hit[index] = fill_done_valid && fq_busy_reg[index]
-          && (fq_state_reg[index] == FqPass) && (fq_lb_reg[index] == mop_lb);
-      fq_data_hit[index] = dt_fill_done_valid && fq_closed_vec[index]
-          && (fq_lb_reg[index] == dt_fill_done_lb);
-      fq_wt_vec[index] = fq_closed_vec[index] && fq_wt_pending_reg[index]
-          && !fq_wt_started_reg[index];
-    end
   end
 
   // Kept apart from the pending vector, which must not depend on the take
@@ -282,10 +224,6 @@ module bll_mshr_table #(
   wire [MshrW:0] mshr_pick = first_mshr(mshr_free_vec);
   wire [LbW:0] lb_pick = first_lb(~lb_busy_reg);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FqW:0] fq_first = first_fq(~fq_busy_reg);
-  wire [FqW:0] fq_second = first_fq(
-      ~fq_busy_reg & ~({{(NumFq - 1) {1'b0}}, 1'b1} << fq_first[FqW-1:0])
-  );
 
   assign alloc_mshr = mshr_pick[MshrW-1:0];
   assign alloc_lb   = lb_pick[LbW-1:0];
@@ -326,9 +264,9 @@ module bll_mshr_table #(
   wire [NumMshr-1:0] picked = {{(NumMshr - 1) {1'b0}}, pick_valid_reg} << pick_mshr_reg;
   wire [NumMshr-1:0] pick_request = mshr_data_vec & ~picked;
   wire waiter = |mshr_data_vec;
-  wire [FqW:0] move_slot = alloc_line_valid ? fq_second : fq_first;
-  wire move_from_data = pick_valid_reg && move_slot[FqW];
-  wire move_from_r = !waiter && r_last && move_slot[FqW];
+  wire move_room;
+  wire move_from_data = pick_valid_reg && move_room;
+  wire move_from_r = !waiter && r_last && move_room;
   wire move_valid = move_from_data || move_from_r;
   wire [MshrW-1:0] move_mshr = move_from_data ? pick_mshr_reg : mem_r_mshr;
   wire pick_load = !pick_valid_reg || move_from_data;
@@ -364,77 +302,6 @@ module bll_mshr_table #(
 
   assign free_valid  = move_valid;
   assign free_partid = move_from_data ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
-
-  // Writeback credits, one entry a cycle
-  wire [FqW:0] credit_pick = first_fq(fq_credit_vec);
-  assign credit_req = credit_pick[FqW];
-
-  // FILL_DONE and the fate of the credit
-  wire [FqW:0] done_pick = first_fq(fq_fill_done_hit);
-  wire [FqW-1:0] done_fq = done_pick[FqW-1:0];
-  wire failed_fill = fd_err && !fd_full;
-  reg [1:0] conv_kind_comb;
-
-  always @(*) begin
-    if (mop_installed) begin
-      conv_kind_comb = mop_victim_dirty ? ConvVictim : ConvReturn;
-    end else if (!fd_dirty) begin
-      conv_kind_comb = ConvReturn;
-    end else begin
-      conv_kind_comb = failed_fill ? ConvMerged : ConvWholeLine;
-    end
-  end
-
-  assign conv_valid = done_pick[FqW];
-  assign conv_kind = conv_kind_comb;
-  assign conv_wbb = fq_wbb_reg[done_fq];
-  assign conv_wrec = fq_wrec_reg[done_fq];
-  assign conv_line = (conv_kind_comb == ConvVictim) ? mop_victim_line : fq_line_reg[done_fq];
-  assign conv_partid = (conv_kind_comb == ConvVictim) ? mop_victim_partid :
-      (conv_kind_comb == ConvMerged) ? fd_writer : fq_partid_reg[done_fq];
-  wire conv_write_through = conv_valid && conv_kind_comb[1];
-
-  // Write-through copies
-  wire [FqW:0] wt_pick = first_fq(fq_wt_vec);
-  assign wt_req_valid = wt_pick[FqW];
-  assign wt_req_fq = wt_pick[FqW-1:0];
-  assign wt_req_lb = fq_lb_reg[wt_pick[FqW-1:0]];
-  assign wt_req_wbb = fq_wbb_reg[wt_pick[FqW-1:0]];
-  wire wt_start = wt_req_valid && wt_req_ready;
-
-  // Fill pass request, held until taken
-  wire fq_req_take = req_sel_valid_reg && fq_req_ready;
-  reg [NumFq-1:0] fq_req_next_vec;
-  wire [FqW:0] req_pick = first_fq(fq_req_next_vec);
-
-  assign fq_req_valid = req_sel_valid_reg;
-  assign fq_req_lb = fq_lb_reg[req_sel_reg];
-  assign fq_req_line = fq_line_reg[req_sel_reg];
-  assign fq_req_partid = fq_partid_reg[req_sel_reg];
-  assign fq_req_wbb = fq_wbb_reg[req_sel_reg];
-  assign fq_req_stash = fq_stash_reg[req_sel_reg];
-
-  // Entries that reach FqReq this cycle may be chosen for the next one
-  always @(*) begin : b_req_candidates
-    integer index;
-
-    for (index = 0; index < NumFq; index = index + 1) begin
-      fq_req_next_vec[index] = fq_busy_reg[index]
-          && ((fq_state_reg[index] == FqReq) || (credit_grant && (credit_pick[FqW-1:0] == index[FqW-1:0])))
-          && !(fq_req_take && (req_sel_reg == index[FqW-1:0]));
-    end
-  end
-
-  // Fill-queue occupancy for the next cycle
-  always @(*) begin
-    fq_busy_next = fq_busy_reg & ~fq_retire_vec;
-    if (alloc_line_valid) begin
-      fq_busy_next[fq_first[FqW-1:0]] = 1'b1;
-    end
-    if (move_valid) begin
-      fq_busy_next[move_slot[FqW-1:0]] = 1'b1;
-    end
-  end
 
   // MSHR state
   always @(posedge clk) begin : b_mshr
@@ -483,8 +350,8 @@ module bll_mshr_table #(
       lb_busy_reg <= {NumLb{1'b0}};
     end else begin
       for (index = 0; index < NumFq; index = index + 1) begin
-        if (fq_retire_vec[index]) begin
-          lb_busy_reg[fq_lb_reg[index]] <= 1'b0;
+        if (fq_retire[index]) begin
+          lb_busy_reg[fq_lb_flat[index*LbW+:LbW]] <= 1'b0;
         end
       end
       if (alloc_read_valid || alloc_line_valid) begin
@@ -494,111 +361,7 @@ module bll_mshr_table #(
   end
 
   // Fill-queue control
-  always @(posedge clk) begin : b_fq
-    integer index;
-
-    if (!rst_n) begin
-      fq_busy_reg <= {NumFq{1'b0}};
-      fq_installed_reg <= {NumFq{1'b0}};
-      fq_data_done_reg <= {NumFq{1'b0}};
-      fq_wt_pending_reg <= {NumFq{1'b0}};
-      fq_wt_started_reg <= {NumFq{1'b0}};
-      for (index = 0; index < NumFq; index = index + 1) begin
-        fq_state_reg[index] <= FqCredit;
-      end
-    end else begin
-      fq_busy_reg <= fq_busy_next;
-      if (credit_grant) begin
-        fq_state_reg[credit_pick[FqW-1:0]] <= FqReq;
-      end
-      if (fq_req_take) begin
-        fq_state_reg[req_sel_reg] <= FqPass;
-      end
-      if (conv_valid) begin
-        fq_state_reg[done_fq] <= FqClosed;
-        fq_installed_reg[done_fq] <= mop_installed;
-        fq_wt_pending_reg[done_fq] <= conv_write_through;
-      end
-      if (wt_start) begin
-        fq_wt_started_reg[wt_req_fq] <= 1'b1;
-      end
-      if (wt_done_valid) begin
-        fq_wt_pending_reg[wt_done_fq] <= 1'b0;
-      end
-      for (index = 0; index < NumFq; index = index + 1) begin
-        if (fq_data_hit[index]) begin
-          fq_data_done_reg[index] <= 1'b1;
-        end
-      end
-      if (alloc_line_valid) begin
-        fq_state_reg[fq_first[FqW-1:0]] <= FqCredit;
-        fq_data_done_reg[fq_first[FqW-1:0]] <= 1'b0;
-        fq_wt_started_reg[fq_first[FqW-1:0]] <= 1'b0;
-        fq_wt_pending_reg[fq_first[FqW-1:0]] <= 1'b0;
-      end
-      if (move_valid) begin
-        fq_state_reg[move_slot[FqW-1:0]] <= FqCredit;
-        fq_data_done_reg[move_slot[FqW-1:0]] <= 1'b0;
-        fq_wt_started_reg[move_slot[FqW-1:0]] <= 1'b0;
-        fq_wt_pending_reg[move_slot[FqW-1:0]] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (credit_grant) begin
-      fq_wbb_reg[credit_pick[FqW-1:0]]  <= credit_wbb;
-      fq_wrec_reg[credit_pick[FqW-1:0]] <= credit_wrec;
-    end
-    if (alloc_line_valid) begin
-      fq_stash_reg[fq_first[FqW-1:0]] <= mop_stash;
-      fq_line_reg[fq_first[FqW-1:0]] <= mop_line;
-      fq_partid_reg[fq_first[FqW-1:0]] <= mop_partid;
-      fq_lb_reg[fq_first[FqW-1:0]] <= alloc_lb;
-    end
-    if (move_valid) begin
-      fq_stash_reg[move_slot[FqW-1:0]] <= 1'b0;
-      fq_line_reg[move_slot[FqW-1:0]] <= mshr_line_reg[move_mshr];
-      fq_partid_reg[move_slot[FqW-1:0]] <= mshr_partid_reg[move_mshr];
-      fq_lb_reg[move_slot[FqW-1:0]] <= mshr_lb_reg[move_mshr];
-    end
-  end
-
-  // Fill queue nearly full
-  localparam integer FqForceLevel = 6;
-  reg fq_force_reg;
-  reg [FqW:0] fq_used_next;
-  integer fq_entry;
-
-  always @(*) begin
-    fq_used_next = {(FqW + 1) {1'b0}};
-    for (fq_entry = 0; fq_entry < NumFq; fq_entry = fq_entry + 1) begin
-      fq_used_next = fq_used_next + {{FqW{1'b0}}, fq_busy_next[fq_entry]};
-    end
-  end
-
-  // Fill pass selection
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_sel_valid_reg <= 1'b0;
-      req_sel_reg <= {FqW{1'b0}};
-      fq_ok_reg <= 1'b0;
-      fq_force_reg <= 1'b0;
-    end else begin
-      if (!req_sel_valid_reg || fq_req_take) begin
-        req_sel_valid_reg <= req_pick[FqW];
-        req_sel_reg <= req_pick[FqW-1:0];
-      end
-      fq_ok_reg <= !(&fq_busy_next);
-      fq_force_reg <= (fq_used_next >= FqForceLevel[FqW:0]);
-    end
-  end
-
-  assign mshr_fq_ok = fq_ok_reg;
-  assign mshr_fq_force = fq_force_reg;
-
-  // CAM over MSHRs and open or bypassed fill-queue entries. A closed entry
-  // whose fill installed matches nothing, the tags answer for it.
+  // CAM over MSHRs, joined with the fill queue's own
   reg cam_hit_comb;
   reg cam_closed_comb;
   reg [LbW-1:0] cam_lb_comb;
@@ -615,13 +378,10 @@ module bll_mshr_table #(
         cam_lb_comb  = cam_lb_comb | mshr_lb_reg[index];
       end
     end
-    for (index = 0; index < NumFq; index = index + 1) begin
-      if (fq_busy_reg[index] && !fq_retire_vec[index] && (fq_line_reg[index] == cam_line)
-          && !(fq_closed_vec[index] && fq_installed_reg[index])) begin
-        cam_hit_comb = 1'b1;
-        cam_closed_comb = cam_closed_comb | fq_closed_vec[index];
-        cam_lb_comb = cam_lb_comb | fq_lb_reg[index];
-      end
+    if (fq_cam_hit) begin
+      cam_hit_comb = 1'b1;
+      cam_closed_comb = fq_cam_closed;
+      cam_lb_comb = cam_lb_comb | fq_cam_lb;
     end
   end
 
@@ -644,25 +404,10 @@ module bll_mshr_table #(
   assign cam_lb_closed = cam_closed_reg;
   assign cam_tgt_full = cam_tgt_full_reg;
 
-  // Target service and retirement
-  genvar fq_index;
-  generate
-    for (fq_index = 0; fq_index < NumFq; fq_index = fq_index + 1) begin : g_fq_out
-      assign fq_lb_flat[fq_index*LbW+:LbW] = fq_lb_reg[fq_index];
-    end
-  endgenerate
-
-  assign fq_serve = fq_closed_vec;
-  assign retire_event = |fq_retire_vec;
-
-  // Walk-end snapshot. An MSHR's bit follows it into the fill queue, and a
-  // tracked entry's FILL_DONE write is reported for the record snapshot.
+  // Walk-end snapshot. An MSHR's bit follows it into the fill queue.
   reg [NumMshr-1:0] mshr_wait_reg;
-  reg [  NumFq-1:0] fq_wait_reg;
   reg [NumMshr-1:0] mshr_wait_now;
-  reg [  NumFq-1:0] fq_wait_now;
   reg [NumMshr-1:0] mshr_wait_next;
-  reg [  NumFq-1:0] fq_wait_next;
 
   always @(*) begin : b_snapshot
     integer index;
@@ -671,29 +416,91 @@ module bll_mshr_table #(
       mshr_wait_now[index] = mt_snap ? (!mshr_free_vec[index] &&
           (mt_snap_all || mshr_partid_reg[index] == mt_snap_partid)) : mshr_wait_reg[index];
     end
-    for (index = 0; index < NumFq; index = index + 1) begin
-      fq_wait_now[index] = mt_snap ? (fq_busy_reg[index] &&
-          (mt_snap_all || fq_partid_reg[index] == mt_snap_partid)) : fq_wait_reg[index];
-    end
     mshr_wait_next = mshr_wait_now;
-    fq_wait_next   = fq_wait_now & ~fq_retire_vec;
     if (move_valid) begin
       mshr_wait_next[move_mshr] = 1'b0;
-      fq_wait_next[move_slot[FqW-1:0]] = mshr_wait_now[move_mshr];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mshr_wait_reg <= {NumMshr{1'b0}};
-      fq_wait_reg   <= {NumFq{1'b0}};
     end else begin
       mshr_wait_reg <= mshr_wait_next;
-      fq_wait_reg   <= fq_wait_next;
     end
   end
 
-  assign mt_fills_pending = (|mshr_wait_reg) || (|fq_wait_reg);
-  assign conv_tracked = conv_valid && fq_wait_now[done_fq];
+  assign mt_fills_pending = (|mshr_wait_reg) || fq_waiting;
+
+  // Fill queue
+  bll_mshr_fq #(
+      .PARTID_W(PARTID_W)
+  ) u_fq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cam_line(cam_line),
+      .fq_cam_hit(fq_cam_hit),
+      .fq_cam_closed(fq_cam_closed),
+      .fq_cam_lb(fq_cam_lb),
+      .alloc_line_valid(alloc_line_valid),
+      .mop_line(mop_line),
+      .mop_partid(mop_partid),
+      .mop_stash(mop_stash),
+      .alloc_lb(alloc_lb),
+      .move_room(move_room),
+      .move_valid(move_valid),
+      .move_line(mshr_line_reg[move_mshr]),
+      .move_partid(mshr_partid_reg[move_mshr]),
+      .move_lb(mshr_lb_reg[move_mshr]),
+      .move_tracked(mshr_wait_now[move_mshr]),
+      .fill_done_valid(fill_done_valid),
+      .mop_lb(mop_lb),
+      .mop_installed(mop_installed),
+      .mop_victim_dirty(mop_victim_dirty),
+      .mop_victim_line(mop_victim_line),
+      .mop_victim_partid(mop_victim_partid),
+      .fd_dirty(fd_dirty),
+      .fd_full(fd_full),
+      .fd_err(fd_err),
+      .fd_writer(fd_writer),
+      .credit_req(credit_req),
+      .credit_grant(credit_grant),
+      .credit_wbb(credit_wbb),
+      .credit_wrec(credit_wrec),
+      .conv_valid(conv_valid),
+      .conv_kind(conv_kind),
+      .conv_wbb(conv_wbb),
+      .conv_wrec(conv_wrec),
+      .conv_line(conv_line),
+      .conv_partid(conv_partid),
+      .wt_req_valid(wt_req_valid),
+      .wt_req_ready(wt_req_ready),
+      .wt_req_lb(wt_req_lb),
+      .wt_req_wbb(wt_req_wbb),
+      .wt_req_fq(wt_req_fq),
+      .wt_done_valid(wt_done_valid),
+      .wt_done_fq(wt_done_fq),
+      .fq_req_valid(fq_req_valid),
+      .fq_req_ready(fq_req_ready),
+      .fq_req_lb(fq_req_lb),
+      .fq_req_line(fq_req_line),
+      .fq_req_partid(fq_req_partid),
+      .fq_req_wbb(fq_req_wbb),
+      .fq_req_stash(fq_req_stash),
+      .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_force(mshr_fq_force),
+      .fq_serve(fq_serve),
+      .fq_lb_flat(fq_lb_flat),
+      .fq_retire(fq_retire),
+      .lb_tgt_empty(lb_tgt_empty),
+      .dt_fill_done_valid(dt_fill_done_valid),
+      .dt_fill_done_lb(dt_fill_done_lb),
+      .retire_event(retire_event),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .fq_waiting(fq_waiting),
+      .conv_tracked(conv_tracked)
+  );
 
 endmodule

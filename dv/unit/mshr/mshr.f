@@ -8,6 +8,7 @@ rtl/lib/bll_rr_arb_sva.sv
 rtl/core/bll_mshr_alloc.v
 rtl/core/bll_mshr_lb.v
 rtl/core/bll_mshr_wbb.v
+rtl/core/bll_mshr_fq.v
 rtl/core/bll_mshr_table.v
 rtl/core/bll_mshr.v
 rtl/core/bll_mshr_sva.sv
