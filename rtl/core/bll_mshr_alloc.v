@@ -164,8 +164,12 @@ module bll_mshr_alloc #(
   // Unused reservations and the rebuild after an apply. The PARTID that ends
   // the scan adds its own unused reservation from its next count, so its
   // three candidates are summed ahead.
+  // The reserve of the PARTID scanned next is fetched a cycle ahead, which
+  // keeps the 32-way mux off the configuration input. The active values
+  // change only with the apply pulse, and that pulse restarts the scan.
+  reg [CountW-1:0] scan_reserve_reg;
   wire [CountW-1:0] scan_used = used_reg[scan_index_reg*CountW+:CountW];
-  wire [CountW-1:0] scan_reserve = cfg_mshr_reserve[scan_index_reg*CountW+:CountW];
+  wire [CountW-1:0] scan_reserve = scan_reserve_reg;
   wire scan_grow = grow_vec[scan_index_reg];
   wire scan_shrink = shrink_vec[scan_index_reg];
 
@@ -306,6 +310,10 @@ module bll_mshr_alloc #(
       alloc_ok_reg <= alloc_ok_next;
       prior_unused_reg <= prior_unused_next;
     end
+  end
+
+  always @(posedge clk) begin
+    scan_reserve_reg <= cfg_mshr_reserve[scan_index_next*CountW+:CountW];
   end
 
   always @(posedge clk) begin
