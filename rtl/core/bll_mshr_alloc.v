@@ -263,13 +263,44 @@ module bll_mshr_alloc #(
   wire [4:0] pool_steps = !scan_end ? pool_hold_steps : scan_grow ? pool_scan_up_steps
       : scan_shrink ? pool_scan_down_steps : pool_scan_hold_steps;
 
-  // Step index is 2 plus the total change plus the unused change
-  wire [2:0] pool_step = 3'd2 + {2'd0, total_up} - {2'd0, total_down}
-      + {2'd0, free_counts} - {2'd0, alloc_counts};
-  wire [2:0] prior_step = 3'd2 + {2'd0, total_up} - {2'd0, total_down}
-      + {2'd0, prior_free_counts} - {2'd0, prior_alloc_counts};
-  wire pool_open = pool_steps[pool_step];
-  wire prior_pool_open = prior_steps[prior_step];
+  // The step is 2 plus the change of the total plus the change of the unused
+  // reservations. It is decoded from the four change bits rather than added,
+  // because the counts arrive last.
+  function pick_step;
+    input [4:0] steps;
+    input total_rises;
+    input total_falls;
+    input unused_rises;
+    input unused_falls;
+    begin
+      case ({total_rises, total_falls, unused_rises, unused_falls})
+        4'b0001: pick_step = steps[1];
+        4'b0010: pick_step = steps[3];
+        4'b0100: pick_step = steps[1];
+        4'b0101: pick_step = steps[0];
+        4'b0110: pick_step = steps[2];
+        4'b1000: pick_step = steps[3];
+        4'b1001: pick_step = steps[2];
+        4'b1010: pick_step = steps[4];
+        default: pick_step = steps[2];
+      endcase
+    end
+  endfunction
+
+  wire pool_open = pick_step(
+      pool_steps,
+      total_up,
+      total_down,
+      free_counts && !alloc_counts,
+      alloc_counts && !free_counts
+  );
+  wire prior_pool_open = pick_step(
+      prior_steps,
+      total_up,
+      total_down,
+      prior_free_counts && !prior_alloc_counts,
+      prior_alloc_counts && !prior_free_counts
+  );
   wire pool_pick = scan_next_early ? prior_pool_open : pool_open;
 
   // Flags for the next cycle
