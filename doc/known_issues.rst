@@ -78,22 +78,31 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - ``bll_mshr`` alone misses by 556 ps on port paths
+   * - ``bll_mshr`` alone misses by 648 ps on port paths
        (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). Register to register
-       it has 133 ps of slack. The worst paths are -556 ps from ``mop_lb``
-       through the merge-mask lookup of ``bll_mshr_lb`` and the FILL_DONE
-       conversion of ``bll_mshr_table`` into a ``bll_mshr_wbb`` register,
-       -486 ps from ``mw_take_partid`` to ``mw_mask``, and -446 ps from
-       ``mop_op`` through the counts of ``bll_mshr_alloc`` into its flags.
-     - The earlier -2,610 ps from the move arbiter and -837 ps inside the
-       table are gone. The waiter to move is now picked a cycle ahead, the
-       priority encoders are shallow and carries are Kogge-Stone trees. The
-       remaining paths start at ports that get 30% of the cycle outside the
-       unit, and in the slice ``mop_*`` leave T4 registers of the tagpipe, so
-       they need rechecking there. Dirty and full flags kept per line buffer
-       beside the merge mask would take the 64-bit reduction off the
-       ``mop_lb`` path. That change was not made for lack of time. The
-       ``mw_take_partid`` path is the writeback handshake of the next item.
+       it has 63 ps of slack. The worst path, -648 ps, runs from ``mop_lb``
+       through the FILL_DONE match of ``bll_mshr_fq`` and the line buffer
+       flags (about 0.84 ns) into the record update of ``bll_mshr_wbb`` (about
+       1.43 ns). Next come -613 ps from ``mw_take_partid`` to ``mw_mask`` and
+       -32 ps from ``cfg_mshr_reserve``, which has half a cycle outside the
+       unit, through the reservation counts of ``bll_mshr_alloc`` into
+       ``mshr_alloc_ok``. That run was made before the pool step was decoded
+       from the change bits, which takes an adder off the last path.
+     - Two attempts went into the FILL_DONE side. The line buffers now keep
+       dirty and full flags beside the merge mask, so FILL_DONE reads two bits
+       instead of reducing 64, and the fill queue gathers the fields of the
+       one entry that matches with an AND-OR mux instead of an encoder. The
+       writeback buffer's own share is more than the 70% of a cycle that a
+       port path may take, so the path is left to the writeback handshake
+       rework of the next item. Taking the buffer flags per fill-queue entry
+       instead of per ``mop_lb`` would shorten our side by about 0.3 ns more.
+       The slice run's ``bll_mshr_alloc`` path (-851 ps from a T4 flop) is
+       fixed by picking the next flags among compares made a cycle ahead on
+       the held, raised and lowered counts. Its ``bll_mshr_lb`` path (-514 ps
+       into the data port mask) is fixed by looking the mask up in the data
+       cycle from the registered index, so ``lb_rd_lb`` now only reaches the
+       RAM addresses and a register. Both need rechecking in the next slice
+       run.
    * - ``bll_egress`` misses by 370 ps from ``mw_pending`` to
        ``mw_take_partid`` (``make synth VARIANT=srv SYNTH_TOPS=bll_egress``).
        Register to register it has 1,016 ps of slack.
@@ -327,18 +336,17 @@ Verification and implementation not done
        obvious cut. It was not made, because it changes the issue timing
        that the isolation and hit-latency figures depend on, and it was found
        at the end of this work.
-   * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
-       merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
-       24,359 of 40,911 um2 and 12,456 of 24,149 flops
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``).
-     - Not restructured, because they do not dominate. The earlier slice run
-       (``make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"``) gave
-       1,059,811 um2, and ``bll_data`` alone gives 884,916 um2 with its 256
-       data macros (``make synth VARIANT=srv SYNTH_TOPS=bll_data``). That
-       leaves 174,895 um2 outside the data array, of which the line buffers
-       are 14% and the whole of ``bll_mshr`` 23%. All three runs predate
-       the Kogge-Stone carries, and the slice run predates the ingress
-       round-robin.
+   * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
+       merge-mask bits in flops. In the slice run
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``) ``bll_mshr_lb`` is
+       24,398 um2 with its 48 register files (93,633 cells, 12,456 flops).
+       The slice is 1,068,312 um2, of which ``u_data`` is 886,464, so the
+       line buffers take 13.4% of the 181,848 um2 outside the data array and
+       the whole of ``u_mshr`` (42,442 um2) takes 23.3%. The five RAM copies
+       are 12,312 um2 of the line buffers, the masks, target lists and their
+       logic the rest.
+     - Not restructured, because the line buffers do not dominate the area
+       outside the data array.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So are ``bll_pctl_plan.v`` (about 710
        lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
