@@ -285,6 +285,15 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The MSHR count, line buffer mask and fill-queue changes were run in
+       the MSHR unit tests of both variants and in edge at the top level
+       (``make test VARIANT=edge TESTS=test_miss_bandwidth,test_writeback_bandwidth,test_outstanding_limit,test_directed,test_quotas,test_reservations``,
+       20 passed, miss bandwidth 0.245 and writeback bandwidth 0.250 lines a
+       cycle). The srv run of ``test_miss_bandwidth`` and
+       ``test_outstanding_limit`` did not finish, and the last change to
+       ``bll_mshr_alloc`` (the decoded pool step) ran in the unit tests only.
+     - The srv top build was still compiling at the end of this work, on a
+       machine shared with other builds.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
