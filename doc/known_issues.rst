@@ -78,16 +78,14 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - ``bll_mshr`` alone misses by 648 ps on port paths
+   * - ``bll_mshr`` alone misses by 611 ps on port paths
        (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). Register to register
-       it has 63 ps of slack. The worst path, -648 ps, runs from ``mop_lb``
-       through the FILL_DONE match of ``bll_mshr_fq`` and the line buffer
-       flags (about 0.84 ns) into the record update of ``bll_mshr_wbb`` (about
-       1.43 ns). Next come -613 ps from ``mw_take_partid`` to ``mw_mask`` and
-       -32 ps from ``cfg_mshr_reserve``, which has half a cycle outside the
-       unit, through the reservation counts of ``bll_mshr_alloc`` into
-       ``mshr_alloc_ok``. That run was made before the pool step was decoded
-       from the change bits, which takes an adder off the last path.
+       it has 64 ps of slack. The worst path, -611 ps, runs from
+       ``mw_take_partid`` to ``mw_mask`` (the writeback handshake of the next
+       item). Next is -592 ps from ``mop_lb`` through the FILL_DONE match of
+       ``bll_mshr_fq`` and the line buffer flags (about 0.84 ns) into the
+       record update of ``bll_mshr_wbb`` (about 1.43 ns). ``bll_mshr_alloc``
+       meets with 12 ps.
      - Two attempts went into the FILL_DONE side. The line buffers now keep
        dirty and full flags beside the merge mask, so FILL_DONE reads two bits
        instead of reducing 64, and the fill queue gathers the fields of the

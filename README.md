@@ -161,8 +161,8 @@ line is not understood. Every run below used the srv parameters.
 | `u_tagpipe` in the slice | 94,241 | 18,485 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,644 | -708 | a partial-write lock flop to the tag RAM enable | as above |
 | `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in the slice | 76,456, 8,167, 110,788, 1,489, 61,856 | | | | -31, 77, 39, 1,116, 694 | | as above |
 | `bll_regs` | 76,548 | 16,660 | none | 12,118 | 120 | `slice_partid_err` into the PARTID error count, from a half-cycle input budget | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
-| `bll_mshr`, alone | 212,597 | 24,599 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,871 | -648 (63 register to register) | `mop_lb` through the FILL_DONE match into the record update of `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_mshr_lb` in it | 86,317 | 12,582 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 23,762 | 432 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr`, alone | 213,105 | 24,599 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,901 | -611 (64 register to register) | `mw_take_partid` to `mw_mask`, then -592 from `mop_lb` through the FILL_DONE match into the record update of `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr_lb` in it | 86,317 | 12,582 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 23,762 | 428 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
 | `bll_cfgstop` | 107,356 | 22,644 | none | 16,785 | 616 | `err_ready` into the error queue | `make synth VARIANT=srv SYNTH_TOPS=bll_cfgstop` |
 | `bll_occring` | 61,246 | 9,223 | none | 8,527 | 61 | `slice_id` into the ring stop | `make synth VARIANT=srv SYNTH_TOPS=bll_occring` |
