@@ -290,6 +290,8 @@ Verification and implementation not done
        cycle). The srv run of ``test_miss_bandwidth`` and
        ``test_outstanding_limit`` did not finish, and the last change to
        ``bll_mshr_alloc`` (the decoded pool step) ran in the unit tests only.
+       ``make lint`` is clean in both variants and ``make elab`` in edge.
+       ``make elab VARIANT=srv`` was not run.
      - The srv top build was still compiling at the end of this work, on a
        machine shared with other builds.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
