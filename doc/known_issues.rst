@@ -78,39 +78,43 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - ``bll_mshr`` alone misses by 556 ps on port paths
+   * - ``bll_mshr`` alone misses by 611 ps on port paths
        (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). Register to register
-       it has 133 ps of slack. The worst paths are -556 ps from ``mop_lb``
-       through the merge-mask lookup of ``bll_mshr_lb`` and the FILL_DONE
-       conversion of ``bll_mshr_table`` into a ``bll_mshr_wbb`` register,
-       -486 ps from ``mw_take_partid`` to ``mw_mask``, and -446 ps from
-       ``mop_op`` through the counts of ``bll_mshr_alloc`` into its flags.
-     - The earlier -2,610 ps from the move arbiter and -837 ps inside the
-       table are gone. The waiter to move is now picked a cycle ahead, the
-       priority encoders are shallow and carries are Kogge-Stone trees. The
-       remaining paths start at ports that get 30% of the cycle outside the
-       unit, and in the slice ``mop_*`` leave T4 registers of the tagpipe, so
-       they need rechecking there. Dirty and full flags kept per line buffer
-       beside the merge mask would take the 64-bit reduction off the
-       ``mop_lb`` path. That change was not made for lack of time. The
-       ``mw_take_partid`` path is the writeback handshake of the next item.
-   * - The memory read handshake may still miss in the slice, although both
-       unit runs meet on it. ``mr_pending`` leaves ``bll_mshr`` 602 ps after
-       the clock, the egress read arbiter needs about 800 ps to
-       ``mr_take_partid``, and in the first slice run the table logic behind
-       ``mr_take_partid`` was about 1.3 ns deep. Measured were 1,171 ps of
-       slack to ``mr_pending`` and -32 ps from ``mr_take_partid`` to
-       ``mr_line`` (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``), and
-       196 ps for ``bll_egress`` (``make synth VARIANT=srv
-       SYNTH_TOPS=bll_egress``).
-     - The -740 ps path of the first slice run from a ``bll_mshr_wbb``
-       register into ``bll_mshr_table`` is gone, because the blocked MSHR
-       vector now leaves ``bll_mshr_wbb`` from a register and the
-       round-robin arbiter finds the grant with prefix ORs instead of a
-       64-bit subtraction. Registering the read grant as we did for writes
-       would cut the rest, at the price of a cycle on every miss round trip,
-       which the miss bandwidth (0.332 against 0.32) can hardly spare. We
-       have not made that change or a slice run.
+       it has 64 ps of slack. The worst path, -611 ps, runs from
+       ``mw_take_partid`` to ``mw_mask`` (the writeback handshake of the next
+       item). Next is -592 ps from ``mop_lb`` through the FILL_DONE match of
+       ``bll_mshr_fq`` and the line buffer flags (about 0.84 ns) into the
+       record update of ``bll_mshr_wbb`` (about 1.43 ns). ``bll_mshr_alloc``
+       meets with 12 ps.
+     - Two attempts went into the FILL_DONE side. The line buffers now keep
+       dirty and full flags beside the merge mask, so FILL_DONE reads two bits
+       instead of reducing 64, and the fill queue gathers the fields of the
+       one entry that matches with an AND-OR mux instead of an encoder. The
+       writeback buffer's own share is more than the 70% of a cycle that a
+       port path may take, so the path is left to the writeback handshake
+       rework of the next item. Taking the buffer flags per fill-queue entry
+       instead of per ``mop_lb`` would shorten our side by about 0.3 ns more.
+       The slice run's ``bll_mshr_alloc`` path (-851 ps from a T4 flop) is
+       fixed by picking the next flags among compares made a cycle ahead on
+       the held, raised and lowered counts. Its ``bll_mshr_lb`` path (-514 ps
+       into the data port mask) is fixed by looking the mask up in the data
+       cycle from the registered index, so ``lb_rd_lb`` now only reaches the
+       RAM addresses and a register. Both need rechecking in the next slice
+       run.
+   * - ``bll_egress`` misses by 370 ps from ``mw_pending`` to
+       ``mw_take_partid`` (``make synth VARIANT=srv SYNTH_TOPS=bll_egress``).
+       Register to register it has 1,016 ps of slack.
+     - The writeback handshake is combinational across two units. The
+       pending vector of the writeback buffer goes through the egress write
+       arbiter to ``mw_take_partid``, and from there through the record pick
+       of ``bll_mshr_wbb`` back to ``mw_mask`` and ``mw_line``, which the
+       egress registers. Adding the shares measured in the two unit runs
+       (about 1.1 ns in the egress arbiter and 1.5 ns in the record pick)
+       gives more than a cycle. The fix we intend is to register the write grant in the egress
+       and let the writeback buffer take the record a cycle later, with the
+       granted PARTID held out of the next arbitration. It changes the
+       handshake on both sides and the regulator logic that is being
+       reworked, so it was not done here.
    * - ``bll_data`` misses by 1,366 ps, register to register, from a bank
        queue flop to the ``ce_in`` pins of its data macros
        (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, run before the
@@ -288,6 +292,17 @@ Verification and implementation not done
        ``make elab VARIANT=edge`` are clean. A write record lives until memory's B, so the extra
        cycle lengthens every record's life, and 64 records at about 200
        cycles each is what the srv target needs.
+   * - The MSHR count, line buffer mask and fill-queue changes were run in
+       the MSHR unit tests of both variants and in edge at the top level
+       (``make test VARIANT=edge TESTS=test_miss_bandwidth,test_writeback_bandwidth,test_outstanding_limit,test_directed,test_quotas,test_reservations``,
+       20 passed, miss bandwidth 0.245 and writeback bandwidth 0.250 lines a
+       cycle). The srv run of ``test_miss_bandwidth`` and
+       ``test_outstanding_limit`` did not finish, and the last change to
+       ``bll_mshr_alloc`` (the decoded pool step) ran in the unit tests only.
+       ``make lint`` is clean in both variants and ``make elab`` in edge.
+       ``make elab VARIANT=srv`` was not run.
+     - The srv top build was still compiling at the end of this work, on a
+       machine shared with other builds.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
@@ -440,18 +455,17 @@ Verification and implementation not done
        whatever its PARTID, so a tenant whose reads all take the direct path
        can get half of the issue slots beside several busy tenants, where
        the PARTID round-robin gave it one share.
-   * - The MSHR line buffers use five 72-line RAM copies and keep 72 x 64
-       merge-mask bits in flops. In ``bll_mshr`` alone ``bll_mshr_lb`` is
-       24,359 of 40,911 um2 and 12,456 of 24,149 flops
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``).
-     - Not restructured, because they do not dominate. The earlier slice run
-       (``make synth VARIANT=srv SYNTH_TOPS="bll_slice bll_regs"``) gave
-       1,059,811 um2, and ``bll_data`` alone gives 884,916 um2 with its 256
-       data macros (``make synth VARIANT=srv SYNTH_TOPS=bll_data``). That
-       leaves 174,895 um2 outside the data array, of which the line buffers
-       are 14% and the whole of ``bll_mshr`` 23%. All three runs predate
-       the Kogge-Stone carries, and the slice run predates the ingress
-       round-robin.
+   * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
+       merge-mask bits in flops. In the slice run
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``) ``bll_mshr_lb`` is
+       24,398 um2 with its 48 register files (93,633 cells, 12,456 flops).
+       The slice is 1,068,312 um2, of which ``u_data`` is 886,464, so the
+       line buffers take 13.4% of the 181,848 um2 outside the data array and
+       the whole of ``u_mshr`` (42,442 um2) takes 23.3%. The five RAM copies
+       are 12,312 um2 of the line buffers, the masks, target lists and their
+       logic the rest.
+     - Not restructured, because the line buffers do not dominate the area
+       outside the data array.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So is ``bll_data_bank.v`` (about 810, of
        which the sequencer's case statement is about 200).

@@ -165,8 +165,8 @@ line is not understood. Every run below used the srv parameters.
 | `bll_regs` | 88,807 | 16,859 | none | 13,339 | 113 (1,187 register to register) | `slice_partid_err` into the PARTID error count, from a half-cycle input budget. The APB read into PRDATA has 810, the slice read data 949 | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
 | `bll_regs_part` in it | 66,557 | 13,008 | none | 10,102 | 252 | `s_apb_paddr` through the strobe merge into a shadow PART_CFG word | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
 | `bll_ingress_rchan`, alone | 28,247 | 4,140 | none | 3,788 | 108 (1,146 register to register) | `in_index` to `burst_done`, port to port | `make synth VARIANT=srv SYNTH_TOPS=bll_ingress_rchan` |
-| `bll_mshr`, alone | 210,478 | 24,161 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,393 | -556 (133 register to register) | `mop_lb` through the merge-mask lookup and the FILL_DONE conversion into `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_mshr_lb` in it | 92,819 | 12,456 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 24,344 | 427 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr`, alone | 213,105 | 24,599 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,901 | -611 (64 register to register) | `mw_take_partid` to `mw_mask`, then -592 from `mop_lb` through the FILL_DONE match into the record update of `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
+| `bll_mshr_lb` in it | 86,317 | 12,582 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 23,762 | 428 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
 | `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
 | `bll_cfgstop` | 107,356 | 22,644 | none | 16,785 | 616 | `err_ready` into the error queue | `make synth VARIANT=srv SYNTH_TOPS=bll_cfgstop` |
 | `bll_occring` | 61,246 | 9,223 | none | 8,527 | 61 | `slice_id` into the ring stop | `make synth VARIANT=srv SYNTH_TOPS=bll_occring` |
