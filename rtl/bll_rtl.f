@@ -41,8 +41,11 @@ rtl/core/bll_mshr.v
 rtl/core/bll_data_merge.v
 rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
+rtl/core/bll_data_fifo.v
 rtl/core/bll_data_keys.v
 rtl/core/bll_data_queues.v
+rtl/core/bll_data_seq.v
+rtl/core/bll_data_results.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/core/bll_egress_bucket.v

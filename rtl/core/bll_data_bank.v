@@ -96,35 +96,15 @@ module bll_data_bank #(
   localparam integer CHECK_W = `BLL_WORD_ECC_W;
   localparam integer LINE_WORDS = `BLL_WORDS;
 
-  // Result queues
-  localparam integer ERR_DEPTH = 4;
-  localparam integer IOP_DEPTH = 2;
-  localparam integer WRES_DEPTH = 2;
-  localparam integer FILL_DONE_DEPTH = 2;
-  localparam integer ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
-  localparam integer IOP_COUNT_W = $clog2(IOP_DEPTH + 1);
-  localparam integer WRES_COUNT_W = $clog2(WRES_DEPTH + 1);
-  localparam integer FILL_DONE_COUNT_W = $clog2(FILL_DONE_DEPTH + 1);
-  localparam integer OPEN_W = 2;
-
-  // Sequencer states
   localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_READ = 3'd1;
-  localparam [2:0] S_WAIT = 3'd2;
-  localparam [2:0] S_WRITE = 3'd3;
   localparam [2:0] S_VICTIM = 3'd4;
   localparam [2:0] S_LB_WAIT = 3'd5;
   localparam [2:0] S_FILL = 3'd6;
 
-  // Kinds of row read
   localparam [1:0] K_READ = 2'd0;
   localparam [1:0] K_SCRUB = 2'd1;
   localparam [1:0] K_WRITE = 2'd2;
   localparam [1:0] K_VICTIM = 2'd3;
-
-  localparam [BEATS-1:0] ALL_ROWS = {BEATS{1'b1}};
-  localparam integer LAST_ROW_VALUE = BEATS - 1;
-  localparam [BEAT_W-1:0] LAST_ROW = LAST_ROW_VALUE[BEAT_W-1:0];
 
   // Lowest set bit of a row set
   function [BEAT_W-1:0] lowest_row;
@@ -140,26 +120,12 @@ module bll_data_bank #(
     end
   endfunction
 
-  function [BEATS-1:0] row_bit;
-    input [BEAT_W-1:0] row;
-    begin
-      row_bit = {{(BEATS - 1) {1'b0}}, 1'b1} << row;
-    end
-  endfunction
-
-  // The queues' s_ready outputs are only read by the bound checker, which
-  // shows that the start conditions keep every queue from overflowing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire err_ready_in;
-  wire iop_ready_in;
-  wire wres_ready_in;
-  wire fill_done_ready_in;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Read and update queues
-  reg [2:0] state_reg;
+  wire [2:0] state_reg;
   wire head_valid;
   wire head_pop;
+  wire head_from_read;
+  wire read_empty;
   wire [`BLL_DOP_W-1:0] head_op;
   wire [SET_W-1:0] head_set;
   wire [`BLL_WAY_W-1:0] head_way;
@@ -176,7 +142,7 @@ module bll_data_bank #(
   wire [PARTID_W-1:0] head_victim_partid;
   wire queue_read_room;
   wire queue_hit_room;
-  wire start_op_wire;
+  wire start_op;
 
   bll_data_queues #(
       .SET_W(SET_W),
@@ -203,8 +169,10 @@ module bll_data_bank #(
       .idle(state_reg == S_IDLE),
       .read_room(queue_read_room),
       .hit_room(queue_hit_room),
-      .start(start_op_wire),
+      .start(start_op),
       .pop(head_pop),
+      .read_empty(read_empty),
+      .head_from_read(head_from_read),
       .head_valid(head_valid),
       .head_op(head_op),
       .head_set(head_set),
@@ -245,26 +213,37 @@ module bll_data_bank #(
 
   wire head_has_partial = |word_partial;
 
-  // Sequencer and result state
-  reg [2:0] state_next;
-  reg [BEATS-1:0] todo_reg;
-  reg [BEATS-1:0] todo_next;
-  reg [1:0] kind_reg;
-  reg [1:0] kind_next;
-  reg op_slot_reg;
-  reg op_slot_next;
-  reg [BEAT_W-1:0] fill_row_reg;
-  reg [BEAT_W-1:0] fill_row_next;
+  // Row store and fix rows
   reg abort_reg;
-  reg [OPEN_W-1:0] open_ops_reg;
-
   reg [BEATS-1:0] fix_pending_reg;
   reg [ROW_W-1:0] fix_addr_reg[0:BEATS-1];
   reg [DATA_W-1:0] saved_data_reg[0:BEATS-1];
   reg [WORDS_BEAT*CHECK_W-1:0] saved_check_reg[0:BEATS-1];
   reg [WORDS_BEAT-1:0] saved_bad_reg[0:BEATS-1];
 
-  // Decode context, one row read in flight
+  // Issue stage, the access on the RAM pins
+  reg iss_en_reg;
+  reg iss_we_reg;
+  reg [ROW_W-1:0] iss_addr_reg;
+  reg [CODE_W-1:0] iss_wdata_reg;
+  reg iss_read_reg;
+  reg spec_reg;
+  reg [1:0] iss_kind_reg;
+  reg [BEAT_W-1:0] iss_row_reg;
+  reg iss_first_reg;
+  reg iss_last_reg;
+  reg iss_slot_reg;
+  reg [`BLL_HANDLE_W-1:0] iss_handle_reg;
+  reg [`BLL_LINE_W-1:0] iss_line_reg;
+  reg [PARTID_W-1:0] iss_partid_reg;
+  reg [SET_W-1:0] iss_set_reg;
+  reg [`BLL_WAY_W-1:0] iss_way_reg;
+  reg iss_clean_reg;
+  reg iss_has_partial_reg;
+  reg [WORDS_BEAT-1:0] iss_checked_reg;
+  reg [`BLL_WBB_IDX_W-1:0] iss_wbb_reg;
+
+  // Decode context, the row leaving the RAM
   reg ctx_valid_reg;
   reg [1:0] ctx_kind_reg;
   reg [BEAT_W-1:0] ctx_row_reg;
@@ -286,31 +265,32 @@ module bll_data_bank #(
   reg acc_found_reg;
   reg [CHECK_W-1:0] acc_syndrome_reg;
 
-  // Result queue levels
-  wire [ERR_COUNT_W-1:0] err_count;
-  wire [IOP_COUNT_W-1:0] iop_count;
-  wire [WRES_COUNT_W-1:0] wres_count;
-  wire [FILL_DONE_COUNT_W-1:0] fill_done_count;
-
-  // A started operation can still push one entry into each result queue, so
-  // an operation starts only if the queues hold room for every open one.
-  wire err_room = ({{(32 - ERR_COUNT_W) {1'b0}}, err_count} +
-                   {{(32 - OPEN_W) {1'b0}}, open_ops_reg}) < ERR_DEPTH;
-  wire iop_room = ({{(32 - IOP_COUNT_W) {1'b0}}, iop_count} +
-                   {{(32 - OPEN_W) {1'b0}}, open_ops_reg}) < IOP_DEPTH;
-  wire wres_room = ({{(32 - WRES_COUNT_W) {1'b0}}, wres_count} +
-                    {{(32 - OPEN_W) {1'b0}}, open_ops_reg}) < WRES_DEPTH;
-  wire fill_done_room = ({{(32 - FILL_DONE_COUNT_W) {1'b0}}, fill_done_count} < FILL_DONE_DEPTH);
+  wire err_room;
+  wire iop_room;
+  wire wres_room;
+  wire fill_done_room;
   wire slot_free;
   wire alloc_slot;
 
   // Fix write-back goes first. An operation that writes rows or reads a
   // victim waits until no fix is pending or can still appear, so a fix never
-  // lands on top of newer data.
+  // lands on top of newer data. Rows in the issue stage count as well.
   wire drain = |fix_pending_reg;
   wire [BEAT_W-1:0] drain_row = lowest_row(fix_pending_reg);
-  wire fix_in_flight = ctx_valid_reg && (ctx_kind_reg == K_READ || ctx_kind_reg == K_SCRUB);
+  wire iss_fix_kind = (iss_kind_reg == K_READ || iss_kind_reg == K_SCRUB);
+  wire ctx_fix_kind = (ctx_kind_reg == K_READ || ctx_kind_reg == K_SCRUB);
+  wire fix_in_flight = (ctx_valid_reg && ctx_fix_kind) || (iss_read_reg && iss_fix_kind);
   wire quiet = !drain && !fix_in_flight;
+
+  // A row read of the line at the head that is still in the issue or check
+  // stage may yet find a fix, so a read or merge of that line waits for it
+  // to be checked. The fix is then pending and goes first.
+  wire iss_same_line = (iss_set_reg[SET_W-1:`BLL_BANK_W] == head_set_hi) &&
+      (iss_way_reg == head_way);
+  wire ctx_same_line = (ctx_set_reg[SET_W-1:`BLL_BANK_W] == head_set_hi) &&
+      (ctx_way_reg == head_way);
+  wire line_busy = (iss_read_reg && iss_fix_kind && iss_same_line) ||
+      (ctx_valid_reg && ctx_fix_kind && ctx_same_line);
 
   assign queue_read_room = !drain && err_room;
   assign queue_hit_room  = iop_room && slot_free;
@@ -324,185 +304,74 @@ module bll_data_bank #(
 
   wire idle_victim = (state_reg == S_IDLE) && head_valid && head_needs_victim;
   wire idle_fill = (state_reg == S_IDLE) && head_valid && head_fill && !head_victim_dirty;
+  wire fill_row_last;
 
   assign victim_request = idle_victim && quiet && err_room && !victim_busy_any;
   assign lb_request = (idle_fill || state_reg == S_LB_WAIT) && quiet && fill_done_room &&
       !lb_busy_any;
   assign victim_busy = (state_reg == S_VICTIM);
-  assign lb_busy = (state_reg == S_FILL) && (fill_row_reg != LAST_ROW);
+  assign lb_busy = (state_reg == S_FILL) && !fill_row_last;
 
-  reg seq_read;
-  reg seq_write;
-  reg [BEAT_W-1:0] seq_row;
-  reg seq_first;
-  reg seq_last;
-  reg [1:0] seq_kind;
-  reg start_op;
-  reg pop;
-  reg slot_alloc;
-  reg lb_issue;
-  reg [BEAT_W-1:0] lb_row;
-  reg fill_done_push;
-  reg abort_clear;
+  // Sequencer
+  wire seq_read;
+  wire seq_write;
+  wire [BEAT_W-1:0] seq_row;
+  wire seq_first;
+  wire seq_last;
+  wire [1:0] seq_kind;
+  wire spec_take;
+  wire slot_alloc;
+  wire lb_issue;
+  wire [BEAT_W-1:0] lb_row;
+  wire fill_done_push;
+  wire abort_clear;
+  wire op_slot;
 
-  always @(*) begin
-    state_next = state_reg;
-    todo_next = todo_reg;
-    kind_next = kind_reg;
-    op_slot_next = op_slot_reg;
-    fill_row_next = fill_row_reg;
-    seq_read = 1'b0;
-    seq_write = 1'b0;
-    seq_row = lowest_row(todo_reg);
-    seq_first = 1'b0;
-    seq_last = (todo_reg == row_bit(seq_row));
-    seq_kind = kind_reg;
-    start_op = 1'b0;
-    pop = 1'b0;
-    slot_alloc = 1'b0;
-    lb_issue = 1'b0;
-    lb_row = {BEAT_W{1'b0}};
-    fill_done_push = 1'b0;
-    abort_clear = 1'b0;
-
-    case (state_reg)
-      S_IDLE: begin
-        if (head_valid && (head_read || head_scrub)) begin
-          if (!drain && err_room && iop_room && (head_scrub || slot_free)) begin
-            // hit read or scrub, every row
-            seq_read = 1'b1;
-            seq_row = {BEAT_W{1'b0}};
-            seq_first = 1'b1;
-            seq_last = 1'b0;
-            seq_kind = head_read ? K_READ : K_SCRUB;
-            kind_next = seq_kind;
-            start_op = 1'b1;
-            slot_alloc = head_read;
-            op_slot_next = alloc_slot;
-            todo_next = ALL_ROWS & ~row_bit({BEAT_W{1'b0}});
-            state_next = S_READ;
-          end
-        end else if (head_valid && head_write && rows_merged != {BEATS{1'b0}}) begin
-          // merged rows are read first
-          if (!drain && err_room && wres_room) begin
-            seq_read = 1'b1;
-            seq_row = lowest_row(rows_merged);
-            seq_first = 1'b1;
-            seq_last = (rows_merged == row_bit(seq_row));
-            seq_kind = K_WRITE;
-            kind_next = K_WRITE;
-            start_op = 1'b1;
-            todo_next = rows_merged & ~row_bit(seq_row);
-            state_next = seq_last ? S_WAIT : S_READ;
-          end
-        end else if (head_valid && head_write && rows_written != {BEATS{1'b0}}) begin
-          // whole rows only
-          if (quiet) begin
-            seq_write = 1'b1;
-            seq_row = lowest_row(rows_written);
-            seq_last = (rows_written == row_bit(seq_row));
-            abort_clear = 1'b1;
-            todo_next = rows_written & ~row_bit(seq_row);
-            pop = seq_last;
-            state_next = seq_last ? S_IDLE : S_WRITE;
-          end
-        end else if (head_valid && head_needs_victim) begin
-          if (victim_grant) begin
-            seq_read = 1'b1;
-            seq_row = {BEAT_W{1'b0}};
-            seq_first = 1'b1;
-            seq_last = 1'b0;
-            seq_kind = K_VICTIM;
-            kind_next = K_VICTIM;
-            start_op = 1'b1;
-            todo_next = ALL_ROWS & ~row_bit({BEAT_W{1'b0}});
-            state_next = S_VICTIM;
-          end
-        end else if (head_valid && head_fill) begin
-          if (lb_grant) begin
-            lb_issue = 1'b1;
-            fill_row_next = {BEAT_W{1'b0}};
-            state_next = S_FILL;
-          end
-        end else if (head_valid) begin
-          // empty write or unknown operation
-          pop = 1'b1;
-        end
-      end
-
-      S_READ: begin
-        if (!drain) begin
-          seq_read  = 1'b1;
-          todo_next = todo_reg & ~row_bit(seq_row);
-          if (seq_last) begin
-            if (kind_reg == K_WRITE) begin
-              state_next = S_WAIT;
-            end else begin
-              pop = 1'b1;
-              state_next = S_IDLE;
-            end
-          end
-        end
-      end
-
-      S_WAIT: begin
-        todo_next  = rows_written;
-        state_next = S_WRITE;
-      end
-
-      S_WRITE: begin
-        if (abort_reg) begin
-          pop = 1'b1;
-          state_next = S_IDLE;
-        end else begin
-          seq_write = 1'b1;
-          todo_next = todo_reg & ~row_bit(seq_row);
-          if (seq_last) begin
-            pop = 1'b1;
-            state_next = S_IDLE;
-          end
-        end
-      end
-
-      S_VICTIM: begin
-        seq_read  = 1'b1;
-        todo_next = todo_reg & ~row_bit(seq_row);
-        if (seq_last) begin
-          pop = head_evict;
-          state_next = head_evict ? S_IDLE : S_LB_WAIT;
-        end
-      end
-
-      S_LB_WAIT: begin
-        if (lb_grant) begin
-          lb_issue = 1'b1;
-          fill_row_next = {BEAT_W{1'b0}};
-          state_next = S_FILL;
-        end
-      end
-
-      S_FILL: begin
-        seq_write = 1'b1;
-        seq_row   = fill_row_reg;
-        if (fill_row_reg != LAST_ROW) begin
-          lb_issue = 1'b1;
-          lb_row = fill_row_reg + 1'b1;
-          fill_row_next = fill_row_reg + 1'b1;
-        end else begin
-          pop = 1'b1;
-          fill_done_push = 1'b1;
-          state_next = S_IDLE;
-        end
-      end
-
-      default: begin
-        state_next = S_IDLE;
-      end
-    endcase
-  end
-
-  assign head_pop = pop;
-  assign start_op_wire = start_op;
+  bll_data_seq #(
+      .BEATS (BEATS),
+      .BEAT_W(BEAT_W)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(head_valid),
+      .head_read(head_read),
+      .head_scrub(head_scrub),
+      .head_write(head_write),
+      .head_fill(head_fill),
+      .head_evict(head_evict),
+      .head_needs_victim(head_needs_victim),
+      .rows_merged(rows_merged),
+      .rows_written(rows_written),
+      .spec_ready(spec_reg && head_from_read),
+      .drain(drain),
+      .quiet(quiet),
+      .line_busy(line_busy),
+      .err_room(err_room),
+      .iop_room(iop_room),
+      .wres_room(wres_room),
+      .slot_free(slot_free),
+      .alloc_slot(alloc_slot),
+      .victim_grant(victim_grant),
+      .lb_grant(lb_grant),
+      .abort(abort_reg),
+      .seq_read(seq_read),
+      .seq_write(seq_write),
+      .seq_row(seq_row),
+      .seq_first(seq_first),
+      .seq_last(seq_last),
+      .seq_kind(seq_kind),
+      .start_op(start_op),
+      .spec_take(spec_take),
+      .pop(head_pop),
+      .slot_alloc(slot_alloc),
+      .lb_issue(lb_issue),
+      .lb_row(lb_row),
+      .fill_done_push(fill_done_push),
+      .abort_clear(abort_clear),
+      .state_reg(state_reg),
+      .op_slot(op_slot),
+      .fill_row_last(fill_row_last)
+  );
 
   assign lb_rd_valid = lb_issue;
   assign lb_rd_lb = head_lb;
@@ -576,10 +445,73 @@ module bll_data_bank #(
       .read_syndrome(row_syndrome)
   );
 
-  assign ram_en = drain || seq_read || seq_write;
-  assign ram_we = drain || seq_write;
-  assign ram_addr = write_addr;
-  assign ram_wdata = write_code;
+  // Issue stage. The RAM pins are driven straight from these flops, because
+  // one control net reaches every macro of the bank and a gate in front of
+  // it would not make the cycle. In a cycle without an access, a hit read
+  // or scrub arriving at an empty read queue reads its first row at once
+  // (spec_reg), and the sequencer takes that row if it starts the read in
+  // the next cycle. Otherwise the read is simply dropped.
+  wire access = drain || seq_read || seq_write;
+  wire op_is_read = (op_op == `BLL_DOP_READ) || (op_op == `BLL_DOP_SCRUB);
+  wire spec_start = !access && op_valid && op_is_read && read_empty;
+  wire [ROW_W-1:0] spec_addr = {op_set[SET_W-1:`BLL_BANK_W], op_way, {BEAT_W{1'b0}}};
+  wire spec_last = (BEATS == 1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iss_en_reg <= 1'b0;
+      iss_we_reg <= 1'b0;
+      iss_read_reg <= 1'b0;
+      spec_reg <= 1'b0;
+    end else begin
+      iss_en_reg <= access || spec_start;
+      iss_we_reg <= drain || seq_write;
+      iss_read_reg <= seq_read;
+      spec_reg <= spec_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    iss_addr_reg  <= access ? write_addr : spec_addr;
+    iss_wdata_reg <= write_code;
+    if (seq_read) begin
+      iss_kind_reg <= seq_kind;
+      iss_row_reg <= seq_row;
+      iss_first_reg <= seq_first;
+      iss_last_reg <= seq_last;
+      iss_slot_reg <= start_op ? alloc_slot : op_slot;
+      iss_handle_reg <= head_handle;
+      iss_line_reg <= (seq_kind == K_VICTIM) ? head_victim_line : head_line;
+      iss_partid_reg <= (seq_kind == K_VICTIM) ? head_victim_partid : head_partid;
+      iss_set_reg <= head_set;
+      iss_way_reg <= head_way;
+      iss_clean_reg <= head_clean;
+      iss_has_partial_reg <= head_has_partial;
+      iss_checked_reg <= (seq_kind == K_WRITE) ?
+          word_partial[seq_row*WORDS_BEAT+:WORDS_BEAT] : {WORDS_BEAT{1'b1}};
+      iss_wbb_reg <= head_wbb;
+    end else begin
+      iss_kind_reg <= (op_op == `BLL_DOP_SCRUB) ? K_SCRUB : K_READ;
+      iss_row_reg <= {BEAT_W{1'b0}};
+      iss_first_reg <= 1'b1;
+      iss_last_reg <= spec_last;
+      iss_slot_reg <= 1'b0;
+      iss_handle_reg <= op_handle;
+      iss_line_reg <= op_line;
+      iss_partid_reg <= op_partid;
+      iss_set_reg <= op_set;
+      iss_way_reg <= op_way;
+      iss_clean_reg <= op_clean;
+      iss_has_partial_reg <= 1'b0;
+      iss_checked_reg <= {WORDS_BEAT{1'b1}};
+      iss_wbb_reg <= op_wbb;
+    end
+  end
+
+  assign ram_en = iss_en_reg;
+  assign ram_we = iss_we_reg;
+  assign ram_addr = iss_addr_reg;
+  assign ram_wdata = iss_wdata_reg;
 
   // Row and operation verdict
   wire row_single = |(check_single & ctx_checked_reg);
@@ -623,37 +555,6 @@ module bll_data_bank #(
   wire iop_push = (decide_read && read_killed) || scrub_killed;
   wire wres_push = decide_write && ctx_has_partial_reg;
 
-
-  bll_fifo #(
-      .DEPTH(ERR_DEPTH),
-      .WIDTH(ERR_W)
-  ) u_err_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(err_push),
-      .s_ready(err_ready_in),
-      .s_data({err_kind, ctx_line_reg, ctx_partid_reg, ctx_way_reg, op_syndrome}),
-      .m_valid(err_valid),
-      .m_ready(err_ready),
-      .m_data(err_data),
-      .count(err_count)
-  );
-
-  bll_fifo #(
-      .DEPTH(IOP_DEPTH),
-      .WIDTH(IOP_W)
-  ) u_iop_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(iop_push),
-      .s_ready(iop_ready_in),
-      .s_data({decide_scrub, ctx_line_reg, ctx_way_reg, ctx_handle_reg}),
-      .m_valid(iop_valid),
-      .m_ready(iop_ready),
-      .m_data(iop_data),
-      .count(iop_count)
-  );
-
   // Clean line: dt_rmw, and dt_wdone only when the merge was written.
   // Dirty line: dt_wdone, with an error when a bad word was kept.
   wire wres_rmw = ctx_clean_reg;
@@ -661,34 +562,41 @@ module bll_data_bank #(
   wire wres_done = !(ctx_clean_reg && op_double);
   wire wres_err = !ctx_clean_reg && op_double;
 
-  bll_fifo #(
-      .DEPTH(WRES_DEPTH),
-      .WIDTH(WRES_W)
-  ) u_wres_queue (
+  bll_data_results #(
+      .ERR_W (ERR_W),
+      .IOP_W (IOP_W),
+      .WRES_W(WRES_W)
+  ) u_results (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(wres_push),
-      .s_ready(wres_ready_in),
-      .s_data({wres_rmw, wres_bad, wres_done, wres_err, ctx_handle_reg, ctx_set_reg, ctx_way_reg}),
-      .m_valid(wres_valid),
-      .m_ready(wres_ready),
-      .m_data(wres_data),
-      .count(wres_count)
-  );
-
-  bll_fifo #(
-      .DEPTH(FILL_DONE_DEPTH),
-      .WIDTH(`BLL_LB_IDX_W)
-  ) u_fill_done_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(fill_done_push),
-      .s_ready(fill_done_ready_in),
-      .s_data(head_lb),
-      .m_valid(fill_done_valid),
-      .m_ready(fill_done_ready),
-      .m_data(fill_done_lb),
-      .count(fill_done_count)
+      .start_op(start_op),
+      .decide(decide),
+      .err_room(err_room),
+      .iop_room(iop_room),
+      .wres_room(wres_room),
+      .fill_done_room(fill_done_room),
+      .err_push(err_push),
+      .err_push_data({err_kind, ctx_line_reg, ctx_partid_reg, ctx_way_reg, op_syndrome}),
+      .iop_push(iop_push),
+      .iop_push_data({decide_scrub, ctx_line_reg, ctx_way_reg, ctx_handle_reg}),
+      .wres_push(wres_push),
+      .wres_push_data({
+        wres_rmw, wres_bad, wres_done, wres_err, ctx_handle_reg, ctx_set_reg, ctx_way_reg
+      }),
+      .fill_done_push(fill_done_push),
+      .fill_done_push_lb(head_lb),
+      .err_valid(err_valid),
+      .err_ready(err_ready),
+      .err_data(err_data),
+      .iop_valid(iop_valid),
+      .iop_ready(iop_ready),
+      .iop_data(iop_data),
+      .wres_valid(wres_valid),
+      .wres_ready(wres_ready),
+      .wres_data(wres_data),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_ready(fill_done_ready),
+      .fill_done_lb(fill_done_lb)
   );
 
   // Victim rows
@@ -729,35 +637,20 @@ module bll_data_bank #(
   );
 
   // Control registers
-  wire open_inc = start_op;
-  wire open_dec = decide;
   wire save_row = ctx_valid_reg && (ctx_kind_reg != K_VICTIM);
-  wire fix_set = ctx_valid_reg && (ctx_kind_reg == K_READ || ctx_kind_reg == K_SCRUB) && row_fix;
+  wire fix_set = ctx_valid_reg && ctx_fix_kind && row_fix;
   integer fix_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= S_IDLE;
-      todo_reg <= {BEATS{1'b0}};
-      kind_reg <= K_READ;
-      op_slot_reg <= 1'b0;
-      fill_row_reg <= {BEAT_W{1'b0}};
       abort_reg <= 1'b0;
-      open_ops_reg <= {OPEN_W{1'b0}};
       fix_pending_reg <= {BEATS{1'b0}};
       ctx_valid_reg <= 1'b0;
       acc_single_reg <= 1'b0;
       acc_double_reg <= 1'b0;
       acc_found_reg <= 1'b0;
     end else begin
-      state_reg <= state_next;
-      todo_reg <= todo_next;
-      kind_reg <= kind_next;
-      op_slot_reg <= op_slot_next;
-      fill_row_reg <= fill_row_next;
-      ctx_valid_reg <= seq_read;
-      open_ops_reg <= open_ops_reg + {{(OPEN_W - 1) {1'b0}}, open_inc} -
-          {{(OPEN_W - 1) {1'b0}}, open_dec};
+      ctx_valid_reg <= iss_read_reg || spec_take;
 
       if (abort_clear) begin
         abort_reg <= 1'b0;
@@ -784,23 +677,20 @@ module bll_data_bank #(
 
   // Data registers
   always @(posedge clk) begin
-    if (seq_read) begin
-      ctx_kind_reg <= seq_kind;
-      ctx_row_reg <= seq_row;
-      ctx_first_reg <= seq_first;
-      ctx_last_reg <= seq_last;
-      ctx_slot_reg <= start_op ? alloc_slot : op_slot_reg;
-      ctx_handle_reg <= head_handle;
-      ctx_line_reg <= (seq_kind == K_VICTIM) ? head_victim_line : head_line;
-      ctx_partid_reg <= (seq_kind == K_VICTIM) ? head_victim_partid : head_partid;
-      ctx_set_reg <= head_set;
-      ctx_way_reg <= head_way;
-      ctx_clean_reg <= head_clean;
-      ctx_has_partial_reg <= head_has_partial;
-      ctx_checked_reg <= (seq_kind == K_WRITE) ?
-          word_partial[seq_row*WORDS_BEAT+:WORDS_BEAT] : {WORDS_BEAT{1'b1}};
-      ctx_wbb_reg <= head_wbb;
-    end
+    ctx_kind_reg <= iss_kind_reg;
+    ctx_row_reg <= iss_row_reg;
+    ctx_first_reg <= iss_first_reg;
+    ctx_last_reg <= iss_last_reg;
+    ctx_slot_reg <= spec_take ? alloc_slot : iss_slot_reg;
+    ctx_handle_reg <= iss_handle_reg;
+    ctx_line_reg <= iss_line_reg;
+    ctx_partid_reg <= iss_partid_reg;
+    ctx_set_reg <= iss_set_reg;
+    ctx_way_reg <= iss_way_reg;
+    ctx_clean_reg <= iss_clean_reg;
+    ctx_has_partial_reg <= iss_has_partial_reg;
+    ctx_checked_reg <= iss_checked_reg;
+    ctx_wbb_reg <= iss_wbb_reg;
 
     if (ctx_valid_reg) begin
       acc_syndrome_reg <= op_syndrome;

@@ -36,7 +36,9 @@ module bll_data_bank_sva #(
     input wire victim_request,
     input wire lb_request,
     input wire ram_en,
-    input wire ram_we
+    input wire ram_we,
+    input wire spec_reg,
+    input wire spec_take
 );
 
   // Checks start after time zero. The simulator's random start state can
@@ -86,11 +88,20 @@ module bll_data_bank_sva #(
   a_one_fix :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(fix_pending_reg));
 
+  // Every decided access reaches the RAM pins in the next cycle, and only a
+  // read can go there without a decision
   a_ram_enable :
-  assert property (@(posedge clk) disable iff (!checking) ram_en == (drain || seq_read || seq_write));
+  assert property (@(posedge clk) disable iff (!checking)
+      (drain || seq_read || seq_write) |=> ram_en);
 
   a_ram_write :
-  assert property (@(posedge clk) disable iff (!checking) ram_we == (drain || seq_write));
+  assert property (@(posedge clk) disable iff (!checking) ram_we == $past(drain || seq_write));
+
+  a_early_read_only :
+  assert property (@(posedge clk) disable iff (!checking) spec_reg |-> ram_en && !ram_we);
+
+  a_early_read_taken_idle :
+  assert property (@(posedge clk) disable iff (!checking) spec_take |-> spec_reg && state_reg == 3'd0);
 
   // Locked phases run one row a cycle
   a_victim_streams :
@@ -140,16 +151,16 @@ bind bll_data_bank bll_data_bank_sva #(
     .seq_write(seq_write),
     .fix_pending_reg(fix_pending_reg),
     .err_push(err_push),
-    .err_ready_in(err_ready_in),
+    .err_ready_in(u_results.err_ready_in),
     .iop_push(iop_push),
-    .iop_ready_in(iop_ready_in),
+    .iop_ready_in(u_results.iop_ready_in),
     .wres_push(wres_push),
-    .wres_ready_in(wres_ready_in),
+    .wres_ready_in(u_results.wres_ready_in),
     .fill_done_push(fill_done_push),
-    .fill_done_ready_in(fill_done_ready_in),
+    .fill_done_ready_in(u_results.fill_done_ready_in),
     .slot_alloc(slot_alloc),
     .slot_free(slot_free),
-    .open_ops_reg(open_ops_reg),
+    .open_ops_reg(u_results.open_ops_reg),
     .ret_valid(ret_valid),
     .ret_done(ret_done),
     .lb_rd_valid(lb_rd_valid),
@@ -158,5 +169,7 @@ bind bll_data_bank bll_data_bank_sva #(
     .victim_request(victim_request),
     .lb_request(lb_request),
     .ram_en(ram_en),
-    .ram_we(ram_we)
+    .ram_we(ram_we),
+    .spec_reg(spec_reg),
+    .spec_take(spec_take)
 );

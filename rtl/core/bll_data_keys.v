@@ -8,6 +8,7 @@ module bll_data_keys #(
     input wire clk,
     input wire rst_n,
 
+    input wire             load,
     input wire             push,
     input wire [KEY_W-1:0] push_key,
     input wire             pop,
@@ -44,8 +45,10 @@ module bll_data_keys #(
     end
   end
 
+  // A free tail entry takes every arriving key and keeps it once push moves
+  // the tail past it
   always @(posedge clk) begin
-    if (push) begin
+    if (load && !valid_reg[write_ptr_reg]) begin
       key_reg[write_ptr_reg] <= push_key;
     end
   end

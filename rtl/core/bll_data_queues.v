@@ -31,11 +31,13 @@ module bll_data_queues #(
     input  wire [       PARTID_W-1:0] op_victim_partid,
 
     // sequencer
-    input wire idle,
-    input wire read_room,
-    input wire hit_room,
-    input wire start,
-    input wire pop,
+    input  wire idle,
+    input  wire read_room,
+    input  wire hit_room,
+    input  wire start,
+    input  wire pop,
+    output wire read_empty,
+    output wire head_from_read,
 
     // operation at the head
     output wire                       head_valid,
@@ -93,12 +95,13 @@ module bll_data_queues #(
   wire read_push = op_valid && op_is_read && !op_behind_update;
   wire update_push = op_valid && !read_push;
 
-  bll_fifo #(
+  bll_data_fifo #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(READ_W)
   ) u_read_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .s_load(op_valid),
       .s_valid(read_push),
       .s_ready(read_queue_ready),
       .s_data({op_op, op_set, op_way, op_line, op_partid, op_handle, op_clean}),
@@ -108,12 +111,13 @@ module bll_data_queues #(
       .count(read_count)
   );
 
-  bll_fifo #(
+  bll_data_fifo #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(OP_W)
   ) u_update_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .s_load(op_valid),
       .s_valid(update_push),
       .s_ready(update_queue_ready),
       .s_data({
@@ -180,6 +184,7 @@ module bll_data_queues #(
   ) u_update_keys (
       .clk(clk),
       .rst_n(rst_n),
+      .load(op_valid),
       .push(update_push),
       .push_key(op_key),
       .pop(update_pop),
@@ -193,6 +198,7 @@ module bll_data_queues #(
   ) u_read_keys (
       .clk(clk),
       .rst_n(rst_n),
+      .load(op_valid),
       .push(read_push),
       .push_key(op_key),
       .pop(read_pop),
@@ -215,6 +221,8 @@ module bll_data_queues #(
   assign head_valid = from_read ? read_head_valid :
       (update_head_valid && (!idle || idle_pick_update));
   assign read_pop = pop && from_read;
+  assign read_empty = (read_count == {QUEUE_COUNT_W{1'b0}});
+  assign head_from_read = from_read;
   assign update_pop = pop && !from_read;
 
   assign head_op = from_read ? read_op : update_op;

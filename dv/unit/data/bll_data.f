@@ -11,8 +11,11 @@ rtl/lib/bll_secded_dec.v
 rtl/core/bll_data_merge.v
 rtl/core/bll_data_slots.v
 rtl/core/bll_data_codec.v
+rtl/core/bll_data_fifo.v
 rtl/core/bll_data_keys.v
 rtl/core/bll_data_queues.v
+rtl/core/bll_data_seq.v
+rtl/core/bll_data_results.v
 rtl/core/bll_data_bank.v
 rtl/core/bll_data.v
 rtl/lib/bll_ram_sp_sva.sv
