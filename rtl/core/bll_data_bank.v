@@ -303,12 +303,10 @@ module bll_data_bank #(
   wire head_needs_victim = head_evict || (head_fill && head_victim_dirty);
 
   wire idle_victim = (state_reg == S_IDLE) && head_valid && head_needs_victim;
-  wire idle_fill = (state_reg == S_IDLE) && head_valid && head_fill && !head_victim_dirty;
   wire fill_row_last;
 
   assign victim_request = idle_victim && quiet && err_room && !victim_busy_any;
-  assign lb_request = (idle_fill || state_reg == S_LB_WAIT) && quiet && fill_done_room &&
-      !lb_busy_any;
+  assign lb_request = (state_reg == S_LB_WAIT) && quiet && fill_done_room && !lb_busy_any;
   assign victim_busy = (state_reg == S_VICTIM);
   assign lb_busy = (state_reg == S_FILL) && !fill_row_last;
 

@@ -197,11 +197,9 @@ module bll_data_seq #(
             state_next = S_VICTIM;
           end
         end else if (head_valid && head_fill) begin
-          if (lb_grant) begin
-            lb_issue = 1'b1;
-            fill_row_next = {BEAT_W{1'b0}};
-            state_next = S_FILL;
-          end
+          // The line buffer is asked for from S_LB_WAIT only, which keeps the
+          // queue choice off the path to lb_rd.
+          state_next = S_LB_WAIT;
         end else if (head_valid) begin
           // empty write or unknown operation
           pop = 1'b1;
