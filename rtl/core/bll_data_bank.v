@@ -324,6 +324,7 @@ module bll_data_bank #(
   wire fill_done_push;
   wire abort_clear;
   wire op_slot;
+  wire [BEAT_W-1:0] write_row;
 
   bll_data_seq #(
       .BEATS (BEATS),
@@ -368,7 +369,8 @@ module bll_data_bank #(
       .abort_clear(abort_clear),
       .state_reg(state_reg),
       .op_slot(op_slot),
-      .fill_row_last(fill_row_last)
+      .fill_row_last(fill_row_last),
+      .write_row(write_row)
   );
 
   assign lb_rd_valid = lb_issue;
@@ -386,9 +388,9 @@ module bll_data_bank #(
   integer lane;
 
   always @(*) begin
-    row_mask = head_mask[seq_row*ROW_BYTES+:ROW_BYTES];
-    row_new = head_wdata[seq_row*DATA_W+:DATA_W];
-    write_check = saved_check_reg[seq_row];
+    row_mask = head_mask[write_row*ROW_BYTES+:ROW_BYTES];
+    row_new = head_wdata[write_row*DATA_W+:DATA_W];
+    write_check = saved_check_reg[write_row];
     write_keep = {WORDS_BEAT{1'b0}};
     write_addr = {head_set_hi, head_way, seq_row};
     if (drain) begin
@@ -401,12 +403,12 @@ module bll_data_bank #(
     end else begin
       // Merge new bytes over the checked old row. A bad old word stays as
       // stored unless the write covers it whole.
-      if (rows_merged[seq_row]) begin
+      if (rows_merged[write_row]) begin
         for (lane = 0; lane < WORDS_BEAT; lane = lane + 1) begin
-          write_keep[lane] = saved_bad_reg[seq_row][lane] && !(&row_mask[lane*8+:8]);
+          write_keep[lane] = saved_bad_reg[write_row][lane] && !(&row_mask[lane*8+:8]);
         end
       end
-      write_plain = saved_data_reg[seq_row];
+      write_plain = saved_data_reg[write_row];
       for (byte_index = 0; byte_index < ROW_BYTES; byte_index = byte_index + 1) begin
         if (row_mask[byte_index] && !write_keep[byte_index>>3]) begin
           write_plain[byte_index*8+:8] = row_new[byte_index*8+:8];

@@ -1,6 +1,7 @@
 // Sequencer and queue checks for bll_data_bank
 module bll_data_bank_sva #(
-    parameter integer BEATS = 2
+    parameter integer BEATS  = 2,
+    parameter integer BEAT_W = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,7 +39,9 @@ module bll_data_bank_sva #(
     input wire ram_en,
     input wire ram_we,
     input wire spec_reg,
-    input wire spec_take
+    input wire spec_take,
+    input wire [BEAT_W-1:0] seq_row,
+    input wire [BEAT_W-1:0] write_row
 );
 
   // Checks start after time zero. The simulator's random start state can
@@ -97,6 +100,9 @@ module bll_data_bank_sva #(
   a_ram_write :
   assert property (@(posedge clk) disable iff (!checking) ram_we == $past(drain || seq_write));
 
+  a_write_row :
+  assert property (@(posedge clk) disable iff (!checking) seq_write |-> write_row == seq_row);
+
   a_early_read_only :
   assert property (@(posedge clk) disable iff (!checking) spec_reg |-> ram_en && !ram_we);
 
@@ -133,7 +139,8 @@ module bll_data_bank_sva #(
 endmodule
 
 bind bll_data_bank bll_data_bank_sva #(
-    .BEATS(BEATS)
+    .BEATS (BEATS),
+    .BEAT_W(BEAT_W)
 ) u_bll_data_bank_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -171,5 +178,7 @@ bind bll_data_bank bll_data_bank_sva #(
     .ram_en(ram_en),
     .ram_we(ram_we),
     .spec_reg(spec_reg),
-    .spec_take(spec_take)
+    .spec_take(spec_take),
+    .seq_row(seq_row),
+    .write_row(write_row)
 );

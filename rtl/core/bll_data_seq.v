@@ -53,9 +53,10 @@ module bll_data_seq #(
     output reg              abort_clear,
 
     // state
-    output reg  [2:0] state_reg,
-    output wire       op_slot,
-    output wire       fill_row_last
+    output reg  [       2:0] state_reg,
+    output wire              op_slot,
+    output wire              fill_row_last,
+    output reg  [BEAT_W-1:0] write_row
 );
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -110,6 +111,17 @@ module bll_data_seq #(
 
   assign op_slot = op_slot_reg;
   assign fill_row_last = (fill_row_reg == LAST_ROW);
+
+  // Row of a write in this cycle, from the state alone. The write data and
+  // its encoder hang off this row, so it must not wait for the grants and
+  // start conditions that set seq_row.
+  always @(*) begin
+    case (state_reg)
+      S_FILL:  write_row = fill_row_reg;
+      S_IDLE:  write_row = lowest_row(rows_written);
+      default: write_row = lowest_row(todo_reg);
+    endcase
+  end
 
   always @(*) begin
     state_next = state_reg;
