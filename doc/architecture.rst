@@ -648,6 +648,20 @@ the operations T1 to T4 can still bring. Each queue thus takes the whole
 in-flight margin on its own, which it needs, because every operation in T1 to
 T4 can be bound for the same queue.
 
+The bank sequencer decides one row access a cycle, and a register stage puts
+it on the macros in the next cycle. We register it because the enable, write
+enable and address reach every macro of the bank (64 in srv, 32 in edge), and
+no logic can sit in front of such a net. The row is checked in the cycle it
+leaves the macros. To keep the hit latency, a hit read or scrub that reaches
+an empty read queue in a cycle without a decided access reads its first row
+straight from the bank inputs. If the sequencer starts that read in the next
+cycle, it takes the row and goes on with the second one, and otherwise the row
+is dropped. A read or merge of a line whose rows are still in the register or
+check stage waits until they are checked, so a corrected row is written back
+before its line is read again. A fill asks for its line buffer one cycle after
+it reaches the head, from a wait state, which keeps the queue choice off the
+line-buffer read port.
+
 R channel
 ~~~~~~~~~
 
