@@ -108,16 +108,29 @@ Targets missed
        granted PARTID held out of the next arbitration. It changes the
        handshake on both sides and the regulator logic that is being
        reworked, so it was not done here.
-   * - ``bll_data`` misses by 1,366 ps, register to register, from a bank
-       queue flop to the ``ce_in`` pins of its data macros
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, run before the
-       Kogge-Stone carries).
-     - The logic is about 800 ps deep. The rest is one unbuffered net that
-       leaves the bank and fans out to its 64 fakeram7_2048x39 tiles. Yosys
-       maps each module apart and does not buffer across the hierarchy, so
-       the figure stands until placement adds the buffer tree. We did not
-       add a register, because the hit latency in edge is exactly at its
-       target.
+   * - ``bll_data`` alone meets 384 MHz with 347 ps to spare
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, 50,009 endpoints).
+       The path from a bank queue flop to the ``ce_in`` pins of the data
+       macros, -1,888 ps in the slice run, now starts at the bank's issue
+       register and arrives after 475 ps (2,029 ps of slack). The
+       line-buffer read request ``lb_rd`` leaves the unit 854 ps after a
+       sequencer flop, against 2,271 ps in the slice run.
+     - The slice has not been run again, so the figures of the
+       ``bll_slice`` row still show the old bank. A path that is only met in the unit
+       runs can still miss in the slice where the other end takes more than
+       its share.
+   * - The T4 operation path into the bank queues missed by 299 ps in the
+       slice run. Our share in the data unit is 1,094 ps from the ``dop_*``
+       ports to the queue pointers (670 ps of slack in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_data``), of which about
+       440 ps is the load of the port nets that reach all four banks and
+       the rest the set-and-way match against the update queue.
+     - The queue storage and key entries are now written from ``op_valid``
+       alone and only the pointers wait for the match, which took the match
+       off the wide write enables but did not shorten the worst path. The
+       path fits only if the tagpipe side comes down to about 1.4 ns or one
+       end gets a register. A register at the bank inputs costs a cycle of
+       hit latency, which edge does not have, so it was not added.
    * - CI runs past its ten-minute aim. The last full ``bash .ci/run`` took
        about 63 minutes, on the 8-core build machine while a slice synthesis
        and another person's builds ran beside it.
@@ -341,13 +354,13 @@ Verification and implementation not done
        round-robin.
    * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
        port lists and instances. So are ``bll_pctl_plan.v`` (about 710
-       lines), ``bll_pctl.v`` (about 690) and ``bll_data_bank.v`` (about
-       810, of which the sequencer's case statement is about 200).
-     - The controller files and the bank sequencer were not split for lack
-       of time. The tagpipe and the ingress read side are split (T0
-       admission in ``bll_tagpipe_admit.v``, row updates in
-       ``bll_tagpipe_rows.v``, the R channel in ``bll_ingress_rchan.v``), and
-       the bank queues are in ``bll_data_queues.v``.
+       lines) and ``bll_pctl.v`` (about 690).
+     - The controller files were not split for lack of time. The tagpipe,
+       the ingress read side and the data bank are split (T0 admission in
+       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
+       channel in ``bll_ingress_rchan.v``, the bank sequencer in
+       ``bll_data_seq.v`` and its result queues in ``bll_data_results.v``),
+       and the bank queues are in ``bll_data_queues.v``.
    * - The design review's test for S3 (two hits of one set granted 1 to 7
        cycles apart) is not written, and neither protocol model has the
        two-entry holder, the fill aging or the bank read and update queues.
