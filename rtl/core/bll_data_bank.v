@@ -450,7 +450,7 @@ module bll_data_bank #(
   // it would not make the cycle. In a cycle without an access, a hit read
   // or scrub arriving at an empty read queue reads its first row at once
   // (spec_reg), and the sequencer takes that row if it starts the read in
-  // the next cycle. Otherwise the read is simply dropped.
+  // the next cycle. Otherwise the row is dropped.
   wire access = drain || seq_read || seq_write;
   wire op_is_read = (op_op == `BLL_DOP_READ) || (op_op == `BLL_DOP_SCRUB);
   wire spec_start = !access && op_valid && op_is_read && read_empty;
