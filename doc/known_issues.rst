@@ -119,6 +119,16 @@ Targets missed
        ``bll_slice`` row still show the old bank. A path that is only met in the unit
        runs can still miss in the slice where the other end takes more than
        its share.
+   * - The data bank change (issue register, early first row, fill request
+       from the wait state) has passed the data unit tests in both variants
+       and, in edge, ``test_hit_latency`` (14 cycles),
+       ``test_r_busy_all_hits`` (98.8%), ``test_miss_bandwidth`` (0.246
+       lines a cycle) and ``test_writeback_bandwidth`` (0.250). The edge
+       error, scrubber and directed tests and the srv run of
+       ``TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth``
+       were started but had not finished compiling when this was written.
+     - The machine was shared by several builds, and the top-level
+       compiles took over half an hour. These runs are still owed.
    * - The T4 operation path into the bank queues missed by 299 ps in the
        slice run. Our share in the data unit is 1,094 ps from the ``dop_*``
        ports to the queue pointers (670 ps of slack in
