@@ -123,10 +123,12 @@ Targets missed
        from the wait state) has passed the data unit tests in both variants
        and, in edge, ``test_hit_latency`` (14 cycles),
        ``test_r_busy_all_hits`` (98.8%), ``test_miss_bandwidth`` (0.246
-       lines a cycle) and ``test_writeback_bandwidth`` (0.250). The edge
-       error, scrubber and directed tests and the srv run of
+       lines a cycle) and ``test_writeback_bandwidth`` (0.250), and the
+       edge ``TESTS=test_errors,test_scrubber,test_directed`` (20 passed).
+       The srv run of
        ``TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth``
-       were started but had not finished compiling when this was written.
+       and ``make elab VARIANT=srv`` were started but had not finished when
+       this was written.
      - The machine was shared by several builds, and the top-level
        compiles took over half an hour. These runs are still owed.
    * - The T4 operation path into the bank queues missed by 299 ps in the
