@@ -127,8 +127,8 @@ Targets missed
        edge ``TESTS=test_errors,test_scrubber,test_directed`` (20 passed).
        The srv run of
        ``TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth``
-       and ``make elab VARIANT=srv`` were started but had not finished when
-       this was written.
+       was started but had not finished compiling when this was written.
+       ``make lint`` and ``make elab`` are clean in both variants.
      - The machine was shared by several builds, and the top-level
        compiles took over half an hour. These runs are still owed.
    * - The T4 operation path into the bank queues missed by 299 ps in the
