@@ -115,16 +115,41 @@ Targets missed
        granted PARTID held out of the next arbitration. It changes the
        handshake on both sides and the regulator logic that is being
        reworked, so it was not done here.
-   * - ``bll_data`` misses by 1,366 ps, register to register, from a bank
-       queue flop to the ``ce_in`` pins of its data macros
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, run before the
-       Kogge-Stone carries).
-     - The logic is about 800 ps deep. The rest is one unbuffered net that
-       leaves the bank and fans out to its 64 fakeram7_2048x39 tiles. Yosys
-       maps each module apart and does not buffer across the hierarchy, so
-       the figure stands until placement adds the buffer tree. We did not
-       add a register, because the hit latency in edge is exactly at its
-       target.
+   * - ``bll_data`` alone meets 384 MHz with 347 ps to spare
+       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, 50,009 endpoints).
+       The path from a bank queue flop to the ``ce_in`` pins of the data
+       macros, -1,888 ps in the slice run, now starts at the bank's issue
+       register and arrives after 475 ps (2,029 ps of slack). The
+       line-buffer read request ``lb_rd`` leaves the unit 854 ps after a
+       sequencer flop, against 2,271 ps in the slice run.
+     - The slice has not been run again, so the figures of the
+       ``bll_slice`` row still show the old bank. A path that is only met in the unit
+       runs can still miss in the slice where the other end takes more than
+       its share.
+   * - The data bank change (issue register, early first row, fill request
+       from the wait state) has passed the data unit tests in both variants
+       and, in edge, ``test_hit_latency`` (14 cycles),
+       ``test_r_busy_all_hits`` (98.8%), ``test_miss_bandwidth`` (0.246
+       lines a cycle) and ``test_writeback_bandwidth`` (0.250), and the
+       edge ``TESTS=test_errors,test_scrubber,test_directed`` (20 passed).
+       The srv run of
+       ``TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth``
+       was started but had not finished compiling when this was written.
+       ``make lint`` and ``make elab`` are clean in both variants.
+     - The machine was shared by several builds, and the top-level
+       compiles took over half an hour. These runs are still owed.
+   * - The T4 operation path into the bank queues missed by 299 ps in the
+       slice run. Our share in the data unit is 1,094 ps from the ``dop_*``
+       ports to the queue pointers (670 ps of slack in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_data``), of which about
+       440 ps is the load of the port nets that reach all four banks and
+       the rest the set-and-way match against the update queue.
+     - The queue storage and key entries are now written from ``op_valid``
+       alone and only the pointers wait for the match, which took the match
+       off the wide write enables but did not shorten the worst path. The
+       path fits only if the tagpipe side comes down to about 1.4 ns or one
+       end gets a register. A register at the bank inputs costs a cycle of
+       hit latency, which edge does not have, so it was not added.
    * - CI runs past its ten-minute aim. The last full ``bash .ci/run`` took
        about 63 minutes, on the 8-core build machine while a slice synthesis
        and another person's builds ran beside it.
