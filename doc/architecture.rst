@@ -1774,7 +1774,7 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - Cycles
      - Count
    * - Capture and tenant check
-     - 3
+     - 4
      -
    * - Read-out and curves
      - 144
@@ -1800,16 +1800,16 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - 2,241
      - 16 grants x (8 tenants x 17 reads + 4)
    * - Scoring up to ten candidate rounds
-     - 6,127
-     - 16 to 72 reads, then 10 x (8 x (2 divisions + 6) + 1 division + 2)
+     - 6,352
+     - 72 reads at most, then 10 x (8 x (2 divisions + 6) + 1 division + 2)
    * - Result registers
      - 1
      -
    * - Total
-     - 14,667
+     - 14,893
      - 307 divisions
 
-That leaves more than 5,300 cycles of the 20,000-cycle target free. The
+That leaves more than 5,100 cycles of the 20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
 passes, the sharing grants, M and the early exits of the divider. The
 directed tests measure 5,695 cycles for the worked example and 8,294 for
@@ -1929,7 +1929,7 @@ Budgets
      - 8 lines per slice
      - Ring slack of 8 lines per slice per PARTID
    * - Controller decision
-     - 14,667 cycles by count
+     - 14,893 cycles by count
      - 307 divisions of 34 cycles, scans one word a cycle, against a
        target of 20,000 (see Partition controller)
    * - Clock

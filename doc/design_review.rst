@@ -8,7 +8,10 @@ and they reported only faults they could show with a failing case. The
 architecture was then fixed. A second reading of the architecture found six
 more cases, listed as C1 to C6. The redesign for sharing the slice between
 PARTIDs had its own review before its RTL, listed as S1 to S9, and so did
-the waived ring slack, listed as W1 to W3.
+the waived ring slack, listed as W1 to W3. Three of the timing changes
+(the registered memory write grant, the tag bank controls registered at T0
+and the controller's registered answers) were reviewed while their RTL was
+being written, listed as T1 to T5.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -417,4 +420,75 @@ findings were all in the text of the specification.
        under a ceiling below W + 2, that the apply window adds no line
        beyond the 3 a slice of the old flags, and that the occupancy stays
        within C + ``MARGIN``.
+
+
+Timing changes
+--------------
+
+The review read the three specification changes only, and worked grants
+under back-pressure, tokens that change between grant and take, urgent
+writes, T0 grants held after the bank controls are registered, tag writes
+next to reads of the same row, and decisions that straddle a boundary. The
+tag bank change held in every case worked, with edge hit latency still at
+14 cycles. The faults were in the text of the other two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - The write grant text set no limit on grants while AW or W is held
+       low. Grants in N, N+1 and N+2 with AWREADY low bring records the
+       egress has no room for, and a record it drops never gets its B.
+       The egress also holds granted writes already charged to their
+       bucket, so the write bound of r x W + b + 1 fails for two or more.
+     - hang, if built as written
+     - The egress grants only with room in its four-entry AW queue,
+       counting the grants whose records have not arrived. The unit
+       interfaces document says so, and the interface document gives
+       writes a bound of r x W + b + 4.
+     - ``test_random_traffic`` of the egress unit (AWREADY at 0.2 for some
+       phases, every record checked through B), ``test_regulator_three_rates``
+       with the write bound.
+   * - T2
+     - The held-out PARTID did not count for urgent-only mode. With two
+       exempt records of PARTID 3 and a regulated PARTID 9 with tokens, the
+       grant after 3's first went to 9, so AW carried R1, R9, R2 where the
+       interface allows R1, R2, R9.
+     - minor
+     - Urgent-only mode now counts every PARTID with a pending urgent
+       record, the held-out one included, and grants nothing when only it
+       is urgent.
+     - ``a_urgent_set`` in the egress checker, bound in every egress and
+       top-level test. A directed test of the AW order is not yet written.
+   * - T3
+     - The exemption is fixed at the grant in cycle N, but the record is
+       chosen at the take in N+1. A miss that links to p's only record in N,
+       or a buffer that stops being full in N, changes the class of the
+       write, so ``UNREGULATED`` and the bucket level can differ from the
+       interface's rule by one line.
+     - minor (counter and bucket level)
+     - Not fixed. The known issues list it.
+     - Not yet written.
+   * - T4
+     - The controller's capture row was one cycle short, and the
+       scoring row did not match its own formula, 10 x (8 x (2 x 34 + 6) +
+       34 + 2) plus up to 72 reads, which is 6,352 and not 6,127.
+     - minor (documents)
+     - The budget table now gives 4 and 6,352 cycles and a total of
+       14,893, which leaves more than 5,100 of the 20,000.
+     - ``make test VARIANT=srv TESTS=test_mix_decisions`` (worst 12,335)
+       and ``TESTS=test_pctl_directed``.
+   * - T5
+     - The directed-test figures of the controller were given in the
+       specification change before the RTL existed.
+     - minor (documents)
+     - They are the figures of the run on the changed RTL, 5,695 and 8,294
+       cycles.
+     - ``make test VARIANT=srv TESTS=test_pctl_directed``.
 

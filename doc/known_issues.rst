@@ -328,6 +328,15 @@ Verification and implementation not done
        ``make elab VARIANT=srv`` was not run.
      - The srv top build was still compiling at the end of this work, on a
        machine shared with other builds.
+   * - The class of a memory write (regulated or exempt) is fixed when the
+       egress grants its PARTID, a cycle before the writeback buffer picks
+       the record. A miss that links to the PARTID's only record in the grant
+       cycle, or a buffer that stops being full in it, gives one write the
+       other class, so ``UNREGULATED`` and the bucket level can differ by
+       one line from the interface document's rule (design review T3). The
+       urgent-only mode fix (T2) has no directed test of the AW order.
+     - Found by the review of the registered write grant at the end of
+       this work. It moves no line out of order and loses no token.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
