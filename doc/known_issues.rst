@@ -500,15 +500,21 @@ Verification and implementation not done
        logic the rest.
      - Not restructured, because the line buffers do not dominate the area
        outside the data array.
-   * - ``bll_slice.v`` is over the guideline of about 600 lines of logic in
-       port lists and instances. So is ``bll_data_bank.v`` (about 810, of
-       which the sequencer's case statement is about 200).
-     - The bank sequencer was not split for lack of time. The tagpipe, the
-       ingress read side and the controller are split (T0 admission in
-       ``bll_tagpipe_admit.v``, row updates in ``bll_tagpipe_rows.v``, the R
-       channel in ``bll_ingress_rchan.v``, the controller registers in
-       ``bll_pctl_regs.v`` and its step 6 in ``bll_pctl_round.v``), and the
-       bank queues are in ``bll_data_queues.v``.
+   * - Two files are past the guideline of about 600 lines of logic.
+       ``bll_slice.v`` has 1,115 lines, but about 90 of them are logic (the
+       counter-event mux, the idle count and the error sources). The rest
+       are its ports, wires and one line per port of its ten instances.
+       ``bll_ingress_issue.v`` grew to about 810 lines with the pick stage.
+     - Splitting the slice into wrappers would add port lists without
+       shortening any logic, so it stays whole. The issue pick was changed
+       last and not split for lack of time. The other large files are split
+       along their seams: the tagpipe (``bll_tagpipe_admit.v``,
+       ``bll_tagpipe_rows.v``, ``bll_tagpipe_compare.v``), the R channel
+       (``bll_ingress_rchan.v``), the data bank (``bll_data_seq.v``,
+       ``bll_data_results.v``, ``bll_data_queues.v``), the MSHR table
+       (``bll_mshr_fq.v``) and writeback buffer (``bll_mshr_wbb_data.v``),
+       the register block (``bll_regs_part.v``, ``bll_regs_errlog.v``) and
+       the controller (``bll_pctl_regs.v``, ``bll_pctl_round.v``).
    * - The design review's test for S3 passes, but the interlock that is
        built grants the second hit of the set 7 cycles after the first
        whatever the gap it is offered at, so the row forward is not
