@@ -531,47 +531,35 @@ Arbitration points
 Ingress issue
 ~~~~~~~~~~~~~
 
-The issue runs in two stages so that no arbiter sits behind another in one
-cycle. In the pick stage a round-robin over the entries picks one candidate
-from registered state, marks it in flight and places it in a pick register.
-In the next cycle the pick register loads the issue register and addresses
-the ROB line RAM or the write buffer. A fresh read at the AR skid head that
-could take the direct path (it passed the ``OUTSTANDING`` limit and ID-slot
-checks, its ID has nothing waiting, and its PARTID is not held) goes straight
-to the issue register when the pick register is empty. When the pick
-register is full, the fresh read goes first at most every other cycle, so a
-quiet tenant keeps the direct path beside a busy table and the table still
-gets half of the issue slots. An unloaded hit therefore takes the same two
-cycles from the AR handshake to the issue register as before, while a table
-request takes one cycle more.
+The issue side keeps a registered 32-bit vector (16 in edge) with a bit for
+each PARTID that has a retry or new candidate in the entry table, built from
+the entry states of the previous cycle. The bit of the PARTID of the read at
+the AR skid head is added in the cycle itself, and only when that read is
+allocated this cycle and could take the direct path (it passed the
+``OUTSTANDING`` limit and ID-slot checks at the skid head, its ID has nothing
+waiting, and its PARTID is not held). A round-robin arbiter over the vector
+names a PARTID, and the entry arbiter picks among that PARTID's candidates,
+retries first with the four-retry rule. If the named PARTID has no table
+candidate and the read at the skid head is its own, the read takes the
+direct path even though other PARTIDs have candidates. Without this a quiet
+tenant's new read would always go through the entry table, one cycle longer,
+as soon as any other tenant had work waiting.
 
-The PARTID round-robin is evaluated a cycle ahead. Each cycle it looks at the
-PARTIDs that have a retry or new candidate in the entry table and the PARTID
-of the read at the skid head, and registers the PARTID it names for the pick
-of the next cycle. The pick takes that PARTID's candidates, retries first
-with the four-retry rule. If the named PARTID has no candidate left (its last
-one issued or was parked meanwhile), the pick goes to the round-robin over
-all candidates, as before, so no issue cycle is lost. The PARTID arbiter
-moves on in every cycle in which the issue register takes a request. A
-PARTID that cannot issue for many cycles is therefore named once per round
-and cannot pin the arbiter.
+Because the table part of the vector is a cycle old, the named PARTID can
+have no candidate left (its last one issued or was parked in the previous
+cycle). The slot then goes to the entry arbiter over all candidates, as
+before, so no issue cycle is lost. The PARTID arbiter moves past the named
+PARTID in every cycle in which the issue register takes a request, whether or
+not the named PARTID issued. A PARTID that cannot issue for many cycles is
+therefore named once per round and cannot pin the arbiter.
 
 For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5 has
-a fresh read at the skid head. If the pick register holds a retry of 2, the
-read of 5 goes ahead of it, and the retries of 2 and 9 then follow in turn.
-Before the sharing change the read of 5 waited for four retries.
-
-The T4 answer is registered where it enters the ingress, so the issue side
-acts on it a cycle after T4. Two rules still hold from the T4 cycle itself:
-no younger request of a refused slot and no new request of a PARTID that the
-refusal holds may reach the tagpipe after the refusal. A request that the
-issue register loaded in the T4 cycle and that breaks one of them is
-withdrawn in its first cycle, before ``ig_req_valid`` shows it, and goes back
-to the table with its slot pointer. A request in the pick register is sent
-back in the same way.
+a fresh read at the skid head. Over three issue cycles the arbiter names 2, 5
+and 9 in turn, so PARTID 5 waits at most two cycles, whatever the number of
+retries behind 2 and 9. Before, it waited for four retries.
 
 The per-PARTID hold stays as it is: a PARTID with a read parked for want of
-an MSHR and no MSHR credit has no new candidates, so it is named only for
+an MSHR and no MSHR credit has no new candidates, so its bit is set only by
 retries that may go.
 
 A PARTID that uses all the MSHRs it may take (an srv aggressor at 0.32 lines

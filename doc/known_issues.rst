@@ -466,29 +466,7 @@ Verification and implementation not done
        and ``make lint`` in both variants are clean.
        ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
        been timed, and ``bll_pctl`` not alone either.
-     - This is the first slice run that reached OpenSTA. The ingress part
-       of it is changed since: the T4 answer is now registered where it
-       enters the ingress, and the issue has a pick register between the
-       arbiters and the request register (see the next row). The slice has
-       not been run again.
-   * - The ingress issue was changed to meet 384 MHz (registered T4 answer,
-       pick register, log-depth round-robins), and its timing after the
-       change is not yet measured. ``make synth VARIANT=srv
-       SYNTH_TOPS=bll_ingress`` did not finish in the time of this work.
-     - The unit tests of the ingress pass in both variants
-       (``make test VARIANT=edge TESTS=test_ingress,test_ingress_read_side,test_ingress_write_side``
-       and the same in srv, 15 of 15 each). The edge top-level build for
-       ``test_hit_latency``, ``test_r_busy_all_hits``, the isolation,
-       ``test_outstanding_limit``, directed and protocol-case tests timed out
-       after 2,400 s on a loaded machine, and the srv run of the performance
-       and isolation tests did not finish, so none of them has run on the
-       changed issue. Hit latency, R-channel use, miss bandwidth and the
-       isolation figures of this release are still the ones measured before
-       the change. By reasoning, a fresh read from
-       the AR skid now goes ahead of a waiting pick every other cycle
-       whatever its PARTID, so a tenant whose reads all take the direct path
-       can get half of the issue slots beside several busy tenants, where
-       the PARTID round-robin gave it one share.
+     - This is the first slice run that reached OpenSTA.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run
        (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``) ``bll_mshr_lb`` is
@@ -500,15 +478,13 @@ Verification and implementation not done
        logic the rest.
      - Not restructured, because the line buffers do not dominate the area
        outside the data array.
-   * - Two files are past the guideline of about 600 lines of logic.
-       ``bll_slice.v`` has 1,115 lines, but about 90 of them are logic (the
-       counter-event mux, the idle count and the error sources). The rest
-       are its ports, wires and one line per port of its ten instances.
-       ``bll_ingress_issue.v`` grew to about 810 lines with the pick stage.
+   * - ``bll_slice.v`` has 1,115 lines, past the guideline of about 600
+       lines of logic, but about 90 of them are logic (the counter-event
+       mux, the idle count and the error sources). The rest are its ports,
+       wires and one line per port of its ten instances.
      - Splitting the slice into wrappers would add port lists without
-       shortening any logic, so it stays whole. The issue pick was changed
-       last and not split for lack of time. The other large files are split
-       along their seams: the tagpipe (``bll_tagpipe_admit.v``,
+       shortening any logic, so it stays whole. The other large files are
+       split along their seams: the tagpipe (``bll_tagpipe_admit.v``,
        ``bll_tagpipe_rows.v``, ``bll_tagpipe_compare.v``), the R channel
        (``bll_ingress_rchan.v``), the data bank (``bll_data_seq.v``,
        ``bll_data_results.v``, ``bll_data_queues.v``), the MSHR table

@@ -3,12 +3,11 @@
 // Issue side of the ingress. Every ROB and write-buffer entry has an issue
 // state here, and every ID slot a pointer to its oldest entry that still has
 // to go to the tagpipe, so requests of one ID go out in sequence order and a
-// refused request pulls the pointer back to itself. One entry a cycle is
-// picked into a pick register: a round-robin over PARTIDs with work names one
-// a cycle ahead, and within it parked requests whose resource is free go
-// before new ones. A fresh read goes straight from the AR skid to the request
-// register when the pick register is empty, and ahead of a waiting pick at
-// most every other cycle.
+// refused request pulls the pointer back to itself. One request a cycle is
+// picked: a round-robin over PARTIDs with work names one, and within it
+// parked requests whose resource is free go before new ones. A fresh read
+// goes straight from the AR skid when its PARTID is named and has nothing in
+// the table, or when nothing else is waiting.
 module bll_ingress_issue #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -142,62 +141,30 @@ module bll_ingress_issue #(
     end
   endfunction
 
-  // T4 answer, registered where it enters. The entry, slot, sequence and
-  // PARTID are looked up on the way in, and the rest of the issue side sees
-  // the answer a cycle after T4.
-  wire [EntryW-1:0] tp_entry = tp_rsp_write ? WriteBase + {3'd0, tp_rsp_handle[WbufW-1:0]} :
+  // Response of this cycle
+  wire [EntryW-1:0] rsp_entry = tp_rsp_write ? WriteBase + {3'd0, tp_rsp_handle[WbufW-1:0]} :
       {1'b0, tp_rsp_handle};
+  wire rsp_accept = tp_rsp_valid &&
+      ((tp_rsp_code == `BLL_RSP_ACCEPT) || (tp_rsp_code == `BLL_RSP_ACCEPT_LATE));
+  wire rsp_park = tp_rsp_valid && !rsp_accept;
+  wire [KeyW-1:0] rsp_key = key_reg[rsp_entry];
+  wire [SeqW-1:0] rsp_seq = seq_reg[rsp_entry];
+  wire [PARTID_W-1:0] rsp_partid = partid_reg[rsp_entry];
+  wire rsp_mshr_read = rsp_park && !tp_rsp_write && (tp_rsp_code == `BLL_RSP_NACK_MSHR);
 
-  reg rsp_valid_reg;
-  reg rsp_write_reg;
-  reg [RspW-1:0] rsp_code_reg;
-  reg [EntryW-1:0] rsp_entry_reg;
-  reg [KeyW-1:0] rsp_key_reg;
-  reg [SeqW-1:0] rsp_seq_reg;
-  reg [PARTID_W-1:0] rsp_partid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-    end else begin
-      rsp_valid_reg <= tp_rsp_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    rsp_write_reg  <= tp_rsp_write;
-    rsp_code_reg   <= tp_rsp_code;
-    rsp_entry_reg  <= tp_entry;
-    rsp_key_reg    <= key_reg[tp_entry];
-    rsp_seq_reg    <= seq_reg[tp_entry];
-    rsp_partid_reg <= partid_reg[tp_entry];
-  end
-
-  wire [EntryW-1:0] rsp_entry = rsp_entry_reg;
-  wire rsp_accept = rsp_valid_reg &&
-      ((rsp_code_reg == `BLL_RSP_ACCEPT) || (rsp_code_reg == `BLL_RSP_ACCEPT_LATE));
-  wire rsp_park = rsp_valid_reg && !rsp_accept;
-  wire [KeyW-1:0] rsp_key = rsp_key_reg;
-  wire [SeqW-1:0] rsp_seq = rsp_seq_reg;
-  wire [PARTID_W-1:0] rsp_partid = rsp_partid_reg;
-  wire rsp_mshr_read = rsp_park && !rsp_write_reg && (rsp_code_reg == `BLL_RSP_NACK_MSHR);
-
-  // Line events of the two cycles before the answer also count, because they
-  // can fall between the T4 decision and the answer register.
+  // A line event in the cycle before the response also counts, because it can
+  // fall between the T4 decision and the response.
   reg line_event_reg;
-  reg line_event_old_reg;
   reg [3:0] timer_reg;
   wire tick = (timer_reg == 4'hf);
-  wire line_event_recent = mshr_line_event || line_event_reg || line_event_old_reg;
+  wire line_event_recent = mshr_line_event || line_event_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       line_event_reg <= 1'b0;
-      line_event_old_reg <= 1'b0;
       timer_reg <= 4'd0;
     end else begin
       line_event_reg <= mshr_line_event;
-      line_event_old_reg <= line_event_reg;
       timer_reg <= timer_reg + 4'd1;
     end
   end
@@ -224,32 +191,9 @@ module bll_ingress_issue #(
   wire [PARTID_W-1:0] issue_partid;
   integer counting;
 
-  // Request register. The T4 answer reaches the issue side a cycle late, so
-  // a request loaded in the T4 cycle of a refusal that it must not follow is
-  // withdrawn in its first cycle, before the tagpipe can see it. That is a
-  // younger request of the refused slot, or a new request of a PARTID that
-  // the refusal holds.
-  reg out_valid_reg;
-  reg out_fresh_reg;
-  reg out_new_reg;
-  reg out_stepped_reg;
-  reg out_write_reg;
-  reg [EntryW-1:0] out_entry_reg;
-  reg [KeyW-1:0] out_key_reg;
-  reg [PARTID_W-1:0] out_partid_reg;
-  reg [SeqW-1:0] out_seq_reg;
-  reg [`BLL_HANDLE_W-1:0] out_handle_reg;
-  wire [SeqW-1:0] out_distance = out_seq_reg - rsp_seq;
-  wire out_younger = (out_distance != {SeqW{1'b0}}) && !out_distance[SeqW-1];
-  wire slot_kill = rsp_park && (rsp_key == out_key_reg) && out_younger;
-  wire hold_risk = out_new_reg && rsp_mshr_read;
-  wire hold_kill = hold_risk && (rsp_partid == out_partid_reg) && !mshr_credit[rsp_partid];
-  wire out_kill = out_valid_reg && out_fresh_reg && (slot_kill || hold_kill);
-  wire kill_risk = out_valid_reg && out_fresh_reg && (slot_kill || hold_risk);
-
   // A RETRY after ACCEPT or ACCEPT_LATE answers a request that has already
   // been counted out, so only responses to entries in flight count.
-  wire rsp_in_flight = rsp_valid_reg && (state_reg[rsp_entry] == StateFlight);
+  wire rsp_in_flight = tp_rsp_valid && (state_reg[rsp_entry] == StateFlight);
 
   always @(*) begin
     for (counting = 0; counting < NUM_PARTIDS; counting = counting + 1) begin
@@ -265,8 +209,7 @@ module bll_ingress_issue #(
       end else begin
         inflight_reg[counting] <= inflight_reg[counting] +
             {3'd0, issue_taken && (issue_partid == counting[PARTID_W-1:0])} -
-            {3'd0, rsp_in_flight && (rsp_partid == counting[PARTID_W-1:0])} -
-            {3'd0, out_kill && (out_partid_reg == counting[PARTID_W-1:0])};
+            {3'd0, rsp_in_flight && (rsp_partid == counting[PARTID_W-1:0])};
       end
     end
   end
@@ -295,8 +238,8 @@ module bll_ingress_issue #(
   end
 
   // A PARTID with a read parked for want of an MSHR and no MSHR credit
-  // issues nothing new. The registered answer is included, and so is its
-  // slot, because both are parked only at the next edge.
+  // issues nothing new. The response of this cycle is included, and so is
+  // its slot, because both are parked only at the next edge.
   reg [NUM_PARTIDS-1:0] partid_held;
   always @(*) begin
     partid_held = mshr_parked & ~mshr_credit;
@@ -310,11 +253,9 @@ module bll_ingress_issue #(
   always @(*) begin
     for (candidate = 0; candidate < NumEntries; candidate = candidate + 1) begin
       retry_candidate[candidate] = (state_reg[candidate] == StateParked) && at_ptr[candidate] &&
-          awake[candidate] && !(rsp_park && (key_reg[candidate] == rsp_key)) &&
-          !(kill_risk && (key_reg[candidate] == out_key_reg));
+          awake[candidate] && !(rsp_park && (key_reg[candidate] == rsp_key));
       new_candidate[candidate] = (state_reg[candidate] == StateReady) && at_ptr[candidate] &&
           !partid_held[partid_reg[candidate]] && !(rsp_park && (key_reg[candidate] == rsp_key)) &&
-          !(kill_risk && (key_reg[candidate] == out_key_reg)) &&
           !((candidate < NumRob) && rd_throttle);
     end
   end
@@ -325,26 +266,15 @@ module bll_ingress_issue #(
   wire [EntryW-1:0] rd_alloc_entry = {1'b0, rd_alloc_index};
   wire [EntryW-1:0] wr_alloc_entry = WriteBase + {3'd0, wr_alloc_index};
   wire fast_candidate = rd_alloc_valid && rd_alloc_issue && !ptr_valid_reg[rd_alloc_key] &&
-      !(rsp_park && (rsp_key == rd_alloc_key)) && !(kill_risk && (out_key_reg == rd_alloc_key)) &&
-      !partid_held[rd_alloc_partid] && !rd_throttle;
+      !(rsp_park && (rsp_key == rd_alloc_key)) && !partid_held[rd_alloc_partid] && !rd_throttle;
 
+  reg out_valid_reg;
   reg [2:0] starve_reg;
-  wire out_open = !out_valid_reg || ig_req_ready || out_kill;
-  wire fast_fire;
+  wire out_open = !out_valid_reg || ig_req_ready;
 
-  // The issue runs in two stages. The pick stage chooses a table entry from
-  // registered state and marks it in flight, and the pick register then
-  // loads the request register and addresses the line RAMs. A fresh read
-  // from the AR skid goes straight to the request register.
-  reg pick_valid_reg;
-  reg [EntryW-1:0] pick_entry_reg;
-  reg pick_new_reg;
-  wire pick_leaving;
-  wire pick_cancel;
-  wire pick_open = !pick_valid_reg || pick_leaving || pick_cancel;
-
-  // PARTID round-robin, a cycle ahead of the pick that uses it
+  // PARTIDs with table candidates, a cycle old
   reg [NUM_PARTIDS-1:0] table_partids;
+  reg [NUM_PARTIDS-1:0] table_partids_reg;
   always @(*) begin
     table_partids = {NUM_PARTIDS{1'b0}};
     for (gathering = 0; gathering < NumEntries; gathering = gathering + 1) begin
@@ -354,200 +284,100 @@ module bll_ingress_issue #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_partids_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      table_partids_reg <= table_partids;
+    end
+  end
+
+  // PARTID round-robin
   reg [NUM_PARTIDS-1:0] head_partid;
   always @(*) begin
     head_partid = {NUM_PARTIDS{1'b0}};
     head_partid[rd_alloc_partid] = fast_candidate;
   end
 
-  reg [NUM_PARTIDS-1:0] partid_mask_reg;
-  reg named_valid_reg;
-  reg [PARTID_W-1:0] named_partid_reg;
-  wire [NUM_PARTIDS-1:0] partid_request = table_partids | head_partid;
-  wire [NUM_PARTIDS-1:0] partid_masked = partid_request & partid_mask_reg;
-  // Only the index and the mask of the PARTID picks are used.
+  wire [NUM_PARTIDS-1:0] partid_request = table_partids_reg | head_partid;
+  wire partid_named = |partid_request;
+  // Only the index of the named PARTID is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PARTIDS-1:0] partid_low_first;
-  wire [NUM_PARTIDS-1:0] partid_high_first;
+  wire [NUM_PARTIDS-1:0] named_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUM_PARTIDS-1:0] partid_low_above;
-  wire [PARTID_W-1:0] partid_low_index;
-  wire partid_low_any;
-  wire [NUM_PARTIDS-1:0] partid_high_above;
-  wire [PARTID_W-1:0] partid_high_index;
-  wire partid_high_any;
+  wire [PARTID_W-1:0] named_partid;
 
-  bll_ingress_first #(
+  bll_rr_arb #(
       .N(NUM_PARTIDS)
-  ) u_partid_low (
-      .request(partid_request),
-      .first  (partid_low_first),
-      .above  (partid_low_above),
-      .index  (partid_low_index),
-      .any    (partid_low_any)
+  ) u_partid_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (partid_request),
+      .advance    (issue_taken),
+      .grant      (named_onehot),
+      .grant_index(named_partid)
   );
-
-  bll_ingress_first #(
-      .N(NUM_PARTIDS)
-  ) u_partid_high (
-      .request(partid_masked),
-      .first  (partid_high_first),
-      .above  (partid_high_above),
-      .index  (partid_high_index),
-      .any    (partid_high_any)
-  );
-
-  // The mask keeps the PARTIDs past the last one named
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      partid_mask_reg  <= {NUM_PARTIDS{1'b0}};
-      named_valid_reg  <= 1'b0;
-      named_partid_reg <= {PARTID_W{1'b0}};
-    end else begin
-      named_valid_reg  <= partid_low_any;
-      named_partid_reg <= partid_high_any ? partid_high_index : partid_low_index;
-      if (issue_taken && partid_low_any) begin
-        partid_mask_reg <= partid_high_any ? partid_high_above : partid_low_above;
-      end
-    end
-  end
 
   reg [NumEntries-1:0] named_entry;
   always @(*) begin
     for (matching = 0; matching < NumEntries; matching = matching + 1) begin
-      named_entry[matching] = named_valid_reg && (partid_reg[matching] == named_partid_reg);
+      named_entry[matching] = (partid_reg[matching] == named_partid);
     end
   end
 
   // The named PARTID's candidates, or all of them when it has none left
   wire [NumEntries-1:0] named_retry = retry_candidate & named_entry;
   wire [NumEntries-1:0] named_new = new_candidate & named_entry;
-  wire use_named = (|named_retry) || (|named_new);
-
-  // Entry round-robin. Each of the four sets is searched above the mask and
-  // from the bottom in parallel, and the set is chosen at the end.
-  reg [NumEntries-1:0] entry_mask_reg;
-  wire [4*NumEntries-1:0] set_request = {new_candidate, retry_candidate, named_new, named_retry};
-  wire [4*NumEntries-1:0] set_first;
-  wire [4*NumEntries-1:0] set_above;
-  wire [4*EntryW-1:0] set_index;
-  wire [3:0] set_any;
-
-  genvar set;
-  generate
-    for (set = 0; set < 4; set = set + 1) begin : g_set
-      wire [NumEntries-1:0] low_first;
-      wire [NumEntries-1:0] low_above;
-      wire [EntryW-1:0] low_index;
-      wire low_any;
-      wire [NumEntries-1:0] high_first;
-      wire [NumEntries-1:0] high_above;
-      wire [EntryW-1:0] high_index;
-      wire high_any;
-
-      bll_ingress_first #(
-          .N(NumEntries)
-      ) u_low (
-          .request(set_request[set*NumEntries+:NumEntries]),
-          .first  (low_first),
-          .above  (low_above),
-          .index  (low_index),
-          .any    (low_any)
-      );
-
-      bll_ingress_first #(
-          .N(NumEntries)
-      ) u_high (
-          .request(set_request[set*NumEntries+:NumEntries] & entry_mask_reg),
-          .first  (high_first),
-          .above  (high_above),
-          .index  (high_index),
-          .any    (high_any)
-      );
-
-      assign set_first[set*NumEntries+:NumEntries] = high_any ? high_first : low_first;
-      assign set_above[set*NumEntries+:NumEntries] = high_any ? high_above : low_above;
-      assign set_index[set*EntryW+:EntryW] = high_any ? high_index : low_index;
-      assign set_any[set] = low_any;
-    end
-  endgenerate
+  wire named_fast = fast_candidate && (rd_alloc_partid == named_partid);
+  wire use_named = partid_named && ((|named_retry) || (|named_new) || named_fast);
+  wire [NumEntries-1:0] retry_set = use_named ? named_retry : retry_candidate;
+  wire [NumEntries-1:0] new_set = use_named ? named_new : new_candidate;
+  wire fast_set = use_named ? named_fast : fast_candidate;
 
   // Retries go first, but after StarveLimit retries in a row a waiting new
   // request gets one turn.
-  wire any_retry = use_named ? set_any[0] : set_any[2];
-  wire any_new = use_named ? set_any[1] : set_any[3];
-  wire new_waiting = any_new || fast_candidate;
+  wire any_retry = |retry_set;
+  wire any_new = |new_set;
+  wire new_waiting = any_new || fast_set;
   wire pick_retry = any_retry && !((starve_reg == StarveLimit) && new_waiting);
-  wire pick_any = pick_retry || any_new;
-  wire pick_load = pick_open && pick_any;
-  wire [1:0] pick_set = {!use_named, !pick_retry};
-  wire [NumEntries-1:0] grant_onehot = set_first[pick_set*NumEntries+:NumEntries];
-  wire [NumEntries-1:0] grant_above = set_above[pick_set*NumEntries+:NumEntries];
-  wire [EntryW-1:0] grant = set_index[pick_set*EntryW+:EntryW];
+  wire pick_table = out_open && (pick_retry || any_new);
+  wire fast_fire = out_open && !pick_retry && !any_new && fast_set;
+  assign issue_taken = pick_table || fast_fire;
+  // Only the index of the grant is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NumEntries-1:0] grant_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EntryW-1:0] grant;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      entry_mask_reg <= {NumEntries{1'b0}};
-    end else if (pick_load) begin
-      entry_mask_reg <= grant_above;
-    end
-  end
+  bll_rr_arb #(
+      .N(NumEntries)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pick_retry ? retry_set : new_set),
+      .advance    (pick_table),
+      .grant      (grant_onehot),
+      .grant_index(grant)
+  );
+
+  assign issue_partid = pick_table ? partid_reg[grant] : rd_alloc_partid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       starve_reg <= 3'd0;
-    end else if (pick_load && pick_retry && new_waiting) begin
+    end else if (pick_table && pick_retry && new_waiting) begin
       if (starve_reg != StarveLimit) begin
         starve_reg <= starve_reg + 3'd1;
       end
-    end else if (!new_waiting || (pick_load && !pick_retry) || fast_fire) begin
+    end else if (!new_waiting || (out_open && !pick_retry && new_waiting)) begin
       starve_reg <= 3'd0;
-    end
-  end
-
-  // Pick register. A pick of a refused slot, or a new request of a PARTID
-  // that became held after it was picked, goes back to the table, because
-  // holding it here would stop every other PARTID.
-  wire [PARTID_W-1:0] pick_partid = partid_reg[pick_entry_reg];
-  wire [KeyW-1:0] grant_key = key_reg[pick_entry_reg];
-  assign pick_cancel = pick_valid_reg && ((pick_new_reg && partid_held[pick_partid]) ||
-      (rsp_park && (rsp_key == grant_key)) || (kill_risk && (out_key_reg == grant_key)));
-  // A fresh read goes ahead of a waiting pick at most every other cycle, so
-  // a quiet PARTID keeps the direct path beside a busy table and the table
-  // still gets at least half of the slots.
-  reg fast_turn_reg;
-  assign fast_fire = out_open && fast_candidate &&
-      (!pick_valid_reg || pick_cancel || !fast_turn_reg);
-  assign pick_leaving = pick_valid_reg && out_open && !pick_cancel && !fast_fire;
-  assign issue_taken = pick_leaving || fast_fire;
-  assign issue_partid = fast_fire ? rd_alloc_partid : pick_partid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      fast_turn_reg  <= 1'b0;
-    end else begin
-      if (pick_open) begin
-        pick_valid_reg <= pick_any;
-      end
-      if (out_open) begin
-        fast_turn_reg <= fast_fire && pick_valid_reg && !pick_cancel;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pick_load) begin
-      pick_entry_reg <= grant;
-      pick_new_reg   <= !pick_retry;
     end
   end
 
   // Pointer moves. A slot's pointer steps to the next entry when its entry
-  // leaves the pick register, is found accepted, or leaves the unit. Only
-  // one found entry steps per cycle, which is enough because that only
-  // happens after a refusal pulled a pointer back. An entry that leaves the
-  // pick register while its pointer is elsewhere leaves without a step.
+  // is issued, is found accepted, or leaves the unit. Only one found entry
+  // steps per cycle, which is enough because that only happens after a
+  // refusal pulled a pointer back.
   //
   // A pointer that was pulled back waits at an entry still in flight until
   // its response arrives. If it stepped over it, a younger request could be
@@ -570,18 +400,19 @@ module bll_ingress_issue #(
 
   wire [EntryW-1:0] rd_release_entry = {1'b0, rd_release_index};
   wire [EntryW-1:0] wr_release_entry = WriteBase + {3'd0, wr_release_index};
-  wire step_grant = pick_leaving && at_ptr[pick_entry_reg];
+  wire step_grant = pick_table;
   wire step_rd_release = rd_release_valid && at_ptr[rd_release_entry];
   wire step_wr_release = wr_release_valid && at_ptr[wr_release_entry];
 
+  wire [KeyW-1:0] grant_key = key_reg[grant];
   wire [KeyW-1:0] hop_key = key_reg[hop_entry];
   wire [KeyW-1:0] rd_release_key = key_reg[rd_release_entry];
   wire [KeyW-1:0] wr_release_key = key_reg[wr_release_entry];
-  wire [EntryW-1:0] grant_next = next_entry(pick_entry_reg);
+  wire [EntryW-1:0] grant_next = next_entry(grant);
   wire [EntryW-1:0] hop_next = next_entry(hop_entry);
   wire [EntryW-1:0] rd_release_next = next_entry(rd_release_entry);
   wire [EntryW-1:0] wr_release_next = next_entry(wr_release_entry);
-  wire grant_has_next = has_next_entry(pick_entry_reg);
+  wire grant_has_next = has_next_entry(grant);
   wire hop_has_next = has_next_entry(hop_entry);
   wire rd_release_has_next = has_next_entry(rd_release_entry);
   wire wr_release_has_next = has_next_entry(wr_release_entry);
@@ -638,14 +469,6 @@ module bll_ingress_issue #(
         ptr_valid_next[slot_key] = 1'b1;
         ptr_entry_next[slot_key] = rsp_entry;
         ptr_seq_next[slot_key]   = rsp_seq;
-      end
-
-      // a withdrawn request that the pointer had passed takes it back,
-      // unless a refusal of its own slot took it further back
-      if (out_kill && !slot_kill && out_stepped_reg && (out_key_reg == slot_key[KeyW-1:0])) begin
-        ptr_valid_next[slot_key] = 1'b1;
-        ptr_entry_next[slot_key] = out_entry_reg;
-        ptr_seq_next[slot_key]   = out_seq_reg;
       end
 
       // a new entry of a slot with nothing left to issue
@@ -708,7 +531,7 @@ module bll_ingress_issue #(
         if (mshr_line_event) begin
           event_reg[entry] <= 1'b1;
         end
-        if (rsp_valid_reg && (rsp_entry == entry[EntryW-1:0])) begin
+        if (tp_rsp_valid && (rsp_entry == entry[EntryW-1:0])) begin
           if (rsp_accept) begin
             state_reg[entry] <= StateDone;
           end else begin
@@ -717,13 +540,7 @@ module bll_ingress_issue #(
             event_reg[entry] <= line_event_recent;
           end
         end
-        if (pick_cancel && (pick_entry_reg == entry[EntryW-1:0])) begin
-          state_reg[entry] <= pick_new_reg ? StateReady : StateParked;
-        end
-        if (out_kill && (out_entry_reg == entry[EntryW-1:0])) begin
-          state_reg[entry] <= out_new_reg ? StateReady : StateParked;
-        end
-        if ((pick_load && grant_onehot[entry]) ||
+        if ((pick_table && (grant == entry[EntryW-1:0])) ||
             (fast_fire && (rd_alloc_entry == entry[EntryW-1:0]))) begin
           state_reg[entry] <= StateFlight;
         end
@@ -745,8 +562,8 @@ module bll_ingress_issue #(
   end
 
   always @(posedge clk) begin
-    if (rsp_park) begin
-      reason_reg[rsp_entry] <= rsp_code_reg;
+    if (tp_rsp_valid && !rsp_accept) begin
+      reason_reg[rsp_entry] <= tp_rsp_code;
     end
     if (rd_alloc_valid) begin
       partid_reg[rd_alloc_entry] <= rd_alloc_partid;
@@ -761,52 +578,47 @@ module bll_ingress_issue #(
   end
 
   // Request register and the line fetch that goes with it
+  reg out_write_reg;
+  reg [PARTID_W-1:0] out_partid_reg;
+  reg [SlotW-1:0] out_slot_reg;
+  reg [SeqW-1:0] out_seq_reg;
+  reg [`BLL_HANDLE_W-1:0] out_handle_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-      out_fresh_reg <= 1'b0;
     end else if (out_open) begin
-      out_valid_reg <= issue_taken;
-      out_fresh_reg <= issue_taken;
-    end else begin
-      out_fresh_reg <= 1'b0;
+      out_valid_reg <= pick_table || fast_fire;
     end
   end
 
   always @(posedge clk) begin
-    if (pick_leaving) begin
-      out_write_reg <= pick_entry_reg[EntryW-1];
-      out_entry_reg <= pick_entry_reg;
-      out_key_reg <= grant_key;
-      out_new_reg <= pick_new_reg;
-      out_stepped_reg <= step_grant;
-      out_partid_reg <= pick_partid;
-      out_seq_reg <= seq_reg[pick_entry_reg];
-      out_handle_reg <= pick_entry_reg[EntryW-1] ? {2'd0, pick_entry_reg[WbufW-1:0]} :
-          pick_entry_reg[RobW-1:0];
+    if (pick_table) begin
+      out_write_reg <= grant[EntryW-1];
+      out_partid_reg <= partid_reg[grant];
+      out_slot_reg <= grant_key[SlotW-1:0];
+      out_seq_reg <= seq_reg[grant];
+      out_handle_reg <= grant[EntryW-1] ? {2'd0, grant[WbufW-1:0]} : grant[RobW-1:0];
     end else if (fast_fire) begin
       out_write_reg <= 1'b0;
-      out_entry_reg <= rd_alloc_entry;
-      out_key_reg <= rd_alloc_key;
-      out_new_reg <= 1'b1;
-      out_stepped_reg <= 1'b1;
       out_partid_reg <= rd_alloc_partid;
+      out_slot_reg <= rd_alloc_slot;
       out_seq_reg <= rd_alloc_seq;
       out_handle_reg <= rd_alloc_index;
     end
   end
 
-  assign ig_req_valid = out_valid_reg && !out_kill;
+  assign ig_req_valid = out_valid_reg;
   assign ig_req_write = out_write_reg;
   assign ig_req_partid = out_partid_reg;
-  assign ig_req_slot = out_key_reg[SlotW-1:0];
+  assign ig_req_slot = out_slot_reg;
   assign ig_req_seq = out_seq_reg;
   assign ig_req_handle = out_handle_reg;
 
-  assign rd_fetch_valid = pick_leaving && !pick_entry_reg[EntryW-1];
-  assign rd_fetch_index = pick_entry_reg[RobW-1:0];
+  assign rd_fetch_valid = pick_table && !grant[EntryW-1];
+  assign rd_fetch_index = grant[RobW-1:0];
   assign rd_fetch_new = fast_fire;
-  assign wr_fetch_valid = pick_leaving && pick_entry_reg[EntryW-1];
-  assign wr_fetch_index = pick_entry_reg[WbufW-1:0];
+  assign wr_fetch_valid = pick_table && grant[EntryW-1];
+  assign wr_fetch_index = grant[WbufW-1:0];
 
 endmodule

@@ -93,12 +93,9 @@ module bll_ingress_sva #(
     // issue side
     input wire       issue_pick,
     input wire       issue_fast,
-    input wire       issue_load,
     input wire       issue_grant_ok,
     input wire       issue_named,
     input wire       issue_grant_named,
-    input wire       issue_rsp_valid,
-    input wire [2:0] issue_rsp_code,
     input wire [2:0] issue_rsp_state
 );
 
@@ -343,17 +340,17 @@ module bll_ingress_sva #(
   assert property (@(posedge clk) disable iff (!armed) !(issue_pick && issue_fast));
 
   a_issue_grant_candidate :
-  assert property (@(posedge clk) disable iff (!armed) issue_load |-> issue_grant_ok);
+  assert property (@(posedge clk) disable iff (!armed) issue_pick |-> issue_grant_ok);
 
-  // A named PARTID with work gets the pick
+  // A named PARTID with work gets the slot
   a_issue_named_partid :
-  assert property (@(posedge clk) disable iff (!armed) issue_load && issue_named |->
+  assert property (@(posedge clk) disable iff (!armed) (issue_pick || issue_fast) && issue_named |->
       issue_grant_named);
 
   a_rsp_in_flight :
-  assert property (@(posedge clk) disable iff (!armed) issue_rsp_valid |->
+  assert property (@(posedge clk) disable iff (!armed) tp_rsp_valid |->
       issue_rsp_state == StateFlight ||
-      (issue_rsp_code == `BLL_RSP_RETRY && issue_rsp_state == StateDone));
+      (tp_rsp_code == `BLL_RSP_RETRY && issue_rsp_state == StateDone));
 
   // B only after ACCEPT, dt_wdone or a local answer
   reg [NumWbuf-1:0] answered_reg;
@@ -467,14 +464,12 @@ bind bll_ingress bll_ingress_sva #(
     .wr_release_index(wr_release_index),
     .wr_b_entry(u_write.b_entry_reg),
     .wr_valid(u_write.valid_reg),
-    .issue_pick(u_issue.pick_leaving),
+    .issue_pick(u_issue.pick_table),
     .issue_fast(u_issue.fast_fire),
-    .issue_load(u_issue.pick_load),
     .issue_grant_ok  (u_issue.pick_retry ? u_issue.retry_candidate[u_issue.grant] :
         u_issue.new_candidate[u_issue.grant]),
     .issue_named(u_issue.use_named),
-    .issue_grant_named(u_issue.partid_reg[u_issue.grant] == u_issue.named_partid_reg),
-    .issue_rsp_valid(u_issue.rsp_valid_reg),
-    .issue_rsp_code(u_issue.rsp_code_reg),
-    .issue_rsp_state(u_issue.state_reg[u_issue.rsp_entry_reg])
+    .issue_grant_named(u_issue.fast_fire ? (u_issue.rd_alloc_partid == u_issue.named_partid) :
+        (u_issue.partid_reg[u_issue.grant] == u_issue.named_partid)),
+    .issue_rsp_state(u_issue.state_reg[u_issue.rsp_entry])
 );
