@@ -39,13 +39,15 @@ Targets missed
      - Reason
    * - Isolation in srv is missed after two measured attempts of the
        redesign. Beside a streaming aggressor in its sets the protected
-       tenant's mean read latency goes from 13.2 cycles solo to 19.2, and
-       from 13.2 to 17.8 with the aggressor in other sets, against a limit of
+       tenant's mean read latency goes from 13.2 cycles solo to 20.3, and
+       from 13.2 to 18.2 with the aggressor in other sets, against a limit of
        15% (15.2 cycles) (``make test VARIANT=srv
        TESTS=test_isolation_stream`` and ``TESTS=test_isolation_other_sets``).
        The first attempt, the ingress round-robin alone, measured 22.8 and
-       20.1. In edge both tests pass, 17.2 to 18.3 and 17.2 to 17.7. The hit
-       rate stays at 100%.
+       20.1, and the second 19.2 and 17.8 before the timing changes of this
+       release, which cost 1.1 and 0.4 cycles for reasons not traced. In
+       edge both tests pass, 17.2 to 18.7 and 17.2 to 18.4. The hit rate
+       stays at 100%.
      - Most of the added time is now before the issue: from the AR handshake
        to the issue the tenant's reads take 5.9 cycles (95th percentile 15)
        beside the aggressor in its sets against 2.0 solo, and 5.0 with the
@@ -78,78 +80,33 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - ``bll_mshr`` alone misses by 611 ps on port paths
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_mshr``). Register to register
-       it has 64 ps of slack. The worst path, -611 ps, runs from
-       ``mw_take_partid`` to ``mw_mask`` (the writeback handshake of the next
-       item). Next is -592 ps from ``mop_lb`` through the FILL_DONE match of
-       ``bll_mshr_fq`` and the line buffer flags (about 0.84 ns) into the
-       record update of ``bll_mshr_wbb`` (about 1.43 ns). ``bll_mshr_alloc``
-       meets with 12 ps.
-     - Two attempts went into the FILL_DONE side. The line buffers now keep
-       dirty and full flags beside the merge mask, so FILL_DONE reads two bits
-       instead of reducing 64, and the fill queue gathers the fields of the
-       one entry that matches with an AND-OR mux instead of an encoder. The
-       writeback buffer's own share is more than the 70% of a cycle that a
-       port path may take, so the path is left to the writeback handshake
-       rework of the next item. Taking the buffer flags per fill-queue entry
-       instead of per ``mop_lb`` would shorten our side by about 0.3 ns more.
-       The slice run's ``bll_mshr_alloc`` path (-851 ps from a T4 flop) is
-       fixed by picking the next flags among compares made a cycle ahead on
-       the held, raised and lowered counts. Its ``bll_mshr_lb`` path (-514 ps
-       into the data port mask) is fixed by looking the mask up in the data
-       cycle from the registered index, so ``lb_rd_lb`` now only reaches the
-       RAM addresses and a register. Both need rechecking in the next slice
-       run.
-   * - ``bll_egress`` misses by 370 ps from ``mw_pending`` to
-       ``mw_take_partid`` (``make synth VARIANT=srv SYNTH_TOPS=bll_egress``).
-       Register to register it has 1,016 ps of slack.
-     - The writeback handshake is combinational across two units. The
-       pending vector of the writeback buffer goes through the egress write
-       arbiter to ``mw_take_partid``, and from there through the record pick
-       of ``bll_mshr_wbb`` back to ``mw_mask`` and ``mw_line``, which the
-       egress registers. Adding the shares measured in the two unit runs
-       (about 1.1 ns in the egress arbiter and 1.5 ns in the record pick)
-       gives more than a cycle. The fix we intend is to register the write grant in the egress
-       and let the writeback buffer take the record a cycle later, with the
-       granted PARTID held out of the next arbitration. It changes the
-       handshake on both sides and the regulator logic that is being
-       reworked, so it was not done here.
-   * - ``bll_data`` alone meets 384 MHz with 347 ps to spare
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_data``, 50,009 endpoints).
-       The path from a bank queue flop to the ``ce_in`` pins of the data
-       macros, -1,888 ps in the slice run, now starts at the bank's issue
-       register and arrives after 475 ps (2,029 ps of slack). The
-       line-buffer read request ``lb_rd`` leaves the unit 854 ps after a
-       sequencer flop, against 2,271 ps in the slice run.
-     - The slice has not been run again, so the figures of the
-       ``bll_slice`` row still show the old bank. A path that is only met in the unit
-       runs can still miss in the slice where the other end takes more than
-       its share.
-   * - The data bank change (issue register, early first row, fill request
-       from the wait state) has passed the data unit tests in both variants
-       and, in edge, ``test_hit_latency`` (14 cycles),
-       ``test_r_busy_all_hits`` (98.8%), ``test_miss_bandwidth`` (0.246
-       lines a cycle) and ``test_writeback_bandwidth`` (0.250), and the
-       edge ``TESTS=test_errors,test_scrubber,test_directed`` (20 passed).
-       The srv run of
-       ``TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth``
-       was started but had not finished compiling when this was written.
-       ``make lint`` and ``make elab`` are clean in both variants.
-     - The machine was shared by several builds, and the top-level
-       compiles took over half an hour. These runs are still owed.
-   * - The T4 operation path into the bank queues missed by 299 ps in the
-       slice run. Our share in the data unit is 1,094 ps from the ``dop_*``
-       ports to the queue pointers (670 ps of slack in
-       ``make synth VARIANT=srv SYNTH_TOPS=bll_data``), of which about
-       440 ps is the load of the port nets that reach all four banks and
-       the rest the set-and-way match against the update queue.
-     - The queue storage and key entries are now written from ``op_valid``
-       alone and only the pointers wait for the match, which took the match
-       off the wide write enables but did not shorten the worst path. The
-       path fits only if the tagpipe side comes down to about 1.4 ns or one
-       end gets a register. A register at the bank inputs costs a cycle of
-       hit latency, which edge does not have, so it was not added.
+   * - The slice misses 384 MHz by 4,876 ps after two attempts
+       (``make synth VARIANT=srv``, 176,922 endpoints). The failing paths
+       are the T4 answer into the ingress issue, -4,876 ps through both issue
+       arbiters, -3,673 ps into the write side, -3,097 and -3,086 ps into the
+       write-buffer and ROB RAM read ports and -2,790 ps into the read side.
+       Beside them, the T4 operation misses by 639 ps through the FILL_DONE
+       match into a ``bll_mshr_wbb`` record register, by 481 ps into
+       ``bll_mshr_alloc`` and by 89 ps into the bank update queues.
+       ``bll_regs`` (+40 ps) and ``bll_pctl`` (+292 ps) meet the clock.
+     - The first attempt fixed the flow, the register block's error path and
+       the MSHR move arbiter. The second registered the data macro controls
+       (-1,888 ps before), the memory write grant (-1,554 and -1,423 ps), the
+       tag bank controls (-708 ps), the R-channel pick (-3,133 ps) and the
+       ring stop's count changes (-31 ps), and all of these now meet in the
+       slice. It also built the ingress cut: the T4 answer registered at the
+       ingress, the issue in two stages with a pick register, and log-depth
+       round-robins. That passed the ingress unit tests in both variants,
+       but the top-level Verilator build did not finish in 40 minutes and
+       Yosys stayed in ABC on ``bll_ingress_issue`` for an hour, so it was
+       taken out of main and kept on the branch ``ingress-issue-pipeline``.
+       On the MSHR side the line buffers now keep dirty and full flags and
+       the fill queue gathers the FILL_DONE fields with an AND-OR mux, but
+       the record logic of ``bll_mshr_wbb`` behind them is longer than its
+       share. ``bll_mshr_alloc`` meets alone (+12 ps) and the bank queues
+       meet alone (+670 ps), and both miss in the slice because the T4
+       operation leaves the tagpipe at about 1.5 ns, later than the 30% a
+       unit run assumes.
    * - CI runs past its ten-minute aim. The last full ``bash .ci/run`` took
        about 63 minutes, on the 8-core build machine while a slice synthesis
        and another person's builds ran beside it.
@@ -302,32 +259,6 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - The srv figures of ``test_writeback_bandwidth`` (0.320 lines a cycle,
-       exactly the target), ``test_miss_bandwidth`` and the regulation tests
-       have not been measured since the memory write grant was registered.
-       A write reaches AW two cycles after its grant, one cycle more than
-       with the combinational take, and a PARTID is not granted in two
-       cycles running. In edge the four tests and
-       ``test_flush_throttled_eviction`` pass, with 0.250 lines a cycle of
-       writebacks and 0.245 of misses (``make test VARIANT=edge
-       TESTS=test_writeback_bandwidth,test_miss_bandwidth,test_regulation,test_flush_throttled_eviction``).
-     - The srv top-level build did not finish in the time of this change on
-       a loaded machine, and ``make elab VARIANT=srv`` was killed for memory
-       (exit 137) before it ended. ``make lint`` in both variants and
-       ``make elab VARIANT=edge`` are clean. A write record lives until memory's B, so the extra
-       cycle lengthens every record's life, and 64 records at about 200
-       cycles each is what the srv target needs.
-   * - The MSHR count, line buffer mask and fill-queue changes were run in
-       the MSHR unit tests of both variants and in edge at the top level
-       (``make test VARIANT=edge TESTS=test_miss_bandwidth,test_writeback_bandwidth,test_outstanding_limit,test_directed,test_quotas,test_reservations``,
-       20 passed, miss bandwidth 0.245 and writeback bandwidth 0.250 lines a
-       cycle). The srv run of ``test_miss_bandwidth`` and
-       ``test_outstanding_limit`` did not finish, and the last change to
-       ``bll_mshr_alloc`` (the decoded pool step) ran in the unit tests only.
-       ``make lint`` is clean in both variants and ``make elab`` in edge.
-       ``make elab VARIANT=srv`` was not run.
-     - The srv top build was still compiling at the end of this work, on a
-       machine shared with other builds.
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant
@@ -365,44 +296,6 @@ Verification and implementation not done
        pipeline, not measured at the top level.
      - The top-level tests check the outcomes of the commands, and their
        time limits are looser than the cycle figures.
-   * - ``bll_slice`` misses 384 MHz by 7,403 ps
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``, 980,184 cells,
-       147,149 flops, 1,068,312 um2, 500 macros, WNS over 175,053 endpoints).
-       The worst path runs from a tagpipe stage flop through the T4 decision,
-       the answer to the ingress and both issue arbiters of
-       ``bll_ingress_issue`` into the ingress write side. By unit the worst
-       slacks are ``u_ingress`` -7,403 (and -5,645 into the ROB and
-       write-buffer RAM read addresses), ``u_data`` -1,888 (an update-queue
-       flop to the data macros' ``ce_in``), ``u_egress`` -1,554 and
-       ``u_mshr`` -1,423 (the writeback handshake between ``bll_mshr_wbb``
-       and the egress write arbiter), ``bll_mshr_alloc`` -851 from a T4
-       flop, ``u_tagpipe`` -708 (a partial-write lock flop to the tag RAM
-       enable), ``bll_mshr_lb`` -514, the data bank queues -299 and
-       ``u_occring`` -31. ``u_cfgstop``, ``u_stash``, ``u_maint`` and
-       ``u_umon`` meet timing. This run gave the monitor read-out ports
-       (``umon_rd_*``) 30% of the cycle outside the slice. They now get
-       half a cycle, as ports shared with ``bll_pctl``, and no slice run has
-       been made since.
-     - This is the first slice run that reached OpenSTA. The T4 answer
-       reaches the ingress issue in the same cycle, where it updates the
-       parked state that both issue arbiters read. Registering the answer
-       at the ingress (one cycle more on every NACK and retry) is the
-       obvious cut. It was not made, because it changes the issue timing
-       that the isolation and hit-latency figures depend on, and it was found
-       at the end of this work.
-   * - ``bll_regs`` misses 384 MHz by 25 ps on one path, from
-       ``s_apb_paddr`` through the ``EPOCH_LEN`` write decode to
-       ``epoch_pulse`` (``make synth VARIANT=srv SYNTH_TOPS=bll_regs``,
-       77,088 cells, 16,859 flops, 12,219 um2). Every other endpoint meets
-       timing, and the worst register-to-register path has 1,281 ps.
-     - ``epoch_pulse`` became a port shared with ``bll_pctl`` and got half a
-       cycle outside the block, which leaves 20% of the cycle for a path
-       from an APB port. The first run with that budget failed by 380 ps
-       from ``pctl_enable`` through the write checks, although a write to
-       ``EPOCH_LEN`` always passes them. Decoding that write without the
-       checks is the one attempt made. The controller's side of ``epoch_boundary`` has at
-       least 660 ps to spare within its half cycle (``make synth VARIANT=srv
-       SYNTH_TOPS=bll_pctl``).
    * - The shared-port rule of the timing constraints leaves out the
        maintenance ports (``mt_*``) and ``scrub_interval`` between
        ``bll_regs`` and the slices, and the ring ports (``ring_in_*``,
@@ -411,71 +304,15 @@ Verification and implementation not done
        two blocks is not known to fit one cycle at the top.
      - Found while the controller's ports were added to the rule. Adding
        these changes the slice's budgets, which takes a slice run to check.
-   * - The timing fixes in the tagpipe and the ring stop have not been
-       checked in a slice run yet. The tag and replacement bank controls are now registered at
-       T0, so the partial-write lock paths end at those registers, and in
-       ``make synth VARIANT=srv SYNTH_TOPS=bll_tagpipe`` the tag RAM inputs
-       have 1,798 ps of slack (-708 in the slice run) and the replacement RAM
-       inputs 2,096 ps (-568). The bank output reaches the T3 registers with
-       1,350 ps to spare. The unit's worst path there is +211 ps, from a T4
-       flop to ``stash_dec_partid`` against the 30% port budget, and its
-       worst register-to-register path is +664 ps. The ring stop's view
-       and count registers now pick between finished sums, so in
-       ``make synth VARIANT=srv SYNTH_TOPS=bll_occring`` the count changes
-       from T4 need 539 ps after the port (1,226 ps of slack, -31 in the
-       slice run).
-     - The T4 outputs that leave the tagpipe were not made shallower. They
-       leave at 1,449 ps (``occ_dec_partid``), 1,516 ps (``dop_line``) and
-       1,562 ps (``stash_dec_partid``) in the tagpipe unit run. The stash
-       (77 ps in the slice run) and ``bll_cfgstop`` (39 ps) should keep
-       their margins, which only a slice run can confirm. The path into the
-       data unit's update queues (-299 ps) is left to the data unit.
-   * - The bank control registers have not been checked in srv at the top
-       level. The srv build for ``make test VARIANT=srv
-       TESTS=test_hit_latency,test_r_busy_all_hits,test_miss_bandwidth,test_quota_even,test_quota_skewed``
-       stopped in the C++ compile with no error in its log, and
-       ``make elab VARIANT=srv`` was killed, both while the shared machine
-       had no free memory, so neither has a result.
-     - The edge top-level tests, the srv tagpipe unit tests and
-       ``make lint`` in both variants pass. Both srv checks must be run
-       before this work is relied on.
-   * - The R channel alone meets 384 MHz with 108 ps to spare
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress_rchan``). In the
-       slice run it had -3,133 ps, from a data bank slot flop through the
-       return arbiter and the next-burst pick into a next-burst register.
-       Its tightest path is now the incoming beat (``in_index``) to
-       ``burst_done``, port to port.
-     - The pick no longer waits for the incoming beat, and it is built as a
-       prefix-OR round-robin. The incoming beat still decides in the same
-       cycle whether it starts a burst, which keeps the hit latency. In the
-       slice run that beat reached the R channel at about 1,120 to 1,250 ps,
-       later than the 30% a unit run assumes, because ``bll_ingress_read``
-       spreads ``in_valid`` to every ROB entry through one slow inverter.
-       ``burst_done`` then goes on into the head and per-ID count updates of
-       ``bll_ingress_read``, so this path has to be checked again in the next
-       slice run. Registering the beat at the R channel would cut it, but it
-       adds a cycle to every hit, which edge does not have. The change was
-       measured in edge only: 14 cycles of hit latency
-       (``make test VARIANT=edge TESTS=test_hit_latency``) and 99.3% R
-       channel use (``TESTS=test_r_busy_all_hits``). The srv run of those two
-       tests and the whole-unit run
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``) were started but
-       did not finish in time, so neither figure is known for this design.
-       ``make elab VARIANT=srv`` was stopped by the build machine running
-       out of memory both times it was started. ``make elab VARIANT=edge``
-       and ``make lint`` in both variants are clean.
-       ``u_umon`` meet timing. The whole design with ``bll_pctl`` has not
-       been timed, and ``bll_pctl`` not alone either.
-     - This is the first slice run that reached OpenSTA.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
-       merge-mask bits in flops. In the slice run
-       (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``) ``bll_mshr_lb`` is
-       24,398 um2 with its 48 register files (93,633 cells, 12,456 flops).
-       The slice is 1,068,312 um2, of which ``u_data`` is 886,464, so the
-       line buffers take 13.4% of the 181,848 um2 outside the data array and
-       the whole of ``u_mshr`` (42,442 um2) takes 23.3%. The five RAM copies
-       are 12,312 um2 of the line buffers, the masks, target lists and their
-       logic the rest.
+       merge-mask bits in flops. In the slice run (``make synth
+       VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register
+       files (85,916 cells, 12,582 flops). The slice is 1,070,115 um2, of
+       which ``u_data`` is 887,647, so the line buffers take 13.0% of the
+       182,468 um2 outside the data array and the whole of ``u_mshr``
+       (41,910 um2) takes 23.0%. In the slice run before this one the five
+       RAM copies were 12,312 um2 of the line buffers, and the masks, target
+       lists and their logic the rest.
      - Not restructured, because the line buffers do not dominate the area
        outside the data array.
    * - ``bll_slice.v`` has 1,115 lines, past the guideline of about 600

@@ -108,15 +108,15 @@ unless noted. Each figure names the test that measured it
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
-| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.7% | 99.3% | `test_r_busy_all_hits` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.332 | 0.245 | `test_miss_bandwidth` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 96.5% | 98.8% | `test_r_busy_all_hits` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.332 | 0.246 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.327 | 0.250 | `test_writeback_bandwidth` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.326 | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.2 to 19.2 (missed) | 17.2 to 18.3 | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.2 to 17.8 (missed) | 17.2 to 17.7 | `test_isolation_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 5 lines | none | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 6 lines | none | `test_quota_skewed` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.2 to 20.3 (missed) | 17.2 to 18.7 | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.2 to 18.2 (missed) | 17.2 to 18.4 | `test_isolation_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 7 lines | none | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 4 lines | 1 line | `test_quota_skewed` |
 | Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
@@ -152,31 +152,22 @@ stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
 line is not understood. Every run below used the srv parameters.
 
-| Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path | Measured by |
-|---|---|---|---|---|---|---|---|
-| `bll_slice` | 980,184 | 147,149 | 500: 256 x fakeram7_2048x39, 144 x fakeram7_256x34, 8 x fakeram7_256x32, 39 x fakeregfile_128x64, 29 x fakeregfile_64x64, 24 x fakeregfile_32x46 | 1,068,312 | -7,403 | a tagpipe stage flop through the T4 decision (`bll_tagpipe_decide`), the answer to the ingress and both issue arbiters of `bll_ingress_issue` | `make synth VARIANT=srv SYNTH_TOPS=bll_slice` |
-| `u_ingress` in the slice | 181,253 | 21,911 | 9 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 27,198 | -7,403 | as above. Into the write side -6,195, into the ROB and write-buffer RAM read addresses -5,645 | as above |
-| `u_data` in the slice | 196,760 | 34,462 | 256 x fakeram7_2048x39 | 886,464 | -1,888 | an update-queue flop to the `ce_in` pins of the bank's data macros | as above |
-| `u_egress` in the slice | 29,188 | 3,408 | none | 3,997 | -1,554 | a `bll_mshr_wbb` flop through the write arbiter | as above |
-| `u_mshr` in the slice | 219,632 | 24,466 | 65 register files | 42,442 | -1,423 | inside `bll_mshr_wbb`, then -851 into `bll_mshr_alloc` from a T4 flop and -514 into `bll_mshr_lb` | as above |
-| `u_tagpipe` in the slice | 94,241 | 18,485 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,644 | -708 | a partial-write lock flop to the tag RAM enable | as above |
-| `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in the slice | 76,456, 8,167, 110,788, 1,489, 61,856 | | | | -31, 77, 39, 1,116, 694 | | as above |
-| `bll_pctl` | 76,273 | 8,688 | 5 x fakeregfile_32x46 | 10,036 | 292 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into the first stage of `bll_pctl_mul` | `make synth VARIANT=srv SYNTH_TOPS=bll_pctl` |
-| `bll_regs` | 88,807 | 16,859 | none | 13,339 | 113 (1,187 register to register) | `slice_partid_err` into the PARTID error count, from a half-cycle input budget. The APB read into PRDATA has 810, the slice read data 949 | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
-| `bll_regs_part` in it | 66,557 | 13,008 | none | 10,102 | 252 | `s_apb_paddr` through the strobe merge into a shadow PART_CFG word | `make synth VARIANT=srv SYNTH_TOPS=bll_regs` |
-| `bll_ingress_rchan`, alone | 28,247 | 4,140 | none | 3,788 | 108 (1,146 register to register) | `in_index` to `burst_done`, port to port | `make synth VARIANT=srv SYNTH_TOPS=bll_ingress_rchan` |
-| `bll_mshr`, alone | 213,105 | 24,599 | 24 x fakeregfile_128x64, 29 x fakeregfile_64x64, 12 x fakeregfile_32x46 | 41,901 | -611 (64 register to register) | `mw_take_partid` to `mw_mask`, then -592 from `mop_lb` through the FILL_DONE match into the record update of `bll_mshr_wbb` | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_mshr_lb` in it | 86,317 | 12,582 | 24 x fakeregfile_128x64, 24 x fakeregfile_64x64 | 23,762 | 428 | `mem_r_mshr` to a fill RAM write address | `make synth VARIANT=srv SYNTH_TOPS=bll_mshr` |
-| `bll_egress` | 29,171 | 3,408 | none | 3,996 | -370 (1,016 register to register) | `mw_pending` to `mw_take_partid` through the write arbiter | `make synth VARIANT=srv SYNTH_TOPS=bll_egress` |
-| `bll_cfgstop` | 107,356 | 22,644 | none | 16,785 | 616 | `err_ready` into the error queue | `make synth VARIANT=srv SYNTH_TOPS=bll_cfgstop` |
-| `bll_occring` | 61,246 | 9,223 | none | 8,527 | 61 | `slice_id` into the ring stop | `make synth VARIANT=srv SYNTH_TOPS=bll_occring` |
-| `bll_umon` | 61,444 | 10,167 | 6 x fakeregfile_128x64 | 10,170 | 1,122 | a state flop to `init_done` | `make synth VARIANT=srv SYNTH_TOPS=bll_umon` |
-| `bll_data` | 180,771 | 31,361 | 256 x fakeram7_2048x39 | 884,916 | -1,366 | a bank queue flop to the `ce_in` pins of the bank's 64 data macros, one unbuffered net | `make synth VARIANT=srv SYNTH_TOPS=bll_data` |
+| Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|---|
+| `bll_slice` | 993,630 | 148,976 | 500: 256 x fakeram7_2048x39, 144 x fakeram7_256x34, 8 x fakeram7_256x32, 39 x fakeregfile_128x64, 29 x fakeregfile_64x64, 24 x fakeregfile_32x46 | 1,070,115 | -4,876 | a tagpipe T4 flop through the T4 decision, the answer into the ingress and both issue arbiters of `bll_ingress_issue` |
+| `u_ingress` in it | 179,964 | 22,035 | 9 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 27,122 | -4,876 | as above. Into the write side -3,673, into the write-buffer and ROB RAM read ports -3,097 and -3,086 |
+| `u_mshr` in it | 211,426 | 24,772 | 65 register files | 41,910 | -639 | a `bll_tagpipe_compare` flop (the T4 operation) through the FILL_DONE match into a `bll_mshr_wbb` record register, then -481 from a T4 flop into `bll_mshr_alloc` |
+| `u_data` in it | 203,084 | 35,970 | 256 x fakeram7_2048x39 | 887,647 | -89 | a `bll_tagpipe_compare` flop into the bank update queue |
+| `u_tagpipe` in it | 101,928 | 17,898 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,962 | 704 | a `bll_tagpipe_compare` flop into a row-update register |
+| `u_egress` in it | 30,223 | 3,916 | none | 4,194 | 148 | a `bll_mshr_table` flop into an egress register |
+| `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in it | 84,421, 8,205, 110,920, 1,489, 61,611 | | 6 register files in `u_umon` | | 93, 192, 147, 1,123, 691 | |
+| `bll_regs` | 89,386 | 16,859 | none | 13,365 | 40 | `slice_partid_err` into the PARTID error count |
+| `bll_pctl` | 76,273 | 8,688 | 5 x fakeregfile_32x46 | 10,036 | 292 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
 
-The `bll_cfgstop`, `bll_occring`, `bll_umon` and `bll_data` runs alone were
-made before the carries were switched to Kogge-Stone trees. The slice run
-(Yosys 55 minutes, then OpenSTA) was made on the design with maintenance,
-stash, the second isolation attempt and the ring's waived slack, before the
-forced reclaim joined `SLICE_STATUS.IDLE`. Its worst negative slack is
--7,403 ps over 175,053 endpoints, so the slice does not yet close at 384
-MHz. The known issues list the failing paths.
+All rows come from one run of `make synth VARIANT=srv` (Yosys about 65
+minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
+`bll_pctl`. The slice's worst negative slack is -4,876 ps over 176,922
+endpoints, so the slice does not yet close at 384 MHz. The register block and
+the controller meet it. The known issues list the failing paths and what was
+tried on them.
+
