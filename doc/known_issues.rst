@@ -107,16 +107,16 @@ Targets missed
        meet alone (+670 ps), and both miss in the slice because the T4
        operation leaves the tagpipe at about 1.5 ns, later than the 30% a
        unit run assumes.
-   * - CI runs past its ten-minute aim. The last full ``bash .ci/run`` took
-       about 63 minutes, on the 8-core build machine while a slice synthesis
-       and another person's builds ran beside it.
-     - The chain that bounds it is the srv top build (394 s on all cores)
-       and then the srv run of ``test_epoch_apply_wait``, which simulates the
-       2^20-cycle epoch of the requirements' set-up on a single-threaded
-       model and took 3,164 s (2,464 CPU seconds) in that run. Lint and elab
-       ran at a lower priority and finished after 3,840 s. On a dedicated
-       machine the run is estimated at 45 to 50 minutes. See `CI time`_ for
-       the breakdown and what was tried.
+   * - CI runs past its ten-minute aim after two attempts. The last full
+       ``bash .ci/run`` took 4,502 s after set-up (75 minutes) on the 8-core
+       build machine while a slice synthesis ran beside it.
+     - The chain that bounds it is the srv top build (232 s of Verilator and
+       497 s of C++ on all cores) and then the srv run of
+       ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch of
+       the requirements' set-up on a single-threaded model and took 3,703 s
+       (3,363 CPU seconds) in that run, against 2,464 CPU seconds before the
+       timing changes of this release. Everything else finished beside it.
+       See `CI time`_ for the breakdown and what was tried.
 
 CI time
 -------

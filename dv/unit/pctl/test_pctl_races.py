@@ -92,8 +92,10 @@ async def test_boundary_at_readout_end(dut):
     last_request = requests[-1]
     dut._log.info("reference: requests from %d to %d after the boundary, %d requests, done after %d",
                   requests[0], last_request, len(requests), done - start)
-    # the recorder counts the boundary in the cycle it is driven, one before the controller samples it
-    assert requests[0] <= 3, "first read-out request %d cycles after the boundary" % requests[0]
+    # The first request goes out four cycles after the boundary cycle (architecture document,
+    # Read-out), and the recorder counts the boundary in the cycle it is driven, one before
+    # the controller samples it.
+    assert requests[0] <= 5, "first read-out request %d cycles after the boundary" % requests[0]
     assert last_request < READOUT_DRAIN, "read-out requests go on to %d cycles" % last_request
     await edges(dut, 50)
 
