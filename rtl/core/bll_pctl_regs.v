@@ -75,20 +75,7 @@ module bll_pctl_regs (
   localparam [7:0] AddrCycles = 8'h88;
   localparam [7:0] AddrQosLimit = 8'h89;
 
-  function automatic [31:0] strobe_merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strobe;
-    integer lane;
-    begin
-      strobe_merge = old_value;
-      for (lane = 0; lane < 4; lane = lane + 1) begin
-        if (strobe[lane]) begin
-          strobe_merge[lane*8+:8] = new_value[lane*8+:8];
-        end
-      end
-    end
-  endfunction
+  `include "bll_strobe_merge.vh"
 
   // Low half of a strobed write to a 16-bit register
   function automatic [15:0] merged_low;

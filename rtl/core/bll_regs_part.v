@@ -85,20 +85,7 @@ module bll_regs_part #(
     end
   endfunction
 
-  function automatic [31:0] strobe_merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strobe;
-    integer lane;
-    begin
-      strobe_merge = old_value;
-      for (lane = 0; lane < 4; lane = lane + 1) begin
-        if (strobe[lane]) begin
-          strobe_merge[lane*8+:8] = new_value[lane*8+:8];
-        end
-      end
-    end
-  endfunction
+  `include "bll_strobe_merge.vh"
 
   // Shadow and active copies
   reg [31:0] shadow_reg[0:NUM_PARTIDS*8-1];
