@@ -25,6 +25,12 @@ one scoreboard component. It is built for each test from ``dv/env/bench.py``.
      - One cocotbext-axi ``AxiMaster`` on each slice port that the test uses.
        PARTID and stash hint go in AxUSER. Ports a test leaves idle are held
        with VALID low and READY high.
+   * - Interconnect limits
+     - Optional (``run(..., interconnect=True)``). Per port and PARTID, counts
+       the reads and writes handed to the master and not yet answered, and
+       holds a request in arrival order while its PARTID is at its active
+       ``OUTSTANDING`` limit, as the specification requires of the
+       interconnect. Tests of the slice's own hold at the limits leave it off.
    * - Memory ports
      - One slave per used slice, built from the cocotbext-axi channel drivers
        and a shared byte image. Each read waits its own latency, so many can be
@@ -182,8 +188,9 @@ Whole-cache quotas
   to another PARTID since the last sample still holds at least its guarantee.
   While a COMMIT is pending the higher ceiling and the lower guarantee of the
   two copies apply. When an apply lowers a ceiling, the PARTID may keep what
-  it holds, but may not grow above the larger of its lowest level since the
-  apply and the new ceiling plus the target. An eviction is seen as a way
+  it holds, and until it is back at or under the new ceiling it may not grow
+  above the larger of its level at the apply plus ``MARGIN`` and the new
+  ceiling plus the target. An eviction is seen as a way
   whose line changed owner between two samples, so a line taken and refilled
   by its old owner within one sample is missed. The replacement
   array is not read, so RRPVs are checked only through the victims they
@@ -396,9 +403,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        never drop below its guarantee, checked every cycle
    * - ``test_quota_cut_whole_cache``
      - The requirement corner case. PARTID 1 misses hard on every slice, and
-       its ceiling is cut to half its occupancy. Its occupancy must not grow
-       after the apply, its reads are still served, and it still installs
-       lines (over its own)
+       its ceiling is cut to half its occupancy. Its occupancy must stay
+       within ``MARGIN`` of its level at the apply, its reads are still
+       served, and it still installs lines (over its own)
 
 .. list-table:: ``test_reservations``
    :header-rows: 1
@@ -866,6 +873,83 @@ thrashing set. For the held allocations it keeps, per tenant and per
 sixteenths handed out, only the sums of reciprocal speedup and QoS that no
 other point beats in both, which prunes nothing that could win, and it takes
 about 0.1 s a mix.
+
+Corner cases and invariants
+---------------------------
+
+The requirements name five corner cases. Each has a test of its own, and the
+table gives what the test asserts beyond the checks every test gets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 28 42
+
+   * - Corner case
+     - Test
+     - What it asserts
+   * - A quota cut below occupancy while that tenant misses hard
+     - ``test_quota_cut_under_misses`` (slice 0), ``test_quota_cut_whole_cache``
+       (every slice)
+     - Occupancy stays within ``MARGIN`` of its level at the apply and reads
+       are still served. In slice 0 the forced reclaim must also end at or
+       under the new ceiling within the reclaim bound
+   * - A PARTID flush racing a miss that will fill into it
+     - ``test_flush_races_fill``
+     - Fills that retire during the walk bypass, ``FILL`` plus ``BYPASS``
+       equals the fills, and the merged write is in memory at ``MAINT_DONE``
+   * - A stash write to a line being evicted
+     - ``test_stash_to_evicted_line``
+     - The write is never lost, and ``STASH_HIT`` and the stash mark agree
+       with the outcome of the race, with no fallback
+   * - An uncorrectable error on a dirty victim during writeback
+     - ``test_dirty_victim_uncorrectable``
+     - One full-line writeback with WUSER poison on the bad word only, a
+       ``VICTIM`` log entry with the way and the interrupt, then SLVERR and
+       ``MEM_POISON`` on the next read of the line
+   * - A set whose 16 ways are all held by guaranteed partitions
+     - ``test_set_held_by_guarantees``, ``test_guaranteed_set_full``
+     - A third PARTID bypasses reads and whole-line and stash writes
+       (``BYPASS``), and neither guaranteed PARTID loses a line, also under
+       racing misses from several IDs
+
+The three invariants of the requirements are checked by the bench, not by
+the tests, so that every test gets them. The table says where each check runs
+and where it does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Invariant
+     - Check
+     - Where it runs
+   * - Every read returns the last value written, across flushes, stashes
+       and ECC refetches
+     - The read data check above, on every byte of every OKAY read. Reads of
+       lines an invalidate may discard are waived from its GO to
+       ``MAINT_DONE``, as the specification allows, and memory is the
+       reference afterwards
+     - Every test
+   * - Occupancy counters equal the valid lines each PARTID owns
+     - The quiet-point check of ``OCCUPANCY`` against the tag arrays, in the
+       teardown and at the tests' own quiet points
+     - Every test but ``test_tenant_setup``, ``test_monitor_curves`` and
+       ``test_controller_registers``, which turn the teardown check off
+   * - No allocation takes a line from a partition at or below its guarantee
+     - The whole-cache tracker, at every sample of ``watch_occupancy``. Tests
+       without it check the owners of their sets directly where the case
+       needs it
+     - Tests that run ``watch_occupancy``: both random tests, every test of
+       ``test_quotas``, ``test_teardown_flush_partid``,
+       ``test_quota_cut_under_misses`` and ``test_guaranteed_set_full``. With
+       every guarantee at 0 the invariant holds trivially
+
+Tests that set a guarantee without the watcher (the isolation tests,
+``test_guarantee_two_slices``, ``test_set_held_by_guarantees``,
+``test_merge_after_bypass``, ``test_recycle_own_lines``,
+``test_tenant_setup``, ``test_partition_control`` and the bypass set-up of
+``test_protocol_cases``) are not checked for the third invariant at every
+allocation. They are listed in the known issues.
 
 Measured targets
 ----------------

@@ -18,6 +18,7 @@ from ..model.regmap import RegisterMap
 from ..model.variant import LINE_BYTES
 from . import coverage
 from .backdoor import Backdoor
+from .interconnect import LimitedPort, OutstandingLimiter
 from .memory import MemoryPort, MemoryStore
 from .monitor import BusMonitor
 from .registers import RegisterAgent
@@ -41,6 +42,7 @@ class UpstreamPort:
         self.variant = variant
         bus = AxiBus.from_prefix(entity, "s_axi")
         self.master = AxiMaster(bus, dut.clk, dut.rst_n, reset_active_level=False)
+        self.limited = None
         for name in ("cocotb." + entity._name, "cocotb." + entity._name + ".s_axi"):
             logging.getLogger(name).setLevel(logging.WARNING)
 
@@ -49,20 +51,33 @@ class UpstreamPort:
         return (partid & 0x1F) | (int(stash) << 5)
 
     async def read(self, addr, length, arid=0, partid=0, burst=axi.INCR, size=None, lock=0):
+        if self.limited:
+            return await self.limited.read(addr, length, arid=arid, partid=partid, burst=burst,
+                                           size=size, lock=lock)
         return await self.master.read(addr, length, arid=arid, burst=burst, size=size,
                                       lock=lock, user=self.user(partid))
 
     async def write(self, addr, data, awid=0, partid=0, stash=False, burst=axi.INCR, size=None,
                     lock=0):
+        if self.limited:
+            return await self.limited.write(addr, data, awid=awid, partid=partid, stash=stash,
+                                            burst=burst, size=size, lock=lock)
         return await self.master.write(addr, bytes(data), awid=awid, burst=burst, size=size,
                                        lock=lock, user=self.user(partid, stash))
 
     def start_read(self, addr, length, arid=0, partid=0, burst=axi.INCR, size=None, lock=0):
+        if self.limited:
+            return self.limited.start(self.limited.read(addr, length, arid=arid, partid=partid,
+                                                        burst=burst, size=size, lock=lock))
         return self.master.init_read(addr, length, arid=arid, burst=burst, size=size, lock=lock,
                                      user=self.user(partid))
 
     def start_write(self, addr, data, awid=0, partid=0, stash=False, burst=axi.INCR, size=None,
                     lock=0):
+        if self.limited:
+            return self.limited.start(self.limited.write(addr, data, awid=awid, partid=partid,
+                                                         stash=stash, burst=burst, size=size,
+                                                         lock=lock))
         return self.master.init_write(addr, bytes(data), awid=awid, burst=burst, size=size,
                                       lock=lock, user=self.user(partid, stash))
 
@@ -243,7 +258,7 @@ class Bench:
     """What a test body works with."""
 
     def __init__(self, dut, body, budget, slices=(0,), seed=None, name="test",
-                 check_occupancy=True, reset_cycles=8):
+                 check_occupancy=True, reset_cycles=8, interconnect=False):
         self.dut = dut
         self.body = body
         self.budget = budget
@@ -284,6 +299,15 @@ class Bench:
             self.ports[i] = UpstreamPort(self.upstream_vectors.entity(i), dut, v, i)
             self.memory[i] = MemoryPort(self.memory_vectors.entity(i), dut.clk, dut.rst_n, v,
                                         self.store, i, PERIOD_PS, self.seed)
+
+        # With interconnect set, each port holds a PARTID's requests at its
+        # active OUTSTANDING limits, as the interconnect must. Tests of the
+        # slice's own hold at the limits leave it off.
+        self.limiters = {}
+        if interconnect:
+            for i, port in self.ports.items():
+                self.limiters[i] = OutstandingLimiter(self.model.config, v.num_partids)
+                port.limited = LimitedPort(port, self.limiters[i])
         self.apb = RegisterAgent(dut, self.regs)
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         logging.getLogger("cocotb.apb_host.s_apb").setLevel(logging.WARNING)
@@ -685,6 +709,8 @@ class Bench:
         config = self.model.config
         before = [p["CEILING"] for p in config.active]
         config.apply()
+        for limiter in self.limiters.values():
+            limiter.refresh()
         for partid, cfg in enumerate(config.active):
             if cfg["CEILING"] < before[partid]:
                 self.model.tracker.ceiling_lowered(partid)

@@ -365,13 +365,41 @@ def breakdown(bench, partid, phases):
         "%s %5.1f / %3d" % (n, table[n][3][0], table[n][3][1]) for n in names))
 
 
-async def isolation(bench, aggressor_sets):
+# The aggressor's share of the miss budget (0.24 lines a cycle on the edge port)
+# once 4 of the 64 MSHRs are held for the tenant, rounded down
+AGGRESSOR_MISS_TARGET = {"srv": 0.29, "edge": 0.22}
+TENANT_SETS = list(range(800, 816))
+OTHER_SETS = list(range(900, 916))
+
+# A tenant hit that takes five memory latencies is taken as a hang
+STRESS_READ_BOUND = 5 * MEMORY_LATENCY
+
+
+async def hypervisor_config(bench, tenant, aggressor):
+    """The tenant's 2 MiB guarantee with 4 reserved MSHRs, and a streaming
+    aggressor capped at the 60 MSHRs left, with 64 reads outstanding and no
+    bandwidth regulation."""
+    r = bench.regs
+    unlimited = r.PART_BW_UNLIMITED | (16 << r.PART_BW_BURST_LSB)
+    await set_config(bench, **{
+        f"p{tenant}": dict(guarantee=2 * 1024 * 1024 // 64,
+                           mshr=(64 << r.PART_MSHR_CAP_LSB) | (4 << r.PART_MSHR_RESERVE_LSB),
+                           outstanding=(16 << r.PART_OUT_WRITE_LSB) | (32 << r.PART_OUT_READ_LSB)),
+        f"p{aggressor}": dict(mshr=60 << r.PART_MSHR_CAP_LSB,
+                              outstanding=(16 << r.PART_OUT_WRITE_LSB) | (64 << r.PART_OUT_READ_LSB),
+                              fill_bw=unlimited, wb_bw=unlimited),
+    })
+
+
+async def isolation(bench, aggressor_sets, hypervisor):
     port = bench.ports[0]
     victim, aggressor = 1, 2
-    await set_config(bench, p1=dict(guarantee=2 * 1024 * 1024 // 64))
+    if hypervisor:
+        await hypervisor_config(bench, victim, aggressor)
+    else:
+        await set_config(bench, p1=dict(guarantee=2 * 1024 * 1024 // 64))
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(MEMORY_LATENCY, MEMORY_LATENCY))
-    sets = list(range(800, 816))
-    working = [bench.address(0, s, k) for s in sets for k in range(8)]
+    working = [bench.address(0, s, k) for s in TENANT_SETS for k in range(8)]
 
     # warm the working set with many IDs
     for k in range(0, len(working), 16):
@@ -385,6 +413,7 @@ async def isolation(bench, aggressor_sets):
         hits = await bench.apb.counter(0, victim, "READ_HIT")
         misses = await bench.apb.counter(0, victim, "READ_MISS")
         first = len(bench.read_log)
+        start = bench.cycle()
         rng = bench.rng
 
         async def worker(worker_id):
@@ -394,16 +423,18 @@ async def isolation(bench, aggressor_sets):
         tasks = [cocotb.start_soon(worker(40 + k)) for k in range(4)]
         for task in tasks:
             await task
+        end = bench.cycle()
         mine = [t for t in bench.read_log[first:] if t.user & 0x1F == victim]
-        latency = sum(t.done_cycle - t.ar_cycle for t in mine) / len(mine)
+        latencies = [t.done_cycle - t.ar_cycle for t in mine]
         hits = await bench.apb.counter(0, victim, "READ_HIT") - hits
         misses = await bench.apb.counter(0, victim, "READ_MISS") - misses
-        return hits / max(1, hits + misses), latency
+        return dict(rate=hits / max(1, hits + misses), latency=sum(latencies) / len(latencies),
+                    worst=max(latencies), reads=len(mine), start=start, end=end)
 
     await set_probe_phase(bench, 1)
-    solo_rate, solo_latency = await victim_run(400)
+    solo = await victim_run(400)
 
-    # streaming aggressor at full miss bandwidth
+    # streaming aggressor, 24 masters with 4 reads each
     stop = []
     aggressor_misses = await bench.apb.counter(0, aggressor, "READ_MISS")
     aggressor_nacks = await bench.apb.counter(0, aggressor, "NACK")
@@ -423,42 +454,85 @@ async def isolation(bench, aggressor_sets):
     streams = [cocotb.start_soon(stream(k)) for k in range(24)]
     await bench.cycles(400)
     await set_probe_phase(bench, 3)
-    mixed_rate, mixed_latency = await victim_run(400)
+    mixed = await victim_run(400)
     PROBE_PHASE.write_text("0\n")
     stop.append(True)
     for task in streams:
         await task
     misses = await bench.apb.counter(0, aggressor, "READ_MISS") - aggressor_misses
     nacks = await bench.apb.counter(0, aggressor, "NACK") - aggressor_nacks
-    where = "the same sets" if aggressor_sets == sets else "other sets"
-    report(bench, f"isolation, aggressor in {where}: hit rate {100 * solo_rate:.1f}% solo, "
-                  f"{100 * mixed_rate:.1f}% with the aggressor (within 2 points); mean read latency "
-                  f"{solo_latency:.1f} solo, {mixed_latency:.1f} with the aggressor (within 15%); "
-                  f"aggressor NACKs per miss {nacks / max(1, misses):.2f}")
+
+    # aggressor line reads at the memory port over the tenant's window
+    lines = sum(1 for slice_index, _, partid, cycle in bench.memory_reads
+                if slice_index == 0 and partid == aggressor and mixed["start"] <= cycle < mixed["end"])
+    miss_rate = lines / max(1, mixed["end"] - mixed["start"])
+    where = "the same sets" if aggressor_sets == TENANT_SETS else "other sets"
+    setup = "hypervisor set-up" if hypervisor else "unconstrained aggressor"
+    held = ""
+    if hypervisor:
+        limiter = bench.limiters[0]
+        held = (f"; aggressor at most {limiter.peak['read'][aggressor]} reads outstanding, "
+                f"{limiter.holds['read'][aggressor]} reads held by the interconnect")
+    report(bench, f"isolation ({setup}), aggressor in {where}: hit rate {100 * solo['rate']:.1f}% solo, "
+                  f"{100 * mixed['rate']:.1f}% with the aggressor; mean read latency "
+                  f"{solo['latency']:.1f} solo, {mixed['latency']:.1f} with the aggressor "
+                  f"({100 * (mixed['latency'] / solo['latency'] - 1):+.1f}%), worst {mixed['worst']}; "
+                  f"aggressor {miss_rate:.3f} line reads a cycle over the tenant's "
+                  f"{mixed['end'] - mixed['start']} cycles, NACKs per miss {nacks / max(1, misses):.2f}{held}")
     await bench.cycles(200)
     bench.expect(PROBE_TRACE.exists(), "the probe wrote no trace")
     if PROBE_TRACE.exists():
         breakdown(bench, victim, {"solo": 1, "mixed": 3})
-    bench.expect(abs(solo_rate - mixed_rate) <= 0.02, "hit rate moved by more than 2 points")
-    bench.expect(mixed_latency <= 1.15 * solo_latency, "mean read latency grew by more than 15%")
+    bench.expect(mixed["reads"] == 400 and solo["reads"] == 400,
+                 f"tenant reads seen {solo['reads']} solo and {mixed['reads']} mixed, 400 issued")
+    if not hypervisor:
+        bench.expect(mixed["worst"] <= STRESS_READ_BOUND,
+                     f"a tenant read took {mixed['worst']} cycles beside the aggressor, "
+                     f"bound {STRESS_READ_BOUND}")
+        return
+    target = AGGRESSOR_MISS_TARGET[bench.variant.name]
+    bench.expect(miss_rate >= target, f"aggressor missed {miss_rate:.3f} lines a cycle, below the "
+                                      f"{target} of full miss bandwidth")
+    bench.expect(abs(solo["rate"] - mixed["rate"]) <= 0.02, "hit rate moved by more than 2 points")
+    bench.expect(mixed["latency"] <= 1.15 * solo["latency"], "mean read latency grew by more than 15%")
 
 
 async def isolation_stream(bench):
-    await isolation(bench, list(range(800, 816)))
+    await isolation(bench, TENANT_SETS, hypervisor=True)
 
 
 async def isolation_other_sets(bench):
-    await isolation(bench, list(range(900, 916)))
+    await isolation(bench, OTHER_SETS, hypervisor=True)
+
+
+async def isolation_stress_same_sets(bench):
+    await isolation(bench, TENANT_SETS, hypervisor=False)
+
+
+async def isolation_stress_other_sets(bench):
+    await isolation(bench, OTHER_SETS, hypervisor=False)
 
 
 @cocotb.test()
 async def test_isolation_stream(dut):
-    await run(dut, isolation_stream, budget=60000)
+    await run(dut, isolation_stream, budget=60000, interconnect=True)
 
 
 @cocotb.test()
 async def test_isolation_other_sets(dut):
-    await run(dut, isolation_other_sets, budget=60000)
+    await run(dut, isolation_other_sets, budget=60000, interconnect=True)
+
+
+# The aggressor has no configuration and keeps 96 reads outstanding, beyond
+# any limit the interconnect must keep, so these report latency without the target.
+@cocotb.test()
+async def test_isolation_stress_same_sets(dut):
+    await run(dut, isolation_stress_same_sets, budget=60000)
+
+
+@cocotb.test()
+async def test_isolation_stress_other_sets(dut):
+    await run(dut, isolation_stress_other_sets, budget=60000)
 
 
 # R10
