@@ -1,5 +1,6 @@
 """Tests named in the design review table and the requirement corner cases."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -374,6 +375,12 @@ OTHER_SETS = list(range(900, 916))
 # A tenant hit that takes five memory latencies is taken as a hang
 STRESS_READ_BOUND = 5 * MEMORY_LATENCY
 
+# Readers of the tenant. Beside the aggressor the tenant runs two, because four
+# take 0.79 R beats a cycle in edge and leave less than the aggressor's 0.22
+# on the one R channel of the port.
+HYPERVISOR_READERS = 2
+STRESS_READERS = 4
+
 
 async def hypervisor_config(bench, tenant, aggressor):
     """The tenant's 2 MiB guarantee with 4 reserved MSHRs, and a streaming
@@ -391,7 +398,40 @@ async def hypervisor_config(bench, tenant, aggressor):
     })
 
 
+def aggressor_report(bench, aggressor, start, end):
+    """Where the aggressor's reads spent their time in the tenant's window, taken
+    at the ports: AR to the line's memory AR, the memory read, and the wait from
+    the line's last memory R beat, or the last R of the older reads of its ID if
+    later, to its own last R beat."""
+    window = max(1, end - start)
+    lines = {q["addr"] // 64: q for q in bench.memory_read_log
+             if q["user"] & 0x1F == aggressor and start <= q["cycle"] < end and q.get("last_r_cycle")}
+    reads = sorted((t for t in bench.read_log if t.user & 0x1F == aggressor and start <= t.ar_cycle < end
+                    and getattr(t, "done_cycle", None) is not None), key=lambda t: t.ar_cycle)
+    to_memory, at_memory, after_data = [], [], []
+    older_done = {}
+    for t in reads:
+        q = lines.get(t.addr // 64)
+        if q is None:
+            continue
+        to_memory.append(q["cycle"] - t.ar_cycle)
+        at_memory.append(q["last_r_cycle"] - q["cycle"])
+        after_data.append(t.done_cycle - max(q["last_r_cycle"], older_done.get(t.arid, 0)))
+        older_done[t.arid] = t.done_cycle
+    outstanding = sum(t.done_cycle - max(t.ar_cycle, start) for t in reads) / window
+    at_port = sum(q["last_r_cycle"] - q["cycle"] for q in lines.values()) / window
+    if not reads or not to_memory:
+        bench.expect(False, "no aggressor read of the window reached memory")
+        return
+    report(bench, "aggressor reads (mean / max cycles): AR to memory AR %.0f / %d, memory AR to last "
+                  "memory R %.0f / %d, then to its own last R %.0f / %d; %.1f reads in the slice and %.1f "
+                  "at memory on average" %
+           (sum(to_memory) / len(to_memory), max(to_memory), sum(at_memory) / len(at_memory), max(at_memory),
+            sum(after_data) / len(after_data), max(after_data), outstanding, at_port))
+
+
 async def isolation(bench, aggressor_sets, hypervisor):
+    readers = int(os.environ.get("ISO_READERS", HYPERVISOR_READERS if hypervisor else STRESS_READERS))
     port = bench.ports[0]
     victim, aggressor = 1, 2
     if hypervisor:
@@ -417,10 +457,10 @@ async def isolation(bench, aggressor_sets, hypervisor):
         rng = bench.rng
 
         async def worker(worker_id):
-            for _ in range(count // 4):
+            for _ in range(count // readers):
                 await port.read(rng.choice(working), 64, arid=worker_id, partid=victim)
 
-        tasks = [cocotb.start_soon(worker(40 + k)) for k in range(4)]
+        tasks = [cocotb.start_soon(worker(40 + k)) for k in range(readers)]
         for task in tasks:
             await task
         end = bench.cycle()
@@ -466,6 +506,7 @@ async def isolation(bench, aggressor_sets, hypervisor):
     lines = sum(1 for slice_index, _, partid, cycle in bench.memory_reads
                 if slice_index == 0 and partid == aggressor and mixed["start"] <= cycle < mixed["end"])
     miss_rate = lines / max(1, mixed["end"] - mixed["start"])
+    aggressor_report(bench, aggressor, mixed["start"], mixed["end"])
     where = "the same sets" if aggressor_sets == TENANT_SETS else "other sets"
     setup = "hypervisor set-up" if hypervisor else "unconstrained aggressor"
     held = ""
@@ -473,7 +514,7 @@ async def isolation(bench, aggressor_sets, hypervisor):
         limiter = bench.limiters[0]
         held = (f"; aggressor at most {limiter.peak['read'][aggressor]} reads outstanding, "
                 f"{limiter.holds['read'][aggressor]} reads held by the interconnect")
-    report(bench, f"isolation ({setup}), aggressor in {where}: hit rate {100 * solo['rate']:.1f}% solo, "
+    report(bench, f"isolation ({setup}, {readers} tenant readers), aggressor in {where}: hit rate {100 * solo['rate']:.1f}% solo, "
                   f"{100 * mixed['rate']:.1f}% with the aggressor; mean read latency "
                   f"{solo['latency']:.1f} solo, {mixed['latency']:.1f} with the aggressor "
                   f"({100 * (mixed['latency'] / solo['latency'] - 1):+.1f}%), worst {mixed['worst']}; "
@@ -511,6 +552,7 @@ async def isolation_stress_same_sets(bench):
 
 async def isolation_stress_other_sets(bench):
     await isolation(bench, OTHER_SETS, hypervisor=False)
+
 
 
 @cocotb.test()
