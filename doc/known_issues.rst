@@ -259,6 +259,23 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The invariant that no allocation takes a line from a partition at or
+       below its guarantee is checked at every allocation only in tests that
+       run ``watch_occupancy``. Ten tests set a guarantee without it (the four
+       isolation tests, ``test_guarantee_two_slices``,
+       ``test_set_held_by_guarantees``, ``test_merge_after_bypass``,
+       ``test_recycle_own_lines``, ``test_tenant_setup``,
+       ``test_partition_control``) and the bypass set-up of
+       ``test_protocol_cases``. Most of them check the owners of their own
+       sets at the end, which misses a line taken and refilled in between.
+     - The watcher reads tag rows through the backdoor every cycle or two,
+       and these tests were sized without it. Its cost on them has not been
+       measured.
+   * - The occupancy invariant (``OCCUPANCY`` equals the valid lines each
+       PARTID owns) is not checked in ``test_tenant_setup``,
+       ``test_monitor_curves`` and ``test_controller_registers``.
+     - They turn the teardown check off. No test or the bench gives the
+       reason, and it has not been tried with the check on.
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant

@@ -979,7 +979,7 @@ Each is printed with its figure and fails below its target.
      - 2 points, 15%
      - ``test_isolation_stream`` with the aggressor in the tenant's sets,
        ``test_isolation_other_sets`` with the aggressor in 16 other sets, each
-       a short run on one slice
+       a short run on one slice with the set-up described below
    * - Quotas
      - 8 lines per slice over the ceiling
      - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``,
@@ -991,13 +991,57 @@ Each is printed with its figure and fails below its target.
      - at most 20,000 cycles
      - ``test_mix_decisions``, unit level, and ``test_partition_control``
 
-The isolation tests run 400 victim reads on 16 sets of one slice, far shorter
-than a statistical run, and are a regression check rather than a measurement
-of the target. A bound probe (``bll_tagpipe_probe_sva``) traces slice 0
-while the test keeps a phase number in ``bll_probe.phase`` in the run folder,
-and the test prints the tenant's mean and 95th-percentile cycles per step, solo
-and with the aggressor. It fails if the probe traced fewer than 100 hits in a
-phase.
+The isolation tests run 400 reads of the protected tenant (PARTID 1) on 16
+sets of one slice, solo and then beside a streaming aggressor (PARTID 2),
+with memory at 197 cycles. They are far shorter than a statistical run, and
+are a regression check rather than a measurement of the target. The set-up is
+the one a hypervisor would program:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Field
+     - Tenant (PARTID 1)
+     - Aggressor (PARTID 2)
+   * - ``GUARANTEE``
+     - 32768 lines (2 MiB)
+     - 0
+   * - ``MSHR``
+     - ``RESERVE`` 4, ``CAP`` 64
+     - ``RESERVE`` 0, ``CAP`` 60
+   * - ``OUTSTANDING``
+     - 32 reads, 16 writes
+     - 64 reads, 16 writes
+   * - ``FILL_BW``, ``WB_BW``
+     - ``UNLIMITED``
+     - ``UNLIMITED``, ``BURST`` 16
+
+The interconnect limits of the testbench are on, so the aggressor never has
+more than 64 reads in the slice. Its 24 masters keep 96 reads ready, so the
+interconnect always has one to hand over. The tenant reads whole lines with
+two masters. Four would take 0.79 R beats a cycle in edge, which leaves less
+than the aggressor's share on the port's one R channel. Besides the hit rate
+and the latency, each test asserts that the aggressor runs at full miss
+bandwidth over the tenant's reads: at least 0.29 line reads a cycle at the
+memory port in srv and 0.22 in edge, the miss budget of 0.32 (0.24 for the
+edge port) less the 4 of 64 MSHRs held for the tenant.
+
+``test_isolation_stress_same_sets`` and ``test_isolation_stress_other_sets``
+keep the older set-up as a stress case. The aggressor has no configuration,
+the interconnect limits are off, and 24 masters keep 96 reads outstanding
+beside four tenant masters. This breaks the interconnect rule of the
+specification, so the latency target is not asserted. The tests check that
+all 400 tenant reads complete with correct data, none taking more than
+5 x 197 cycles, and print the latencies.
+
+A bound probe (``bll_tagpipe_probe_sva``) traces slice 0 while the test keeps
+a phase number in ``bll_probe.phase`` in the run folder, and the test prints
+the tenant's mean and 95th-percentile cycles per step, solo and with the
+aggressor. It fails if the probe traced fewer than 100 hits in a phase. It
+also prints, from the port monitors, the aggressor's mean and worst time from
+AR to the memory AR, in memory, and from its data (or the older reads of its
+ID) to its last R beat.
 
 Not covered
 -----------
