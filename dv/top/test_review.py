@@ -1,6 +1,5 @@
 """Tests named in the design review table and the requirement corner cases."""
 
-import os
 import sys
 from pathlib import Path
 
@@ -431,7 +430,7 @@ def aggressor_report(bench, aggressor, start, end):
 
 
 async def isolation(bench, aggressor_sets, hypervisor):
-    readers = int(os.environ.get("ISO_READERS", HYPERVISOR_READERS if hypervisor else STRESS_READERS))
+    readers = HYPERVISOR_READERS if hypervisor else STRESS_READERS
     port = bench.ports[0]
     victim, aggressor = 1, 2
     if hypervisor:
