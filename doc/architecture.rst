@@ -301,8 +301,12 @@ Where the cycles went
 The isolation tests trace slice 0 with a bound probe and print the protected
 tenant's cycles per step for its hits, solo and beside the aggressor (seed 1,
 400 reads each way, all hits). Each cell is mean / 95th percentile in cycles,
-and the solo run is the same in both tests. The first table was taken with
-none of the sharing change built, from ``make test VARIANT=edge
+and the solo run is the same in both tests. All tables but the last were
+taken with the earlier set-up, in which the aggressor had no configuration
+and 24 masters kept 96 of its reads in the slice beside four tenant masters.
+That set-up now runs as ``test_isolation_stress_same_sets`` and
+``test_isolation_stress_other_sets``. The first table was taken with none of
+the sharing change built, from ``make test VARIANT=edge
 TESTS=test_isolation_stream`` and ``make test VARIANT=edge
 TESTS=test_isolation_other_sets``.
 
@@ -486,6 +490,84 @@ The wait before the issue is still the largest share, about 4 of the 6 added
 cycles, and it barely depends on where the aggressor's sets are. The test
 prints no finer split of it, so which of the issue arbiter's rules holds the
 tenant's reads there is not yet known.
+
+With the hypervisor set-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The isolation tests now program both tenants as a hypervisor would. The
+protected tenant has its 2 MiB guarantee and 4 reserved MSHRs. The aggressor
+has an MSHR cap of 60, limits of 64 reads and 16 writes, and no bandwidth
+regulation, and the testbench interconnect holds its requests at those
+limits, as the interface document requires of the interconnect. The tenant
+reads with two masters, because four take 0.79 R beats a cycle in edge and
+leave less than the aggressor's share of the R channel. The test plan gives
+the whole set-up under Measured targets.
+
+The table gives the figures of ``make test VARIANT=edge
+TESTS=test_isolation_stream,test_isolation_other_sets,test_isolation_stress_same_sets,test_isolation_stress_other_sets``
+(seed 1). The stress columns are the earlier set-up, whose own solo runs
+measured 17.1 / 18 and 17.2 / 18.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Step (edge)
+     - Solo
+     - Same sets
+     - Other sets
+     - Stress, same sets / other sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 2.0 / 2
+     - 2.0 / 2
+     - 2.5 / 5, 2.3 / 4
+   * - Issue to T0 grant
+     - 1.0 / 1
+     - 1.3 / 3
+     - 1.0 / 1
+     - 1.3 / 4, 1.1 / 2
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4, 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 6.0 / 6
+     - 6.8 / 10
+     - 6.8 / 10
+     - 7.0 / 10, 7.0 / 10
+   * - ROB wait
+     - 0.0 / 0
+     - 0.1 / 0
+     - 0.1 / 0
+     - 0.0 / 0, 0.1 / 0
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+     - 1.1 / 2
+     - 1.0 / 1, 1.1 / 2
+   * - AR handshake to last R beat
+     - 17.0 / 17
+     - 18.3 / 23
+     - 18.0 / 21
+     - 18.9 / 25, 18.5 / 23
+   * - Aggressor line reads a cycle
+     -
+     - 0.151
+     - 0.149
+     - 0.062, 0.059
+
+In edge the tenant stays within 8% of its solo mean, but the aggressor
+reaches only 0.15 line reads a cycle against the 0.22 that full miss
+bandwidth requires, so both tests fail on the aggressor's rate. Its reads
+reach memory within 10 cycles of the AR handshake and spend 201 cycles
+there. Then each read waits a mean of 50 cycles (2800 at worst) from its
+line's last memory R beat, or from the last R of the older reads of its ID
+if that is later, to its own last R beat. Each read holds its MSHR over that
+wait, so about 57 aggressor reads hold MSHRs while only 30 are at memory. The R
+channel carries about 0.54 beats a cycle in that window, so the wait is not
+for the port. Where the slice holds the data is not yet traced.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
