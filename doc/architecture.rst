@@ -503,10 +503,11 @@ reads with two masters, because four take 0.79 R beats a cycle in edge and
 leave less than the aggressor's share of the R channel. The test plan gives
 the whole set-up under Measured targets.
 
-The table gives the figures of ``make test VARIANT=edge
+The tables give the figures of ``make test VARIANT=edge
 TESTS=test_isolation_stream,test_isolation_other_sets,test_isolation_stress_same_sets,test_isolation_stress_other_sets``
-(seed 1). The stress columns are the earlier set-up, whose own solo runs
-measured 17.1 / 18 and 17.2 / 18.
+and of the same target with ``VARIANT=srv`` (seed 1). The stress columns are
+the earlier set-up with four tenant masters, whose own solo runs measured
+17.1 / 18 and 17.2 / 18 in edge and 13.2 / 14 and 13.2 / 15 in srv.
 
 .. list-table::
    :header-rows: 1
@@ -557,6 +558,73 @@ measured 17.1 / 18 and 17.2 / 18.
      - 0.151
      - 0.149
      - 0.062, 0.059
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Step (srv)
+     - Solo
+     - Same sets
+     - Other sets
+     - Stress, same sets / other sets
+   * - AR handshake to issue
+     - 2.0 / 2
+     - 2.4 / 5
+     - 2.0 / 2
+     - 6.1 / 15, 4.7 / 11
+   * - Issue to T0 grant
+     - 1.0 / 1
+     - 2.2 / 7
+     - 1.1 / 2
+     - 2.7 / 8, 1.7 / 4
+   * - of which interlock waits at T0
+     - 0.0 / 0
+     - 0.9 / 5
+     - 0.0 / 0
+     - 1.1 / 6, 0.1 / 0
+   * - T1 to T4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4
+     - 4.0 / 4, 4.0 / 4
+   * - T4 to first data beat (data bank)
+     - 4.0 / 4
+     - 4.9 / 9
+     - 4.9 / 8
+     - 5.3 / 9, 5.3 / 9
+   * - ROB wait
+     - 0.0 / 0
+     - 0.1 / 0
+     - 0.0 / 0
+     - 0.3 / 2, 0.4 / 2
+   * - R-channel wait
+     - 1.0 / 1
+     - 1.1 / 2
+     - 1.0 / 1
+     - 1.3 / 2, 1.3 / 2
+   * - AR handshake to last R beat
+     - 13.0 / 13
+     - 15.6 / 22
+     - 14.1 / 17
+     - 20.7 / 31, 18.4 / 26
+   * - Aggressor line reads a cycle
+     -
+     - 0.278
+     - 0.283
+     - 0.291, 0.293
+
+With the interconnect keeping the aggressor at 64 reads, most of the wait
+before the issue is gone in srv (2.4 cycles against 6.1 in the stress run).
+With the aggressor in other sets the tenant is within 8% of its solo mean.
+In its own sets the tenant still takes 15.6 cycles against the limit of
+14.95, and the added 2.6 cycles are spread over the T0 interlock (0.9), the
+data banks (0.9), the issue (0.4) and T0 arbitration (0.3). The aggressor
+runs at 0.278 and 0.283 line reads a cycle, below the 0.29 of full miss
+bandwidth. Its reads go to memory about 10 cycles after the AR handshake
+and return 7 cycles after their data on average, so with 60 MSHRs it is
+held by the MSHR lifetime of about 212 cycles (design review, R10), which
+allows 60 / 212 = 0.283 lines a cycle.
 
 In edge the tenant stays within 8% of its solo mean, but the aggressor
 reaches only 0.15 line reads a cycle against the 0.22 that full miss
