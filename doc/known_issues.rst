@@ -37,27 +37,27 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation in srv is missed after two measured attempts of the
-       redesign. Beside a streaming aggressor in its sets the protected
-       tenant's mean read latency goes from 13.2 cycles solo to 20.3, and
-       from 13.2 to 18.2 with the aggressor in other sets, against a limit of
-       15% (15.2 cycles) (``make test VARIANT=srv
-       TESTS=test_isolation_stream`` and ``TESTS=test_isolation_other_sets``).
-       The first attempt, the ingress round-robin alone, measured 22.8 and
-       20.1, and the second 19.2 and 17.8 before the timing changes of this
-       release, which cost 1.1 and 0.4 cycles for reasons not traced. In
-       edge both tests pass, 17.2 to 18.7 and 17.2 to 18.4. The hit rate
-       stays at 100%.
-     - Most of the added time is now before the issue: from the AR handshake
-       to the issue the tenant's reads take 5.9 cycles (95th percentile 15)
-       beside the aggressor in its sets against 2.0 solo, and 5.0 with the
-       aggressor in other sets. Issue to T0 grant adds 1.4 cycles in the same
-       sets (0.7 of it at the set interlock) and 0.5 in other sets, and the
-       data banks, ROB and R add about 1 cycle together. The parts of the
-       change that are not built (the shared-read interlock and the
-       round-robin on R) address the smaller shares. What holds the reads
-       before the issue in srv, where eight slices' worth of aggressor
-       retries share the ingress, is not yet traced.
+   * - Isolation, with the hypervisor set-up of the test plan (tenant with a
+       2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
+       64 reads, testbench interconnect holding it at its limits). In srv the
+       tenant's mean read latency goes from 13.0 cycles solo to 15.6 (+19.9%)
+       beside the aggressor in its sets, against 15%, and to 14.1 (+8.0%)
+       with the aggressor in other sets. In edge it goes from 17.0 to 18.3
+       and 18.0. The hit rate stays at 100%. In neither variant does the
+       aggressor reach full miss bandwidth: 0.278 and 0.283 line reads a
+       cycle in srv against 0.29, and 0.151 and 0.149 in edge against 0.22
+       (``make test VARIANT=srv TESTS=test_isolation_stream`` and
+       ``TESTS=test_isolation_other_sets``, and the same with
+       ``VARIANT=edge``).
+     - In srv the added 2.6 cycles in the tenant's sets are spread over the
+       T0 interlock (0.9), the data banks (0.9), the issue (0.4) and T0
+       arbitration (0.3), and the shared-read interlock, not built, is aimed
+       at the first. The srv aggressor is held by the MSHR lifetime of about
+       212 cycles (design review, R10), which gives 60 MSHRs 0.283 lines a
+       cycle. In edge an aggressor read waits a mean of 50 cycles (2800 at
+       worst) after its data and the older reads of its ID have returned,
+       holding its MSHR, with the R channel about half busy. Where the slice
+       holds it is not yet traced.
    * - Controller quality: the fair speedup reaches 95% of the reference
        search on 35 of the 40 mixes, against all 40 required. The misses are
        mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
@@ -246,9 +246,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
-       ``test_mix_quality``
-     - The missed targets above. Both isolation tests pass in edge.
+   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv and
+       edge), ``test_mix_quality``
+     - The missed targets above. Both isolation tests fail in both variants
+       on the aggressor's miss rate, and ``test_isolation_stream`` in srv on
+       latency as well. ``test_isolation_stress_same_sets`` and
+       ``test_isolation_stress_other_sets`` pass in both.
 
 Verification and implementation not done
 ----------------------------------------
