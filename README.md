@@ -103,7 +103,8 @@ and macro libraries.
 
 Seed 1, from one run of `bash .ci/run` on the merged design, both variants
 unless noted. Each figure names the test that measured it
-(`make test VARIANT=... TESTS=...`).
+(`make test VARIANT=... TESTS=...`). The isolation rows come from separate
+runs of those tests, not from the CI run.
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
