@@ -36,6 +36,10 @@ BUILDS = [
             "test_random_one_slice": 50,
             "test_quota_one_slice": 50,
             "test_regulator_three_rates": 50,
+            "test_isolation_stream": 70,
+            "test_isolation_other_sets": 70,
+            "test_isolation_stress_same_sets": 70,
+            "test_isolation_stress_other_sets": 70,
         },
     },
 ]
