@@ -513,8 +513,8 @@ async def isolation(bench, aggressor_sets, hypervisor):
         limiter = bench.limiters[0]
         held = (f"; aggressor at most {limiter.peak['read'][aggressor]} reads outstanding, "
                 f"{limiter.holds['read'][aggressor]} reads held by the interconnect")
-    report(bench, f"isolation ({setup}, {readers} tenant readers), aggressor in {where}: hit rate {100 * solo['rate']:.1f}% solo, "
-                  f"{100 * mixed['rate']:.1f}% with the aggressor; mean read latency "
+    report(bench, f"isolation ({setup}, {readers} tenant readers), aggressor in {where}: hit rate "
+                  f"{100 * solo['rate']:.1f}% solo, {100 * mixed['rate']:.1f}% with the aggressor; mean read latency "
                   f"{solo['latency']:.1f} solo, {mixed['latency']:.1f} with the aggressor "
                   f"({100 * (mixed['latency'] / solo['latency'] - 1):+.1f}%), worst {mixed['worst']}; "
                   f"aggressor {miss_rate:.3f} line reads a cycle over the tenant's "
