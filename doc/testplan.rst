@@ -891,8 +891,9 @@ table gives what the test asserts beyond the checks every test gets.
      - ``test_quota_cut_under_misses`` (slice 0), ``test_quota_cut_whole_cache``
        (every slice)
      - Occupancy stays within ``MARGIN`` of its level at the apply and reads
-       are still served. In slice 0 the forced reclaim must also end at or
-       under the new ceiling within the reclaim bound
+       are still served. In slice 0 ``RECLAIM`` must be seen and the forced
+       reclaim must end at or under the new ceiling within the reclaim bound.
+       Across the slices the tenant must still install lines over its own
    * - A PARTID flush racing a miss that will fill into it
      - ``test_flush_races_fill``
      - Fills that retire during the walk bypass, ``FILL`` plus ``BYPASS``
