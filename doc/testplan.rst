@@ -878,7 +878,10 @@ Corner cases and invariants
 ---------------------------
 
 The requirements name five corner cases. Each has a test of its own, and the
-table gives what the test asserts beyond the checks every test gets.
+table gives what the test asserts beyond the checks every test gets. All
+seven tests pass in both variants at seed 1 (``make test VARIANT=srv
+TESTS=test_quota_cut_under_misses,test_quota_cut_whole_cache,test_flush_races_fill,test_stash_to_evicted_line,test_dirty_victim_uncorrectable,test_set_held_by_guarantees,test_guaranteed_set_full``
+and the same with ``VARIANT=edge``).
 
 .. list-table::
    :header-rows: 1
