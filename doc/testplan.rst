@@ -25,6 +25,12 @@ one scoreboard component. It is built for each test from ``dv/env/bench.py``.
      - One cocotbext-axi ``AxiMaster`` on each slice port that the test uses.
        PARTID and stash hint go in AxUSER. Ports a test leaves idle are held
        with VALID low and READY high.
+   * - Interconnect limits
+     - Optional (``run(..., interconnect=True)``). Per port and PARTID, counts
+       the reads and writes handed to the master and not yet answered, and
+       holds a request in arrival order while its PARTID is at its active
+       ``OUTSTANDING`` limit, as the specification requires of the
+       interconnect. Tests of the slice's own hold at the limits leave it off.
    * - Memory ports
      - One slave per used slice, built from the cocotbext-axi channel drivers
        and a shared byte image. Each read waits its own latency, so many can be
@@ -182,8 +188,9 @@ Whole-cache quotas
   to another PARTID since the last sample still holds at least its guarantee.
   While a COMMIT is pending the higher ceiling and the lower guarantee of the
   two copies apply. When an apply lowers a ceiling, the PARTID may keep what
-  it holds, but may not grow above the larger of its lowest level since the
-  apply and the new ceiling plus the target. An eviction is seen as a way
+  it holds, and until it is back at or under the new ceiling it may not grow
+  above the larger of its level at the apply plus ``MARGIN`` and the new
+  ceiling plus the target. An eviction is seen as a way
   whose line changed owner between two samples, so a line taken and refilled
   by its old owner within one sample is missed. The replacement
   array is not read, so RRPVs are checked only through the victims they
@@ -396,9 +403,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        never drop below its guarantee, checked every cycle
    * - ``test_quota_cut_whole_cache``
      - The requirement corner case. PARTID 1 misses hard on every slice, and
-       its ceiling is cut to half its occupancy. Its occupancy must not grow
-       after the apply, its reads are still served, and it still installs
-       lines (over its own)
+       its ceiling is cut to half its occupancy. Its occupancy must stay
+       within ``MARGIN`` of its level at the apply, its reads are still
+       served, and it still installs lines (over its own)
 
 .. list-table:: ``test_reservations``
    :header-rows: 1
@@ -867,6 +874,87 @@ sixteenths handed out, only the sums of reciprocal speedup and QoS that no
 other point beats in both, which prunes nothing that could win, and it takes
 about 0.1 s a mix.
 
+Corner cases and invariants
+---------------------------
+
+The requirements name five corner cases. Each has a test of its own, and the
+table gives what the test asserts beyond the checks every test gets. All
+seven tests pass in both variants at seed 1 (``make test VARIANT=srv
+TESTS=test_quota_cut_under_misses,test_quota_cut_whole_cache,test_flush_races_fill,test_stash_to_evicted_line,test_dirty_victim_uncorrectable,test_set_held_by_guarantees,test_guaranteed_set_full``
+and the same with ``VARIANT=edge``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 28 42
+
+   * - Corner case
+     - Test
+     - What it asserts
+   * - A quota cut below occupancy while that tenant misses hard
+     - ``test_quota_cut_under_misses`` (slice 0), ``test_quota_cut_whole_cache``
+       (every slice)
+     - Occupancy stays within ``MARGIN`` of its level at the apply and reads
+       are still served. In slice 0 ``RECLAIM`` must be seen and the forced
+       reclaim must end at or under the new ceiling within the reclaim bound.
+       Across the slices the tenant must still install lines over its own
+   * - A PARTID flush racing a miss that will fill into it
+     - ``test_flush_races_fill``
+     - Fills that retire during the walk bypass, ``FILL`` plus ``BYPASS``
+       equals the fills, and the merged write is in memory at ``MAINT_DONE``
+   * - A stash write to a line being evicted
+     - ``test_stash_to_evicted_line``
+     - The write is never lost, and ``STASH_HIT`` and the stash mark agree
+       with the outcome of the race, with no fallback
+   * - An uncorrectable error on a dirty victim during writeback
+     - ``test_dirty_victim_uncorrectable``
+     - One full-line writeback with WUSER poison on the bad word only, a
+       ``VICTIM`` log entry with the way and the interrupt, then SLVERR and
+       ``MEM_POISON`` on the next read of the line
+   * - A set whose 16 ways are all held by guaranteed partitions
+     - ``test_set_held_by_guarantees``, ``test_guaranteed_set_full``
+     - A third PARTID bypasses reads and whole-line and stash writes
+       (``BYPASS``), and neither guaranteed PARTID loses a line, also under
+       racing misses from several IDs
+
+The three invariants of the requirements are checked by the bench, not by
+the tests, so that every test gets them. The table says where each check runs
+and where it does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Invariant
+     - Check
+     - Where it runs
+   * - Every read returns the last value written, across flushes, stashes
+       and ECC refetches
+     - The read data check above, on every byte of every OKAY read. Reads of
+       lines an invalidate may discard are waived from its GO to
+       ``MAINT_DONE``, as the specification allows, and memory is the
+       reference afterwards
+     - Every test
+   * - Occupancy counters equal the valid lines each PARTID owns
+     - The quiet-point check of ``OCCUPANCY`` against the tag arrays, in the
+       teardown and at the tests' own quiet points
+     - Every test but ``test_tenant_setup``, ``test_monitor_curves`` and
+       ``test_controller_registers``, which turn the teardown check off
+   * - No allocation takes a line from a partition at or below its guarantee
+     - The whole-cache tracker, at every sample of ``watch_occupancy``. Tests
+       without it check the owners of their sets directly where the case
+       needs it
+     - Tests that run ``watch_occupancy``: both random tests, every test of
+       ``test_quotas``, ``test_teardown_flush_partid``,
+       ``test_quota_cut_under_misses`` and ``test_guaranteed_set_full``. With
+       every guarantee at 0 the invariant holds trivially
+
+Tests that set a guarantee without the watcher (the isolation tests,
+``test_guarantee_two_slices``, ``test_set_held_by_guarantees``,
+``test_merge_after_bypass``, ``test_recycle_own_lines``,
+``test_tenant_setup``, ``test_partition_control`` and the bypass set-up of
+``test_protocol_cases``) are not checked for the third invariant at every
+allocation. They are listed in the known issues.
+
 Measured targets
 ----------------
 
@@ -895,7 +983,7 @@ Each is printed with its figure and fails below its target.
      - 2 points, 15%
      - ``test_isolation_stream`` with the aggressor in the tenant's sets,
        ``test_isolation_other_sets`` with the aggressor in 16 other sets, each
-       a short run on one slice
+       a short run on one slice with the set-up described below
    * - Quotas
      - 8 lines per slice over the ceiling
      - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``,
@@ -907,13 +995,57 @@ Each is printed with its figure and fails below its target.
      - at most 20,000 cycles
      - ``test_mix_decisions``, unit level, and ``test_partition_control``
 
-The isolation tests run 400 victim reads on 16 sets of one slice, far shorter
-than a statistical run, and are a regression check rather than a measurement
-of the target. A bound probe (``bll_tagpipe_probe_sva``) traces slice 0
-while the test keeps a phase number in ``bll_probe.phase`` in the run folder,
-and the test prints the tenant's mean and 95th-percentile cycles per step, solo
-and with the aggressor. It fails if the probe traced fewer than 100 hits in a
-phase.
+The isolation tests run 400 reads of the protected tenant (PARTID 1) on 16
+sets of one slice, solo and then beside a streaming aggressor (PARTID 2),
+with memory at 197 cycles. They are far shorter than a statistical run, and
+are a regression check rather than a measurement of the target. The set-up is
+the one a hypervisor would program:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Field
+     - Tenant (PARTID 1)
+     - Aggressor (PARTID 2)
+   * - ``GUARANTEE``
+     - 32768 lines (2 MiB)
+     - 0
+   * - ``MSHR``
+     - ``RESERVE`` 4, ``CAP`` 64
+     - ``RESERVE`` 0, ``CAP`` 60
+   * - ``OUTSTANDING``
+     - 32 reads, 16 writes
+     - 64 reads, 16 writes
+   * - ``FILL_BW``, ``WB_BW``
+     - ``UNLIMITED``
+     - ``UNLIMITED``, ``BURST`` 16
+
+The interconnect limits of the testbench are on, so the aggressor never has
+more than 64 reads in the slice. Its 24 masters keep 96 reads ready, so the
+interconnect always has one to hand over. The tenant reads whole lines with
+two masters. Four would take 0.79 R beats a cycle in edge, which leaves less
+than the aggressor's share on the port's one R channel. Besides the hit rate
+and the latency, each test asserts that the aggressor runs at full miss
+bandwidth over the tenant's reads: at least 0.29 line reads a cycle at the
+memory port in srv and 0.22 in edge, the miss budget of 0.32 (0.24 for the
+edge port) less the 4 of 64 MSHRs held for the tenant.
+
+``test_isolation_stress_same_sets`` and ``test_isolation_stress_other_sets``
+keep the older set-up as a stress case. The aggressor has no configuration,
+the interconnect limits are off, and 24 masters keep 96 reads outstanding
+beside four tenant masters. This breaks the interconnect rule of the
+specification, so the latency target is not asserted. The tests check that
+all 400 tenant reads complete with correct data, none taking more than
+5 x 197 cycles, and print the latencies.
+
+A bound probe (``bll_tagpipe_probe_sva``) traces slice 0 while the test keeps
+a phase number in ``bll_probe.phase`` in the run folder, and the test prints
+the tenant's mean and 95th-percentile cycles per step, solo and with the
+aggressor. It fails if the probe traced fewer than 100 hits in a phase. It
+also prints, from the port monitors, the aggressor's mean and worst time from
+AR to the memory AR, in memory, and from its data (or the older reads of its
+ID) to its last R beat.
 
 Not covered
 -----------
