@@ -1703,6 +1703,14 @@ for 32 cycles with a 33-bit trial subtraction, and the quotient is out 33
 cycles after the start, 34 cycles in all with the load. The trial subtraction
 is the widest carry path of the divider.
 
+The throughput and the speedup are clipped at 0xFFFFFF, so for them the
+divider runs a short division. When ``dividend[63:24] >= divisor`` (or the
+divisor is 0) the clipped result is 0xFFFFFF anyway, and the divider returns
+0xFFFFFFFF in the next cycle. Otherwise the quotient has at most 24 bits, and
+the divider loads ``dividend[63:24]`` as the partial remainder and produces
+the 24 low quotient bits, 26 cycles in all. After the clip both modes give
+the same value, which is what the interface document defines.
+
 Decision steps
 ~~~~~~~~~~~~~~
 
@@ -1720,11 +1728,22 @@ products of 40 by 5 bits, one candidate a cycle.
 
 The partitions (up to 8 of 8 allocations of 5 bits), the slot of each
 position, the guarantees and the sharing estimate are kept in flops, and so
-are the ``PCTL_*`` registers. Scoring first reads, per tenant, the throughput
-at every partitioned position and at ``σ``, and keeps their sums. A
-candidate round then takes two divisions per tenant (speedup and reciprocal)
-and one more for the fair speedup. There are at most ten candidates, because
-the primary round has M of at least 1 whenever the lengthened rounds exist.
+are the ``PCTL_*`` registers. We keep one array of partitions only. Scoring
+runs in three groups, and before each group it reads, per tenant, the
+throughput at every partitioned position of the group's round and at ``σ``,
+and keeps their sums. The first group is the primary round with its
+positions from step 6 (candidates 1 to 4), the second is each partition
+alone (candidate 5, one read per tenant before each), and the third is the
+wide rotation (candidate 6), whose position q is partition q. When the
+thrashing test dropped a tenant, the plan builds the wide partitions over the
+array before the third group, and builds the partitions of X again after it
+unless a wide round was chosen, so the array always holds the partitions of
+the chosen round when the results are written. A rebuild is step 5 alone, at
+most 9 cycles a partition, and it leaves the expanded flags and step 6's
+slots alone. A candidate round takes two divisions per tenant (speedup and
+reciprocal) and one more for the fair speedup. The chosen round is kept as M,
+N and a kind (primary, single partition p, or wide), from which the position
+map for ``PCTL_ALLOC`` and the update engine is formed.
 
 Updates
 ~~~~~~~
@@ -1751,8 +1770,9 @@ Budget
 ~~~~~~
 
 The counts below are taken from the sequencer states, for eight tenants,
-eight passes of the thrashing test, sixteen sharing grants and ten candidate
-rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
+eight passes of the thrashing test, sixteen sharing grants and fourteen
+candidate rounds, with ``UMON_RD_LAT`` of 2. A full division counts 34
+cycles and a short one 26.
 
 .. list-table::
    :header-rows: 1
@@ -1768,9 +1788,9 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
      - 144
      - 136 requests, latency, answer register, adder tree, running sum
    * - Throughput
-     - 5,504
+     - 4,416
      - per tenant 8 cycles for ``I * CPI`` and C(0), then 17 x (6-cycle
-       estimate + division)
+       estimate + short division)
    * - Capacities g, e, s and slack
      - 248
      - 31 cycles per tenant
@@ -1787,17 +1807,22 @@ rounds, with ``UMON_RD_LAT`` of 2. A division counts 34 cycles.
    * - Sharing estimate
      - 2,241
      - 16 grants x (8 tenants x 17 reads + 4)
-   * - Scoring up to ten candidate rounds
-     - 6,352
-     - 72 reads at most, then 10 x (8 x (2 divisions + 6) + 1 division + 2)
+   * - Scoring up to fourteen candidate rounds
+     - 8,120
+     - 72 reads for the primary round and 72 for the wide rotation, 8 x 10
+       cycles of reads for the single partitions, then 14 x (8 x (short
+       division + division + 6) + 1 division + 2)
    * - Result registers
      - 1
      -
    * - Total
-     - 14,893
-     - 307 divisions
+     - 15,573
+     - 375 divisions, 248 of them short
 
-That leaves more than 5,100 cycles of the 20,000-cycle target free. The
+When the thrashing test dropped a tenant there are at most seven single
+partitions, and the two rebuilds of step 5 (80 cycles each) cost less than
+the eighth single partition. That leaves more than 4,400 cycles of the
+20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
 passes, the sharing grants, M and the early exits of the divider. The
 directed tests measure 5,695 cycles for the worked example and 8,294 for

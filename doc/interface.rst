@@ -2532,13 +2532,28 @@ A tenant is expanded when it is thrashing, or when it is not a supplier and
 reaches its e in at least one partition. ``PCTL_SCHEDULE.EXPANDED`` shows the
 expanded tenants.
 
+Step 5 also builds the wide partitions, the same way but with X replaced by
+``Xw``, the set of every tenant that is not a supplier, and F by the
+suppliers. There is one wide partition per member of ``Xw``, in ascending
+tenant order, so there are ``Pw = |Xw|`` of them. When the thrashing test
+dropped no tenant, ``Xw`` equals X and the wide partitions are the partitions
+above. They give step 7 a round in which every tenant that capacity helps
+gets its turn once, whatever the test found and whatever the weights. A sensitive tenant whose shrink capacity is 0
+fails the test easily, because its loss counts every other partition at
+``thr(0)``. Once it joins F with its guarantee it takes that capacity from
+every partition, and the tenants that are really thrashing can fail in the
+next pass for lack of room. The wide partitions keep such a tenant at its
+shrink capacity, out of the way, in every partition but its own. The expanded
+tenants are found from the partitions of X only.
+
 Step 6: schedule
 ~~~~~~~~~~~~~~~~
 
 The schedule is a round of N epochs, repeated. The first M positions hold
 partitions and the rest are unconstrained sharing epochs. Step 6 builds the
 primary round. Step 7 may replace it by the same partitions with another number
-of sharing epochs, or by sharing alone. With ``Mw`` the sum of W over the
+of sharing epochs, by one partition alone, by the wide partitions, or by
+sharing alone. With ``Mw`` the sum of W over the
 expanded tenants and ``Nw`` the sum of W over all tenants:
 
 * With P = 0, or when the rounding below gives M = 0, the round is one
@@ -2593,12 +2608,34 @@ The controller scores these candidate rounds, in this order:
 
 1. the primary round of step 6,
 2. one sharing epoch alone (M = 0, N = 1),
-3. when the primary round has M > 0, its M partitioned positions followed by S
-   sharing epochs, for S = 0 to 8 - M in ascending order (N = M + S).
+3. when the primary round has M > 0, its M partitioned positions with no
+   sharing epoch (N = M),
+4. when the primary round has 0 < M < 8, its M partitioned positions followed
+   by ``min(M, 8 - M)`` sharing epochs,
+5. for each partition p of step 5 in ascending order, p for one epoch followed
+   by two sharing epochs (M = 1, N = 3),
+6. when ``Pw > 0``, the ``Pw`` wide partitions for one epoch each in
+   ascending order (M = N = ``Pw``), and then, when ``Pw < 8``, the same
+   positions followed by ``min(Pw, 8 - Pw)`` sharing epochs.
 
-It keeps the first candidate with the largest FS among those with
-``QoS >= -LIMIT`` (``PCTL_QOS_LIMIT``), and the primary round when none
-qualifies. The chosen round is the schedule. Its M and N go to
+There are at most 14 candidates. Candidates 3 and 4 are the primary round's
+partitions held against more or less sharing, candidate 5 keeps only the
+partition that pays, which helps when one thrashing tenant's partition costs
+the others more than it gains, and candidate 6 rotates every tenant that
+capacity helps. For example, with X = {2, 5} out of six tenants and M = 2,
+the candidates are the primary round (N = 6), sharing alone, the two
+partitions alone (N = 2), the two partitions and two sharing epochs (N = 4),
+partition 0 and two sharing epochs, partition 1 and two sharing epochs, the
+wide rotation and the wide rotation with ``min(Pw, 8 - Pw)`` sharing epochs.
+If the other four tenants are suppliers, the wide partitions are the two
+partitions of X, and the wide rotation differs from candidate 3 only when the
+weights made M differ from 2.
+
+The controller keeps the first candidate with the largest FS among those with
+``QoS >= -LIMIT`` (``PCTL_QOS_LIMIT``). Sharing alone always qualifies,
+because ``σ >= g`` gives every tenant ``thr(σ) >= B`` and so u >= 1.0 and a
+QoS of 0, so a round is chosen for every ``LIMIT``, 0 included. The chosen
+round is the schedule. Its M and N go to
 ``PCTL_SCHEDULE``, its positions to ``PCTL_ALLOC``, its FS to
 ``PCTL_FAIR_SPEEDUP`` and its QoS to ``PCTL_QOS`` as a two's complement
 word. The default limit of 0x0CCC is the -0.05 of the quality target.
@@ -2813,7 +2850,11 @@ hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The primary round is (2, 8, 6,
 0x57901 and 0x40D53, which gives FS = 0x1E621 (about 1.90) and QoS = 0. Sharing
 alone scores 0x134A4. The three partitions without a sharing epoch (S = 0)
 score 0x20407 (about 2.02) with speedups 0x10000, 0x1A2E6, 0x6F6AC and 0x45A8D,
-and every longer round scores less. So the schedule is M = 3, N = 3,
+and with three sharing epochs after them (N = 6) they score 0x1C1D6. The
+partitions alone with two sharing epochs score 0x1582F, 0x17968 and 0x13FBE.
+Tenant 0 is the only supplier, so the wide partitions are the three
+partitions, and their rotation scores as candidates 3 and 4 did. So the
+schedule is M = 3, N = 3,
 ``PCTL_FAIR_SPEEDUP`` reads 0x00020407 and ``PCTL_QOS`` reads 0. In the epoch
 at position 0 the PARTID of tenant 1 has ``GUARANTEE`` = ``CEILING`` = 131072
 lines. Had the round kept its sharing epoch, that epoch would give the PARTID
