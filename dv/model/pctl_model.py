@@ -381,22 +381,34 @@ def score_round(tenants, partitions, sharing_epochs, sharing):
     return Score(fair, qos, speedups)
 
 
-def candidate_rounds(primary):
+def wide_set(tenants):
+    return [t for t, tenant in enumerate(tenants) if not tenant.supplier]
+
+
+def candidate_rounds(primary, partitions, wide):
+    """Step 7 candidates in scoring order."""
     rounds = [primary, Round([], 1)]
     if primary.m > 0:
-        for sharing_epochs in range(MAX_ROUND - primary.m + 1):
-            rounds.append(Round(primary.partitions, sharing_epochs))
+        rounds.append(Round(primary.partitions, 0))
+        if primary.m < MAX_ROUND:
+            rounds.append(Round(primary.partitions, min(primary.m, MAX_ROUND - primary.m)))
+    for partition in partitions:
+        rounds.append(Round([partition], 2))
+    if wide:
+        rounds.append(Round(wide, 0))
+        if len(wide) < MAX_ROUND:
+            rounds.append(Round(wide, min(len(wide), MAX_ROUND - len(wide))))
     return rounds
 
 
-def choose_round(tenants, primary, sharing, qos_limit):
-    scored = [(r, score_round(tenants, r.partitions, r.sharing, sharing)) for r in candidate_rounds(primary)]
+def choose_round(tenants, rounds, sharing, qos_limit):
+    scored = [(r, score_round(tenants, r.partitions, r.sharing, sharing)) for r in rounds]
     chosen = None
     for r, score in scored:
         if score.meets_limit(qos_limit) and (chosen is None or score.fair_speedup > chosen[1].fair_speedup):
             chosen = (r, score)
-    if chosen is None:
-        chosen = scored[0]
+    # sharing alone always has QoS 0
+    assert chosen is not None
     return chosen, scored
 
 
@@ -405,7 +417,10 @@ def plan_with(tenants, thrashing, sharing, qos_limit):
     partitions = build_partitions(tenants, thrashing)
     expanded = expanded_tenants(tenants, thrashing, partitions)
     primary = primary_round(tenants, thrashing, partitions, expanded)
-    chosen, scored = choose_round(tenants, primary, sharing, qos_limit)
+    everyone = wide_set(tenants)
+    wide = build_partitions(tenants, everyone) if everyone != list(thrashing) else partitions
+    rounds = candidate_rounds(primary, partitions, wide)
+    chosen, scored = choose_round(tenants, rounds, sharing, qos_limit)
     return partitions, expanded, primary, chosen, scored
 
 
