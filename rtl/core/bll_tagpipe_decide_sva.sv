@@ -1,7 +1,9 @@
 `include "bll_defs.vh"
 
-// Checks for the maintenance answers and stash counts of the T4 decision
-module bll_tagpipe_decide_sva (
+// Checks for the maintenance answers, stash counts and victims of the T4 decision
+module bll_tagpipe_decide_sva #(
+    parameter integer PARTID_W = 5
+) (
     input wire                  clk,
     input wire                  rst_n,
     input wire                  t4_valid,
@@ -16,10 +18,23 @@ module bll_tagpipe_decide_sva (
     input wire                  mt_rsp_valid,
     input wire                  mt_rsp_acted,
     input wire                  mt_rsp_more,
-    input wire                  mt_rsp_retry
+    input wire                  mt_rsp_retry,
+    input wire [  PARTID_W-1:0] t4_partid,
+    input wire                  mop_installed,
+    input wire [`BLL_WAY_W-1:0] chosen_way,
+    input wire                  victim_valid,
+    input wire [  PARTID_W-1:0] victim_owner,
+    input wire [ `BLL_WAYS-1:0] t4_over_guarantee_mask
 );
 
+  localparam [2:0] SrcFill = 3'd1;
   localparam [2:0] SrcMt = 3'd3;
+
+  // A fill never takes another PARTID's line unless that PARTID was over its
+  // guarantee in the quota flags T4 used, whatever ceilings are in force
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t4_valid && t4_src == SrcFill && mop_installed && victim_valid && victim_owner != t4_partid
+      |-> t4_over_guarantee_mask[chosen_way]);
 
   // one answer per maintenance operation, and nothing else answers on it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,7 +59,9 @@ module bll_tagpipe_decide_sva (
 
 endmodule
 
-bind bll_tagpipe_decide bll_tagpipe_decide_sva u_decide_sva (
+bind bll_tagpipe_decide bll_tagpipe_decide_sva #(
+    .PARTID_W(PARTID_W)
+) u_decide_sva (
     .clk(clk),
     .rst_n(rst_n),
     .t4_valid(t4_valid),
@@ -59,5 +76,11 @@ bind bll_tagpipe_decide bll_tagpipe_decide_sva u_decide_sva (
     .mt_rsp_valid(mt_rsp_valid),
     .mt_rsp_acted(mt_rsp_acted),
     .mt_rsp_more(mt_rsp_more),
-    .mt_rsp_retry(mt_rsp_retry)
+    .mt_rsp_retry(mt_rsp_retry),
+    .t4_partid(t4_partid),
+    .mop_installed(mop_installed),
+    .chosen_way(chosen_way),
+    .victim_valid(victim_valid),
+    .victim_owner(victim_owner),
+    .t4_over_guarantee_mask(t4_over_guarantee_mask)
 );

@@ -57,6 +57,9 @@ def check_worked_example():
     expect("no sharing epoch", (scores[(3, 3)].fair_speedup, scores[(3, 3)].speedups),
            (0x20407, [0x10000, 0x1A2E6, 0x6F6AC, 0x45A8D]))
     expect("longer rounds", all(s.fair_speedup < 0x20407 for (m, n), s in scores.items() if n > 3), True)
+    expect("candidates", [(r.m, r.n, s.fair_speedup) for r, s in decision.candidates],
+           [(3, 4, 0x1E621), (0, 1, 0x134A4), (3, 3, 0x20407), (3, 6, 0x1C1D6), (1, 3, 0x1582F),
+            (1, 3, 0x17968), (1, 3, 0x13FBE), (3, 3, 0x20407), (3, 6, 0x1C1D6)])
     expect("chosen", (decision.chosen.m, decision.chosen.n), (3, 3))
     registers = decision.registers()
     expect("PCTL_FAIR_SPEEDUP", registers[pctl.PCTL_FAIR_SPEEDUP], 0x00020407)
@@ -120,6 +123,41 @@ def check_search(rng, cases):
     return problems
 
 
+def check_candidates(rng, cases):
+    """Step 7's candidate list and choice on random mixes of 4 to 8 tenants."""
+    problems = []
+    for number in range(cases):
+        count = rng.randint(4, 8)
+        decision = random_case(rng, count)
+        tenants = decision.tenants
+        rounds = [r for r, _ in decision.candidates]
+        wide = [t for t, tenant in enumerate(tenants) if not tenant.supplier]
+        partitions = decision.partitions
+        m = decision.primary.m
+        if len(rounds) > 14:
+            problems.append("case %d: %d candidates" % (number, len(rounds)))
+        if (rounds[1].m, rounds[1].n) != (0, 1):
+            problems.append("case %d: second candidate is not sharing alone" % number)
+        singles = [r for r in rounds if r.m == 1 and r.n == 3 and len(r.partitions) == 1]
+        if [r.partitions[0] for r in singles[-len(partitions):]] != partitions and partitions:
+            problems.append("case %d: single partitions %s, partitions %s" % (number, singles, partitions))
+        expected = 2 + (1 if m else 0) + (1 if 0 < m < 8 else 0) + len(partitions)
+        expected += (1 + (1 if len(wide) < 8 else 0)) if wide else 0
+        if len(rounds) != expected:
+            problems.append("case %d: %d candidates, expected %d" % (number, len(rounds), expected))
+        if wide and decision.thrashing == wide and rounds[-1 if len(wide) == 8 else -2].partitions != partitions:
+            problems.append("case %d: wide partitions differ from the partitions with X = Xw" % number)
+        sharing_alone = decision.candidates[1][1]
+        if sharing_alone.qos != 0:
+            problems.append("case %d: sharing alone has QoS %d" % (number, sharing_alone.qos))
+        qualifying = [s.fair_speedup for _, s in decision.candidates if s.qos >= -pctl.Settings().qos_limit]
+        first = next(s for _, s in decision.candidates
+                     if s.qos >= -pctl.Settings().qos_limit and s.fair_speedup == max(qualifying))
+        if decision.score is not first:
+            problems.append("case %d: chosen round is not the first best" % number)
+    return problems
+
+
 def check_mix_file():
     spec = importlib.util.spec_from_file_location("pctl_mixes", MIX_GENERATOR)
     module = importlib.util.module_from_spec(spec)
@@ -158,6 +196,12 @@ async def test_search_brute_force(dut):
 
 
 @cocotb.test()
+async def test_model_candidates(dut):
+    """Step 7 scores at most 14 candidates in the specified order and keeps the first best."""
+    report(dut, check_candidates(random.Random(11), 300))
+
+
+@cocotb.test()
 async def test_mix_file(dut):
     """The committed mixes are the generator's output."""
     report(dut, check_mix_file())
@@ -167,5 +211,6 @@ if __name__ == "__main__":
     for name, problems in (("worked example", check_worked_example()),
                            ("divider", check_divider(random.Random(5))),
                            ("search", check_search(random.Random(7), 6)),
+                           ("candidates", check_candidates(random.Random(11), 300)),
                            ("mix file", check_mix_file())):
         print(name, "ok" if not problems else problems)
