@@ -1732,15 +1732,15 @@ are the ``PCTL_*`` registers. We keep one array of partitions only. Scoring
 runs in three groups, and before each group it reads, per tenant, the
 throughput at every partitioned position of the group's round and at ``σ``,
 and keeps their sums. The first group is the primary round with its
-positions from step 6 (candidates 1 to 4), the second is each partition
-alone (candidate 5, one read per tenant before each), and the third is the
-wide rotation (candidate 6), whose position q is partition q. When the
+positions from step 6 (candidates 1 to 4). The second is each wide partition
+alone (candidate 5), with one read per tenant before each, and the third is
+the wide rotation (candidate 6), whose position q is partition q. When the
 thrashing test dropped a tenant, the plan builds the wide partitions over the
-array before the third group, and builds the partitions of X again after it
-unless a wide round was chosen, so the array always holds the partitions of
-the chosen round when the results are written. A rebuild is step 5 alone, at
-most 9 cycles a partition, and it leaves the expanded flags and step 6's
-slots alone. A candidate round takes two divisions per tenant (speedup and
+array before the second group, and builds the partitions of X again at the
+end if the chosen round is from the first group and has M > 0, so the array
+holds the partitions of the chosen round when the results are written. A
+rebuild is step 5 alone, at most 9 cycles a partition, and it leaves the
+expanded flags and step 6's slots alone. A candidate round takes two divisions per tenant (speedup and
 reciprocal) and one more for the fair speedup. The chosen round is kept as M,
 N and a kind (primary, single partition p, or wide), from which the position
 map for ``PCTL_ALLOC`` and the update engine is formed.
@@ -1770,7 +1770,7 @@ Budget
 ~~~~~~
 
 The counts below are taken from the sequencer states, for eight tenants,
-eight passes of the thrashing test, sixteen sharing grants and fourteen
+eight passes of the thrashing test, sixteen sharing grants and thirteen
 candidate rounds, with ``UMON_RD_LAT`` of 2. A full division counts 34
 cycles and a short one 26.
 
@@ -1807,26 +1807,23 @@ cycles and a short one 26.
    * - Sharing estimate
      - 2,241
      - 16 grants x (8 tenants x 17 reads + 4)
-   * - Scoring up to fourteen candidate rounds
-     - 8,120
-     - 72 reads for the primary round and 72 for the wide rotation, 8 x 10
-       cycles of reads for the single partitions, then 14 x (8 x (short
-       division + division + 6) + 1 division + 2)
+   * - Scoring up to thirteen candidate rounds
+     - 7,716
+     - 72 reads for the primary round, 8 x 10 cycles of reads for the
+       single partitions, 72 reads for the wide rotation, two rebuilds of
+       step 5 (80 cycles each), then 13 x (8 x (short division + division +
+       6) + 1 division + 2)
    * - Result registers
      - 1
      -
    * - Total
-     - 15,573
-     - 375 divisions, 248 of them short
+     - 15,169
+     - 358 divisions, 240 of them short
 
-When the thrashing test dropped a tenant there are at most seven single
-partitions, and the two rebuilds of step 5 (80 cycles each) cost less than
-the eighth single partition. That leaves more than 4,400 cycles of the
-20,000-cycle target free. The
+That leaves more than 4,800 cycles of the 20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
-passes, the sharing grants, M and the early exits of the divider. The
-directed tests measure 5,695 cycles for the worked example and 8,294 for
-eight thrashing tenants (``make test VARIANT=srv TESTS=test_pctl_directed``).
+passes, the sharing grants, M, the number of wide partitions, the rebuilds
+and the early exits of the divider.
 
 
 Fixed-point formats

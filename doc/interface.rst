@@ -2514,7 +2514,8 @@ the P - 1 partitions of the others, plus the margin. At the end of the pass
 every tenant that failed leaves X and joins F, with its guarantee. Passes
 repeat until a pass has no failure or X is empty. There are at most eight
 passes. The tenants left in X are the thrashing tenants, reported in
-``PCTL_SCHEDULE.THRASHING``.
+``PCTL_SCHEDULE.THRASHING``. Any non-supplier can be in X, one with s = 0
+included, and step 4 has no other rule.
 
 Step 5: partitions
 ~~~~~~~~~~~~~~~~~~
@@ -2537,14 +2538,15 @@ Step 5 also builds the wide partitions, the same way but with X replaced by
 suppliers. There is one wide partition per member of ``Xw``, in ascending
 tenant order, so there are ``Pw = |Xw|`` of them. When the thrashing test
 dropped no tenant, ``Xw`` equals X and the wide partitions are the partitions
-above. They give step 7 a round in which every tenant that capacity helps
-gets its turn once, whatever the test found and whatever the weights. A sensitive tenant whose shrink capacity is 0
-fails the test easily, because its loss counts every other partition at
-``thr(0)``. Once it joins F with its guarantee it takes that capacity from
-every partition, and the tenants that are really thrashing can fail in the
-next pass for lack of room. The wide partitions keep such a tenant at its
-shrink capacity, out of the way, in every partition but its own. The expanded
-tenants are found from the partitions of X only.
+above. The wide partitions give step 7 rounds in which every tenant that
+capacity helps can get its own partition, whatever the test found and
+whatever the weights. A sensitive tenant whose shrink capacity is 0 fails the
+test easily, because its loss counts every other partition at ``thr(0)``.
+Once it joins F with its guarantee it takes that capacity from every
+partition, and the tenants that are really thrashing can fail in the next
+pass for lack of room, so X can even end up empty. The wide partitions keep
+such a tenant at its shrink capacity, out of the way, in every partition but
+its own. The expanded tenants are found from the partitions of X only.
 
 Step 6: schedule
 ~~~~~~~~~~~~~~~~
@@ -2612,24 +2614,27 @@ The controller scores these candidate rounds, in this order:
    sharing epoch (N = M),
 4. when the primary round has 0 < M < 8, its M partitioned positions followed
    by ``min(M, 8 - M)`` sharing epochs,
-5. for each partition p of step 5 in ascending order, p for one epoch followed
-   by two sharing epochs (M = 1, N = 3),
+5. for each wide partition p in ascending order, p for one epoch followed by
+   three sharing epochs (M = 1, N = 4),
 6. when ``Pw > 0``, the ``Pw`` wide partitions for one epoch each in
    ascending order (M = N = ``Pw``), and then, when ``Pw < 8``, the same
    positions followed by ``min(Pw, 8 - Pw)`` sharing epochs.
 
-There are at most 14 candidates. Candidates 3 and 4 are the primary round's
-partitions held against more or less sharing, candidate 5 keeps only the
-partition that pays, which helps when one thrashing tenant's partition costs
-the others more than it gains, and candidate 6 rotates every tenant that
-capacity helps. For example, with X = {2, 5} out of six tenants and M = 2,
-the candidates are the primary round (N = 6), sharing alone, the two
-partitions alone (N = 2), the two partitions and two sharing epochs (N = 4),
-partition 0 and two sharing epochs, partition 1 and two sharing epochs, the
-wide rotation and the wide rotation with ``min(Pw, 8 - Pw)`` sharing epochs.
-If the other four tenants are suppliers, the wide partitions are the two
-partitions of X, and the wide rotation differs from candidate 3 only when the
-weights made M differ from 2.
+There are at most 13 candidates. Candidates 3 and 4 are the primary round's
+partitions held against more or less sharing. Candidate 5 keeps only the
+partition that pays, which helps when one tenant's partition costs the
+others more than it gains, and which keeps the slowdown of the tenants at
+their shrink capacity small. Candidate 6 rotates every tenant that capacity
+helps. For example, take six tenants of equal weight where tenants 2 and 5
+are thrashing, tenant 0 failed the test and the other three are suppliers.
+Then X = {2, 5}, ``Xw`` = {0, 2, 5}, M = 2, and the candidates are the
+primary round (N = 6), sharing alone, the two partitions of X alone (N = 2),
+the same with two sharing epochs (N = 4), each of the three wide partitions
+with three sharing epochs (N = 4), the three wide partitions alone (N = 3)
+and the same with three sharing epochs (N = 6). When ``Xw`` equals X,
+candidate 6 is the same round as candidate 3 if step 6 gave each partition
+exactly one position, as equal weights do, and another round when the
+weights gave some partition more positions than others or none.
 
 The controller keeps the first candidate with the largest FS among those with
 ``QoS >= -LIMIT`` (``PCTL_QOS_LIMIT``). Sharing alone always qualifies,
@@ -2850,10 +2855,11 @@ hits, 555 a sixteenth), so ``σ`` = (2, 4, 1, 9). The primary round is (2, 8, 6,
 0x57901 and 0x40D53, which gives FS = 0x1E621 (about 1.90) and QoS = 0. Sharing
 alone scores 0x134A4. The three partitions without a sharing epoch (S = 0)
 score 0x20407 (about 2.02) with speedups 0x10000, 0x1A2E6, 0x6F6AC and 0x45A8D,
-and with three sharing epochs after them (N = 6) they score 0x1C1D6. The
-partitions alone with two sharing epochs score 0x1582F, 0x17968 and 0x13FBE.
-Tenant 0 is the only supplier, so the wide partitions are the three
-partitions, and their rotation scores as candidates 3 and 4 did. So the
+and with three sharing epochs after them (N = 6) they score 0x1C1D6. Tenant 0
+is the only supplier, so the wide partitions are the three partitions. Each
+of them alone with three sharing epochs scores 0x15387, 0x17E20 (QoS -6742,
+which misses the limit) and 0x13E49 (QoS -1419), and the wide rotation
+scores as candidates 3 and 4 did. So the
 schedule is M = 3, N = 3,
 ``PCTL_FAIR_SPEEDUP`` reads 0x00020407 and ``PCTL_QOS`` reads 0. In the epoch
 at position 0 the PARTID of tenant 1 has ``GUARANTEE`` = ``CEILING`` = 131072

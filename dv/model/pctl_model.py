@@ -385,15 +385,15 @@ def wide_set(tenants):
     return [t for t, tenant in enumerate(tenants) if not tenant.supplier]
 
 
-def candidate_rounds(primary, partitions, wide):
+def candidate_rounds(primary, wide):
     """Step 7 candidates in scoring order."""
     rounds = [primary, Round([], 1)]
     if primary.m > 0:
         rounds.append(Round(primary.partitions, 0))
         if primary.m < MAX_ROUND:
             rounds.append(Round(primary.partitions, min(primary.m, MAX_ROUND - primary.m)))
-    for partition in partitions:
-        rounds.append(Round([partition], 2))
+    for partition in wide:
+        rounds.append(Round([partition], 3))
     if wide:
         rounds.append(Round(wide, 0))
         if len(wide) < MAX_ROUND:
@@ -419,7 +419,7 @@ def plan_with(tenants, thrashing, sharing, qos_limit):
     primary = primary_round(tenants, thrashing, partitions, expanded)
     everyone = wide_set(tenants)
     wide = build_partitions(tenants, everyone) if everyone != list(thrashing) else partitions
-    rounds = candidate_rounds(primary, partitions, wide)
+    rounds = candidate_rounds(primary, wide)
     chosen, scored = choose_round(tenants, rounds, sharing, qos_limit)
     return partitions, expanded, primary, chosen, scored
 

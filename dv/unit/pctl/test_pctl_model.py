@@ -58,8 +58,9 @@ def check_worked_example():
            (0x20407, [0x10000, 0x1A2E6, 0x6F6AC, 0x45A8D]))
     expect("longer rounds", all(s.fair_speedup < 0x20407 for (m, n), s in scores.items() if n > 3), True)
     expect("candidates", [(r.m, r.n, s.fair_speedup) for r, s in decision.candidates],
-           [(3, 4, 0x1E621), (0, 1, 0x134A4), (3, 3, 0x20407), (3, 6, 0x1C1D6), (1, 3, 0x1582F),
-            (1, 3, 0x17968), (1, 3, 0x13FBE), (3, 3, 0x20407), (3, 6, 0x1C1D6)])
+           [(3, 4, 0x1E621), (0, 1, 0x134A4), (3, 3, 0x20407), (3, 6, 0x1C1D6), (1, 4, 0x15387),
+            (1, 4, 0x17E20), (1, 4, 0x13E49), (3, 3, 0x20407), (3, 6, 0x1C1D6)])
+    expect("single partition QoS", [s.qos for r, s in decision.candidates[4:7]], [0, -6742, -1419])
     expect("chosen", (decision.chosen.m, decision.chosen.n), (3, 3))
     registers = decision.registers()
     expect("PCTL_FAIR_SPEEDUP", registers[pctl.PCTL_FAIR_SPEEDUP], 0x00020407)
@@ -127,34 +128,106 @@ def check_candidates(rng, cases):
     """Step 7's candidate list and choice on random mixes of 4 to 8 tenants."""
     problems = []
     for number in range(cases):
-        count = rng.randint(4, 8)
-        decision = random_case(rng, count)
+        decision = random_case(rng, rng.randint(4, 8))
         tenants = decision.tenants
         rounds = [r for r, _ in decision.candidates]
         wide = [t for t, tenant in enumerate(tenants) if not tenant.supplier]
         partitions = decision.partitions
         m = decision.primary.m
-        if len(rounds) > 14:
-            problems.append("case %d: %d candidates" % (number, len(rounds)))
+
+        # order and shapes
+        first = 2 + (1 if m else 0) + (1 if 0 < m < 8 else 0)
+        expected = first + len(wide) + ((1 + (1 if len(wide) < 8 else 0)) if wide else 0)
+        if len(rounds) != expected or len(rounds) > 13:
+            problems.append("case %d: %d candidates, expected %d" % (number, len(rounds), expected))
+            continue
         if (rounds[1].m, rounds[1].n) != (0, 1):
             problems.append("case %d: second candidate is not sharing alone" % number)
-        singles = [r for r in rounds if r.m == 1 and r.n == 3 and len(r.partitions) == 1]
-        if [r.partitions[0] for r in singles[-len(partitions):]] != partitions and partitions:
-            problems.append("case %d: single partitions %s, partitions %s" % (number, singles, partitions))
-        expected = 2 + (1 if m else 0) + (1 if 0 < m < 8 else 0) + len(partitions)
-        expected += (1 + (1 if len(wide) < 8 else 0)) if wide else 0
-        if len(rounds) != expected:
-            problems.append("case %d: %d candidates, expected %d" % (number, len(rounds), expected))
-        if wide and decision.thrashing == wide and rounds[-1 if len(wide) == 8 else -2].partitions != partitions:
-            problems.append("case %d: wide partitions differ from the partitions with X = Xw" % number)
-        sharing_alone = decision.candidates[1][1]
-        if sharing_alone.qos != 0:
-            problems.append("case %d: sharing alone has QoS %d" % (number, sharing_alone.qos))
+        singles = rounds[first:first + len(wide)]
+        rotation = rounds[first + len(wide):]
+        if any((r.m, r.n) != (1, 4) for r in singles):
+            problems.append("case %d: single partitions %s" % (number, singles))
+        if wide:
+            if (rotation[0].m, rotation[0].n) != (len(wide), len(wide)):
+                problems.append("case %d: wide rotation %s" % (number, rotation[0]))
+            if [r.partitions[0] for r in singles] != rotation[0].partitions:
+                problems.append("case %d: single partitions differ from the wide rotation" % number)
+            if any(sum(p) != 16 for p in rotation[0].partitions):
+                problems.append("case %d: a wide partition does not sum to 16" % number)
+
+        # with X = Xw the rotation is candidate 3 exactly when each partition holds one position
+        if wide and decision.thrashing == wide:
+            if rotation[0].partitions != partitions:
+                problems.append("case %d: wide partitions differ from the partitions with X = Xw" % number)
+            if m:
+                once = decision.primary.partitions == partitions
+                if once != (rounds[2].partitions == rotation[0].partitions):
+                    problems.append("case %d: candidate 3 and the wide rotation" % number)
+
+        # sharing alone qualifies, and the first best is kept
+        if decision.candidates[1][1].qos != 0:
+            problems.append("case %d: sharing alone has QoS %d" % (number, decision.candidates[1][1].qos))
         qualifying = [s.fair_speedup for _, s in decision.candidates if s.qos >= -pctl.Settings().qos_limit]
-        first = next(s for _, s in decision.candidates
-                     if s.qos >= -pctl.Settings().qos_limit and s.fair_speedup == max(qualifying))
-        if decision.score is not first:
+        best = next(s for _, s in decision.candidates
+                    if s.qos >= -pctl.Settings().qos_limit and s.fair_speedup == max(qualifying))
+        if decision.score is not best:
             problems.append("case %d: chosen round is not the first best" % number)
+    return problems
+
+
+def review_case(tables):
+    """Tenants given as (I, hits by position, misses), every count in slice 0."""
+    counters = []
+    instructions = [0] * 32
+    for tenant, (count, hits, misses) in enumerate(tables):
+        counters.append([[hits.get(d, 0) for d in range(16)] + [misses, 0]]
+                        + [[0] * pctl.MONITOR_ENTRIES for _ in range(7)])
+        instructions[tenant] = count
+    counters += [[[0] * pctl.MONITOR_ENTRIES for _ in range(8)] for _ in range(8 - len(tables))]
+    bindings = [(1, t) for t in range(len(tables))] + [(0, 0)] * (8 - len(tables))
+    return bindings, counters, instructions, [1] * 32
+
+
+# Cases of the design review of the candidate rounds, with the expected thrashing set, chosen
+# (M, N), first chosen allocation, FS and QoS. The FS figures are the review's own, worked from the
+# specification, the rest come from the model.
+REVIEW_CASES = {
+    "Q1 no thrashing tenant left": (
+        [(2428882, {0: 1405, 12: 4384}, 2492), (3525833, {0: 2342, 1: 545}, 1404),
+         (658047, {1: 5697, 2: 2287}, 203), (1088138, {0: 6, 10: 3004, 11: 2080}, 1971),
+         (4475012, {0: 1077, 10: 3700}, 370)],
+        ([], (1, 4), [0, 2, 3, 0, 11], 0x11DA3, -2741)),
+    "Q1 no supplier": (
+        [(2383329, dict(enumerate([241, 825, 1460, 651])), 373),
+         (2604044, dict(enumerate([751, 1431, 1261, 976, 247, 449, 875, 910, 485])), 432),
+         (1149069, dict(enumerate([0, 0, 6702, 168])), 810), (2588362, dict(enumerate([0, 0, 2845, 1228])), 749),
+         (3199686, dict(enumerate([301, 940, 263, 360, 484, 1017, 961, 695, 392, 873, 760, 216])), 1255)],
+        ([1, 2, 4], (1, 4), [4, 9, 3, 0, 0], 0x15489, -2812)),
+    "Q2 floors in the way": (
+        [(2669369, {1: 3061, 2: 1729}, 1839), (982567, dict(enumerate([1298, 1254, 1368, 1212, 869, 383])), 771),
+         (1242944, {0: 34, 7: 4667, 8: 1296, 9: 2101, 10: 4843}, 2698),
+         (596857, dict(enumerate([1445, 655, 336, 741, 449])), 1129)],
+        ([1, 2], (0, 1), None, 0x1477A, 0)),
+}
+
+
+def check_review_cases():
+    """The review's cases give the specified rounds, and the Q1 cases reach 95% of the search.
+
+    Q2 is a known miss of the candidate family (0.903 of the search's best), so only its round
+    is checked.
+    """
+    problems = []
+    for name, (tables, wanted) in REVIEW_CASES.items():
+        decision = pctl.decide(*review_case(tables))
+        seen = (decision.thrashing, (decision.chosen.m, decision.chosen.n),
+                decision.chosen.partitions[0] if decision.chosen.m else None,
+                decision.score.fair_speedup, decision.score.qos)
+        if seen != wanted:
+            problems.append("%s: %s, expected %s" % (name, seen, wanted))
+        best, _ = search(decision.tenants, decision.sharing, pctl.Settings().qos_limit)
+        if name.startswith("Q1") and 100 * decision.score.fair_speedup < 95 * best.fair_speedup:
+            problems.append("%s: %.3f of the search's best" % (name, decision.score.fair_speedup / best.fair_speedup))
     return problems
 
 
@@ -202,6 +275,12 @@ async def test_model_candidates(dut):
 
 
 @cocotb.test()
+async def test_model_review_cases(dut):
+    """The design review's cases of the candidate rounds give the specified rounds."""
+    report(dut, check_review_cases())
+
+
+@cocotb.test()
 async def test_mix_file(dut):
     """The committed mixes are the generator's output."""
     report(dut, check_mix_file())
@@ -212,5 +291,6 @@ if __name__ == "__main__":
                            ("divider", check_divider(random.Random(5))),
                            ("search", check_search(random.Random(7), 6)),
                            ("candidates", check_candidates(random.Random(11), 300)),
+                           ("review cases", check_review_cases()),
                            ("mix file", check_mix_file())):
         print(name, "ok" if not problems else problems)
