@@ -3,7 +3,8 @@
 // Partition controller (srv). Every EPOCHS epoch boundaries it reads the
 // monitors' summed snapshots and the instruction counts, and turns them into
 // a round of way partitions and sharing epochs in seven steps on one shared
-// multiplier and divider. The result registers are written in one cycle when
+// multiplier and divider. While step 7 runs, the plan may build the wide
+// partitions over its partition array and later the thrashing set's again. The result registers are written in one cycle when
 // a decision completes, and the update engine then applies the round epoch by
 // epoch through the register block's shadow path and COMMIT.
 module bll_pctl #(
@@ -51,17 +52,25 @@ module bll_pctl #(
     output wire pctl_done
 );
 
-  localparam [2:0] StateIdle = 3'd0;
-  localparam [2:0] StateCapture = 3'd1;
-  localparam [2:0] StateTenants = 3'd2;
-  localparam [2:0] StateCheck = 3'd3;
-  localparam [2:0] StateCurve = 3'd4;
-  localparam [2:0] StatePlan = 3'd5;
-  localparam [2:0] StateScore = 3'd6;
-  localparam [2:0] StateFinish = 3'd7;
+  localparam [3:0] StateIdle = 4'd0;
+  localparam [3:0] StateCapture = 4'd1;
+  localparam [3:0] StateTenants = 4'd2;
+  localparam [3:0] StateCheck = 4'd3;
+  localparam [3:0] StateCurve = 4'd4;
+  localparam [3:0] StatePlan = 4'd5;
+  localparam [3:0] StateScore = 4'd6;
+  localparam [3:0] StateFinish = 4'd7;
+  localparam [3:0] StateWide = 4'd8;
+  localparam [3:0] StateNarrow = 4'd9;
+
+  // Kinds of the chosen round
+  localparam [1:0] KindPrimary = 2'd0;
+  localparam [1:0] KindSingle = 2'd1;
+  localparam [1:0] KindWide = 2'd2;
 
   // Decision control
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
+  reg rebuilt_reg;
   reg [7:0] epoch_count_reg;
   reg [31:0] cycle_count_reg;
 
@@ -144,6 +153,7 @@ module bll_pctl #(
   wire [63:0] plan_div_dividend;
   wire [31:0] plan_div_divisor;
   wire score_div_start;
+  wire score_div_short;
   wire [63:0] score_div_dividend;
   wire [31:0] score_div_divisor;
   wire div_busy;
@@ -206,6 +216,9 @@ module bll_pctl #(
   wire [  3:0] plan_round_n;
   wire [ 23:0] plan_position_part;
   wire [ 39:0] plan_sharing;
+  wire         plan_rebuild;
+  wire         plan_rebuild_wide;
+  wire         plan_rebuild_done;
 
   bll_pctl_plan u_plan (
       .clk(clk),
@@ -216,6 +229,9 @@ module bll_pctl #(
       .tenant_weight(tenant_weight_reg),
       .margin(cap_margin_reg),
       .done(plan_done),
+      .rebuild(plan_rebuild),
+      .rebuild_wide(plan_rebuild_wide),
+      .rebuild_done(plan_rebuild_done),
       .thr_re(plan_thr_re),
       .thr_raddr(plan_thr_raddr),
       .thr_rdata(thr_rdata),
@@ -244,11 +260,27 @@ module bll_pctl #(
       .sharing(plan_sharing)
   );
 
+  // Wide set, every tenant that is not a supplier
+  wire [7:0] tenant_mask = (8'd1 << tenants_reg) - 8'd1;
+  wire [7:0] wide_members = tenant_mask & ~plan_supplier;
+  wire wide_differs = (wide_members != plan_thrashing);
+  reg [3:0] wide_count;
+  integer member;
+  always @(*) begin
+    wide_count = 4'd0;
+    for (member = 0; member < 8; member = member + 1) begin
+      wide_count = wide_count + {3'd0, wide_members[member]};
+    end
+  end
+
   // Step 7
   wire [ 3:0] chosen_m;
   wire [ 3:0] chosen_n;
+  wire [ 1:0] chosen_kind;
+  wire [ 2:0] chosen_part;
   wire [31:0] chosen_fair;
   wire [31:0] chosen_qos;
+  wire        wide_request;
 
   bll_pctl_score u_score (
       .clk(clk),
@@ -264,6 +296,10 @@ module bll_pctl #(
       .round_n(plan_round_n),
       .qos_limit(cap_limit_reg),
       .done(score_done),
+      .wide_count(wide_count),
+      .wide_differs(wide_differs),
+      .wide_request(wide_request),
+      .wide_ready(state_reg == StateWide && plan_rebuild_done),
       .thr_re(score_thr_re),
       .thr_raddr(score_thr_raddr),
       .thr_rdata(thr_rdata),
@@ -271,15 +307,31 @@ module bll_pctl #(
       .mul_b(score_mul_b),
       .mul_product(mul_product),
       .div_start(score_div_start),
+      .div_short(score_div_short),
       .div_dividend(score_div_dividend),
       .div_divisor(score_div_divisor),
       .div_done(div_done),
       .div_quotient(div_quotient),
       .chosen_m(chosen_m),
       .chosen_n(chosen_n),
+      .chosen_kind(chosen_kind),
+      .chosen_part(chosen_part),
       .fair_speedup(chosen_fair),
       .qos(chosen_qos)
   );
+
+  // Partition rebuilds, wide before the single partitions, and the thrashing
+  // set's again at the end when the chosen round uses them
+  wire narrow_needed = rebuilt_reg && chosen_kind == KindPrimary && chosen_m != 4'd0;
+  assign plan_rebuild = (state_reg == StateScore) &&
+      (wide_request || (score_done && narrow_needed));
+  assign plan_rebuild_wide = wide_request;
+
+  // Positions of the chosen round in the partition array
+  wire [23:0] single_positions = {8{chosen_part}};
+  wire [23:0] wide_positions = {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+  wire [23:0] chosen_position_part = (chosen_kind == KindSingle) ? single_positions :
+      (chosen_kind == KindWide) ? wide_positions : plan_position_part;
 
   // Shared arithmetic, owned by the step in progress
   wire curve_phase = (state_reg == StateCurve);
@@ -295,6 +347,7 @@ module bll_pctl #(
       .clk(clk),
       .rst_n(rst_n && !sub_abort),
       .start(curve_phase ? curve_div_start : plan_phase ? plan_div_start : score_div_start),
+      .short(curve_phase || (!plan_phase && score_div_short)),
       .dividend(curve_phase ? curve_div_dividend : plan_phase ? plan_div_dividend :
                 score_div_dividend),
       .divisor(curve_phase ? curve_div_divisor : plan_phase ? plan_div_divisor : score_div_divisor),
@@ -379,7 +432,7 @@ module bll_pctl #(
       .thrashing(plan_thrashing),
       .expanded(plan_expanded),
       .part_alloc(plan_part_alloc),
-      .position_part(plan_position_part),
+      .position_part(chosen_position_part),
       .chosen_m(chosen_m),
       .chosen_n(chosen_n),
       .chosen_fair(chosen_fair),
@@ -401,6 +454,7 @@ module bll_pctl #(
       cycle_count_reg <= 32'd0;
       tenants_reg <= 4'd0;
       load_reg <= 1'b0;
+      rebuilt_reg <= 1'b0;
     end else begin
       load_reg <= finish;
       cycle_count_reg <= cycle_count_reg + 32'd1;
@@ -417,6 +471,7 @@ module bll_pctl #(
           if (decision_boundary) begin
             state_reg <= StateCapture;
             cycle_count_reg <= 32'd1;
+            rebuilt_reg <= 1'b0;
           end
         end
         StateCapture: state_reg <= StateTenants;
@@ -438,7 +493,20 @@ module bll_pctl #(
           end
         end
         StateScore: begin
-          if (score_done) begin
+          if (wide_request) begin
+            state_reg   <= StateWide;
+            rebuilt_reg <= 1'b1;
+          end else if (score_done) begin
+            state_reg <= narrow_needed ? StateNarrow : StateFinish;
+          end
+        end
+        StateWide: begin
+          if (plan_rebuild_done) begin
+            state_reg <= StateScore;
+          end
+        end
+        StateNarrow: begin
+          if (plan_rebuild_done) begin
             state_reg <= StateFinish;
           end
         end

@@ -1,11 +1,16 @@
 // Restoring divider, 64-bit dividend by 32-bit divisor, one quotient bit a
 // cycle. A zero divisor or a quotient that does not fit in 32 bits returns
 // 0xFFFFFFFF in the cycle after start, any other division 33 cycles after it.
+// A short division is for results that are clipped at 0xFFFFFF. It returns
+// 0xFFFFFFFF at once when the quotient does not fit in 24 bits, and otherwise
+// skips the eight upper quotient bits, which are 0, and answers 25 cycles
+// after start.
 module bll_pctl_div (
     input wire clk,
     input wire rst_n,
 
     input  wire        start,
+    input  wire        short,
     input  wire [63:0] dividend,
     input  wire [31:0] divisor,
     output wire        busy,
@@ -21,7 +26,8 @@ module bll_pctl_div (
   reg [31:0] divisor_reg;
   reg [31:0] quotient_reg;
 
-  wire saturate = (divisor == 32'd0) || (dividend[63:32] >= divisor);
+  wire saturate = (divisor == 32'd0) ||
+      (short ? (dividend[63:24] >= {8'd0, divisor}) : (dividend[63:32] >= divisor));
 
   // Trial subtraction on the remainder shifted by one bit
   wire [32:0] shifted = {rest_reg, low_reg[31]};
@@ -38,7 +44,7 @@ module bll_pctl_div (
       if (start) begin
         running_reg <= !saturate;
         done_reg <= saturate;
-        count_reg <= 5'd0;
+        count_reg <= short ? 5'd8 : 5'd0;
       end else if (running_reg) begin
         count_reg <= count_reg + 5'd1;
         if (count_reg == 5'd31) begin
@@ -49,11 +55,11 @@ module bll_pctl_div (
     end
   end
 
-  // Datapath
+  // Datapath, where a short division starts 24 bits down the dividend
   always @(posedge clk) begin
     if (start) begin
-      rest_reg <= dividend[63:32];
-      low_reg <= dividend[31:0];
+      rest_reg <= short ? dividend[55:24] : dividend[63:32];
+      low_reg <= short ? {dividend[23:0], 8'd0} : dividend[31:0];
       divisor_reg <= divisor;
       quotient_reg <= saturate ? 32'hFFFF_FFFF : 32'd0;
     end else if (running_reg) begin

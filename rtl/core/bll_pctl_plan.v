@@ -2,7 +2,9 @@
 // baseline, guarantee, expand and shrink capacities, run the thrashing test
 // until the set is stable and build one partition per thrashing tenant. Every
 // step is a scan over the table or over a few bits per tenant, one word a
-// cycle. Step 6 and the sharing estimate then run in bll_pctl_round.
+// cycle. Step 6 and the sharing estimate then run in bll_pctl_round. During
+// scoring the partitions can be built again, on their own, for the wide set
+// or for the thrashing set.
 module bll_pctl_plan (
     input wire clk,
     input wire rst_n,
@@ -13,6 +15,11 @@ module bll_pctl_plan (
     input  wire [63:0] tenant_weight,
     input  wire [15:0] margin,
     output wire        done,
+
+    // step 5 alone, for the wide set or the thrashing set
+    input  wire rebuild,
+    input  wire rebuild_wide,
+    output wire rebuild_done,
 
     // tables
     output wire        thr_re,
@@ -65,6 +72,7 @@ module bll_pctl_plan (
   localparam [4:0] StateRoundStart = 5'd15;
   localparam [4:0] StateRound = 5'd16;
   localparam [4:0] StateWait = 5'd17;
+  localparam [4:0] StateRebuildDone = 5'd18;
 
   // Read tags
   localparam [2:0] TagNone = 3'd0;
@@ -107,6 +115,8 @@ module bll_pctl_plan (
   reg [7:0] supplier_reg;
   reg [7:0] thrash_reg;
   reg [7:0] expanded_reg;
+  reg wide_reg;
+  reg rebuilding_reg;
 
   // Step 3 scan state
   reg [23:0] top_reg;
@@ -202,7 +212,9 @@ module bll_pctl_plan (
   wire [26:0] loss_next = (others[0] ? {3'd0, drop_word} : 27'd0) +
       (others[1] ? {2'd0, drop_word, 1'b0} : 27'd0) + (others[2] ? {1'd0, drop_word, 2'b0} : 27'd0);
 
-  // Partitions
+  // Partitions, for the thrashing set or for every non-supplier
+  wire [7:0] member = wide_reg ? (tenant_mask & ~supplier_reg) : thrash_reg;
+  wire [4:0] build_end = rebuilding_reg ? StateRebuildDone : StateRoundStart;
   reg [4:0] work_reg[0:7];
   reg [4:0] spare_reg;
   reg [2:0] owner_tenant_reg;
@@ -217,7 +229,7 @@ module bll_pctl_plan (
     base_alloc_sum = 7'd0;
     for (tenant = 0; tenant < 8; tenant = tenant + 1) begin
       base_alloc[tenant] = !tenant_mask[tenant] ? 5'd0 :
-          thrash_reg[tenant] ? shrink_reg[tenant] : guarantee_reg[tenant];
+          member[tenant] ? shrink_reg[tenant] : guarantee_reg[tenant];
       base_alloc_sum = base_alloc_sum + {2'd0, base_alloc[tenant]};
     end
   end
@@ -286,6 +298,8 @@ module bll_pctl_plan (
       expanded_reg <= 8'd0;
       part_count_reg <= 4'd0;
       spare_reg <= 5'd0;
+      wide_reg <= 1'b0;
+      rebuilding_reg <= 1'b0;
     end else begin
       case (state_reg)
         StateIdle: begin
@@ -296,6 +310,14 @@ module bll_pctl_plan (
             thrash_reg <= 8'd0;
             expanded_reg <= 8'd0;
             part_count_reg <= 4'd0;
+            wide_reg <= 1'b0;
+            rebuilding_reg <= 1'b0;
+          end else if (rebuild) begin
+            state_reg <= StatePartNext;
+            tenant_reg <= 3'd0;
+            part_count_reg <= 4'd0;
+            wide_reg <= rebuild_wide;
+            rebuilding_reg <= 1'b1;
           end
         end
 
@@ -406,7 +428,7 @@ module bll_pctl_plan (
 
         // step 5, one partition per thrashing tenant
         StatePartNext: begin
-          if (thrash_reg[tenant_reg]) begin
+          if (member[tenant_reg]) begin
             for (part = 0; part < 8; part = part + 1) begin
               work_reg[part] <= base_alloc[part];
             end
@@ -416,7 +438,7 @@ module bll_pctl_plan (
             give_count_reg <= 4'd0;
             state_reg <= StatePartGive;
           end else if (last_tenant) begin
-            state_reg <= StateRoundStart;
+            state_reg <= build_end;
           end else begin
             tenant_reg <= tenant_reg + 3'd1;
           end
@@ -427,7 +449,7 @@ module bll_pctl_plan (
             for (part = 0; part < 8; part = part + 1) begin
               alloc_reg[part_count_reg[2:0]][part] <= (part[2:0] == owner_tenant_reg) ?
                   work_reg[part] + spare_reg : work_reg[part];
-              if (!supplier_reg[part] && tenant_mask[part] &&
+              if (!rebuilding_reg && !supplier_reg[part] && tenant_mask[part] &&
                   ((part[2:0] == owner_tenant_reg ? work_reg[part] + spare_reg : work_reg[part]) >=
                    expand_reg[part])) begin
                 expanded_reg[part] <= 1'b1;
@@ -437,7 +459,7 @@ module bll_pctl_plan (
             part_count_reg <= part_count_reg + 4'd1;
             state_reg <= StatePartNext;
             if (last_tenant) begin
-              state_reg <= StateRoundStart;
+              state_reg <= build_end;
             end else begin
               tenant_reg <= tenant_reg + 3'd1;
             end
@@ -451,12 +473,13 @@ module bll_pctl_plan (
         end
 
         // step 6 and the sharing estimate
-        StateRoundStart: state_reg <= StateRound;
+        StateRoundStart:  state_reg <= StateRound;
         StateRound: begin
           if (done) begin
             state_reg <= StateIdle;
           end
         end
+        StateRebuildDone: state_reg <= StateIdle;
         default: begin
           state_reg <= StateIdle;
         end
@@ -528,11 +551,12 @@ module bll_pctl_plan (
       end
     end
   endgenerate
-  assign supplier  = supplier_reg;
+  assign rebuild_done = (state_reg == StateRebuildDone);
+  assign supplier = supplier_reg;
   assign thrashing = thrash_reg;
 
   // Every thrashing tenant counts as expanded from step 6 on
-  assign expanded  = expanded_reg | thrash_reg;
+  assign expanded = expanded_reg | thrash_reg;
 
   wire unused_signals = &{1'b0, test_capacity_reg, candidates_reg[3]};
 

@@ -1,9 +1,12 @@
-// Controller step 7. We score the primary round, sharing alone and the
-// primary partitions followed by 0 to 8 - M sharing epochs, and keep the
-// first round with the best fair speedup among those that meet the QoS
-// limit. Each tenant's throughput summed over the partitioned positions and
-// its throughput at the sharing estimate are read once, so a candidate costs
-// two divisions per tenant and one for the fair speedup.
+// Controller step 7. We score the candidate rounds in three groups: the
+// primary round with its partitions held against more or less sharing and
+// sharing alone, then each wide partition alone with three sharing epochs,
+// then the wide partitions in rotation. Before each group every tenant's
+// throughput summed over the group's partitioned positions and its throughput
+// at the sharing estimate are read, so a candidate costs two divisions per
+// tenant and one for the fair speedup. The first round with the best fair
+// speedup among those that meet the QoS limit is kept, and sharing alone
+// always meets it.
 module bll_pctl_score (
     input wire clk,
     input wire rst_n,
@@ -20,6 +23,12 @@ module bll_pctl_score (
     input  wire [ 15:0] qos_limit,
     output wire         done,
 
+    // wide partitions, which the plan builds over the array on request
+    input  wire [3:0] wide_count,
+    input  wire       wide_differs,
+    output wire       wide_request,
+    input  wire       wide_ready,
+
     // throughput table
     output wire        thr_re,
     output wire [ 7:0] thr_raddr,
@@ -30,6 +39,7 @@ module bll_pctl_score (
     output wire [15:0] mul_b,
     input  wire [47:0] mul_product,
     output wire        div_start,
+    output wire        div_short,
     output wire [63:0] div_dividend,
     output wire [31:0] div_divisor,
     input  wire        div_done,
@@ -38,6 +48,8 @@ module bll_pctl_score (
     // chosen round
     output wire [ 3:0] chosen_m,
     output wire [ 3:0] chosen_n,
+    output wire [ 1:0] chosen_kind,
+    output wire [ 2:0] chosen_part,
     output wire [31:0] fair_speedup,
     output wire [31:0] qos
 );
@@ -56,7 +68,13 @@ module bll_pctl_score (
   localparam [3:0] StateRecipWait = 4'd11;
   localparam [3:0] StateFair = 4'd12;
   localparam [3:0] StateFairWait = 4'd13;
-  localparam [3:0] StateDone = 4'd14;
+  localparam [3:0] StateWideWait = 4'd14;
+  localparam [3:0] StateDone = 4'd15;
+
+  // Candidate groups, also the kind of the chosen round
+  localparam [1:0] GroupPrimary = 2'd0;
+  localparam [1:0] GroupSingle = 2'd1;
+  localparam [1:0] GroupWide = 2'd2;
 
   localparam [31:0] Unity = 32'h0001_0000;
 
@@ -65,7 +83,29 @@ module bll_pctl_score (
   reg [3:0] state_reg;
   reg [2:0] tenant_reg;
   reg [3:0] index_reg;
+  reg [1:0] group_reg;
+  reg [2:0] single_reg;
   wire last_tenant = ({1'b0, tenant_reg} == tenants - 4'd1);
+
+  // Positions of the group's round
+  reg [3:0] read_count;
+  reg [2:0] read_part;
+  always @(*) begin
+    case (group_reg)
+      GroupPrimary: begin
+        read_count = round_m;
+        read_part  = position_part[index_reg[2:0]*3+:3];
+      end
+      GroupSingle: begin
+        read_count = 4'd1;
+        read_part  = single_reg;
+      end
+      default: begin
+        read_count = wide_count;
+        read_part  = index_reg[2:0];
+      end
+    endcase
+  end
 
   // Summed partition throughput and sharing throughput per tenant
   reg [26:0] part_sum_reg[0:7];
@@ -75,9 +115,8 @@ module bll_pctl_score (
   reg read_first_reg;
   reg [2:0] read_tenant_reg;
 
-  wire [2:0] read_part = position_part[index_reg[2:0]*3+:3];
   wire [4:0] read_alloc = part_alloc[({2'd0, read_part}*5'd8+{2'd0, tenant_reg})*5+:5];
-  wire reading_shared = (index_reg == round_m);
+  wire reading_shared = (index_reg == read_count);
   wire [4:0] read_capacity = reading_shared ? sharing[tenant_reg*5+:5] : read_alloc;
 
   assign thr_re = (state_reg == StateRead);
@@ -103,12 +142,15 @@ module bll_pctl_score (
     end
   end
 
-  // Candidate rounds: 0 primary, 1 sharing alone, 2 and on M plus S sharing
-  reg [3:0] candidate_reg;
+  // Candidate within the group
+  reg [1:0] candidate_reg;
   reg [3:0] cand_m_reg;
   reg [3:0] cand_shared_reg;
-  wire [3:0] last_candidate = (round_m == 4'd0) ? 4'd1 : 4'd10 - round_m;
   wire [3:0] cand_length = cand_m_reg + cand_shared_reg;
+  wire [3:0] primary_rest = 4'd8 - round_m;
+  wire [3:0] primary_longer = (round_m < primary_rest) ? round_m : primary_rest;
+  wire [3:0] wide_rest = 4'd8 - wide_count;
+  wire [3:0] wide_longer = (wide_count < wide_rest) ? wide_count : wide_rest;
 
   // Per-tenant speedup
   reg [27:0] sum_reg;
@@ -131,8 +173,8 @@ module bll_pctl_score (
   reg [31:0] best_qos_reg;
   reg [3:0] best_m_reg;
   reg [3:0] best_n_reg;
-  reg [31:0] primary_fair_reg;
-  reg [31:0] primary_qos_reg;
+  reg [1:0] best_kind_reg;
+  reg [2:0] best_part_reg;
   wire qualifies = (qos_sum_reg >= -$signed({16'd0, qos_limit}));
 
   assign mul_a = (state_reg == StateSharedMul) ? {8'd0, shared_thr_reg[tenant_reg]} :
@@ -142,6 +184,7 @@ module bll_pctl_score (
 
   assign div_start = (state_reg == StateSpeedup && tenant_base != 24'd0) ||
       (state_reg == StateRecip) || (state_reg == StateFair);
+  assign div_short = (state_reg == StateSpeedup);
   assign div_dividend = (state_reg == StateSpeedup) ? {20'd0, sum_reg, 16'd0} :
       (state_reg == StateRecip) ? 64'h0000_0001_0000_0000 :
       (state_reg == StateFair) ? {28'd0, tenants, 32'd0} : 64'd0;
@@ -149,12 +192,27 @@ module bll_pctl_score (
       (state_reg == StateRecip) ? {8'd0, speedup_reg} :
       (state_reg == StateFair) ? recip_total : 32'd0;
 
+  // Where a group ends
+  wire last_single = ({1'b0, single_reg} == wide_count - 4'd1);
+  reg [3:0] after_primary;
+  always @(*) begin
+    if (wide_count == 4'd0) begin
+      after_primary = StateDone;
+    end else if (wide_differs) begin
+      after_primary = StateWideWait;
+    end else begin
+      after_primary = StateRead;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       state_reg <= StateIdle;
       tenant_reg <= 3'd0;
       index_reg <= 4'd0;
-      candidate_reg <= 4'd0;
+      group_reg <= GroupPrimary;
+      single_reg <= 3'd0;
+      candidate_reg <= 2'd0;
       best_valid_reg <= 1'b0;
     end else begin
       case (state_reg)
@@ -163,6 +221,8 @@ module bll_pctl_score (
             state_reg <= StateRead;
             tenant_reg <= 3'd0;
             index_reg <= 4'd0;
+            group_reg <= GroupPrimary;
+            single_reg <= 3'd0;
             best_valid_reg <= 1'b0;
           end
         end
@@ -180,9 +240,21 @@ module bll_pctl_score (
         end
         StateReadEnd: begin
           state_reg <= StateCandidate;
-          candidate_reg <= 4'd0;
-          cand_m_reg <= round_m;
-          cand_shared_reg <= round_n - round_m;
+          candidate_reg <= 2'd0;
+          case (group_reg)
+            GroupPrimary: begin
+              cand_m_reg <= round_m;
+              cand_shared_reg <= round_n - round_m;
+            end
+            GroupSingle: begin
+              cand_m_reg <= 4'd1;
+              cand_shared_reg <= 4'd3;
+            end
+            default: begin
+              cand_m_reg <= wide_count;
+              cand_shared_reg <= 4'd0;
+            end
+          endcase
         end
 
         // each candidate, tenant by tenant
@@ -231,34 +303,62 @@ module bll_pctl_score (
           end
         end
         StateFair: state_reg <= StateFairWait;
+
+        // keep the first best, then the next candidate or group
         StateFairWait: begin
           if (div_done) begin
-            if (candidate_reg == 4'd0) begin
-              primary_fair_reg <= div_quotient;
-              primary_qos_reg  <= qos_sum_reg;
-            end
             if (qualifies && (!best_valid_reg || div_quotient > best_fair_reg)) begin
               best_valid_reg <= 1'b1;
               best_fair_reg <= div_quotient;
               best_qos_reg <= qos_sum_reg;
               best_m_reg <= cand_m_reg;
               best_n_reg <= cand_length;
+              best_kind_reg <= group_reg;
+              best_part_reg <= single_reg;
             end
-            candidate_reg <= candidate_reg + 4'd1;
-            if (candidate_reg == last_candidate) begin
-              state_reg <= StateDone;
-            end else begin
-              state_reg <= StateCandidate;
-            end
-            if (candidate_reg == 4'd0) begin
-              cand_m_reg <= 4'd0;
-              cand_shared_reg <= 4'd1;
-            end else if (candidate_reg == 4'd1) begin
-              cand_m_reg <= round_m;
-              cand_shared_reg <= 4'd0;
-            end else begin
-              cand_shared_reg <= cand_shared_reg + 4'd1;
-            end
+            candidate_reg <= candidate_reg + 2'd1;
+            tenant_reg <= 3'd0;
+            index_reg <= 4'd0;
+            state_reg <= StateCandidate;
+            case (group_reg)
+              GroupPrimary: begin
+                if (candidate_reg == 2'd0) begin
+                  cand_m_reg <= 4'd0;
+                  cand_shared_reg <= 4'd1;
+                end else if (candidate_reg == 2'd1 && round_m != 4'd0) begin
+                  cand_m_reg <= round_m;
+                  cand_shared_reg <= 4'd0;
+                end else if (candidate_reg == 2'd2 && round_m < 4'd8) begin
+                  cand_shared_reg <= primary_longer;
+                end else begin
+                  group_reg  <= GroupSingle;
+                  single_reg <= 3'd0;
+                  state_reg  <= after_primary;
+                end
+              end
+              GroupSingle: begin
+                state_reg <= StateRead;
+                if (last_single) begin
+                  group_reg <= GroupWide;
+                end else begin
+                  single_reg <= single_reg + 3'd1;
+                end
+              end
+              default: begin
+                if (candidate_reg == 2'd0 && wide_count < 4'd8) begin
+                  cand_shared_reg <= wide_longer;
+                end else begin
+                  state_reg <= StateDone;
+                end
+              end
+            endcase
+          end
+        end
+
+        // the plan builds the wide partitions over the array meanwhile
+        StateWideWait: begin
+          if (wide_ready) begin
+            state_reg <= StateRead;
           end
         end
         default: begin
@@ -268,13 +368,16 @@ module bll_pctl_score (
     end
   end
 
-  // Without a qualifying round the primary round stands
+  // Sharing alone always qualifies, so a best round exists at the end
   assign done = (state_reg == StateDone);
-  assign chosen_m = best_valid_reg ? best_m_reg : round_m;
-  assign chosen_n = best_valid_reg ? best_n_reg : round_n;
-  assign fair_speedup = best_valid_reg ? best_fair_reg : primary_fair_reg;
-  assign qos = best_valid_reg ? best_qos_reg : primary_qos_reg;
+  assign wide_request = (state_reg == StateWideWait);
+  assign chosen_m = best_m_reg;
+  assign chosen_n = best_n_reg;
+  assign chosen_kind = best_kind_reg;
+  assign chosen_part = best_part_reg;
+  assign fair_speedup = best_fair_reg;
+  assign qos = best_qos_reg;
 
-  wire unused_signals = &{1'b0, mul_product[47:32], candidate_reg == 4'd15};
+  wire unused_signals = &{1'b0, mul_product[47:32]};
 
 endmodule

@@ -55,6 +55,7 @@ module bll_pctl_harness #(
 
     // a second divider for the divider's own tests
     input  wire        div_start,
+    input  wire        div_short,
     input  wire [63:0] div_dividend,
     input  wire [31:0] div_divisor,
     output wire        div_busy,
@@ -138,6 +139,7 @@ module bll_pctl_harness #(
       .clk(clk),
       .rst_n(rst_n),
       .start(div_start),
+      .short(div_short),
       .dividend(div_dividend),
       .divisor(div_divisor),
       .busy(div_busy),

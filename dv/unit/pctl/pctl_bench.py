@@ -78,6 +78,7 @@ class PctlBench:
         dut.commit_rejected.value = 0
         dut.cfg_apply.value = 0
         dut.div_start.value = 0
+        dut.div_short.value = 0
         dut.div_dividend.value = 0
         dut.div_divisor.value = 0
         self.drive_inputs()
@@ -210,14 +211,16 @@ class PctlBench:
         dut.commit_rejected.value = 1
         dut.commit_pending.value = 0
 
-    async def divide(self, dividend, divisor):
+    async def divide(self, dividend, divisor, short=False):
         """Runs one division on the probe divider, returns (quotient, cycles)."""
         dut = self.dut
         dut.div_start.value = 1
+        dut.div_short.value = int(short)
         dut.div_dividend.value = dividend
         dut.div_divisor.value = divisor
         await RisingEdge(dut.clk)
         dut.div_start.value = 0
+        dut.div_short.value = 0
         cycles = 1
         while True:
             await ReadOnly()

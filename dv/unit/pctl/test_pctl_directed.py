@@ -75,7 +75,7 @@ async def run_decision(bench, epochs=1):
 
 @cocotb.test()
 async def test_divider(dut):
-    """Divider corners and random operands against floor division."""
+    """Divider corners and random operands against floor division, in both modes."""
     bench = PctlBench(dut)
     await bench.start()
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -93,6 +93,22 @@ async def test_divider(dut):
             dividend, divisor, quotient, expected)
         saturated = divisor == 0 or (dividend >> 32) >= divisor
         assert cycles == (1 if saturated else 33), "DIV(%#x, %#x) took %d cycles" % (
+            dividend, divisor, cycles)
+
+    # short divisions, whose results are clipped at 0xFFFFFF
+    cases += [(0xFFFFFF << 32, 1 << 32 - 1), ((5 << 24) - 1, 5), (5 << 24, 5), (5 << 24, 6),
+              (((1 << 32) - 1) << 24, MASK32), ((((1 << 32) - 1) << 24) - 1, MASK32)]
+    cases += [(rng.getrandbits(56), rng.getrandbits(32)) for _ in range(100)]
+    cases += [(rng.getrandbits(43), rng.getrandbits(27)) for _ in range(100)]
+    for dividend, divisor in cases:
+        quotient, cycles = await bench.divide(dividend, divisor, short=True)
+        clipped = min(0xFFFFFF, spec_div(dividend, divisor))
+        assert min(0xFFFFFF, quotient) == clipped, "short DIV(%#x, %#x) gave %#x, clipped %#x" % (
+            dividend, divisor, quotient, clipped)
+        saturated = divisor == 0 or (dividend >> 24) >= divisor
+        assert quotient == (MASK32 if saturated else dividend // divisor), \
+            "short DIV(%#x, %#x) gave %#x" % (dividend, divisor, quotient)
+        assert cycles == (1 if saturated else 25), "short DIV(%#x, %#x) took %d cycles" % (
             dividend, divisor, cycles)
 
 

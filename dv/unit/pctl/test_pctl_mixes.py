@@ -10,6 +10,7 @@ import cocotb
 from model import pctl_model as pctl
 from model.pctl_search import search
 from pctl_unit_bench import PctlBench
+from test_pctl_model import REVIEW_CASES, review_case
 
 ROOT = Path(__file__).resolve().parents[3]
 MIX_GENERATOR = ROOT / "dv" / "tests" / "cases" / "pctl_mixes.py"
@@ -267,3 +268,27 @@ async def test_mix_quality(dut):
         len(speedup_misses), len(complete), SPEEDUP_PERCENT, ", ".join(r.name for r in speedup_misses))
     assert 100 * (len(complete) - len(qos_misses)) >= QOS_PASS_PERCENT * len(complete), \
         "QoS met on only %.1f%% of mixes" % qos_rate
+
+
+@cocotb.test()
+async def test_review_cases(dut):
+    """The design review's cases of the candidate rounds, register for register and update for update."""
+    bench = PctlBench(dut)
+    await bench.start()
+    failures = []
+    for name, (tables, _) in REVIEW_CASES.items():
+        bindings, counters, instructions, weights = review_case(tables)
+        mix = {"settings": {}, "bindings": bindings, "counters": counters, "instructions": instructions,
+               "weights": weights}
+        result = MixResult(name, len(tables))
+        bench.errors = []
+        decision = await run_decision(bench, mix, result)
+        if result.cycles is not None:
+            await run_schedule(bench, decision, result)
+        result.mismatches.extend(bench.errors)
+        dut._log.info("%s: M %d N %d, FS 0x%x, %s cycles", name, decision.chosen.m, decision.chosen.n,
+                      decision.score.fair_speedup, result.cycles)
+        failures += ["%s: %s" % (name, text) for text in result.mismatches]
+    for text in failures:
+        dut._log.error(text)
+    assert not failures, "%d mismatches, first: %s" % (len(failures), failures[0])
