@@ -1823,7 +1823,9 @@ cycles and a short one 26.
 That leaves more than 4,800 cycles of the 20,000-cycle target free. The
 decision time does not depend on the data except through T, the number of
 passes, the sharing grants, M, the number of wide partitions, the rebuilds
-and the early exits of the divider.
+and the early exits of the divider. The directed tests measure 5,227 cycles
+for the worked example and 12,146 for eight thrashing tenants (``make test
+VARIANT=srv TESTS=test_pctl_directed``).
 
 
 Fixed-point formats
@@ -2001,6 +2003,11 @@ covers it.
        forwarded from the queue at T1 and from T4 in T2 to T4
      - The interlock serialized every hit behind the aggressor's lookups of
        the same sets
+   * - Step 7 of the controller scores each wide partition alone with three
+       sharing epochs, not each partition of the thrashing set with two
+     - A sensitive tenant at its shrink capacity made the wide rotation miss
+       the QoS limit, and mixes whose thrashing set shrank had no candidate
+       left for the dropped tenants (Q1)
 
 
 Verification

@@ -11,7 +11,9 @@ PARTIDs had its own review before its RTL, listed as S1 to S9, and so did
 the waived ring slack, listed as W1 to W3. Three of the timing changes
 (the registered memory write grant, the tag bank controls registered at T0
 and the controller's registered answers) were reviewed while their RTL was
-being written, listed as T1 to T5.
+being written, listed as T1 to T5. The widened candidate rounds of the
+partition controller, with the scoring under ``PCTL_QOS_LIMIT``, had their
+own review before their RTL, listed as Q1 to Q5.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -491,4 +493,76 @@ tag bank change held in every case worked, with edge hit latency still at
      - They are the figures of the run on the changed RTL, 5,695 and 8,294
        cycles.
      - ``make test VARIANT=srv TESTS=test_pctl_directed``.
+
+
+Candidate rounds of the controller
+----------------------------------
+
+The review worked the specification of steps 5 to 7 with the wide
+partitions, single partitions and the wide rotation, by hand and with its
+own script of the interface document. It checked a mix with no supplier,
+eight thrashing tenants, weights at 0 and 255, ``PCTL_QOS_LIMIT`` of 0 and
+0xFFFF, epoch boundaries during the decision and its rebuilds, ties between
+groups and the short division at its limits, and recomputed the budget. The
+cases in the rows are five- and four-tenant mixes with the reset registers.
+The unit tests are in ``dv/unit/pctl/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - A sensitive tenant with s = 0 that fails the thrashing test sits at
+       s in every other epoch of the wide rotation, so the rotation misses
+       the QoS limit. In one mix X ended empty and the controller chose
+       sharing alone at 89.1% of the search's best, and in a mix with no
+       supplier it reached 83.5%.
+     - target missed
+     - Candidate 5 is each wide partition alone with three sharing epochs
+       (M = 1, N = 4) instead of each partition of X with two. The two
+       mixes reach 99.4% and 95.5%, the 40 mixes still all pass, and the
+       candidate count stays at 13 at most.
+     - ``test_model_review_cases`` and ``test_review_cases`` (RTL against
+       the model, registers and updates), ``test_mix_quality``.
+   * - Q2
+     - A thrasher whose cliff lies past what the other tenants' floors leave
+       (g of the suppliers and F, s of X) gets its cliff in no candidate.
+       In a four-tenant mix the controller keeps sharing alone at 90.3% of
+       the search's best.
+     - target missed (outside the 40 mixes)
+     - Not fixed. A candidate that builds such a partition does not fit the
+       cycle budget together with Q1's fix, and the review found none that
+       does. The 40 mixes are not affected, and the known issues list the
+       weakness.
+     - ``test_model_review_cases`` and ``test_review_cases`` check the
+       specified round, not the 95%.
+   * - Q3
+     - The architecture document still gave decision times measured before
+       the change (5,695 and 8,294 cycles).
+     - minor (documents)
+     - The figures were removed with the change and replaced by those of
+       the run on the changed RTL.
+     - ``make test VARIANT=srv TESTS=test_pctl_directed``.
+   * - Q4
+     - The example in step 7 said the wide rotation differs from candidate 3
+       only when the weights make M differ from P. With weights 3 and 1, M
+       is 2 but partition 0 takes both positions.
+     - minor (specification)
+     - The text now says the two are the same round exactly when step 6
+       gives each partition one position.
+     - ``test_model_candidates``.
+   * - Q5
+     - The change was described as keeping sensitive tenants with no shrink
+       capacity out of the thrashing set, but step 4 has no such rule.
+     - minor (specification)
+     - Step 4 now says that any non-supplier, one with s = 0 included, can
+       be in X. Such a tenant is kept at s in the wide partitions of the
+       others instead.
+     - ``test_model_review_cases`` (tenant 1 of the Q2 mix, s = 0, is in
+       X).
 

@@ -58,19 +58,16 @@ Targets missed
        round-robin on R) address the smaller shares. What holds the reads
        before the issue in srv, where eight slices' worth of aggressor
        retries share the ingress, is not yet traced.
-   * - Controller quality: the fair speedup reaches 95% of the reference
-       search on 35 of the 40 mixes, against all 40 required. The misses are
-       mix05 (0.836), mix15 (0.876), mix06 (0.919), mix12 (0.945) and mix22
-       (0.948), median 0.980. QoS is met on all 40 mixes
-       (``make test VARIANT=srv TESTS=test_mix_quality``).
-     - The RTL matches the model bit for bit (``TESTS=test_mix_decisions``),
-       so the specified algorithm misses, not the design. In mix05 and mix15
-       the thrashing test drops sensitive tenants whose shrink capacity is 0.
-       In mix06, mix12 and mix22 the best schedule holds an allocation that
-       step 5 does not build. A probe on the model found that also scoring
-       the rounds built with every non-supplier as a thrashing tenant brings
-       39 of the 40 mixes to 95%, with mix22 still at 0.948. That change is
-       not specified or built.
+   * - Outside the 40 mixes the controller can miss 95% of the reference
+       search. In a four-tenant mix of the design review (Q2) it keeps
+       sharing alone at 0.903, and on 80 more mixes drawn by the mix
+       generator's own code from another seed it misses on three (0.941,
+       0.947 and 0.950).
+     - No candidate round gives a thrasher its cliff when the other
+       tenants' floors leave too little room, and a candidate that does
+       would not fit the 20,000-cycle budget with the others. The 40 mixes
+       of the target all pass (``TESTS=test_mix_quality``). The extra mixes
+       were a probe on the model and are not a test.
    * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. The whole srv
        slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
@@ -88,7 +85,8 @@ Targets missed
        Beside them, the T4 operation misses by 639 ps through the FILL_DONE
        match into a ``bll_mshr_wbb`` record register, by 481 ps into
        ``bll_mshr_alloc`` and by 89 ps into the bank update queues.
-       ``bll_regs`` (+40 ps) and ``bll_pctl`` (+292 ps) meet the clock.
+       ``bll_regs`` (+40 ps) and ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``)
+       meet the clock.
      - The first attempt fixed the flow, the register block's error path and
        the MSHR move arbiter. The second registered the data macro controls
        (-1,888 ps before), the memory write grant (-1,554 and -1,423 ps), the
@@ -337,11 +335,6 @@ Verification and implementation not done
        tag writer's reservation.
      - S3 and the reservation belong to the shared-read interlock, which is
        not built. The protocol models were not extended for lack of time.
-   * - The controller's scoring of candidate rounds under ``PCTL_QOS_LIMIT``,
-       which the specification adds to the seven steps of the plan, has had
-       no design review of its own.
-     - It was specified together with the controller, and its cases are
-       covered only by the 40 mixes and the directed tests.
    * - The controller's read-out test places one boundary in the cycle of
        the last read-out request, which abandons the decision, and one 152
        cycles after the decision's boundary, just past the drain bound of the

@@ -89,8 +89,9 @@ and macro libraries.
 - Token-bucket regulators on memory reads and writes per PARTID.
 - The utility monitors in every slice.
 - The partition controller in srv: all seven decision steps on one
-  sequential divider, its registers, and updates of the chosen round through
-  the shadow registers and COMMIT.
+  sequential divider, with up to 13 candidate rounds scored in step 7, its
+  registers, and updates of the chosen round through the shadow registers
+  and COMMIT.
 - The maintenance engine in every slice: clean, invalidate and clean and
   invalidate by range, PARTID, way or all with `MAINT_DONE` after the walk's
   writebacks and racing fills, forced reclaim after a lowered ceiling, and
@@ -118,9 +119,9 @@ unless noted. Each figure names the test that measured it
 | Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 7 lines | none | `test_quota_even` |
 | Quotas: the same, skewed addresses | as above | 4 lines | 1 line | `test_quota_skewed` |
 | Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
-| Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.836, median 0.980, 35 of 40 mixes at 95% (missed) | no controller | `test_mix_quality` |
+| Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
-| Controller decision time | at most 20,000 cycles | worst 12,335, median 8,211 | no controller | `test_mix_decisions` |
+| Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
 
@@ -162,11 +163,13 @@ line is not understood. Every run below used the srv parameters.
 | `u_egress` in it | 30,223 | 3,916 | none | 4,194 | 148 | a `bll_mshr_table` flop into an egress register |
 | `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in it | 84,421, 8,205, 110,920, 1,489, 61,611 | | 6 register files in `u_umon` | | 93, 192, 147, 1,123, 691 | |
 | `bll_regs` | 89,386 | 16,859 | none | 13,365 | 40 | `slice_partid_err` into the PARTID error count |
-| `bll_pctl` | 76,273 | 8,688 | 5 x fakeregfile_32x46 | 10,036 | 292 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
+| `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
 
-All rows come from one run of `make synth VARIANT=srv` (Yosys about 65
+The rows come from one run of `make synth VARIANT=srv` (Yosys about 65
 minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
-`bll_pctl`. The slice's worst negative slack is -4,876 ps over 176,922
+`bll_pctl`, except the `bll_pctl` row, which comes from a later run of
+`make synth VARIANT=srv SYNTH_TOPS=bll_pctl` on the controller with its
+widened candidate rounds. The slice's worst negative slack is -4,876 ps over 176,922
 endpoints, so the slice does not yet close at 384 MHz. The register block and
 the controller meet it. The known issues list the failing paths and what was
 tried on them.
