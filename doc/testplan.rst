@@ -836,6 +836,16 @@ instructions and no samples, saturated counters, or no instructions).
        20,000 cycles
    * - ``test_mix_quality``
      - The quality target on the registers read from the design
+   * - ``test_review_cases``
+     - The three mixes of the design review of the candidate rounds (Q1 and
+       Q2), checked as in ``test_mix_decisions``. Between them they take the
+       wide rebuild with an empty and a shrunk thrashing set and choose a
+       single wide partition and sharing alone
+   * - ``test_model_candidates``, ``test_model_review_cases``
+     - On 300 random mixes the model's step 7 candidates come in the
+       specified order and shapes, at most 13, sharing alone has QoS 0 and
+       the first best round is chosen. The review's mixes give the rounds
+       the review worked out, and the Q1 mixes reach 95% of the search
    * - ``test_model_worked_example``, ``test_model_divider``,
        ``test_search_brute_force``, ``test_mix_file``
      - The model against the specification's worked example, its division
