@@ -189,6 +189,15 @@ Whole-cache quotas
   array is not read, so RRPVs are checked only through the victims they
   choose.
 
+Guarantees at the victim
+  The tag pipeline's bound checker asserts, at every fill that evicts a line
+  of another PARTID, that the victim's owner was over its guarantee in the
+  quota flags that T4 used. It is bound in every build that holds the tag
+  pipeline, the top-level ones included, so it also holds while the
+  controller changes guarantees and ceilings epoch by epoch
+  (``test_partition_control``), where the whole-cache tracker cannot follow
+  them.
+
 Maintenance
   ``MAINT_DONE`` is taken from ``irq`` with only ``IRQ_ENABLE.MAINT_DONE`` set,
   and the tag arrays are read in that cycle. After an invalidating command no

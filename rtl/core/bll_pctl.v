@@ -4,9 +4,10 @@
 // monitors' summed snapshots and the instruction counts, and turns them into
 // a round of way partitions and sharing epochs in seven steps on one shared
 // multiplier and divider. While step 7 runs, the plan may build the wide
-// partitions over its partition array and later the thrashing set's again. The result registers are written in one cycle when
-// a decision completes, and the update engine then applies the round epoch by
-// epoch through the register block's shadow path and COMMIT.
+// partitions over its partition array and later the thrashing set's again.
+// The result registers are written in one cycle when a decision completes,
+// and the update engine then applies the round epoch by epoch through the
+// register block's shadow path and COMMIT.
 module bll_pctl #(
     parameter integer NUM_SLICES  = 8,
     parameter integer PARTID_W    = 5,
