@@ -2633,8 +2633,9 @@ the same with two sharing epochs (N = 4), each of the three wide partitions
 with three sharing epochs (N = 4), the three wide partitions alone (N = 3)
 and the same with three sharing epochs (N = 6). When ``Xw`` equals X,
 candidate 6 is the same round as candidate 3 if step 6 gave each partition
-exactly one position, as equal weights do, and another round when the
-weights gave some partition more positions than others or none.
+exactly one position, as equal weights do when only the thrashing tenants
+are expanded, and another round when step 6 gave some partition more
+positions than another or none.
 
 The controller keeps the first candidate with the largest FS among those with
 ``QoS >= -LIMIT`` (``PCTL_QOS_LIMIT``). Sharing alone always qualifies,
