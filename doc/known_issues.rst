@@ -345,12 +345,14 @@ Verification and implementation not done
    * - The register block's side of the update port is tested at unit level
        in srv only (``test_update_races_apb``).
      - Edge has no controller.
-   * - The guarantee invariant is not checked while the controller's
-       schedule runs (``test_partition_control``), and monitor drops are not
-       modelled at the top level.
+   * - While the controller's schedule runs (``test_partition_control``)
+       the guarantee invariant is checked only at the victim, by the tag
+       pipeline's bound assertion on the quota flags that T4 used, not by
+       the whole-cache tracker. Monitor drops are not modelled at the top
+       level.
      - The exact slice model cannot follow ceilings set by the controller in
        time, and drops depend on queue timing. The monitor unit tests cover
-       drops.
+       drops. The assertion ran in one srv run of the test, which passed.
    * - Whole-cache occupancy is sampled from the tag rows of recently used
        sets, so a line taken and refilled by its old owner between two
        samples is not seen as an eviction. The quota tests are short runs on
