@@ -196,6 +196,15 @@ Whole-cache quotas
   array is not read, so RRPVs are checked only through the victims they
   choose.
 
+Guarantees at the victim
+  The tag pipeline's bound checker asserts, at every fill that evicts a line
+  of another PARTID, that the victim's owner was over its guarantee in the
+  quota flags that T4 used. It is bound in every build that holds the tag
+  pipeline, the top-level ones included, so it also holds while the
+  controller changes guarantees and ceilings epoch by epoch
+  (``test_partition_control``), where the whole-cache tracker cannot follow
+  them.
+
 Maintenance
   ``MAINT_DONE`` is taken from ``irq`` with only ``IRQ_ENABLE.MAINT_DONE`` set,
   and the tag arrays are read in that cycle. After an invalidating command no
@@ -843,6 +852,16 @@ instructions and no samples, saturated counters, or no instructions).
        20,000 cycles
    * - ``test_mix_quality``
      - The quality target on the registers read from the design
+   * - ``test_review_cases``
+     - The three mixes of the design review of the candidate rounds (Q1 and
+       Q2), checked as in ``test_mix_decisions``. Between them they take the
+       wide rebuild with an empty and a shrunk thrashing set and choose a
+       single wide partition and sharing alone
+   * - ``test_model_candidates``, ``test_model_review_cases``
+     - On 300 random mixes the model's step 7 candidates come in the
+       specified order and shapes, at most 13, sharing alone has QoS 0 and
+       the first best round is chosen. The review's mixes give the rounds
+       the review worked out, and the Q1 mixes reach 95% of the search
    * - ``test_model_worked_example``, ``test_model_divider``,
        ``test_search_brute_force``, ``test_mix_file``
      - The model against the specification's worked example, its division
