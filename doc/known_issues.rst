@@ -245,8 +245,8 @@ Failing tests
    * - Test
      - Reason
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv and
-       edge), ``test_mix_quality``
-     - The missed targets above. Both isolation tests fail in both variants
+       edge)
+     - The missed target above. Both isolation tests fail in both variants
        on the aggressor's miss rate, and ``test_isolation_stream`` in srv on
        latency as well. ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in both.
