@@ -52,7 +52,7 @@ ELAB_LIB := \
 VERILATOR_LINT := verilator --lint-only --quiet -Wall -f $(RTL_LIST) -f $(SVA_LIST)
 SLANG_LINT := slang -q -Werror -f $(RTL_LIST) -f $(SVA_LIST)
 
-.PHONY: lint test elab model mutants synth
+.PHONY: lint test elab coverage model mutants synth
 
 lint:
 	@set -e; \
@@ -91,6 +91,24 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR)/sim
+
+# Merges the line, branch and cover point data of the last whole suite of
+# each variant, which make test collects. A variant whose suite is missing,
+# or older than a file in rtl/ or dv/, runs first.
+coverage:
+	@set -e; stale=""; \
+	for variant in srv edge; do \
+	  record=$(BUILD_DIR)/sim/$$variant.runs.json; \
+	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' -print -quit)" ]; then \
+	    stale="$$stale,$$variant"; \
+	  fi; \
+	done; \
+	if [ -n "$$stale" ]; then \
+	  echo "coverage: running the suite of $${stale#,} first"; \
+	  $(PYTHON) scripts/run_tests.py --variant $${stale#,} --seed $(SEED) --jobs $(JOBS) \
+	    --build-dir $(BUILD_DIR)/sim || echo "coverage: some tests failed, see make test"; \
+	fi; \
+	$(PYTHON) scripts/coverage.py --build-dir $(BUILD_DIR)/sim --out $(BUILD_DIR)/coverage
 
 model:
 	@set -e; models="$(wildcard model/*.m)"; \

@@ -29,6 +29,9 @@ BUILD_ARGS = [
     # simulation build also reads testbench wrappers that lint does not cover,
     # so warnings there must not stop a test run.
     "-Wno-fatal",
+    # Every test run writes its own line and branch counts, which make
+    # coverage merges, so the tests and coverage share one build
+    "--coverage-line",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
 
@@ -87,8 +90,9 @@ def load_areas():
     sources (files or .f lists from the repository root), parameters, tests
     (test module names in that folder) and optionally variant, which adds the
     bll_top parameter set of the chosen VARIANT and builds once per variant,
-    and seconds, which maps test functions or modules (and "default") to
-    their rough CPU seconds so that the longest tests start first.
+    seconds, which maps test functions or modules (and "default") to
+    their rough CPU seconds so that the longest tests start first, and
+    threads, which maps a variant to the Verilator threads of its build.
     """
     manifests = sorted(ROOT.glob("dv/unit/*/manifest.py"))
     top_manifest = ROOT / "dv" / "top" / "manifest.py"
@@ -149,7 +153,8 @@ def child_main(request):
             includes=request["includes"],
             parameters=request["parameters"],
             hdl_toplevel=request["toplevel"],
-            build_args=BUILD_ARGS,
+            build_args=BUILD_ARGS + (["--threads", str(request["threads"])]
+                                     if request.get("threads", 1) > 1 else []),
             build_dir=request["build_dir"],
             log_file=request["log"],
         )
@@ -162,8 +167,10 @@ def child_main(request):
             test_dir=request["test_dir"],
             testcase=request["testcase"],
             seed=request["seed"],
-            plusargs=PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"])],
-            extra_env={"PYTHONPATH": python_path(request["area"]), "BLL_VARIANT": request["variant"]},
+            plusargs=PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"]),
+                                 "+verilator+coverage+file+" + request["coverage"]],
+            extra_env={"PYTHONPATH": python_path(request["area"]), "BLL_VARIANT": request["variant"],
+                       "BLL_COVERAGE_DIR": request["test_dir"]},
             results_xml=request["results"],
             log_file=request["log"],
         )
@@ -208,8 +215,11 @@ def run_build(request, timeout):
 def run_test(request, timeout, stop_on_fail, known):
     if STOP.is_set():
         return -1, NOT_RUN
-    # a results file left by an earlier run must not stand for this one
+    # files left by an earlier run must not stand for this one
     Path(request["results"]).unlink(missing_ok=True)
+    Path(request["coverage"]).unlink(missing_ok=True)
+    for points in Path(request["test_dir"]).glob("*.yml"):
+        points.unlink()
     code, message = run_child(request, timeout)
     outcomes = parse_results(Path(request["results"]))
     if STOP.is_set() and code != 0 and not outcomes:
@@ -355,6 +365,7 @@ def select_builds(variant, selected, build_root, matched, results):
                 "variant": variant,
                 "runs": runs,
                 "seconds": entry.get("seconds", {}),
+                "threads": entry.get("threads", {}).get(variant, 1),
             })
     return builds
 
@@ -390,7 +401,9 @@ class Scheduler:
     A compile on several cores takes all its slots as soon as one is free,
     even if that overbooks the machine for a while. Nothing else starts
     until the count is back below the limit, so the long top-level compiles
-    are not starved by a stream of short tests.
+    are not starved by a stream of short tests. A threaded simulation waits
+    instead until all its slots are free, because Verilator's threads spin
+    and slow each other down badly on shared cores.
     """
 
     def __init__(self, slots):
@@ -422,6 +435,8 @@ class Scheduler:
                         continue
                     self.primer = task
                 if self.free < 1:
+                    break
+                if task.request["action"] == "test" and task.slots > self.free:
                     break
                 self.start(task, min(task.slots, self.slots), work)
             if not self.running:
@@ -517,10 +532,12 @@ def main():
                 "seed": args.seed,
                 "variant": build["variant"],
                 "results": str(test_dir / "results.xml"),
+                "coverage": str(test_dir / "coverage.dat"),
                 "log": str(test_dir / "test.log"),
             }
             test_runs.append((label, chosen, request))
-            scheduler.add(Task(request, 1, test_estimate(build, module, chosen), tested))
+            slots = min(build["threads"], scheduler.slots)
+            scheduler.add(Task(request, slots, test_estimate(build, module, chosen), tested))
 
     def verilated(task, outcome):
         build = task.request
@@ -564,6 +581,17 @@ def main():
             else:
                 reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
                 results.append((label, name, False, reason))
+
+    # What make coverage merges, after a whole suite only
+    if not selected:
+        for variant in variants:
+            runs = [{"label": request["label"], "tests": chosen, "test_dir": request["test_dir"],
+                     "coverage": request["coverage"]}
+                    for _, chosen, request in test_runs if request["variant"] == variant]
+            builds_run = [build["label"] for build in builds if build["variant"] == variant]
+            record = build_root / ("%s.runs.json" % variant)
+            record.write_text(json.dumps({"variant": variant, "seed": args.seed, "builds": builds_run,
+                                          "runs": runs}, indent=1) + "\n")
 
     # Report
     passed = 0

@@ -7,6 +7,9 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from ..model import axi
 
 
+BURSTS = {axi.FIXED: "FIXED", axi.INCR: "INCR", axi.WRAP: "WRAP"}
+
+
 def _kind_of_write(txn):
     if txn.burst == axi.WRAP:
         return "wrap"
@@ -27,22 +30,22 @@ def outstanding_bin(count):
     return "16+"
 
 
-@CoverPoint("top.read.burst", xf=lambda txn, narrow, outstanding: txn.burst,
-            bins=[axi.FIXED, axi.INCR, axi.WRAP])
+@CoverPoint("top.read.burst", xf=lambda txn, narrow, outstanding: BURSTS.get(txn.burst),
+            bins=list(BURSTS.values()))
 @CoverPoint("top.read.narrow", xf=lambda txn, narrow, outstanding: narrow, bins=[False, True])
-@CoverPoint("top.read.resp", xf=lambda txn, narrow, outstanding: txn.resp,
-            bins=[axi.OKAY, axi.SLVERR])
+@CoverPoint("top.read.resp", xf=lambda txn, narrow, outstanding: axi.RESP_NAMES.get(txn.resp),
+            bins=["OKAY", "SLVERR"])
 @CoverPoint("top.read.outstanding_same_port", xf=lambda txn, narrow, outstanding: outstanding,
             bins=["0", "1-3", "4-15", "16+"])
 @CoverCross("top.read.burst_x_narrow", items=["top.read.burst", "top.read.narrow"],
-            ign_bins=[(axi.FIXED, True)])
+            ign_bins=[("FIXED", True)])
 def sample_read(txn, narrow, outstanding):
     pass
 
 
 @CoverPoint("top.write.kind", xf=lambda txn: _kind_of_write(txn),
             bins=["full_line", "whole_words", "partial_word", "wrap"])
-@CoverPoint("top.write.resp", xf=lambda txn: txn.bresp, bins=[axi.OKAY, axi.SLVERR])
+@CoverPoint("top.write.resp", xf=lambda txn: axi.RESP_NAMES.get(txn.bresp), bins=["OKAY", "SLVERR"])
 def sample_write(txn):
     pass
 
