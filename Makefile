@@ -99,7 +99,7 @@ coverage:
 	@set -e; stale=""; \
 	for variant in srv edge; do \
 	  record=$(BUILD_DIR)/sim/$$variant.runs.json; \
-	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' -print -quit)" ]; then \
+	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' ! -name coverage_exclusions.txt -print -quit)" ]; then \
 	    stale="$$stale,$$variant"; \
 	  fi; \
 	done; \

@@ -24,9 +24,9 @@ Features not built
      - The breakdown put them last by payoff (0.4 cycles at the interlock
        and 0.1 on R in edge before this attempt), and the row forward is the
        largest and riskiest part of the change.
-   * - ``make coverage``, ``make formal`` and ``make pnr``.
-     - Coverage and formal join once every unit runs at the top level. The
-       layout belongs to a release.
+   * - ``make formal`` and ``make pnr``.
+     - Formal joins once every unit runs at the top level. The layout
+       belongs to a release.
 
 Targets missed
 --------------
@@ -107,16 +107,19 @@ Targets missed
        meet alone (+670 ps), and both miss in the slice because the T4
        operation leaves the tagpipe at about 1.5 ns, later than the 30% a
        unit run assumes.
-   * - CI runs past its ten-minute aim after two attempts. The last full
-       ``bash .ci/run`` took 4,502 s after set-up (75 minutes) on the 8-core
-       build machine while a slice synthesis ran beside it.
+   * - CI runs past its half-hour aim. The last full ``bash .ci/run``,
+       before ``make coverage`` joined it, took 4,502 s after set-up (75
+       minutes) on the 8-core build machine while a slice synthesis ran
+       beside it. The coverage counters now in every build make the top
+       builds about 30% larger, so the chain below is longer still.
      - The chain that bounds it is the srv top build (232 s of Verilator and
        497 s of C++ on all cores) and then the srv run of
        ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch of
        the requirements' set-up on a single-threaded model and took 3,703 s
        (3,363 CPU seconds) in that run, against 2,464 CPU seconds before the
        timing changes of this release. Everything else finished beside it.
-       See `CI time`_ for the breakdown and what was tried.
+       A threaded srv model did not shorten that chain on the shared
+       machine. See `CI time`_ for the breakdown and what was tried.
 
 CI time
 -------
@@ -169,6 +172,29 @@ exact under that load: two runs of the edge epoch test took 662 s and
    * - mutant rows 1 and 2 (``ingress``, ``mshr``), empty compiler cache
      - 209 s
      - ``make mutants`` with ``--ids 1,2``
+   * - srv top with coverage on four threads, Verilator
+     - 170 s
+     - ``make test VARIANT=srv TESTS=test_random_one_slice``
+   * - srv top with coverage on four threads, C++ compile of 258 MB on two
+       jobs
+     - 1,577 s
+     - ``make test VARIANT=srv TESTS=test_random_one_slice``
+   * - ``test_random_one_slice`` on that model, srv
+     - 645 s (946 s wall)
+     - ``make test VARIANT=srv TESTS=test_random_one_slice``
+
+Line coverage adds about 30% of C++ to the top builds: srv grows from 187
+to 243 MB single-threaded (258 MB on four threads) and edge from 73 to
+95 MB. Two of the edge slice files hold single functions of about 15,000
+lines, which gcc compiled for more than 20 minutes each under a load
+average of 27, so the runner's time-out of 2,400 s stopped the edge top
+compile (``.ci/run`` allows 5,400 s). ``--output-split-cfuncs`` would split
+such functions and was not tried.
+
+The slowdown that the coverage counters cost was not measured. It needs a
+top build with and one without them at the same thread count, and the
+second srv build (243 MB) was stopped after 14 of its 227 files, because it
+would not have finished in the time left on the shared machine.
 
 A dedicated 8-core machine is bound by the longest chain: the srv Verilator
 run, the srv compile on all cores (about five minutes) and then the srv
@@ -229,11 +255,33 @@ What was tried and not kept:
   RAM arrays inside every slice through VPI, and it is not established that
   signals inside a hierarchical block stay reachable.
 
+Verilator threads were tried on the srv top (``--threads 4`` with
+coverage). The runner supports it through a ``threads`` entry in a
+manifest, and holds back a threaded test until as many slots are free as it
+has threads, because the threads spin. A rate probe with the epoch test's
+set-up (idle ports, reset, then a ``Timer`` wait of 6,000 cycles) took
+68.5 CPU seconds and 73.4 s of wall time, 12.2 ms a cycle, under a load
+average of about 27 on 8 cores. The single-threaded model without coverage
+took 3.5 ms a cycle (3,703 s for the 2^20-cycle epoch) in the last full CI
+run under a load average of 35 to 65. ``test_random_one_slice`` took 645
+CPU seconds on the threaded model, against an estimate of 50 for one
+thread. On a loaded machine the threads wait for each other, so the
+threaded build was not kept. A comparison on a quiet machine was not made.
+
+The epoch test does not use the AXI drivers. It holds the ports idle,
+drives APB by hand and waits with one ``Timer`` per phase, so Python runs
+only for the clock. cocotb 2.1 picks its Python clock unless
+``COCOTB_TRUST_INERTIAL_WRITES`` is set. On the register block harness the
+Python clock took 24.4 CPU seconds for 200,000 cycles against 13.5 s for
+the clock in the GPI layer (``impl="gpi"``), so it costs about 55 µs a
+cycle, or about 58 s of the 2^20-cycle epoch (2% of the srv run). The test
+was left unchanged.
+
 What would reach the aim: the srv epoch test alone is more than twice the
 aim. Perf on the edge run shows 80% of its time in the slices' clocked and
-input logic and about 10% in assertion bookkeeping. A model built with
-``--threads`` for that test only would cost one more srv top compile, and
-its speed-up was not measured. ``OPT_FAST=-O2`` for the top builds was started but not
+input logic and about 10% in assertion bookkeeping. A threaded
+model for that test alone should be measured on a machine with free cores.
+``OPT_FAST=-O2`` for the top builds was started but not
 finished. Simulating a shorter epoch would change what the test checks,
 because the requirements' set-up writes an epoch of 2^20 cycles.
 

@@ -230,7 +230,9 @@ Cover points
 ------------
 
 The cover points are sampled with cocotb-coverage. With ``BLL_COVERAGE_DIR``
-set, each test writes its coverage database there as YAML.
+set, each test writes its coverage database there as YAML. The test runner
+sets it to the test's own run folder, and ``make coverage`` adds up the hits
+of every bin over all runs of both variants (see `Code coverage`_).
 
 .. list-table::
    :header-rows: 1
@@ -261,6 +263,38 @@ set, each test writes its coverage database there as YAML.
      - idle, mid-traffic, first access after the walk
    * - ``top.partid``
      - every PARTID value in AxUSER[4:0]
+
+Code coverage
+-------------
+
+Every Verilator build of ``make test`` is made with ``--coverage-line``, and
+every test run writes its own ``coverage.dat`` next to its log. The plain
+test run therefore collects the data, and ``make coverage`` after
+``make test`` of both variants only merges and reports. Without a recorded
+whole suite of a variant, or with one older than a file in ``rtl/`` or
+``dv/``, ``make coverage`` runs that suite first.
+
+The data of every unit and top-level test run of both variants is merged by
+``verilator_coverage --write-info`` into one lcov file, which carries a line
+record for every statement line and a branch record for every arm of an
+``if``, ``case`` or ``?:``. Only ``rtl/`` counts. The bound ``*_sva.sv``
+checkers and the testbench wrappers under ``dv/`` are left out, and so is
+code that no build elaborates, such as a ``generate`` arm for the other
+variant, because Verilator emits no point for it. Lines and branches must
+each reach 90%.
+
+An exclusion is one line of ``dv/coverage_exclusions.txt`` with its reason.
+It names the file and a piece of the source text, so it follows the line
+when code above it moves, and an exclusion that no longer matches a point
+fails the run. The same file can exclude a cover point bin. A cover point
+bin with no hit is a gap and fails ``make coverage`` like a line or branch
+below the goal.
+
+``make coverage`` prints the figures per file and in total, the hits of
+every cover point bin, the exclusions and how many points each removed, and
+writes the full report with the list of test runs and of every point never
+hit to ``build/coverage``. Missing or unreadable data of any test run fails
+it.
 
 Tests
 -----

@@ -7,9 +7,6 @@ BUILDS = [
         "sources": ["rtl/bll_rtl.f", "rtl/bll_sva.f"],
         "variant": True,
         "ports_public": True,
-        # The srv model runs its eight slices on four threads, mainly for
-        # the 2^20-cycle epoch of test_epoch_apply_wait
-        "threads": {"srv": 4},
         "tests": [
             "test_directed",
             "test_errors",

@@ -57,10 +57,11 @@ make lint  VARIANT=srv            # Verilator -Wall and slang
 make test  VARIANT=srv            # every unit and top-level test
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
+make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
-bash .ci/run                      # what CI runs: lint, test, elab for both variants, and the CI mutant rows
+bash .ci/run                      # what CI runs: lint, test, elab and coverage for both variants, and the CI mutant rows
 ```
 
 `make test` builds each test area once per variant and starts its tests as
