@@ -23,7 +23,7 @@ def read_exclusions():
         if not line.strip() or line.startswith("#"):
             continue
         fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 4 or fields[0] not in ("line", "branch", "point") or not all(fields):
+        if len(fields) != 4 or fields[0] not in ("line", "branch", "function", "point") or not all(fields):
             raise ValueError("%s:%d is not kind | where | what | reason" % (EXCLUSIONS.name, number))
         entries.append({"kind": fields[0], "where": fields[1], "what": fields[2],
                         "reason": fields[3], "number": number, "removed": 0})
@@ -62,15 +62,27 @@ def apply_exclusions(entries, lines, branches):
             raise ValueError("exclusion on line %d names a missing file %s" % (entry["number"], entry["where"]))
         source = path.read_text().splitlines()
         numbers = {index + 1 for index, text in enumerate(source) if entry["what"] in text}
+        if entry["kind"] == "function":
+            numbers = function_lines(source, entry["what"])
         for key in [key for key in branches.get(path, {}) if key[0] in numbers]:
             del branches[path][key]
             entry["removed"] += 1
-        if entry["kind"] == "line":
+        if entry["kind"] in ("line", "function"):
             for number in numbers & set(lines.get(path, {})):
                 del lines[path][number]
                 entry["removed"] += 1
         if not entry["removed"]:
             raise ValueError("exclusion on line %d matches no coverage point in %s" % (entry["number"], entry["where"]))
+
+
+def function_lines(source, name):
+    """Lines of a Verilog function, from its header to endfunction."""
+    header = re.compile(r"^\s*function\b.*\b%s\s*[;(]" % re.escape(name))
+    for index, text in enumerate(source):
+        if header.match(text):
+            end = next(number for number in range(index, len(source)) if "endfunction" in source[number])
+            return set(range(index + 1, end + 2))
+    return set()
 
 
 def read_points(folders):
@@ -170,6 +182,8 @@ def main():
     for path in sorted(set(lines) | set(branches)):
         line_counts = lines.get(path, {})
         branch_counts = branches.get(path, {})
+        if not line_counts and not branch_counts:
+            continue
         line_hit = sum(1 for count in line_counts.values() if count)
         branch_hit = sum(1 for count in branch_counts.values() if count)
         total = [total[0] + line_hit, total[1] + len(line_counts), total[2] + branch_hit,
