@@ -307,6 +307,16 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - ``make coverage`` has not run on a whole suite of either variant, so
+       the coverage goal (90% of the lines and of the branches of ``rtl/``,
+       and every cover point bin of the test plan) is not measured. A
+       partial merge, described under `Partial coverage`_, is all there is.
+       Its gaps were not worked through, and no test or exclusion was added
+       for them beyond the SECDED constant functions.
+     - The top builds with coverage and the suites of both variants did not
+       fit in the time the shared build machine gave (load average 27 to
+       40 on 8 cores). The edge top compile hit the runner's time-out of
+       2,400 s (see `CI time`_).
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant
