@@ -124,6 +124,7 @@ unless noted. Each figure names the test that measured it
 | Controller decision time | at most 20,000 cycles | worst 12,335, median 8,211 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
+| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | not measured on a whole suite (a partial merge is in the known issues) | | `make coverage` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
