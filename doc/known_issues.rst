@@ -285,6 +285,34 @@ model for that test alone should be measured on a machine with free cores.
 finished. Simulating a shorter epoch would change what the test checks,
 because the requirements' set-up writes an epoch of 2^20 cycles.
 
+Partial coverage
+----------------
+
+The only top-level run with coverage data is ``test_random_one_slice`` in
+srv, on the four-thread build. Merged alone by ``scripts/coverage.py`` (the
+report behind ``make coverage``) with the SECDED exclusions, it gives the
+figures below. The unit tests of both variants were started with coverage
+but no test had run before the work stopped, so they are not in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measured from
+     - Lines of ``rtl/``
+     - Branches
+     - Cover point bins hit
+   * - ``test_random_one_slice``, srv
+     - 83.1% of 4,691
+     - 87.8% of 3,268
+     - 31 of 74
+
+The partition controller files are the lowest (29% to 60% of lines), which
+is expected, because its own tests run at unit level. The bins not hit
+include every ECC injection kind, the register commit outcomes other than
+``applied``, the memory error responses, poisoned writes and most PARTID
+values, which other top-level tests are written to reach.
+
 Failing tests
 -------------
 
