@@ -307,7 +307,7 @@ but no test had run before the work stopped, so they are not in it.
      - 87.8% of 3,268
      - 31 of 74
 
-The partition controller files are the lowest (29% to 60% of lines), which
+Most partition controller files are the lowest (29% to 60% of lines), which
 is expected, because its own tests run at unit level. The bins not hit
 include every ECC injection kind, the register commit outcomes other than
 ``applied``, the memory error responses, poisoned writes and most PARTID
