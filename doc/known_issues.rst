@@ -191,6 +191,10 @@ average of 27, so the runner's time-out of 2,400 s stopped the edge top
 compile (``.ci/run`` allows 5,400 s). ``--output-split-cfuncs`` would split
 such functions and was not tried.
 
+The mutant rows build through the same runner, so their unit builds carry
+the counters too, which keeps them in the compiler cache of the plain unit
+builds. Their added compile time was not measured.
+
 The slowdown that the coverage counters cost was not measured. It needs a
 top build with and one without them at the same thread count, and the
 second srv build (243 MB) was stopped after 14 of its 227 files, because it
