@@ -57,10 +57,11 @@ make lint  VARIANT=srv            # Verilator -Wall and slang
 make test  VARIANT=srv            # every unit and top-level test
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
+make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
-bash .ci/run                      # what CI runs: lint, test, elab for both variants, and the CI mutant rows
+bash .ci/run                      # what CI runs: lint, test, elab and coverage for both variants, and the CI mutant rows
 ```
 
 `make test` builds each test area once per variant and starts its tests as
@@ -127,6 +128,7 @@ runs of those tests, not from the CI run.
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
+| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | not measured on a whole suite (a partial merge is in the known issues) | | `make coverage` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
