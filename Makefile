@@ -92,23 +92,25 @@ elab:
 test:
 	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR)/sim
 
-# Merges the line, branch and cover point data of the last whole suite of
-# each variant, which make test collects. A variant whose suite is missing,
-# or older than a file in rtl/ or dv/, runs first.
+# Coverage builds carry the line and branch counters, so they live apart from
+# the test builds. A variant whose suite is missing, or older than a file in
+# rtl/ or dv/, runs first, and the merge then reports both variants.
+COVERAGE_DIR = $(BUILD_DIR)/cov
+
 coverage:
 	@set -e; stale=""; \
 	for variant in srv edge; do \
-	  record=$(BUILD_DIR)/sim/$$variant.runs.json; \
+	  record=$(COVERAGE_DIR)/$$variant.runs.json; \
 	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' ! -name coverage_exclusions.txt -print -quit)" ]; then \
 	    stale="$$stale,$$variant"; \
 	  fi; \
 	done; \
 	if [ -n "$$stale" ]; then \
 	  echo "coverage: running the suite of $${stale#,} first"; \
-	  $(PYTHON) scripts/run_tests.py --variant $${stale#,} --seed $(SEED) --jobs $(JOBS) \
-	    --build-dir $(BUILD_DIR)/sim || echo "coverage: some tests failed, see make test"; \
+	  $(PYTHON) scripts/run_tests.py --coverage --variant $${stale#,} --seed $(SEED) --jobs $(JOBS) \
+	    --build-dir $(COVERAGE_DIR) || echo "coverage: some tests failed, see make test"; \
 	fi; \
-	$(PYTHON) scripts/coverage.py --build-dir $(BUILD_DIR)/sim --out $(BUILD_DIR)/coverage
+	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --out $(BUILD_DIR)/coverage
 
 model:
 	@set -e; models="$(wildcard model/*.m)"; \

@@ -29,10 +29,10 @@ BUILD_ARGS = [
     # simulation build also reads testbench wrappers that lint does not cover,
     # so warnings there must not stop a test run.
     "-Wno-fatal",
-    # Every test run writes its own line and branch counts, which make
-    # coverage merges, so the tests and coverage share one build
-    "--coverage-line",
 ]
+# With --coverage every test run writes its own line and branch counts and
+# cover points, which make coverage merges
+COVERAGE_ARGS = ["--coverage-line"]
 PLUSARGS = ["+verilator+rand+reset+2"]
 
 # Scheduling guesses, refined by the manifests' seconds fields
@@ -153,12 +153,17 @@ def child_main(request):
             includes=request["includes"],
             parameters=request["parameters"],
             hdl_toplevel=request["toplevel"],
-            build_args=BUILD_ARGS + (["--threads", str(request["threads"])]
-                                     if request.get("threads", 1) > 1 else []),
+            build_args=BUILD_ARGS + (COVERAGE_ARGS if request.get("coverage") else [])
+            + (["--threads", str(request["threads"])] if request.get("threads", 1) > 1 else []),
             build_dir=request["build_dir"],
             log_file=request["log"],
         )
     else:
+        plusargs = PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"])]
+        extra_env = {"PYTHONPATH": python_path(request["area"]), "BLL_VARIANT": request["variant"]}
+        if request["coverage"]:
+            plusargs.append("+verilator+coverage+file+" + request["coverage"])
+            extra_env["BLL_COVERAGE_DIR"] = request["test_dir"]
         runner.test(
             test_module=request["module"],
             hdl_toplevel=request["toplevel"],
@@ -167,10 +172,8 @@ def child_main(request):
             test_dir=request["test_dir"],
             testcase=request["testcase"],
             seed=request["seed"],
-            plusargs=PLUSARGS + ["+verilator+seed+%d" % max(1, request["seed"]),
-                                 "+verilator+coverage+file+" + request["coverage"]],
-            extra_env={"PYTHONPATH": python_path(request["area"]), "BLL_VARIANT": request["variant"],
-                       "BLL_COVERAGE_DIR": request["test_dir"]},
+            plusargs=plusargs,
+            extra_env=extra_env,
             results_xml=request["results"],
             log_file=request["log"],
         )
@@ -217,7 +220,8 @@ def run_test(request, timeout, stop_on_fail, known):
         return -1, NOT_RUN
     # files left by an earlier run must not stand for this one
     Path(request["results"]).unlink(missing_ok=True)
-    Path(request["coverage"]).unlink(missing_ok=True)
+    if request["coverage"]:
+        Path(request["coverage"]).unlink(missing_ok=True)
     for points in Path(request["test_dir"]).glob("*.yml"):
         points.unlink()
     code, message = run_child(request, timeout)
@@ -305,7 +309,7 @@ def parse_results(results_path):
     return outcomes
 
 
-def select_builds(variant, selected, build_root, matched, results):
+def select_builds(variant, selected, build_root, matched, results, coverage):
     """Builds of one variant, each with the test runs that use it."""
     builds = []
     for area, entries in load_areas():
@@ -366,6 +370,7 @@ def select_builds(variant, selected, build_root, matched, results):
                 "runs": runs,
                 "seconds": entry.get("seconds", {}),
                 "threads": entry.get("threads", {}).get(variant, 1),
+                "coverage": coverage,
             })
     return builds
 
@@ -463,6 +468,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="stop at the first test that fails and is not a known failure")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and branch coverage and keep every run's counts")
     parser.add_argument("--child")
     args = parser.parse_args()
 
@@ -483,7 +490,7 @@ def main():
     results = []
     builds = []
     for variant in variants:
-        builds += select_builds(variant, selected, build_root, matched, results)
+        builds += select_builds(variant, selected, build_root, matched, results, args.coverage)
     missing = [name for name in selected if name not in matched]
     if missing:
         print("ERROR: no test named %s" % ", ".join(missing))
@@ -532,7 +539,7 @@ def main():
                 "seed": args.seed,
                 "variant": build["variant"],
                 "results": str(test_dir / "results.xml"),
-                "coverage": str(test_dir / "coverage.dat"),
+                "coverage": str(test_dir / "coverage.dat") if args.coverage else None,
                 "log": str(test_dir / "test.log"),
             }
             test_runs.append((label, chosen, request))
@@ -583,7 +590,7 @@ def main():
                 results.append((label, name, False, reason))
 
     # What make coverage merges, after a whole suite only
-    if not selected:
+    if args.coverage and not selected:
         for variant in variants:
             runs = [{"label": request["label"], "tests": chosen, "test_dir": request["test_dir"],
                      "coverage": request["coverage"]}
