@@ -296,14 +296,11 @@ Verification and implementation not done
        pipeline, not measured at the top level.
      - The top-level tests check the outcomes of the commands, and their
        time limits are looser than the cycle figures.
-   * - The shared-port rule of the timing constraints leaves out the
-       maintenance ports (``mt_*``) and ``scrub_interval`` between
-       ``bll_regs`` and the slices, and the ring ports (``ring_in_*``,
-       ``ring_out_*``) between neighbouring slices. Both ends of these ports
-       are timed with 30% of the cycle outside the block, so a path through
-       two blocks is not known to fit one cycle at the top.
-     - Found while the controller's ports were added to the rule. Adding
-       these changes the slice's budgets, which takes a slice run to check.
+   * - The maintenance ports (``mt_*``, ``scrub_interval``) and the ring
+       ports (``ring_in_*``, ``ring_out_*``) now have half a cycle on each
+       side, but the slice has not been synthesized with these budgets.
+     - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
+       new constraints. A slice run takes about an hour.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run (``make synth
        VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register

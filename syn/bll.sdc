@@ -4,24 +4,39 @@ set period 2604
 create_clock -name clk -period $period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# AXI, APB and interrupt ports leave 70% of the cycle to the block
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay [expr {$period * 0.3}] -clock clk $inputs
-set_output_delay [expr {$period * 0.3}] -clock clk [all_outputs]
+set outputs [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-set_load 4 [all_outputs]
+set_load 4 $outputs
+
+# Minimum delays
+# A port may change 52 ps (2% of the cycle, about one flop's clock to output)
+# after the edge, and every output holds at least that long. Both ends of a
+# shared port use the same figure, so hold is met at the top as well.
+set min_delay [expr {$period * 0.02}]
+set_input_delay -min $min_delay -clock clk $inputs
+set_output_delay -min [expr {-$min_delay}] -clock clk $outputs
+
+# AXI, APB and interrupt ports leave 70% of the cycle to the block
+set_input_delay -max [expr {$period * 0.3}] -clock clk $inputs
+set_output_delay -max [expr {$period * 0.3}] -clock clk $outputs
 
 # A slice, bll_regs and bll_pctl are timed apart. Their shared ports get half
 # a cycle on each side, so a path through two of them still fits one cycle at
 # the top. Every port of bll_pctl but the clock and reset faces bll_regs or
-# the slices' monitor read-out, which is why its names are listed as well.
+# the slices' monitor read-out, which is why its names are listed as well. The
+# ring ports join neighbouring slices.
 set shared {slice_id cfg_* slice_* err_* init_done partid_err
-    pctl_* epoch_* inst_count* part_weight* umon_* upd_* commit_*}
-set_input_delay [expr {$period * 0.5}] -clock clk \
+    pctl_* epoch_* inst_count* part_weight* umon_* upd_* commit_*
+    mt_* scrub_interval ring_in_* ring_out_*}
+set_input_delay -max [expr {$period * 0.5}] -clock clk \
     [get_ports -quiet -filter "direction == input" $shared]
-set_output_delay [expr {$period * 0.5}] -clock clk \
+set_output_delay -max [expr {$period * 0.5}] -clock clk \
     [get_ports -quiet -filter "direction == output" $shared]
 
-# rst_n fans out to every control flop and gets its buffer tree only at
-# placement, so we leave it out until then. The flow times it.
-set_false_path -from [get_ports rst_n]
+# Synthesis timing leaves rst_n out, because it fans out to every control flop
+# and gets its buffer tree only at placement. The layout flow times it like
+# any other input.
+if {[info exists ::env(SYNTH_OUT)]} {
+    set_false_path -from [get_ports rst_n]
+}

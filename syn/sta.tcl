@@ -10,6 +10,12 @@ read_verilog $out.v
 link_design $top
 read_sdc syn/bll.sdc
 
+# Every port has its delays and every endpoint a clock
+if {![check_setup -verbose]} {
+    puts "ERROR: $top has unconstrained ports or endpoints"
+    exit 1
+}
+
 # Hierarchy, for the unit table
 set hier [open $out.hier.txt w]
 proc walk {channel parent depth} {

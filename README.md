@@ -139,13 +139,20 @@ partition controller together, so a slice, `bll_regs` and `bll_pctl` are
 synthesized and timed apart, and `SYNTH_TOPS` can name a single unit instead
 (`make synth VARIANT=srv SYNTH_TOPS=bll_mshr`).
 
-AXI, APB and interrupt ports get 30% of the cycle as input or output delay.
-The ports that a slice, `bll_regs` and `bll_pctl` share get half a cycle on
-each side, so a path through two of these blocks still fits one cycle at the
-top. A unit timed alone has 30% on each of its ports as well, so its
-port-to-port paths are only indicative until the slice is timed. `rst_n` is
-the one timing exception: it fans out to every control flop and gets its
-buffer tree only at placement, so it is left out of the synthesis timing.
+Synthesis and layout read the same constraints, `syn/bll.sdc`. AXI, APB and
+interrupt ports get 30% of the cycle as maximum input or output delay. The
+ports that a slice, `bll_regs` and `bll_pctl` share, the maintenance ports
+(`mt_*`, `scrub_interval`) and the ring ports between neighbouring slices
+(`ring_in_*`, `ring_out_*`) get half a cycle on each side, so a path through
+two of these blocks still fits one cycle at the top. Every port has a
+minimum delay of 52 ps (2% of the cycle) as well: an input may change that
+long after the edge, and an output must hold that long. A unit timed alone
+has 30% on each of its ports, so its port-to-port paths are only indicative
+until the slice is timed. The timing script stops when OpenSTA's
+`check_setup` finds a port without delays or an endpoint without a clock.
+`rst_n` is the one timing exception in synthesis: it fans out to every
+control flop and gets its buffer tree only at placement, so it is left out
+of the synthesis timing and timed by the layout flow.
 
 The figures are from synthesis without placement or wire load. The flow
 stops when the netlist holds an unmapped internal cell (a `$`-prefixed
