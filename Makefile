@@ -154,3 +154,25 @@ synth:
 	done; \
 	for pid in $$pids; do wait $$pid || { echo "ERROR: synthesis or timing failed, see $(SYNTH_DIR)"; exit 1; }; done; \
 	$(PYTHON) syn/summary.py $$outputs
+
+# Layout with the OpenROAD flow on ASAP7, outside CI. One config and the
+# synthesis SDC serve every block. bll_pctl runs unit by unit and bll_occring
+# at edge sizes, because both are past 40,000 cells at srv sizes. The 256 KiB
+# slice has its own settings in the config (make pnr PNR_BLOCKS=bll_slice).
+PNR_BLOCKS ?= bll_pctl_curve bll_pctl_plan bll_pctl_score bll_pctl_regs \
+	bll_pctl_update bll_pctl_mul bll_pctl_div bll_occring
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+
+.PHONY: pnr
+pnr:
+	@set -e; \
+	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "ERROR: FLOW_HOME must point to the OpenROAD flow"; exit 1; }; \
+	for block in $(PNR_BLOCKS); do \
+	  mkdir -p $(PNR_DIR)/$$block; \
+	  echo "pnr $$block"; \
+	  TMPDIR=/tmp env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
+	    > $(PNR_DIR)/$$block/flow.log 2>&1 || { echo "ERROR: the flow stopped on $$block, see $(PNR_DIR)/$$block/flow.log"; exit 1; }; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))

@@ -1,0 +1,58 @@
+# OpenROAD flow settings for every block of make pnr, chosen by PNR_BLOCK
+
+BLL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_BLOCK ?= bll_pctl_curve
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_BLOCK)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+
+# Sources
+export VERILOG_FILES = $(BLL_ROOT)/syn/bll_macros_bb.v \
+	$(addprefix $(BLL_ROOT)/,$(shell grep -E '^rtl/' $(BLL_ROOT)/rtl/bll_rtl.f))
+export VERILOG_INCLUDE_DIRS = $(BLL_ROOT)/rtl/include
+export VERILOG_DEFINES = -D BLL_USE_MACROS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# The SDC sets its period through a variable, which the flow's own search of
+# the file does not read
+export SDC_FILE = $(BLL_ROOT)/syn/bll.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 2604
+
+# RAM macros
+# The fakeram7 and fakeregfile libraries have one timing view, which both
+# corners use
+MACRO_NAMES = fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 fakeram7_256x256 \
+	fakeram7_64x256 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export NUM_CORES ?= 3
+
+# Per-corner slack and open nets, for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(BLL_ROOT)/syn/pnr/corners.tcl
+
+# Blocks
+# bll_pctl and bll_occring run unit by unit or at reduced sizes, because whole
+# they are past 40,000 cells at srv sizes
+ifeq ($(PNR_BLOCK),bll_occring)
+export VERILOG_TOP_PARAMS = NUM_SLICES 4 PARTID_W 4
+endif
+
+# One srv slice reduced to 256 KiB (256 sets of 16 ways)
+ifeq ($(PNR_BLOCK),bll_slice)
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 DATA_W 256 PARTID_W 5
+endif
