@@ -10,12 +10,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
 
 # Minimum delays
-# A port may change 52 ps (2% of the cycle, about one flop's clock to output)
-# after the edge, and every output holds at least that long. Both ends of a
-# shared port use the same figure, so hold is met at the top as well.
-set min_delay [expr {$period * 0.02}]
-set_input_delay -min $min_delay -clock clk $inputs
-set_output_delay -min [expr {-$min_delay}] -clock clk $outputs
+# An input may change 391 ps (15%) after the ideal edge, which is the sending
+# block's clock tree insertion delay and clock to output at the slow corner.
+# An output holds 52 ps after the ideal edge, since the receiving flops are
+# clocked late by their own tree. Both figures assume the blocks' clock trees
+# are balanced at the top.
+set_input_delay -min [expr {$period * 0.15}] -clock clk $inputs
+set_output_delay -min [expr {-$period * 0.02}] -clock clk $outputs
 
 # AXI, APB and interrupt ports leave 70% of the cycle to the block
 set_input_delay -max [expr {$period * 0.3}] -clock clk $inputs

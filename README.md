@@ -144,9 +144,12 @@ interrupt ports get 30% of the cycle as maximum input or output delay. The
 ports that a slice, `bll_regs` and `bll_pctl` share, the maintenance ports
 (`mt_*`, `scrub_interval`) and the ring ports between neighbouring slices
 (`ring_in_*`, `ring_out_*`) get half a cycle on each side, so a path through
-two of these blocks still fits one cycle at the top. Every port has a
-minimum delay of 52 ps (2% of the cycle) as well: an input may change that
-long after the edge, and an output must hold that long. A unit timed alone
+two of these blocks still fits one cycle at the top. The minimum delays
+let an input change 391 ps (15% of the cycle) after the ideal clock edge,
+which is the sending block's clock tree insertion delay and clock to output
+at the slow corner, and make every output hold 52 ps (2%), because the
+receiving flops are clocked late by their own tree. Both assume that the
+blocks' clock trees are balanced at the top. A unit timed alone
 has 30% on each of its ports, so its port-to-port paths are only indicative
 until the slice is timed. The timing script stops when OpenSTA's
 `check_setup` finds a port without delays or an endpoint without a clock.
