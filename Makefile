@@ -176,3 +176,25 @@ pnr:
 	    > $(PNR_DIR)/$$block/flow.log 2>&1 || { echo "ERROR: the flow stopped on $$block, see $(PNR_DIR)/$$block/flow.log"; exit 1; }; \
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
+
+# Reset from X of a synthesized netlist in Icarus with the platform's cell
+# models, outside CI. The netlist comes from make synth, and dv/gate holds the
+# macro models and the testbench (make gate VARIANT=srv GATE_TOP=bll_pctl).
+GATE_TOP ?= bll_pctl
+GATE_DIR = $(BUILD_DIR)/gate
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_NETLIST = $(SYNTH_DIR)/$(GATE_TOP)_$(VARIANT).v
+
+.PHONY: gate
+gate:
+	@set -e; \
+	test -f $(GATE_NETLIST) || { echo "ERROR: $(GATE_NETLIST) not found, run make synth SYNTH_TOPS=$(GATE_TOP) first"; exit 1; }; \
+	test -f dv/gate/$(GATE_TOP)_reset_tb.v || { echo "ERROR: no reset testbench for $(GATE_TOP) in dv/gate"; exit 1; }; \
+	cells="$(wildcard $(GATE_CELL_DIR)/*RVT*.v)"; \
+	test -n "$$cells" -a -f $(GATE_CELL_DIR)/empty.v || { echo "ERROR: no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }; \
+	mkdir -p $(GATE_DIR); \
+	echo "gate $(GATE_TOP) ($(VARIANT))"; \
+	iverilog -g2005 -o $(GATE_DIR)/$(GATE_TOP).vvp -s $(GATE_TOP)_reset_tb dv/gate/$(GATE_TOP)_reset_tb.v \
+	  dv/gate/bll_macro_models.v $(GATE_NETLIST) $$cells $(GATE_CELL_DIR)/empty.v > $(GATE_DIR)/$(GATE_TOP).build.log 2>&1; \
+	vvp -n $(GATE_DIR)/$(GATE_TOP).vvp > $(GATE_DIR)/$(GATE_TOP).log 2>&1 || { cat $(GATE_DIR)/$(GATE_TOP).log; exit 1; }; \
+	grep '^PASS' $(GATE_DIR)/$(GATE_TOP).log || { cat $(GATE_DIR)/$(GATE_TOP).log; exit 1; }
