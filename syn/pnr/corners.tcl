@@ -3,6 +3,7 @@ set report [open $::env(REPORTS_DIR)/6_bll_figures.rpt w]
 
 # Cells and macros
 set block [ord::get_db_block]
+# Fill, tap and decap cells are left out
 set physical [find_physical_only_masters]
 set cells 0
 set macros 0
@@ -10,7 +11,7 @@ foreach inst [$block getInsts] {
     set master [$inst getMaster]
     if {[$master isBlock]} {
         incr macros
-    } elseif {[lsearch -exact $physical $master] < 0} {
+    } elseif {[lsearch -exact $physical [$master getName]] < 0} {
         incr cells
     }
 }
