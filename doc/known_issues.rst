@@ -24,9 +24,8 @@ Features not built
      - The breakdown put them last by payoff (0.4 cycles at the interlock
        and 0.1 on R in edge before this attempt), and the row forward is the
        largest and riskiest part of the change.
-   * - ``make coverage``, ``make formal`` and ``make pnr``.
-     - Coverage and formal join once every unit runs at the top level. The
-       layout belongs to a release.
+   * - ``make coverage`` and ``make formal``.
+     - Coverage and formal join once every unit runs at the top level.
 
 Targets missed
 --------------
@@ -301,6 +300,38 @@ Verification and implementation not done
        side, but the slice has not been synthesized with these budgets.
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
+   * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
+       README's layout table. ``bll_pctl_curve``, ``bll_pctl_plan``,
+       ``bll_pctl_regs`` and ``bll_occring`` (at edge sizes) have no
+       finished layout. The first run of ``bll_pctl_curve`` stopped in
+       clock tree synthesis when hold repair ran out of buffers (worst hold
+       slack -139 ps after 5,025 buffers, on inputs registered straight
+       from the ports), which led to the present minimum input delay. The
+       second run met setup (+131 ps) with no hold violation after clock
+       tree synthesis and was stopped in global routing after 35 minutes.
+     - Time. The build machine was shared and loaded four times over, so
+       the runs went smallest first to give finished figures.
+   * - The logic in ``bll_pctl`` itself, outside its units (the decision
+       sequencer, input capture and tenant selection, about 20,600 cells in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl``), is in no layout run.
+     - Unit by unit, only the submodules are laid out, and the whole
+       controller is past the memory of one run. A hierarchical run with
+       the units as hard blocks would cover it.
+   * - The 256 KiB srv slice of ``make pnr PNR_BLOCKS=bll_slice`` is set up
+       but not run.
+     - The slice does not meet 384 MHz in synthesis yet (see Targets
+       missed), and it is far past 30,000 cells even at 256 KiB.
+   * - At the fast corner the minimum input delay is the slow corner's
+       clock tree insertion delay, so input hold there is optimistic by the
+       difference between the two corners' insertion delays.
+     - An SDC delay has one value for every corner. The balanced-tree
+       assumption holds the top together at each corner.
+   * - The netlist check (``make gate``) runs only on the ``bll_pctl``
+       netlist. The synthesized ``bll_top`` at its smallest parameters has
+       not been simulated, and no top-level test has run on a netlist.
+     - The smallest top still holds at least one full slice (about a
+       million cells in synthesis, an hour of Yosys), which did not fit
+       beside the layout runs.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run (``make synth
        VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register

@@ -60,6 +60,7 @@ make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
+make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
 bash .ci/run                      # what CI runs: lint, test, elab for both variants, and the CI mutant rows
 ```
 
@@ -181,3 +182,52 @@ endpoints, so the slice does not yet close at 384 MHz. The register block and
 the controller meet it. The known issues list the failing paths and what was
 tried on them.
 
+## Layout
+
+`make pnr` takes blocks through the stock OpenROAD flow on ASAP7, from
+synthesis to the routed and filled layout, with one flow configuration
+(`syn/pnr/config.mk`) and the synthesis constraints (`syn/bll.sdc`).
+`PNR_BLOCKS` names the blocks to run, one after the other, each in its own
+folder under `build/pnr`. Every block is timed at the slow corner (SS, 0.63 V,
+100 C) and the fast corner (FF, 0.77 V, 25 C) at 384 MHz. The fakeram7 and
+fakeregfile macros have a single timing view, which both corners use. After
+the flow, `syn/pnr_report.py` prints one row per block and fails when a
+report is missing, a line is not understood, a slack is negative, a net is
+left unrouted or the router leaves a DRC violation.
+
+A block past 40,000 cells is run at reduced size or unit by unit, which keeps
+each run below about 30,000 cells:
+
+| Block | Cells in synthesis (srv) | How it is run |
+|---|---|---|
+| `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
+| `bll_occring` | 84,421 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
+| `bll_slice` | 993,630 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
+
+A unit laid out alone has 30% of the cycle on each port that is not in the
+shared-port rule, as in synthesis.
+
+The table below is printed by `syn/pnr_report.py` at the end of `make pnr
+PNR_BLOCKS=<block> FLOW_HOME=/opt/orfs/flow`, one run per row. Cells leave
+out fill, tap and decap cells, and slacks are the worst over all paths at
+each corner after routing and extraction. Run time is the sum of the flow's
+steps on the shared 8-core build machine with `NUM_CORES` 3.
+
+RESULTS_TABLE
+
+The other units of `bll_pctl` and `bll_occring` have not been laid out yet.
+The known issues list them with the one figure that exists, from a stopped
+run of `bll_pctl_curve`.
+
+## Netlist check
+
+`make gate VARIANT=srv GATE_TOP=bll_pctl` simulates the netlist of `make
+synth VARIANT=srv SYNTH_TOPS=bll_pctl` in Icarus Verilog with the ASAP7
+cell models of the flow's platform and behavioral models of the RAM macros
+(`dv/gate/bll_macro_models.v`). Every flop and macro word starts at X, reset
+is held for four cycles, and the control outputs (`pctl_reg_err`,
+`umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`,
+`pctl_done`) must be known in each of the 200 cycles after reset. The
+controller netlist passes. The same check with reset never asserted fails
+in the first cycle, as it should. The netlist of `bll_top` and a top-level
+test on it have not been run.
