@@ -213,7 +213,9 @@ out fill, tap and decap cells, and slacks are the worst over all paths at
 each corner after routing and extraction. Run time is the sum of the flow's
 steps on the shared 8-core build machine with `NUM_CORES` 3.
 
-RESULTS_TABLE
+| Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out yet.
 The known issues list them with the one figure that exists, from a stopped
