@@ -147,8 +147,9 @@ ports that a slice, `bll_regs` and `bll_pctl` share, the maintenance ports
 (`ring_in_*`, `ring_out_*`) get half a cycle on each side, so a path through
 two of these blocks still fits one cycle at the top. The minimum delays
 let an input change 391 ps (15% of the cycle) after the ideal clock edge,
-which is the sending block's clock tree insertion delay and clock to output
-at the slow corner, and make every output hold 52 ps (2%), because the
+which is about the sending block's clock tree insertion delay and clock to
+output at the slow corner (as seen in `make pnr PNR_BLOCKS=bll_pctl_curve`),
+and make every output hold 52 ps (2%), because the
 receiving flops are clocked late by their own tree. Both assume that the
 blocks' clock trees are balanced at the top. A unit timed alone
 has 30% on each of its ports, so its port-to-port paths are only indicative
