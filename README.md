@@ -209,7 +209,7 @@ A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis.
 
 The table below is printed by `syn/pnr_report.py` at the end of `make pnr
-PNR_BLOCKS=<block> FLOW_HOME=/opt/orfs/flow`, one run per row. Cells leave
+PNR_BLOCKS=<block> FLOW_HOME=/opt/orfs/flow`, one run per row (`make pnr PNR_BLOCKS="bll_pctl_div bll_pctl_mul"` prints these rows together). Cells leave
 out fill, tap and decap cells, and slacks are the worst over all paths at
 each corner after routing and extraction. Run time is the sum of the flow's
 steps on the shared 8-core build machine with `NUM_CORES` 3.
@@ -217,6 +217,7 @@ steps on the shared 8-core build machine with `NUM_CORES` 3.
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
+| `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out yet.
 The known issues list them with the one figure that exists, from a stopped
