@@ -208,9 +208,9 @@ each run below about 30,000 cells:
 A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis.
 
-The table below was printed by `syn/pnr_report.py` after `make pnr
-PNR_BLOCKS="bll_pctl_div bll_pctl_mul" FLOW_HOME=/opt/orfs/flow`, with one
-row per block. Cells leave out fill, tap and decap cells, and slacks are the
+The table below was printed by `syn/pnr_report.py` over the build folders
+of `make pnr PNR_BLOCKS=bll_pctl_div` and `make pnr PNR_BLOCKS=bll_pctl_mul`
+(with `FLOW_HOME=/opt/orfs/flow`), one row per block. Cells leave out fill, tap and decap cells, and slacks are the
 worst over all paths at each corner after routing and extraction. Run time
 is the sum of the flow's steps on the shared 8-core build machine with
 `NUM_CORES` 3.
