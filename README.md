@@ -220,9 +220,8 @@ is the sum of the flow's steps on the shared 8-core build machine with
 | `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
 | `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
 
-The other units of `bll_pctl` and `bll_occring` have not been laid out yet.
-The known issues list them with the one figure that exists, from a stopped
-run of `bll_pctl_curve`.
+The other units of `bll_pctl` and `bll_occring` have not been laid out to
+the end. The known issues list them with the figures of the stopped runs.
 
 ## Netlist check
 
