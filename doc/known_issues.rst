@@ -24,9 +24,6 @@ Features not built
      - The breakdown put them last by payoff (0.4 cycles at the interlock
        and 0.1 on R in edge before this attempt), and the row forward is the
        largest and riskiest part of the change.
-   * - ``make formal`` and ``make pnr``.
-     - Formal joins once every unit runs at the top level. The layout
-       belongs to a release.
 
 Targets missed
 --------------
@@ -404,14 +401,45 @@ Verification and implementation not done
        pipeline, not measured at the top level.
      - The top-level tests check the outcomes of the commands, and their
        time limits are looser than the cycle figures.
-   * - The shared-port rule of the timing constraints leaves out the
-       maintenance ports (``mt_*``) and ``scrub_interval`` between
-       ``bll_regs`` and the slices, and the ring ports (``ring_in_*``,
-       ``ring_out_*``) between neighbouring slices. Both ends of these ports
-       are timed with 30% of the cycle outside the block, so a path through
-       two blocks is not known to fit one cycle at the top.
-     - Found while the controller's ports were added to the rule. Adding
-       these changes the slice's budgets, which takes a slice run to check.
+   * - The maintenance ports (``mt_*``, ``scrub_interval``) and the ring
+       ports (``ring_in_*``, ``ring_out_*``) now have half a cycle on each
+       side, but the slice has not been synthesized with these budgets.
+     - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
+       new constraints. A slice run takes about an hour.
+   * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
+       README's layout table. ``bll_pctl_curve``, ``bll_pctl_plan``,
+       ``bll_pctl_regs``, ``bll_pctl_score``, ``bll_pctl_update`` and
+       ``bll_occring`` (at edge sizes) have not been run to the end.
+       ``bll_pctl_update`` was stopped in detailed routing with 1,107
+       violations after the router's first pass. The first run of ``bll_pctl_curve`` stopped in
+       clock tree synthesis when hold repair ran out of buffers (worst hold
+       slack -139 ps after 5,025 buffers, on inputs registered straight
+       from the ports), which led to the present minimum input delay. The
+       second run met setup (+131 ps) with no hold violation after clock
+       tree synthesis and was stopped in global routing after 35 minutes.
+     - Time. The build machine was shared and loaded four times over, so
+       the runs went smallest first to give finished figures.
+   * - The logic in ``bll_pctl`` itself, outside its units (the decision
+       sequencer, input capture and tenant selection, about 20,600 cells in
+       ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl``), is in no layout run.
+     - Unit by unit, only the submodules are laid out, and the whole
+       controller is past the memory of one run. A hierarchical run with
+       the units as hard blocks would cover it.
+   * - The 256 KiB srv slice of ``make pnr PNR_BLOCKS=bll_slice`` is set up
+       but not run.
+     - The slice does not meet 384 MHz in synthesis yet (see Targets
+       missed), and it is far past 30,000 cells even at 256 KiB.
+   * - At the fast corner the minimum input delay is the slow corner's
+       clock tree insertion delay, so input hold there is optimistic by the
+       difference between the two corners' insertion delays.
+     - An SDC delay has one value for every corner. The balanced-tree
+       assumption holds the top together at each corner.
+   * - The netlist check (``make gate``) runs only on the ``bll_pctl``
+       netlist. The synthesized ``bll_top`` at its smallest parameters has
+       not been simulated, and no top-level test has run on a netlist.
+     - The smallest top still holds at least one full slice (about a
+       million cells in synthesis, an hour of Yosys), which did not fit
+       beside the layout runs.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run (``make synth
        VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register

@@ -61,7 +61,8 @@ make coverage                     # line, branch and cover point coverage of bot
 make model                        # Murphi protocol models (rumur), outside CI
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
-bash .ci/run                      # what CI runs: lint, test, elab and coverage for both variants, and the CI mutant rows
+make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
+bash .ci/run                      # what CI runs: lint, test, elab and formal for both variants, and the CI mutant rows
 ```
 
 `make test` builds each test area once per variant and starts its tests as
@@ -145,13 +146,24 @@ partition controller together, so a slice, `bll_regs` and `bll_pctl` are
 synthesized and timed apart, and `SYNTH_TOPS` can name a single unit instead
 (`make synth VARIANT=srv SYNTH_TOPS=bll_mshr`).
 
-AXI, APB and interrupt ports get 30% of the cycle as input or output delay.
-The ports that a slice, `bll_regs` and `bll_pctl` share get half a cycle on
-each side, so a path through two of these blocks still fits one cycle at the
-top. A unit timed alone has 30% on each of its ports as well, so its
-port-to-port paths are only indicative until the slice is timed. `rst_n` is
-the one timing exception: it fans out to every control flop and gets its
-buffer tree only at placement, so it is left out of the synthesis timing.
+Synthesis and layout read the same constraints, `syn/bll.sdc`. AXI, APB and
+interrupt ports get 30% of the cycle as maximum input or output delay. The
+ports that a slice, `bll_regs` and `bll_pctl` share, the maintenance ports
+(`mt_*`, `scrub_interval`) and the ring ports between neighbouring slices
+(`ring_in_*`, `ring_out_*`) get half a cycle on each side, so a path through
+two of these blocks still fits one cycle at the top. The minimum delays
+let an input change 391 ps (15% of the cycle) after the ideal clock edge,
+which is about the sending block's clock tree insertion delay and clock to
+output at the slow corner (as seen in `make pnr PNR_BLOCKS=bll_pctl_curve`),
+and make every output hold 52 ps (2%), because the
+receiving flops are clocked late by their own tree. Both assume that the
+blocks' clock trees are balanced at the top. A unit timed alone
+has 30% on each of its ports, so its port-to-port paths are only indicative
+until the slice is timed. The timing script stops when OpenSTA's
+`check_setup` finds a port without delays or an endpoint without a clock.
+`rst_n` is the one timing exception in synthesis: it fans out to every
+control flop and gets its buffer tree only at placement, so it is left out
+of the synthesis timing and timed by the layout flow.
 
 The figures are from synthesis without placement or wire load. The flow
 stops when the netlist holds an unmapped internal cell (a `$`-prefixed
@@ -179,3 +191,55 @@ endpoints, so the slice does not yet close at 384 MHz. The register block and
 the controller meet it. The known issues list the failing paths and what was
 tried on them.
 
+## Layout
+
+`make pnr` takes blocks through the stock OpenROAD flow on ASAP7, from
+synthesis to the routed and filled layout, with one flow configuration
+(`syn/pnr/config.mk`) and the synthesis constraints (`syn/bll.sdc`).
+`PNR_BLOCKS` names the blocks to run, one after the other, each in its own
+folder under `build/pnr`. Every block is timed at the slow corner (SS, 0.63 V,
+100 C) and the fast corner (FF, 0.77 V, 25 C) at 384 MHz. The fakeram7 and
+fakeregfile macros have a single timing view, which both corners use. After
+the flow, `syn/pnr_report.py` prints one row per block and fails when a
+report is missing, a line is not understood, a slack is negative, a net is
+left unrouted or the router leaves a DRC violation.
+
+A block past 40,000 cells is run at reduced size or unit by unit, which keeps
+each run below about 30,000 cells:
+
+| Block | Cells in synthesis (srv) | How it is run |
+|---|---|---|
+| `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
+| `bll_occring` | 84,421 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
+| `bll_slice` | 993,630 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
+
+A unit laid out alone has 30% of the cycle on each port that is not in the
+shared-port rule, as in synthesis.
+
+The table below was printed by `syn/pnr_report.py` over the build folders
+of `make pnr PNR_BLOCKS=bll_pctl_div` and `make pnr PNR_BLOCKS=bll_pctl_mul`
+(with `FLOW_HOME=/opt/orfs/flow`), one row per block. Cells leave out fill, tap and decap cells, and slacks are the
+worst over all paths at each corner after routing and extraction. Run time
+is the sum of the flow's steps on the shared 8-core build machine with
+`NUM_CORES` 3.
+
+| Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
+| `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
+
+The other units of `bll_pctl` and `bll_occring` have not been laid out to
+the end. The known issues list them with the figures of the stopped runs.
+
+## Netlist check
+
+`make gate VARIANT=srv GATE_TOP=bll_pctl` simulates the netlist of `make
+synth VARIANT=srv SYNTH_TOPS=bll_pctl` in Icarus Verilog with the ASAP7
+cell models of the flow's platform and behavioral models of the RAM macros
+(`dv/gate/bll_macro_models.v`). Every flop and macro word starts at X, reset
+is held for four cycles, and the control outputs (`pctl_reg_err`,
+`umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`,
+`pctl_done`) must be known in each of the 200 cycles after reset. The
+controller netlist passes. The same check with reset never asserted fails
+in the first cycle, as it should. The netlist of `bll_top` and a top-level
+test on it have not been run.
