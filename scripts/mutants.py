@@ -4,8 +4,11 @@
 draw: picks RTL lines with shuf, half in control logic, picks each line's
 fault from the fixed operator list, and appends rows to the table. Rows are
 never rewritten, and a later draw only adds rows.
+check: says for every row whether its old text is still on the line it
+names, where it moved to, or that it is gone.
 run: applies each selected row to a copy of the tree and runs the row's
-tests there until the first one fails. A test failure (including the
+tests there until the first one fails, in the row's own variant if it names
+one. A test failure (including the
 testbench's cycle watchdog) kills the mutant. A build error or a wall-clock
 time-out does not.
 """
@@ -29,8 +32,10 @@ MAX_WAIVED = 2
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py",
     "# plants in a copy of the RTL, never in the product, to check that the named",
-    "# tests catch it. Columns: id, unit, file, line, class, old text, new text, tests.",
+    "# tests catch it. Columns: id, unit, file, line, class, old text, new text, tests,",
+    "# and the variant to run in where a row needs its own.",
 ]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "tests", "variant"]
 
 # Fixed operator list, tried on a line in this order of preference
 OPERATORS = [
@@ -142,9 +147,9 @@ def read_table():
             if line.startswith("#") or not line.strip():
                 continue
             fields = line.split("\t")
-            rows.append(
-                dict(zip(["id", "unit", "file", "line", "class", "old", "new", "tests"], fields))
-            )
+            row = dict(zip(COLUMNS, fields))
+            row.setdefault("variant", "")
+            rows.append(row)
     return rows
 
 
@@ -190,6 +195,28 @@ def locate(lines, row):
         return None
     # Edits above the line move it; take the copy nearest to where it was
     return min(matches, key=lambda candidate: abs(candidate - number))
+
+
+def check():
+    """Print where every row's old text is now. Fails on a row whose line is gone."""
+    gone = 0
+    for row in read_table():
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = locate(lines, row)
+        matches = sum(1 for text in lines if text.strip() == row["old"])
+        if number is None:
+            state = "gone"
+            gone += 1
+        elif number == int(row["line"]):
+            state = "at line"
+        else:
+            state = "moved to %d" % number
+        if matches > 1:
+            state += ", %d lines hold the text" % matches
+        print("%-4s %s:%s %s" % (row["id"], row["file"], row["line"], state))
+    print("%d rows gone" % gone)
+    return 1 if gone else 0
 
 
 def run_row(row, variant):
@@ -262,14 +289,15 @@ def run(ids, ci_only, variant, jobs):
     others = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = dict(zip([row["id"] for row in pending],
-                            pool.map(lambda row: run_row(row, variant), pending)))
+                            pool.map(lambda row: run_row(row, row["variant"] or variant), pending)))
     for row in rows:
         if row["id"] in settled:
             kind, reason = settled[row["id"]]
             outcome = kind
         else:
             outcome = outcomes[row["id"]]
-        print("%-4s %-10s %-16s %s:%s" % (row["id"], row["unit"], outcome, row["file"], row["line"]))
+        print("%-4s %-10s %-16s %-5s %s:%s" % (row["id"], row["unit"], outcome, row["variant"] or variant,
+                                               row["file"], row["line"]))
         if outcome in ("killed", "equivalent", "waived"):
             killed += 1
         else:
@@ -285,6 +313,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--units", default="", help="draw only from these units (comma list)")
+    sub.add_parser("check")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--ci", action="store_true")
@@ -294,6 +323,8 @@ def main():
     if args.command == "draw":
         draw(args.count, [item for item in args.units.split(",") if item] or None)
         return 0
+    if args.command == "check":
+        return check()
     ids = [item for item in args.ids.split(",") if item]
     return run(ids, args.ci, args.variant, args.jobs)
 
