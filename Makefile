@@ -52,7 +52,7 @@ ELAB_LIB := \
 VERILATOR_LINT := verilator --lint-only --quiet -Wall -f $(RTL_LIST) -f $(SVA_LIST)
 SLANG_LINT := slang -q -Werror -f $(RTL_LIST) -f $(SVA_LIST)
 
-.PHONY: lint test elab model mutants synth
+.PHONY: lint test elab model formal mutants synth
 
 lint:
 	@set -e; \
@@ -103,6 +103,32 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
 	  $(BUILD_DIR)/model/$$name; \
 	done
+
+# SymbiYosys proofs in dv/formal. Every job runs its prove task and its cover
+# task, and anything but PASS (a failed, undecided or timed-out proof, or an
+# unreached cover) fails the target.
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "ERROR: no .sby job in dv/formal"; exit 1; }; \
+	command -v sby > /dev/null || { echo "ERROR: sby is not on PATH"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/formal; out=$(abspath $(BUILD_DIR))/formal; failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  for task in prove cover; do \
+	    start=$$(date +%s); \
+	    ( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	      sby -f -j1 --prefix $$out/$$name $$name.sby $$task ) > $$out/$${name}_$$task.log 2>&1; \
+	    code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS" $$out/$${name}_$$task.log; then \
+	      echo "PASS   $$name $$task ($$seconds s)"; \
+	    else \
+	      echo "FAIL   $$name $$task ($$seconds s, exit $$code), see $$out/$${name}_$$task.log"; failed=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$failed
 
 mutants:
 	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }

@@ -244,18 +244,22 @@ def run_row(row, variant):
             # wait4 counts the CPU time of the row's builds and tests too
             _, status, usage = os.wait4(process.pid, 0)
             process.returncode = os.waitstatus_to_exitcode(status)
-        print("TIME   mutant %s %.0f s, cpu %.0f s" % (row["id"], time.monotonic() - start,
-                                                     usage.ru_utime + usage.ru_stime), flush=True)
         output = log.read_text()
-        if "BUILD FAILED" in output:
-            return "does not build"
         failures = [line for line in output.splitlines() if line.startswith("FAIL")]
         real = [line for line in failures if "timed out" not in line]
-        if real:
-            return "killed"
+        if "BUILD FAILED" in output:
+            outcome = "does not build"
+        elif real:
+            outcome = "killed"
+        elif failures:
+            outcome = "timed out"
+        else:
+            outcome = "survived"
+        print("TIME   mutant %s %s, %.0f s, cpu %.0f s" % (row["id"], outcome, time.monotonic() - start,
+                                                         usage.ru_utime + usage.ru_stime), flush=True)
         if failures:
-            return "timed out"
-        return "survived"
+            print("       %s" % failures[0], flush=True)
+        return outcome
 
 
 def run(ids, ci_only, variant, jobs):

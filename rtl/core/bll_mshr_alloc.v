@@ -7,7 +7,8 @@
 // and their own running total, and with the smaller of the two caps.
 module bll_mshr_alloc #(
     parameter integer PARTID_W    = 5,
-    parameter integer NUM_PARTIDS = 1 << PARTID_W
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer NUM_MSHR    = `BLL_NUM_MSHR
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,7 +28,7 @@ module bll_mshr_alloc #(
 
   localparam integer CountW = 7;
   localparam integer UnusedW = 12;
-  localparam [CountW-1:0] NumMshr = `BLL_NUM_MSHR;
+  localparam [CountW-1:0] NumMshr = NUM_MSHR[CountW-1:0];
   localparam integer LastPartidValue = NUM_PARTIDS - 1;
   localparam [PARTID_W-1:0] LastPartid = LastPartidValue[PARTID_W-1:0];
 
@@ -51,7 +52,7 @@ module bll_mshr_alloc #(
   reg [UnusedW-1:0] prior_unused_next;
 
   localparam integer MarginW = UnusedW + 1;
-  localparam integer MarginBaseValue = `BLL_NUM_MSHR + 2;
+  localparam integer MarginBaseValue = NUM_MSHR + 2;
   localparam [MarginW-1:0] MarginBase = MarginBaseValue[MarginW-1:0];
 
   // Operation decode per PARTID

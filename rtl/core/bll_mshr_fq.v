@@ -5,41 +5,46 @@
 // pass, closes at FILL_DONE and retires once its targets are served and its
 // data has gone to the data array or to memory.
 module bll_mshr_fq #(
-    parameter integer PARTID_W = 5
+    parameter integer PARTID_W = 5,
+    parameter integer NUM_FQ   = `BLL_NUM_FQ,
+    parameter integer FQ_IDX_W = `BLL_FQ_IDX_W,
+    parameter integer NUM_LB   = `BLL_NUM_LB,
+    parameter integer LB_IDX_W = `BLL_LB_IDX_W,
+    parameter integer LINE_W   = `BLL_LINE_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // CAM query, answered in the same cycle
-    input  wire [  `BLL_LINE_W-1:0] cam_line,
-    output reg                      fq_cam_hit,
-    output reg                      fq_cam_closed,
-    output reg  [`BLL_LB_IDX_W-1:0] fq_cam_lb,
+    input  wire [  LINE_W-1:0] cam_line,
+    output reg                 fq_cam_hit,
+    output reg                 fq_cam_closed,
+    output reg  [LB_IDX_W-1:0] fq_cam_lb,
 
     // new entries
-    input  wire                     alloc_line_valid,
-    input  wire [  `BLL_LINE_W-1:0] mop_line,
-    input  wire [     PARTID_W-1:0] mop_partid,
-    input  wire                     mop_stash,
-    input  wire [`BLL_LB_IDX_W-1:0] alloc_lb,
-    output wire                     move_room,
-    input  wire                     move_valid,
-    input  wire [  `BLL_LINE_W-1:0] move_line,
-    input  wire [     PARTID_W-1:0] move_partid,
-    input  wire [`BLL_LB_IDX_W-1:0] move_lb,
-    input  wire                     move_tracked,
+    input  wire                alloc_line_valid,
+    input  wire [  LINE_W-1:0] mop_line,
+    input  wire [PARTID_W-1:0] mop_partid,
+    input  wire                mop_stash,
+    input  wire [LB_IDX_W-1:0] alloc_lb,
+    output wire                move_room,
+    input  wire                move_valid,
+    input  wire [  LINE_W-1:0] move_line,
+    input  wire [PARTID_W-1:0] move_partid,
+    input  wire [LB_IDX_W-1:0] move_lb,
+    input  wire                move_tracked,
 
     // FILL_DONE
-    input wire                   fill_done_valid,
-    input wire [`BLL_LB_IDX_W-1:0] mop_lb,
-    input wire                   mop_installed,
-    input wire                   mop_victim_dirty,
-    input wire [  `BLL_LINE_W-1:0] mop_victim_line,
-    input wire [     PARTID_W-1:0] mop_victim_partid,
-    input wire                   fd_dirty,
-    input wire                   fd_full,
-    input wire                   fd_err,
-    input wire [     PARTID_W-1:0] fd_writer,
+    input wire                fill_done_valid,
+    input wire [LB_IDX_W-1:0] mop_lb,
+    input wire                mop_installed,
+    input wire                mop_victim_dirty,
+    input wire [  LINE_W-1:0] mop_victim_line,
+    input wire [PARTID_W-1:0] mop_victim_partid,
+    input wire                fd_dirty,
+    input wire                fd_full,
+    input wire                fd_err,
+    input wire [PARTID_W-1:0] fd_writer,
 
     // writeback credits
     output wire                       credit_req,
@@ -50,23 +55,23 @@ module bll_mshr_fq #(
     output wire [                1:0] conv_kind,
     output wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
     output wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
-    output wire [    `BLL_LINE_W-1:0] conv_line,
+    output wire [         LINE_W-1:0] conv_line,
     output wire [       PARTID_W-1:0] conv_partid,
 
     // write-through copies
     output wire                      wt_req_valid,
     input  wire                      wt_req_ready,
-    output wire [ `BLL_LB_IDX_W-1:0] wt_req_lb,
+    output wire [      LB_IDX_W-1:0] wt_req_lb,
     output wire [`BLL_WBB_IDX_W-1:0] wt_req_wbb,
-    output wire [ `BLL_FQ_IDX_W-1:0] wt_req_fq,
+    output wire [      FQ_IDX_W-1:0] wt_req_fq,
     input  wire                      wt_done_valid,
-    input  wire [ `BLL_FQ_IDX_W-1:0] wt_done_fq,
+    input  wire [      FQ_IDX_W-1:0] wt_done_fq,
 
     // fill passes
     output wire                      fq_req_valid,
     input  wire                      fq_req_ready,
-    output wire [ `BLL_LB_IDX_W-1:0] fq_req_lb,
-    output wire [   `BLL_LINE_W-1:0] fq_req_line,
+    output wire [      LB_IDX_W-1:0] fq_req_lb,
+    output wire [        LINE_W-1:0] fq_req_line,
     output wire [      PARTID_W-1:0] fq_req_partid,
     output wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
     output wire                      fq_req_stash,
@@ -74,13 +79,13 @@ module bll_mshr_fq #(
     output wire                      mshr_fq_force,
 
     // target service and retirement
-    output wire [              `BLL_NUM_FQ-1:0] fq_serve,
-    output wire [`BLL_NUM_FQ*`BLL_LB_IDX_W-1:0] fq_lb_flat,
-    output wire [              `BLL_NUM_FQ-1:0] fq_retire,
-    input  wire [              `BLL_NUM_LB-1:0] lb_tgt_empty,
-    input  wire                                 dt_fill_done_valid,
-    input  wire [            `BLL_LB_IDX_W-1:0] dt_fill_done_lb,
-    output wire                                 retire_event,
+    output wire [         NUM_FQ-1:0] fq_serve,
+    output wire [NUM_FQ*LB_IDX_W-1:0] fq_lb_flat,
+    output wire [         NUM_FQ-1:0] fq_retire,
+    input  wire [         NUM_LB-1:0] lb_tgt_empty,
+    input  wire                       dt_fill_done_valid,
+    input  wire [       LB_IDX_W-1:0] dt_fill_done_lb,
+    output wire                       retire_event,
 
     // walk-end snapshot
     input  wire                mt_snap,
@@ -90,10 +95,10 @@ module bll_mshr_fq #(
     output wire                conv_tracked
 );
 
-  localparam integer NumFq = `BLL_NUM_FQ;
-  localparam integer FqW = `BLL_FQ_IDX_W;
-  localparam integer LbW = `BLL_LB_IDX_W;
-  localparam integer LineW = `BLL_LINE_W;
+  localparam integer NumFq = NUM_FQ;
+  localparam integer FqW = FQ_IDX_W;
+  localparam integer LbW = LB_IDX_W;
+  localparam integer LineW = LINE_W;
   localparam integer WbbW = `BLL_WBB_IDX_W;
   localparam integer WrecW = `BLL_WREC_IDX_W;
 
@@ -344,7 +349,7 @@ module bll_mshr_fq #(
   end
 
   // Nearly full
-  localparam integer FqForceLevel = 6;
+  localparam integer FqForceLevel = NUM_FQ - 2;
   reg fq_force_reg;
   reg [FqW:0] fq_used_next;
   integer fq_entry;
@@ -431,7 +436,7 @@ module bll_mshr_fq #(
     end
   end
 
-  assign fq_waiting = |fq_wait_reg;
+  assign fq_waiting   = |fq_wait_reg;
   assign conv_tracked = conv_valid && done_tracked;
 
 endmodule

@@ -55,32 +55,34 @@ module bll_mshr_sva #(
     input wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
 
     // internal state
-    input wire [               2:0] mshr_state         [0:`BLL_NUM_MSHR-1],
-    input wire [   `BLL_LINE_W-1:0] mshr_line          [0:`BLL_NUM_MSHR-1],
-    input wire [   `BLL_NUM_FQ-1:0] fq_busy,
-    input wire [   `BLL_NUM_FQ-1:0] fq_closed,
-    input wire [   `BLL_NUM_FQ-1:0] fq_installed,
-    input wire [   `BLL_NUM_FQ-1:0] fq_retire,
-    input wire [   `BLL_NUM_FQ-1:0] fq_fill_done_hit,
-    input wire [   `BLL_LINE_W-1:0] fq_line            [  0:`BLL_NUM_FQ-1],
-    input wire [   `BLL_NUM_LB-1:0] lb_busy,
-    input wire [   `BLL_NUM_LB-1:0] lb_tgt_full,
-    input wire [ `BLL_LB_IDX_W-1:0] alloc_lb,
-    input wire                      fd_err,
-    input wire                      fd_full,
-    input wire [ NUM_PARTIDS*7-1:0] used,
-    input wire [              11:0] unused_total,
-    input wire                      scanning,
-    input wire [ NUM_PARTIDS*7-1:0] prior_cap,
-    input wire [               1:0] rec_state          [0:`BLL_NUM_WREC-1],
-    input wire [   `BLL_LINE_W-1:0] rec_line           [0:`BLL_NUM_WREC-1],
-    input wire [  `BLL_NUM_WBB-1:0] wbb_busy,
-    input wire [  `BLL_NUM_WBB-1:0] wbb_released,
-    input wire [  `BLL_NUM_WBB-1:0] pinned,
-    input wire                      credit_grant,
-    input wire [`BLL_WBB_IDX_W-1:0] credit_wbb,
-    input wire                      new_record_from_mop,
-    input wire [`BLL_WBB_IDX_W-1:0] new_wbb
+    input wire [                          2:0] mshr_state         [0:`BLL_NUM_MSHR-1],
+    input wire [              `BLL_LINE_W-1:0] mshr_line          [0:`BLL_NUM_MSHR-1],
+    input wire [              `BLL_NUM_FQ-1:0] fq_busy,
+    input wire [              `BLL_NUM_FQ-1:0] fq_closed,
+    input wire [              `BLL_NUM_FQ-1:0] fq_installed,
+    input wire [              `BLL_NUM_FQ-1:0] fq_retire,
+    input wire [              `BLL_NUM_FQ-1:0] fq_fill_done_hit,
+    input wire [              `BLL_LINE_W-1:0] fq_line            [  0:`BLL_NUM_FQ-1],
+    input wire [`BLL_NUM_FQ*`BLL_LB_IDX_W-1:0] fq_lb_flat,
+    input wire [              `BLL_NUM_LB-1:0] lb_busy,
+    input wire [              `BLL_NUM_LB-1:0] lb_tgt_full,
+    input wire [            `BLL_LB_IDX_W-1:0] alloc_lb,
+    input wire                                 fd_err,
+    input wire                                 fd_full,
+    input wire [            NUM_PARTIDS*7-1:0] used,
+    input wire [                         11:0] unused_total,
+    input wire                                 scanning,
+    input wire [            NUM_PARTIDS*7-1:0] prior_cap,
+    input wire [                          1:0] rec_state          [0:`BLL_NUM_WREC-1],
+    input wire [              `BLL_LINE_W-1:0] rec_line           [0:`BLL_NUM_WREC-1],
+    input wire [             `BLL_NUM_WBB-1:0] wbb_busy,
+    input wire [             `BLL_NUM_WBB-1:0] wbb_released,
+    input wire [             `BLL_NUM_WBB-1:0] pinned,
+    input wire                                 credit_grant,
+    input wire [           `BLL_WBB_IDX_W-1:0] credit_wbb,
+    input wire                                 new_record_from_mop,
+    input wire [           `BLL_WBB_IDX_W-1:0] new_wbb,
+    input wire [          `BLL_MSHR_IDX_W-1:0] alloc_mshr
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -104,6 +106,7 @@ module bll_mshr_sva #(
   reg [NumWrec-1:0] rec_has_mr_line;
   reg [NumMshr-1:0] mshr_busy;
   reg [11:0] unused_sum;
+  reg [`BLL_LB_IDX_W-1:0] fq_lb[0:NumFq-1];
   integer index;
 
   always @(*) begin
@@ -112,6 +115,7 @@ module bll_mshr_sva #(
       mshr_has_line[index] = mshr_busy[index] && (mshr_line[index] == mop_line);
     end
     for (index = 0; index < NumFq; index = index + 1) begin
+      fq_lb[index] = fq_lb_flat[index*`BLL_LB_IDX_W+:`BLL_LB_IDX_W];
       fq_has_line[index] = fq_busy[index] && !(fq_closed[index] && fq_installed[index])
           && (fq_line[index] == mop_line);
     end
@@ -139,9 +143,86 @@ module bll_mshr_sva #(
   // Exactly one retirement per fill: FILL_DONE finds one entry, and only a
   // busy entry retires
   a_fill_done_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fill_done |-> $onehot(fq_fill_done_hit));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fill_done |-> $onehot(
+      fq_fill_done_hit
+  ));
   a_retire_busy :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fq_retire & ~(fq_busy & fq_closed)) == '0);
+
+  // A busy fill-queue entry leaves only by retiring, and a line buffer
+  // retires once, after the FILL_DONE of its fill
+  reg [NumFq-1:0] fq_kept_reg;
+  reg [`BLL_NUM_LB-1:0] lb_closed_reg;
+  reg [`BLL_NUM_LB-1:0] retire_lbs;
+
+  always @(*) begin
+    retire_lbs = '0;
+    for (index = 0; index < NumFq; index = index + 1) begin
+      if (fq_retire[index]) begin
+        retire_lbs[fq_lb[index]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fq_kept_reg   <= '0;
+      lb_closed_reg <= '0;
+    end else begin
+      fq_kept_reg <= fq_busy & ~fq_retire;
+      lb_closed_reg <= (lb_closed_reg & ~retire_lbs) | (fill_done ? ({{(`BLL_NUM_LB - 1) {1'b0}}, 1'b1} << mop_lb) : '0);
+    end
+  end
+
+  a_fq_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fq_kept_reg & ~fq_busy) == '0);
+  a_retire_after_fill_done :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (retire_lbs & ~lb_closed_reg) == '0);
+
+  // Progress for reservations. Once the rebuild after an apply is over and
+  // every MSHR allocated up to its end has freed, a PARTID below its
+  // reservation may allocate, so it waits at most one MSHR lifetime.
+  localparam integer SettleCycles = NUM_PARTIDS + 2;
+  reg [5:0] since_apply_reg;
+  reg [NumMshr-1:0] mshr_old_reg;
+  reg [NumMshr-1:0] mshr_old_base;
+  wire apply_window = cfg_apply || (since_apply_reg < SettleCycles);
+  wire [NumMshr-1:0] alloc_bit = alloc_read ? ({{(NumMshr - 1) {1'b0}}, 1'b1} << alloc_mshr) : '0;
+
+  always @(*) begin
+    mshr_old_base = cfg_apply ? mshr_busy : mshr_old_reg;
+    if (apply_window) begin
+      mshr_old_base = mshr_old_base | alloc_bit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_apply_reg <= 6'h3f;
+      mshr_old_reg <= '0;
+    end else begin
+      if (cfg_apply) begin
+        since_apply_reg <= 6'd0;
+      end else if (since_apply_reg != 6'h3f) begin
+        since_apply_reg <= since_apply_reg + 6'd1;
+      end
+      mshr_old_reg <= mshr_old_base & (mshr_busy | alloc_bit);
+    end
+  end
+
+  wire reserve_settled = !apply_window && (mshr_old_reg == '0);
+
+  genvar partid_index;
+  generate
+    for (
+        partid_index = 0; partid_index < NUM_PARTIDS; partid_index = partid_index + 1
+    ) begin : g_progress
+      a_reserved_progress :
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+          (reserve_settled && (used[partid_index*7+:7] < cfg_mshr_reserve[partid_index*7+:7]))
+          |-> mshr_alloc_ok[partid_index]);
+    end
+  endgenerate
 
   // Counts within caps
   a_alloc_under_cap :
@@ -163,6 +244,8 @@ module bll_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) add_read |-> !lb_tgt_full[mop_lb] && lb_busy[mop_lb]);
   a_fill_done_good :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fill_done && mop_installed) |-> !(fd_err && !fd_full));
+  a_alloc_mshr_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> !mshr_busy[alloc_mshr]);
   a_new_lb_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (alloc_read || alloc_line) |-> !lb_busy[alloc_lb]);
 
@@ -275,6 +358,7 @@ bind bll_mshr bll_mshr_sva #(
     .fq_retire(u_table.u_fq.fq_retire_vec),
     .fq_fill_done_hit(u_table.u_fq.fq_fill_done_hit),
     .fq_line(u_table.u_fq.fq_line_reg),
+    .fq_lb_flat(fq_lb_flat),
     .lb_busy(u_table.lb_busy_reg),
     .lb_tgt_full(lb_tgt_full),
     .alloc_lb(alloc_lb),
@@ -292,5 +376,6 @@ bind bll_mshr bll_mshr_sva #(
     .credit_grant(credit_grant),
     .credit_wbb(credit_wbb),
     .new_record_from_mop(u_wbb.new_record_from_mop),
-    .new_wbb(u_wbb.new_wbb)
+    .new_wbb(u_wbb.new_wbb),
+    .alloc_mshr(alloc_mshr)
 );

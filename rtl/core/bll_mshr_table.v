@@ -1,42 +1,49 @@
 `include "bll_defs.vh"
 
-// The 64 MSHRs, the line buffer pool and the CAM, with the fill queue below
+// The MSHRs (64 in both variants), the line buffer pool and the CAM, with the fill queue below
 // them. An MSHR tracks one line read from allocation to its last R beat (or to
 // the end of a copy), then hands its line buffer to a fill-queue entry.
 module bll_mshr_table #(
     parameter integer PARTID_W    = 5,
-    parameter integer NUM_PARTIDS = 1 << PARTID_W
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer NUM_MSHR    = `BLL_NUM_MSHR,
+    parameter integer MSHR_IDX_W  = `BLL_MSHR_IDX_W,
+    parameter integer NUM_FQ      = `BLL_NUM_FQ,
+    parameter integer FQ_IDX_W    = `BLL_FQ_IDX_W,
+    parameter integer NUM_LB      = `BLL_NUM_LB,
+    parameter integer LB_IDX_W    = `BLL_LB_IDX_W,
+    parameter integer LINE_W      = `BLL_LINE_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // CAM query (T2) and registered result (T3)
-    input  wire                     cam_valid,
-    input  wire [  `BLL_LINE_W-1:0] cam_line,
-    input  wire [  `BLL_NUM_LB-1:0] lb_tgt_full,
-    output wire                     cam_lb_hit,
-    output wire [`BLL_LB_IDX_W-1:0] cam_lb_idx,
-    output wire                     cam_lb_closed,
-    output wire                     cam_tgt_full,
+    input  wire                cam_valid,
+    input  wire [  LINE_W-1:0] cam_line,
+    input  wire [  NUM_LB-1:0] lb_tgt_full,
+    output wire                cam_lb_hit,
+    output wire [LB_IDX_W-1:0] cam_lb_idx,
+    output wire                cam_lb_closed,
+    output wire                cam_tgt_full,
 
     // T4 operations
-    input  wire                       alloc_read_valid,
-    input  wire                       alloc_read_copy,
-    input  wire                       alloc_line_valid,
-    input  wire                       fill_done_valid,
-    input  wire [    `BLL_LINE_W-1:0] mop_line,
-    input  wire [       PARTID_W-1:0] mop_partid,
-    input  wire [  `BLL_LB_IDX_W-1:0] mop_lb,
-    input  wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
-    input  wire                       mop_installed,
-    input  wire                       mop_stash,
-    input  wire                       mop_victim_dirty,
-    input  wire [    `BLL_LINE_W-1:0] mop_victim_line,
-    input  wire [       PARTID_W-1:0] mop_victim_partid,
-    output wire [`BLL_MSHR_IDX_W-1:0] alloc_mshr,
-    output wire [  `BLL_LB_IDX_W-1:0] alloc_lb,
-    output wire                       mshr_fq_ok,
-    output wire                       mshr_fq_force,
+    input  wire                      alloc_read_valid,
+    input  wire                      alloc_read_copy,
+    input  wire                      alloc_line_valid,
+    input  wire                      fill_done_valid,
+    input  wire [        LINE_W-1:0] mop_line,
+    input  wire [      PARTID_W-1:0] mop_partid,
+    input  wire [      LB_IDX_W-1:0] mop_lb,
+    input  wire [`BLL_WBB_IDX_W-1:0] mop_copy_wbb,
+    input  wire                      mop_installed,
+    input  wire                      mop_stash,
+    input  wire                      mop_victim_dirty,
+    input  wire [        LINE_W-1:0] mop_victim_line,
+    input  wire [      PARTID_W-1:0] mop_victim_partid,
+    output wire [    MSHR_IDX_W-1:0] alloc_mshr,
+    output wire [      LB_IDX_W-1:0] alloc_lb,
+    output wire                      mshr_fq_ok,
+    output wire                      mshr_fq_force,
 
     // line buffer state of mop_lb at FILL_DONE
     input wire                fd_dirty,
@@ -49,29 +56,29 @@ module bll_mshr_table #(
     output wire [PARTID_W-1:0] free_partid,
 
     // memory reads
-    input  wire [  `BLL_NUM_MSHR-1:0] mshr_blocked,
-    output wire [    NUM_PARTIDS-1:0] mr_pending,
-    input  wire                       mr_take,
-    input  wire [       PARTID_W-1:0] mr_take_partid,
-    output wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
-    output wire [    `BLL_LINE_W-1:0] mr_line,
-    input  wire                       mem_r_valid,
-    input  wire [`BLL_MSHR_IDX_W-1:0] mem_r_mshr,
-    input  wire                       mem_r_last,
-    output wire [  `BLL_LB_IDX_W-1:0] r_lb,
-    output wire [    `BLL_LINE_W-1:0] r_line,
-    output wire [       PARTID_W-1:0] r_partid,
+    input  wire [   NUM_MSHR-1:0] mshr_blocked,
+    output wire [NUM_PARTIDS-1:0] mr_pending,
+    input  wire                   mr_take,
+    input  wire [   PARTID_W-1:0] mr_take_partid,
+    output wire [ MSHR_IDX_W-1:0] mr_mshr,
+    output wire [     LINE_W-1:0] mr_line,
+    input  wire                   mem_r_valid,
+    input  wire [ MSHR_IDX_W-1:0] mem_r_mshr,
+    input  wire                   mem_r_last,
+    output wire [   LB_IDX_W-1:0] r_lb,
+    output wire [     LINE_W-1:0] r_line,
+    output wire [   PARTID_W-1:0] r_partid,
 
     // copies from the writeback buffer
-    output wire                       copy_req_valid,
-    input  wire                       copy_req_ready,
-    output wire [`BLL_MSHR_IDX_W-1:0] copy_req_mshr,
-    output wire [  `BLL_LB_IDX_W-1:0] copy_req_lb,
-    output wire [ `BLL_WBB_IDX_W-1:0] copy_req_wbb,
-    input  wire                       copy_done_valid,
-    input  wire [`BLL_MSHR_IDX_W-1:0] copy_done_mshr,
-    output wire [    `BLL_LINE_W-1:0] copy_line,
-    output wire [       PARTID_W-1:0] copy_partid,
+    output wire                      copy_req_valid,
+    input  wire                      copy_req_ready,
+    output wire [    MSHR_IDX_W-1:0] copy_req_mshr,
+    output wire [      LB_IDX_W-1:0] copy_req_lb,
+    output wire [`BLL_WBB_IDX_W-1:0] copy_req_wbb,
+    input  wire                      copy_done_valid,
+    input  wire [    MSHR_IDX_W-1:0] copy_done_mshr,
+    output wire [        LINE_W-1:0] copy_line,
+    output wire [      PARTID_W-1:0] copy_partid,
 
     // writeback credits
     output wire                       credit_req,
@@ -82,34 +89,34 @@ module bll_mshr_table #(
     output wire [                1:0] conv_kind,
     output wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
     output wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
-    output wire [    `BLL_LINE_W-1:0] conv_line,
+    output wire [         LINE_W-1:0] conv_line,
     output wire [       PARTID_W-1:0] conv_partid,
 
     // write-through copies of fills that were not installed
     output wire                      wt_req_valid,
     input  wire                      wt_req_ready,
-    output wire [ `BLL_LB_IDX_W-1:0] wt_req_lb,
+    output wire [      LB_IDX_W-1:0] wt_req_lb,
     output wire [`BLL_WBB_IDX_W-1:0] wt_req_wbb,
-    output wire [ `BLL_FQ_IDX_W-1:0] wt_req_fq,
+    output wire [      FQ_IDX_W-1:0] wt_req_fq,
     input  wire                      wt_done_valid,
-    input  wire [ `BLL_FQ_IDX_W-1:0] wt_done_fq,
+    input  wire [      FQ_IDX_W-1:0] wt_done_fq,
 
     // fill passes
     output wire                      fq_req_valid,
     input  wire                      fq_req_ready,
-    output wire [ `BLL_LB_IDX_W-1:0] fq_req_lb,
-    output wire [   `BLL_LINE_W-1:0] fq_req_line,
+    output wire [      LB_IDX_W-1:0] fq_req_lb,
+    output wire [        LINE_W-1:0] fq_req_line,
     output wire [      PARTID_W-1:0] fq_req_partid,
     output wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
     output wire                      fq_req_stash,
 
     // target service and retirement
-    output wire [              `BLL_NUM_FQ-1:0] fq_serve,
-    output wire [`BLL_NUM_FQ*`BLL_LB_IDX_W-1:0] fq_lb_flat,
-    input  wire [              `BLL_NUM_LB-1:0] lb_tgt_empty,
-    input  wire                                 dt_fill_done_valid,
-    input  wire [            `BLL_LB_IDX_W-1:0] dt_fill_done_lb,
-    output wire                                 retire_event,
+    output wire [         NUM_FQ-1:0] fq_serve,
+    output wire [NUM_FQ*LB_IDX_W-1:0] fq_lb_flat,
+    input  wire [         NUM_LB-1:0] lb_tgt_empty,
+    input  wire                       dt_fill_done_valid,
+    input  wire [       LB_IDX_W-1:0] dt_fill_done_lb,
+    output wire                       retire_event,
 
     // walk-end snapshot for MAINT_DONE
     input  wire                mt_snap,
@@ -119,12 +126,12 @@ module bll_mshr_table #(
     output wire                conv_tracked
 );
 
-  localparam integer NumMshr = `BLL_NUM_MSHR;
-  localparam integer NumFq = `BLL_NUM_FQ;
-  localparam integer NumLb = `BLL_NUM_LB;
-  localparam integer MshrW = `BLL_MSHR_IDX_W;
-  localparam integer LbW = `BLL_LB_IDX_W;
-  localparam integer LineW = `BLL_LINE_W;
+  localparam integer NumMshr = NUM_MSHR;
+  localparam integer NumFq = NUM_FQ;
+  localparam integer NumLb = NUM_LB;
+  localparam integer MshrW = MSHR_IDX_W;
+  localparam integer LbW = LB_IDX_W;
+  localparam integer LineW = LINE_W;
   localparam integer WbbW = `BLL_WBB_IDX_W;
 
   localparam [2:0] MshrFree = 3'd0;
@@ -222,7 +229,7 @@ module bll_mshr_table #(
   // buffer, so the found bits of these two picks are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MshrW:0] mshr_pick = first_mshr(mshr_free_vec);
-  wire [LbW:0] lb_pick = first_lb(~lb_busy_reg);
+  wire [  LbW:0] lb_pick = first_lb(~lb_busy_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign alloc_mshr = mshr_pick[MshrW-1:0];
@@ -434,7 +441,12 @@ module bll_mshr_table #(
 
   // Fill queue
   bll_mshr_fq #(
-      .PARTID_W(PARTID_W)
+      .PARTID_W(PARTID_W),
+      .NUM_FQ  (NUM_FQ),
+      .FQ_IDX_W(FQ_IDX_W),
+      .NUM_LB  (NUM_LB),
+      .LB_IDX_W(LB_IDX_W),
+      .LINE_W  (LINE_W)
   ) u_fq (
       .clk(clk),
       .rst_n(rst_n),

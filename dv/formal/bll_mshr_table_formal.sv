@@ -1,0 +1,392 @@
+`include "bll_defs.vh"
+
+// Formal harness for the MSHR table and fill queue: one entry per line and
+// one retirement per fill
+module bll_mshr_table_formal #(
+    parameter integer PARTID_W    = 1,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer NUM_MSHR    = 2,
+    parameter integer MSHR_IDX_W  = 1,
+    parameter integer NUM_FQ      = 2,
+    parameter integer FQ_IDX_W    = 1,
+    parameter integer NUM_LB      = 4,
+    parameter integer LB_IDX_W    = 2,
+    parameter integer LINE_W      = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire              cam_valid,
+    input wire [LINE_W-1:0] cam_line,
+    input wire [NUM_LB-1:0] lb_tgt_full,
+    input wire [NUM_LB-1:0] lb_tgt_empty,
+
+    input wire                       mop_valid,
+    input wire [     `BLL_MOP_W-1:0] mop_op,
+    input wire                       mop_copy,
+    input wire [         LINE_W-1:0] mop_line,
+    input wire [       PARTID_W-1:0] mop_partid,
+    input wire [       LB_IDX_W-1:0] mop_lb,
+    input wire [ `BLL_WBB_IDX_W-1:0] mop_copy_wbb,
+    input wire                       mop_installed,
+    input wire                       mop_stash,
+    input wire                       mop_victim_dirty,
+    input wire [         LINE_W-1:0] mop_victim_line,
+    input wire [       PARTID_W-1:0] mop_victim_partid,
+    input wire                       fd_dirty,
+    input wire                       fd_full,
+    input wire                       fd_err,
+    input wire [       PARTID_W-1:0] fd_writer,
+    input wire [       NUM_MSHR-1:0] mshr_blocked,
+    input wire                       mr_take,
+    input wire [       PARTID_W-1:0] mr_take_partid,
+    input wire                       mem_r_valid,
+    input wire [     MSHR_IDX_W-1:0] mem_r_mshr,
+    input wire                       mem_r_last,
+    input wire                       copy_req_ready,
+    input wire                       copy_done_valid,
+    input wire [     MSHR_IDX_W-1:0] copy_done_mshr,
+    input wire                       credit_grant,
+    input wire [ `BLL_WBB_IDX_W-1:0] credit_wbb,
+    input wire [`BLL_WREC_IDX_W-1:0] credit_wrec,
+    input wire                       wt_req_ready,
+    input wire                       wt_done_valid,
+    input wire [       FQ_IDX_W-1:0] wt_done_fq,
+    input wire                       fq_req_ready,
+    input wire                       dt_fill_done_valid,
+    input wire [       LB_IDX_W-1:0] dt_fill_done_lb,
+    input wire                       mt_snap,
+    input wire                       mt_snap_all,
+    input wire [       PARTID_W-1:0] mt_snap_partid
+);
+
+  localparam [2:0] MshrFree = 3'd0;
+  localparam [1:0] FqPass = 2'd2;
+  localparam [1:0] FqClosed = 2'd3;
+
+  wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
+  wire alloc_line_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
+  wire fill_done_valid = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
+  wire allocating = alloc_read_valid || alloc_line_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cam_lb_hit;
+  wire [LB_IDX_W-1:0] cam_lb_idx;
+  wire cam_lb_closed;
+  wire cam_tgt_full;
+  wire [MSHR_IDX_W-1:0] alloc_mshr;
+  wire [LB_IDX_W-1:0] alloc_lb;
+  wire mshr_fq_ok;
+  wire mshr_fq_force;
+  wire free_valid;
+  wire [PARTID_W-1:0] free_partid;
+  wire [NUM_PARTIDS-1:0] mr_pending;
+  wire [MSHR_IDX_W-1:0] mr_mshr;
+  wire [LINE_W-1:0] mr_line;
+  wire [LB_IDX_W-1:0] r_lb;
+  wire [LINE_W-1:0] r_line;
+  wire [PARTID_W-1:0] r_partid;
+  wire copy_req_valid;
+  wire [MSHR_IDX_W-1:0] copy_req_mshr;
+  wire [LB_IDX_W-1:0] copy_req_lb;
+  wire [`BLL_WBB_IDX_W-1:0] copy_req_wbb;
+  wire [LINE_W-1:0] copy_line;
+  wire [PARTID_W-1:0] copy_partid;
+  wire credit_req;
+  wire conv_valid;
+  wire [1:0] conv_kind;
+  wire [`BLL_WBB_IDX_W-1:0] conv_wbb;
+  wire [`BLL_WREC_IDX_W-1:0] conv_wrec;
+  wire [LINE_W-1:0] conv_line;
+  wire [PARTID_W-1:0] conv_partid;
+  wire wt_req_valid;
+  wire [LB_IDX_W-1:0] wt_req_lb;
+  wire [`BLL_WBB_IDX_W-1:0] wt_req_wbb;
+  wire [FQ_IDX_W-1:0] wt_req_fq;
+  wire fq_req_valid;
+  wire [LB_IDX_W-1:0] fq_req_lb;
+  wire [LINE_W-1:0] fq_req_line;
+  wire [PARTID_W-1:0] fq_req_partid;
+  wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb;
+  wire fq_req_stash;
+  wire [NUM_FQ-1:0] fq_serve;
+  wire [NUM_FQ*LB_IDX_W-1:0] fq_lb_flat;
+  wire retire_event;
+  wire mt_fills_pending;
+  wire conv_tracked;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bll_mshr_table #(
+      .PARTID_W(PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS),
+      .NUM_MSHR(NUM_MSHR),
+      .MSHR_IDX_W(MSHR_IDX_W),
+      .NUM_FQ(NUM_FQ),
+      .FQ_IDX_W(FQ_IDX_W),
+      .NUM_LB(NUM_LB),
+      .LB_IDX_W(LB_IDX_W),
+      .LINE_W(LINE_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cam_valid(cam_valid),
+      .cam_line(cam_line),
+      .lb_tgt_full(lb_tgt_full),
+      .cam_lb_hit(cam_lb_hit),
+      .cam_lb_idx(cam_lb_idx),
+      .cam_lb_closed(cam_lb_closed),
+      .cam_tgt_full(cam_tgt_full),
+      .alloc_read_valid(alloc_read_valid),
+      .alloc_read_copy(mop_copy),
+      .alloc_line_valid(alloc_line_valid),
+      .fill_done_valid(fill_done_valid),
+      .mop_line(mop_line),
+      .mop_partid(mop_partid),
+      .mop_lb(mop_lb),
+      .mop_copy_wbb(mop_copy_wbb),
+      .mop_installed(mop_installed),
+      .mop_stash(mop_stash),
+      .mop_victim_dirty(mop_victim_dirty),
+      .mop_victim_line(mop_victim_line),
+      .mop_victim_partid(mop_victim_partid),
+      .alloc_mshr(alloc_mshr),
+      .alloc_lb(alloc_lb),
+      .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_force(mshr_fq_force),
+      .fd_dirty(fd_dirty),
+      .fd_full(fd_full),
+      .fd_err(fd_err),
+      .fd_writer(fd_writer),
+      .free_valid(free_valid),
+      .free_partid(free_partid),
+      .mshr_blocked(mshr_blocked),
+      .mr_pending(mr_pending),
+      .mr_take(mr_take),
+      .mr_take_partid(mr_take_partid),
+      .mr_mshr(mr_mshr),
+      .mr_line(mr_line),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_mshr(mem_r_mshr),
+      .mem_r_last(mem_r_last),
+      .r_lb(r_lb),
+      .r_line(r_line),
+      .r_partid(r_partid),
+      .copy_req_valid(copy_req_valid),
+      .copy_req_ready(copy_req_ready),
+      .copy_req_mshr(copy_req_mshr),
+      .copy_req_lb(copy_req_lb),
+      .copy_req_wbb(copy_req_wbb),
+      .copy_done_valid(copy_done_valid),
+      .copy_done_mshr(copy_done_mshr),
+      .copy_line(copy_line),
+      .copy_partid(copy_partid),
+      .credit_req(credit_req),
+      .credit_grant(credit_grant),
+      .credit_wbb(credit_wbb),
+      .credit_wrec(credit_wrec),
+      .conv_valid(conv_valid),
+      .conv_kind(conv_kind),
+      .conv_wbb(conv_wbb),
+      .conv_wrec(conv_wrec),
+      .conv_line(conv_line),
+      .conv_partid(conv_partid),
+      .wt_req_valid(wt_req_valid),
+      .wt_req_ready(wt_req_ready),
+      .wt_req_lb(wt_req_lb),
+      .wt_req_wbb(wt_req_wbb),
+      .wt_req_fq(wt_req_fq),
+      .wt_done_valid(wt_done_valid),
+      .wt_done_fq(wt_done_fq),
+      .fq_req_valid(fq_req_valid),
+      .fq_req_ready(fq_req_ready),
+      .fq_req_lb(fq_req_lb),
+      .fq_req_line(fq_req_line),
+      .fq_req_partid(fq_req_partid),
+      .fq_req_wbb(fq_req_wbb),
+      .fq_req_stash(fq_req_stash),
+      .fq_serve(fq_serve),
+      .fq_lb_flat(fq_lb_flat),
+      .lb_tgt_empty(lb_tgt_empty),
+      .dt_fill_done_valid(dt_fill_done_valid),
+      .dt_fill_done_lb(dt_fill_done_lb),
+      .retire_event(retire_event),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .mt_fills_pending(mt_fills_pending),
+      .conv_tracked(conv_tracked)
+  );
+
+  integer index;
+  integer other;
+
+  // Reset in the first cycle
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  always @(*) if (!started_reg) assume (!rst_n);
+
+  // Tagpipe side. The CAM is asked at T2 and answers at T3, and an
+  // allocation at T4 follows a CAM miss for its own line. The same-set
+  // interlock keeps a second allocation of the line out of the two cycles
+  // before it, which the CAM answer cannot reflect yet.
+  reg t3_valid_reg;
+  reg [LINE_W-1:0] t3_line_reg;
+  reg t4_valid_reg;
+  reg [LINE_W-1:0] t4_line_reg;
+  reg t4_miss_reg;
+  reg alloc_one_reg;
+  reg [LINE_W-1:0] alloc_one_line_reg;
+  reg alloc_two_reg;
+  reg [LINE_W-1:0] alloc_two_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t3_valid_reg  <= 1'b0;
+      t4_valid_reg  <= 1'b0;
+      alloc_one_reg <= 1'b0;
+      alloc_two_reg <= 1'b0;
+    end else begin
+      t3_valid_reg  <= cam_valid;
+      t4_valid_reg  <= t3_valid_reg;
+      alloc_one_reg <= allocating;
+      alloc_two_reg <= alloc_one_reg;
+    end
+    t3_line_reg <= cam_line;
+    t4_line_reg <= t3_line_reg;
+    t4_miss_reg <= !cam_lb_hit;
+    alloc_one_line_reg <= mop_line;
+    alloc_two_line_reg <= alloc_one_line_reg;
+  end
+
+  // Environment state: MSHRs in use, reads sent, copies started, fill
+  // passes granted, write-through copies started, data writes owed
+  reg [3:0] mshr_count_reg;
+  reg [NUM_MSHR-1:0] issued_reg;
+  reg [NUM_MSHR-1:0] copying_reg;
+  reg [NUM_LB-1:0] pass_open_reg;
+  reg [NUM_FQ-1:0] wt_started_reg;
+  reg [NUM_LB-1:0] data_owed_reg;
+
+  // Line buffers as the harness sees them: taken at an allocation, closed at
+  // FILL_DONE and freed at retirement
+  reg [NUM_LB-1:0] lb_busy_reg;
+  reg [NUM_LB-1:0] lb_closed_reg;
+  reg [NUM_LB-1:0] retire_lbs;
+
+  always @(*) begin
+    retire_lbs = '0;
+    for (index = 0; index < NUM_FQ; index = index + 1) begin
+      if (dut.u_fq.fq_retire_vec[index]) retire_lbs[fq_lb_flat[index*LB_IDX_W+:LB_IDX_W]] = 1'b1;
+    end
+  end
+
+  wire take_valid = mr_take && mr_pending[mr_take_partid];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_count_reg <= 4'd0;
+      issued_reg <= '0;
+      copying_reg <= '0;
+      pass_open_reg <= '0;
+      wt_started_reg <= '0;
+      data_owed_reg <= '0;
+      lb_busy_reg <= '0;
+      lb_closed_reg <= '0;
+    end else begin
+      mshr_count_reg <= mshr_count_reg + (alloc_read_valid ? 4'd1 : 4'd0) - (free_valid ? 4'd1 : 4'd0);
+      if (take_valid) issued_reg[mr_mshr] <= 1'b1;
+      if (mem_r_valid && mem_r_last) issued_reg[mem_r_mshr] <= 1'b0;
+      if (copy_req_valid && copy_req_ready) copying_reg[copy_req_mshr] <= 1'b1;
+      if (copy_done_valid) copying_reg[copy_done_mshr] <= 1'b0;
+      if (fq_req_valid && fq_req_ready) pass_open_reg[fq_req_lb] <= 1'b1;
+      if (fill_done_valid) pass_open_reg[mop_lb] <= 1'b0;
+      if (wt_req_valid && wt_req_ready) wt_started_reg[wt_req_fq] <= 1'b1;
+      if (wt_done_valid) wt_started_reg[wt_done_fq] <= 1'b0;
+      if (fill_done_valid && mop_installed) data_owed_reg[mop_lb] <= 1'b1;
+      if (dt_fill_done_valid) data_owed_reg[dt_fill_done_lb] <= 1'b0;
+      lb_busy_reg <= (lb_busy_reg & ~retire_lbs) | (allocating ? (1 << alloc_lb) : '0);
+      lb_closed_reg <= (lb_closed_reg & ~retire_lbs) | (fill_done_valid ? (1 << mop_lb) : '0);
+    end
+  end
+
+  // Environment rules from the unit interfaces
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!cam_valid && !mop_valid && !mr_take && !mem_r_valid && !copy_done_valid);
+      assume (!credit_grant && !wt_done_valid && !dt_fill_done_valid && !mt_snap);
+    end
+    if (allocating) begin
+      assume (t4_valid_reg && t4_miss_reg && (t4_line_reg == mop_line));
+      assume (!(alloc_one_reg && alloc_one_line_reg == mop_line));
+      assume (!(alloc_two_reg && alloc_two_line_reg == mop_line));
+    end
+    if (alloc_read_valid) assume (mshr_count_reg < NUM_MSHR);
+    if (alloc_line_valid) assume (mshr_fq_ok);
+    if (fill_done_valid) begin
+      assume (mop_lb < NUM_LB);
+      assume (pass_open_reg[mop_lb]);
+      assume (!(mop_installed && fd_err && !fd_full));
+    end
+    if (mr_take) assume (mr_pending[mr_take_partid]);
+    if (mem_r_valid) assume (issued_reg[mem_r_mshr]);
+    if (copy_done_valid) assume (copying_reg[copy_done_mshr]);
+    if (credit_grant) assume (credit_req);
+    if (wt_done_valid) assume (wt_started_reg[wt_done_fq]);
+    if (dt_fill_done_valid) assume (dt_fill_done_lb < NUM_LB && data_owed_reg[dt_fill_done_lb]);
+  end
+
+  // One MSHR or open fill-queue entry per line: an allocation finds none
+  reg line_taken;
+  always @(*) begin
+    line_taken = 1'b0;
+    for (index = 0; index < NUM_MSHR; index = index + 1) begin
+      if (dut.mshr_state_reg[index] != MshrFree && dut.mshr_line_reg[index] == mop_line) line_taken = 1'b1;
+    end
+    for (index = 0; index < NUM_FQ; index = index + 1) begin
+      if (dut.u_fq.fq_busy_reg[index] && !(dut.u_fq.fq_closed_vec[index] && dut.u_fq.fq_installed_reg[index])
+          && dut.u_fq.fq_line_reg[index] == mop_line) begin
+        line_taken = 1'b1;
+      end
+    end
+    if (rst_n && allocating) assert (!line_taken);
+  end
+
+  // Exactly one retirement per fill. FILL_DONE finds exactly one entry, only
+  // a busy closed entry retires, a busy entry leaves only by retiring, and
+  // a line buffer is retired once after its FILL_DONE and not reused before.
+  wire [NUM_FQ-1:0] fill_done_hit = dut.u_fq.fq_fill_done_hit;
+  wire [NUM_FQ-1:0] retire_vec = dut.u_fq.fq_retire_vec;
+  wire [NUM_FQ-1:0] busy_vec = dut.u_fq.fq_busy_reg;
+  wire [NUM_FQ-1:0] closed_vec = dut.u_fq.fq_closed_vec;
+  reg [NUM_FQ-1:0] kept_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kept_reg <= '0;
+    end else begin
+      kept_reg <= busy_vec & ~retire_vec;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && fill_done_valid) begin
+      assert (fill_done_hit != '0 && (fill_done_hit & (fill_done_hit - 1'b1)) == '0);
+    end
+    if (rst_n) begin
+      assert ((retire_vec & ~(busy_vec & closed_vec)) == '0);
+      assert ((kept_reg & ~busy_vec) == '0);
+      assert ((retire_lbs & ~(lb_busy_reg & lb_closed_reg)) == '0);
+      if (allocating) assert (!lb_busy_reg[alloc_lb]);
+    end
+  end
+
+  // Reachability
+  always @(*) begin
+    if (rst_n) begin
+      cover (retire_event && allocating);
+      cover (mshr_count_reg == NUM_MSHR && busy_vec == '1);
+      cover (retire_vec != '0 && !dut.u_fq.fq_installed_reg[0] && dut.u_fq.fq_wt_started_reg[0]);
+    end
+  end
+
+endmodule
