@@ -104,9 +104,9 @@ model:
 	  $(BUILD_DIR)/model/$$name; \
 	done
 
-# SymbiYosys proofs in dv/formal. Every job runs its prove task and its cover
-# task, and anything but PASS (a failed, undecided or timed-out proof, or an
-# unreached cover) fails the target.
+# SymbiYosys proofs in dv/formal. Every task of every job runs, and anything
+# but PASS (a failed, undecided or timed-out proof, or an unreached cover)
+# fails the target.
 FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 FORMAL_TIMEOUT ?= 600
 
@@ -116,7 +116,9 @@ formal:
 	mkdir -p $(BUILD_DIR)/formal; out=$(abspath $(BUILD_DIR))/formal; failed=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  for task in prove cover; do \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[options\]/p' $$job | grep -v '^\[' | grep .); \
+	  test -n "$$tasks" || { echo "FAIL   $$name has no tasks"; failed=1; }; \
+	  for task in $$tasks; do \
 	    start=$$(date +%s); \
 	    ( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
 	      sby -f -j1 --prefix $$out/$$name $$name.sby $$task ) > $$out/$${name}_$$task.log 2>&1; \

@@ -2007,10 +2007,11 @@ cocotbext-apb and cocotb-coverage, on Verilator with the bound assertion
 checkers enabled. They run directed and random on fixed seeds, with
 backpressure, errors and reset under traffic, and measure the targets.
 
-Formal proofs in SymbiYosys (one MSHR per line, exactly one retirement per
-fill, bounded progress for PARTIDs with reservations) and the mutant table
-come later, with coverage. The known issues document says what does not run or
-pass yet.
+SymbiYosys proves one MSHR per line, exactly one retirement per fill and
+bounded progress for PARTIDs with reservations on parts of ``bll_mshr`` at
+small sizes, as the test plan describes under Formal proofs. The mutant table
+plants one-line faults in copies of the RTL. Coverage comes later. The known
+issues document says what does not run or pass yet.
 
 
 Unit interfaces

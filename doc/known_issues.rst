@@ -24,9 +24,9 @@ Features not built
      - The breakdown put them last by payoff (0.4 cycles at the interlock
        and 0.1 on R in edge before this attempt), and the row forward is the
        largest and riskiest part of the change.
-   * - ``make coverage``, ``make formal`` and ``make pnr``.
-     - Coverage and formal join once every unit runs at the top level. The
-       layout belongs to a release.
+   * - ``make coverage`` and ``make pnr``.
+     - Coverage joins once every unit runs at the top level. The layout
+       belongs to a release.
 
 Targets missed
 --------------
@@ -379,14 +379,28 @@ Verification and implementation not done
        ``bll_occring_sva.sv``. The unit testbench checks it in every cycle.
      - An invalidation after an uncorrectable error may go past it, and the
        stop cannot tell it from a chosen eviction.
-   * - The SymbiYosys proofs for ``bll_mshr`` (one MSHR per line, one
-       retirement per fill, bounded progress) are not run. The properties run
-       as concurrent assertions in simulation only.
-     - ``make formal`` joins once every unit runs at the top level.
-   * - Mutant rows 22 and 26 are waived, argued equivalent but not proved.
-       Row 8 (``bll_slice``) is not run in CI, because each run needs the
-       whole top-level suite.
-     - The Yosys equivalence run on ``bll_tagpipe`` did not finish.
+   * - The proofs of one entry per line and one retirement per fill run at 2
+       MSHRs, 2 fill-queue entries and 4 line buffers, not at 4 MSHRs.
+     - At 4 MSHRs and 2 fill-queue entries ``abc pdr`` had not converged
+       after several minutes, which does not fit the time of ``make formal``.
+   * - That every fill retires at all is not proved, only that it is found
+       once, retires once and is never dropped.
+     - Retirement waits for the line buffers, the data unit and the memory
+       side, which the table harness leaves free.
+   * - The wait bound for a PARTID with reserved room is proved with MSHRs
+       that free within 2 cycles (4 MSHRs) or 3 cycles (2 MSHRs). In
+       simulation only its settled form runs (``a_reserved_progress``).
+     - Memory latency, and so the MSHR lifetime, has no fixed bound in
+       simulation.
+   * - No formal proof covers the per-ID order of the ingress.
+     - It was not attempted. The order rules run as concurrent assertions in
+       ``bll_ingress_sva`` and in the protocol models.
+   * - Mutant rows 22 and 26 stay waived, argued equivalent but not proved.
+     - Their lines moved into ``bll_tagpipe_admit``, which sends the changed
+       fields out on ``grant_payload``, so an equivalence check of that unit
+       cannot hold. The fields reach only receivers that ignore them for those
+       operations, so no test can kill them. The Yosys equivalence run on the
+       whole ``bll_tagpipe`` did not finish.
    * - ``make model`` runs both protocol models with three IDs of one
        request each, so that the maintenance command fits in five minutes.
        The per-ID order rules are checked only at two requests per ID with

@@ -867,6 +867,132 @@ sixteenths handed out, only the sums of reciprocal speedup and QoS that no
 other point beats in both, which prunes nothing that could win, and it takes
 about 0.1 s a mix.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``dv/formal`` on parts of
+``bll_mshr`` at small sizes. Each harness instantiates one part, plays the
+units around it under the rules of the unit interfaces, and states every
+property as an immediate assertion. The same properties run as concurrent
+assertions in ``bll_mshr_sva`` in every simulation of the MSHR unit, at full
+size. Every job has prove tasks (``abc pdr``, unbounded) and a cover task
+(``smtbmc`` with Boolector, 16 steps) whose cover points show that the
+assumptions leave the interesting cases reachable, such as a full MSHR pool
+or a PARTID refused while another one has reserved room. The target fails on any
+result but PASS, including a time-out (10 minutes per task).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 22 20
+
+   * - Property
+     - Harness
+     - Assertion in ``bll_mshr_sva``
+     - Size
+   * - An allocation finds no busy MSHR and no open fill-queue entry of its
+       line
+     - ``bll_mshr_table_formal``
+     - ``a_one_entry_per_line``
+     - 2 MSHRs, 2 fill-queue entries, 4 line buffers, 2-bit lines, 2 PARTIDs
+   * - FILL_DONE finds exactly one fill-queue entry
+     - ``bll_mshr_table_formal``
+     - ``a_fill_done_one_entry``
+     - as above
+   * - Only a busy, closed entry retires, and a busy entry leaves only by
+       retiring
+     - ``bll_mshr_table_formal``
+     - ``a_retire_busy``, ``a_fq_entry_kept``
+     - as above
+   * - A line buffer retires once, after the FILL_DONE of its fill, and is
+       not handed out again before
+     - ``bll_mshr_table_formal``
+     - ``a_retire_after_fill_done``, ``a_new_lb_free``
+     - as above
+   * - An ALLOC_READ always finds a free MSHR
+     - ``bll_mshr_alloc_formal``
+     - ``a_alloc_mshr_free``
+     - 2 PARTIDs, and 4 MSHRs that free within 2 cycles or 2 MSHRs that
+       free within 3 cycles
+   * - Once settled, a PARTID below its reservation has ``mshr_alloc_ok``
+     - ``bll_mshr_alloc_formal``
+     - ``a_reserved_progress``
+     - as above
+   * - A PARTID below its reservation waits at most ``NUM_PARTIDS`` + 2
+       cycles plus one MSHR lifetime for ``mshr_alloc_ok``
+     - ``bll_mshr_alloc_formal``
+     - none, see below
+     - as above (6 and 7 cycles)
+
+"Settled" means that ``NUM_PARTIDS`` + 2 cycles have passed since the last
+apply and that every MSHR allocated before the end of that window has freed.
+A changed reservation governs from the (``NUM_PARTIDS`` + 1)th cycle after
+the apply, and the MSHRs handed out under the previous configuration give
+their entries back within one MSHR lifetime, so the bound is ``NUM_PARTIDS``
++ 2 cycles plus one lifetime. The budget harness runs twice (tasks
+``prove_four`` and ``prove_two``), because with 4 MSHRs that free within 2
+cycles the pool never fills, while with 2 MSHRs that free within 3 cycles it
+does. Simulation has no fixed MSHR lifetime, because memory latency is open,
+so only the settled form runs there.
+
+The table proof is at 2 MSHRs and 2 fill-queue entries. At 4 MSHRs and 2
+fill-queue entries (6 line buffers) ``abc pdr`` had not converged after
+several minutes on the shared build machine, so that size is not run.
+"Exactly one retirement per fill" is proved as its safety half (found once,
+retired once, never lost). That every fill retires at all depends on the
+data unit, the line buffers and the egress answering, which the harness
+leaves free.
+
+Environment rules of the table harness:
+
+* The design is reset in the first cycle.
+* The CAM is asked at T2 and answers at T3. An ALLOC_READ or ALLOC_LINE at
+  T4 follows a CAM query for its own line two cycles earlier that found no
+  entry, and no other allocation of the line comes in the two cycles before
+  it (the same-set interlock of T0).
+* ALLOC_READ comes only while an MSHR is free, ALLOC_LINE only with
+  ``mshr_fq_ok``.
+* FILL_DONE names a line buffer whose fill pass was taken and has had no
+  FILL_DONE yet, and never installs a fill with ``fd_err`` and without
+  ``fd_full``.
+* ``mr_take`` names a PARTID with ``mr_pending`` set, R beats come only for
+  an MSHR whose read was taken, ``copy_done`` only for a started copy,
+  ``credit_grant`` only with ``credit_req``, ``wt_done`` only for a started
+  write-through and ``dt_fill_done`` only for an installed fill not yet
+  written. Every other input is free.
+
+Environment rules of the budget harness:
+
+* The reset configuration (no reservation, the reset cap) holds until the
+  first apply. An applied configuration passes the COMMIT checks with the
+  MSHR count in place of 64 (reservations add up to at most that count, a
+  cap from 1 to that count, a reservation no larger than its cap). The active values change only in the
+  cycle of an apply, and two applies are at least ``NUM_PARTIDS`` + 2 cycles
+  apart, since the COMMIT check alone takes one cycle per PARTID.
+* ALLOC_READ comes only with ``mshr_alloc_ok`` of its PARTID. A free names an
+  MSHR in use, at most one a cycle, and every MSHR frees within its lifetime
+  (2 or 3 cycles) of its allocation.
+
+Each proof was shown to fail with a fault planted by hand in a scratch copy
+of the RTL, never committed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Planted fault
+     - Failing assertion
+   * - ``alloc_ok`` ignores the PARTID's own reservation
+     - reserved progress, in both budget tasks
+   * - FILL_DONE matches an entry in the fill-pass state without comparing
+       its line buffer
+     - FILL_DONE finds exactly one entry
+   * - The CAM ignores busy MSHRs
+     - one entry per line
+   * - An entry retires without being closed
+     - only closed entries retire, line buffer retired after its FILL_DONE
+   * - Closed entries drop out of the fill queue without retiring
+     - busy entry kept until it retires
+
 Measured targets
 ----------------
 

@@ -110,7 +110,7 @@ module bll_mshr_alloc_formal #(
       assume (!free_valid);
     end
     if (alloc_valid) assume (alloc_ok[alloc_partid]);
-    if (free_valid) assume (slot_busy_reg[free_slot]);
+    if (free_valid) assume (free_slot < NUM_MSHR && slot_busy_reg[free_slot]);
     if (slot_due_vec != '0) assume (free_valid && slot_due_vec[free_slot]);
   end
 
@@ -181,13 +181,13 @@ module bll_mshr_alloc_formal #(
   end
 
   // So a PARTID with reserved room waits at most Bound cycles
-  reg [2:0] wait_reg[0:NUM_PARTIDS-1];
+  reg [3:0] wait_reg[0:NUM_PARTIDS-1];
   always @(posedge clk) begin
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
       if (!rst_n || alloc_ok[partid] || !({4'd0, used_reg[partid]} < cfg_mshr_reserve[partid*7+:7])) begin
-        wait_reg[partid] <= 3'd0;
-      end else if (wait_reg[partid] != 3'd7) begin
-        wait_reg[partid] <= wait_reg[partid] + 3'd1;
+        wait_reg[partid] <= 4'd0;
+      end else if (wait_reg[partid] != 4'd15) begin
+        wait_reg[partid] <= wait_reg[partid] + 4'd1;
       end
     end
   end
@@ -203,7 +203,8 @@ module bll_mshr_alloc_formal #(
   always @(*) begin
     if (rst_n && started_reg) begin
       cover (settled && cfg_mshr_reserve[6:0] == 7'd2 && used_reg[0] == 3'd1 && !alloc_ok[1]);
-      cover (wait_reg[0] == 3'd3);
+      cover (wait_reg[0] == 4'd3);
+      cover (alloc_valid && slot_busy_reg == {1'b0, {(NUM_MSHR - 1) {1'b1}}} && !alloc_ok[!alloc_partid]);
     end
   end
 

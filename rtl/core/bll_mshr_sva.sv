@@ -182,7 +182,8 @@ module bll_mshr_sva #(
   // Progress for reservations. Once the rebuild after an apply is over and
   // every MSHR allocated up to its end has freed, a PARTID below its
   // reservation may allocate, so it waits at most one MSHR lifetime.
-  localparam integer SettleCycles = NUM_PARTIDS + 2;
+  localparam integer SettleValue = NUM_PARTIDS + 2;
+  localparam [5:0] SettleCycles = SettleValue[5:0];
   reg [5:0] since_apply_reg;
   reg [NumMshr-1:0] mshr_old_reg;
   reg [NumMshr-1:0] mshr_old_base;

@@ -49,8 +49,8 @@ Both are 16-way with 64-byte lines and run on one clock near 384 MHz.
 
 ## Running the checks
 
-The tools are Verilator 5.052, Yosys with read_slang, slang, Verible and
-Python 3 with the packages pinned in `dv/requirements.txt`.
+The tools are Verilator 5.052, Yosys with read_slang, SymbiYosys, slang,
+Verible and Python 3 with the packages pinned in `dv/requirements.txt`.
 
 ```
 make lint  VARIANT=srv            # Verilator -Wall and slang
@@ -58,6 +58,7 @@ make test  VARIANT=srv            # every unit and top-level test
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make model                        # Murphi protocol models (rumur), outside CI
+make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 bash .ci/run                      # what CI runs: lint, test, elab for both variants, and the CI mutant rows
