@@ -166,6 +166,9 @@ exact under that load: two runs of the edge epoch test took 662 s and
    * - ``make elab``, srv and edge
      - 327 s and 138 s
      - ``make elab``
+   * - ``make formal``, five SymbiYosys tasks
+     - 85 s (523 s wall at a load average near 38)
+     - ``make formal``
    * - mutant rows 1 and 2 (``ingress``, ``mshr``), empty compiler cache
      - 209 s
      - ``make mutants`` with ``--ids 1,2``

@@ -61,8 +61,6 @@ module bll_mshr_table_formal #(
 );
 
   localparam [2:0] MshrFree = 3'd0;
-  localparam [1:0] FqPass = 2'd2;
-  localparam [1:0] FqClosed = 2'd3;
 
   wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
   wire alloc_line_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
@@ -218,7 +216,6 @@ module bll_mshr_table_formal #(
   );
 
   integer index;
-  integer other;
 
   // Reset in the first cycle
   reg started_reg = 1'b0;

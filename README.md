@@ -123,6 +123,7 @@ unless noted. Each figure names the test that measured it
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,335, median 8,211 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
+| Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
 
 The missed targets and the failing tests are listed in
