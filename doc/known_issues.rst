@@ -399,10 +399,10 @@ Verification and implementation not done
      - It was not attempted. The order rules run as concurrent assertions in
        ``bll_ingress_sva`` and in the protocol models.
    * - Of the mutant rows that CI runs, only those of ``bll_mshr``, row 8 and
-       the moved rows 1, 4, 5, 7, 11, 14, 20 and 24 were rerun after the
-       lines of the table were re-anchored (all killed). Row 30 moved and was
-       killed only before. Rows 19, 25 and 39 to 42 still name their old line
-       numbers, and the runner finds their text a few lines away.
+       the moved rows 1, 4, 5, 7, 11, 14, 20, 24 and 30 were rerun after the
+       lines of the table were re-anchored (all killed). Rows 19, 25 and 39
+       to 42 still name their old line numbers, and the runner finds their
+       text a few lines away.
      - A row rebuilds its unit testbench, and on the shared build machine
        (load average near 38) a row took 4 to 8 minutes of wall time, so the
        whole run did not fit. The files of rows 19, 25 and 39 to 42 were
