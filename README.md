@@ -49,8 +49,8 @@ Both are 16-way with 64-byte lines and run on one clock near 384 MHz.
 
 ## Running the checks
 
-The tools are Verilator 5.052, Yosys with read_slang, slang, Verible and
-Python 3 with the packages pinned in `dv/requirements.txt`.
+The tools are Verilator 5.052, Yosys with read_slang, SymbiYosys, slang,
+Verible and Python 3 with the packages pinned in `dv/requirements.txt`.
 
 ```
 make lint  VARIANT=srv            # Verilator -Wall and slang
@@ -59,6 +59,7 @@ make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
+make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
@@ -128,7 +129,8 @@ runs of those tests, not from the CI run.
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
-| Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
+| Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
+| Planted faults, rows run in CI | all killed or settled | 42 rows in CI. Rerun after this change: rows 1, 2, 3, 4, 5, 6, 7, 10, 11, 12, 14, 17, 18, 20, 24, 29 and 30 killed and row 16 proved equivalent, row 8 (`bll_slice`) killed in edge by `test_ce1_victim_after_queued_dirty_bit` (984 CPU seconds). Rows 22 and 26 waived. The other rows were killed in the previous CI run and not rerun | | `make mutants` |
 | Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | not measured on a whole suite (a partial merge is in the known issues) | | `make coverage` |
 
 The missed targets and the failing tests are listed in
