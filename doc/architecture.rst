@@ -117,8 +117,8 @@ The slice
 
 Not drawn are ``bll_umon``, which watches demand accesses decided at T4,
 ``bll_stash``, which answers at T4, ``bll_maint``, which feeds the tagpipe as
-a request source, and the config stop that holds the slice's shadow and active
-configuration.
+a request source, and the config stop that holds the slice's active
+configuration and event counters.
 
 What passes between the units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -968,12 +968,31 @@ its ceiling and 3 against its slack, and an owner counts as over only when it
 is 2 lines beyond the threshold. The tagpipe then needs no history of its own
 decisions. The view registers add the count change of the current T4
 decision and the ring update in one step, with the three possible results
-computed in parallel and the late T4 signals picking one.
+computed in parallel and the late T4 signals picking one. A ring update names
+one PARTID a cycle, so its three sums are formed once, from that PARTID's
+view, and every other PARTID only steps by one or holds.
 
-An apply changes the thresholds one cycle after the new active values appear,
-so three T3 samples can still see flags formed from the old values. For those
-three cycles the stop masks the over flags, which can only protect lines. The
-interface document, Quota view, gives the rules and the bounds that follow.
+The thresholds depend only on the configuration, so they are not recomputed
+every cycle. The stop takes each PARTID's guarantee and ceiling from the apply
+stream (see Configuration stop and counters) into one shared stage that forms
+the PARTID's five thresholds, and stores only those. The config stop keeps no
+guarantee or ceiling of its own. A PARTID's thresholds change one cycle after
+its row is registered, so three T3 samples can still see flags formed from
+its old values. From the first row through the third cycle after the last,
+the stop masks the over flags, which can only protect lines. The interface
+document, Quota view, gives the rules and the bounds that follow.
+
+The view tests and the slack tests are made for every PARTID in every cycle,
+and are deliberately not swept. Each flag may miss at most two decisions of
+its own slice, which is where the margins of 2 and 3 lines come from. A sweep
+that forms one PARTID's flags a cycle would let a flag miss up to
+``NUM_PARTIDS`` + 2 decisions. The upward and downward slack tests would then
+need 34 lines in hand against a slack of 8, so the slack (and with it
+``MARGIN`` and the ceiling bound) could not be kept. The view tests could
+take a margin of 34 lines per slice instead of 2, but a PARTID filling its
+ceiling would then stop 34 lines per slice short of it, and a PARTID would be
+protected up to 32 lines per slice above its guarantee plus ``MARGIN``. We
+keep the per-cycle tests and share only the threshold arithmetic.
 
 Waived slack
 ^^^^^^^^^^^^
@@ -1567,6 +1586,59 @@ comes back in RUSER, and the slice handles a poisoned fill like a memory read
 error.
 
 
+Configuration stop and counters
+-------------------------------
+
+The register block holds the one shadow copy of ``PART_CFG`` and
+``UMON_BIND``. Each slice's config stop (``bll_cfgstop``) holds only the
+active copy, less the guarantees and ceilings that the ring stop keeps as
+thresholds. At the apply the register block streams the shadow over the
+configuration bus, one PARTID row of 154 bits a cycle from PARTID 0, and the
+monitor bindings with row 0. The bus is a broadcast of registered nets, so
+every slice loads row ``p`` into its active copy at the end of the same cycle.
+``PENDING`` stays set until the last row is out, so the shadow cannot change
+under the stream. We chose a stream over a single-cycle copy because one
+shadow per slice costs 4,976 flops in every slice, while a 32-cycle stream
+changes only the order in which PARTIDs take their new values. Each PARTID
+still changes all its fields at once and in every slice together.
+
+The units that react to an apply see it as follows. ``act_update`` is high
+in the cycle after each row, when that row's values are out. The MSHR unit
+takes it as its apply, so it freezes its previous reservations and caps before
+the first row and rebuilds its unused total after the last. The ring stop
+masks its over flags and runs its apply window from the rows. ``act_apply``
+pulses once, in the cycle after the last row, and starts the forced reclaim
+check in ``bll_maint``. The monitors take their new bindings in the cycle
+after row 0, one cycle after the epoch boundary as before.
+
+The event counters of a slice count per kind and PARTID (the slice windows of
+the interface document list the kinds). Eight kinds are decided at T4 for the
+requester and always carry the requester's PARTID in a cycle: ``READ_HIT``,
+``READ_MISS``, ``WRITE_HIT``, ``WRITE_MISS``, ``FILL``, ``BYPASS``, ``NACK``
+and ``STASH_FALLBACK``. They share one RAM row per PARTID of 8 x 32 bits, so
+one read-modify-write a cycle serves every event of a T4 decision. The other
+five kinds (``EVICTED``, ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK`` and
+``UNREGULATED``) can name different PARTIDs in one cycle. Each keeps an array
+of 32-bit counters in flops with one incrementer, because a one-port RAM
+could not take their events of one cycle, and at 1,024 bits each they are
+below the size at which the RAM wrapper uses a macro.
+
+The requester RAM update runs in three stages. The event is registered, its
+row is read in the next cycle, and in the cycle after that the incremented
+row is written. A second event of the same PARTID in the next cycle reads the
+row in the same cycle as the first one's write, and the RAM returns the old
+data, so the incremented row is kept for one cycle and used in place of the
+RAM data when the row numbers match. A register read cannot share the RAM
+read port, which an event may need in any cycle, so the stop keeps a second
+copy of the RAM that is written with every update and read only by the
+register read. Its read sees the row as of the last completed write plus the
+write of the same cycle through the same forward register, and answers in the
+same two cycles as before, without wait states.
+
+In srv the requester RAM has 32 rows of 256 bits (8,192 bits), which the
+wrapper maps to six fakeregfile macros per copy. In edge it has 16 rows
+(4,096 bits) and stays in flops.
+
 Memories
 --------
 
@@ -1614,6 +1686,10 @@ Memories
      - 256 rows of 16 x (1 + 10) bits
      - 256 rows of 16 x (1 + 10) bits
      - 1R1W
+   * - Requester event counters, two copies
+     - 32 rows of 8 x 32 bits
+     - 16 rows of 8 x 32 bits
+     - 1R1W (flops in edge)
 
 Edge keeps the 256-bit data row, so a line is two rows in both variants and a
 128-bit beat is half a row. A read hit reads and checks the whole line in
@@ -1736,9 +1812,9 @@ configuration bus, and ``bll_regs`` grants it when ``COMMIT.PENDING`` is
 clear and no APB access is in progress. The engine then sends its shadow
 writes on consecutive cycles, two per tenant, followed by the GO, and drops
 the request. ``bll_regs`` holds PREADY low on any APB access that arrives
-during the grant. The writes go through the same path as APB shadow writes,
-so the register block's shadow mirror and every slice's configuration stop
-see them alike, and the COMMIT check and apply are unchanged. To decide
+during the grant. The writes go through the same path as APB shadow writes
+into the register block's shadow, and the COMMIT check and apply are
+unchanged. To decide
 whether an update can be skipped the engine keeps the words of the last
 update it issued.
 
@@ -1979,6 +2055,11 @@ covers it.
        forwarded from the queue at T1 and from T4 in T2 to T4
      - The interlock serialized every hit behind the aggressor's lookups of
        the same sets
+   * - One shadow in the register block, streamed one PARTID a cycle at the
+       apply, requester event counters in RAM, ring thresholds formed once per
+       PARTID at its apply
+     - Every slice held a shadow, 256 counters in flops and four threshold
+       adders per PARTID, which kept the slice above what one layout run takes
 
 
 Verification
