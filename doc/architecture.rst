@@ -940,9 +940,14 @@ registered per PARTID, and victim selection needs only a 32-to-1 flag lookup
 per way.
 
 The stops form one unidirectional loop with one registered hop a cycle. A
-message carries the origin slice, a PARTID and that slice's count. Each stop
-keeps the others' last counts per PARTID, and a view register per PARTID that
-holds its own count plus the sum of those. Because every stop always has
+message carries the origin slice, a PARTID, that slice's count and its base,
+the origin's acknowledged count for the PARTID when it sent the message. Each
+stop keeps a view register per PARTID that holds its own count plus the last
+counts of the others. A stop's previous message for a PARTID has been round
+the whole loop before its next one is sent, so every other stop last took in
+exactly the base, and a receiving stop adds the count less the base to its
+view. The stops therefore keep no table of the others' counts (in srv it was
+7 x 32 counts of 16 bits in every stop). Because every stop always has
 exactly one message of its own on the loop, the ring is always full and needs
 no arbitration. A stop forwards every message it receives, and when its own
 message comes back it takes it off and puts the next one in the same slot. The

@@ -701,7 +701,8 @@ invalidation is decided, a few cycles before the tag array is written.
 
 **Ring.** The slices form a one-way ring with one registered hop a cycle.
 Slice ``s`` sends to slice ``s`` + 1, and the last slice sends to slice 0. A
-message carries its origin slice, a PARTID and the origin's count for it.
+message carries its origin slice, a PARTID, the origin's count for it and the
+origin's acknowledged count for it when it was sent (its base).
 Every slice has exactly one message of its own on the ring at all times. The
 message goes round the loop, every other slice takes its count in on the way,
 and it is back at its origin ``NUM_SLICES`` cycles after it was sent. The
@@ -872,7 +873,7 @@ reclaim`_), judged from the fourth cycle after the end of the apply.
 
 **Reset.** A reset clears every count, view and acknowledged count. Each slice
 leaves reset with one message of its own on the ring, for PARTID 0 with count
-0.
+0 and base 0.
 
 Tests that expect a particular victim must space the fills of one set at
 least three cycles apart, and in a single-slice test the other slices' counts

@@ -427,7 +427,7 @@ row_partid         its PARTID
 row_guarantee      its guarantee, 19 bits
 row_ceiling        its ceiling, 19 bits
 ring_in_*          message from the previous slice: ``valid``, ``origin``,
-                   ``partid``, ``count`` (16 bits)
+                   ``partid``, ``count`` (16 bits), ``base`` (16 bits)
 ring_out_*         message to the next slice, straight from a register
 q_at_ceiling       per PARTID, to the tagpipe (see below)
 q_alloc_blocked    upward slack used
