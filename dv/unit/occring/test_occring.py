@@ -1,6 +1,7 @@
 """Ring stops of all slices against the cycle model and the quota bounds."""
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -35,6 +36,9 @@ class Bench:
         self.cycle = 0
         self.guarantee = [0] * self.np
         self.ceiling = [self.total] * self.np
+        # apply stream: rows still to load, and the row on row_* this cycle
+        self.stream = deque()
+        self.row_now = None
         self.flags = None
         self.forced = False
         self.ceiling_exempt = set()
@@ -66,18 +70,25 @@ class Bench:
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
-        self.drive([None] * self.ns, False)
+        self.drive([None] * self.ns, False, None)
         await Timer(1, unit="ns")
         Clock(dut.clk, 10, unit="ns").start()
         await self.reset()
 
     async def reset(self, cycles=3):
+        """Reset, then apply bench.guarantee and bench.ceiling if they differ from the
+        reset configuration, and wait out the apply window before any traffic."""
+        target = (list(self.guarantee), list(self.ceiling))
         self.dut.rst_n.value = 0
-        self.drive([None] * self.ns, False)
+        self.stream.clear()
+        self.row_now = None
+        self.drive([None] * self.ns, False, None)
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        self.model.reset(self.guarantee, self.ceiling)
+        self.guarantee = [0] * self.np
+        self.ceiling = [self.total] * self.np
+        self.model.reset()
         self.sent = [[0] * self.np for _ in range(self.ns)]
         self.count_history = []
         self.holder_history = []
@@ -85,8 +96,15 @@ class Bench:
         self.last_messages = None
         self.flags = None
         self.forced = False
+        if target != (self.guarantee, self.ceiling):
+            await self.step(apply=target)
+            await self.quiet(self.np + 2 * self.ns + 12)
 
-    def drive(self, decisions, apply):
+    def applying(self):
+        """True while rows of an apply are still to be loaded."""
+        return bool(self.stream)
+
+    def drive(self, decisions, apply, row):
         dut = self.dut
         inc_valid = inc_partid = dec_valid = dec_partid = 0
         for s, decision in enumerate(decisions):
@@ -104,12 +122,11 @@ class Bench:
         dut.occ_dec_valid.value = dec_valid
         dut.occ_dec_partid.value = dec_partid
         dut.cfg_apply.value = int(apply)
-        guarantee = ceiling = 0
-        for p in range(self.np):
-            guarantee |= self.guarantee[p] << (19 * p)
-            ceiling |= self.ceiling[p] << (19 * p)
-        dut.act_guarantee.value = guarantee
-        dut.act_ceiling.value = ceiling
+        partid, guarantee, ceiling = row if row is not None else (0, 0, 0)
+        dut.row_valid.value = int(row is not None)
+        dut.row_partid.value = partid
+        dut.row_guarantee.value = guarantee
+        dut.row_ceiling.value = ceiling
 
     def read_outputs(self):
         dut = self.dut
@@ -117,13 +134,14 @@ class Bench:
         occupancy = dut.occupancy.value.to_unsigned()
         view = dut.view.value.to_unsigned()
         ring = (dut.ring_valid.value.to_unsigned(), dut.ring_origin.value.to_unsigned(),
-                dut.ring_partid.value.to_unsigned(), dut.ring_count.value.to_unsigned())
+                dut.ring_partid.value.to_unsigned(), dut.ring_count.value.to_unsigned(),
+                dut.ring_base.value.to_unsigned())
         flags = {name: [[bits(out[name], s * self.np + p, 1) for p in range(self.np)]
                         for s in range(self.ns)] for name in FLAGS}
         counts = [[bits(occupancy, s * self.np + p, 16) for p in range(self.np)] for s in range(self.ns)]
         views = [[bits(view, s * self.np + p, 19) for p in range(self.np)] for s in range(self.ns)]
-        messages = [(bits(ring[0], s, 1), bits(ring[1], s, 3), bits(ring[2], s, self.pw), bits(ring[3], s, 16))
-                    for s in range(self.ns)]
+        messages = [(bits(ring[0], s, 1), bits(ring[1], s, 3), bits(ring[2], s, self.pw), bits(ring[3], s, 16),
+                     bits(ring[4], s, 16)) for s in range(self.ns)]
         return flags, counts, views, messages
 
     def compare(self, apply):
@@ -160,7 +178,7 @@ class Bench:
             if not (ring_in[0] and ring_in[1] == s):
                 continue
             send_cycle = self.model.cycle - 1
-            _, origin, partid, count = messages[s]
+            _, origin, partid, count, base = messages[s]
             if send_cycle >= 3:
                 past = self.count_history[send_cycle - 3][s]
                 distance = [min(abs(past[p] - self.sent[s][p]), DIFF_MAX) for p in range(self.np)]
@@ -184,6 +202,9 @@ class Bench:
             if count != self.count_history[send_cycle][s][partid]:
                 self.error("slice %d sent count %d, its count was %d" %
                            (s, count, self.count_history[send_cycle][s][partid]))
+            if base != self.sent[s][partid]:
+                self.error("slice %d sent PARTID %d with base %d, acknowledged %d" %
+                           (s, partid, base, self.sent[s][partid]))
             self.sent[s][partid] = count
             self.sends[s].append((send_cycle, partid, count))
 
@@ -216,19 +237,20 @@ class Bench:
         return truth
 
     async def step(self, decisions=None, apply=None):
-        """One cycle: drive, compare, advance. apply is (guarantee, ceiling)."""
+        """One cycle: drive, compare, advance. apply is (guarantee, ceiling) and starts an
+        apply stream, one PARTID a cycle from PARTID 0, behind any stream still running."""
         decisions = decisions or [None] * self.ns
-        self.drive(decisions, apply is not None)
+        if apply is not None:
+            self.stream.extend((p, apply[0][p], apply[1][p]) for p in range(self.np))
+        loading = self.stream.popleft() if self.stream else None
+        row = self.row_now
+        self.drive(decisions, loading is not None, row)
         await Timer(1, unit="ns")
-        flags, counts, views, messages = self.compare(apply is not None)
+        flags, counts, views, messages = self.compare(loading is not None)
         self.check_publish(counts, messages)
         before = self.check_bounds(counts, views)
         self.flags = flags
-        if apply is not None:
-            guarantee, ceiling = apply
-            self.model.step(decisions, True, guarantee, ceiling)
-        else:
-            self.model.step(decisions)
+        self.model.step(decisions, loading is not None, row)
 
         # the guarantee rule, with every take of the cycle counted
         after = list(before)
@@ -245,12 +267,14 @@ class Bench:
                 self.coverage["takes"] += 1
                 if not self.forced and after[q] < self.guarantee[q]:
                     self.error("PARTID %d taken down to %d, guarantee %d" % (q, after[q], self.guarantee[q]))
-        if apply is not None:
-            old_ceiling = self.ceiling
-            self.guarantee, self.ceiling = list(apply[0]), list(apply[1])
-            for p in range(self.np):
-                if self.ceiling[p] < old_ceiling[p] and after[p] > self.ceiling[p]:
-                    self.ceiling_exempt.add(p)
+        # a PARTID's new values govern from the cycle after its row is loaded
+        if loading is not None:
+            p, guarantee, ceiling = loading
+            if ceiling < self.ceiling[p] and after[p] > ceiling:
+                self.ceiling_exempt.add(p)
+            self.guarantee[p] = guarantee
+            self.ceiling[p] = ceiling
+        self.row_now = loading
         self.cycle += 1
         await FallingEdge(self.dut.clk)
 
@@ -305,7 +329,7 @@ async def test_ring_timing(dut):
     for x in range(3 * ns):
         _, _, _, messages = bench.read_outputs()
         for s in range(ns):
-            if messages[s] != (1, (s - x) % ns, 0, 0):
+            if messages[s] != (1, (s - x) % ns, 0, 0, 0):
                 bench.error("idle ring slice %d carries %s" % (s, messages[s]))
         await bench.step()
 
@@ -318,7 +342,7 @@ async def test_ring_timing(dut):
     while bench.cycle <= send + 2 * ns:
         _, counts, views, messages = bench.read_outputs()
         x = bench.cycle
-        if x == send + 1 and messages[0] != (1, 0, 3, 1):
+        if x == send + 1 and messages[0] != (1, 0, 3, 1, 0):
             bench.error("slice 0 sent %s, expected PARTID 3 count 1" % (messages[0],))
         for s in range(1, ns):
             expected = 1 if x >= send + s + 2 else 0
@@ -510,7 +534,7 @@ async def test_reset_mid_traffic(dut):
     await bench.reset(cycles=2)
     _, counts, views, messages = bench.read_outputs()
     for s in range(bench.ns):
-        if any(counts[s]) or any(views[s]) or messages[s] != (1, s, 0, 0):
+        if any(counts[s]) or any(views[s]) or messages[s] != (1, s, 0, 0, 0):
             bench.error("slice %d not cleared by reset" % s)
     # a decision in the first cycle after reset
     await bench.step(bench.traffic(lambda s: 0, rate=1.0))

@@ -143,22 +143,25 @@ class CeilingWatch:
         self.partids = partids
         self.views = {}
         self.ceilings = {}
-        self.apply_cycle = None
+        self.apply_first = None
+        self.apply_last = None
         self.at_ceiling_seen = 0
         self.clear_seen = 0
         self.peak = 0
         self.ahead = 0
 
     def before(self, ceiling_now, apply):
+        """apply is set when this cycle's step starts an apply stream."""
         bench = self.bench
         x = bench.cycle
+        loading = apply or bench.applying()
         flags, counts, views, _ = bench.read_outputs()
         self.views[x] = views
         self.ceilings[x] = list(ceiling_now)
         window = 2 * bench.ns + 10
         if x - 1 in self.views and x - 2 in self.ceilings:
             extra = 0
-            if self.apply_cycle is not None and self.apply_cycle + 3 <= x <= self.apply_cycle + window:
+            if self.apply_first is not None and self.apply_first + 3 <= x <= self.apply_last + window:
                 extra = 3 * bench.margin
             for s in range(bench.ns):
                 for p in self.partids:
@@ -169,8 +172,11 @@ class CeilingWatch:
                                                    self.views[x - 1][s][p], self.ceilings[x - 2][p], extra))
                     self.at_ceiling_seen += expected
                     self.clear_seen += 1 - expected
-        if apply:
-            self.apply_cycle = x
+        # every cycle that loads a row restarts the window
+        if loading:
+            if self.apply_last is None or x - self.apply_last > 1:
+                self.apply_first = x
+            self.apply_last = x
         self.views.pop(x - 3, None)
         self.ceilings.pop(x - 3, None)
 
@@ -242,4 +248,76 @@ async def test_small_ceiling_thresholds(dut):
                   "the apply, most lines ahead of another slice's copy below W + 2: %s (MARGIN %d, "
                   "WAIVE_MARGIN %d)",
                   results, bench.margin, bench.waive)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_apply_lowers_mid_stream(dut):
+    """An apply lowers the ceilings of an early and a late PARTID of the stream while every
+    slice fills both as fast as the flags allow, the late one holding the waiver. The model
+    checks every flag in every cycle and the bench the ceiling bound."""
+    bench = await make_bench(dut, seed=23)
+    ns, np_ = bench.ns, bench.np
+    early, late = 3, np_ - 1
+    results = []
+    for lead in (6, 12, 20):
+        bench.guarantee = [0] * np_
+        bench.ceiling = [bench.total] * np_
+        bench.ceiling_exempt = set()
+        await bench.reset()
+        for cycle in range(lead):
+            p = late if cycle % 3 else early
+            await bench.step([install(bench, s, p) for s in range(ns)])
+        truth = [sum(stop.count[p] for stop in bench.model.stops) for p in range(np_)]
+        ceiling = [bench.total] * np_
+        ceiling[early] = truth[early] + 1
+        ceiling[late] = truth[late] + ns
+        await bench.step([install(bench, s, late) for s in range(ns)], apply=([0] * np_, ceiling))
+        peak = [0, 0]
+        for cycle in range(np_ + 6 * ns):
+            p = late if cycle % 3 else early
+            await bench.step([install(bench, s, p) for s in range(ns)])
+            for index, q in enumerate((early, late)):
+                peak[index] = max(peak[index], sum(stop.count[q] for stop in bench.model.stops))
+        results.append((lead, ceiling[early], ceiling[late], peak))
+    dut._log.info("lead, new ceilings (early, late), peaks: %s, coverage %s", results, bench.coverage)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_guarantee_edge_two_slices(dut):
+    """PARTID q sits just over its guarantee plus MARGIN and two slices take its lines in the
+    same cycles with flags two decisions old, once plain and once while an apply raises its
+    guarantee in the middle of the stream. The bench checks after every cycle that no take
+    left q below its guarantee."""
+    bench = await make_bench(dut, seed=24)
+    ns, np_ = bench.ns, bench.np
+    q, taker = np_ // 2, 1
+    takes = 0
+    for raise_guarantee in (False, True):
+        guarantee = [0] * np_
+        guarantee[q] = 10 * ns
+        bench.guarantee = list(guarantee)
+        bench.ceiling = [bench.total] * np_
+        bench.ceiling_exempt = set()
+        await bench.reset()
+        target = guarantee[q] + bench.margin + 3
+        while sum(stop.count[q] for stop in bench.model.stops) < target:
+            await bench.step([install(bench, s, q) for s in range(ns)])
+        await bench.quiet(bench.settle_cycles())
+        for cycle in range(200):
+            if raise_guarantee and cycle == 4:
+                raised = list(guarantee)
+                raised[q] = guarantee[q] + ns
+                apply = (raised, [bench.total] * np_)
+            else:
+                apply = None
+            decisions = [None] * ns
+            for s in (0, 1):
+                if evictable(bench, s, q):
+                    decisions[s] = (taker, q)
+                    takes += 1
+            await bench.step(decisions, apply=apply)
+    dut._log.info("takes of q: %d, coverage %s", takes, bench.coverage)
+    assert takes > 0, "no slice took a line of q"
     bench.finish()

@@ -108,6 +108,7 @@ class ActWatcher:
         self.bench = bench
         self.changes = []
         self.apply_pulses = []
+        self.update_cycles = []
         self.running = True
         self.last = self.raw()
 
@@ -122,19 +123,33 @@ class ActWatcher:
         return [tuple(value >> (s * width) & mask(width) for value, width in zip(raw, widths))
                 for s in range(bench.ns)]
 
+    def partid_values(self, stop_value, partid):
+        """One PARTID's fields out of a stop's tuple, or the bindings for partid None."""
+        if partid is None:
+            return stop_value[-1]
+        return tuple(value >> (partid * width) & mask(width)
+                     for value, width in zip(stop_value[:-1], ACT_WIDTHS.values()))
+
     async def run(self):
+        """Records (cycle, stops, partid) for every PARTID (None for the bindings) that changed."""
         bench = self.bench
         while self.running:
             await bench.next_cycle()
             apply = bench.dut.act_apply.value.to_unsigned()
             if apply:
                 self.apply_pulses.append((bench.cycle, apply))
+            update = bench.dut.act_update.value.to_unsigned()
+            if update:
+                self.update_cycles.append((bench.cycle, update))
             raw = self.raw()
             if raw != self.last:
                 before = self.stop_values(self.last)
                 after = self.stop_values(raw)
-                changed = sum(1 << s for s in range(bench.ns) if before[s] != after[s])
-                self.changes.append((bench.cycle, changed))
+                for partid in list(range(bench.np)) + [None]:
+                    changed = sum(1 << s for s in range(bench.ns) if self.partid_values(before[s], partid)
+                                  != self.partid_values(after[s], partid))
+                    if changed:
+                        self.changes.append((bench.cycle, changed, partid))
                 self.last = raw
 
 
@@ -295,10 +310,13 @@ async def test_strobes(dut):
 
 @cocotb.test(**watchdog(150000))
 async def test_commit_apply(dut):
-    """Accepted COMMIT: applied at the next epoch boundary, in every stop in one cycle."""
+    """Accepted COMMIT: applied from the next epoch boundary, one PARTID a cycle in every stop
+    together, with shadow writes refused until the last PARTID is out."""
     bench = await make_bench(dut)
     m, h = bench.model, bench.h
     length = 160
+    np_ = bench.np
+    everyone = mask(bench.ns)
 
     for round_index in range(3):
         configs = random_valid_config(bench)
@@ -337,22 +355,54 @@ async def test_commit_apply(dut):
             restart = await set_epoch_len(bench, length // 2)
             boundary = restart + length // 2
 
-        await wait_until(bench, boundary + 12)
+        # Writes to the last PARTID's shadow from just before the boundary until one is taken.
+        # Every refused one must end before PENDING clears, and the stream carries the
+        # committed value.
+        await wait_until(bench, boundary - 4)
+        last_weight = m.part_addr(np_ - 1, "WEIGHT")
+        committed = dict(m.shadow[np_ - 1])
+        refused = []
+        while True:
+            value = 0x40 + len(refused)
+            transfer = await bench.access(True, last_weight, value)
+            if not transfer.error:
+                accepted = transfer
+                break
+            refused.append(transfer)
+            bench.check.true("round %d: shadow writes refused for at most the stream" % round_index,
+                             len(refused) < np_ + 20, "< NUM_PARTIDS + 20 refusals", len(refused))
+            if len(refused) >= np_ + 20:
+                accepted = transfer
+                break
+        await wait_until(bench, boundary + np_ + 12)
         watcher.running = False
         await watch_task
         m.apply()
+        m.active[np_ - 1] = committed
+        m.write(last_weight, accepted.wdata)
 
-        # One change, in every stop at once, with act_apply in that cycle
-        everyone = mask(bench.ns)
+        # PARTID p changes in cycle c0 + p in every stop, the bindings in c0
         what = "round %d" % round_index
-        bench.log.info("%s: boundary %d, changes %s, act_apply %s", what, boundary, watcher.changes,
-                       watcher.apply_pulses)
-        if bench.check.equal("%s: cycles with an active change" % what, len(watcher.changes), 1):
-            cycle, stops = watcher.changes[0]
-            bench.check.equal("%s: stops changing together" % what, stops, everyone)
-            bench.check.true("%s: apply at the epoch boundary" % what, boundary - 1 <= cycle <= boundary + 4,
-                             "cycle %d to %d" % (boundary - 1, boundary + 4), cycle)
-            bench.check.equal("%s: act_apply pulses" % what, watcher.apply_pulses, [(cycle, everyone)])
+        bench.log.info("%s: boundary %d, changes %s, act_update %s, act_apply %s", what, boundary,
+                       watcher.changes, watcher.update_cycles, watcher.apply_pulses)
+        updates = watcher.update_cycles
+        if bench.check.equal("%s: cycles with act_update" % what, len(updates), np_):
+            c0 = updates[0][0]
+            bench.check.true("%s: apply at the epoch boundary" % what, boundary - 1 <= c0 <= boundary + 4,
+                             "cycle %d to %d" % (boundary - 1, boundary + 4), c0)
+            bench.check.equal("%s: act_update cycles" % what, updates,
+                              [(c0 + p, everyone) for p in range(np_)])
+            for cycle, stop, partid in watcher.changes:
+                expected_cycle = c0 if partid is None else c0 + partid
+                bench.check.equal("%s: stops %s, %s changes in cycle" % (
+                    what, bin(stop), "bindings" if partid is None else "PARTID %d" % partid),
+                    (cycle, stop), (expected_cycle, everyone))
+            bench.check.equal("%s: act_apply pulses" % what, watcher.apply_pulses, [(c0 + np_ - 1, everyone)])
+            bench.check.true("%s: refused writes end before PENDING clears" % what,
+                             all(t.end <= c0 + np_ for t in refused), "end <= %d" % (c0 + np_),
+                             [t.end for t in refused])
+            bench.check.true("%s: the first write taken ends after the last PARTID is out" % what,
+                             accepted.end >= c0 + np_ - 1, ">= %d" % (c0 + np_ - 1), accepted.end)
         bench.check_act(what + " after apply", bench.act_snapshot(), m.active)
         await bench.read_check(h.COMMIT, "%s: COMMIT after apply" % what)
         status = await bench.read(h.STATUS)
@@ -376,6 +426,7 @@ async def test_commit_apply(dut):
     m.apply()
     bench.check.equal("unchanged COMMIT result", value, m.commit)
     bench.check.equal("unchanged COMMIT: active changes", watcher.changes, [])
+    bench.check.equal("unchanged COMMIT: act_update cycles", len(watcher.update_cycles), np_)
     bench.check.equal("unchanged COMMIT: act_apply pulses in every stop", len(watcher.apply_pulses), 1)
     if watcher.apply_pulses:
         bench.check.equal("unchanged COMMIT: act_apply stops", watcher.apply_pulses[0][1], mask(bench.ns))
@@ -601,18 +652,31 @@ async def test_inst_count(dut):
     bench.check.finish()
 
 
+# Kinds counted for the requester at T4, which carry one PARTID in a cycle, and the rest
+REQUESTER_KINDS = [1, 2, 3, 4, 5, 6, 8, 12]
+OTHER_KINDS = [7, 9, 10, 11, 14]
+
+
+def random_events(bench):
+    """Events of one cycle in one stop: requester kinds with one PARTID, others with their own."""
+    rng = bench.random
+    owner = rng.randrange(bench.np)
+    events = {kind: owner for kind in rng.sample(REQUESTER_KINDS, rng.randint(0, 3))}
+    for kind in rng.sample(OTHER_KINDS, rng.randint(0, 3)):
+        events[kind] = rng.randrange(bench.np)
+    return events
+
+
 @cocotb.test(**watchdog(150000))
 async def test_slice_counters(dut):
     """Per-slice counters and occupancy from stop events, read through the slice windows."""
     bench = await make_bench(dut)
     m, h, rng = bench.model, bench.h, bench.random
-    counters = list(range(1, 10))
 
     for _ in range(400):
         for slice_index in range(bench.ns):
             if rng.random() < 0.7:
-                events = {c: rng.randrange(bench.np) for c in rng.sample(counters, rng.randint(1, 5))}
-                bench.count_events(slice_index, events)
+                bench.count_events(slice_index, random_events(bench))
             occupancy = m.counters[slice_index]
             inc = rng.randrange(bench.np) if rng.random() < 0.6 else None
             dec = None
@@ -636,29 +700,47 @@ async def test_slice_counters(dut):
         data = await bench.read(addr)
         bench.check.equal("read of counter slot 15", data, 0)
 
-    # Reads racing events stay between the counts before and after
+    # Reads racing events of the read PARTID in every cycle, then of two PARTIDs in a
+    # random pattern with several requester kinds at once. Each read holds every event
+    # decided before its PSEL rose and none decided after its PREADY.
     slice_index = rng.randrange(bench.ns)
     partid = rng.randrange(bench.np)
-    before = m.counters[slice_index][partid][1]
-    driving = [True]
+    other = (partid + 1 + rng.randrange(bench.np - 1)) % bench.np
+    for phase in ("every cycle", "two PARTIDs"):
+        driving = [True]
+        start_count = {kind: m.counters[slice_index][partid][kind] for kind in REQUESTER_KINDS}
+        event_cycles = {kind: [] for kind in REQUESTER_KINDS}
 
-    async def events():
-        while driving[0]:
-            bench.count_events(slice_index, {1: partid})
-            await bench.next_cycle()
+        async def events():
+            while driving[0]:
+                if phase == "every cycle":
+                    kinds, owner = [1], partid
+                else:
+                    kinds = rng.sample(REQUESTER_KINDS, rng.randint(1, 3))
+                    owner = partid if rng.random() < 0.6 else other
+                if phase == "every cycle" or rng.random() < 0.8:
+                    bench.count_events(slice_index, {kind: owner for kind in kinds})
+                    if owner == partid:
+                        for kind in kinds:
+                            event_cycles[kind].append(bench.cycle)
+                await bench.next_cycle()
 
-    task = cocotb.start_soon(events())
-    seen = []
-    for _ in range(20):
-        seen.append(await bench.read(m.counter_addr(slice_index, partid, 1)))
-    driving[0] = False
-    await task
-    after = m.counters[slice_index][partid][1]
-    bench.check.true("racing reads are monotonic and in range",
-                     seen == sorted(seen) and before <= seen[0] and seen[-1] <= after,
-                     "%d..%d rising" % (before, after), seen)
-    await bench.next_cycle(4)
-    await bench.read_check(m.counter_addr(slice_index, partid, 1), "counter after racing events")
+        task = cocotb.start_soon(events())
+        for index in range(24):
+            kind = 1 if phase == "every cycle" else REQUESTER_KINDS[index % len(REQUESTER_KINDS)]
+            transfer = await bench.access(False, m.counter_addr(slice_index, partid, kind))
+            low = start_count[kind] + sum(1 for cycle in event_cycles[kind] if cycle < transfer.start)
+            high = start_count[kind] + sum(1 for cycle in event_cycles[kind] if cycle <= transfer.end)
+            bench.check.true("%s: read %d of counter %d between the counts at PSEL and PREADY" % (
+                phase, index, kind), low <= transfer.rdata <= high, "%d..%d" % (low, high), transfer.rdata)
+        driving[0] = False
+        await task
+        await bench.next_cycle(4)
+        for kind in REQUESTER_KINDS:
+            await bench.read_check(m.counter_addr(slice_index, partid, kind), "%s: counter %d after racing "
+                                   "events" % (phase, kind))
+            await bench.read_check(m.counter_addr(slice_index, other, kind), "%s: counter %d of the other "
+                                   "PARTID" % (phase, kind))
     bench.check.finish()
 
 
