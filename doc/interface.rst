@@ -1152,26 +1152,28 @@ PARTID 5 reject with ``ERR_RES_SUM`` and ``ERR_PARTID`` = 5.
 
 An accepted COMMIT keeps ``PENDING`` set (also seen as
 ``STATUS.COMMIT_PENDING``). The apply starts in the cycle after the first
-epoch boundary after the check has ended. We call that cycle ``A``. The
-register block holds the only shadow copy, and it sends the shadow to every
-slice one PARTID a cycle, PARTID ``p`` in cycle ``A`` + ``p``, with the monitor
-bindings in cycle ``A``. Every slice takes each PARTID in the same cycle, so
-the slices never disagree about a PARTID's configuration. The new values of
-PARTID ``p`` govern every slice from cycle ``A`` + ``p`` + 1 on, and the new
-bindings from ``A`` + 1. ``PART_ACTIVE`` and ``UMON_BIND_ACTIVE`` read the
-new values from ``A`` + 1. ``PENDING`` clears and ``APPLIED`` is set in cycle
-``A`` + ``NUM_PARTIDS``, once the last PARTID has been sent. Software
-therefore polls ``PENDING`` and then reads ``REJECTED`` or ``APPLIED``. In the
-sections below, "the apply" of a PARTID is its cycle ``A`` + ``p``, and "the
-end of the apply" is cycle ``A`` + ``NUM_PARTIDS`` - 1.
+epoch boundary after the check has ended. We call that cycle ``A``.
+``PENDING`` clears and ``APPLIED`` is set in cycle ``A``, and ``PART_ACTIVE``
+and ``UMON_BIND_ACTIVE`` read the new values from then on. Software therefore
+polls ``PENDING`` and then reads ``REJECTED`` or ``APPLIED``.
+
+The register block holds the only shadow copy, and it sends the shadow to
+every slice one PARTID a cycle, PARTID ``p`` in cycle ``A`` + ``p``, with the
+monitor bindings in cycle ``A``. Every slice takes each PARTID in the same
+cycle, so the slices never disagree about a PARTID's configuration. The new
+values of PARTID ``p`` govern every slice from cycle ``A`` + ``p`` + 1 on, and
+the new bindings from ``A`` + 1. In the sections below, "the apply" of a
+PARTID is its cycle ``A`` + ``p``, and "the end of the apply" is cycle ``A`` +
+``NUM_PARTIDS`` - 1.
 
 While ``PENDING`` is set, writes to the shadow registers (``PART_CFG`` and
-``UMON_BIND``) get PSLVERR and are dropped, and a further GO is ignored. This
-holds until the last PARTID has been sent, so a write can never reach a
-PARTID that is still to be sent. A write to ``EPOCH_LEN`` is allowed and
-restarts the epoch, which delays an apply that has not started. Once started,
-an apply runs to its end whatever the epoch does, and further epoch
-boundaries during it start nothing.
+``UMON_BIND``) get PSLVERR and are dropped, and a further GO is ignored. A
+write to ``EPOCH_LEN`` is allowed and restarts the epoch, which delays the
+apply. From cycle ``A`` to the end of the apply, a shadow write waits with
+PREADY low and takes effect once the last PARTID has been sent, so it never
+reaches a PARTID that is still to be sent. The partition controller is not
+given the configuration bus during that time either. A GO in that time is
+accepted as usual, and its check cannot end before the apply has.
 
 The sideband accumulators follow the same epochs. See `Core-cluster
 sideband`_.
