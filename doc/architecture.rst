@@ -1601,8 +1601,9 @@ thresholds. At the apply the register block streams the shadow over the
 configuration bus, one PARTID row of 154 bits a cycle from PARTID 0, and the
 monitor bindings with row 0. The bus is a broadcast of registered nets, so
 every slice loads row ``p`` into its active copy at the end of the same cycle.
-``PENDING`` stays set until the last row is out, so the shadow cannot change
-under the stream. We chose a stream over a single-cycle copy because one
+A shadow write that arrives during the stream waits with PREADY low until the
+last row is out, and the controller gets no bus grant in that time, so the
+shadow cannot change under the stream. We chose a stream over a single-cycle copy because one
 shadow per slice costs 4,976 flops in every slice, while a 32-cycle stream
 changes only the order in which PARTIDs take their new values. Each PARTID
 still changes all its fields at once and in every slice together.
@@ -1814,7 +1815,7 @@ After a decision the update engine steps through the round. It keeps its own
 copy of the round, so a later decision changes nothing under it until that
 decision completes. For each update it asks ``bll_regs`` for the
 configuration bus, and ``bll_regs`` grants it when ``COMMIT.PENDING`` is
-clear and no APB access is in progress. The engine then sends its shadow
+clear, no apply stream is running and no APB access is in progress. The engine then sends its shadow
 writes on consecutive cycles, two per tenant, followed by the GO, and drops
 the request. ``bll_regs`` holds PREADY low on any APB access that arrives
 during the grant. The writes go through the same path as APB shadow writes

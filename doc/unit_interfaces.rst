@@ -595,8 +595,8 @@ pctl_enable         out  1                     ``PCTL_CTRL.ENABLE``
 pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DONE``
 =================== ==== ===================== ============================================
 
-``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
-no APB access is in progress, and keeps it high through the cycle of
+``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear, no
+apply stream is running and no APB access is in progress, and keeps it high through the cycle of
 ``upd_go``. It falls in the next cycle. It forwards
 ``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
 as it would an APB write. The controller issues its words on
