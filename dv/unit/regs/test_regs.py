@@ -356,8 +356,8 @@ async def test_commit_apply(dut):
             boundary = restart + length // 2
 
         # Writes to the last PARTID's shadow from just before the boundary until one is taken.
-        # Every refused one must end before PENDING clears, and the stream carries the
-        # committed value.
+        # Those that end while PENDING is set are refused, the first one after that waits out
+        # the stream, and the stream carries the committed value.
         await wait_until(bench, boundary - 4)
         last_weight = m.part_addr(np_ - 1, "WEIGHT")
         committed = dict(m.shadow[np_ - 1])
@@ -365,15 +365,10 @@ async def test_commit_apply(dut):
         while True:
             value = 0x40 + len(refused)
             transfer = await bench.access(True, last_weight, value)
-            if not transfer.error:
+            if not transfer.error or len(refused) >= 20:
                 accepted = transfer
                 break
             refused.append(transfer)
-            bench.check.true("round %d: shadow writes refused for at most the stream" % round_index,
-                             len(refused) < np_ + 20, "< NUM_PARTIDS + 20 refusals", len(refused))
-            if len(refused) >= np_ + 20:
-                accepted = transfer
-                break
         await wait_until(bench, boundary + np_ + 12)
         watcher.running = False
         await watch_task
@@ -398,10 +393,11 @@ async def test_commit_apply(dut):
                     what, bin(stop), "bindings" if partid is None else "PARTID %d" % partid),
                     (cycle, stop), (expected_cycle, everyone))
             bench.check.equal("%s: act_apply pulses" % what, watcher.apply_pulses, [(c0 + np_ - 1, everyone)])
-            bench.check.true("%s: refused writes end before PENDING clears" % what,
-                             all(t.end <= c0 + np_ for t in refused), "end <= %d" % (c0 + np_),
-                             [t.end for t in refused])
-            bench.check.true("%s: the first write taken ends after the last PARTID is out" % what,
+            bench.check.true("%s: writes refused only while PENDING" % what,
+                             all(t.end < c0 for t in refused), "end < %d" % c0, [t.end for t in refused])
+            bench.check.true("%s: a write during the stream was tried" % what,
+                             accepted.start < c0 + np_ - 1, "PSEL before %d" % (c0 + np_ - 1), accepted.start)
+            bench.check.true("%s: the write taken ends after the last PARTID is out" % what,
                              accepted.end >= c0 + np_ - 1, ">= %d" % (c0 + np_ - 1), accepted.end)
         bench.check_act(what + " after apply", bench.act_snapshot(), m.active)
         await bench.read_check(h.COMMIT, "%s: COMMIT after apply" % what)
