@@ -941,13 +941,17 @@ per way.
 
 The stops form one unidirectional loop with one registered hop a cycle. A
 message carries the origin slice, a PARTID, that slice's count and its base,
-the origin's acknowledged count for the PARTID when it sent the message. Each
-stop keeps a view register per PARTID that holds its own count plus the last
-counts of the others. A stop's previous message for a PARTID has been round
-the whole loop before its next one is sent, so every other stop last took in
-exactly the base, and a receiving stop adds the count less the base to its
-view. The stops therefore keep no table of the others' counts (in srv it was
-7 x 32 counts of 16 bits in every stop). Because every stop always has
+the count the origin sent for that PARTID in its previous message for it.
+Each stop keeps a view register per PARTID that holds its own count plus the
+last counts of the others. The origin's previous message for a PARTID has
+been round the whole loop before its next one is sent, so every other stop
+last took in exactly the base, and a receiving stop adds the count less the
+base to its view. The stops therefore keep no table of the others' counts (in
+srv that was 7 x 32 counts of 16 bits in every stop). The origin takes the
+base from the count it last sent, which the publish search keeps anyway. The
+acknowledged count would be wrong in the cycle where the previous message for
+the same PARTID comes back, because it is written only at the end of that
+cycle. Because every stop always has
 exactly one message of its own on the loop, the ring is always full and needs
 no arbitration. A stop forwards every message it receives, and when its own
 message comes back it takes it off and puts the next one in the same slot. The
@@ -977,15 +981,10 @@ computed in parallel and the late T4 signals picking one. A ring update names
 one PARTID a cycle, so its three sums are formed once, from that PARTID's
 view, and every other PARTID only steps by one or holds.
 
-The thresholds depend only on the configuration, so they are not recomputed
-every cycle. The stop takes each PARTID's guarantee and ceiling from the apply
-stream (see Configuration stop and counters) into one shared stage that forms
-the PARTID's five thresholds, and stores only those. The config stop keeps no
-guarantee or ceiling of its own. A PARTID's thresholds change one cycle after
-its row is registered, so three T3 samples can still see flags formed from
-its old values. From the first row through the third cycle after the last,
-the stop masks the over flags, which can only protect lines. The interface
-document, Quota view, gives the rules and the bounds that follow.
+An apply changes the thresholds one cycle after the new active values appear,
+so three T3 samples can still see flags formed from the old values. For those
+three cycles the stop masks the over flags, which can only protect lines. The
+interface document, Quota view, gives the rules and the bounds that follow.
 
 The view tests and the slack tests are made for every PARTID in every cycle,
 and are deliberately not swept. Each flag may miss at most two decisions of
@@ -996,8 +995,11 @@ need 34 lines in hand against a slack of 8, so the slack (and with it
 ``MARGIN`` and the ceiling bound) could not be kept. The view tests could
 take a margin of 34 lines per slice instead of 2, but a PARTID filling its
 ceiling would then stop 34 lines per slice short of it, and a PARTID would be
-protected up to 32 lines per slice above its guarantee plus ``MARGIN``. We
-keep the per-cycle tests and share only the threshold arithmetic.
+protected up to 32 lines per slice above its guarantee plus ``MARGIN``. The
+thresholds stay per PARTID as well. Forming them once per PARTID at an apply
+would either spread the apply over ``NUM_PARTIDS`` cycles, which the next
+section rules out, or need both at ceiling thresholds stored, which costs
+more flops than the adders save.
 
 Waived slack
 ^^^^^^^^^^^^
@@ -1595,55 +1597,58 @@ Configuration stop and counters
 -------------------------------
 
 The register block holds the one shadow copy of ``PART_CFG`` and
-``UMON_BIND``. Each slice's config stop (``bll_cfgstop``) holds only the
-active copy, less the guarantees and ceilings that the ring stop keeps as
-thresholds. At the apply the register block streams the shadow over the
-configuration bus, one PARTID row of 154 bits a cycle from PARTID 0, and the
-monitor bindings with row 0. The bus is a broadcast of registered nets, so
-every slice loads row ``p`` into its active copy at the end of the same cycle.
-A shadow write that arrives during the stream waits with PREADY low until the
-last row is out, and the controller gets no bus grant in that time, so the
-shadow cannot change under the stream. We chose a stream over a single-cycle copy because one
-shadow per slice costs 4,976 flops in every slice, while a 32-cycle stream
-changes only the order in which PARTIDs take their new values. Each PARTID
-still changes all its fields at once and in every slice together.
+``UMON_BIND``, and broadcasts all of it to every slice as plain nets (154
+bits per PARTID and 48 for the bindings, 4,976 in srv). Each slice's config
+stop (``bll_cfgstop``) holds only the active copy, and in the apply cycle it
+loads the whole broadcast at once, as the old per-slice shadow did. Every
+slice therefore takes the new configuration at the same epoch boundary and
+in the same cycle, and no unit sees a change in the timing of an apply.
 
-The units that react to an apply see it as follows. ``act_update`` is high
-in the cycle after each row, when that row's values are out. The MSHR unit
-takes it as its apply, so it freezes its previous reservations and caps before
-the first row and rebuilds its unused total after the last. The ring stop
-masks its over flags and runs its apply window from the rows. ``act_apply``
-pulses once, in the cycle after the last row, and starts the forced reclaim
-check in ``bll_maint``. The monitors take their new bindings in the cycle
-after row 0, one cycle after the epoch boundary as before.
+We did consider streaming the shadow one PARTID a cycle over a narrow bus.
+It spreads the apply over ``NUM_PARTIDS`` cycles, so a short epoch can end
+with some PARTIDs new and others old, and the MSHR reservation rebuild and
+the ring stop's apply window have to follow the stream. The broadcast costs
+wires instead of flops. The shadow cannot change from the GO of a COMMIT
+until its apply, because writes are refused while the check runs and while
+the COMMIT is pending, so the nets are stable for at least ``NUM_PARTIDS``
+cycles before the cycle that samples them. At the top they can therefore be
+routed with a multicycle path, and in block synthesis their ports get the
+usual half cycle.
 
 The event counters of a slice count per kind and PARTID (the slice windows of
 the interface document list the kinds). Eight kinds are decided at T4 for the
 requester and always carry the requester's PARTID in a cycle: ``READ_HIT``,
 ``READ_MISS``, ``WRITE_HIT``, ``WRITE_MISS``, ``FILL``, ``BYPASS``, ``NACK``
-and ``STASH_FALLBACK``. They share one RAM row per PARTID of 8 x 32 bits, so
-one read-modify-write a cycle serves every event of a T4 decision. The other
-five kinds (``EVICTED``, ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK`` and
+and ``STASH_FALLBACK``. They share one row per PARTID of 8 x 32 bits, so one
+read-modify-write a cycle serves every event of a T4 decision. The other five
+kinds (``EVICTED``, ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK`` and
 ``UNREGULATED``) can name different PARTIDs in one cycle. Each keeps an array
-of 32-bit counters in flops with one incrementer, because a one-port RAM
-could not take their events of one cycle, and at 1,024 bits each they are
-below the size at which the RAM wrapper uses a macro.
+of 32-bit counters in flops with one incrementer, because a RAM with one
+write port could not take their events of one cycle, and at 1,024 bits each
+they are below the size at which the RAM wrapper uses a macro. Their events
+are registered before the increment, so T4's late signals only reach a flop.
 
-The requester RAM update runs in three stages. The event is registered, its
+The requester rows are updated in three stages. The event is registered, its
 row is read in the next cycle, and in the cycle after that the incremented
 row is written. A second event of the same PARTID in the next cycle reads the
 row in the same cycle as the first one's write, and the RAM returns the old
-data, so the incremented row is kept for one cycle and used in place of the
-RAM data when the row numbers match. A register read cannot share the RAM
-read port, which an event may need in any cycle, so the stop keeps a second
-copy of the RAM that is written with every update and read only by the
-register read. Its read sees the row as of the last completed write plus the
-write of the same cycle through the same forward register, and answers in the
-same two cycles as before, without wait states.
+data, so the written row is kept for one cycle in a forward register and used
+in place of the RAM data when the row numbers match. A register read cannot
+share the RAM read port, which an event may need in any cycle, so in srv the
+stop keeps a second copy of the RAM that is written with every update and
+read only by the register read, with the same forward register. The answer
+comes in the same two cycles as before, without wait states.
 
-In srv the requester RAM has 32 rows of 256 bits (8,192 bits), which the
-wrapper maps to six fakeregfile macros per copy. In edge it has 16 rows
-(4,096 bits) and stays in flops.
+Neither the RAM nor the flops behind it are reset. A written bit per row,
+cleared by reset, marks the rows that have been written since. A row whose
+bit is clear reads as 0 and its first update starts from 0, and the forward
+register has a valid bit that reset clears. Reset therefore clears every
+counter at once, without a walk.
+
+In srv the requester rows are 32 x 256 bits (8,192 bits), which the wrapper
+maps to six fakeregfile macros per copy. In edge they are 16 x 256 bits
+(4,096 bits), which would stay in flops, so edge keeps one flop array that
+both the update and the register read index directly, and no second copy.
 
 Memories
 --------
@@ -1692,10 +1697,10 @@ Memories
      - 256 rows of 16 x (1 + 10) bits
      - 256 rows of 16 x (1 + 10) bits
      - 1R1W
-   * - Requester event counters, two copies
-     - 32 rows of 8 x 32 bits
+   * - Requester event counters
+     - 2 copies of 32 rows of 8 x 32 bits
      - 16 rows of 8 x 32 bits
-     - 1R1W (flops in edge)
+     - 1R1W in srv, flops in edge
 
 Edge keeps the 256-bit data row, so a line is two rows in both variants and a
 128-bit beat is half a row. A read hit reads and checks the whole line in
@@ -1815,7 +1820,7 @@ After a decision the update engine steps through the round. It keeps its own
 copy of the round, so a later decision changes nothing under it until that
 decision completes. For each update it asks ``bll_regs`` for the
 configuration bus, and ``bll_regs`` grants it when ``COMMIT.PENDING`` is
-clear, no apply stream is running and no APB access is in progress. The engine then sends its shadow
+clear and no APB access is in progress. The engine then sends its shadow
 writes on consecutive cycles, two per tenant, followed by the GO, and drops
 the request. ``bll_regs`` holds PREADY low on any APB access that arrives
 during the grant. The writes go through the same path as APB shadow writes
@@ -2061,11 +2066,11 @@ covers it.
        forwarded from the queue at T1 and from T4 in T2 to T4
      - The interlock serialized every hit behind the aggressor's lookups of
        the same sets
-   * - One shadow in the register block, streamed one PARTID a cycle at the
-       apply, requester event counters in RAM, ring thresholds formed once per
-       PARTID at its apply
-     - Every slice held a shadow, 256 counters in flops and four threshold
-       adders per PARTID, which kept the slice above what one layout run takes
+   * - One shadow in the register block, broadcast to the slices' active
+       copies at the apply, requester event counters in RAM, ring messages
+       with a base and no table of the others' counts
+     - Every slice held a shadow, 256 counters in flops and a table of 224
+       counts, which kept the slice far above what one layout run takes
 
 
 Verification

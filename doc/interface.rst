@@ -701,9 +701,10 @@ invalidation is decided, a few cycles before the tag array is written.
 
 **Ring.** The slices form a one-way ring with one registered hop a cycle.
 Slice ``s`` sends to slice ``s`` + 1, and the last slice sends to slice 0. A
-message carries its origin slice, a PARTID, the origin's count for it and the
-origin's acknowledged count for it when it was sent (its base).
-Every slice has exactly one message of its own on the ring at all times. The
+message carries its origin slice, a PARTID, the origin's count for it and
+its base, the count the origin sent for that PARTID in its previous message
+for it (0 if none since reset). Every slice has exactly one message of its own
+on the ring at all times. The
 message goes round the loop, every other slice takes its count in on the way,
 and it is back at its origin ``NUM_SLICES`` cycles after it was sent. The
 count it carried then becomes the slice's acknowledged count for that PARTID,
@@ -751,12 +752,11 @@ in srv with the reset configuration a slice filling lines of PARTID 3 at one
 line every two cycles takes the waiver after two fills and is never held back
 by the slack, where the slack of 8 would stop it about every 16 cycles.
 
-For three cycles after a PARTID's apply, flags formed from its old ceiling
-may still grant the waiver. Every slice therefore keeps an extra 3 x
-``MARGIN`` lines in hand in its at ceiling test for fill decisions from the
-fourth cycle after the first PARTID's apply through the (2 x ``NUM_SLICES`` +
-11)th cycle after the end of the apply, by which time growth allowed by the
-old flags has been published.
+For three cycles after an apply, flags formed from the old ceiling may still
+grant the waiver. Every slice therefore keeps an extra 3 x ``MARGIN`` lines
+in hand in its at ceiling test for fill decisions from the fourth cycle after
+an apply through the (2 x ``NUM_SLICES`` + 11)th, by which time growth allowed
+by the old flags has been published.
 
 **Flags.** Every slice forms the flags below for every PARTID in every cycle.
 They are registered and are formed from the counts and the view as they stood
@@ -859,17 +859,16 @@ line for its PARTID, until the slice has published that PARTID again.
 
 **Apply.** An apply does not touch the ring, the counts or the acknowledged
 counts, and a message on the ring during an apply carries on as usual. The
-flags of PARTID ``p`` follow its new guarantee and ceiling from the fourth
-cycle after its apply, and until then they are formed from its old values.
-From the first PARTID's apply through the third cycle after the end of the
-apply, no owner counts as over its ceiling or its guarantee, so no line of
-another PARTID is taken except an invalid way. The requester's at ceiling
-test uses the ceiling its flags were formed from. The window of the extra at
-ceiling margin (see Waived slack) follows. A PARTID whose ceiling is lowered
-can so gain up to 3 lines per slice above the new ceiling, which stays within
-``MARGIN`` when its occupancy was at or below the new ceiling at its apply. A
-ceiling lowered below the occupancy starts a forced reclaim (see `Forced
-reclaim`_), judged from the fourth cycle after the end of the apply.
+flags follow the new guarantees and ceilings from the fourth cycle after the
+apply. Fill decisions in the first three cycles after it still use flags
+formed from the old values. In them no owner counts as over its ceiling or its
+guarantee, so no line of another PARTID is taken except an invalid way, and
+the requester's at ceiling test uses the old ceiling. The window of the
+extra at ceiling margin (see Waived slack) follows. A PARTID
+whose ceiling is lowered can so gain up to 3 lines per slice above the new
+ceiling, which stays within ``MARGIN`` when its occupancy was at or below the
+new ceiling at the apply. A ceiling lowered below the occupancy starts a
+forced reclaim (see `Forced reclaim`_).
 
 **Reset.** A reset clears every count, view and acknowledged count. Each slice
 leaves reset with one message of its own on the ring, for PARTID 0 with count
@@ -948,12 +947,12 @@ is the number of free MSHRs less the sum over all PARTIDs ``q`` of max(0,
 ``RESERVE(q)`` - ``used(q)``). A PARTID with a reservation therefore always
 gets an MSHR within one MSHR lifetime.
 
-A lowered cap governs every allocation decided after the PARTID's apply. From
-the first PARTID's apply the MSHR unit decides with the previous reservations
-and with the smaller of the previous and the new cap, and after the end of the
-apply it rebuilds its total of unused reservations one PARTID a cycle. A
-raised cap or a changed reservation therefore governs from the
-(``NUM_PARTIDS`` + 1)th cycle after the end of the apply. MSHRs allocated before the apply stay until they free. After a cap is
+A lowered cap governs every allocation decided after the apply cycle. The
+MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,
+and until it is done it decides with the previous reservations and with the
+smaller of the previous and the new cap. A raised cap or a changed
+reservation therefore governs from the (``NUM_PARTIDS`` + 1)th cycle after the
+apply. MSHRs allocated before the apply stay until they free. After a cap is
 lowered, ``used(p)`` can so stay above the new cap until those MSHRs free, and
 ``p`` takes no new MSHR until ``used(p)`` is below it.
 
@@ -1151,29 +1150,17 @@ and nothing is applied. For example, reservations of 40 on PARTID 2 and 30 on
 PARTID 5 reject with ``ERR_RES_SUM`` and ``ERR_PARTID`` = 5.
 
 An accepted COMMIT keeps ``PENDING`` set (also seen as
-``STATUS.COMMIT_PENDING``). The apply starts in the cycle after the first
-epoch boundary after the check has ended. We call that cycle ``A``.
-``PENDING`` clears and ``APPLIED`` is set in cycle ``A``, and ``PART_ACTIVE``
-and ``UMON_BIND_ACTIVE`` read the new values from then on. Software therefore
-polls ``PENDING`` and then reads ``REJECTED`` or ``APPLIED``.
-
-The register block holds the only shadow copy, and it sends the shadow to
-every slice one PARTID a cycle, PARTID ``p`` in cycle ``A`` + ``p``, with the
-monitor bindings in cycle ``A``. Every slice takes each PARTID in the same
-cycle, so the slices never disagree about a PARTID's configuration. The new
-values of PARTID ``p`` govern every slice from cycle ``A`` + ``p`` + 1 on, and
-the new bindings from ``A`` + 1. In the sections below, "the apply" of a
-PARTID is its cycle ``A`` + ``p``, and "the end of the apply" is cycle ``A`` +
-``NUM_PARTIDS`` - 1.
+``STATUS.COMMIT_PENDING``). The register block holds the only shadow copy. At
+the first epoch boundary after the check has ended, all slices copy the whole
+shadow to active in the same cycle. ``PENDING`` then
+clears and ``APPLIED`` is set. Software therefore polls ``PENDING`` and then
+reads ``REJECTED`` or ``APPLIED``. The new configuration governs all decisions
+from that cycle on, and ``PART_ACTIVE`` reads it back.
 
 While ``PENDING`` is set, writes to the shadow registers (``PART_CFG`` and
 ``UMON_BIND``) get PSLVERR and are dropped, and a further GO is ignored. A
 write to ``EPOCH_LEN`` is allowed and restarts the epoch, which delays the
-apply. From cycle ``A`` to the end of the apply, a shadow write waits with
-PREADY low and takes effect once the last PARTID has been sent, so it never
-reaches a PARTID that is still to be sent. The partition controller is not
-given the configuration bus during that time either. A GO in that time is
-accepted as usual, and its check cannot end before the apply has.
+apply.
 
 The sideband accumulators follow the same epochs. See `Core-cluster
 sideband`_.
@@ -2292,7 +2279,8 @@ scope is beyond the variant's PARTIDs walks nothing and does not hold
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
 to 0. A read of an event counter returns every event of the slice decided
 before the cycle in which the read's PSEL rose, and no event decided after the
-cycle in which its PREADY rose. Events in between may or may not be in it. Requests are counted once, when they are accepted at the serialization
+cycle in which its PREADY rose. Events in between may or may not be in it.
+Requests are counted once, when they are accepted at the serialization
 point. A refused request is not counted again when it is retried. A request
 served again after an uncorrectable error on a clean line (refetch or
 write-through) is counted a second time, normally as a miss. Error bursts are

@@ -383,16 +383,14 @@ every B to ``mem_b``.
 Configuration stop
 ~~~~~~~~~~~~~~~~~~
 
-The stop has no shadow. ``cfg_row_valid`` carries one PARTID's active row
-(``cfg_row_partid``, ``cfg_row_data``) in every stop in the same cycle, and
-the stop loads it at the end of that cycle. ``cfg_row_data`` packs, from bit
-0 up: guarantee (19), ceiling (19), MSHR reserve (7), MSHR cap (7),
-``FILL_BW`` (32), ``WB_BW`` (32), stash quota (16), weight (8), read cap (8)
-and write cap (6), 154 bits. ``cfg_apply`` marks row 0 and carries the
-monitor bindings in ``cfg_bind_data`` (6 bits a monitor). ``act_update`` is
-high in the cycle after each row and ``act_apply`` pulses in the cycle after
-the last row (PARTID ``NUM_PARTIDS`` - 1). The guarantee and ceiling of a row
-go on to the ring stop on ``row_*`` and are not kept here.
+The stop has no shadow. ``cfg_shadow`` is the register block's shadow of
+PART_CFG, one row of 154 bits per PARTID (PARTID ``p`` at bits ``p`` x 154
+upward), and ``cfg_shadow_bind`` its shadow of UMON_BIND, 6 bits a monitor. A
+row packs, from bit 0 up: guarantee (19), ceiling (19), MSHR reserve (7), MSHR
+cap (7), ``FILL_BW`` (32), ``WB_BW`` (32), stash quota (16), weight (8), read
+cap (8) and write cap (6). ``cfg_apply`` copies both into the active copy in
+the same cycle in every stop, and ``act_apply`` pulses when the new values are
+out. Both buses are stable from the GO of a COMMIT until its apply.
 
 ``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register at
 ``cfg_rd_addr``, which answers two cycles later with one ``cfg_rd_ack`` pulse
@@ -400,8 +398,8 @@ and data. ``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The
 requester kinds (READ_HIT, READ_MISS, WRITE_HIT, WRITE_MISS, FILL, BYPASS,
 NACK and STASH_FALLBACK) that are valid in one cycle must carry one PARTID,
 which the checker asserts. The tagpipe never drives the WRITEBACK and
-UNREGULATED counters, which the egress owns. The OCCUPANCY and VIEW slots
-read the ``occupancy`` and ``view`` levels of the ring stop.
+UNREGULATED counters, which the egress owns. The OCCUPANCY and VIEW slots read
+the ``occupancy`` and ``view`` levels of the ring stop.
 
 Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full
@@ -420,12 +418,9 @@ port               meaning
 occ_inc_*          T4 decided an install for ``partid``
 occ_dec_*          T4 decided an eviction or invalidation of a line of
                    ``partid``
-cfg_apply          high in each cycle in which the stops load an apply row
-row_valid          a PARTID's new guarantee and ceiling, in the cycle after
-                   its row
-row_partid         its PARTID
-row_guarantee      its guarantee, 19 bits
-row_ceiling        its ceiling, 19 bits
+cfg_apply          the apply pulse, in the cycle the active copies change
+act_guarantee      active guarantees, 19 bits per PARTID
+act_ceiling        active ceilings, 19 bits per PARTID
 ring_in_*          message from the previous slice: ``valid``, ``origin``,
                    ``partid``, ``count`` (16 bits), ``base`` (16 bits)
 ring_out_*         message to the next slice, straight from a register
@@ -452,7 +447,8 @@ decisions before ``x``):
 
 * The PARTID sent in cycle ``k`` is the one with the largest ``|L(k-3) -
   P|``, where ``P`` is the count last sent for that PARTID, saturated at 31,
-  lowest PARTID on ties. The message carries ``L(k)``.
+  lowest PARTID on ties. The message carries ``L(k)``, and as its base the
+  ``P`` of the sent PARTID as in cycle ``k`` - 1.
 * The waiver holder of cycle ``k`` - 1 is sent instead when ``|L(k-1) - P|``
   of that PARTID, saturated as above and with ``P`` as in cycle ``k`` - 1, is
   more than 8.
@@ -462,15 +458,15 @@ decisions before ``x``):
   It is PARTID 0 out of reset.
 * ``cfg_apply`` in cycle ``c`` selects the at ceiling threshold less 3 x
   ``MARGIN`` for the flags of cycles ``c`` + 3 to ``c`` + 2 x ``NUM_SLICES`` +
-  10, for every such ``c`` of an apply.
-* A message received in cycle ``r`` is in ``view`` from cycle ``r`` + 2.
+  10.
+* A message received in cycle ``r`` adds its count less its base to
+  ``view`` from cycle ``r`` + 2.
   ``view`` takes a T4 change in the next cycle, like ``occupancy``.
 * The flags in cycle ``x`` + 1 are formed from ``view``, ``occupancy`` and the
   thresholds of cycle ``x``. The slack references ``A_lo`` and ``A_hi`` of a
   send or return in cycle ``k`` are in use from cycle ``k`` + 2.
-* A PARTID's thresholds are formed from ``row_*`` and are in use from the
-  cycle after ``row_valid``. ``q_over_ceiling`` and ``q_over_guarantee`` are
-  held low in every cycle with ``cfg_apply`` and in the two after it.
+* Thresholds follow the active values one cycle late. ``q_over_ceiling`` and
+  ``q_over_guarantee`` are held low in the apply cycle and the two after it.
 
 The tagpipe reads the flags at T3 and uses them at T4. It masks an owner's
 lines out of the over ceiling and over guarantee classes when
@@ -489,7 +485,7 @@ four bits is set in a cycle. The other event bits are ignored.
 The register block pulses ``cfg_epoch`` in the cycle after each epoch
 boundary cycle, which is also the cycle of ``cfg_apply`` when a COMMIT applies
 at that boundary. The stop registers it to ``act_epoch``, so the monitors see
-the pulse in the same cycle as the new ``act_umon_bind``.
+the pulse in the same cycle as ``act_apply`` and the new ``act_umon_bind``.
 
 Counting follows from the pipeline stages. For a T4 event in cycle ``c``:
 
@@ -595,11 +591,10 @@ pctl_enable         out  1                     ``PCTL_CTRL.ENABLE``
 pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DONE``
 =================== ==== ===================== ============================================
 
-``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear, no
-apply stream is running and no APB access is in progress, and keeps it high through the cycle of
+``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
+no APB access is in progress, and keeps it high through the cycle of
 ``upd_go``. It falls in the next cycle. It forwards
-``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
-as it would an APB write. The controller issues its words on
+``upd_wr_*`` and ``upd_go`` to the shadow as it would an APB write. The controller issues its words on
 consecutive cycles after the grant. A controller GO is known to be applied at
 the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
 ``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software
