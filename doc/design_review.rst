@@ -11,12 +11,14 @@ PARTIDs had its own review before its RTL, listed as S1 to S9, and so did
 the waived ring slack, listed as W1 to W3. Three of the timing changes
 (the registered memory write grant, the tag bank controls registered at T0
 and the controller's registered answers) were reviewed while their RTL was
-being written, listed as T1 to T5.
+being written, listed as T1 to T5. The change that cut the slice's
+configuration, counter and ring state was reviewed before its RTL, listed as
+Z1 to Z7.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
-``dv/unit/mshr/``, ``dv/unit/ingress/``, ``dv/unit/data/`` and
-``dv/unit/occring/``. A test marked
+``dv/unit/mshr/``, ``dv/unit/ingress/``, ``dv/unit/data/``,
+``dv/unit/regs/`` and ``dv/unit/occring/``. A test marked
 "not yet written" does not exist in this release, and the known issues
 document lists it.
 
@@ -491,4 +493,91 @@ tag bank change held in every case worked, with edge hit latency still at
      - They are the figures of the run on the changed RTL, 5,695 and 8,294
        cycles.
      - ``make test VARIANT=srv TESTS=test_pctl_directed``.
+
+
+Size reduction
+--------------
+
+The review read a first version of the change that streamed the shadow to
+the slices one PARTID a cycle at the apply, with the ring thresholds formed
+from the stream. It worked two events of one PARTID in consecutive cycles
+against a register read, shadow writes around the boundary, an apply that
+lowers a ceiling half way through the stream, a PARTID at its guarantee plus
+``MARGIN`` evicted in two slices, the MSHR unit and the controller across
+the stream, monitor rebinding, the requester counter rule and the ring base.
+The counter pipeline, the held shadow writes, the guarantee margin and the
+monitors held. The stream itself did not, so the shadow is now broadcast in
+full and the apply is a single cycle as before, which removes Z4 to Z6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Z1
+     - A slice sends PARTID 3 in consecutive rounds while its count rises.
+       The base was defined as the acknowledged count, which is written only
+       at the end of the cycle in which the previous message returns, so the
+       second message carried the base of the round before and every other
+       view counted the previous round's growth twice, for good.
+     - invariant broken (quota target, guarantee rule)
+     - The base is the count last sent for the PARTID, which the publish
+       search keeps and which needs no path from the returning message.
+     - ``test_ring_base_rounds`` (rising, falling and override sends), and
+       the base check on every send in every ring stop test.
+   * - Z2
+     - The counter RAMs and the forward register are not reset, so the first
+       event of a PARTID after reset adds one to whatever the RAM held, and
+       the read copy holds different contents.
+     - data corruption (counter values)
+     - A written bit per row, cleared by reset, makes an unwritten row read
+       as 0 and start from 0. The forward register has a valid bit that reset
+       clears.
+     - ``test_reset_values`` and ``test_reset_mid_operation`` of the register
+       unit, from random initial state.
+   * - Z3
+     - The ring stop's thresholds, formed only from the stream, had no reset
+       value, and zero would set at ceiling for every PARTID, so no fill
+       would allocate until the first COMMIT.
+     - spec unclear
+     - The stream is gone, and the thresholds are formed every cycle from the
+       active copy, whose reset values are given, as before.
+     - ``test_small_ceiling_thresholds`` and every top-level test that fills
+       lines before any COMMIT.
+   * - Z4
+     - ``cfg_apply`` meant row 0 at the config stop and every row at the ring
+       stop. Wired to row 0 only, the over flags of PARTID 20 were unmasked
+       while formed from its old guarantee, and a line of PARTID 20 at its
+       guarantee could be taken.
+     - invariant broken (guarantee rule)
+     - No stream, so ``cfg_apply`` is one pulse at every unit, as before.
+     - ``test_apply_mid_traffic`` and ``test_guarantee_edge_two_slices``.
+   * - Z5
+     - With a short epoch, boundaries passed during the stream, so epochs ran
+       with some PARTIDs new and others old, and PARTID 31 took its values 33
+       cycles after the boundary, against the requirement that the shadow
+       takes effect in every slice at the next epoch boundary.
+     - invariant broken (customer requirement)
+     - The register block broadcasts the whole shadow, and every slice loads
+       all of it in the apply cycle.
+     - ``test_commit_apply`` (one change in every stop in one cycle, with
+       ``act_apply`` in it).
+   * - Z6
+     - The MSHR unit had no signal to freeze its previous reservations
+       before row 0, and a second apply could land during its rebuild, so a
+       reservation could be given away for up to 60 cycles.
+     - invariant broken (reservation rule)
+     - No stream, so the MSHR unit sees one apply as before.
+     - The MSHR unit's apply tests, unchanged.
+   * - Z7
+     - In edge the two copies of 16 x 256 bits stay in flops, 4,096 more
+       than the counters they replace.
+     - bound wrong (area)
+     - Edge keeps one flop array, indexed by the update and the register
+       read.
+     - ``make synth VARIANT=edge SYNTH_TOPS=bll_cfgstop`` (see the README).
 

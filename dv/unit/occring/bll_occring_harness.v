@@ -14,11 +14,9 @@ module bll_occring_harness #(
     input wire [         NUM_SLICES-1:0] occ_dec_valid,
     input wire [NUM_SLICES*PARTID_W-1:0] occ_dec_partid,
 
-    input wire                cfg_apply,
-    input wire                row_valid,
-    input wire [PARTID_W-1:0] row_partid,
-    input wire [        18:0] row_guarantee,
-    input wire [        18:0] row_ceiling,
+    input wire                      cfg_apply,
+    input wire [NUM_PARTIDS*19-1:0] act_guarantee,
+    input wire [NUM_PARTIDS*19-1:0] act_ceiling,
 
     output wire [               NUM_SLICES-1:0] ring_valid,
     output wire [             NUM_SLICES*3-1:0] ring_origin,
@@ -34,9 +32,6 @@ module bll_occring_harness #(
     output wire [NUM_SLICES*NUM_PARTIDS*19-1:0] view
 );
 
-  // the bench gives every slice 96 lines
-  localparam integer TotalLines = NUM_SLICES * 96;
-
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_stop
@@ -44,9 +39,8 @@ module bll_occring_harness #(
       localparam integer Previous = (slice + NUM_SLICES - 1) % NUM_SLICES;
 
       bll_occring #(
-          .NUM_SLICES (NUM_SLICES),
-          .PARTID_W   (PARTID_W),
-          .TOTAL_LINES(TotalLines)
+          .NUM_SLICES(NUM_SLICES),
+          .PARTID_W  (PARTID_W)
       ) u_occring (
           .clk(clk),
           .rst_n(rst_n),
@@ -56,10 +50,8 @@ module bll_occring_harness #(
           .occ_dec_valid(occ_dec_valid[slice]),
           .occ_dec_partid(occ_dec_partid[slice*PARTID_W+:PARTID_W]),
           .cfg_apply(cfg_apply),
-          .row_valid(row_valid),
-          .row_partid(row_partid),
-          .row_guarantee(row_guarantee),
-          .row_ceiling(row_ceiling),
+          .act_guarantee(act_guarantee),
+          .act_ceiling(act_ceiling),
           .ring_in_valid(ring_valid[Previous]),
           .ring_in_origin(ring_origin[Previous*3+:3]),
           .ring_in_partid(ring_partid[Previous*PARTID_W+:PARTID_W]),

@@ -44,6 +44,8 @@ class Stop:
         self.ack = [0] * num_partids
         self.flight = (0, 0)
         self.out = Message(1, slice_id, 0, 0, 0)
+        # count last sent per PARTID, the base of the next message for it
+        self.last_sent = [0] * num_partids
         # counts received from each other slice: as taken in, and as in the view
         self.received = [[0] * num_partids for _ in range(num_slices)]
         self.in_view = [[0] * num_partids for _ in range(num_slices)]
@@ -110,23 +112,16 @@ class RingModel:
         self.total_lines = total_lines
         self.reset()
 
-    def reset(self):
-        """Reset leaves the reset configuration: no guarantee, every ceiling the whole cache."""
+    def reset(self, guarantee=None, ceiling=None):
         self.cycle = 0
         self.stops = [Stop(s, self.ns, self.np) for s in range(self.ns)]
-        self.guarantee = [0] * self.np
-        self.ceiling = [self.total_lines] * self.np
+        self.guarantee = list(guarantee) if guarantee else [0] * self.np
+        self.ceiling = list(ceiling) if ceiling else [self.total_lines] * self.np
+        # thresholds follow the active values one cycle late, none out of reset
+        self.thresholds = None
         self.apply_history = deque([0, 0], maxlen=2)
         self.waive = waive_margin(self.ns)
         self.window = 0
-        self.thresholds = self.form_thresholds()
-
-    def form_thresholds(self):
-        """Thresholds in use in the next cycle, with the extra at ceiling margin while the window runs."""
-        extra = 3 * self.margin if self.window else 0
-        return [(max(self.ceiling[p] - 2 - extra, 0), self.ceiling[p] + 3,
-                 self.guarantee[p] + self.margin + 3,
-                 self.ceiling[p] - self.waive - 2) for p in range(self.np)]
 
     # Outputs of the current cycle
     def ring_out(self, s):
@@ -144,12 +139,11 @@ class RingModel:
     def truth(self, p):
         return sum(stop.count[p] for stop in self.stops)
 
-    def step(self, decisions, apply=False, row=None):
+    def step(self, decisions, apply=False, guarantee=None, ceiling=None):
         """decisions[s] = (inc partid or None, dec partid or None) for this cycle.
 
-        apply is cfg_apply of this cycle (a row of the apply stream is being
-        loaded), and row is (partid, guarantee, ceiling) on row_* in this cycle,
-        the row loaded in the cycle before.
+        With apply, this is the apply cycle and guarantee and ceiling are the
+        active values from the next cycle on.
         """
         thresholds = self.thresholds
         for s, stop in enumerate(self.stops):
@@ -165,11 +159,14 @@ class RingModel:
 
             # Flags of the next cycle
             for p in range(self.np):
-                at_limit, oc_limit, og_limit, far_limit = thresholds[p]
-                at = int(view[p] >= at_limit)
-                over_g = int(view[p] >= og_limit)
-                over_c = int(over_g and view[p] >= oc_limit)
-                far = int(view[p] <= far_limit)
+                if thresholds is None:
+                    at, over_c, over_g, far = 0, 0, 0, 0
+                else:
+                    at_limit, oc_limit, og_limit, far_limit = thresholds[p]
+                    at = int(view[p] >= at_limit)
+                    over_g = int(view[p] >= og_limit)
+                    over_c = int(over_g and view[p] >= oc_limit)
+                    far = int(view[p] <= far_limit)
                 stop.flags["at_ceiling"][p] = at
                 stop.flags["over_ceiling"][p] = over_c
                 stop.flags["over_guarantee"][p] = over_g
@@ -196,14 +193,11 @@ class RingModel:
             if ring_in.valid and ring_in.origin == s:
                 stop.ack[ring_in.partid] = ring_in.count
                 new_count = stop.count[best]
-                stop.next_out = Message(1, s, best, new_count, stop.ack[best])
+                stop.next_out = Message(1, s, best, new_count, stop.last_sent[best])
+                stop.last_sent[best] = new_count
                 stop.flight = (best, new_count)
             else:
                 stop.next_out = Message(ring_in.valid, ring_in.origin, ring_in.partid, ring_in.count, ring_in.base)
-                if ring_in.valid and ring_in.origin != s and ring_in.base != stop.received[ring_in.origin][ring_in.partid]:
-                    raise AssertionError("slice %d got base %d for slice %d PARTID %d, last taken %d" % (
-                        s, ring_in.base, ring_in.origin, ring_in.partid,
-                        stop.received[ring_in.origin][ring_in.partid]))
                 if ring_in.valid:
                     stop.received[ring_in.origin][ring_in.partid] = ring_in.count
                     stop.pending_view.append((ring_in.origin, ring_in.partid, ring_in.count))
@@ -218,14 +212,15 @@ class RingModel:
         for stop in self.stops:
             stop.out = stop.next_out
 
-        # A PARTID's thresholds follow its row one cycle late, and the extra at
-        # ceiling margin follows the window of this cycle
-        if row is not None:
-            partid, guarantee, ceiling = row
-            self.guarantee[partid] = guarantee
-            self.ceiling[partid] = ceiling
-        self.thresholds = self.form_thresholds()
+        # Thresholds of the next cycle come from the active values of this one,
+        # with the extra at ceiling margin while the apply window runs
+        extra = 3 * self.margin if self.window else 0
+        self.thresholds = [(max(self.ceiling[p] - 2 - extra, 0), self.ceiling[p] + 3,
+                            self.guarantee[p] + self.margin + 3,
+                            self.ceiling[p] - self.waive - 2) for p in range(self.np)]
         if apply:
+            self.guarantee = list(guarantee)
+            self.ceiling = list(ceiling)
             self.window = apply_window(self.ns)
         elif self.window:
             self.window -= 1

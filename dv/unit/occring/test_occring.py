@@ -1,7 +1,6 @@
 """Ring stops of all slices against the cycle model and the quota bounds."""
 
 import random
-from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -36,9 +35,6 @@ class Bench:
         self.cycle = 0
         self.guarantee = [0] * self.np
         self.ceiling = [self.total] * self.np
-        # apply stream: rows still to load, and the row on row_* this cycle
-        self.stream = deque()
-        self.row_now = None
         self.flags = None
         self.forced = False
         self.ceiling_exempt = set()
@@ -70,25 +66,18 @@ class Bench:
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
-        self.drive([None] * self.ns, False, None)
+        self.drive([None] * self.ns, False)
         await Timer(1, unit="ns")
         Clock(dut.clk, 10, unit="ns").start()
         await self.reset()
 
     async def reset(self, cycles=3):
-        """Reset, then apply bench.guarantee and bench.ceiling if they differ from the
-        reset configuration, and wait out the apply window before any traffic."""
-        target = (list(self.guarantee), list(self.ceiling))
         self.dut.rst_n.value = 0
-        self.stream.clear()
-        self.row_now = None
-        self.drive([None] * self.ns, False, None)
+        self.drive([None] * self.ns, False)
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        self.guarantee = [0] * self.np
-        self.ceiling = [self.total] * self.np
-        self.model.reset()
+        self.model.reset(self.guarantee, self.ceiling)
         self.sent = [[0] * self.np for _ in range(self.ns)]
         self.count_history = []
         self.holder_history = []
@@ -96,15 +85,8 @@ class Bench:
         self.last_messages = None
         self.flags = None
         self.forced = False
-        if target != (self.guarantee, self.ceiling):
-            await self.step(apply=target)
-            await self.quiet(self.np + 2 * self.ns + 12)
 
-    def applying(self):
-        """True while rows of an apply are still to be loaded."""
-        return bool(self.stream)
-
-    def drive(self, decisions, apply, row):
+    def drive(self, decisions, apply):
         dut = self.dut
         inc_valid = inc_partid = dec_valid = dec_partid = 0
         for s, decision in enumerate(decisions):
@@ -122,11 +104,12 @@ class Bench:
         dut.occ_dec_valid.value = dec_valid
         dut.occ_dec_partid.value = dec_partid
         dut.cfg_apply.value = int(apply)
-        partid, guarantee, ceiling = row if row is not None else (0, 0, 0)
-        dut.row_valid.value = int(row is not None)
-        dut.row_partid.value = partid
-        dut.row_guarantee.value = guarantee
-        dut.row_ceiling.value = ceiling
+        guarantee = ceiling = 0
+        for p in range(self.np):
+            guarantee |= self.guarantee[p] << (19 * p)
+            ceiling |= self.ceiling[p] << (19 * p)
+        dut.act_guarantee.value = guarantee
+        dut.act_ceiling.value = ceiling
 
     def read_outputs(self):
         dut = self.dut
@@ -202,8 +185,9 @@ class Bench:
             if count != self.count_history[send_cycle][s][partid]:
                 self.error("slice %d sent count %d, its count was %d" %
                            (s, count, self.count_history[send_cycle][s][partid]))
+            # the base is the count last sent for the PARTID, which every other slice took in
             if base != self.sent[s][partid]:
-                self.error("slice %d sent PARTID %d with base %d, acknowledged %d" %
+                self.error("slice %d sent PARTID %d with base %d, last sent %d" %
                            (s, partid, base, self.sent[s][partid]))
             self.sent[s][partid] = count
             self.sends[s].append((send_cycle, partid, count))
@@ -237,20 +221,19 @@ class Bench:
         return truth
 
     async def step(self, decisions=None, apply=None):
-        """One cycle: drive, compare, advance. apply is (guarantee, ceiling) and starts an
-        apply stream, one PARTID a cycle from PARTID 0, behind any stream still running."""
+        """One cycle: drive, compare, advance. apply is (guarantee, ceiling)."""
         decisions = decisions or [None] * self.ns
-        if apply is not None:
-            self.stream.extend((p, apply[0][p], apply[1][p]) for p in range(self.np))
-        loading = self.stream.popleft() if self.stream else None
-        row = self.row_now
-        self.drive(decisions, loading is not None, row)
+        self.drive(decisions, apply is not None)
         await Timer(1, unit="ns")
-        flags, counts, views, messages = self.compare(loading is not None)
+        flags, counts, views, messages = self.compare(apply is not None)
         self.check_publish(counts, messages)
         before = self.check_bounds(counts, views)
         self.flags = flags
-        self.model.step(decisions, loading is not None, row)
+        if apply is not None:
+            guarantee, ceiling = apply
+            self.model.step(decisions, True, guarantee, ceiling)
+        else:
+            self.model.step(decisions)
 
         # the guarantee rule, with every take of the cycle counted
         after = list(before)
@@ -267,14 +250,12 @@ class Bench:
                 self.coverage["takes"] += 1
                 if not self.forced and after[q] < self.guarantee[q]:
                     self.error("PARTID %d taken down to %d, guarantee %d" % (q, after[q], self.guarantee[q]))
-        # a PARTID's new values govern from the cycle after its row is loaded
-        if loading is not None:
-            p, guarantee, ceiling = loading
-            if ceiling < self.ceiling[p] and after[p] > ceiling:
-                self.ceiling_exempt.add(p)
-            self.guarantee[p] = guarantee
-            self.ceiling[p] = ceiling
-        self.row_now = loading
+        if apply is not None:
+            old_ceiling = self.ceiling
+            self.guarantee, self.ceiling = list(apply[0]), list(apply[1])
+            for p in range(self.np):
+                if self.ceiling[p] < old_ceiling[p] and after[p] > self.ceiling[p]:
+                    self.ceiling_exempt.add(p)
         self.cycle += 1
         await FallingEdge(self.dut.clk)
 

@@ -143,25 +143,22 @@ class CeilingWatch:
         self.partids = partids
         self.views = {}
         self.ceilings = {}
-        self.apply_first = None
-        self.apply_last = None
+        self.apply_cycle = None
         self.at_ceiling_seen = 0
         self.clear_seen = 0
         self.peak = 0
         self.ahead = 0
 
     def before(self, ceiling_now, apply):
-        """apply is set when this cycle's step starts an apply stream."""
         bench = self.bench
         x = bench.cycle
-        loading = apply or bench.applying()
         flags, counts, views, _ = bench.read_outputs()
         self.views[x] = views
         self.ceilings[x] = list(ceiling_now)
         window = 2 * bench.ns + 10
         if x - 1 in self.views and x - 2 in self.ceilings:
             extra = 0
-            if self.apply_first is not None and self.apply_first + 3 <= x <= self.apply_last + window:
+            if self.apply_cycle is not None and self.apply_cycle + 3 <= x <= self.apply_cycle + window:
                 extra = 3 * bench.margin
             for s in range(bench.ns):
                 for p in self.partids:
@@ -172,11 +169,8 @@ class CeilingWatch:
                                                    self.views[x - 1][s][p], self.ceilings[x - 2][p], extra))
                     self.at_ceiling_seen += expected
                     self.clear_seen += 1 - expected
-        # every cycle that loads a row restarts the window
-        if loading:
-            if self.apply_last is None or x - self.apply_last > 1:
-                self.apply_first = x
-            self.apply_last = x
+        if apply:
+            self.apply_cycle = x
         self.views.pop(x - 3, None)
         self.ceilings.pop(x - 3, None)
 
@@ -252,44 +246,48 @@ async def test_small_ceiling_thresholds(dut):
 
 
 @cocotb.test()
-async def test_apply_lowers_mid_stream(dut):
-    """An apply lowers the ceilings of an early and a late PARTID of the stream while every
-    slice fills both as fast as the flags allow, the late one holding the waiver. The model
-    checks every flag in every cycle and the bench the ceiling bound."""
-    bench = await make_bench(dut, seed=23)
-    ns, np_ = bench.ns, bench.np
-    early, late = 3, np_ - 1
-    results = []
-    for lead in (6, 12, 20):
-        bench.guarantee = [0] * np_
-        bench.ceiling = [bench.total] * np_
-        bench.ceiling_exempt = set()
-        await bench.reset()
-        for cycle in range(lead):
-            p = late if cycle % 3 else early
-            await bench.step([install(bench, s, p) for s in range(ns)])
-        truth = [sum(stop.count[p] for stop in bench.model.stops) for p in range(np_)]
-        ceiling = [bench.total] * np_
-        ceiling[early] = truth[early] + 1
-        ceiling[late] = truth[late] + ns
-        await bench.step([install(bench, s, late) for s in range(ns)], apply=([0] * np_, ceiling))
-        peak = [0, 0]
-        for cycle in range(np_ + 6 * ns):
-            p = late if cycle % 3 else early
-            await bench.step([install(bench, s, p) for s in range(ns)])
-            for index, q in enumerate((early, late)):
-                peak[index] = max(peak[index], sum(stop.count[q] for stop in bench.model.stops))
-        results.append((lead, ceiling[early], ceiling[late], peak))
-    dut._log.info("lead, new ceilings (early, late), peaks: %s, coverage %s", results, bench.coverage)
+async def test_ring_base_rounds(dut):
+    """One PARTID of one slice sent in consecutive rounds while its count rises, then while it
+    falls, then in a burst that the waiver holder override publishes. Every base must be the
+    count last sent and every view must follow the model (design review, Z1)."""
+    bench = await make_bench(dut, seed=25)
+    ns = bench.ns
+    partid = 3
+    sends_before = len(bench.sends[0])
+    for cycle in range(40 * ns):
+        decisions = [None] * ns
+        if cycle % 2 == 0:
+            decisions[0] = (partid, None)
+        await bench.step(decisions)
+    for cycle in range(30 * ns):
+        decisions = [None] * ns
+        if cycle % 2 == 0 and bench.model.stops[0].count[partid]:
+            decisions[0] = (None, partid)
+        await bench.step(decisions)
+    overrides = bench.coverage["overrides"]
+    for _ in range(20 * ns):
+        await bench.step([bench.fill(0, partid)] + [None] * (ns - 1))
+    await bench.quiet(bench.settle_cycles())
+    truth = sum(stop.count[partid] for stop in bench.model.stops)
+    _, _, views, _ = bench.read_outputs()
+    for s in range(ns):
+        if views[s][partid] != truth:
+            bench.error("slice %d views PARTID %d at %d after the quiet time, truth %d" %
+                        (s, partid, views[s][partid], truth))
+    repeats = sum(1 for a, b in zip(bench.sends[0][sends_before:], bench.sends[0][sends_before + 1:])
+                  if a[1] == b[1] == partid)
+    dut._log.info("slice 0 sent PARTID %d in consecutive rounds %d times, overrides %d", partid, repeats,
+                  bench.coverage["overrides"] - overrides)
+    assert repeats > 10, "PARTID %d was not sent in consecutive rounds" % partid
     bench.finish()
 
 
 @cocotb.test()
 async def test_guarantee_edge_two_slices(dut):
     """PARTID q sits just over its guarantee plus MARGIN and two slices take its lines in the
-    same cycles with flags two decisions old, once plain and once while an apply raises its
-    guarantee in the middle of the stream. The bench checks after every cycle that no take
-    left q below its guarantee."""
+    same cycles with flags two decisions old, once plain and once across an apply that raises
+    its guarantee. The bench checks after every cycle that no take left q below its
+    guarantee."""
     bench = await make_bench(dut, seed=24)
     ns, np_ = bench.ns, bench.np
     q, taker = np_ // 2, 1
@@ -297,21 +295,21 @@ async def test_guarantee_edge_two_slices(dut):
     for raise_guarantee in (False, True):
         guarantee = [0] * np_
         guarantee[q] = 10 * ns
-        bench.guarantee = list(guarantee)
+        bench.guarantee = [0] * np_
         bench.ceiling = [bench.total] * np_
         bench.ceiling_exempt = set()
         await bench.reset()
+        await bench.step(apply=(guarantee, [bench.total] * np_))
         target = guarantee[q] + bench.margin + 3
         while sum(stop.count[q] for stop in bench.model.stops) < target:
             await bench.step([install(bench, s, q) for s in range(ns)])
         await bench.quiet(bench.settle_cycles())
         for cycle in range(200):
+            apply = None
             if raise_guarantee and cycle == 4:
                 raised = list(guarantee)
                 raised[q] = guarantee[q] + ns
                 apply = (raised, [bench.total] * np_)
-            else:
-                apply = None
             decisions = [None] * ns
             for s in (0, 1):
                 if evictable(bench, s, q):

@@ -108,7 +108,6 @@ class ActWatcher:
         self.bench = bench
         self.changes = []
         self.apply_pulses = []
-        self.update_cycles = []
         self.running = True
         self.last = self.raw()
 
@@ -123,33 +122,19 @@ class ActWatcher:
         return [tuple(value >> (s * width) & mask(width) for value, width in zip(raw, widths))
                 for s in range(bench.ns)]
 
-    def partid_values(self, stop_value, partid):
-        """One PARTID's fields out of a stop's tuple, or the bindings for partid None."""
-        if partid is None:
-            return stop_value[-1]
-        return tuple(value >> (partid * width) & mask(width)
-                     for value, width in zip(stop_value[:-1], ACT_WIDTHS.values()))
-
     async def run(self):
-        """Records (cycle, stops, partid) for every PARTID (None for the bindings) that changed."""
         bench = self.bench
         while self.running:
             await bench.next_cycle()
             apply = bench.dut.act_apply.value.to_unsigned()
             if apply:
                 self.apply_pulses.append((bench.cycle, apply))
-            update = bench.dut.act_update.value.to_unsigned()
-            if update:
-                self.update_cycles.append((bench.cycle, update))
             raw = self.raw()
             if raw != self.last:
                 before = self.stop_values(self.last)
                 after = self.stop_values(raw)
-                for partid in list(range(bench.np)) + [None]:
-                    changed = sum(1 << s for s in range(bench.ns) if self.partid_values(before[s], partid)
-                                  != self.partid_values(after[s], partid))
-                    if changed:
-                        self.changes.append((bench.cycle, changed, partid))
+                changed = sum(1 << s for s in range(bench.ns) if before[s] != after[s])
+                self.changes.append((bench.cycle, changed))
                 self.last = raw
 
 
@@ -310,13 +295,10 @@ async def test_strobes(dut):
 
 @cocotb.test(**watchdog(150000))
 async def test_commit_apply(dut):
-    """Accepted COMMIT: applied from the next epoch boundary, one PARTID a cycle in every stop
-    together, with shadow writes refused until the last PARTID is out."""
+    """Accepted COMMIT: applied at the next epoch boundary, in every stop in one cycle."""
     bench = await make_bench(dut)
     m, h = bench.model, bench.h
     length = 160
-    np_ = bench.np
-    everyone = mask(bench.ns)
 
     for round_index in range(3):
         configs = random_valid_config(bench)
@@ -355,50 +337,22 @@ async def test_commit_apply(dut):
             restart = await set_epoch_len(bench, length // 2)
             boundary = restart + length // 2
 
-        # Writes to the last PARTID's shadow from just before the boundary until one is taken.
-        # Those that end while PENDING is set are refused, the first one after that waits out
-        # the stream, and the stream carries the committed value.
-        await wait_until(bench, boundary - 4)
-        last_weight = m.part_addr(np_ - 1, "WEIGHT")
-        committed = dict(m.shadow[np_ - 1])
-        refused = []
-        while True:
-            value = 0x40 + len(refused)
-            transfer = await bench.access(True, last_weight, value)
-            if not transfer.error or len(refused) >= 20:
-                accepted = transfer
-                break
-            refused.append(transfer)
-        await wait_until(bench, boundary + np_ + 12)
+        await wait_until(bench, boundary + 12)
         watcher.running = False
         await watch_task
         m.apply()
-        m.active[np_ - 1] = committed
-        m.write(last_weight, accepted.wdata)
 
-        # PARTID p changes in cycle c0 + p in every stop, the bindings in c0
+        # One change, in every stop at once, with act_apply in that cycle
+        everyone = mask(bench.ns)
         what = "round %d" % round_index
-        bench.log.info("%s: boundary %d, changes %s, act_update %s, act_apply %s", what, boundary,
-                       watcher.changes, watcher.update_cycles, watcher.apply_pulses)
-        updates = watcher.update_cycles
-        if bench.check.equal("%s: cycles with act_update" % what, len(updates), np_):
-            c0 = updates[0][0]
-            bench.check.true("%s: apply at the epoch boundary" % what, boundary - 1 <= c0 <= boundary + 4,
-                             "cycle %d to %d" % (boundary - 1, boundary + 4), c0)
-            bench.check.equal("%s: act_update cycles" % what, updates,
-                              [(c0 + p, everyone) for p in range(np_)])
-            for cycle, stop, partid in watcher.changes:
-                expected_cycle = c0 if partid is None else c0 + partid
-                bench.check.equal("%s: stops %s, %s changes in cycle" % (
-                    what, bin(stop), "bindings" if partid is None else "PARTID %d" % partid),
-                    (cycle, stop), (expected_cycle, everyone))
-            bench.check.equal("%s: act_apply pulses" % what, watcher.apply_pulses, [(c0 + np_ - 1, everyone)])
-            bench.check.true("%s: writes refused only while PENDING" % what,
-                             all(t.end < c0 for t in refused), "end < %d" % c0, [t.end for t in refused])
-            bench.check.true("%s: a write during the stream was tried" % what,
-                             accepted.start < c0 + np_ - 1, "PSEL before %d" % (c0 + np_ - 1), accepted.start)
-            bench.check.true("%s: the write taken ends after the last PARTID is out" % what,
-                             accepted.end >= c0 + np_ - 1, ">= %d" % (c0 + np_ - 1), accepted.end)
+        bench.log.info("%s: boundary %d, changes %s, act_apply %s", what, boundary, watcher.changes,
+                       watcher.apply_pulses)
+        if bench.check.equal("%s: cycles with an active change" % what, len(watcher.changes), 1):
+            cycle, stops = watcher.changes[0]
+            bench.check.equal("%s: stops changing together" % what, stops, everyone)
+            bench.check.true("%s: apply at the epoch boundary" % what, boundary - 1 <= cycle <= boundary + 4,
+                             "cycle %d to %d" % (boundary - 1, boundary + 4), cycle)
+            bench.check.equal("%s: act_apply pulses" % what, watcher.apply_pulses, [(cycle, everyone)])
         bench.check_act(what + " after apply", bench.act_snapshot(), m.active)
         await bench.read_check(h.COMMIT, "%s: COMMIT after apply" % what)
         status = await bench.read(h.STATUS)
@@ -422,7 +376,6 @@ async def test_commit_apply(dut):
     m.apply()
     bench.check.equal("unchanged COMMIT result", value, m.commit)
     bench.check.equal("unchanged COMMIT: active changes", watcher.changes, [])
-    bench.check.equal("unchanged COMMIT: act_update cycles", len(watcher.update_cycles), np_)
     bench.check.equal("unchanged COMMIT: act_apply pulses in every stop", len(watcher.apply_pulses), 1)
     if watcher.apply_pulses:
         bench.check.equal("unchanged COMMIT: act_apply stops", watcher.apply_pulses[0][1], mask(bench.ns))
