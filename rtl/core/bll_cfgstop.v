@@ -1,10 +1,12 @@
 `include "bll_defs.vh"
 
-// Configuration stop of one slice. It keeps the slice's shadow and active
-// copies of PART_CFG and the monitor bindings, copies shadow to active on the
-// apply pulse, counts the slice's per-PARTID events and answers slice-local
-// register reads. Error entries of the slice's units are queued here and
-// forwarded to the register block one at a time.
+// Configuration stop of one slice. It keeps the slice's active copy of
+// PART_CFG and the monitor bindings, loaded from the register block's shadow
+// broadcast on the apply pulse, counts the slice's per-PARTID events and
+// answers slice-local register reads. The eight requester event kinds share
+// one RAM row per PARTID, updated by a read-modify-write pipe. Error entries
+// of the slice's units are queued here and forwarded to the register block
+// one at a time.
 module bll_cfgstop #(
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
@@ -16,16 +18,15 @@ module bll_cfgstop #(
     input wire [2:0] slice_id,
 
     // configuration bus from the register block
-    input  wire                       cfg_wr_valid,
-    input  wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
-    input  wire [               31:0] cfg_wr_data,
-    input  wire                       cfg_apply,
-    input  wire                       cfg_epoch,
-    input  wire                       cfg_rd_valid,
-    input  wire [                2:0] cfg_rd_slice,
-    input  wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
-    output wire                       cfg_rd_ack,
-    output wire [               31:0] cfg_rd_data,
+    input  wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow,
+    input  wire [                 8*6-1:0] cfg_shadow_bind,
+    input  wire                            cfg_apply,
+    input  wire                            cfg_epoch,
+    input  wire                            cfg_rd_valid,
+    input  wire [                     2:0] cfg_rd_slice,
+    input  wire [     `BLL_APB_ADDR_W-1:0] cfg_rd_addr,
+    output wire                            cfg_rd_ack,
+    output wire [                    31:0] cfg_rd_data,
 
     // active configuration
     output wire                      act_apply,
@@ -75,27 +76,38 @@ module bll_cfgstop #(
   localparam integer TotalLines = NUM_SLICES * (1 << SET_W) * `BLL_WAYS;
   localparam [18:0] CeilingReset = TotalLines[18:0];
   localparam integer CountW = 32;
-  localparam [3:0] LastKind = `BLL_CNT_STASH_FALLBACK;
-  localparam integer UsedKinds = {28'd0, LastKind} + 1;
   localparam integer ErrW = `BLL_ERR_W + `BLL_LINE_W + PARTID_W + `BLL_WAY_W + 8;
   localparam integer PartCount = NUM_PARTIDS;
   localparam [5:0] NumParts = PartCount[5:0];
-  localparam [`BLL_APB_ADDR_W-1:0] PartBase = `BLL_APB_ADDR_W'h01000;
-  localparam [`BLL_APB_ADDR_W-1:0] UmonBase = `BLL_APB_ADDR_W'h00100;
+  localparam integer RowW = `BLL_ROW_W;
 
-  // PART_CFG fields
-  reg [18:0] shadow_guarantee_reg[0:NUM_PARTIDS-1];
-  reg [18:0] shadow_ceiling_reg[0:NUM_PARTIDS-1];
-  reg [6:0] shadow_reserve_reg[0:NUM_PARTIDS-1];
-  reg [6:0] shadow_cap_reg[0:NUM_PARTIDS-1];
-  reg [31:0] shadow_fill_bw_reg[0:NUM_PARTIDS-1];
-  reg [31:0] shadow_wb_bw_reg[0:NUM_PARTIDS-1];
-  reg [15:0] shadow_stash_reg[0:NUM_PARTIDS-1];
-  reg [7:0] shadow_weight_reg[0:NUM_PARTIDS-1];
-  reg [7:0] shadow_read_cap_reg[0:NUM_PARTIDS-1];
-  reg [5:0] shadow_write_cap_reg[0:NUM_PARTIDS-1];
-  reg [5:0] shadow_umon_reg[0:7];
+  // Requester kinds, one RAM column each
+  localparam integer Columns = 8;
+  localparam integer CountRowW = Columns * CountW;
+  localparam integer CountBits = NUM_PARTIDS * CountRowW;
+  localparam integer FlopLimit = 4096;
+  localparam [Columns*4-1:0] ColumnKinds = {
+    `BLL_CNT_STASH_FALLBACK,
+    `BLL_CNT_NACK,
+    `BLL_CNT_BYPASS,
+    `BLL_CNT_FILL,
+    `BLL_CNT_WRITE_MISS,
+    `BLL_CNT_WRITE_HIT,
+    `BLL_CNT_READ_MISS,
+    `BLL_CNT_READ_HIT
+  };
 
+  // Kinds with their own PARTID, one flop array each
+  localparam integer Singles = 5;
+  localparam [Singles*4-1:0] SingleKinds = {
+    `BLL_CNT_UNREGULATED,
+    `BLL_CNT_STASH_UNREAD,
+    `BLL_CNT_STASH_HIT,
+    `BLL_CNT_EVICTED,
+    `BLL_CNT_WRITEBACK
+  };
+
+  // Active PART_CFG and bindings
   reg [18:0] active_guarantee_reg[0:NUM_PARTIDS-1];
   reg [18:0] active_ceiling_reg[0:NUM_PARTIDS-1];
   reg [6:0] active_reserve_reg[0:NUM_PARTIDS-1];
@@ -110,30 +122,12 @@ module bll_cfgstop #(
   reg apply_reg;
   reg epoch_reg;
 
-  wire                       part_write = cfg_wr_valid &&
-      (cfg_wr_addr[`BLL_APB_ADDR_W-1:10] == PartBase[`BLL_APB_ADDR_W-1:10]);
-  wire [PARTID_W-1:0] part_index = cfg_wr_addr[5+:PARTID_W];
-  wire [2:0] part_field = cfg_wr_addr[4:2];
-  wire part_in_range = ({1'b0, cfg_wr_addr[9:5]} < NumParts);
-  wire umon_write = cfg_wr_valid &&
-      (cfg_wr_addr[`BLL_APB_ADDR_W-1:5] == UmonBase[`BLL_APB_ADDR_W-1:5]);
-
-  // Shadow writes and apply
+  // Apply, every stop loads the broadcast in the same cycle
   integer part;
   integer mon;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
-        shadow_guarantee_reg[part] <= 19'd0;
-        shadow_ceiling_reg[part] <= CeilingReset;
-        shadow_reserve_reg[part] <= `BLL_RST_MSHR_RES;
-        shadow_cap_reg[part] <= `BLL_RST_MSHR_CAP;
-        shadow_fill_bw_reg[part] <= 32'h8010_0000;
-        shadow_wb_bw_reg[part] <= 32'h8010_0000;
-        shadow_stash_reg[part] <= 16'd0;
-        shadow_weight_reg[part] <= `BLL_RST_WEIGHT;
-        shadow_read_cap_reg[part] <= 8'd128;
-        shadow_write_cap_reg[part] <= 6'd32;
         active_guarantee_reg[part] <= 19'd0;
         active_ceiling_reg[part] <= CeilingReset;
         active_reserve_reg[part] <= `BLL_RST_MSHR_RES;
@@ -146,7 +140,6 @@ module bll_cfgstop #(
         active_write_cap_reg[part] <= 6'd32;
       end
       for (mon = 0; mon < 8; mon = mon + 1) begin
-        shadow_umon_reg[mon] <= 6'd0;
         active_umon_reg[mon] <= 6'd0;
       end
       apply_reg <= 1'b0;
@@ -154,45 +147,21 @@ module bll_cfgstop #(
     end else begin
       apply_reg <= cfg_apply;
       epoch_reg <= cfg_epoch;
-
-      if (part_write && part_in_range) begin
-        case (part_field)
-          3'd0: shadow_guarantee_reg[part_index] <= cfg_wr_data[18:0];
-          3'd1: shadow_ceiling_reg[part_index] <= cfg_wr_data[18:0];
-          3'd2: begin
-            shadow_reserve_reg[part_index] <= cfg_wr_data[6:0];
-            shadow_cap_reg[part_index] <= cfg_wr_data[14:8];
-          end
-          3'd3: shadow_fill_bw_reg[part_index] <= cfg_wr_data & 32'h80FF_FFFF;
-          3'd4: shadow_wb_bw_reg[part_index] <= cfg_wr_data & 32'h80FF_FFFF;
-          3'd5: shadow_stash_reg[part_index] <= cfg_wr_data[15:0];
-          3'd6: shadow_weight_reg[part_index] <= cfg_wr_data[7:0];
-          default: begin
-            shadow_read_cap_reg[part_index]  <= cfg_wr_data[7:0];
-            shadow_write_cap_reg[part_index] <= cfg_wr_data[21:16];
-          end
-        endcase
-      end
-      if (umon_write) begin
-        shadow_umon_reg[cfg_wr_addr[4:2]] <= {cfg_wr_data[31], cfg_wr_data[4:0]};
-      end
-
-      // every stop sees the apply pulse in the same cycle
       if (cfg_apply) begin
         for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
-          active_guarantee_reg[part] <= shadow_guarantee_reg[part];
-          active_ceiling_reg[part] <= shadow_ceiling_reg[part];
-          active_reserve_reg[part] <= shadow_reserve_reg[part];
-          active_cap_reg[part] <= shadow_cap_reg[part];
-          active_fill_bw_reg[part] <= shadow_fill_bw_reg[part];
-          active_wb_bw_reg[part] <= shadow_wb_bw_reg[part];
-          active_stash_reg[part] <= shadow_stash_reg[part];
-          active_weight_reg[part] <= shadow_weight_reg[part];
-          active_read_cap_reg[part] <= shadow_read_cap_reg[part];
-          active_write_cap_reg[part] <= shadow_write_cap_reg[part];
+          active_guarantee_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_GUARANTEE+:19];
+          active_ceiling_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_CEILING+:19];
+          active_reserve_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_RESERVE+:7];
+          active_cap_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_CAP+:7];
+          active_fill_bw_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_FILL_BW+:32];
+          active_wb_bw_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_WB_BW+:32];
+          active_stash_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_STASH+:16];
+          active_weight_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_WEIGHT+:8];
+          active_read_cap_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_READ_CAP+:8];
+          active_write_cap_reg[part] <= cfg_shadow[part*RowW+`BLL_ROW_WRITE_CAP+:6];
         end
         for (mon = 0; mon < 8; mon = mon + 1) begin
-          active_umon_reg[mon] <= shadow_umon_reg[mon];
+          active_umon_reg[mon] <= cfg_shadow_bind[mon*6+:6];
         end
       end
     end
@@ -220,60 +189,218 @@ module bll_cfgstop #(
   assign act_apply = apply_reg;
   assign act_epoch = epoch_reg;
 
-  // Event counters, one per event type and PARTID
-  wire [CountW-1:0] count_value[0:`BLL_NUM_CNT*NUM_PARTIDS-1];
-  wire [15:0] occupancy_value[0:NUM_PARTIDS-1];
-  wire [18:0] view_value[0:NUM_PARTIDS-1];
-  wire [15:0] stash_occ_value[0:NUM_PARTIDS-1];
-  genvar kind;
+  // Slice-local reads, address registered, data one cycle later
+  // The slice number comes in as a port, so all slices share one module
+  wire read_hit = cfg_rd_valid && (cfg_rd_slice == slice_id) &&
+      (cfg_rd_addr[`BLL_APB_ADDR_W-1:12] == {5'h02, slice_id});
+  wire [PARTID_W-1:0] read_request_part = cfg_rd_addr[6+:PARTID_W];
+  reg read_valid_reg;
+  reg [11:0] read_offset_reg;
+  wire [PARTID_W-1:0] read_part = read_offset_reg[6+:PARTID_W];
+  wire [3:0] read_kind = read_offset_reg[5:2];
+  wire read_part_ok = ({1'b0, read_offset_reg[10:6]} < NumParts);
+
+  // Requester events of one cycle, registered
+  reg [Columns-1:0] column_event;
+  reg [PARTID_W-1:0] column_partid;
+  integer column;
+  always @(*) begin
+    column_event  = {Columns{1'b0}};
+    column_partid = {PARTID_W{1'b0}};
+    for (column = 0; column < Columns; column = column + 1) begin
+      column_event[column] = ev_valid[ColumnKinds[column*4+:4]];
+      column_partid = column_partid | ({PARTID_W{column_event[column]}} &
+          ev_partid[ColumnKinds[column*4+:4]*PARTID_W+:PARTID_W]);
+    end
+  end
+
+  reg event_valid_reg;
+  reg [Columns-1:0] event_columns_reg;
+  reg [PARTID_W-1:0] event_partid_reg;
+  reg update_valid_reg;
+  reg [Columns-1:0] update_columns_reg;
+  reg [PARTID_W-1:0] update_partid_reg;
+
+  // Forward register, the row written in the cycle before
+  reg forward_valid_reg;
+  reg [PARTID_W-1:0] forward_partid_reg;
+  reg [CountRowW-1:0] forward_row_reg;
+
+  // Rows written since reset. A row whose bit is clear reads as 0.
+  reg [NUM_PARTIDS-1:0] written_reg;
+
+  wire [CountRowW-1:0] update_rdata;
+  wire [CountRowW-1:0] read_rdata;
+  wire forward_update = forward_valid_reg && (forward_partid_reg == update_partid_reg);
+  wire [CountRowW-1:0] update_base = forward_update ? forward_row_reg :
+      (written_reg[update_partid_reg] ? update_rdata : {CountRowW{1'b0}});
+
+  reg [CountRowW-1:0] update_row;
+  integer add;
+  always @(*) begin
+    for (add = 0; add < Columns; add = add + 1) begin
+      update_row[add*CountW+:CountW] = update_base[add*CountW+:CountW] +
+          {{(CountW - 1) {1'b0}}, update_columns_reg[add]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid_reg <= 1'b0;
+      event_columns_reg <= {Columns{1'b0}};
+      event_partid_reg <= {PARTID_W{1'b0}};
+      update_valid_reg <= 1'b0;
+      update_columns_reg <= {Columns{1'b0}};
+      update_partid_reg <= {PARTID_W{1'b0}};
+      forward_valid_reg <= 1'b0;
+      forward_partid_reg <= {PARTID_W{1'b0}};
+      written_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      event_valid_reg <= |column_event;
+      event_columns_reg <= column_event;
+      event_partid_reg <= column_partid;
+      update_valid_reg <= event_valid_reg;
+      update_columns_reg <= event_columns_reg;
+      update_partid_reg <= event_partid_reg;
+      forward_valid_reg <= update_valid_reg;
+      forward_partid_reg <= update_partid_reg;
+      if (update_valid_reg) begin
+        written_reg[update_partid_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // The forwarded row is data and needs no reset
+  always @(posedge clk) begin
+    if (update_valid_reg) begin
+      forward_row_reg <= update_row;
+    end
+  end
+
+  // Requester rows. Events may use the RAM read port in any cycle, so a
+  // second copy, written with every update, serves the register reads. Rows
+  // that stay in flops need no second copy.
+  reg [CountRowW-1:0] read_row;
   generate
-    for (index = 0; index < NUM_PARTIDS; index = index + 1) begin : g_part_count
-      localparam [PARTID_W-1:0] PartId = index;
-      for (kind = 0; kind < `BLL_NUM_CNT; kind = kind + 1) begin : g_kind
-        if (kind == `BLL_CNT_OCCUPANCY ||
-            (kind >= UsedKinds && kind != `BLL_CNT_UNREGULATED)) begin : g_unused
-          assign count_value[kind*NUM_PARTIDS+index] = {CountW{1'b0}};
-        end else begin : g_counter
-          reg [CountW-1:0] count_reg;
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              count_reg <= {CountW{1'b0}};
-            end else if (ev_valid[kind] && ev_partid[kind*PARTID_W+:PARTID_W] == PartId) begin
-              count_reg <= count_reg + 1'b1;
-            end
-          end
-          assign count_value[kind*NUM_PARTIDS+index] = count_reg;
+    if (CountBits > FlopLimit) begin : g_count_ram
+      bll_ram_1r1w #(
+          .DEPTH(NUM_PARTIDS),
+          .WIDTH(CountRowW)
+      ) u_update_ram (
+          .clk  (clk),
+          .we   (update_valid_reg),
+          .waddr(update_partid_reg),
+          .wdata(update_row),
+          .re   (event_valid_reg),
+          .raddr(event_partid_reg),
+          .rdata(update_rdata)
+      );
+
+      bll_ram_1r1w #(
+          .DEPTH(NUM_PARTIDS),
+          .WIDTH(CountRowW)
+      ) u_read_ram (
+          .clk  (clk),
+          .we   (update_valid_reg),
+          .waddr(update_partid_reg),
+          .wdata(update_row),
+          .re   (read_hit),
+          .raddr(read_request_part),
+          .rdata(read_rdata)
+      );
+
+      always @(*) begin
+        read_row = {CountRowW{1'b0}};
+        if (forward_valid_reg && (forward_partid_reg == read_part)) begin
+          read_row = forward_row_reg;
+        end else if (written_reg[read_part]) begin
+          read_row = read_rdata;
+        end
+      end
+    end else begin : g_count_flops
+      reg [CountRowW-1:0] row_reg[0:NUM_PARTIDS-1];
+      reg [CountRowW-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (update_valid_reg) begin
+          row_reg[update_partid_reg] <= update_row;
+        end
+        if (event_valid_reg) begin
+          rdata_reg <= row_reg[event_partid_reg];
         end
       end
 
-      // the ring stop and the stash unit keep the levels
-      assign occupancy_value[index] = occupancy[index*16+:16];
-      assign view_value[index] = view[index*19+:19];
-      assign stash_occ_value[index] = stash_occ[index*16+:16];
+      assign update_rdata = rdata_reg;
+      assign read_rdata   = row_reg[read_part];
+
+      always @(*) begin
+        read_row = written_reg[read_part] ? read_rdata : {CountRowW{1'b0}};
+      end
     end
   endgenerate
+
+  // Kinds with their own PARTID, events registered before the increment
+  wire [CountW-1:0] single_value[0:Singles-1];
+  genvar single;
+  generate
+    for (single = 0; single < Singles; single = single + 1) begin : g_single
+      localparam [3:0] Kind = SingleKinds[single*4+:4];
+      reg [CountW-1:0] count_reg[0:NUM_PARTIDS-1];
+      reg event_reg;
+      reg [PARTID_W-1:0] event_part_reg;
+      integer entry;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          for (entry = 0; entry < NUM_PARTIDS; entry = entry + 1) begin
+            count_reg[entry] <= {CountW{1'b0}};
+          end
+          event_reg <= 1'b0;
+          event_part_reg <= {PARTID_W{1'b0}};
+        end else begin
+          event_reg <= ev_valid[Kind];
+          event_part_reg <= ev_partid[Kind*PARTID_W+:PARTID_W];
+          if (event_reg) begin
+            count_reg[event_part_reg] <= count_reg[event_part_reg] + 1'b1;
+          end
+        end
+      end
+
+      assign single_value[single] = count_reg[read_part];
+    end
+  endgenerate
+
+  // Counter slot of a read
+  reg [CountW-1:0] count_value;
+  integer slot;
+  always @(*) begin
+    count_value = {CountW{1'b0}};
+    for (slot = 0; slot < Columns; slot = slot + 1) begin
+      if (read_kind == ColumnKinds[slot*4+:4]) begin
+        count_value = read_row[slot*CountW+:CountW];
+      end
+    end
+    for (slot = 0; slot < Singles; slot = slot + 1) begin
+      if (read_kind == SingleKinds[slot*4+:4]) begin
+        count_value = single_value[slot];
+      end
+    end
+  end
 
   // Byte offsets and counter slots with no counter behind them
   wire unused_inputs = &{
     1'b0,
-    cfg_wr_addr[1:0],
-    ev_valid[`BLL_NUM_CNT-1:UsedKinds],
     ev_valid[`BLL_CNT_OCCUPANCY],
-    ev_partid[`BLL_NUM_CNT*PARTID_W-1:(UsedKinds)*PARTID_W],
-    ev_partid[PARTID_W-1:0]
+    ev_valid[`BLL_CNT_VIEW],
+    ev_valid[`BLL_CNT_STASH_OCC],
+    ev_partid[`BLL_CNT_OCCUPANCY*PARTID_W+:PARTID_W],
+    ev_partid[`BLL_CNT_VIEW*PARTID_W+:PARTID_W],
+    ev_partid[`BLL_CNT_STASH_OCC*PARTID_W+:PARTID_W],
+    read_request_part
   };
 
-  // Slice-local reads, address registered, data one cycle later
-  reg read_valid_reg;
-  reg [11:0] read_offset_reg;
   reg ack_reg;
   reg [31:0] ack_data_reg;
-  // The slice number comes in as a port, so all slices share one module
-  wire read_hit = cfg_rd_valid && (cfg_rd_slice == slice_id) &&
-      (cfg_rd_addr[`BLL_APB_ADDR_W-1:12] == {5'h02, slice_id});
-  wire [PARTID_W-1:0] read_part = read_offset_reg[6+:PARTID_W];
-  wire [3:0] read_kind = read_offset_reg[5:2];
-  wire read_part_ok = ({1'b0, read_offset_reg[10:6]} < NumParts);
   reg [31:0] read_value;
 
   always @(*) begin
@@ -281,13 +408,13 @@ module bll_cfgstop #(
     if (!read_offset_reg[11]) begin
       if (read_part_ok) begin
         if (read_kind == `BLL_CNT_OCCUPANCY) begin
-          read_value = {16'd0, occupancy_value[read_part]};
+          read_value = {16'd0, occupancy[read_part*16+:16]};
         end else if (read_kind == `BLL_CNT_VIEW) begin
-          read_value = {13'd0, view_value[read_part]};
+          read_value = {13'd0, view[read_part*19+:19]};
         end else if (read_kind == `BLL_CNT_STASH_OCC) begin
-          read_value = {16'd0, stash_occ_value[read_part]};
+          read_value = {16'd0, stash_occ[read_part*16+:16]};
         end else begin
-          read_value = count_value[{read_kind, read_part}];
+          read_value = count_value;
         end
       end
     end else if (read_offset_reg == 12'h800) begin

@@ -1,12 +1,13 @@
 `include "bll_defs.vh"
 
 // Occupancy ring stop of one slice. It keeps the slice's exact line count per
-// PARTID, the last counts the other slices sent round the ring, and a view per
-// PARTID that is our own count plus the sum of theirs. Our own message is
-// always on the ring, and each time it comes back we send the PARTID whose
-// count has moved furthest from what we last sent. The quota flags for the
-// tagpipe are formed from the views, with the slack kept against every count
-// of ours that another stop may still be using.
+// PARTID and a view per PARTID that is our own count plus the last counts the
+// other slices sent round the ring. Our own message is always on the ring, and
+// each time it comes back we send the PARTID whose count has moved furthest
+// from what we last sent, with what we last sent as its base, so a receiver
+// adds count less base to its view. The quota flags for the tagpipe are formed
+// from the views, with the slack kept against every count of ours that another
+// stop may still be using.
 module bll_occring #(
     parameter integer NUM_SLICES  = 8,
     parameter integer PARTID_W    = 5,
@@ -32,10 +33,12 @@ module bll_occring #(
     input  wire [         2:0] ring_in_origin,
     input  wire [PARTID_W-1:0] ring_in_partid,
     input  wire [        15:0] ring_in_count,
+    input  wire [        15:0] ring_in_base,
     output wire                ring_out_valid,
     output wire [         2:0] ring_out_origin,
     output wire [PARTID_W-1:0] ring_out_partid,
     output wire [        15:0] ring_out_count,
+    output wire [        15:0] ring_out_base,
 
     // quota flags to the tagpipe
     output wire [NUM_PARTIDS-1:0] q_at_ceiling,
@@ -50,9 +53,6 @@ module bll_occring #(
     output wire [NUM_PARTIDS*19-1:0] view
 );
 
-  localparam integer SliceBits = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
-  localparam integer Others = NUM_SLICES - 1;
-  localparam integer TableSize = Others * NUM_PARTIDS;
   localparam integer DiffW = 5;
   localparam integer Slack = `BLL_RING_SLACK;
   localparam integer MarginLines = Slack * (NUM_SLICES - 1);
@@ -84,7 +84,6 @@ module bll_occring #(
   // Ring input
   wire own_return = ring_in_valid && (ring_in_origin == slice_id);
   wire passing = ring_in_valid && !own_return;
-  wire [SliceBits-1:0] relative = ring_in_origin[SliceBits-1:0] - slice_id[SliceBits-1:0] - 1'b1;
 
   // Per-PARTID state as flat buses for the muxes below
   wire [NUM_PARTIDS*16-1:0] count_flat;
@@ -92,36 +91,25 @@ module bll_occring #(
   wire [NUM_PARTIDS*DiffW-1:0] diff_flat;
   wire [PARTID_W-1:0] best_partid;
 
-  // Last counts of the other stops
-  reg [15:0] last_reg[0:TableSize-1];
+  // Change of another stop's count. Its base is the count it last sent for
+  // the PARTID, which every stop took in with its previous message.
   reg update_valid_reg;
   reg [PARTID_W-1:0] update_partid_reg;
   reg [18:0] delta_reg;
   reg [18:0] delta_up_reg;
   reg [18:0] delta_down_reg;
 
-  wire [SliceBits+PARTID_W-1:0] table_index = passing ? {relative, ring_in_partid} : {
-    (SliceBits + PARTID_W) {1'b0}
-  };
-  wire [15:0] last_count = last_reg[table_index];
   wire [18:0] incoming = {3'd0, ring_in_count};
-  wire [18:0] outgoing = {3'd0, last_count};
+  wire [18:0] outgoing = {3'd0, ring_in_base};
 
-  integer entry;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (entry = 0; entry < TableSize; entry = entry + 1) begin
-        last_reg[entry] <= 16'd0;
-      end
       update_valid_reg <= 1'b0;
       update_partid_reg <= {PARTID_W{1'b0}};
       delta_reg <= 19'd0;
       delta_up_reg <= 19'd0;
       delta_down_reg <= 19'd0;
     end else begin
-      if (passing) begin
-        last_reg[table_index] <= ring_in_count;
-      end
       update_valid_reg <= passing;
       update_partid_reg <= ring_in_partid;
       delta_reg <= incoming - outgoing;
@@ -130,17 +118,28 @@ module bll_occring #(
     end
   end
 
+  // The ring changes one PARTID a cycle, so its sums are formed once. The
+  // deltas are two's complement, so the sums wrap correctly.
+  wire [18:0] ring_view = view[update_partid_reg*19+:19];
+  wire [18:0] ring_none = ring_view + delta_reg;
+  wire [18:0] ring_grow = ring_view + delta_up_reg;
+  wire [18:0] ring_shrink = ring_view + delta_down_reg;
+
   // Own message: forward the others, replace ours when it returns
   reg out_valid_reg;
   reg [2:0] out_origin_reg;
   reg [PARTID_W-1:0] out_partid_reg;
   reg [15:0] out_count_reg;
+  reg [15:0] out_base_reg;
   reg [PARTID_W-1:0] flight_partid_reg;
   reg [15:0] flight_count_reg;
   reg override_valid_reg;
   reg [PARTID_W-1:0] override_partid_reg;
   wire [PARTID_W-1:0] send_partid = override_valid_reg ? override_partid_reg : best_partid;
   wire [15:0] send_count = count_flat[send_partid*16+:16];
+  // What we last sent for the PARTID. The acknowledged count is written only
+  // at the end of this cycle, so a PARTID coming back now takes the returning
+  // count.
   wire [15:0] send_ack = (send_partid == ring_in_partid) ? ring_in_count :
       ack_flat[send_partid*16+:16];
 
@@ -150,6 +149,7 @@ module bll_occring #(
       out_origin_reg <= slice_id;
       out_partid_reg <= {PARTID_W{1'b0}};
       out_count_reg <= 16'd0;
+      out_base_reg <= 16'd0;
       flight_partid_reg <= {PARTID_W{1'b0}};
       flight_count_reg <= 16'd0;
     end else if (own_return) begin
@@ -157,6 +157,7 @@ module bll_occring #(
       out_origin_reg <= slice_id;
       out_partid_reg <= send_partid;
       out_count_reg <= send_count;
+      out_base_reg <= send_ack;
       flight_partid_reg <= send_partid;
       flight_count_reg <= send_count;
     end else begin
@@ -164,6 +165,7 @@ module bll_occring #(
       out_origin_reg <= ring_in_origin;
       out_partid_reg <= ring_in_partid;
       out_count_reg  <= ring_in_count;
+      out_base_reg   <= ring_in_base;
     end
   end
 
@@ -171,6 +173,7 @@ module bll_occring #(
   assign ring_out_origin = out_origin_reg;
   assign ring_out_partid = out_partid_reg;
   assign ring_out_count  = out_count_reg;
+  assign ring_out_base   = out_base_reg;
 
   // Slack references follow a send or return one cycle later
   reg event_valid_reg;
@@ -251,13 +254,9 @@ module bll_occring #(
       wire shrink = down && !up;
       wire hold = !grow && !shrink;
       wire ring_hit = update_valid_reg && (update_partid_reg == PartId);
-      // the ring deltas are two's complement, so the sums wrap correctly
-      wire [18:0] step_none = ring_hit ? delta_reg : 19'd0;
-      wire [18:0] step_grow = ring_hit ? delta_up_reg : 19'd1;
-      wire [18:0] step_shrink = ring_hit ? delta_down_reg : 19'h7FFFF;
-      wire [18:0] view_none = view_reg + step_none;
-      wire [18:0] view_grow = view_reg + step_grow;
-      wire [18:0] view_shrink = view_reg + step_shrink;
+      wire [18:0] view_none = ring_hit ? ring_none : view_reg;
+      wire [18:0] view_grow = ring_hit ? ring_grow : view_reg + 19'd1;
+      wire [18:0] view_shrink = ring_hit ? ring_shrink : view_reg - 19'd1;
       wire [15:0] count_up = count_reg + 16'd1;
       wire [15:0] count_down = count_reg - 16'd1;
 

@@ -18,10 +18,12 @@ module bll_occring_sva #(
     input wire [2:0] ring_in_origin,
     input wire [PARTID_W-1:0] ring_in_partid,
     input wire [15:0] ring_in_count,
+    input wire [15:0] ring_in_base,
     input wire ring_out_valid,
     input wire [2:0] ring_out_origin,
     input wire [PARTID_W-1:0] ring_out_partid,
     input wire [15:0] ring_out_count,
+    input wire [15:0] ring_out_base,
     input wire [NUM_PARTIDS-1:0] q_over_ceiling,
     input wire [NUM_PARTIDS-1:0] q_over_guarantee,
     input wire [NUM_PARTIDS*16-1:0] occupancy,
@@ -91,7 +93,13 @@ module bll_occring_sva #(
       ring_in_partid
   ) && ring_out_count == $past(
       ring_in_count
+  ) && ring_out_base == $past(
+      ring_in_base
   ));
+
+  // A message's base is the count last sent for its PARTID, which has come back
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      sent_pending_reg |-> ring_out_base == acked_reg[ring_out_partid]);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sent_pending_reg |-> ring_out_origin == slice_id &&
       ring_out_count == occupancy_before_reg[ring_out_partid*16+:16]);
@@ -145,10 +153,12 @@ bind bll_occring bll_occring_sva #(
     .ring_in_origin(ring_in_origin),
     .ring_in_partid(ring_in_partid),
     .ring_in_count(ring_in_count),
+    .ring_in_base(ring_in_base),
     .ring_out_valid(ring_out_valid),
     .ring_out_origin(ring_out_origin),
     .ring_out_partid(ring_out_partid),
     .ring_out_count(ring_out_count),
+    .ring_out_base(ring_out_base),
     .q_over_ceiling(q_over_ceiling),
     .q_over_guarantee(q_over_guarantee),
     .occupancy(occupancy),

@@ -36,10 +36,9 @@ module bll_regs #(
     output wire irq,
 
     // configuration bus to every slice stop
-    output wire                       cfg_wr_valid,
-    output wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
-    output wire [               31:0] cfg_wr_data,
-    output wire                       cfg_apply,
+    output wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow,
+    output wire [                 8*6-1:0] cfg_shadow_bind,
+    output wire                            cfg_apply,
     output wire                       cfg_epoch,
     output wire                       cfg_rd_valid,
     output wire [                2:0] cfg_rd_slice,
@@ -404,9 +403,8 @@ module bll_regs #(
       .commit_applied     (applied),
       .commit_rejected    (rejected),
       .commit_reject_event(commit_reject_event),
-      .cfg_wr_valid       (cfg_wr_valid),
-      .cfg_wr_addr        (cfg_wr_addr),
-      .cfg_wr_data        (cfg_wr_data),
+      .cfg_shadow         (cfg_shadow),
+      .cfg_shadow_bind    (cfg_shadow_bind),
       .cfg_apply          (cfg_apply),
       .part_weight        (part_weight),
       .umon_bind_active   (umon_bind_active)

@@ -1,9 +1,9 @@
 `include "bll_defs.vh"
 
 // PART_CFG and monitor-binding tables of the register block. Writes land in
-// the shadow copy and go out on the configuration broadcast. COMMIT checks
-// the shadow one PARTID a cycle, and a clean check copies shadow to active at
-// the next epoch boundary.
+// the shadow copy, which is the only one and is broadcast to every slice.
+// COMMIT checks the shadow one PARTID a cycle, and a clean check copies shadow
+// to active here and in every slice at the next epoch boundary.
 module bll_regs_part #(
     parameter integer NUM_SLICES  = 8,
     parameter integer SET_W       = 11,
@@ -42,10 +42,9 @@ module bll_regs_part #(
     output wire       commit_reject_event,
 
     // configuration broadcast and tables
-    output wire                       cfg_wr_valid,
-    output wire [`BLL_APB_ADDR_W-1:0] cfg_wr_addr,
-    output wire [               31:0] cfg_wr_data,
-    output wire                       cfg_apply,
+    output wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow,
+    output wire [                 8*6-1:0] cfg_shadow_bind,
+    output wire                            cfg_apply,
     output wire [  NUM_PARTIDS*8-1:0] part_weight,
     output wire [               47:0] umon_bind_active
 );
@@ -105,11 +104,6 @@ module bll_regs_part #(
   reg [10:0] reserve_sum_reg;
   reg [24:0] guarantee_sum_reg;
   reg apply_reg;
-
-  // Broadcast
-  reg bus_wr_valid_reg;
-  reg [`BLL_APB_ADDR_W-1:0] bus_wr_addr_reg;
-  reg [31:0] bus_wr_data_reg;
 
   // Reads
   wire [PARTID_W-1:0] read_part = read_addr[5+:PARTID_W];
@@ -185,9 +179,6 @@ module bll_regs_part #(
       reserve_sum_reg <= 11'd0;
       guarantee_sum_reg <= 25'd0;
       apply_reg <= 1'b0;
-      bus_wr_valid_reg <= 1'b0;
-      bus_wr_addr_reg <= {`BLL_APB_ADDR_W{1'b0}};
-      bus_wr_data_reg <= 32'd0;
       for (entry = 0; entry < NUM_PARTIDS * 8; entry = entry + 1) begin
         shadow_reg[entry] <= part_reset(entry[2:0]);
         active_reg[entry] <= part_reset(entry[2:0]);
@@ -197,27 +188,17 @@ module bll_regs_part #(
         umon_active_reg[mon] <= 6'd0;
       end
     end else begin
-      bus_wr_valid_reg <= 1'b0;
       apply_reg <= 1'b0;
 
       // shadow writes
       if (write_part) begin
         shadow_reg[{write_index, field_of_addr}] <= part_new;
-        bus_wr_valid_reg <= 1'b1;
-        bus_wr_addr_reg <= addr;
-        bus_wr_data_reg <= part_new;
       end
       if (write_umon) begin
         umon_shadow_reg[addr[4:2]] <= {umon_new[31], umon_new[4:0]};
-        bus_wr_valid_reg <= 1'b1;
-        bus_wr_addr_reg <= addr;
-        bus_wr_data_reg <= {umon_new[31], 26'd0, umon_new[4:0]};
       end
       if (!write_part && !write_umon && upd_write && upd_in_part) begin
         shadow_reg[{upd_wr_addr[5+:PARTID_W], upd_wr_addr[4:2]}] <= upd_new;
-        bus_wr_valid_reg <= 1'b1;
-        bus_wr_addr_reg <= upd_wr_addr;
-        bus_wr_data_reg <= upd_new;
       end
 
       // commit check, one PARTID a cycle
@@ -272,9 +253,6 @@ module bll_regs_part #(
   assign commit_rejected = rejected_reg;
   assign commit_reject_event = checking_reg && last_check && ((|reasons_reg) || (|check_errors));
 
-  assign cfg_wr_valid = bus_wr_valid_reg;
-  assign cfg_wr_addr = bus_wr_addr_reg;
-  assign cfg_wr_data = bus_wr_data_reg;
   assign cfg_apply = apply_reg;
 
   genvar out_part;
@@ -284,12 +262,35 @@ module bll_regs_part #(
     end
     for (out_part = 0; out_part < 8; out_part = out_part + 1) begin : g_bind
       assign umon_bind_active[out_part*6+:6] = umon_active_reg[out_part];
+      assign cfg_shadow_bind[out_part*6+:6]  = umon_shadow_reg[out_part];
+    end
+
+    // Shadow broadcast. The shadow cannot change between a GO and its apply,
+    // so these nets are stable long before the slices sample them.
+    for (out_part = 0; out_part < NUM_PARTIDS; out_part = out_part + 1) begin : g_row
+      wire [31:0] mshr_word = shadow_reg[out_part*8+2];
+      wire [31:0] outstanding_word = shadow_reg[out_part*8+7];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_GUARANTEE+:19] = shadow_reg[out_part*8+0][18:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_CEILING+:19] = shadow_reg[out_part*8+1][18:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_RESERVE+:7] = mshr_word[6:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_CAP+:7] = mshr_word[14:8];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_FILL_BW+:32] = shadow_reg[out_part*8+3];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_WB_BW+:32] = shadow_reg[out_part*8+4];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_STASH+:16] = shadow_reg[out_part*8+5][15:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_WEIGHT+:8] = shadow_reg[out_part*8+6][7:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_READ_CAP+:8] = outstanding_word[7:0];
+      assign cfg_shadow[out_part*`BLL_ROW_W+`BLL_ROW_WRITE_CAP+:6] = outstanding_word[21:16];
+      wire unused_row = &{1'b0, mshr_word[31:15], mshr_word[7], outstanding_word[31:22],
+          outstanding_word[15:8]};
     end
   endgenerate
 
   // Unused upper bits of the words the check reads
   wire unused_bits = &{
     1'b0,
+    addr[19:10],
+    addr[1:0],
+    upd_wr_addr[1:0],
     umon_new[30:5],
     read_addr[`BLL_APB_ADDR_W-1:5+PARTID_W],
     read_addr[1:0],

@@ -118,9 +118,8 @@ module bll_top #(
     output wire irq
 );
 
-  wire                                cfg_wr_valid;
-  wire [         `BLL_APB_ADDR_W-1:0] cfg_wr_addr;
-  wire [                        31:0] cfg_wr_data;
+  wire [(1<<PARTID_W)*`BLL_ROW_W-1:0] cfg_shadow;
+  wire [                     8*6-1:0] cfg_shadow_bind;
   wire                                cfg_apply;
   wire                                cfg_epoch;
   wire                                umon_rd_valid;
@@ -146,6 +145,7 @@ module bll_top #(
   wire [            NUM_SLICES*3-1:0] ring_origin;
   wire [     NUM_SLICES*PARTID_W-1:0] ring_partid;
   wire [           NUM_SLICES*16-1:0] ring_count;
+  wire [           NUM_SLICES*16-1:0] ring_base;
   wire                                mt_go;
   wire                                mt_busy;
   wire [                         1:0] mt_op;
@@ -277,9 +277,8 @@ module bll_top #(
           .m_axi_rlast(m_axi_rlast[slice*(1)+:(1)]),
           .m_axi_rvalid(m_axi_rvalid[slice*(1)+:(1)]),
           .m_axi_rready(m_axi_rready[slice*(1)+:(1)]),
-          .cfg_wr_valid(cfg_wr_valid),
-          .cfg_wr_addr(cfg_wr_addr),
-          .cfg_wr_data(cfg_wr_data),
+          .cfg_shadow(cfg_shadow),
+          .cfg_shadow_bind(cfg_shadow_bind),
           .cfg_apply(cfg_apply),
           .cfg_epoch(cfg_epoch),
           .cfg_rd_valid(cfg_rd_valid),
@@ -302,10 +301,12 @@ module bll_top #(
           .ring_in_origin(ring_origin[Previous*3+:3]),
           .ring_in_partid(ring_partid[Previous*PARTID_W+:PARTID_W]),
           .ring_in_count(ring_count[Previous*16+:16]),
+          .ring_in_base(ring_base[Previous*16+:16]),
           .ring_out_valid(ring_valid[slice]),
           .ring_out_origin(ring_origin[slice*3+:3]),
           .ring_out_partid(ring_partid[slice*PARTID_W+:PARTID_W]),
           .ring_out_count(ring_count[slice*16+:16]),
+          .ring_out_base(ring_base[slice*16+:16]),
           .umon_rd_valid(umon_rd_valid),
           .umon_rd_monitor(umon_rd_monitor),
           .umon_rd_entry(umon_rd_entry),
@@ -347,9 +348,8 @@ module bll_top #(
       .s_inst_partid(s_inst_partid),
       .s_inst_count(s_inst_count),
       .irq(irq),
-      .cfg_wr_valid(cfg_wr_valid),
-      .cfg_wr_addr(cfg_wr_addr),
-      .cfg_wr_data(cfg_wr_data),
+      .cfg_shadow(cfg_shadow),
+      .cfg_shadow_bind(cfg_shadow_bind),
       .cfg_apply(cfg_apply),
       .cfg_epoch(cfg_epoch),
       .cfg_rd_valid(cfg_rd_valid),

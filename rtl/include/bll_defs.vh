@@ -160,6 +160,19 @@
 `define BLL_IRQ_LOG_OVF     5
 `define BLL_IRQ_W           6
 
+// PART_CFG row of one PARTID on the shadow broadcast, field offsets
+`define BLL_ROW_GUARANTEE   0
+`define BLL_ROW_CEILING     19
+`define BLL_ROW_RESERVE     38
+`define BLL_ROW_CAP         45
+`define BLL_ROW_FILL_BW     52
+`define BLL_ROW_WB_BW       84
+`define BLL_ROW_STASH       116
+`define BLL_ROW_WEIGHT      132
+`define BLL_ROW_READ_CAP    140
+`define BLL_ROW_WRITE_CAP   148
+`define BLL_ROW_W           154
+
 // Reset values of the active PART_CFG
 `define BLL_RST_MSHR_CAP    7'd64
 `define BLL_RST_MSHR_RES    7'd0

@@ -104,9 +104,8 @@ module bll_regs_harness #(
 
   localparam integer NUM_PARTIDS = 1 << PARTID_W;
 
-  wire                              cfg_wr_valid;
-  wire [       `BLL_APB_ADDR_W-1:0] cfg_wr_addr;
-  wire [                      31:0] cfg_wr_data;
+  wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow;
+  wire [                   8*6-1:0] cfg_shadow_bind;
   wire                              cfg_rd_valid;
   wire [                       2:0] cfg_rd_slice;
   wire [       `BLL_APB_ADDR_W-1:0] cfg_rd_addr;
@@ -152,9 +151,8 @@ module bll_regs_harness #(
       .s_inst_partid   (s_inst_partid),
       .s_inst_count    (s_inst_count),
       .irq             (irq),
-      .cfg_wr_valid    (cfg_wr_valid),
-      .cfg_wr_addr     (cfg_wr_addr),
-      .cfg_wr_data     (cfg_wr_data),
+      .cfg_shadow      (cfg_shadow),
+      .cfg_shadow_bind (cfg_shadow_bind),
       .cfg_apply       (cfg_apply),
       .cfg_epoch       (cfg_epoch),
       .cfg_rd_valid    (cfg_rd_valid),
@@ -210,6 +208,7 @@ module bll_regs_harness #(
   wire [       NUM_SLICES*3-1:0] ring_origin;
   wire [NUM_SLICES*PARTID_W-1:0] ring_partid;
   wire [      NUM_SLICES*16-1:0] ring_count;
+  wire [      NUM_SLICES*16-1:0] ring_base;
 
   genvar slice;
   generate
@@ -241,10 +240,12 @@ module bll_regs_harness #(
           .ring_in_origin  (ring_origin[Previous*3+:3]),
           .ring_in_partid  (ring_partid[Previous*PARTID_W+:PARTID_W]),
           .ring_in_count   (ring_count[Previous*16+:16]),
+          .ring_in_base    (ring_base[Previous*16+:16]),
           .ring_out_valid  (ring_valid[slice]),
           .ring_out_origin (ring_origin[slice*3+:3]),
           .ring_out_partid (ring_partid[slice*PARTID_W+:PARTID_W]),
           .ring_out_count  (ring_count[slice*16+:16]),
+          .ring_out_base   (ring_base[slice*16+:16]),
           .q_at_ceiling    (q_at_ceiling),
           .q_over_ceiling  (q_over_ceiling),
           .q_over_guarantee(q_over_guarantee),
@@ -262,9 +263,8 @@ module bll_regs_harness #(
           .clk             (clk),
           .rst_n           (rst_n),
           .slice_id        (SliceId),
-          .cfg_wr_valid    (cfg_wr_valid),
-          .cfg_wr_addr     (cfg_wr_addr),
-          .cfg_wr_data     (cfg_wr_data),
+          .cfg_shadow      (cfg_shadow),
+          .cfg_shadow_bind (cfg_shadow_bind),
           .cfg_apply       (cfg_apply),
           .cfg_epoch       (cfg_epoch),
           .cfg_rd_valid    (cfg_rd_valid),

@@ -1060,7 +1060,7 @@ async def test_reset_mid_operation(dut):
     await poll_commit(bench)
     await bench.write(h.IRQ_ENABLE, 0x3F)
     for slice_index in range(bench.ns):
-        bench.count_events(slice_index, {1: 1, 5: 2})
+        bench.count_events(slice_index, {1: 1, 5: 1, 9: 2})
         bench.occupancy_events(slice_index, inc=3)
         bench.error_events(slice_index, {0: bench.random_entry(slice_index)})
         bench.inst_record(1, 1000)
