@@ -259,6 +259,28 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - Five counter kinds of the configuration stop (``EVICTED``,
+       ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
+       in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
+       the requester counters stay in flops as well (4,096 bits).
+     - These kinds can name different PARTIDs in one cycle, which a RAM with
+       one write port cannot take, and each array is below the 4,096 bits at
+       which the RAM wrapper uses a macro.
+   * - The ring stop's view, slack and threshold tests are still made for
+       every PARTID in every cycle. Only the ring's view sums are shared.
+     - A sweep would let a flag miss up to 34 decisions of its slice against
+       a slack of 8. The architecture document, Occupancy counts and the
+       ring, gives the arithmetic.
+   * - The 4,976 shadow broadcast nets from ``bll_regs`` to every slice have
+       no top-level timing constraint of their own. They need a multicycle
+       path once the slices and the register block are placed together.
+     - ``make pnr`` is not built. The nets hold still from GO to the apply,
+       which the register block's checker asserts.
+   * - The slice, ``bll_regs`` and edge were not synthesized again after the
+       size changes. The README gives the unit figures of
+       ``bll_cfgstop`` and ``bll_occring`` in srv only, and the edge figure
+       for review finding Z7 is not measured.
+     - A slice run takes about 65 minutes of Yosys, more than was left.
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant

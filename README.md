@@ -166,8 +166,23 @@ line is not understood. Every run below used the srv parameters.
 
 All rows come from one run of `make synth VARIANT=srv` (Yosys about 65
 minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
-`bll_pctl`. The slice's worst negative slack is -4,876 ps over 176,922
+`bll_pctl`, before the size changes below. They have not been rerun since. The slice's worst negative slack is -4,876 ps over 176,922
 endpoints, so the slice does not yet close at 384 MHz. The register block and
 the controller meet it. The known issues list the failing paths and what was
 tried on them.
+
+The configuration stop and the ring stop were then cut down, and each was
+synthesized alone before and after with `make synth VARIANT=srv
+SYNTH_TOPS=bll_cfgstop` and `SYNTH_TOPS=bll_occring`. The register file
+macros are counted as cells.
+
+| Unit and change | Cells before | Cells after | Flops before | Flops after | Macros after | Worst slack after (ps) |
+|---|---|---|---|---|---|---|
+| `bll_cfgstop`: the shadow moved to `bll_regs` and broadcast, and the eight requester counter kinds in two RAM copies of 32 x 256 bits | 111,154 | 50,198 | 22,644 | 10,729 | 12 x fakeregfile_32x46 | 652 |
+| `bll_occring`: ring messages carry a base, so the table of the other slices' counts is gone, and the ring's view sums are formed once a cycle | 84,165 | 60,436 | 10,647 | 6,567 | none | 275 |
+
+The two changes in `bll_cfgstop` were synthesized together. By flop count
+the shadow accounts for 4,976 of the 11,915 flops removed and the counters
+for the rest. `bll_regs` was not synthesized again: it gains no state, only
+the 4,976 broadcast nets, which come straight from its shadow registers.
 
