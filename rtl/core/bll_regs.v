@@ -37,14 +37,14 @@ module bll_regs #(
 
     // configuration bus to every slice stop
     output wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow,
-    output wire [                 8*6-1:0] cfg_shadow_bind,
-    output wire                            cfg_apply,
-    output wire                       cfg_epoch,
-    output wire                       cfg_rd_valid,
-    output wire [                2:0] cfg_rd_slice,
-    output wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
-    input  wire [     NUM_SLICES-1:0] cfg_rd_ack,
-    input  wire [  NUM_SLICES*32-1:0] cfg_rd_data,
+    output wire [                   8*6-1:0] cfg_shadow_bind,
+    output wire                              cfg_apply,
+    output wire                              cfg_epoch,
+    output wire                              cfg_rd_valid,
+    output wire [                       2:0] cfg_rd_slice,
+    output wire [       `BLL_APB_ADDR_W-1:0] cfg_rd_addr,
+    input  wire [            NUM_SLICES-1:0] cfg_rd_ack,
+    input  wire [         NUM_SLICES*32-1:0] cfg_rd_data,
 
     // maintenance broadcast and slice answers
     output wire                          mt_go,

@@ -43,10 +43,10 @@ module bll_regs_part #(
 
     // configuration broadcast and tables
     output wire [NUM_PARTIDS*`BLL_ROW_W-1:0] cfg_shadow,
-    output wire [                 8*6-1:0] cfg_shadow_bind,
-    output wire                            cfg_apply,
-    output wire [  NUM_PARTIDS*8-1:0] part_weight,
-    output wire [               47:0] umon_bind_active
+    output wire [                   8*6-1:0] cfg_shadow_bind,
+    output wire                              cfg_apply,
+    output wire [         NUM_PARTIDS*8-1:0] part_weight,
+    output wire [                      47:0] umon_bind_active
 );
 
   localparam integer TotalLinesValue = NUM_SLICES * (1 << SET_W) * `BLL_WAYS;

@@ -104,12 +104,12 @@ module bll_slice #(
     input  wire [(1<<PARTID_W)*`BLL_ROW_W-1:0] cfg_shadow,
     input  wire [                     8*6-1:0] cfg_shadow_bind,
     input  wire                                cfg_apply,
-    input  wire                       cfg_epoch,
-    input  wire                       cfg_rd_valid,
-    input  wire [                2:0] cfg_rd_slice,
-    input  wire [`BLL_APB_ADDR_W-1:0] cfg_rd_addr,
-    output wire                       cfg_rd_ack,
-    output wire [               31:0] cfg_rd_data,
+    input  wire                                cfg_epoch,
+    input  wire                                cfg_rd_valid,
+    input  wire [                         2:0] cfg_rd_slice,
+    input  wire [         `BLL_APB_ADDR_W-1:0] cfg_rd_addr,
+    output wire                                cfg_rd_ack,
+    output wire [                        31:0] cfg_rd_data,
 
     // maintenance broadcast
     input  wire                          mt_go,
