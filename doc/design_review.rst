@@ -579,5 +579,6 @@ full and the apply is a single cycle as before, which removes Z4 to Z6.
      - bound wrong (area)
      - Edge keeps one flop array, indexed by the update and the register
        read.
-     - ``make synth VARIANT=edge SYNTH_TOPS=bll_cfgstop`` (see the README).
+     - ``make test VARIANT=edge TESTS=test_regs`` runs the single array. Its
+       synthesis in edge has not been run, and the known issues list it.
 
