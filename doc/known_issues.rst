@@ -259,6 +259,14 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The top-level tests have not been run on the size change: neither
+       ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
+       nor the whole ``make test VARIANT=edge`` had finished its build
+       when this was written, so the quota figures after the change are not
+       known. The unit tests of the register block and the ring stop pass
+       in both variants, and lint and elab pass in both.
+     - The shared build machine ran at a load of about 35 on 8 cores, and
+       the srv top compile took more than 40 minutes.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
