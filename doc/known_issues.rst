@@ -259,14 +259,16 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - The top-level tests have not been run on the size change: neither
-       ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
-       nor the whole ``make test VARIANT=edge`` had finished its build
-       when this was written, so the quota figures after the change are not
-       known. The unit tests of the register block and the ring stop pass
-       in both variants, and lint and elab pass in both.
-     - The shared build machine ran at a load of about 35 on 8 cores, and
-       the srv top compile took more than 40 minutes.
+   * - The top-level tests have mostly not been run on the size change. The
+       srv build for ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
+       timed out in its C++ compile after 2,400 s (1,500 CPU seconds), so
+       none of those ran and the quota figures after the change are not
+       known. Of the whole ``make test VARIANT=edge``, only
+       ``test_partition_control`` and ``test_monitor_curves`` had finished
+       (both pass) when the run was stopped. The unit tests of the register
+       block and the ring stop pass in both variants, and lint and elab pass
+       in both.
+     - The shared build machine ran at a load of about 35 on 8 cores.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
