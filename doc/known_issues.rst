@@ -263,9 +263,11 @@ Verification and implementation not done
        srv build for ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
        timed out in its C++ compile after 2,400 s (1,500 CPU seconds), so
        none of those ran and the quota figures after the change are not
-       known. Of the whole ``make test VARIANT=edge``, only
-       ``test_partition_control`` and ``test_monitor_curves`` had finished
-       (both pass) when the run was stopped. The unit tests of the register
+       known. Of the whole ``make test VARIANT=edge``, only six top-level
+       tests had finished when the run was stopped, and all six pass:
+       ``test_partition_control``, ``test_monitor_curves``,
+       ``test_quota_one_slice``, ``test_random_one_slice``,
+       ``test_random_several_slices`` and ``test_regulator_three_rates``. The unit tests of the register
        block and the ring stop pass in both variants, and lint and elab pass
        in both.
      - The shared build machine ran at a load of about 35 on 8 cores.
