@@ -117,8 +117,8 @@ The slice
 
 Not drawn are ``bll_umon``, which watches demand accesses decided at T4,
 ``bll_stash``, which answers at T4, ``bll_maint``, which feeds the tagpipe as
-a request source, and the config stop that holds the slice's shadow and active
-configuration.
+a request source, and the config stop that holds the slice's active
+configuration and event counters.
 
 What passes between the units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,9 +1090,18 @@ registered per PARTID, and victim selection needs only a 32-to-1 flag lookup
 per way.
 
 The stops form one unidirectional loop with one registered hop a cycle. A
-message carries the origin slice, a PARTID and that slice's count. Each stop
-keeps the others' last counts per PARTID, and a view register per PARTID that
-holds its own count plus the sum of those. Because every stop always has
+message carries the origin slice, a PARTID, that slice's count and its base,
+the count the origin sent for that PARTID in its previous message for it.
+Each stop keeps a view register per PARTID that holds its own count plus the
+last counts of the others. The origin's previous message for a PARTID has
+been round the whole loop before its next one is sent, so every other stop
+last took in exactly the base, and a receiving stop adds the count less the
+base to its view. The stops therefore keep no table of the others' counts (in
+srv that was 7 x 32 counts of 16 bits in every stop). The origin takes the
+base from the count it last sent, which the publish search keeps anyway. The
+acknowledged count would be wrong in the cycle where the previous message for
+the same PARTID comes back, because it is written only at the end of that
+cycle. Because every stop always has
 exactly one message of its own on the loop, the ring is always full and needs
 no arbitration. A stop forwards every message it receives, and when its own
 message comes back it takes it off and puts the next one in the same slot. The
@@ -1118,12 +1127,29 @@ its ceiling and 3 against its slack, and an owner counts as over only when it
 is 2 lines beyond the threshold. The tagpipe then needs no history of its own
 decisions. The view registers add the count change of the current T4
 decision and the ring update in one step, with the three possible results
-computed in parallel and the late T4 signals picking one.
+computed in parallel and the late T4 signals picking one. A ring update names
+one PARTID a cycle, so its three sums are formed once, from that PARTID's
+view, and every other PARTID only steps by one or holds.
 
 An apply changes the thresholds one cycle after the new active values appear,
 so three T3 samples can still see flags formed from the old values. For those
 three cycles the stop masks the over flags, which can only protect lines. The
 interface document, Quota view, gives the rules and the bounds that follow.
+
+The view tests and the slack tests are made for every PARTID in every cycle,
+and are deliberately not swept. Each flag may miss at most two decisions of
+its own slice, which is where the margins of 2 and 3 lines come from. A sweep
+that forms one PARTID's flags a cycle would let a flag miss up to
+``NUM_PARTIDS`` + 2 decisions. The upward and downward slack tests would then
+need 34 lines in hand against a slack of 8, so the slack (and with it
+``MARGIN`` and the ceiling bound) could not be kept. The view tests could
+take a margin of 34 lines per slice instead of 2, but a PARTID filling its
+ceiling would then stop 34 lines per slice short of it, and a PARTID would be
+protected up to 32 lines per slice above its guarantee plus ``MARGIN``. The
+thresholds stay per PARTID as well. Forming them once per PARTID at an apply
+would either spread the apply over ``NUM_PARTIDS`` cycles, which the next
+section rules out, or need both at ceiling thresholds stored, which costs
+more flops than the adders save.
 
 Waived slack
 ^^^^^^^^^^^^
@@ -1717,6 +1743,63 @@ comes back in RUSER, and the slice handles a poisoned fill like a memory read
 error.
 
 
+Configuration stop and counters
+-------------------------------
+
+The register block holds the one shadow copy of ``PART_CFG`` and
+``UMON_BIND``, and broadcasts all of it to every slice as plain nets (154
+bits per PARTID and 48 for the bindings, 4,976 in srv). Each slice's config
+stop (``bll_cfgstop``) holds only the active copy, and in the apply cycle it
+loads the whole broadcast at once, as the old per-slice shadow did. Every
+slice therefore takes the new configuration at the same epoch boundary and
+in the same cycle, and no unit sees a change in the timing of an apply.
+
+We did consider streaming the shadow one PARTID a cycle over a narrow bus.
+It spreads the apply over ``NUM_PARTIDS`` cycles, so a short epoch can end
+with some PARTIDs new and others old, and the MSHR reservation rebuild and
+the ring stop's apply window have to follow the stream. The broadcast costs
+wires instead of flops. The shadow cannot change from the GO of a COMMIT
+until its apply, because writes are refused while the check runs and while
+the COMMIT is pending, so the nets are stable for at least ``NUM_PARTIDS``
+cycles before the cycle that samples them. At the top they can therefore be
+routed with a multicycle path, and in block synthesis their ports get the
+usual half cycle.
+
+The event counters of a slice count per kind and PARTID (the slice windows of
+the interface document list the kinds). Eight kinds are decided at T4 for the
+requester and always carry the requester's PARTID in a cycle: ``READ_HIT``,
+``READ_MISS``, ``WRITE_HIT``, ``WRITE_MISS``, ``FILL``, ``BYPASS``, ``NACK``
+and ``STASH_FALLBACK``. They share one row per PARTID of 8 x 32 bits, so one
+read-modify-write a cycle serves every event of a T4 decision. The other five
+kinds (``EVICTED``, ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK`` and
+``UNREGULATED``) can name different PARTIDs in one cycle. Each keeps an array
+of 32-bit counters in flops with one incrementer, because a RAM with one
+write port could not take their events of one cycle, and at 1,024 bits each
+they are below the size at which the RAM wrapper uses a macro. Their events
+are registered before the increment, so T4's late signals only reach a flop.
+
+The requester rows are updated in three stages. The event is registered, its
+row is read in the next cycle, and in the cycle after that the incremented
+row is written. A second event of the same PARTID in the next cycle reads the
+row in the same cycle as the first one's write, and the RAM returns the old
+data, so the written row is kept for one cycle in a forward register and used
+in place of the RAM data when the row numbers match. A register read cannot
+share the RAM read port, which an event may need in any cycle, so in srv the
+stop keeps a second copy of the RAM that is written with every update and
+read only by the register read, with the same forward register. The answer
+comes in the same two cycles as before, without wait states.
+
+Neither the RAM nor the flops behind it are reset. A written bit per row,
+cleared by reset, marks the rows that have been written since. A row whose
+bit is clear reads as 0 and its first update starts from 0, and the forward
+register has a valid bit that reset clears. Reset therefore clears every
+counter at once, without a walk.
+
+In srv the requester rows are 32 x 256 bits (8,192 bits), which the wrapper
+maps to six fakeregfile macros per copy. In edge they are 16 x 256 bits
+(4,096 bits), which would stay in flops, so edge keeps one flop array that
+both the update and the register read index directly, and no second copy.
+
 Memories
 --------
 
@@ -1764,6 +1847,10 @@ Memories
      - 256 rows of 16 x (1 + 10) bits
      - 256 rows of 16 x (1 + 10) bits
      - 1R1W
+   * - Requester event counters
+     - 2 copies of 32 rows of 8 x 32 bits
+     - 16 rows of 8 x 32 bits
+     - 1R1W in srv, flops in edge
 
 Edge keeps the 256-bit data row, so a line is two rows in both variants and a
 128-bit beat is half a row. A read hit reads and checks the whole line in
@@ -1905,9 +1992,9 @@ configuration bus, and ``bll_regs`` grants it when ``COMMIT.PENDING`` is
 clear and no APB access is in progress. The engine then sends its shadow
 writes on consecutive cycles, two per tenant, followed by the GO, and drops
 the request. ``bll_regs`` holds PREADY low on any APB access that arrives
-during the grant. The writes go through the same path as APB shadow writes,
-so the register block's shadow mirror and every slice's configuration stop
-see them alike, and the COMMIT check and apply are unchanged. To decide
+during the grant. The writes go through the same path as APB shadow writes
+into the register block's shadow, and the COMMIT check and apply are
+unchanged. To decide
 whether an update can be skipped the engine keeps the words of the last
 update it issued.
 
@@ -2158,6 +2245,11 @@ covers it.
      - A sensitive tenant at its shrink capacity made the wide rotation miss
        the QoS limit, and mixes whose thrashing set shrank had no candidate
        left for the dropped tenants (Q1)
+   * - One shadow in the register block, broadcast to the slices' active
+       copies at the apply, requester event counters in RAM, ring messages
+       with a base and no table of the others' counts
+     - Every slice held a shadow, 256 counters in flops and a table of 224
+       counts, which kept the slice far above what one layout run takes
 
 
 Verification

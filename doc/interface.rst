@@ -701,8 +701,10 @@ invalidation is decided, a few cycles before the tag array is written.
 
 **Ring.** The slices form a one-way ring with one registered hop a cycle.
 Slice ``s`` sends to slice ``s`` + 1, and the last slice sends to slice 0. A
-message carries its origin slice, a PARTID and the origin's count for it.
-Every slice has exactly one message of its own on the ring at all times. The
+message carries its origin slice, a PARTID, the origin's count for it and
+its base, the count the origin sent for that PARTID in its previous message
+for it (0 if none since reset). Every slice has exactly one message of its own
+on the ring at all times. The
 message goes round the loop, every other slice takes its count in on the way,
 and it is back at its origin ``NUM_SLICES`` cycles after it was sent. The
 count it carried then becomes the slice's acknowledged count for that PARTID,
@@ -870,7 +872,7 @@ forced reclaim (see `Forced reclaim`_).
 
 **Reset.** A reset clears every count, view and acknowledged count. Each slice
 leaves reset with one message of its own on the ring, for PARTID 0 with count
-0.
+0 and base 0.
 
 Tests that expect a particular victim must space the fills of one set at
 least three cycles apart, and in a single-slice test the other slices' counts
@@ -1148,8 +1150,9 @@ and nothing is applied. For example, reservations of 40 on PARTID 2 and 30 on
 PARTID 5 reject with ``ERR_RES_SUM`` and ``ERR_PARTID`` = 5.
 
 An accepted COMMIT keeps ``PENDING`` set (also seen as
-``STATUS.COMMIT_PENDING``). At the first epoch boundary after the check has
-ended, all slices copy shadow to active in the same cycle. ``PENDING`` then
+``STATUS.COMMIT_PENDING``). The register block holds the only shadow copy. At
+the first epoch boundary after the check has ended, all slices copy the whole
+shadow to active in the same cycle. ``PENDING`` then
 clears and ``APPLIED`` is set. Software therefore polls ``PENDING`` and then
 reads ``REJECTED`` or ``APPLIED``. The new configuration governs all decisions
 from that cycle on, and ``PART_ACTIVE`` reads it back.
@@ -2274,7 +2277,10 @@ scope is beyond the variant's PARTIDs walks nothing and does not hold
 ``IDLE`` low. Any offset not listed is not in the map.
 
 Counters are 32 bits wide, count in this slice for one PARTID, wrap and reset
-to 0. Requests are counted once, when they are accepted at the serialization
+to 0. A read of an event counter returns every event of the slice decided
+before the cycle in which the read's PSEL rose, and no event decided after the
+cycle in which its PREADY rose. Events in between may or may not be in it.
+Requests are counted once, when they are accepted at the serialization
 point. A refused request is not counted again when it is retried. A request
 served again after an uncorrectable error on a clean line (refetch or
 write-through) is counted a second time, normally as a miss. Error bursts are

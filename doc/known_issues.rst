@@ -367,6 +367,40 @@ Verification and implementation not done
        fit in the time the shared build machine gave (load average 27 to
        40 on 8 cores). The edge top compile hit the runner's time-out of
        2,400 s (see `CI time`_).
+   * - The top-level tests have mostly not been run on the size change. The
+       srv build for ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
+       timed out in its C++ compile after 2,400 s (1,500 CPU seconds), so
+       none of those ran and the quota figures after the change are not
+       known. Of the whole ``make test VARIANT=edge``, only six top-level
+       tests had finished when the run was stopped, and all six pass:
+       ``test_partition_control``, ``test_monitor_curves``,
+       ``test_quota_one_slice``, ``test_random_one_slice``,
+       ``test_random_several_slices`` and ``test_regulator_three_rates``. The unit tests of the register
+       block and the ring stop pass in both variants, and lint and elab pass
+       in both.
+     - The shared build machine ran at a load of about 35 on 8 cores.
+   * - Five counter kinds of the configuration stop (``EVICTED``,
+       ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
+       in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
+       the requester counters stay in flops as well (4,096 bits).
+     - These kinds can name different PARTIDs in one cycle, which a RAM with
+       one write port cannot take, and each array is below the 4,096 bits at
+       which the RAM wrapper uses a macro.
+   * - The ring stop's view, slack and threshold tests are still made for
+       every PARTID in every cycle. Only the ring's view sums are shared.
+     - A sweep would let a flag miss up to 34 decisions of its slice against
+       a slack of 8. The architecture document, Occupancy counts and the
+       ring, gives the arithmetic.
+   * - The 4,976 shadow broadcast nets from ``bll_regs`` to every slice have
+       no top-level timing constraint of their own. They need a multicycle
+       path once the slices and the register block are placed together.
+     - The slices and the register block are not laid out together. The nets hold still from GO to the apply,
+       which the register block's checker asserts.
+   * - The slice, ``bll_regs`` and edge were not synthesized again after the
+       size changes. The README gives the unit figures of
+       ``bll_cfgstop`` and ``bll_occring`` in srv only, and the edge figure
+       for review finding Z7 is not measured.
+     - A slice run takes about 65 minutes of Yosys, more than was left.
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant

@@ -383,15 +383,23 @@ every B to ``mem_b``.
 Configuration stop
 ~~~~~~~~~~~~~~~~~~
 
-``cfg_wr_*`` carries full APB addresses and merged data. A stop updates its
-shadow copies of PART_CFG and UMON_BIND. ``cfg_apply`` copies every shadow to
-active in the same cycle in every stop, and ``act_apply`` pulses when the new
-values are out. ``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register
-at ``cfg_rd_addr``, which answers with one ``cfg_rd_ack`` pulse and data.
-``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The tagpipe never
-drives the WRITEBACK and UNREGULATED counters, which the egress owns. The
-OCCUPANCY and VIEW slots read the ``occupancy`` and ``view`` levels of the
-ring stop.
+The stop has no shadow. ``cfg_shadow`` is the register block's shadow of
+PART_CFG, one row of 154 bits per PARTID (PARTID ``p`` at bits ``p`` x 154
+upward), and ``cfg_shadow_bind`` its shadow of UMON_BIND, 6 bits a monitor. A
+row packs, from bit 0 up: guarantee (19), ceiling (19), MSHR reserve (7), MSHR
+cap (7), ``FILL_BW`` (32), ``WB_BW`` (32), stash quota (16), weight (8), read
+cap (8) and write cap (6). ``cfg_apply`` copies both into the active copy in
+the same cycle in every stop, and ``act_apply`` pulses when the new values are
+out. Both buses are stable from the GO of a COMMIT until its apply.
+
+``cfg_rd_valid`` asks slice ``cfg_rd_slice`` for the register at
+``cfg_rd_addr``, which answers two cycles later with one ``cfg_rd_ack`` pulse
+and data. ``ev_valid[k]`` adds one to counter k of ``ev_partid[k]``. The
+requester kinds (READ_HIT, READ_MISS, WRITE_HIT, WRITE_MISS, FILL, BYPASS,
+NACK and STASH_FALLBACK) that are valid in one cycle must carry one PARTID,
+which the checker asserts. The tagpipe never drives the WRITEBACK and
+UNREGULATED counters, which the egress owns. The OCCUPANCY and VIEW slots read
+the ``occupancy`` and ``view`` levels of the ring stop.
 
 Error entries from the tagpipe, the data unit and the MSHR unit are queued in
 the stop and sent to the register block. An entry that finds the queue full
@@ -414,7 +422,7 @@ cfg_apply          the apply pulse, in the cycle the active copies change
 act_guarantee      active guarantees, 19 bits per PARTID
 act_ceiling        active ceilings, 19 bits per PARTID
 ring_in_*          message from the previous slice: ``valid``, ``origin``,
-                   ``partid``, ``count`` (16 bits)
+                   ``partid``, ``count`` (16 bits), ``base`` (16 bits)
 ring_out_*         message to the next slice, straight from a register
 q_at_ceiling       per PARTID, to the tagpipe (see below)
 q_alloc_blocked    upward slack used
@@ -439,7 +447,8 @@ decisions before ``x``):
 
 * The PARTID sent in cycle ``k`` is the one with the largest ``|L(k-3) -
   P|``, where ``P`` is the count last sent for that PARTID, saturated at 31,
-  lowest PARTID on ties. The message carries ``L(k)``.
+  lowest PARTID on ties. The message carries ``L(k)``, and as its base the
+  ``P`` of the sent PARTID as in cycle ``k`` - 1.
 * The waiver holder of cycle ``k`` - 1 is sent instead when ``|L(k-1) - P|``
   of that PARTID, saturated as above and with ``P`` as in cycle ``k`` - 1, is
   more than 8.
@@ -450,7 +459,8 @@ decisions before ``x``):
 * ``cfg_apply`` in cycle ``c`` selects the at ceiling threshold less 3 x
   ``MARGIN`` for the flags of cycles ``c`` + 3 to ``c`` + 2 x ``NUM_SLICES`` +
   10.
-* A message received in cycle ``r`` is in ``view`` from cycle ``r`` + 2.
+* A message received in cycle ``r`` adds its count less its base to
+  ``view`` from cycle ``r`` + 2.
   ``view`` takes a T4 change in the next cycle, like ``occupancy``.
 * The flags in cycle ``x`` + 1 are formed from ``view``, ``occupancy`` and the
   thresholds of cycle ``x``. The slack references ``A_lo`` and ``A_hi`` of a
@@ -584,8 +594,7 @@ pctl_done           out  1                     pulse, sets ``IRQ_STATUS.PCTL_DON
 ``bll_regs`` raises ``upd_grant`` only while ``commit_pending`` is clear and
 no APB access is in progress, and keeps it high through the cycle of
 ``upd_go``. It falls in the next cycle. It forwards
-``upd_wr_*`` and ``upd_go`` to the shadow mirror and the configuration bus
-as it would an APB write. The controller issues its words on
+``upd_wr_*`` and ``upd_go`` to the shadow as it would an APB write. The controller issues its words on
 consecutive cycles after the grant. A controller GO is known to be applied at
 the next ``cfg_apply`` and rejected when ``commit_pending`` falls without one.
 ``bll_regs`` uses ``pctl_enable`` and ``umon_bind_active`` to refuse software

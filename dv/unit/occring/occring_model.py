@@ -20,16 +20,17 @@ def apply_window(num_slices):
 
 
 class Message:
-    __slots__ = ("valid", "origin", "partid", "count")
+    __slots__ = ("valid", "origin", "partid", "count", "base")
 
-    def __init__(self, valid, origin, partid, count):
+    def __init__(self, valid, origin, partid, count, base):
         self.valid = valid
         self.origin = origin
         self.partid = partid
         self.count = count
+        self.base = base
 
     def key(self):
-        return (self.valid, self.origin, self.partid, self.count)
+        return (self.valid, self.origin, self.partid, self.count, self.base)
 
 
 class Stop:
@@ -42,7 +43,9 @@ class Stop:
         self.count = [0] * num_partids
         self.ack = [0] * num_partids
         self.flight = (0, 0)
-        self.out = Message(1, slice_id, 0, 0)
+        self.out = Message(1, slice_id, 0, 0, 0)
+        # count last sent per PARTID, the base of the next message for it
+        self.last_sent = [0] * num_partids
         # counts received from each other slice: as taken in, and as in the view
         self.received = [[0] * num_partids for _ in range(num_slices)]
         self.in_view = [[0] * num_partids for _ in range(num_slices)]
@@ -190,10 +193,11 @@ class RingModel:
             if ring_in.valid and ring_in.origin == s:
                 stop.ack[ring_in.partid] = ring_in.count
                 new_count = stop.count[best]
-                stop.next_out = Message(1, s, best, new_count)
+                stop.next_out = Message(1, s, best, new_count, stop.last_sent[best])
+                stop.last_sent[best] = new_count
                 stop.flight = (best, new_count)
             else:
-                stop.next_out = Message(ring_in.valid, ring_in.origin, ring_in.partid, ring_in.count)
+                stop.next_out = Message(ring_in.valid, ring_in.origin, ring_in.partid, ring_in.count, ring_in.base)
                 if ring_in.valid:
                     stop.received[ring_in.origin][ring_in.partid] = ring_in.count
                     stop.pending_view.append((ring_in.origin, ring_in.partid, ring_in.count))

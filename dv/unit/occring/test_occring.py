@@ -117,13 +117,14 @@ class Bench:
         occupancy = dut.occupancy.value.to_unsigned()
         view = dut.view.value.to_unsigned()
         ring = (dut.ring_valid.value.to_unsigned(), dut.ring_origin.value.to_unsigned(),
-                dut.ring_partid.value.to_unsigned(), dut.ring_count.value.to_unsigned())
+                dut.ring_partid.value.to_unsigned(), dut.ring_count.value.to_unsigned(),
+                dut.ring_base.value.to_unsigned())
         flags = {name: [[bits(out[name], s * self.np + p, 1) for p in range(self.np)]
                         for s in range(self.ns)] for name in FLAGS}
         counts = [[bits(occupancy, s * self.np + p, 16) for p in range(self.np)] for s in range(self.ns)]
         views = [[bits(view, s * self.np + p, 19) for p in range(self.np)] for s in range(self.ns)]
-        messages = [(bits(ring[0], s, 1), bits(ring[1], s, 3), bits(ring[2], s, self.pw), bits(ring[3], s, 16))
-                    for s in range(self.ns)]
+        messages = [(bits(ring[0], s, 1), bits(ring[1], s, 3), bits(ring[2], s, self.pw), bits(ring[3], s, 16),
+                     bits(ring[4], s, 16)) for s in range(self.ns)]
         return flags, counts, views, messages
 
     def compare(self, apply):
@@ -160,7 +161,7 @@ class Bench:
             if not (ring_in[0] and ring_in[1] == s):
                 continue
             send_cycle = self.model.cycle - 1
-            _, origin, partid, count = messages[s]
+            _, origin, partid, count, base = messages[s]
             if send_cycle >= 3:
                 past = self.count_history[send_cycle - 3][s]
                 distance = [min(abs(past[p] - self.sent[s][p]), DIFF_MAX) for p in range(self.np)]
@@ -184,6 +185,10 @@ class Bench:
             if count != self.count_history[send_cycle][s][partid]:
                 self.error("slice %d sent count %d, its count was %d" %
                            (s, count, self.count_history[send_cycle][s][partid]))
+            # the base is the count last sent for the PARTID, which every other slice took in
+            if base != self.sent[s][partid]:
+                self.error("slice %d sent PARTID %d with base %d, last sent %d" %
+                           (s, partid, base, self.sent[s][partid]))
             self.sent[s][partid] = count
             self.sends[s].append((send_cycle, partid, count))
 
@@ -305,7 +310,7 @@ async def test_ring_timing(dut):
     for x in range(3 * ns):
         _, _, _, messages = bench.read_outputs()
         for s in range(ns):
-            if messages[s] != (1, (s - x) % ns, 0, 0):
+            if messages[s] != (1, (s - x) % ns, 0, 0, 0):
                 bench.error("idle ring slice %d carries %s" % (s, messages[s]))
         await bench.step()
 
@@ -318,7 +323,7 @@ async def test_ring_timing(dut):
     while bench.cycle <= send + 2 * ns:
         _, counts, views, messages = bench.read_outputs()
         x = bench.cycle
-        if x == send + 1 and messages[0] != (1, 0, 3, 1):
+        if x == send + 1 and messages[0] != (1, 0, 3, 1, 0):
             bench.error("slice 0 sent %s, expected PARTID 3 count 1" % (messages[0],))
         for s in range(1, ns):
             expected = 1 if x >= send + s + 2 else 0
@@ -510,7 +515,7 @@ async def test_reset_mid_traffic(dut):
     await bench.reset(cycles=2)
     _, counts, views, messages = bench.read_outputs()
     for s in range(bench.ns):
-        if any(counts[s]) or any(views[s]) or messages[s] != (1, s, 0, 0):
+        if any(counts[s]) or any(views[s]) or messages[s] != (1, s, 0, 0, 0):
             bench.error("slice %d not cleared by reset" % s)
     # a decision in the first cycle after reset
     await bench.step(bench.traffic(lambda s: 0, rate=1.0))

@@ -243,3 +243,79 @@ async def test_small_ceiling_thresholds(dut):
                   "WAIVE_MARGIN %d)",
                   results, bench.margin, bench.waive)
     bench.finish()
+
+
+@cocotb.test()
+async def test_ring_base_rounds(dut):
+    """One PARTID of one slice sent in consecutive rounds while its count rises, then while it
+    falls, then in a burst that the waiver holder override publishes. Every base must be the
+    count last sent and every view must follow the model (design review, Z1)."""
+    bench = await make_bench(dut, seed=25)
+    ns = bench.ns
+    partid = 3
+    sends_before = len(bench.sends[0])
+    for cycle in range(40 * ns):
+        decisions = [None] * ns
+        if cycle % 2 == 0:
+            decisions[0] = (partid, None)
+        await bench.step(decisions)
+    for cycle in range(30 * ns):
+        decisions = [None] * ns
+        if cycle % 2 == 0 and bench.model.stops[0].count[partid]:
+            decisions[0] = (None, partid)
+        await bench.step(decisions)
+    overrides = bench.coverage["overrides"]
+    for _ in range(20 * ns):
+        await bench.step([bench.fill(0, partid)] + [None] * (ns - 1))
+    await bench.quiet(bench.settle_cycles())
+    truth = sum(stop.count[partid] for stop in bench.model.stops)
+    _, _, views, _ = bench.read_outputs()
+    for s in range(ns):
+        if views[s][partid] != truth:
+            bench.error("slice %d views PARTID %d at %d after the quiet time, truth %d" %
+                        (s, partid, views[s][partid], truth))
+    repeats = sum(1 for a, b in zip(bench.sends[0][sends_before:], bench.sends[0][sends_before + 1:])
+                  if a[1] == b[1] == partid)
+    dut._log.info("slice 0 sent PARTID %d in consecutive rounds %d times, overrides %d", partid, repeats,
+                  bench.coverage["overrides"] - overrides)
+    assert repeats > 10, "PARTID %d was not sent in consecutive rounds" % partid
+    bench.finish()
+
+
+@cocotb.test()
+async def test_guarantee_edge_two_slices(dut):
+    """PARTID q sits just over its guarantee plus MARGIN and two slices take its lines in the
+    same cycles with flags two decisions old, once plain and once across an apply that raises
+    its guarantee. The bench checks after every cycle that no take left q below its
+    guarantee."""
+    bench = await make_bench(dut, seed=24)
+    ns, np_ = bench.ns, bench.np
+    q, taker = np_ // 2, 1
+    takes = 0
+    for raise_guarantee in (False, True):
+        guarantee = [0] * np_
+        guarantee[q] = 10 * ns
+        bench.guarantee = [0] * np_
+        bench.ceiling = [bench.total] * np_
+        bench.ceiling_exempt = set()
+        await bench.reset()
+        await bench.step(apply=(guarantee, [bench.total] * np_))
+        target = guarantee[q] + bench.margin + 3
+        while sum(stop.count[q] for stop in bench.model.stops) < target:
+            await bench.step([install(bench, s, q) for s in range(ns)])
+        await bench.quiet(bench.settle_cycles())
+        for cycle in range(200):
+            apply = None
+            if raise_guarantee and cycle == 4:
+                raised = list(guarantee)
+                raised[q] = guarantee[q] + ns
+                apply = (raised, [bench.total] * np_)
+            decisions = [None] * ns
+            for s in (0, 1):
+                if evictable(bench, s, q):
+                    decisions[s] = (taker, q)
+                    takes += 1
+            await bench.step(decisions, apply=apply)
+    dut._log.info("takes of q: %d, coverage %s", takes, bench.coverage)
+    assert takes > 0, "no slice took a line of q"
+    bench.finish()

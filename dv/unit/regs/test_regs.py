@@ -601,18 +601,31 @@ async def test_inst_count(dut):
     bench.check.finish()
 
 
+# Kinds counted for the requester at T4, which carry one PARTID in a cycle, and the rest
+REQUESTER_KINDS = [1, 2, 3, 4, 5, 6, 8, 12]
+OTHER_KINDS = [7, 9, 10, 11, 14]
+
+
+def random_events(bench):
+    """Events of one cycle in one stop: requester kinds with one PARTID, others with their own."""
+    rng = bench.random
+    owner = rng.randrange(bench.np)
+    events = {kind: owner for kind in rng.sample(REQUESTER_KINDS, rng.randint(0, 3))}
+    for kind in rng.sample(OTHER_KINDS, rng.randint(0, 3)):
+        events[kind] = rng.randrange(bench.np)
+    return events
+
+
 @cocotb.test(**watchdog(150000))
 async def test_slice_counters(dut):
     """Per-slice counters and occupancy from stop events, read through the slice windows."""
     bench = await make_bench(dut)
     m, h, rng = bench.model, bench.h, bench.random
-    counters = list(range(1, 10))
 
     for _ in range(400):
         for slice_index in range(bench.ns):
             if rng.random() < 0.7:
-                events = {c: rng.randrange(bench.np) for c in rng.sample(counters, rng.randint(1, 5))}
-                bench.count_events(slice_index, events)
+                bench.count_events(slice_index, random_events(bench))
             occupancy = m.counters[slice_index]
             inc = rng.randrange(bench.np) if rng.random() < 0.6 else None
             dec = None
@@ -636,29 +649,47 @@ async def test_slice_counters(dut):
         data = await bench.read(addr)
         bench.check.equal("read of counter slot 15", data, 0)
 
-    # Reads racing events stay between the counts before and after
+    # Reads racing events of the read PARTID in every cycle, then of two PARTIDs in a
+    # random pattern with several requester kinds at once. Each read holds every event
+    # decided before its PSEL rose and none decided after its PREADY.
     slice_index = rng.randrange(bench.ns)
     partid = rng.randrange(bench.np)
-    before = m.counters[slice_index][partid][1]
-    driving = [True]
+    other = (partid + 1 + rng.randrange(bench.np - 1)) % bench.np
+    for phase in ("every cycle", "two PARTIDs"):
+        driving = [True]
+        start_count = {kind: m.counters[slice_index][partid][kind] for kind in REQUESTER_KINDS}
+        event_cycles = {kind: [] for kind in REQUESTER_KINDS}
 
-    async def events():
-        while driving[0]:
-            bench.count_events(slice_index, {1: partid})
-            await bench.next_cycle()
+        async def events():
+            while driving[0]:
+                if phase == "every cycle":
+                    kinds, owner = [1], partid
+                else:
+                    kinds = rng.sample(REQUESTER_KINDS, rng.randint(1, 3))
+                    owner = partid if rng.random() < 0.6 else other
+                if phase == "every cycle" or rng.random() < 0.8:
+                    bench.count_events(slice_index, {kind: owner for kind in kinds})
+                    if owner == partid:
+                        for kind in kinds:
+                            event_cycles[kind].append(bench.cycle)
+                await bench.next_cycle()
 
-    task = cocotb.start_soon(events())
-    seen = []
-    for _ in range(20):
-        seen.append(await bench.read(m.counter_addr(slice_index, partid, 1)))
-    driving[0] = False
-    await task
-    after = m.counters[slice_index][partid][1]
-    bench.check.true("racing reads are monotonic and in range",
-                     seen == sorted(seen) and before <= seen[0] and seen[-1] <= after,
-                     "%d..%d rising" % (before, after), seen)
-    await bench.next_cycle(4)
-    await bench.read_check(m.counter_addr(slice_index, partid, 1), "counter after racing events")
+        task = cocotb.start_soon(events())
+        for index in range(24):
+            kind = 1 if phase == "every cycle" else REQUESTER_KINDS[index % len(REQUESTER_KINDS)]
+            transfer = await bench.access(False, m.counter_addr(slice_index, partid, kind))
+            low = start_count[kind] + sum(1 for cycle in event_cycles[kind] if cycle < transfer.start)
+            high = start_count[kind] + sum(1 for cycle in event_cycles[kind] if cycle <= transfer.end)
+            bench.check.true("%s: read %d of counter %d between the counts at PSEL and PREADY" % (
+                phase, index, kind), low <= transfer.rdata <= high, "%d..%d" % (low, high), transfer.rdata)
+        driving[0] = False
+        await task
+        await bench.next_cycle(4)
+        for kind in REQUESTER_KINDS:
+            await bench.read_check(m.counter_addr(slice_index, partid, kind), "%s: counter %d after racing "
+                                   "events" % (phase, kind))
+            await bench.read_check(m.counter_addr(slice_index, other, kind), "%s: counter %d of the other "
+                                   "PARTID" % (phase, kind))
     bench.check.finish()
 
 
@@ -1029,7 +1060,7 @@ async def test_reset_mid_operation(dut):
     await poll_commit(bench)
     await bench.write(h.IRQ_ENABLE, 0x3F)
     for slice_index in range(bench.ns):
-        bench.count_events(slice_index, {1: 1, 5: 2})
+        bench.count_events(slice_index, {1: 1, 5: 1, 9: 2})
         bench.occupancy_events(slice_index, inc=3)
         bench.error_events(slice_index, {0: bench.random_entry(slice_index)})
         bench.inst_record(1, 1000)
