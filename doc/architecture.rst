@@ -562,21 +562,34 @@ pipeline of four registers:
        head. The line RAM of the read side or the line and data of the write
        side are read with the pick register's index in the same cycle.
 
-The PARTID level works from three registered counts per PARTID: its entries
-that are ready (new requests), its reads parked on ``NACK_MSHR``, and its
-entries parked for any other reason. The counts change only on four events,
-each at most once a cycle: a read allocated as ready, a write whose burst is
+The PARTID level works from six registered counts per PARTID, one for each
+way an entry can wait: ready (new requests), reads parked on ``NACK_MSHR``,
+whole-line writes parked on ``NACK_MSHR``, entries parked on ``NACK_WBB``,
+entries parked on ``NACK_TGT`` or ``NACK_LINE``, and entries parked on
+``NACK_ORDER`` or ``RETRY``. The counts change only on four events, each at
+most once a cycle: a read allocated as ready, a write whose burst is
 complete, an answer that parks an entry, and a pick. A PARTID may be named
-when it has ready entries and is not held, when it has reads parked on
-``NACK_MSHR`` and MSHR credit, or when it has other parked entries. The
-round-robin moves past the named PARTID in every cycle in which the entry
-level was free to pick, whether or not it picked.
+when one of its counts is non-zero and the level that count waits for is
+present: ready entries and the PARTID is not held, parked reads and MSHR
+credit, parked whole-line writes and ``mshr_fq_ok``, ``NACK_WBB`` entries and
+``mshr_wbb_ok``. The last two counts need no level. The round-robin moves
+past the named PARTID in every cycle in which the entry level was free to
+pick, whether or not it picked.
 
 The counts also hold entries that wait behind an older entry of their slot
 and parked entries whose back-off has not run out, so the named PARTID can
 have nothing that may go. The entry level then picks nothing, the cycle is
-free for a fresh read, and the PARTID level names the next PARTID. A PARTID
-in that state is named once per round and cannot pin the round-robin.
+free for a fresh read, and the PARTID is marked dormant. A dormant PARTID is
+not named again until something that can let one of its entries go has
+happened: one of its entries reaches its pointer, one of its entries at its
+pointer becomes ready or is parked, its MSHR credit rises, or a level that
+one of its counts waits for rises (``mshr_fq_ok``, ``mshr_wbb_ok``, a line
+event or a back-off tick, the end of the read throttle). Each such change
+costs at most one naming that finds nothing. For example, eight MSHR-bound
+PARTIDs that each have a read parked without credit at the head of an ID and
+a younger read parked on ``NACK_ORDER`` behind it are named once each and
+then stay dormant until their credit returns, so a ninth PARTID's table
+requests take every other cycle after the first round.
 
 The entry level compares each entry's PARTID with the named one. The MSHR
 credit and the hold of the named PARTID reach it as two single bits, so no
@@ -597,28 +610,35 @@ cycle:
    pointer steps over it in the next cycle if it is still at the pointer and
    still done.
 #. The release of the entry at a pointer steps it.
-#. The registered answer of a refusal older than the pointer pulls the
-   pointer back to the refused entry. This overrides a forward step of the
-   same slot in that cycle.
+#. The registered answer of a refusal (a NACK, or a ``RETRY``) for an entry
+   at or older than the pointer, as the forward moves of that cycle leave
+   it, pulls the pointer back to the refused entry. This overrides a forward
+   step of the same slot in that cycle. A slot without a pointer keeps the
+   sequence number of its next request, which is younger than every entry of
+   the slot, so a refusal in such a slot always sets the pointer.
 #. An allocation sets the pointer of a slot that has none after the moves
    above, except for a read that takes the direct path.
 
 A fresh read at the AR skid head goes straight into the request register
-when its slot has nothing waiting, its PARTID is not held, the read side is
-not throttled, and the answer register does not hold a refusal of its slot.
-It goes when the pick register is empty. When the pick register holds a
-request, the fresh read goes first only if its PARTID has no waiting entries
-(all three counts are zero) and the previous fresh read did not already go
-ahead of the pick register. Otherwise the read is allocated as ready and
-issued from the table. An unloaded read thus still takes 2 cycles from the
-AR handshake to the tagpipe, and a quiet tenant's read waits at most one
-cycle beside a busy table.
+when its slot has nothing waiting and is not the slot of the request in the
+pick register, its PARTID is not held, the read side is not throttled, and
+the answer register does not hold a refusal of its slot. It goes when the
+pick register is empty. When the pick register holds a request, the fresh
+read goes first only if its PARTID is quiet (all six counts are zero) and
+the previous fresh read did not already go ahead of the pick register.
+A quiet PARTID's read that is stopped only by that last condition stays at
+the skid head for the cycle, and goes ahead in the next one. Any other read
+that cannot go is allocated as ready and issued from the table. An unloaded
+read thus still takes 2 cycles from the AR handshake to the tagpipe, and a
+quiet tenant's fresh reads take every other issue cycle beside a busy table,
+each waiting at most one cycle when they come no faster than that.
 
 For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5,
 which has nothing waiting, has a fresh read at the skid head. The pick
 register holds a retry of 2. The read of 5 goes into the request register
 first, the retry of 2 follows in the next cycle, and the PARTID level names
-9 and 2 in turn meanwhile.
+9 and 2 in turn meanwhile. A second read of 5 at the skid head in that next
+cycle waits there and goes in the cycle after.
 
 A request from the table reaches the tagpipe later than before. The cycles
 are counted from the answer in cycle c, or from the allocation in cycle a:
@@ -666,9 +686,10 @@ yet show an answer. The rules below keep that safe.
   direct path) until their answer is processed. A request is counted one
   cycle longer than before, which can only hold back a retry.
 * The write side takes ``ACCEPT`` from ``tp_rsp_*`` in cycle c for its B.
-  The B handshake comes at c + 2 at the earliest, after the issue side has
-  marked the entry done at the end of c + 1, so no entry is released while
-  the issue side still has it in flight.
+  It registers the answer and then the B response, so the B handshake comes
+  at c + 2 at the earliest, after the issue side has marked the entry done
+  at the end of c + 1. No entry is released while the issue side still has
+  it in flight.
 * A line event counts for a request parked on ``NACK_TGT`` or ``NACK_LINE``
   when it falls in the cycle before the answer, in the answer's cycle or in
   the cycle the answer is processed.
