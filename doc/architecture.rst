@@ -626,8 +626,9 @@ the answer register does not hold a refusal of its slot. It goes when the
 pick register is empty. When the pick register holds a request, the fresh
 read goes first only if its PARTID is quiet (all six counts are zero) and
 the previous fresh read did not already go ahead of the pick register.
-A quiet PARTID's read that is stopped only by that last condition stays at
-the skid head for the cycle, and goes ahead in the next one. Any other read
+While that once flag is set and the pick register is full, a read of a
+quiet PARTID stays at the skid head for the cycle, and goes ahead in the
+next one. Any other read
 that cannot go is allocated as ready and issued from the table. An unloaded
 read thus still takes 2 cycles from the AR handshake to the tagpipe, and a
 quiet tenant's fresh reads take every other issue cycle beside a busy table,

@@ -679,3 +679,160 @@ async def test_wakeup_at_park(dut):
     # the back-off alone takes 17 cycles or more
     for kind, offset, delay in delays:
         assert delay <= 12, (kind, offset, delay)
+
+
+@cocotb.test()
+async def test_fresh_read_behind_pick(dut):
+    """A fresh read never passes an older read of its own ID that waits in the pick register."""
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    rng = bench.rng
+    bench.line_event_rate = 0.3
+    bench.ar_rate = 0.8
+    bench.alloc_avail[5] = 1
+    full = LINE_BYTES // bench.bus_bytes
+
+    # PARTID 2 keeps the table busy with retries. PARTID 5 is refused now and
+    # then, so its reads move between the table and the direct path.
+    def policy(bench, req):
+        if req["partid"] == 2 and bench.rng.random() < 0.6:
+            return NACK_TGT, None
+        if req["partid"] == 5 and bench.rng.random() < 0.2:
+            return rng.choice((NACK_TGT, NACK_MSHR)), None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    for index in range(300):
+        bench.read(40 + index % 12, spread_line(500 + index % 60), full, partid=2)
+        arid = (index // 2) % 8
+        bench.read(arid, spread_line(index % 40), full, partid=5)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 600
+
+
+@cocotb.test()
+async def test_late_retries_one_id(dut):
+    """Late RETRYs of accepted reads and writes of one ID, at every distance from the pointer, are all retried."""
+    bench = Bench(dut, seed=28)
+    await bench.start()
+    rng = bench.rng
+    bench.line_event_rate = 0.1
+    bench.req_ready_rate = 0.9
+    full = LINE_BYTES // bench.bus_bytes
+
+    def policy(bench, req):
+        if req["write"]:
+            if bench.rng.random() < 0.3:
+                return ACCEPT_LATE, "retry"
+            return ACCEPT, "hit"
+        roll = bench.rng.random()
+        if roll < 0.3:
+            return ACCEPT, "ecc"
+        if roll < 0.4:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    lines = [spread_line(800 + k) for k in range(2)]
+    for index in range(300):
+        bench.read(index % 2, spread_line(index % 30), full)
+        if index % 3 == 0:
+            offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+            bench.write(6, lines[index % 2] + offset, length, size, burst)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 300
+    assert bench.writes_done == 100
+    assert bench.late_retries > 50, bench.late_retries
+    for line in lines:
+        address = line // LINE_BYTES
+        assert bench.line_data(bench.mem, address) == bench.line_data(bench.expected_mem, address), hex(line)
+
+
+@cocotb.test()
+async def test_dormant_partids(dut):
+    """PARTIDs whose waiting requests cannot go do not take issue cycles from a PARTID whose requests can."""
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    bench.line_event_rate = 1.0
+    full = LINE_BYTES // bench.bus_bytes
+    held = range(1, 9)
+    refuse_until = 1600
+    window = (400, 1400)
+    for part in held:
+        bench.alloc_ok[part] = 0
+
+    # PARTIDs 1 to 8 each park a read for want of an MSHR, and a younger read
+    # of the same ID is refused behind it. PARTID 9 retries as fast as it can.
+    def policy(bench, req):
+        if req["partid"] in held and not bench.alloc_ok[req["partid"]]:
+            return NACK_MSHR, None
+        if req["partid"] == 9 and bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    for part in held:
+        for index in range(2):
+            bench.read(part, spread_line(part * 4 + index), full, partid=part)
+    for arid in range(20, 28):
+        bench.read(arid, spread_line(arid), full, partid=9)
+    await bench.run(window[1] + 10)
+    issued = [req for req in bench.requests if req["partid"] == 9 and window[0] <= req["cycle"] < window[1]]
+    rate = len(issued) / (window[1] - window[0])
+    dut._log.info("PARTID 9 issues %.3f requests a cycle beside %d held PARTIDs", rate, len(held))
+    assert bench.order_count >= len(held), bench.order_count
+    assert rate >= 0.5, rate
+    for part in held:
+        bench.alloc_ok[part] = 1
+    await finish(bench, limit=30000)
+    assert bench.reads_done == 2 * len(held) + 8
+
+
+@cocotb.test()
+async def test_quiet_reads_beside_table(dut):
+    """A quiet PARTID's reads reach the tagpipe within one cycle of the direct path while the table is busy."""
+    bench = Bench(dut, seed=30)
+    await bench.start()
+    bench.line_event_rate = 1.0
+    bench.ar_rate = 0.4
+    full = LINE_BYTES // bench.bus_bytes
+    refuse_until = 2500
+    handshake = {}
+    presented = {}
+
+    def policy(bench, req):
+        if req["partid"] == 2 and bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    def watch(bench, out):
+        for queue in bench.reads_pending.values():
+            if queue and queue[-1]["start"] == bench.cycle and queue[-1]["partid"] == 5:
+                handshake[queue[-1]["addr"] // LINE_BYTES] = bench.cycle
+        request = out.get("req")
+        if out["ig_req_valid"] and request["partid"] == 5:
+            presented.setdefault(request["line"], bench.cycle)
+
+    bench.policy = policy
+    bench.checks.append(watch)
+    for arid in range(16):
+        bench.read(40 + arid, spread_line(600 + arid), full, partid=2)
+    await bench.run(100)
+    for index in range(300):
+        bench.read(index % 8, spread_line(1000 + index), full, partid=5)
+    await bench.run(2000)
+    busy = [req for req in bench.requests if req["partid"] == 2 and 200 <= req["cycle"] < 2000]
+    await finish(bench, limit=30000)
+
+    # AR handshake to ig_req for every read of PARTID 5 that came at least two
+    # cycles after the one before it
+    starts = sorted((cycle, line) for line, cycle in handshake.items())
+    late = []
+    for (previous, _), (start, line) in zip(starts, starts[1:]):
+        if start - previous >= 2 and presented[line] - start > 3:
+            late.append((start, presented[line]))
+    dut._log.info("PARTID 2 issues %.3f a cycle, %d reads of PARTID 5, %d late %s",
+                  len(busy) / 1800, len(starts), len(late), late[:5])
+    assert len(busy) / 1800 >= 0.3, len(busy)
+    assert len(starts) == 300
+    assert not late, late[:5]
