@@ -677,7 +677,9 @@ yet show an answer. The rules below keep that safe.
   at the refused entry, and it waits at each younger entry still in flight
   until that entry's answer has arrived. At most two requests of a slot that
   are younger than a refused one reach ``ig_req`` after the refusal and
-  before the retry. A read retried after ``ECC_INVAL`` blocks nothing at T4,
+  before the retry. This fails when the blocked bit already holds an older
+  refusal of the slot that is accepted first, because the bit keeps one
+  sequence number (design review, I6). A read retried after ``ECC_INVAL`` blocks nothing at T4,
   so such younger reads may be accepted first, which the ROB allows.
 * A PARTID whose read is parked on ``NACK_MSHR`` without credit is held from
   c + 2, when the count shows the read. Its new requests picked in c and

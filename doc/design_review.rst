@@ -564,4 +564,15 @@ the counts under four events in one cycle, and the unloaded hit latency.
      - Such a read stays at the skid head for the cycle and goes ahead in
        the next.
      - ``test_ingress.py::test_quiet_reads_beside_table``
+   * - I6
+     - Found by the ingress unit testbench after the review, against the
+       review's reading of case 1. W32 waits for its retry with the blocked
+       bit on 32. W33, accepted with ``ACCEPT_LATE``, gets its ``RETRY``,
+       and W34 is picked in that answer's cycle. W32 is accepted on retry
+       and clears the bit, then W34 is accepted ahead of W33's retry.
+     - data corruption (writes of one line, two refusals in one slot)
+     - Not fixed. The blocked bit must not clear while another refusal of
+       the slot waits, which is a tagpipe change. The known issues list it.
+     - ``test_ingress.py::test_late_retries_one_id``, failing and listed in
+       the known failures
 

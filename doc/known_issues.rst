@@ -249,6 +249,20 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv),
        ``test_mix_quality``
      - The missed targets above. Both isolation tests pass in edge.
+   * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
+       and edge)
+     - Two refusals in one write slot lose the slot's order at T4. W32 is
+       retried after a refusal, and W33, accepted with ``ACCEPT_LATE``
+       before, gets its ``RETRY`` while W32 waits. The blocked bit keeps only
+       the oldest refused sequence number (32), so it clears when W32 is
+       accepted on retry, and W34, picked in the cycle before W33's answer
+       was registered, is accepted ahead of W33's retry. The partial-write
+       line lock ends with the ``RETRY``, so for writes of one line this is
+       lost data (design review, I6). The issue side as it was before had the
+       same exposure for a younger write issued before the ``RETRY`` arrived,
+       and the registered answer widens it by the cycles of the window. The
+       fix belongs to the blocked bit, which must not clear while another
+       refusal of the slot waits, and is not built.
 
 Verification and implementation not done
 ----------------------------------------
@@ -259,6 +273,14 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The protocol models do not contain the ingress answer register, the
+       pick register or the direct path, so the window they open (a younger
+       request of a refused slot picked before the refusal is registered) is
+       argued in the architecture document and its review, and tested at
+       unit level, but not model-checked.
+     - The models follow the message order at T4, which the window does not
+       change as long as the blocked bit refuses such requests (see the
+       failing test above for the case where it does not).
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant

@@ -155,6 +155,7 @@ class Bench:
         self.late_error_lines = set()
         self.trace = deque(maxlen=400)
         self.after_refusal = {}
+        self.ecc_retried = {}
         self.after_hold = {}
 
     # setup
@@ -484,7 +485,12 @@ class Bench:
                     self.unlock(req["line"])
                 key = (write, req["slot"])
                 self.accepted.get(key, set()).discard(req["seq"])
-                self.block(key, req["seq"])
+                # A read retried after ECC_INVAL blocks nothing at T4, and
+                # reads of its ID may be accepted ahead of it.
+                if write:
+                    self.block(key, req["seq"])
+                else:
+                    self.ecc_retried.setdefault(key, set()).add(req["seq"])
                 self.parked.setdefault(key, set()).add(req["seq"])
                 self.last_nack[key + (req["seq"],)] = self.cycle
         if self.rsp_now is not None:
@@ -507,7 +513,10 @@ class Bench:
     def decide_code(self, req):
         key = (req["write"], req["slot"])
         if key in self.blocked and self.blocked[key] != req["seq"]:
+            # NACK_ORDER is a NACK too, so an older request moves the blocked
+            # bit back to itself.
             self.order_count += 1
+            self.block(key, req["seq"])
             self.parked.setdefault(key, set()).add(req["seq"])
             return NACK_ORDER
         code, how = self.policy(self, req)
@@ -523,12 +532,16 @@ class Bench:
 
         # requests of one slot are accepted in sequence order
         accepted = self.accepted.setdefault(key, set())
+        retried = self.ecc_retried.setdefault(key, set())
         for older in self.issued.get(key, set()):
+            if older in retried and not req["write"]:
+                continue
             if 0 < ((req["seq"] - older) & 0xFF) < 0x80 and older not in accepted:
                 history = [t for t in self.trace if (t[2], t[3]) == key][-12:]
                 self.fail("slot %s seq %d accepted before older seq %d %s" % (key, req["seq"], older, history))
         accepted.add(req["seq"])
         accepted.discard((req["seq"] + 0x80) & 0xFF)
+        retried.discard(req["seq"])
         if req["write"]:
             if code == ACCEPT:
                 self.apply_write(req)

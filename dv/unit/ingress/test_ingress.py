@@ -824,12 +824,12 @@ async def test_quiet_reads_beside_table(dut):
     busy = [req for req in bench.requests if req["partid"] == 2 and 200 <= req["cycle"] < 2000]
     await finish(bench, limit=30000)
 
-    # AR handshake to ig_req for every read of PARTID 5 that came at least two
-    # cycles after the one before it
+    # AR handshake to ig_req for every read of PARTID 5 that found the skid
+    # head free, because the read before it had left by then
     starts = sorted((cycle, line) for line, cycle in handshake.items())
     late = []
-    for (previous, _), (start, line) in zip(starts, starts[1:]):
-        if start - previous >= 2 and presented[line] - start > 3:
+    for (_, previous), (start, line) in zip(starts, starts[1:]):
+        if presented[previous] <= start + 1 and presented[line] - start > 3:
             late.append((start, presented[line]))
     dut._log.info("PARTID 2 issues %.3f a cycle, %d reads of PARTID 5, %d late %s",
                   len(busy) / 1800, len(starts), len(late), late[:5])
