@@ -178,7 +178,7 @@ module bll_ingress_issue #(
   always @(*) begin
     rsp_class = 6'd0;
     case (rsp_code_reg)
-      `BLL_RSP_NACK_MSHR: rsp_class[rsp_write_reg ? ClassFill : ClassMshr] = 1'b1;
+      `BLL_RSP_NACK_MSHR: rsp_class[rsp_write_reg?ClassFill : ClassMshr] = 1'b1;
       `BLL_RSP_NACK_WBB: rsp_class[ClassWbb] = 1'b1;
       `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: rsp_class[ClassLine] = 1'b1;
       default: rsp_class[ClassOrder] = 1'b1;
@@ -320,9 +320,9 @@ module bll_ingress_issue #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          state_reg <= StateIdle;
-          ticks_reg <= 2'd0;
-          event_reg <= 1'b0;
+          state_reg  <= StateIdle;
+          ticks_reg  <= 2'd0;
+          event_reg  <= 1'b0;
           at_ptr_reg <= 1'b0;
         end else begin
           at_ptr_reg <= at_ptr_next[index];
@@ -424,8 +424,8 @@ module bll_ingress_issue #(
   wire any_new = |new_candidate;
   wire pick_retry = any_retry && !((starve_reg == StarveLimit) && any_new);
 
-  assign pick_open = !pick_valid_reg || pick_move;
-  assign pick_fire = pick_open && (any_retry || any_new);
+  assign pick_open  = !pick_valid_reg || pick_move;
+  assign pick_fire  = pick_open && (any_retry || any_new);
   assign name_empty = pick_open && named_valid && !any_retry && !any_new;
 
   bll_rr_arb #(
@@ -565,30 +565,30 @@ module bll_ingress_issue #(
     for (key = 0; key < NumKeys; key = key + 1) begin
       ptr_valid_next[key] = ptr_valid_reg[key];
       ptr_entry_next[key] = ptr_entry_reg[key];
-      ptr_seq_next[key] = ptr_seq_reg[key];
+      ptr_seq_next[key]   = ptr_seq_reg[key];
       rd_alloc_takes[key] = 1'b0;
       wr_alloc_takes[key] = 1'b0;
       if (take_pick && (pick_key == key[KeyW-1:0])) begin
         ptr_valid_next[key] = pick_has_next;
         ptr_entry_next[key] = pick_next;
-        ptr_seq_next[key] = ptr_seq_reg[key] + 1'b1;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
       end else if (take_hop && (hop_key == key[KeyW-1:0])) begin
         ptr_valid_next[key] = hop_has_next;
         ptr_entry_next[key] = hop_next;
-        ptr_seq_next[key] = ptr_seq_reg[key] + 1'b1;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
       end else if (take_rd && (rd_release_key == key[KeyW-1:0])) begin
         ptr_valid_next[key] = rd_release_has_next;
         ptr_entry_next[key] = rd_release_next;
-        ptr_seq_next[key] = ptr_seq_reg[key] + 1'b1;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
       end else if (take_wr && (wr_release_key == key[KeyW-1:0])) begin
         ptr_valid_next[key] = wr_release_has_next;
         ptr_entry_next[key] = wr_release_next;
-        ptr_seq_next[key] = ptr_seq_reg[key] + 1'b1;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
       end
       if (pull && (rsp_key == key[KeyW-1:0])) begin
         ptr_valid_next[key] = 1'b1;
         ptr_entry_next[key] = rsp_entry;
-        ptr_seq_next[key] = rsp_seq;
+        ptr_seq_next[key]   = rsp_seq;
       end
 
       // a new entry of a slot with nothing left to issue
@@ -599,14 +599,14 @@ module bll_ingress_issue #(
           rd_alloc_takes[key] = 1'b1;
           ptr_valid_next[key] = 1'b1;
           ptr_entry_next[key] = rd_alloc_entry;
-          ptr_seq_next[key] = next_seq_reg[key];
+          ptr_seq_next[key]   = next_seq_reg[key];
         end
       end
       if (wr_alloc_valid && ({1'b1, wr_alloc_slot} == key[KeyW-1:0]) && !ptr_valid_next[key]) begin
         wr_alloc_takes[key] = 1'b1;
         ptr_valid_next[key] = 1'b1;
         ptr_entry_next[key] = wr_alloc_entry;
-        ptr_seq_next[key] = next_seq_reg[key];
+        ptr_seq_next[key]   = next_seq_reg[key];
       end
     end
   end

@@ -6,24 +6,24 @@ module bll_ingress_issue_sva #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
 ) (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  rsp_valid,
-    input wire [                `BLL_RSP_W-1:0] rsp_code,
-    input wire [                           2:0] rsp_state,
-    input wire [   `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] at_ptr,
-    input wire [         2*`BLL_NUM_IDSLOT-1:0] ptr_valid,
-    input wire [                           7:0] ptr_entry    [0:2*`BLL_NUM_IDSLOT-1],
-    input wire [(`BLL_NUM_ROB+`BLL_NUM_WBUF)*6-1:0] entry_class,
+    input wire                                             clk,
+    input wire                                             rst_n,
+    input wire                                             rsp_valid,
+    input wire [                           `BLL_RSP_W-1:0] rsp_code,
+    input wire [                                      2:0] rsp_state,
+    input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] at_ptr,
+    input wire [                    2*`BLL_NUM_IDSLOT-1:0] ptr_valid,
+    input wire [                                      7:0] ptr_entry  [0:2*`BLL_NUM_IDSLOT-1],
+    input wire [       (`BLL_NUM_ROB+`BLL_NUM_WBUF)*6-1:0] entry_class,
     input wire [(`BLL_NUM_ROB+`BLL_NUM_WBUF)*PARTID_W-1:0] partid_flat,
-    input wire [                           7:0] count        [0:6*NUM_PARTIDS-1],
-    input wire                                  pick_fire,
-    input wire [   `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] pick_grant,
-    input wire [   `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] candidates,
-    input wire                                  fast_fire,
-    input wire                                  pick_valid,
-    input wire [             `BLL_IDSLOT_W:0] pick_key,
-    input wire [             `BLL_IDSLOT_W:0] fast_key
+    input wire [                                      7:0] count      [    0:6*NUM_PARTIDS-1],
+    input wire                                             pick_fire,
+    input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] pick_grant,
+    input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] candidates,
+    input wire                                             fast_fire,
+    input wire                                             pick_valid,
+    input wire [                          `BLL_IDSLOT_W:0] pick_key,
+    input wire [                          `BLL_IDSLOT_W:0] fast_key
 );
 
   localparam integer NumEntries = `BLL_NUM_ROB + `BLL_NUM_WBUF;

@@ -137,10 +137,10 @@ module bll_ingress_partids #(
   always @(*) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
       waits_ready[part] = (count_reg[ClassReady*NUM_PARTIDS+part] != {CountW{1'b0}});
-      waits_mshr[part]  = (count_reg[ClassMshr*NUM_PARTIDS+part] != {CountW{1'b0}});
-      waits_fill[part]  = (count_reg[ClassFill*NUM_PARTIDS+part] != {CountW{1'b0}});
-      waits_wbb[part]   = (count_reg[ClassWbb*NUM_PARTIDS+part] != {CountW{1'b0}});
-      waits_line[part]  = (count_reg[ClassLine*NUM_PARTIDS+part] != {CountW{1'b0}});
+      waits_mshr[part] = (count_reg[ClassMshr*NUM_PARTIDS+part] != {CountW{1'b0}});
+      waits_fill[part] = (count_reg[ClassFill*NUM_PARTIDS+part] != {CountW{1'b0}});
+      waits_wbb[part] = (count_reg[ClassWbb*NUM_PARTIDS+part] != {CountW{1'b0}});
+      waits_line[part] = (count_reg[ClassLine*NUM_PARTIDS+part] != {CountW{1'b0}});
       waits_order[part] = (count_reg[ClassOrder*NUM_PARTIDS+part] != {CountW{1'b0}});
       held[part] = waits_mshr[part] && !credit[part];
       quiet[part] = !(waits_ready[part] || waits_mshr[part] || waits_fill[part] ||
@@ -215,10 +215,10 @@ module bll_ingress_partids #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      named_valid_reg <= 1'b0;
+      named_valid_reg  <= 1'b0;
       named_partid_reg <= {PARTID_W{1'b0}};
     end else if (name_open) begin
-      named_valid_reg <= any_eligible;
+      named_valid_reg  <= any_eligible;
       named_partid_reg <= name_index;
     end
   end
