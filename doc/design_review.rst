@@ -501,7 +501,8 @@ The review worked the change with the cycle of each step (answer in c,
 processed in c + 1, a pick in p on ``ig_req`` in p + 2). It found per-ID
 order kept when the oldest request of an ID is refused while a younger one is
 in the pick register, picked in c or c + 1 beside the pull-back, or taken on
-the direct path, for read and write NACKs and both kinds of ``RETRY``. It
+the direct path, for read and write NACKs and both kinds of ``RETRY``,
+except in the case that the ingress unit testbench found later (I6). It
 also found correct the level wake-up with the C3 case, a release and a hop
 of one entry, a full ROB of parked reads with credit returning for one MSHR,
 the counts under four events in one cycle, and the unloaded hit latency.
