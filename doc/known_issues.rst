@@ -89,6 +89,12 @@ Targets missed
        match into a ``bll_mshr_wbb`` record register, by 481 ps into
        ``bll_mshr_alloc`` and by 89 ps into the bank update queues.
        ``bll_regs`` (+40 ps) and ``bll_pctl`` (+292 ps) meet the clock.
+       The ingress issue side has since been rebuilt on a registered answer.
+       Synthesized alone (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``),
+       the ingress goes from -5,473 ps to -1,145 ps, now through the MSHR
+       credit and the PARTID round-robin into the named PARTID register
+       (-493 ps register to register). The slice has not been synthesized
+       again.
      - The first attempt fixed the flow, the register block's error path and
        the MSHR move arbiter. The second registered the data macro controls
        (-1,888 ps before), the memory write grant (-1,554 and -1,423 ps), the
@@ -273,6 +279,19 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - With the rebuilt ingress issue side, the srv top-level tests
+       (``test_hit_latency``, ``test_r_busy_all_hits``,
+       ``test_miss_bandwidth``, ``test_outstanding_limit``,
+       ``test_random_one_slice`` and the two isolation tests) were not run,
+       the edge top-level suite did not finish, and the srv top's C++
+       compile time was not measured. The ingress unit tests pass in both
+       variants apart from the known failure above, with the unloaded
+       latency from AR to the tagpipe still 2 cycles
+       (``TESTS=test_hit_latency`` of the ingress unit).
+     - The srv top build and the edge suite could not finish on the shared
+       build machine, at a load average near 40, in the time of this
+       change. The figures in the targets above are from the issue side as
+       it was before.
    * - The protocol models do not contain the ingress answer register, the
        pick register or the direct path, so the window they open (a younger
        request of a refused slot picked before the refusal is registered) is

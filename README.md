@@ -122,7 +122,7 @@ unless noted. Each figure names the test that measured it
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,335, median 8,211 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
-| Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, and rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files (row 8 of `bll_slice` not run) | | `make mutants` |
+| Planted faults, rows run in CI | all killed or settled | 41 of 41 killed or settled: 38 in the CI run, rows 12, 23 and 28 after their lines moved into the split writeback buffer and data bank files, and row 25 after its line moved into the rebuilt ingress issue (row 8 of `bll_slice` not run) | | `make mutants` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -170,4 +170,26 @@ minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
 endpoints, so the slice does not yet close at 384 MHz. The register block and
 the controller meet it. The known issues list the failing paths and what was
 tried on them.
+
+The ingress issue side was then rebuilt on a registered T4 answer, a PARTID
+level and a pick register (architecture document, Ingress issue). The slice
+has not been synthesized again since. `make synth VARIANT=srv
+SYNTH_TOPS=bll_ingress` on the unit alone, with 30% of the cycle on every
+port, gives these figures before and after the rebuild. Both runs shared the
+build machine at a load average between 15 and 40, so CPU time is the
+better guide to tool effort.
+
+| `bll_ingress` alone | Wall time | CPU time | ABC | Cells | Flops | Worst slack (ps) | Worst register to register (ps) |
+|---|---|---|---|---|---|---|---|
+| Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
+| After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
+
+The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
+before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
+
+The srv top build for the top-level tests took 224 s of CPU time in
+Verilator (1,651 s wall at that load), against 108 s in the CI time of the
+known issues, and the edge top 86 s against 51 s, so part of the rise is the
+load. The srv C++ compile was stopped after 20 of 239 files to leave the
+machine to synthesis, lint and elaboration, so it was not measured.
 
