@@ -267,8 +267,8 @@ The plan leaves 2 cycles against the target of 14. Edge has none left,
 because all four 128-bit rows of a line are checked before the first beat
 returns (listed in the known issues). The changes described in Sharing the
 slice between PARTIDs add no cycle to an unloaded hit, since a read with no
-competition takes the direct path and the empty round-robin vectors fall
-back to the old arbiters.
+competition takes the direct path from the AR skid head to the request
+register.
 
 Sharing the slice between PARTIDs
 ---------------------------------
