@@ -283,8 +283,10 @@ Verification and implementation not done
        (``test_hit_latency``, ``test_r_busy_all_hits``,
        ``test_miss_bandwidth``, ``test_outstanding_limit``,
        ``test_random_one_slice`` and the two isolation tests) were not run,
-       the edge top-level suite did not finish, and the srv top's C++
-       compile time was not measured. The ingress unit tests pass in both
+       and the srv top's C++ compile time was not measured. ``make test
+       VARIANT=edge`` was stopped after 128 unit tests, none of them failing,
+       while the edge top was still compiling, so no edge top-level test
+       ran. The ingress unit tests pass in both
        variants apart from the known failure above, with the unloaded
        latency from AR to the tagpipe still 2 cycles
        (``TESTS=test_hit_latency`` of the ingress unit).
