@@ -84,6 +84,12 @@ Targets missed
        ``bll_mshr_alloc`` and by 89 ps into the bank update queues.
        ``bll_regs`` (+40 ps) and ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``)
        meet the clock.
+       The ingress issue side has since been rebuilt on a registered answer.
+       Synthesized alone (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``),
+       the ingress goes from -5,473 ps to -1,145 ps, now through the MSHR
+       credit and the PARTID round-robin into the named PARTID register
+       (-493 ps register to register). The slice has not been synthesized
+       again.
      - The first attempt fixed the flow, the register block's error path and
        the MSHR move arbiter. The second registered the data macro controls
        (-1,888 ps before), the memory write grant (-1,554 and -1,423 ps), the
@@ -330,6 +336,20 @@ Failing tests
        on the aggressor's miss rate, and ``test_isolation_stream`` in srv on
        latency as well. ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in both.
+   * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
+       and edge)
+     - Two refusals in one write slot lose the slot's order at T4. W32 is
+       retried after a refusal, and W33, accepted with ``ACCEPT_LATE``
+       before, gets its ``RETRY`` while W32 waits. The blocked bit keeps only
+       the oldest refused sequence number (32), so it clears when W32 is
+       accepted on retry, and W34, picked in the cycle before W33's answer
+       was registered, is accepted ahead of W33's retry. The partial-write
+       line lock ends with the ``RETRY``, so for writes of one line this is
+       lost data (design review, I6). The issue side as it was before had the
+       same exposure for a younger write issued before the ``RETRY`` arrived,
+       and the registered answer widens it by the cycles of the window. The
+       fix belongs to the blocked bit, which must not clear while another
+       refusal of the slot waits, and is not built.
 
 Verification and implementation not done
 ----------------------------------------
@@ -401,6 +421,29 @@ Verification and implementation not done
        ``bll_cfgstop`` and ``bll_occring`` in srv only, and the edge figure
        for review finding Z7 is not measured.
      - A slice run takes about 65 minutes of Yosys, more than was left.
+   * - With the rebuilt ingress issue side, the srv top-level tests
+       (``test_hit_latency``, ``test_r_busy_all_hits``,
+       ``test_miss_bandwidth``, ``test_outstanding_limit``,
+       ``test_random_one_slice`` and the two isolation tests) were not run,
+       and the srv top's C++ compile time was not measured. ``make test
+       VARIANT=edge`` was stopped after 128 unit tests, none of them failing,
+       while the edge top was still compiling, so no edge top-level test
+       ran. The ingress unit tests pass in both
+       variants apart from the known failure above, with the unloaded
+       latency from AR to the tagpipe still 2 cycles
+       (``TESTS=test_hit_latency`` of the ingress unit).
+     - The srv top build and the edge suite could not finish on the shared
+       build machine, at a load average near 40, in the time of this
+       change. The figures in the targets above are from the issue side as
+       it was before.
+   * - The protocol models do not contain the ingress answer register, the
+       pick register or the direct path, so the window they open (a younger
+       request of a refused slot picked before the refusal is registered) is
+       argued in the architecture document and its review, and tested at
+       unit level, but not model-checked.
+     - The models follow the message order at T4, which the window does not
+       change as long as the blocked bit refuses such requests (see the
+       failing test above for the case where it does not).
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant
