@@ -160,6 +160,8 @@ mutants:
 # the register block and the partition controller are synthesized apart,
 # because bll_top only wires NUM_SLICES slices and one of each of the others
 # together. SYNTH_TOPS can name one unit instead (make synth SYNTH_TOPS=bll_mshr).
+# SYNTH_EXTRA_SDC can name a further SDC file that OpenSTA reads after
+# syn/bll.sdc, for example late input delays on a unit's ports.
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_SEQ_LIB := $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 # ABC refuses a first library that holds only buffers and inverters, so

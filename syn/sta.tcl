@@ -9,6 +9,9 @@ foreach lib [regexp -all -inline {\S+} "$::env(SYNTH_SEQ_LIB) $::env(SYNTH_LIBS)
 read_verilog $out.v
 link_design $top
 read_sdc syn/bll.sdc
+if {[info exists ::env(SYNTH_EXTRA_SDC)] && $::env(SYNTH_EXTRA_SDC) ne ""} {
+    read_sdc $::env(SYNTH_EXTRA_SDC)
+}
 
 # Every port has its delays and every endpoint a clock
 if {![check_setup -verbose]} {

@@ -1,7 +1,8 @@
 // Operation queue of a data bank, a first-word fall-through FIFO in flops.
-// The entry behind the tail is written whenever s_load is high, and s_valid
-// only moves the tail, so the late queue choice of an arriving operation
-// reaches a few pointer flops instead of the write enable of every data bit.
+// The entry behind the tail is written whenever s_load is high. s_valid, the
+// late queue choice of an arriving operation, only sets push_reg, and the tail
+// moves from that flop in the next cycle. The count and the head include the
+// entry of push_reg, so an entry shows in the cycle after s_valid as usual.
 module bll_data_fifo #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8
@@ -30,33 +31,26 @@ module bll_data_fifo #(
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] read_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
-  reg [PTR_W-1:0] write_ptr_next;
+  reg push_reg;
   reg [PTR_W-1:0] read_ptr_next;
-  reg [COUNT_W-1:0] count_next;
+
+  // Tail and count with the pushed entry
+  wire [PTR_W-1:0] tail = !push_reg ? write_ptr_reg :
+      (write_ptr_reg == LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+  wire [COUNT_W-1:0] count_now = count_reg + {{(COUNT_W - 1) {1'b0}}, push_reg};
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
-  assign s_ready = (count_reg != FULL);
-  assign m_valid = (count_reg != {COUNT_W{1'b0}});
+  assign s_ready = (count_now != FULL);
+  assign m_valid = (count_now != {COUNT_W{1'b0}});
   assign m_data  = storage[read_ptr_reg];
-  assign count   = count_reg;
+  assign count   = count_now;
 
-  // Pointer and count update
   always @(*) begin
-    write_ptr_next = write_ptr_reg;
     read_ptr_next = read_ptr_reg;
-    count_next = count_reg;
-    if (push) begin
-      write_ptr_next = (write_ptr_reg == LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
-    end
     if (pop) begin
       read_ptr_next = (read_ptr_reg == LAST) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
-    end
-    if (push && !pop) begin
-      count_next = count_reg + 1'b1;
-    end else if (pop && !push) begin
-      count_next = count_reg - 1'b1;
     end
   end
 
@@ -65,17 +59,19 @@ module bll_data_fifo #(
       write_ptr_reg <= {PTR_W{1'b0}};
       read_ptr_reg <= {PTR_W{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
+      push_reg <= 1'b0;
     end else begin
-      write_ptr_reg <= write_ptr_next;
+      write_ptr_reg <= tail;
       read_ptr_reg <= read_ptr_next;
-      count_reg <= count_next;
+      count_reg <= count_now - {{(COUNT_W - 1) {1'b0}}, pop};
+      push_reg <= push;
     end
   end
 
   // Storage, the free entry at the tail only
   always @(posedge clk) begin
     if (s_load && s_ready) begin
-      storage[write_ptr_reg] <= s_data;
+      storage[tail] <= s_data;
     end
   end
 
