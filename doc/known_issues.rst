@@ -302,10 +302,8 @@ Verification and implementation not done
        new constraints. A slice run takes about an hour.
    * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
        README's layout table. ``bll_pctl_curve``, ``bll_pctl_plan``,
-       ``bll_pctl_regs``, ``bll_pctl_score``, ``bll_pctl_update`` and
-       ``bll_occring`` (at edge sizes) have not been run to the end.
-       ``bll_pctl_update`` was stopped in detailed routing with 1,107
-       violations after the router's first pass. The first run of ``bll_pctl_curve`` stopped in
+       ``bll_pctl_regs``, ``bll_pctl_score`` and ``bll_occring`` (at edge
+       sizes) have not been run to the end. The first run of ``bll_pctl_curve`` stopped in
        clock tree synthesis when hold repair ran out of buffers (worst hold
        slack -139 ps after 5,025 buffers, on inputs registered straight
        from the ports), which led to the present minimum input delay. The

@@ -209,8 +209,8 @@ A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of `make pnr PNR_BLOCKS=bll_pctl_div` and `make pnr PNR_BLOCKS=bll_pctl_mul`
-(with `FLOW_HOME=/opt/orfs/flow`), one row per block. Cells leave out fill, tap and decap cells, and slacks are the
+of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul` and `bll_pctl_update`
+(three runs, with `FLOW_HOME=/opt/orfs/flow`), one row per block. Cells leave out fill, tap and decap cells, and slacks are the
 worst over all paths at each corner after routing and extraction. Run time
 is the sum of the flow's steps on the shared 8-core build machine with
 `NUM_CORES` 3.
@@ -219,6 +219,7 @@ is the sum of the flow's steps on the shared 8-core build machine with
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
 | `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
+| `bll_pctl_update` | 4,057 | 0 | 530 | 205 | 758 | 54 | 2 | 0 | 0 | 31 | 2.4 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out to
 the end. The known issues list them with the figures of the stopped runs.
