@@ -74,45 +74,46 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The slice misses 384 MHz by 4,876 ps after two attempts
-       (``make synth VARIANT=srv``, 176,922 endpoints). The failing paths
-       are the T4 answer into the ingress issue, -4,876 ps through both issue
-       arbiters, -3,673 ps into the write side, -3,097 and -3,086 ps into the
-       write-buffer and ROB RAM read ports and -2,790 ps into the read side.
-       Beside them, the T4 operation misses by 639 ps through the FILL_DONE
-       match into a ``bll_mshr_wbb`` record register, by 481 ps into
-       ``bll_mshr_alloc`` and by 89 ps into the bank update queues.
-       ``bll_regs`` (+40 ps) and ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``)
-       meet the clock.
-       The ingress issue side has since been rebuilt on a registered answer.
-       Synthesized alone (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``),
-       the ingress goes from -5,473 ps to -1,145 ps, now through the MSHR
-       credit and the PARTID round-robin into the named PARTID register
-       (-493 ps register to register). The slice has not been synthesized
-       again.
-     - The first attempt fixed the flow, the register block's error path and
-       the MSHR move arbiter. The second registered the data macro controls
-       (-1,888 ps before), the memory write grant (-1,554 and -1,423 ps), the
-       tag bank controls (-708 ps), the R-channel pick (-3,133 ps) and the
-       ring stop's count changes (-31 ps), and all of these now meet in the
-       slice. It also built the ingress cut: the T4 answer registered at the
-       ingress, the issue in two stages with a pick register, and log-depth
-       round-robins. That passed the ingress unit tests in both variants,
-       but the top-level Verilator build did not finish in 40 minutes and
-       Yosys stayed in ABC on ``bll_ingress_issue`` for an hour, so it was
-       taken out of main and kept on the branch ``ingress-issue-pipeline``.
-       On the MSHR side the line buffers now keep dirty and full flags and
-       the fill queue gathers the FILL_DONE fields with an AND-OR mux, but
-       the record logic of ``bll_mshr_wbb`` behind them is longer than its
-       share. ``bll_mshr_alloc`` meets alone (+12 ps) and the bank queues
-       meet alone (+670 ps), and both miss in the slice because the T4
-       operation leaves the tagpipe at about 1.5 ns, later than the 30% a
-       unit run assumes.
-   * - CI runs past its half-hour aim. The last full ``bash .ci/run``,
-       before ``make coverage`` joined it, took 4,502 s after set-up (75
+   * - The slice misses 384 MHz. The last whole-slice runs were made on the
+       design before the changes of this release: ``make synth
+       VARIANT=srv`` gave -4,876 ps over 176,922 endpoints and ``make synth
+       VARIANT=edge`` -4,822 ps over 143,350 (829,330 cells, 126,141 flops).
+       In both the failing paths were the T4 answer into the ingress issue
+       (-4,876 and -4,822 ps through both issue arbiters, and about -3,000 ps
+       into the write side and the write-buffer and ROB RAM read ports), and
+       the T4 operation into a ``bll_mshr_wbb`` record register (-639 ps srv,
+       -744 ps edge), into ``bll_mshr_alloc`` (-481, -338) and into the bank
+       queues (-89, -521). ``bll_regs`` (+40 ps srv, +15 ps edge) and
+       ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``) meet the clock.
+       Since then the ingress issue side has been rebuilt on a registered
+       answer, and synthesized alone (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_ingress``) it goes from -5,473 ps to -1,145 ps, now
+       through the MSHR credit and the PARTID round-robin into the named
+       PARTID register (-493 ps register to register). The bank queues take
+       the late queue choice into a push flag, and ``bll_data`` alone meets
+       with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
+       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice has not been
+       timed again with these changes.
+     - Earlier attempts fixed the flow, the register block's error path, the
+       MSHR move arbiter, the data macro controls, the memory write grant,
+       the tag bank controls, the R-channel pick and the ring stop's count
+       changes, which all meet in the slice. A first pipelined ingress cut
+       did not finish in Verilator or Yosys and was taken out of main. The
+       rebuilt one goes through Yosys in 647 CPU seconds. On the MSHR side a
+       record stage one cycle after T4 and an allocation counted a cycle
+       later were built and passed the MSHR unit tests, but with the T4
+       fields at 1,600 ps ``bll_mshr`` alone went from -1,244 ps to -1,445
+       ps (``bll_mshr_alloc`` from -846 to -1,445, ``bll_mshr_wbb`` from
+       -1,244 to -1,064), because the late free of a moving MSHR then fed
+       the new candidates. That change was not kept, and its specification
+       text was not taken either.
+   * - CI runs past its half-hour aim, and runs lint, test, elab, formal
+       and the CI mutant rows, but not ``make coverage``. The last full
+       ``bash .ci/run`` before this release took 4,502 s after set-up (75
        minutes) on the 8-core build machine while a slice synthesis ran
-       beside it. The coverage counters now in every build make the top
-       builds about 30% larger, so the chain below is longer still.
+       beside it. Coverage builds are about 30% larger than the plain ones
+       and have not run a whole suite, so they would lengthen the chain
+       below by an amount not yet known.
      - The chain that bounds it is the srv top build (232 s of Verilator and
        497 s of C++ on all cores) and then the srv run of
        ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch of
@@ -195,9 +196,9 @@ average of 27, so the runner's time-out of 2,400 s stopped the edge top
 compile (``.ci/run`` allows 5,400 s). ``--output-split-cfuncs`` would split
 such functions and was not tried.
 
-The mutant rows build through the same runner, so their unit builds carry
-the counters too, which keeps them in the compiler cache of the plain unit
-builds. Their added compile time was not measured.
+The coverage counters are only in the builds of ``make coverage``
+(``run_tests.py --coverage``, in ``build/cov``). The plain test builds and
+the mutant builds carry none.
 
 The slowdown that the coverage counters cost was not measured. It needs a
 top build with and one without them at the same thread count, and the
@@ -386,7 +387,9 @@ Verification and implementation not done
      - The top builds with coverage and the suites of both variants did not
        fit in the time the shared build machine gave (load average 27 to
        40 on 8 cores). The edge top compile hit the runner's time-out of
-       2,400 s (see `CI time`_).
+       2,400 s (see `CI time`_). Because the target would fail on its
+       unmeasured goal and its suites would add to the CI time, ``.ci/run``
+       does not run it yet.
    * - The top-level tests have mostly not been run on the size change. The
        srv build for ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
        timed out in its C++ compile after 2,400 s (1,500 CPU seconds), so
