@@ -188,10 +188,19 @@ The rows come from one run of `make synth VARIANT=srv` (Yosys about 65
 minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
 `bll_pctl`, except the `bll_pctl` row, which comes from a later run of
 `make synth VARIANT=srv SYNTH_TOPS=bll_pctl` on the controller with its
-widened candidate rounds. None of them has been rerun since the size changes below. The slice's worst negative slack is -4,876 ps over 176,922
-endpoints, so the slice does not yet close at 384 MHz. The register block and
-the controller meet it. The known issues list the failing paths and what was
-tried on them.
+widened candidate rounds. The slice's worst negative slack is -4,876 ps
+over 176,922 endpoints, so the slice does not yet close at 384 MHz. The
+register block and the controller meet it. The known issues list the
+failing paths and what was tried on them.
+
+`make synth VARIANT=edge` on the same design gave the edge slice 829,330
+cells, 126,141 flops and 589,170 um2 with 290 macros, and a worst slack of
+-4,822 ps over 143,350 endpoints on the same ingress path, with -744 ps into
+`bll_mshr_wbb`, -521 ps into the bank queues and -338 ps into
+`bll_mshr_alloc`. The edge `bll_regs` has 48,462 cells and meets the clock
+by 15 ps. Yosys took 46 minutes for the two.
+
+The changes below have not been through a slice run yet.
 
 The configuration stop and the ring stop were then cut down, and each was
 synthesized alone before and after with `make synth VARIANT=srv
@@ -221,6 +230,13 @@ better guide to tool effort.
 |---|---|---|---|---|---|---|---|
 | Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
 | After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
+
+The bank queues of `bll_data` now take the late queue choice of a T4
+operation into a push flag and move the tail from it a cycle later, while
+the head and the count already include the pushed entry. With the T4 fields
+arriving at 1,600 ps (`SYNTH_EXTRA_SDC` naming an SDC with that input delay
+on the `dop_*` ports), `make synth VARIANT=srv SYNTH_TOPS=bll_data` goes from
+-148 ps to +166 ps.
 
 The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
 before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
