@@ -231,13 +231,6 @@ better guide to tool effort.
 | Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
 | After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
 
-The bank queues of `bll_data` now take the late queue choice of a T4
-operation into a push flag and move the tail from it a cycle later, while
-the head and the count already include the pushed entry. With the T4 fields
-arriving at 1,600 ps (`SYNTH_EXTRA_SDC` naming an SDC with that input delay
-on the `dop_*` ports), `make synth VARIANT=srv SYNTH_TOPS=bll_data` goes from
--148 ps to +166 ps.
-
 The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
 before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
 
@@ -246,6 +239,13 @@ Verilator (1,651 s wall at that load), against 108 s in the CI time of the
 known issues, and the edge top 86 s against 51 s, so part of the rise is the
 load. The srv C++ compile was stopped after 20 of 239 files to leave the
 machine to synthesis, lint and elaboration, so it was not measured.
+
+The bank queues of `bll_data` now take the late queue choice of a T4
+operation into a push flag and move the tail from it a cycle later, while
+the head and the count already include the pushed entry. With the T4 fields
+arriving at 1,600 ps (`SYNTH_EXTRA_SDC` naming an SDC with that input delay
+on the `dop_*` ports), `make synth VARIANT=srv SYNTH_TOPS=bll_data` goes from
+-148 ps to +166 ps.
 
 ## Layout
 
