@@ -57,12 +57,13 @@ make lint  VARIANT=srv            # Verilator -Wall and slang
 make test  VARIANT=srv            # every unit and top-level test
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
-make coverage                     # line, branch and cover point coverage of both variants' suites
+make coverage                     # line, branch and cover point coverage of both variants' suites, outside CI
 make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
+make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
 bash .ci/run                      # what CI runs: lint, test, elab and formal for both variants, and the CI mutant rows
 ```
 
