@@ -15,7 +15,9 @@ being written, listed as T1 to T5. The widened candidate rounds of the
 partition controller, with the scoring under ``PCTL_QOS_LIMIT``, had their
 own review before their RTL, listed as Q1 to Q5. The change that cut the slice's
 configuration, counter and ring state was reviewed before its RTL, listed as
-Z1 to Z7.
+Z1 to Z7. The registered ingress issue, rebuilt
+for the clock, was reviewed before its RTL, listed as I1 to I6, and is not
+in this release.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -656,3 +658,90 @@ full and the apply is a single cycle as before, which removes Z4 to Z6.
      - ``make test VARIANT=edge TESTS=test_regs`` runs the single array. Its
        synthesis in edge has not been run, and the known issues list it.
 
+
+Registered ingress issue
+------------------------
+
+This change was built and then taken back out of the release, because two
+top-level tests failed with it (see the known issues). The tests named in
+the rows below belong to it and are not in this release.
+
+The review worked the change with the cycle of each step (answer in c,
+processed in c + 1, a pick in p on ``ig_req`` in p + 2). It found per-ID
+order kept when the oldest request of an ID is refused while a younger one is
+in the pick register, picked in c or c + 1 beside the pull-back, or taken on
+the direct path, for read and write NACKs and both kinds of ``RETRY``,
+except in the case that the ingress unit testbench found later (I6). It
+also found correct the level wake-up with the C3 case, a release and a hop
+of one entry, a full ROB of parked reads with credit returning for one MSHR,
+the counts under four events in one cycle, and the unloaded hit latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - I1
+     - Read Y of ARID 3 is picked from the table and sits in the pick
+       register. Fresh read F of ARID 3 finds the slot with nothing waiting
+       and its PARTID quiet, and goes ahead of Y. F is refused
+       ``NACK_MSHR`` at T4 and Y ``NACK_ORDER``. The pointer returns to Y,
+       which is refused again on every retry, while F can only be picked
+       while Y is in flight, when the PARTID has no credit left.
+     - hang
+     - The direct path also needs the pick register not to hold a request
+       of the read's slot.
+     - ``dv/unit/ingress/test_ingress.py::test_fresh_read_behind_pick``
+   * - I2
+     - The registered hop over done read D at its pointer steps in the cycle
+       in which the answer register holds D's late ``RETRY``. D is parked
+       behind the pointer and never retried, and its ID stops in the ROB.
+     - hang
+     - A refusal for an entry at or older than the pointer, as the forward
+       moves leave it, pulls the pointer back and overrides the hop, the
+       pick step and the release step of the slot.
+     - ``test_ingress.py::test_late_retries_one_id`` and the at-pointer
+       assertions in the ingress checker
+   * - I3
+     - A read that took the direct path leaves its slot without a pointer.
+       Its refusal is older than no pointer as written, so it is parked but
+       can never be picked.
+     - hang, if built as written
+     - A slot without a pointer keeps the sequence number of its next
+       request, so a refusal there always sets the pointer.
+     - ``test_ingress.py::test_wakeup_at_park`` and
+       ``test_mshr_hold_window``, whose first refusals all hit direct reads
+   * - I4
+     - Eight MSHR-bound PARTIDs each hold a read parked without credit and a
+       younger read parked on ``NACK_ORDER``. Their counts make them
+       nameable, and each naming finds nothing, so a ninth PARTID's table
+       requests get one cycle in nine.
+     - target at risk (isolation, throughput)
+     - Counts split by the level they wait for, and a PARTID whose naming
+       found nothing stays dormant until something that can let one of its
+       entries go has happened.
+     - ``test_ingress.py::test_dormant_partids``
+   * - I5
+     - With the pick register always full, a quiet PARTID's second fresh read
+       in a row is stopped by the once flag and allocated as ready. It
+       reaches the tagpipe 3 cycles later than on the direct path, and the
+       PARTID is no longer quiet for the reads after it.
+     - bound wrong (isolation latency)
+     - Such a read stays at the skid head for the cycle and goes ahead in
+       the next.
+     - ``test_ingress.py::test_quiet_reads_beside_table``
+   * - I6
+     - Found by the ingress unit testbench after the review, against the
+       review's reading of case 1. W32 waits for its retry with the blocked
+       bit on 32. W33, accepted with ``ACCEPT_LATE``, gets its ``RETRY``,
+       and W34 is picked in that answer's cycle. W32 is accepted on retry
+       and clears the bit, then W34 is accepted ahead of W33's retry.
+     - data corruption (writes of one line, two refusals in one slot)
+     - Not fixed. The blocked bit must not clear while another refusal of
+       the slot waits, which is a tagpipe change. The known issues list it.
+     - ``test_ingress.py::test_late_retries_one_id``, failing and listed in
+       the known failures
