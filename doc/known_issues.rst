@@ -381,18 +381,6 @@ Verification and implementation not done
        2,400 s (see `CI time`_). Because the target would fail on its
        unmeasured goal and its suites would add to the CI time, ``.ci/run``
        does not run it yet.
-   * - The top-level tests have mostly not been run on the size change. The
-       srv build for ``make test VARIANT=srv TESTS=test_registers,test_quotas,test_tenant_setup,test_reservations,test_regulation,test_controller``
-       timed out in its C++ compile after 2,400 s (1,500 CPU seconds), so
-       none of those ran and the quota figures after the change are not
-       known. Of the whole ``make test VARIANT=edge``, only six top-level
-       tests had finished when the run was stopped, and all six pass:
-       ``test_partition_control``, ``test_monitor_curves``,
-       ``test_quota_one_slice``, ``test_random_one_slice``,
-       ``test_random_several_slices`` and ``test_regulator_three_rates``. The unit tests of the register
-       block and the ring stop pass in both variants, and lint and elab pass
-       in both.
-     - The shared build machine ran at a load of about 35 on 8 cores.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge

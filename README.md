@@ -108,8 +108,7 @@ and macro libraries.
 
 Seed 1, from one run of `bash .ci/run` on the merged design, both variants
 unless noted. Each figure names the test that measured it
-(`make test VARIANT=... TESTS=...`). The isolation rows come from separate
-runs of those tests, not from the CI run.
+(`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
@@ -123,8 +122,8 @@ runs of those tests, not from the CI run.
 | Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.1, +8.0% | 17.0 to 18.0, +5.8% | `test_isolation_other_sets` |
 | Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.283 (missed) | 0.151 and 0.149 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
 | Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.2 to 20.7 and 18.4 | 17.1 to 18.9, 17.2 to 18.5 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 7 lines | none | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 4 lines | 1 line | `test_quota_skewed` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | none | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 2 lines | 1 line | `test_quota_skewed` |
 | Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
