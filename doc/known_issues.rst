@@ -114,19 +114,20 @@ Targets missed
        text was not taken either.
    * - CI runs past its half-hour aim, and runs lint, test, elab, formal
        and the CI mutant rows, but not ``make coverage``. The last full
-       ``bash .ci/run`` before this release took 4,502 s after set-up (75
-       minutes) on the 8-core build machine while a slice synthesis ran
-       beside it. Coverage builds are about 30% larger than the plain ones
-       and have not run a whole suite, so they would lengthen the chain
-       below by an amount not yet known.
-     - The chain that bounds it is the srv top build (232 s of Verilator and
-       497 s of C++ on all cores) and then the srv run of
+       ``bash .ci/run``, on the design of this release, took 3,735 s after
+       set-up (62 minutes) on the 8-core build machine while a slice
+       synthesis ran beside it. Coverage builds are about 30% larger than
+       the plain ones and have not run a whole suite, so they would lengthen
+       the chain below by an amount not yet known.
+     - The chain that bounds it is the srv top build (172 s of Verilator and
+       317 s of C++ on all cores, 2,047 CPU seconds) and then the srv run of
        ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch of
-       the requirements' set-up on a single-threaded model and took 3,703 s
-       (3,363 CPU seconds) in that run, against 2,464 CPU seconds before the
-       timing changes of this release. Everything else finished beside it.
-       A threaded srv model did not shorten that chain on the shared
-       machine. See `CI time`_ for the breakdown and what was tried.
+       the requirements' set-up on a single-threaded model and took 3,186 s
+       (2,993 CPU seconds, against 3,363 in the run before the size cut).
+       Everything else finished beside it: lint and elab of both variants
+       within 853 s, ``make formal`` in 247 s and the 42 CI mutant rows in
+       2,183 s. A threaded srv model did not shorten that chain on the
+       shared machine. See `CI time`_ for the breakdown and what was tried.
 
 CI time
 -------
@@ -595,15 +596,6 @@ Verification and implementation not done
    * - No formal proof covers the per-ID order of the ingress.
      - It was not attempted. The order rules run as concurrent assertions in
        ``bll_ingress_sva`` and in the protocol models.
-   * - Of the mutant rows that CI runs, only those of ``bll_mshr``, row 8 and
-       the moved rows 1, 4, 5, 7, 11, 14, 20, 24 and 30 were rerun after the
-       lines of the table were re-anchored (all killed). Rows 19, 25 and 39
-       to 42 still name their old line numbers, and the runner finds their
-       text a few lines away.
-     - A row rebuilds its unit testbench, and on the shared build machine
-       (load average near 38) a row took 4 to 8 minutes of wall time, so the
-       whole run did not fit. The files of rows 19, 25 and 39 to 42 were
-       being changed elsewhere at the same time.
    * - Mutant rows 22 and 26 stay waived, argued equivalent but not proved.
      - Their lines moved into ``bll_tagpipe_admit``, which sends the changed
        fields out on ``grant_payload``, so an equivalence check of that unit

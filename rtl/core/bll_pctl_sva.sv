@@ -13,6 +13,7 @@ module bll_pctl_sva (
     input wire busy,
     input wire [31:0] cycle_count,
     input wire div_start,
+    input wire div_reset,
     input wire div_short,
     input wire div_saturate,
     input wire div_busy,
@@ -49,14 +50,15 @@ module bll_pctl_sva (
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       umon_rd_valid |-> umon_rd_entry <= 5'd16);
 
-  // Divider: starts only when idle, answers once, in 1, 25 or 33 cycles
+  // Divider: starts only when idle, answers once, in 1, 25 or 33 cycles.
+  // An aborted decision resets the divider, which drops its answer.
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) div_start |-> !div_busy);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) div_done |-> !div_busy);
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || div_reset || $time == 0)
       div_start && div_saturate |=> div_done);
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || div_reset || $time == 0)
       div_start && !div_saturate && !div_short |=> div_busy [* 32] ##1 div_done);
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || div_reset || $time == 0)
       div_start && !div_saturate && div_short |=> div_busy [* 24] ##1 div_done);
 
   // Sharing alone always qualifies, so step 7 ends with a chosen round
@@ -98,6 +100,7 @@ bind bll_pctl bll_pctl_sva u_pctl_sva (
     .busy(u_regs.busy_reg),
     .cycle_count(cycle_count_reg),
     .div_start(u_div.start),
+    .div_reset(sub_abort),
     .div_short(u_div.short),
     .div_saturate(u_div.saturate),
     .div_busy(u_div.busy),
