@@ -112,16 +112,33 @@ coverage:
 	fi; \
 	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --out $(BUILD_DIR)/coverage
 
+# Every model runs as written, and then once for each setting below
+# (model:CONSTANT=value), so the tagpipe model checks the interlock that is
+# built and the shared-read one.
+MODEL_SETTINGS := bll_tagpipe:SHARED_READS=1
+
 model:
 	@set -e; models="$(wildcard model/*.m)"; \
 	if [ -z "$$models" ]; then echo "ERROR: no Murphi model in model/"; exit 1; fi; \
 	mkdir -p $(BUILD_DIR)/model; \
+	run() { \
+	  echo "model $$1"; \
+	  rumur --output $(BUILD_DIR)/model/$$1.c $$2; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$1 $(BUILD_DIR)/model/$$1.c -lpthread; \
+	  $(BUILD_DIR)/model/$$1; \
+	}; \
 	for source in $$models; do \
-	  name=$$(basename $$source .m); \
-	  echo "model $$name"; \
-	  rumur --output $(BUILD_DIR)/model/$$name.c $$source; \
-	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
-	  $(BUILD_DIR)/model/$$name; \
+	  run $$(basename $$source .m) $$source; \
+	done; \
+	for setting in $(MODEL_SETTINGS); do \
+	  name=$${setting%%:*}; assign=$${setting#*:}; \
+	  constant=$${assign%%=*}; value=$${assign#*=}; \
+	  variant=$(BUILD_DIR)/model/$${name}_$$constant$$value.m; \
+	  sed -E "s/^( *$$constant:) *[0-9]+;/\1 $$value;/" model/$$name.m > $$variant; \
+	  if cmp -s model/$$name.m $$variant; then \
+	    echo "ERROR: $$setting changes nothing in model/$$name.m"; exit 1; \
+	  fi; \
+	  run $${name}_$$constant$$value $$variant; \
 	done
 
 # SymbiYosys proofs in dv/formal. Every task of every job runs, and anything

@@ -13,6 +13,9 @@ const
   NUM_RECORDS: 2;
   QUEUE_DEPTH: 4;
   QUEUE_PRIORITY: 2;
+  BANK_DEPTH: 2;
+  INGRESS_AGE: 3;
+  FILL_AGE: 4;
   MAX_VERSION: 4;
 
   -- Each rule the model needs can be switched off (0) to replay its
@@ -24,14 +27,21 @@ const
   FIX_RRPV_FORWARD: 1;
   FIX_STASH_CLEAR_PASS: 1;
   FIX_CLEAN_BYPASS: 1;
+  FIX_BANK_BEHIND_UPDATE: 1;
+  FIX_BANK_READ_FIRST: 1;
+  FIX_BANK_MARGIN: 1;
+  FIX_OLDER_RESERVATION: 1;
 
   -- commands per round (0 or 1), stash writes issued (1) or not (0)
   MAINT: 1;
   STASH: 1;
 
-  -- Reads wait only for older tag writers of the set and older requests of
-  -- the same line (1), or for everything in the set (0).
-  SHARED_READS: 1;
+  -- 0 is the interlock that is built: every request waits for everything
+  -- of its set, and a read hit clears a stash mark itself. 1 is the
+  -- shared-read interlock with the tag writer's reservation, the
+  -- replacement-row forward and the stash-clear operation. make model runs
+  -- both.
+  SHARED_READS: 0;
 
 type
   IdT: scalarset(NUM_IDS);
@@ -46,14 +56,19 @@ type
   RecT: 0..NUM_RECORDS-1;
   QueueT: 0..QUEUE_DEPTH-1;
   QueueCountT: 0..QUEUE_DEPTH;
-  StageT: 0..4;
+  BankT: 0..BANK_DEPTH-1;
+  BankCountT: 0..BANK_DEPTH;
+  HolderT: 0..1;
+  StageT: 1..4;
   SmallCountT: 0..8;
   RrpvT: 0..1;
+  IngressAgeT: 0..INGRESS_AGE;
+  FillAgeT: 0..FILL_AGE;
 
   TargetSet: array [IdT] of array [SeqT] of boolean;
 
   OpT: enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_STASH };
-  ReqStateT: enum { REQ_IDLE, REQ_PIPE, REQ_PARKED, REQ_WAIT, REQ_DONE };
+  ReqStateT: enum { REQ_IDLE, REQ_HELD, REQ_PIPE, REQ_PARKED, REQ_WAIT, REQ_DONE };
   NackT: enum { NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER, NACK_RETRY };
 
   Request: record
@@ -75,6 +90,15 @@ type
 
   TagView: array [WayT] of Tag;
   RrpvRow: array [WayT] of RrpvT;
+
+  -- ingress holder in front of T0, entry 0 the older
+  HolderEntry: record
+    valid: boolean;
+    id: IdT;
+    seq: SeqT;
+  end;
+
+  SourceT: enum { SRC_NONE, SRC_WALK, SRC_CLEAR, SRC_OLDER, SRC_YOUNGER, SRC_FILL };
 
   StageKindT: enum { STAGE_EMPTY, STAGE_REQUEST, STAGE_FILL, STAGE_WALK, STAGE_CLEAR };
 
@@ -103,6 +127,23 @@ type
     version: VerT;
   end;
 
+  -- Data bank operations. A fill reads out its dirty victim first, in the
+  -- same operation.
+  BankOpKindT: enum { BANK_READ, BANK_WRITE, BANK_MERGE, BANK_FILL, BANK_READOUT };
+
+  BankOp: record
+    kind: BankOpKindT;
+    way: WayT;
+    line: LineT;
+    version: VerT;
+    id: IdT;
+    seq: SeqT;
+    victim: boolean;
+    victim_line: LineT;
+    victim_version: VerT;
+    rec: RecT;
+  end;
+
   MshrStateT: enum { MSHR_FREE, MSHR_WAIT, MSHR_READ };
 
   Mshr: record
@@ -128,7 +169,9 @@ type
     counted: boolean;
   end;
 
-  RecStateT: enum { REC_FREE, REC_RESERVED, REC_LIVE };
+  -- A record of a dirty victim waits for its read-out before its W data
+  -- can go.
+  RecStateT: enum { REC_FREE, REC_RESERVED, REC_READOUT, REC_LIVE };
 
   WriteRecord: record
     state: RecStateT;
@@ -166,6 +209,10 @@ var
   blocked: array [IdT] of boolean;
   blocked_seq: array [IdT] of SeqT;
 
+  holder: array [HolderT] of HolderEntry;
+  ingress_lost: IngressAgeT;
+  fill_lost: FillAgeT;
+
   stage: array [StageT] of Stage;
   tags: array [WayT] of Tag;
   rrpv: RrpvRow;
@@ -174,6 +221,11 @@ var
   lock: EccLock;
   stash_clear: array [WayT] of StashClear;
   maint: Maint;
+
+  read_queue: array [BankT] of BankOp;
+  read_count: BankCountT;
+  update_queue: array [BankT] of BankOp;
+  update_count: BankCountT;
 
   mshr: array [MshrT] of Mshr;
   fill: Fill;
@@ -225,6 +277,32 @@ begin
   return result;
 end;
 
+-- Data of a way once the queued updates have run
+
+function ArchCell(w: WayT): Cell;
+var result: Cell;
+begin
+  result := cells[w];
+  for q: BankT do
+    if q < update_count & update_queue[q].way = w then
+      if update_queue[q].kind = BANK_WRITE then
+        result.version := update_queue[q].version;
+      elsif update_queue[q].kind = BANK_FILL then
+        result.line := update_queue[q].line;
+        result.version := update_queue[q].version;
+      endif;
+    endif;
+  endfor;
+  return result;
+end;
+
+function ArchCellLine(w: WayT): LineT;
+var cell: Cell;
+begin
+  cell := ArchCell(w);
+  return cell.line;
+end;
+
 function SameRow(a: RrpvRow; b: RrpvRow): boolean;
 begin
   return forall w: WayT do a[w] = b[w] endforall;
@@ -235,15 +313,21 @@ begin
   return exists q: QueueT do q < queue_count & queue[q].kind = QUEUE_TAG endexists;
 end;
 
--- A read at T0 under SHARED_READS waits for fills and writes of the set and
--- for any request of its own line in T1 to T4.
-function ReadBlocked(line: LineT): boolean;
+function StashClearPass(): boolean;
 begin
-  return exists s: StageT do
-    s > 0 & (stage[s].kind = STAGE_FILL | stage[s].kind = STAGE_WALK
-             | stage[s].kind = STAGE_CLEAR
-             | (stage[s].kind = STAGE_REQUEST & (stage[s].op != OP_READ | stage[s].line = line)))
-  endexists;
+  return SHARED_READS = 1 & FIX_STASH_CLEAR_PASS = 1;
+end;
+
+function StagesBusy(): SmallCountT;
+var count: SmallCountT;
+begin
+  count := 0;
+  for s: StageT do
+    if stage[s].kind != STAGE_EMPTY then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
 end;
 
 function MaintRunning(): boolean;
@@ -357,7 +441,9 @@ end;
 
 function LineHasRecord(line: LineT): boolean;
 begin
-  return exists r: RecT do records[r].state = REC_LIVE & records[r].line = line endexists;
+  return exists r: RecT do
+    (records[r].state = REC_LIVE | records[r].state = REC_READOUT) & records[r].line = line
+  endexists;
 end;
 
 function HasParked(id: IdT): boolean;
@@ -399,6 +485,111 @@ begin
   endswitch;
 end;
 
+-- T0 sources and the interlock
+
+function HolderOp(h: HolderT): OpT;
+begin
+  return req[holder[h].id][holder[h].seq].op;
+end;
+
+function HolderLine(h: HolderT): LineT;
+begin
+  return req[holder[h].id][holder[h].seq].line;
+end;
+
+function WalkWaiting(): boolean;
+begin
+  return maint.state = MAINT_WAIT & (!maint.credit_wait | FreeRecordExists());
+end;
+
+function ClearWaiting(): boolean;
+begin
+  return exists w: WayT do stash_clear[w].pending & !stash_clear[w].in_pipe endexists;
+end;
+
+function ClearWay(): WayT;
+begin
+  for w: WayT do
+    if stash_clear[w].pending & !stash_clear[w].in_pipe then
+      return w;
+    endif;
+  endfor;
+  error "no stash clear waiting";
+end;
+
+-- A tag writer waiting at T0 reserves its set against reads. In the holder
+-- only the older entry counts, because a younger entry of the same ID slot
+-- could never pass the read it holds back.
+function TagWriterWaiting(h: HolderT): boolean;
+begin
+  return fill.state = FILL_READY | WalkWaiting() | ClearWaiting()
+       | (h = 1 & holder[0].valid & HolderOp(0) != OP_READ)
+       | (FIX_OLDER_RESERVATION = 0 & h = 0 & holder[1].valid & HolderOp(1) != OP_READ);
+end;
+
+-- Each bank queue must take an operation from every lookup in T1 to T4 and
+-- from the one granted now.
+function BankStop(): boolean;
+var margin: SmallCountT;
+begin
+  margin := StagesBusy() + FIX_BANK_MARGIN;
+  return read_count + margin > BANK_DEPTH | update_count + margin > BANK_DEPTH;
+end;
+
+function WriterBlocked(): boolean;
+begin
+  return StagesBusy() > 0
+       | (FIX_QUEUE_INTERLOCK = 1 & queue_count > 0)
+       | (FIX_ECC_LOCK = 1 & lock.active);
+end;
+
+-- A shared read waits for tag writers of the set and for any request of
+-- its own line in T1 to T4.
+function ReadBlocked(line: LineT; h: HolderT): boolean;
+begin
+  return (exists s: StageT do
+            stage[s].kind = STAGE_FILL | stage[s].kind = STAGE_WALK
+            | stage[s].kind = STAGE_CLEAR
+            | (stage[s].kind = STAGE_REQUEST & (stage[s].op != OP_READ | stage[s].line = line))
+          endexists)
+       | (FIX_QUEUE_INTERLOCK = 1 & QueuedTagWrite())
+       | (FIX_ECC_LOCK = 1 & lock.active)
+       | TagWriterWaiting(h);
+end;
+
+function HolderEligible(h: HolderT): boolean;
+begin
+  if BankStop() then
+    return false;
+  endif;
+  if SHARED_READS = 1 & HolderOp(h) = OP_READ then
+    return !ReadBlocked(HolderLine(h), h);
+  endif;
+  return !WriterBlocked();
+end;
+
+function WriterEligible(): boolean;
+begin
+  return !BankStop() & !WriterBlocked();
+end;
+
+-- A lookup at T0 that waits for the tag-write queue gets the bank first.
+function NeedsQueue(): boolean;
+var writer_waits: boolean;
+    read_waits: boolean;
+begin
+  if FIX_QUEUE_INTERLOCK = 0 | queue_count = 0 then
+    return false;
+  endif;
+  writer_waits := fill.state = FILL_READY | WalkWaiting() | ClearWaiting()
+                | exists h: HolderT do holder[h].valid & HolderOp(h) != OP_READ endexists;
+  read_waits := exists h: HolderT do holder[h].valid & HolderOp(h) = OP_READ endexists;
+  if SHARED_READS = 1 then
+    return writer_waits | (read_waits & QueuedTagWrite());
+  endif;
+  return writer_waits | read_waits;
+end;
+
 function PipeEmpty(): boolean;
 begin
   return forall s: StageT do stage[s].kind = STAGE_EMPTY endforall;
@@ -411,6 +602,8 @@ begin
           endforall)
        & PipeEmpty()
        & queue_count = 0
+       & read_count = 0
+       & update_count = 0
        & !lock.active
        & !MaintRunning()
        & (forall w: WayT do !stash_clear[w].pending endforall)
@@ -455,6 +648,12 @@ begin
     occupancy[i] := 0;
     stashed_count[i] := 0;
   endfor;
+  for h: HolderT do
+    undefine holder[h];
+    holder[h].valid := false;
+  endfor;
+  ingress_lost := 0;
+  fill_lost := 0;
   for s: StageT do
     ClearStage(s);
   endfor;
@@ -470,6 +669,10 @@ begin
   maint.state := MAINT_IDLE;
   undefine queue;
   queue_count := 0;
+  undefine read_queue;
+  read_count := 0;
+  undefine update_queue;
+  update_count := 0;
   undefine lock;
   lock.active := false;
   for m: MshrT do
@@ -534,6 +737,105 @@ begin
   undefine queue[queue_count];
 end;
 
+-- Data bank queues
+
+-- An operation behind an update of its way goes into the update queue, so
+-- that it keeps serialization order.
+procedure BankIssue(op: BankOp);
+var to_update: boolean;
+begin
+  to_update := op.kind != BANK_READ
+             | (FIX_BANK_BEHIND_UPDATE = 1
+                & exists q: BankT do q < update_count & update_queue[q].way = op.way endexists);
+  if to_update then
+    assert update_count < BANK_DEPTH "bank update queue overflow";
+    update_queue[update_count] := op;
+    update_count := update_count + 1;
+  else
+    assert read_count < BANK_DEPTH "bank read queue overflow";
+    read_queue[read_count] := op;
+    read_count := read_count + 1;
+  endif;
+end;
+
+procedure PopRead();
+begin
+  for q: BankT do
+    if q + 1 < read_count then
+      read_queue[q] := read_queue[q + 1];
+    endif;
+  endfor;
+  read_count := read_count - 1;
+  undefine read_queue[read_count];
+end;
+
+procedure PopUpdate();
+begin
+  for q: BankT do
+    if q + 1 < update_count then
+      update_queue[q] := update_queue[q + 1];
+    endif;
+  endfor;
+  update_count := update_count - 1;
+  undefine update_queue[update_count];
+end;
+
+-- An update does not start while a read of its way is queued.
+function UpdateMayStart(): boolean;
+begin
+  return update_count > 0
+       & (FIX_BANK_READ_FIRST = 0
+          | !exists q: BankT do q < read_count & read_queue[q].way = update_queue[0].way endexists);
+end;
+
+procedure IssueRead(w: WayT; line: LineT; id: IdT; seq: SeqT);
+var op: BankOp;
+begin
+  undefine op;
+  op.kind := BANK_READ;
+  op.way := w;
+  op.line := line;
+  op.id := id;
+  op.seq := seq;
+  BankIssue(op);
+end;
+
+procedure IssueWrite(w: WayT; line: LineT; version: VerT);
+var op: BankOp;
+begin
+  undefine op;
+  op.kind := BANK_WRITE;
+  op.way := w;
+  op.line := line;
+  op.version := version;
+  BankIssue(op);
+end;
+
+procedure IssueMerge(w: WayT; line: LineT; id: IdT; seq: SeqT);
+var op: BankOp;
+begin
+  undefine op;
+  op.kind := BANK_MERGE;
+  op.way := w;
+  op.line := line;
+  op.id := id;
+  op.seq := seq;
+  BankIssue(op);
+end;
+
+procedure IssueReadout(w: WayT; line: LineT; version: VerT; rec: RecT);
+var op: BankOp;
+begin
+  undefine op;
+  op.kind := BANK_READOUT;
+  op.way := w;
+  op.victim := true;
+  op.victim_line := line;
+  op.victim_version := version;
+  op.rec := rec;
+  BankIssue(op);
+end;
+
 -- Ingress side of T4
 
 procedure Nack(id: IdT; seq: SeqT; reason: NackT);
@@ -590,30 +892,35 @@ begin
 end;
 
 -- A victim is evicted on the T1 view. Data leaves for memory only when the
--- view says dirty.
+-- view says dirty. Memory takes the data at T4, which is what the read-out
+-- must find in the bank.
 procedure Evict(view: TagView; w: WayT; credit: boolean; rec: RecT);
+var cell: Cell;
 begin
   if view[w].valid then
+    cell := ArchCell(w);
     occupancy[view[w].owner] := occupancy[view[w].owner] - 1;
     if view[w].stashed then
       stashed_count[view[w].owner] := stashed_count[view[w].owner] - 1;
     endif;
     if view[w].dirty then
       assert credit "dirty victim without a writeback credit";
-      memory[view[w].line] := cells[w].version;
-      records[rec].state := REC_LIVE;
+      memory[view[w].line] := cell.version;
+      records[rec].state := REC_READOUT;
       records[rec].line := view[w].line;
     else
-      assert cells[w].line != view[w].line | cells[w].version = memory[view[w].line]
+      assert cell.line != view[w].line | cell.version = memory[view[w].line]
         "clean victim holds data newer than memory";
     endif;
   endif;
 end;
 
 procedure Install(view: TagView; w: WayT; line: LineT; owner: IdT; dirty: boolean;
-                  stashed: boolean; version: VerT; row: RrpvRow);
+                  stashed: boolean; version: VerT; row: RrpvRow; rec: RecT);
 var next_tags: TagView;
     next: RrpvRow;
+    op: BankOp;
+    cell: Cell;
 begin
   next_tags := view;
   next_tags[w].valid := true;
@@ -624,8 +931,21 @@ begin
   next := row;
   next[w] := 1;
   QueueTag(next_tags, next);
-  cells[w].line := line;
-  cells[w].version := version;
+
+  undefine op;
+  op.kind := BANK_FILL;
+  op.way := w;
+  op.line := line;
+  op.version := version;
+  op.victim := view[w].valid & view[w].dirty;
+  if op.victim then
+    cell := ArchCell(w);
+    op.victim_line := view[w].line;
+    op.victim_version := cell.version;
+    op.rec := rec;
+  endif;
+  BankIssue(op);
+
   occupancy[owner] := occupancy[owner] + 1;
   if stashed then
     stashed_count[owner] := stashed_count[owner] + 1;
@@ -682,6 +1002,7 @@ var hit: WayChoiceT;
     rec: RecT;
     next_tags: TagView;
     m: MshrChoiceT;
+    cell: Cell;
 begin
   hit := ViewHit(view, maint.line);
   if hit != NUM_WAYS then
@@ -693,9 +1014,11 @@ begin
         return;
       endif;
       rec := FreeRecord();
-      records[rec].state := REC_LIVE;
+      records[rec].state := REC_READOUT;
       records[rec].line := maint.line;
-      memory[maint.line] := cells[hit].version;
+      cell := ArchCell(hit);
+      memory[maint.line] := cell.version;
+      IssueReadout(hit, maint.line, cell.version, rec);
       next_tags[hit].dirty := false;
     elsif view[hit].dirty then
       -- dropped by the invalidate, so reads see memory from now on
@@ -741,7 +1064,7 @@ procedure DecideRequest(id: IdT; seq: SeqT; view: TagView; row: RrpvRow; victim:
 var hit: WayChoiceT;
     m: MshrChoiceT;
     rec: RecT;
-    tag: Tag;
+    cell: Cell;
     next: RrpvRow;
     next_tags: TagView;
 begin
@@ -758,12 +1081,14 @@ begin
   -- hit
   if hit != NUM_WAYS then
     Accept(id, seq);
+    cell := ArchCell(hit);
+    assert cell.line = r.line "hit on a way whose data is of another line";
     switch r.op
     case OP_READ:
-      assert cells[hit].line = r.line "read hit a way that holds another line";
       r.floor := latest[r.line];
-      ReadResult(id, seq, cells[hit].version);
-      if view[hit].stashed & FIX_STASH_CLEAR_PASS = 0 then
+      r.state := REQ_WAIT;
+      IssueRead(hit, r.line, id, seq);
+      if view[hit].stashed & !StashClearPass() then
         -- the read writes the tag row it saw at T1
         next_tags := view;
         next_tags[hit].stashed := false;
@@ -781,8 +1106,7 @@ begin
       endif;
     case OP_WRITE_FULL, OP_STASH:
       SerializeWrite(id, seq);
-      assert cells[hit].line = r.line "write hit a way that holds another line";
-      cells[hit].version := r.version;
+      IssueWrite(hit, r.line, r.version);
       if view[hit].dirty then
         QueuePromote(row, hit);
       else
@@ -796,8 +1120,7 @@ begin
     case OP_WRITE_PART:
       if view[hit].dirty then
         SerializeWrite(id, seq);
-        assert cells[hit].line = r.line "write hit a way that holds another line";
-        cells[hit].version := r.version;
+        IssueWrite(hit, r.line, r.version);
         QueuePromote(row, hit);
         Done(id, seq);
       else
@@ -806,6 +1129,7 @@ begin
         lock.seq := seq;
         lock.way := hit;
         r.state := REQ_WAIT;
+        IssueMerge(hit, r.line, id, seq);
       endif;
     endswitch;
     return;
@@ -885,7 +1209,7 @@ begin
       memory[r.line] := r.version;
     else
       Evict(view, victim, true, rec);
-      Install(view, victim, r.line, id, true, r.op = OP_STASH, r.version, row);
+      Install(view, victim, r.line, id, true, r.op = OP_STASH, r.version, row, rec);
     endif;
     Done(id, seq);
   case OP_WRITE_PART:
@@ -922,7 +1246,8 @@ begin
       used := true;
     endif;
     Evict(view, victim, true, fill.credit);
-    Install(view, victim, fill.line, fill.owner, fill.merged, false, fill.version, row);
+    Install(view, victim, fill.line, fill.owner, fill.merged, false, fill.version, row,
+            fill.credit);
     fill.state := FILL_INSTALLED;
   endif;
   if !used then
@@ -932,21 +1257,35 @@ begin
   undefine fill.credit;
 end;
 
--- One clock cycle of the tagpipe. T0 is loaded by the rules after this one,
--- between clock edges.
+-- The holder loses the granted entry, and a younger one moves up.
+procedure HolderRemove(h: HolderT);
+begin
+  if h = 0 then
+    holder[0] := holder[1];
+  endif;
+  undefine holder[1];
+  holder[1].valid := false;
+end;
 
-ruleset victim: WayChoiceT do
+-- One clock cycle of the tagpipe. The ingress holder, the fill queue and
+-- the data banks change between clock edges, in any order. The fill-queue
+-- level flag comes from fills of other sets, so it is a free input.
+
+ruleset victim: WayChoiceT; force: boolean do
   rule "clock"
-    VictimLegal(stage[4], victim)
+    VictimLegal(stage[4], victim) & (!force | fill.state = FILL_READY)
   ==>
   var stall: boolean;
-      advance: boolean;
-      want: boolean;
-      interlock: boolean;
-      needs_queue: boolean;
       written: boolean;
+      granted: boolean;
+      older_ok: boolean;
+      younger_ok: boolean;
+      fill_ok: boolean;
+      fill_first: boolean;
       before: QueueCountT;
       row: RrpvRow;
+      source: SourceT;
+      w: WayT;
   begin
     -- T4 decision, stalled only by a full tag-write queue. The replacement
     -- row it decides on must be the current one.
@@ -973,32 +1312,63 @@ ruleset victim: WayChoiceT do
     else
       undefine row;
     endif;
-    if FIX_RRPV_FORWARD = 1 & written then
+    if SHARED_READS = 1 & FIX_RRPV_FORWARD = 1 & written then
       for s: StageT do
-        if s > 0 & s < 4 & stage[s].kind != STAGE_EMPTY then
+        if s < 4 & stage[s].kind != STAGE_EMPTY then
           stage[s].rrpv := row;
         endif;
       endfor;
     endif;
 
-    -- bank arbitration and the T0 interlock
-    if stage[0].kind = STAGE_REQUEST & stage[0].op = OP_READ & SHARED_READS = 1 then
-      needs_queue := FIX_QUEUE_INTERLOCK = 1 & QueuedTagWrite();
-      interlock := ReadBlocked(stage[0].line) | needs_queue
-                 | (FIX_ECC_LOCK = 1 & lock.active);
-    else
-      needs_queue := stage[0].kind != STAGE_EMPTY & FIX_QUEUE_INTERLOCK = 1 & queue_count > 0;
-      interlock := stage[1].kind != STAGE_EMPTY | stage[2].kind != STAGE_EMPTY
-                 | stage[3].kind != STAGE_EMPTY | stage[4].kind != STAGE_EMPTY
-                 | needs_queue
-                 | (FIX_ECC_LOCK = 1 & lock.active);
+    -- T0 sources: internal operations, then the ingress and fills
+    source := SRC_NONE;
+    older_ok := false;
+    younger_ok := false;
+    fill_ok := false;
+    if !stall then
+      older_ok := holder[0].valid & HolderEligible(0);
+      younger_ok := holder[1].valid & holder[1].id != holder[0].id & HolderEligible(1);
+      fill_ok := fill.state = FILL_READY & WriterEligible();
+      if WalkWaiting() & WriterEligible() then
+        source := SRC_WALK;
+      elsif ClearWaiting() & WriterEligible() then
+        source := SRC_CLEAR;
+      else
+        if force then
+          fill_first := ingress_lost < INGRESS_AGE;
+        else
+          fill_first := fill_lost = FILL_AGE;
+        endif;
+        if fill_ok & (fill_first | !(older_ok | younger_ok)) then
+          source := SRC_FILL;
+        elsif older_ok then
+          source := SRC_OLDER;
+        elsif younger_ok then
+          source := SRC_YOUNGER;
+        endif;
+      endif;
     endif;
-    want := stage[0].kind != STAGE_EMPTY & !interlock & !stall;
-    advance := false;
-    if queue_count > 0 & (!want | queue_count >= QUEUE_PRIORITY | needs_queue) then
+
+    -- bank arbitration between the tag-write queue and the grant
+    granted := false;
+    if queue_count > 0 & (source = SRC_NONE | queue_count >= QUEUE_PRIORITY | NeedsQueue()) then
       QueueDrain();
-    elsif want then
-      advance := true;
+    elsif source != SRC_NONE then
+      granted := true;
+    endif;
+
+    -- aging
+    if granted then
+      if source = SRC_OLDER | source = SRC_YOUNGER then
+        ingress_lost := 0;
+      elsif (older_ok | younger_ok) & ingress_lost < INGRESS_AGE then
+        ingress_lost := ingress_lost + 1;
+      endif;
+      if source = SRC_FILL | !fill_ok then
+        fill_lost := 0;
+      elsif fill_lost < FILL_AGE then
+        fill_lost := fill_lost + 1;
+      endif;
     endif;
 
     -- shift
@@ -1007,50 +1377,50 @@ ruleset victim: WayChoiceT do
       stage[3] := stage[2];
       stage[2] := stage[1];
       ClearStage(1);
-      if advance then
-        stage[1] := stage[0];
-        for w: WayT do
-          stage[1].view[w] := tags[w];
+      if granted then
+        switch source
+        case SRC_OLDER, SRC_YOUNGER:
+          alias h: holder[source = SRC_OLDER ? 0 : 1] do
+            stage[1].kind := STAGE_REQUEST;
+            stage[1].id := h.id;
+            stage[1].seq := h.seq;
+            stage[1].op := req[h.id][h.seq].op;
+            stage[1].line := req[h.id][h.seq].line;
+            req[h.id][h.seq].state := REQ_PIPE;
+          endalias;
+          HolderRemove(source = SRC_OLDER ? 0 : 1);
+        case SRC_FILL:
+          stage[1].kind := STAGE_FILL;
+          stage[1].line := fill.line;
+          fill.state := FILL_PIPE;
+        case SRC_WALK:
+          stage[1].kind := STAGE_WALK;
+          stage[1].line := maint.line;
+          maint.state := MAINT_PIPE;
+        case SRC_CLEAR:
+          w := ClearWay();
+          stage[1].kind := STAGE_CLEAR;
+          stage[1].line := stash_clear[w].line;
+          stage[1].way := w;
+          stash_clear[w].in_pipe := true;
+        endswitch;
+        for v: WayT do
+          stage[1].view[v] := tags[v];
         endfor;
-        if FIX_RRPV_FORWARD = 1 then
+        if SHARED_READS = 1 & FIX_RRPV_FORWARD = 1 then
           stage[1].rrpv := ArchRrpv();
         else
           stage[1].rrpv := rrpv;
         endif;
-        ClearStage(0);
       endif;
     endif;
-  endrule;
-endruleset;
 
-rule "fill enters T0"
-  stage[0].kind = STAGE_EMPTY & fill.state = FILL_READY
-==>
-begin
-  stage[0].kind := STAGE_FILL;
-  stage[0].line := fill.line;
-  fill.state := FILL_PIPE;
-endrule;
-
-rule "walk enters T0"
-  stage[0].kind = STAGE_EMPTY & maint.state = MAINT_WAIT
-  & (!maint.credit_wait | FreeRecordExists())
-==>
-begin
-  stage[0].kind := STAGE_WALK;
-  stage[0].line := maint.line;
-  maint.state := MAINT_PIPE;
-endrule;
-
-ruleset w: WayT do
-  rule "stash clear enters T0"
-    stage[0].kind = STAGE_EMPTY & stash_clear[w].pending & !stash_clear[w].in_pipe
-  ==>
-  begin
-    stage[0].kind := STAGE_CLEAR;
-    stage[0].line := stash_clear[w].line;
-    stage[0].way := w;
-    stash_clear[w].in_pipe := true;
+    if !holder[0].valid then
+      ingress_lost := 0;
+    endif;
+    if fill.state != FILL_READY then
+      fill_lost := 0;
+    endif;
   endrule;
 endruleset;
 
@@ -1083,12 +1453,25 @@ begin
   maint.state := MAINT_OVER;
 endrule;
 
--- The fill and the ingress load T0 in either order, which covers every
--- arbitration rule at T0.
+-- Ingress into the holder
+
+procedure HolderLoad(id: IdT; seq: SeqT);
+begin
+  if holder[0].valid then
+    holder[1].valid := true;
+    holder[1].id := id;
+    holder[1].seq := seq;
+  else
+    holder[0].valid := true;
+    holder[0].id := id;
+    holder[0].seq := seq;
+  endif;
+  req[id][seq].state := REQ_HELD;
+end;
 
 ruleset id: IdT; op: OpT; line: LineT do
-  rule "ingress issues a new request into T0"
-    stage[0].kind = STAGE_EMPTY
+  rule "ingress issues a new request into the holder"
+    !holder[1].valid
     & issued[id] < NUM_SEQ & !HasParked(id)
     & (op != OP_STASH | STASH = 1)
   ==>
@@ -1096,49 +1479,92 @@ ruleset id: IdT; op: OpT; line: LineT do
   begin
     seq := issued[id];
     issued[id] := issued[id] + 1;
-    req[id][seq].state := REQ_PIPE;
     req[id][seq].op := op;
     req[id][seq].line := line;
-    stage[0].kind := STAGE_REQUEST;
-    stage[0].id := id;
-    stage[0].seq := seq;
-    stage[0].op := op;
-    stage[0].line := line;
+    HolderLoad(id, seq);
   endrule;
 endruleset;
 
 ruleset id: IdT; seq: SeqT do
-  rule "ingress retries a parked request into T0"
-    stage[0].kind = STAGE_EMPTY
+  rule "ingress retries a parked request into the holder"
+    !holder[1].valid
     & req[id][seq].state = REQ_PARKED & !OlderParked(id, seq) & WakeLevel(id, seq)
   ==>
   begin
-    req[id][seq].state := REQ_PIPE;
     undefine req[id][seq].reason;
-    stage[0].kind := STAGE_REQUEST;
-    stage[0].id := id;
-    stage[0].seq := seq;
-    stage[0].op := req[id][seq].op;
-    stage[0].line := req[id][seq].line;
+    HolderLoad(id, seq);
   endrule;
 endruleset;
 
--- Data unit check of the old word under a partial write to a clean line
+-- Data banks. The bank may start either queue's head, within the order
+-- rules, which covers the read-first choice and its aging.
+
+rule "bank starts the head of the read queue"
+  read_count > 0
+==>
+begin
+  alias op: read_queue[0] do
+    assert !isundefined(cells[op.way].line) & cells[op.way].line = op.line
+      "read hit a way that holds another line";
+    assert cells[op.way].version = req[op.id][op.seq].floor
+      "hit read returned other data than its T4 pass";
+    ReadResult(op.id, op.seq, cells[op.way].version);
+  endalias;
+  PopRead();
+endrule;
+
+rule "bank starts the head of the update queue"
+  UpdateMayStart() & update_queue[0].kind != BANK_MERGE
+==>
+begin
+  alias op: update_queue[0] do
+    switch op.kind
+    case BANK_READ:
+      assert !isundefined(cells[op.way].line) & cells[op.way].line = op.line
+        "read hit a way that holds another line";
+      assert cells[op.way].version = req[op.id][op.seq].floor
+        "hit read returned other data than its T4 pass";
+      ReadResult(op.id, op.seq, cells[op.way].version);
+    case BANK_WRITE:
+      assert !isundefined(cells[op.way].line) & cells[op.way].line = op.line
+        "write reached a way that holds another line";
+      cells[op.way].version := op.version;
+    case BANK_FILL, BANK_READOUT:
+      if op.victim then
+        assert cells[op.way].line = op.victim_line & cells[op.way].version = op.victim_version
+          "victim read-out took other data than the line's last write";
+        records[op.rec].state := REC_LIVE;
+      endif;
+      if op.kind = BANK_FILL then
+        cells[op.way].line := op.line;
+        cells[op.way].version := op.version;
+      endif;
+    case BANK_MERGE:
+      error "merge started without its check";
+    endswitch;
+  endalias;
+  PopUpdate();
+endrule;
+
+-- The merge of a partial write to a clean line checks the old word.
 
 ruleset bad: boolean do
-  rule "data unit checks the old word"
-    lock.active & queue_count < QUEUE_DEPTH
+  rule "bank merges a partial write and checks the old word"
+    UpdateMayStart() & update_queue[0].kind = BANK_MERGE & queue_count < QUEUE_DEPTH
   ==>
   var id: IdT;
       seq: SeqT;
       tag: Tag;
       view: TagView;
   begin
+    assert lock.active & lock.id = update_queue[0].id & lock.seq = update_queue[0].seq
+      & lock.way = update_queue[0].way "merge without its set lock";
     id := lock.id;
     seq := lock.seq;
     tag := ArchTag(lock.way);
     assert tag.valid & tag.line = req[id][seq].line
       "line lost while its partial write waits for the check";
+    assert cells[lock.way].line = req[id][seq].line "partial write hit a way that holds another line";
     view := ArchRow();
     if bad then
       occupancy[tag.owner] := occupancy[tag.owner] - 1;
@@ -1151,7 +1577,6 @@ ruleset bad: boolean do
       Nack(id, seq, NACK_RETRY);
     else
       SerializeWrite(id, seq);
-      assert cells[lock.way].line = req[id][seq].line "partial write hit a way that holds another line";
       cells[lock.way].version := req[id][seq].version;
       view[lock.way].dirty := true;
       QueueTag(view, ArchRrpv());
@@ -1159,6 +1584,7 @@ ruleset bad: boolean do
     endif;
     undefine lock;
     lock.active := false;
+    PopUpdate();
   endrule;
 endruleset;
 
@@ -1261,4 +1687,11 @@ invariant "a cached line has no MSHR or open fill"
 invariant "stash count matches the marked lines"
   forall i: IdT do
     stashed_count[i] = (ArchStashedBy(0, i) ? 1 : 0) + (ArchStashedBy(1, i) ? 1 : 0)
+  endforall;
+
+-- Data on the architectural view of the bank
+
+invariant "a valid way's data is of the line its tag names"
+  forall w: WayT do
+    !ArchValid(w) | ArchCellLine(w) = ArchLine(w)
   endforall;
