@@ -541,7 +541,10 @@ uncorrectable error on a dirty victim is ``test_dirty_victim_uncorrectable``
        cycle
 
 ``test_protocol_cases`` holds one test per
-counterexample of the protocol models in ``dv/tests/cases``.
+counterexample of the protocol models in ``dv/tests/cases``. The three data
+bank cases (CE18 to CE20) need exact control of the bank's operation order
+and run at unit level instead, in ``test_model_bank_cases`` of the data unit
+testbench.
 
 .. list-table:: ``test_protocol_cases``
    :header-rows: 1

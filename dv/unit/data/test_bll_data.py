@@ -492,6 +492,45 @@ async def test_bank_order(dut):
 
 
 @cocotb.test()
+async def test_model_bank_cases(dut):
+    """The pipeline model's bank cases. A read that arrives behind a fill of its way
+    returns the new line, a whole-line write behind a queued read of its way does not
+    overtake it after four reads have gone ahead of the write, and reads of one way
+    behind a fill fill the update queue without overrunning it."""
+    bench = await setup(dut)
+    bank = 2
+    key = (4 * 60 + bank, 5)
+    bench.install(*key)
+    bench.line_buffers[61] = random_words()
+    bench.queue(DOP_FILL, *key, lb=61, wbb=2, victim_dirty=1)
+    bench.queue(DOP_READ, *key, handle=50)
+    await bench.drain()
+    bench.check()
+
+    # read queue kept busy with other ways of the set
+    others = [way for way in range(WAYS) if way != key[1]][:6]
+    for way in others:
+        bench.install(key[0], way)
+    for index, way in enumerate(others):
+        bench.queue(DOP_READ, key[0], way, handle=51 + index)
+    bench.queue(DOP_READ, *key, handle=60)
+    bench.queue(DOP_WRITE, *key, handle=61, mask=(1 << 64) - 1, wdata=random.getrandbits(512),
+                clean=0)
+    await bench.drain()
+    bench.check()
+
+    # Every read of the way goes into the update queue behind the fill, with
+    # T0 to T4 still bringing operations after the flag rises.
+    bench.tagpipe_depth = 4
+    bench.line_buffers[62] = random_words()
+    bench.queue(DOP_FILL, *key, lb=62, wbb=3, victim_dirty=1)
+    for handle in range(70, 82):
+        bench.queue(DOP_READ, *key, handle=handle)
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
 async def test_reads_pass_fills(dut):
     """Two reads of one line, six cycles apart, behind three fills of other ways of the bank.
     Reads go ahead of updates, so each read lets at most one fill start between its arrival

@@ -145,3 +145,36 @@ Stimulus:
 3. AWID 2, PARTID 1: full-line write of 0xDD to A, its AW 0 to 6 cycles after the last W beat of step 2 (sweep).
 
 Expected: both B responses OKAY. A later read of A returns either 0xDD in every byte, or 0xDD with word 0 = 0xCC bytes (the writes overlap, so either order is allowed), and the same value on every later read. PARTID 1 occupancy equals the number of valid lines it owns in the Python model.
+
+## Data bank cases of the pipeline model
+
+These three cases come from the data bank queues of the pipeline model. They
+need exact control of the bank's operation order, so they run at unit level
+in `test_model_bank_cases` of the data unit testbench, whose reference model
+applies operations in the order they are issued.
+
+### CE18: read behind a queued fill of its way
+
+Stimulus: line L resident in some way. A fill of that way with new data is
+issued, then a read of the way in the next cycle.
+
+Expected: the read returns the fill's data. A design that puts the read into
+the read queue starts it before the fill and returns L.
+
+### CE19: whole-line write behind a queued read of its way
+
+Stimulus: six reads of other ways of the set, then a read of way *w*, then a
+whole-line write of way *w*, issued back to back.
+
+Expected: the read of *w* returns the old data. After four reads have gone
+ahead of the waiting write, a design that lets the write start regardless of
+the read of its way returns the new data.
+
+### CE20: reads of one way filling the update queue
+
+Stimulus: the testbench holds each operation 4 cycles between T0 and the bank,
+as T1 to T4 do. A fill of way *w* is issued, then 12 reads of *w*.
+
+Expected: every read returns the fill's data, and the queue bound assertions
+hold. The reads all go into the update queue behind the fill, so the flag must
+rise while the operations already past T0 still fit.
