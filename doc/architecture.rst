@@ -797,7 +797,9 @@ so repeated reads of one line do not wait behind fills of other ways.
 
 Each queue has the depth of the old single queue. The almost-full flag that
 stops T0 for the bank is set when either queue has fewer free entries than
-the operations T1 to T4 can still bring. Each queue thus takes the whole
+the operations T0 to T4 can still bring, where T0 is the request granted in
+the cycle the flag stops. Counting T1 to T4 alone lets one operation too
+many through. Each queue thus takes the whole
 in-flight margin on its own, which it needs, because every operation in T1 to
 T4 can be bound for the same queue.
 
@@ -960,6 +962,13 @@ names the case that goes wrong without the rule.
        write the whole tag row they read at T1. The second sets the first
        one's mark again, and the stash counters drift.
      - ``bll_tagpipe``, ``bll_stash``
+   * - Under the shared-read interlock only the older holder entry, the
+       fill holder, internal operations and lock passes reserve a set
+       against reads. A tag writer in the younger holder entry does not.
+     - A read and a younger tag writer of one ID slot in the holder wait
+       for each other. With the write bit in the slot compare this cannot
+       happen, so the rule matters only if the slots are merged.
+     - ``bll_tagpipe``
 
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~
@@ -977,8 +986,8 @@ the write stage, or while any write to the set is still queued. A read waits
 at T0 while an older tag writer of its set, or an older request of its own
 line, is in T1 to T4 or the write stage, while a row write of the set with
 the tag bit is queued, or while a tag writer of its set waits at T0 (in the
-ingress holder, at the head of the fill holder, as an internal operation or
-as a lock pass). There is no tag bypass path.
+older entry of the ingress holder, at the head of the fill holder, as an
+internal operation or as a lock pass). There is no tag bypass path.
 
 A waiting tag writer therefore reserves its set. Without the reservation,
 reads of two lines of one set granted every three cycles would keep some read

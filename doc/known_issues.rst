@@ -535,12 +535,24 @@ Verification and implementation not done
    * - The design review's test for S3 passes, but the interlock that is
        built grants the second hit of the set 7 cycles after the first
        whatever the gap it is offered at, so the row forward is not
-       exercised. Neither protocol model has the two-entry holder, the fill
-       aging or the bank read and update queues. The S1 test runs against
-       the interlock that is built, so it checks the fill aging and not the
-       tag writer's reservation.
+       exercised. The S1 test runs against the interlock that is built, so
+       it checks the fill aging and not the tag writer's reservation. The
+       message model has neither the two-entry holder, the fill aging nor
+       the bank read and update queues. The pipeline model has all three,
+       with both interlocks.
      - S3 and the reservation belong to the shared-read interlock, which is
-       not built. The protocol models were not extended for lack of time.
+       not built.
+   * - The pipeline model has one set and one bank. With the built
+       interlock both holder entries of a set are eligible together, so the
+       holder's pass between sets is not model-checked. The bank's
+       read-first aging, the fill's wait for line-buffer data, the bank's
+       register and check stages and the tagpipe's write stage are left
+       out, and the starvation that the fill aging and the reservation
+       prevent cannot be shown by a deadlock check over a finite set of
+       requests.
+     - A second set or a second bank multiplies the state count, and the
+       two runs of the pipeline model already take about as long as the
+       message model.
    * - The controller's read-out test places one boundary in the cycle of
        the last read-out request, which abandons the decision, and one 152
        cycles after the decision's boundary, just past the drain bound of the
@@ -699,6 +711,16 @@ Points settled by the specification
    * - For three cycles after an apply the over flags are held low, and a
        PARTID whose ceiling is lowered can gain 3 more lines per slice.
      - Flags formed from the old values can still reach T4 in those cycles.
+   * - A bank's almost-full flag must count the request granted at T0 as
+       well as T1 to T4.
+     - The pipeline model overran an update queue with the count of T1 to
+       T4 alone (protocol models document, Bank queue overrun). The RTL
+       already counts five late operations.
+   * - Under the shared-read interlock a tag writer in the younger holder
+       entry does not reserve the set against the older entry's read.
+     - A read and a younger tag writer of one slot would hold each other.
+       The holder's slot compare includes the write bit, so this matters
+       only for the model, where reads and writes of an ID share a slot.
    * - A request held at the AR or AW skid head by its PARTID's
        ``OUTSTANDING`` limit also holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the

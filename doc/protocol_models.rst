@@ -8,14 +8,20 @@ looks at everything around it: the ingress with its per-ID order and retries,
 the MSHRs and fill queue, the writeback buffer and write records, and a memory
 whose read and write channels reorder freely. The pipeline model
 (``model/bll_tagpipe.m``) runs the tagpipe cycle by cycle for one set, with
-the tag array, the bank's tag-write queue and the tables that T3 and T4 read.
-Both are built at the smallest size at which requests collide. They also
-cover a maintenance command over one line and stash writes, so that the
-rules of bll_maint and bll_stash are fixed before their RTL.
+the two-entry ingress holder and the other sources in front of T0, the tag
+array, the bank's tag-write queue, the tables that T3 and T4 read, and the
+data bank's read and update queues. Both are built at the smallest size at
+which requests collide. They also cover a maintenance command over one line
+and stash writes, so that the rules of bll_maint and bll_stash are fixed
+before their RTL.
 
 ``make model`` generates C with rumur, compiles it with ``cc -O2 -mcx16`` and
 runs it. A model exits non-zero on a failed invariant or assertion, a read of
-an undefined value, or a deadlock, and zero when clean.
+an undefined value, or a deadlock, and zero when clean. The pipeline model
+runs twice, once as written with the same-set interlock that is built
+(``SHARED_READS`` 0) and once with the shared-read interlock of the
+architecture document (``SHARED_READS`` 1). The second copy is made by the
+make target, which fails if the setting changes nothing in the source.
 
 Sizes
 -----
@@ -46,7 +52,19 @@ Sizes
      - records only, 2
    * - tagpipe
      - up to two requests in flight between ingress and T4
-     - T0 to T4, tag-write queue of 4, priority at 2
+     - two-entry ingress holder, fill holder of 1, T0 to T4, tag-write queue
+       of 4, priority at 2
+   * - same-set interlock
+     - not modelled (T4 is atomic)
+     - built and shared-read, one run each
+   * - T0 source order
+     - not modelled
+     - internal operations, then ingress and fills with fill forcing (the
+       fill-queue level flag a free input) and aging after 3 and 4 lost
+       cycles
+   * - data bank
+     - not modelled (a hit's data is served at T4)
+     - one bank, read and update queues of 2 each, stop at T0 by free room
    * - data
      - two words a line, each holding the serial number of the last write
      - one serial number a line
@@ -81,15 +99,20 @@ not taken for a deadlock.
    * - message model
      - 2,172,628
      - 7,977,991
-     - 226 s at a load near 40
-   * - pipeline model
-     - 685,206
-     - 1,879,578
-     - 70 s at a load near 37
+     - 146 s
+   * - pipeline model, built interlock (``SHARED_READS`` 0)
+     - 1,524,449
+     - 4,486,922
+     - 133 s
+   * - pipeline model, shared reads (``SHARED_READS`` 1)
+     - 1,477,629
+     - 4,358,882
+     - 134 s
 
 The times were taken with ``make model`` on an 8-thread machine shared with
-other builds, at the load given. Expect them to vary by a factor of five with
-the load.
+other builds, at a load between 35 and 40. Expect them to vary by a factor
+of five with the load. Before the holder, the T0 source order and the bank
+queues were added, the pipeline model had 685,206 states with shared reads.
 
 Adding maintenance multiplied the state count many times over, because the
 command may start at any point of a round. At two requests per ID neither
@@ -98,7 +121,9 @@ model finished within the five-minute limit with every feature on, so
 collision of up to three requests. The larger runs below were made with the
 constants changed as listed, with two or three threads on the same shared
 machine (load between 35 and 65). A run that was stopped found no error up
-to the state count given, which is not a proof.
+to the state count given, which is not a proof. The runs of the earlier
+pipeline model were made before the holder, the T0 source order and the
+bank queues were added, and with shared reads.
 
 .. list-table:: Other runs
    :header-rows: 1
@@ -119,23 +144,70 @@ to the state count given, which is not a proof.
    * - message model
      - ``NUM_IDS`` 2
      - 52,700 states, clean
-   * - pipeline model
+   * - earlier pipeline model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0
      - 886,032 states, clean, 118 s with two threads
-   * - pipeline model
+   * - earlier pipeline model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``STASH`` 0
      - stopped after 18 minutes at 6.9 million states, no error
-   * - pipeline model
+   * - earlier pipeline model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2
      - stopped after 21 minutes at 7.3 million states, no error
-   * - pipeline model
+   * - earlier pipeline model
      - ``NUM_IDS`` 4
      - stopped after 12 minutes at 4.1 million states, no error. With
        ``FIX_STASH_CLEAR_PASS`` at 0 the stash mark case comes back after
        682,797 states
-   * - pipeline model
+   * - earlier pipeline model
      - ``NUM_IDS`` 2
      - 36,824 states, clean
+
+Each rule of the pipeline model was switched off once more on the extended
+model, at reduced sizes with two threads, and each run failed again. The
+first failing check can differ from the one the earlier model reported,
+because the holder and the bank change the shortest trace.
+
+.. list-table:: Counterexamples replayed on the extended model
+   :header-rows: 1
+
+   * - constant at 0
+     - other constants changed
+     - first failure
+   * - ``FIX_QUEUE_INTERLOCK``
+     - ``MAINT`` 0, ``STASH`` 0
+     - line lost while its partial write waits for the check, 11,661 states
+   * - ``FIX_ECC_LOCK``
+     - ``MAINT`` 0, ``STASH`` 0
+     - line lost while its partial write waits for the check, 15,851 states
+   * - ``FIX_FILL_CLOSE``
+     - ``MAINT`` 0, ``STASH`` 0
+     - read returned data older than its serialization, 26,780 states
+   * - ``FIX_BLOCKED_BIT``
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0, ``STASH`` 0
+     - writes of one ID took effect out of AW order, 156,010 states
+   * - ``FIX_RRPV_FORWARD``
+     - ``SHARED_READS`` 1, ``MAINT`` 0, ``STASH`` 0
+     - replacement row at T4 is out of date, 5,429 states
+   * - ``FIX_STASH_CLEAR_PASS``
+     - ``SHARED_READS`` 1, ``NUM_IDS`` 4, ``MAINT`` 0
+     - stash count matches the marked lines (invariant), 82,624 states
+   * - ``FIX_BANK_BEHIND_UPDATE``
+     - ``NUM_IDS`` 2, ``MAINT`` 0, ``STASH`` 0
+     - read hit a way that holds another line, 516 states
+   * - ``FIX_BANK_READ_FIRST``
+     - ``MAINT`` 0, ``STASH`` 0
+     - hit read returned other data than its T4 pass, 2,493 states
+   * - ``FIX_BANK_MARGIN``
+     - ``MAINT`` 0, ``STASH`` 0
+     - bank update queue overflow, 7,611 states
+   * - ``FIX_OLDER_RESERVATION``
+     - ``SHARED_READS`` 1, ``NUM_IDS`` 1, ``NUM_SEQ`` 2, ``MAINT`` 0,
+       ``STASH`` 0
+     - deadlock, 32 states (clean with the rule, 1,436 states)
+
+``FIX_CLEAN_BYPASS`` was not replayed in the pipeline model. With two IDs of
+one request, ``FIX_BANK_MARGIN`` at 0 runs clean (1,344 states), because
+two requests cannot bring three operations.
 
 The message model
 -----------------
@@ -166,30 +238,61 @@ The pipeline model
 
 One rule is a clock edge. In each cycle T4 decides from the tag view its
 request read at T1, T4's tag or replacement write goes into the tag-write
-queue, the bank is given to the queue or to the lookup waiting at T0, and the
-stages shift. The interlock at T0 is the one the architecture document gives
-in Same-set interlock. A fill or a write waits while T1 to T4 hold anything of
-the set or the queue holds any write for it. A read waits only while T1 to T4
-hold a fill, a write or a request of its own line, or while the queue holds a
-tag write. Any lookup waits while a partial write to a clean line waits for
-its old-word check. A queued write takes the bank when the queue is half full
-or when the lookup at T0 is waiting for it. Between edges the ingress or the
-fill queue may load T0, in either order, so every arbitration rule at T0 is
-covered. Memory may answer and the data unit may finish a check. The MSHR,
-fill-queue and record tables are read at T4, which is safe because the
-interlock keeps a second request of the same line out of T1 to T4.
+queue and its data operation into the bank, the bank's tag port is given to
+the queue or to a source at T0, and the stages shift. A queued write takes
+the port when the queue is half full, when no source is granted, or when a
+source waiting at T0 needs it.
+
+T0 chooses among the sources in the order of the architecture document, T0
+sources and fill passes. A walk or stash-clear operation goes first. The
+ingress holder and the fill holder follow, the ingress first unless the fill
+has been eligible and lost four cycles in a row. While the fill-queue level
+flag is set the fill goes first, unless the ingress has been eligible and
+lost in three cycles. The model holds one fill-queue entry, so the flag, which
+stands for the fills of other sets, is a free input of each clock. The
+holder grants its older entry if it is eligible, and otherwise the younger
+one when it is eligible and of another ID slot. Lock passes are not a T0
+source here, because the bank's merge writes the dirty bit itself. Between
+edges the ingress may load a free holder entry, memory may answer and the
+bank may start an operation, in any order.
+
+A source is eligible when the interlock lets it go and the bank has room.
+With ``SHARED_READS`` 0 every source waits while T1 to T4 hold anything,
+the tag-write queue holds anything or a partial write to a clean line waits
+for its old-word check. With ``SHARED_READS`` 1 this applies to tag writers
+only. A read then waits while T1 to T4 hold a tag writer or a request of its
+own line, while the queue holds a tag write, during the check, or while a tag
+writer waits at T0 (the fill, an internal operation or the older holder
+entry). The MSHR, fill-queue and record tables are read at T4, which is safe
+because both interlocks keep a second request of the same line out of T1 to
+T4.
+
+The data bank has a read queue and an update queue of two entries each.
+A hit read goes into the read queue unless an update of its way is queued,
+and everything else goes into the update queue. The bank may start the head
+of either queue, except that an update waits while a read of its way is
+queued. This covers the read-first order and its aging after four reads, as
+well as any bank latency. A fill carries the read-out of its dirty victim in
+the same operation, and a walk that cleans a line issues a read-out of its
+own. The write record of a read-out becomes live when the read-out runs, so
+no memory read of the line goes out before. A partial write to a clean line
+is a merge in the update queue, and its old-word check is decided when the
+merge runs. T0 stops while either queue has fewer free entries than the
+requests in T1 to T4 plus the one to be granted.
 
 Every row write carries the whole replacement row of the set, as the RTL
 does. A hit sets its way near, an install sets its way far, and the other
-ways keep the values the request saw. Because reads of different lines may
-now follow each other closely in a set, a read carries the replacement row
-it took at T1 with queued rows applied (the queue bypass), and T4 copies the
-row it writes into every younger lookup in T1 to T3 (the T4 forward). The
-forward into T1 is the T1 compare against T4's row in the architecture's
-Same-set interlock table. Without it the second of two hits of one set
-granted three cycles apart would lose the first one's promotion. An
-assertion at T4 checks that the row a request decides on is the current
-one.
+ways keep the values the request saw. With shared reads, reads of different
+lines may follow each other closely in a set, so a read carries the
+replacement row it took at T1 with queued rows applied (the queue bypass),
+and T4 copies the row it writes into every younger lookup in T1 to T3 (the
+T4 forward). The forward into T1 is the T1 compare against T4's row in the
+architecture's Same-set interlock table. Without it the second of two hits
+of one set granted three cycles apart would lose the first one's promotion.
+With the built interlock the queue holds nothing of the set at a grant and
+T1 to T4 hold nothing else, so the row is read from the array and no
+forward is needed. In both settings an assertion at T4 checks that the row
+a request decides on is the current one.
 
 Maintenance and stash
 ---------------------
@@ -222,9 +325,12 @@ T4. A stash write that allocates is an ordinary whole-line write there, and
 the only new behaviour is that any whole-line write miss may go through to
 memory. The pipeline model keeps the mark in the tag and a stash count per
 PARTID. A stash write miss installs the line marked, or goes through to
-memory when the stash quota is full (a free choice). A read hit on a marked
-line asks for a stash-clear operation on its way, which enters T0 as a tag
-writer and clears the mark at T4 if the way still holds that line marked.
+memory when the stash quota is full (a free choice). With ``SHARED_READS``
+1 a read hit on a marked line asks for a stash-clear operation on its way,
+which enters T0 as a tag writer and clears the mark at T4 if the way still
+holds that line marked. With ``SHARED_READS`` 0 the read hit clears the mark
+in the tag row it writes, as the RTL does, which is safe only because no
+other request of the set can be in T1 to T4 beside it.
 
 Every tag write in the pipeline model now carries the whole tag row of the
 set, as the RAM does, built from the row the writer read at T1. Before the
@@ -257,7 +363,20 @@ Checks
    * - a hit reads or writes the line its tag names; a clean victim holds no
        data newer than memory
      - covered by the read check
-     - assertions at T4
+     - assertions at T4 and when the bank starts the operation
+   * - a hit read returns exactly the data serialized before its T4 pass
+     - by construction (data served at T4)
+     - assertion when the bank starts the read
+   * - a victim read-out takes the last write of the line it evicts
+     - not modelled
+     - assertion when the bank starts the read-out
+   * - a valid way's data, with queued updates applied, is of the line its
+       tag names
+     - not modelled
+     - invariant
+   * - no bank queue overflows, and a merge runs under its set lock
+     - not modelled
+     - assertions at T4 and at the merge
    * - the replacement row a request decides on at T4 is the current one
      - not modelled
      - assertion at T4
@@ -282,7 +401,8 @@ Checks
    * - the stash count equals the marked lines each PARTID owns
      - not modelled
      - invariant
-   * - every request completes
+   * - every request completes (no state in which nothing can change while
+       work is left)
      - deadlock check
      - deadlock check
 
@@ -302,7 +422,10 @@ Each one marked with a constant can be switched off in the model (set it to 0)
 to replay its counterexample. The cases that need two requests of one ID
 (``FIX_BLOCKED_BIT``, ``FIX_RETRY_BLOCKS``, ``FIX_COPY_DECOUPLED``) also need
 ``NUM_IDS`` 2 and ``NUM_SEQ`` 2, and the stash mark case needs four requests
-(``NUM_IDS`` 4 in the pipeline model).
+(``NUM_IDS`` 4 in the pipeline model). ``FIX_RRPV_FORWARD``,
+``FIX_STASH_CLEAR_PASS`` and ``FIX_OLDER_RESERVATION`` apply to
+``SHARED_READS`` 1 only, and ``FIX_OLDER_RESERVATION`` needs a read and a
+write of one ID (``NUM_IDS`` 1, ``NUM_SEQ`` 2 is enough).
 
 .. list-table::
    :header-rows: 1
@@ -347,6 +470,17 @@ to replay its counterexample. The cases that need two requests of one ID
        a tag writer and clears the mark, counts the stash hit and lowers the
        stash count only if the way still holds that line marked.
      - ``FIX_STASH_CLEAR_PASS``, pipeline
+   * - With shared reads, a tag writer in the younger holder entry does not
+       hold back a read in the older one. Only the older entry, the fill
+       holder and internal operations reserve the set. In the model a read
+       and a write of one ID share a slot, so the younger entry can never
+       pass the older. In the RTL the slot compare includes the write bit,
+       so the younger writer could pass, and either reading works there.
+     - ``FIX_OLDER_RESERVATION``, pipeline
+   * - T0 stops for a bank while either of its queues has fewer free entries
+       than the requests in T1 to T4 and the one to be granted. The request
+       being granted must be counted too.
+     - ``FIX_BANK_MARGIN``, pipeline
 
 The rules of the architecture document that the models confirm, each needed
 because its counterexample comes back without it:
@@ -365,6 +499,12 @@ because its counterexample comes back without it:
    * - queue bypass at T1 and T4 forward of the replacement row, once reads
        share a set (Same-set interlock)
      - ``FIX_RRPV_FORWARD``, pipeline
+   * - an operation behind a queued update of its set and way goes into the
+       update queue (Sharing the slice between PARTIDs, Data banks, rule 1)
+     - ``FIX_BANK_BEHIND_UPDATE``, pipeline
+   * - an update does not start while a read of its set and way is queued
+       (Data banks, rule 2)
+     - ``FIX_BANK_READ_FIRST``, pipeline
    * - per-ID blocked bit at T4 (Ordering and hazards)
      - ``FIX_BLOCKED_BIT``, both
    * - fill-queue entry closed at its fill pass, NACK reason LINE after a
@@ -504,6 +644,39 @@ still has B marked, so B's mark comes back while B's stash count has already
 been lowered, and the invariant fails. A later read of B would count a
 second stash hit.
 
+*Read ahead of its install* (``FIX_BANK_BEHIND_UPDATE``, pipeline). ID 1's
+whole-line write of B misses and installs B in way 0, and the install waits
+in the update queue. Once B's tag row has drained, ID 0's read of B is
+granted, hits way 0 and goes into the read queue. The bank starts it first,
+and it reads way 0 before B's data is there.
+
+*Update ahead of a queued read* (``FIX_BANK_READ_FIRST``, pipeline). ID 1's
+whole-line write installs B, and the install has run. ID 2's read of B
+hits and waits in the read queue. ID 0's whole-line write of B hits next and
+its update is started before the read, so the read returns ID 0's data,
+although it passed T4 first.
+
+*Bank queue overrun* (``FIX_BANK_MARGIN``, pipeline). ID 1's whole-line write
+installs B, and the install waits in the update queue. ID 0 and ID 2 read B
+one after the other, and each hit goes into the update queue behind the
+install. The second read is granted with the queue at 2 of 2 and nothing in
+T1 to T4, so a count of T1 to T4 alone lets it go, and its T4 finds no room.
+The RTL counts the T0 register as well (five late operations), so it is not
+affected.
+
+*Read held by a younger writer* (``FIX_OLDER_RESERVATION``, pipeline,
+``SHARED_READS`` 1). ID 0 issues a read of B and then a whole-line write of
+B, which wait in the holder in that order. The read waits for the write as a
+tag writer at T0, and the write may not pass the older entry of its own
+slot, so nothing moves and the deadlock check fires.
+
+The built configuration (``SHARED_READS`` 0) shows no error at the sizes of
+``make model``, so these cases are all for rules that the RTL has or that
+the shared-read interlock will need. The three bank cases are CE18 to CE20
+of the protocol counterexamples and run in the data unit testbench
+(``test_model_bank_cases``). The holder case has no test, because the RTL's
+slots keep a read and a write of one ID apart and it cannot arise there.
+
 What the models leave out
 -------------------------
 
@@ -515,9 +688,9 @@ writes word 0 only. With either word allowed (two IDs of two requests, no
 maintenance) it had 11,936,206 states and ran clean in 61 s on an idle
 machine, but took more than seven minutes under load, so two partial writes
 that together cover a line are not reached (a merged full-line write still
-covers the install-dirty path). The pipeline model with three requests per
-ID and no maintenance was stopped after ten minutes at 51.9 million states
-without an error.
+covers the install-dirty path). The earlier pipeline model with three
+requests per ID and no maintenance was stopped after ten minutes at 51.9
+million states without an error.
 
 Quotas, guarantees, ring slack, token buckets and the scrubber are not
 modelled. Victim choice is free instead, which covers every outcome of the
@@ -529,11 +702,8 @@ scope differs only in which lines of the set the walk acts on, and the walk
 of every set is the same single decision at T4. The stash counters
 ``STASH_HIT`` and ``STASH_UNREAD`` are not checked, only the stash count
 behind the quota. Replacement state is one bit per way rather
-than two, and aging is left out, because the check is only that no row write
-is built on a stale row. The old interlock, in which reads also wait for
-everything in the set, can be selected with ``SHARED_READS`` = 0 and ran
-clean at 471,868 states (two IDs of two requests, before stash and
-maintenance were added).
+than two, and replacement aging is left out, because the check is only that no row write
+is built on a stale row.
 
 An uncorrectable old word under a partial write to a dirty line, poison in
 WUSER and RUSER, tag ECC errors and memory BRESP errors are not modelled. A
@@ -554,12 +724,22 @@ record and applies its data to memory in one step when memory returns B,
 because no read of the line can reach memory while the record is valid.
 Reads and writes of one ID share one ordering slot in both models.
 
-The pipeline model has a single T0 stage. It has no two-entry ingress
-holder, no pass rule between its entries, no aging of fill passes and no
-bank read and update queues. The per-ID argument for the holder's pass rule
-and the ordering argument for the bank queues are therefore made in the
-architecture document only and are not model-checked. A single T0 stage also
-means that a waiting tag writer always holds its set, so the model cannot
-show the starvation that the tag writer's reservation prevents. Its deadlock
-check covers a finite set of requests, and an unbounded read source would be
-needed to see it.
+The pipeline model has one set and one bank. The fills and bank operations
+of other sets appear only as the free fill-queue level flag and as bank
+latency, since the bank may start a queue head at any time. With the built
+interlock both holder entries of one set are always eligible together, so
+the holder's pass happens only between sets and is not reached. With shared
+reads it is reached, for example by a younger read of A passing an older
+read of B that waits for B's read in T1 to T4. The per-ID argument for the
+pass rule therefore rests on the architecture document for the built
+configuration. The read-first order of the bank with its aging after four
+reads and the rule that a fill waits for its line-buffer data are replaced
+by the free choice of queue head, within rule 2. The bank's register and
+check stages, the direct read of a first row and the write stage between T4
+and the tag-write queue are left out, and T4 writes into the queue
+directly. Lock passes are not a T0 source, because the merge in the bank
+writes the dirty bit. The fill queue holds one entry.
+
+The deadlock check covers a finite set of requests, so the starvation that
+the fill aging and the tag writer's reservation prevent cannot be shown.
+An unbounded read source would be needed to see it.
