@@ -144,6 +144,12 @@ bank queues were added, and with shared reads.
    * - message model
      - ``NUM_IDS`` 2
      - 52,700 states, clean
+   * - pipeline model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0
+     - 2,148,358 states, clean, 530 s with two threads
+   * - pipeline model
+     - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0, ``SHARED_READS`` 1
+     - 2,157,123 states, clean, 540 s with two threads
    * - earlier pipeline model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0
      - 886,032 states, clean, 118 s with two threads

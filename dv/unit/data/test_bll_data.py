@@ -496,32 +496,34 @@ async def test_model_bank_cases(dut):
     """The pipeline model's bank cases. A read that arrives behind a fill of its way
     returns the new line, a whole-line write behind a queued read of its way does not
     overtake it after four reads have gone ahead of the write, and reads of one way
-    behind a fill fill the update queue without overrunning it."""
+    behind a fill fill the update queue without overrunning it. Operations spend T1 to
+    T4 in the testbench, so that several arrive after the flag rises."""
     bench = await setup(dut)
+    bench.tagpipe_depth = 4
     bank = 2
     key = (4 * 60 + bank, 5)
-    bench.install(*key)
+    others = [way for way in range(WAYS) if way != key[1]][:7]
+    for way in [key[1]] + others:
+        bench.install(key[0], way)
+
+    # the bank is busy with a read when the fill and the read of its way arrive
     bench.line_buffers[61] = random_words()
+    bench.queue(DOP_READ, key[0], others[0], handle=49)
     bench.queue(DOP_FILL, *key, lb=61, wbb=2, victim_dirty=1)
     bench.queue(DOP_READ, *key, handle=50)
     await bench.drain()
     bench.check()
 
-    # read queue kept busy with other ways of the set
-    others = [way for way in range(WAYS) if way != key[1]][:6]
-    for way in others:
-        bench.install(key[0], way)
-    for index, way in enumerate(others):
-        bench.queue(DOP_READ, key[0], way, handle=51 + index)
+    # four or more reads of other ways still queued when the write arrives
+    for index in range(12):
+        bench.queue(DOP_READ, key[0], others[index % len(others)], handle=30 + index)
     bench.queue(DOP_READ, *key, handle=60)
     bench.queue(DOP_WRITE, *key, handle=61, mask=(1 << 64) - 1, wdata=random.getrandbits(512),
                 clean=0)
     await bench.drain()
     bench.check()
 
-    # Every read of the way goes into the update queue behind the fill, with
-    # T0 to T4 still bringing operations after the flag rises.
-    bench.tagpipe_depth = 4
+    # every read of the way goes into the update queue behind the fill
     bench.line_buffers[62] = random_words()
     bench.queue(DOP_FILL, *key, lb=62, wbb=3, victim_dirty=1)
     for handle in range(70, 82):

@@ -153,18 +153,23 @@ need exact control of the bank's operation order, so they run at unit level
 in `test_model_bank_cases` of the data unit testbench, whose reference model
 applies operations in the order they are issued.
 
+In all three the testbench holds each operation 4 cycles between T0 and the
+bank, as T1 to T4 do, so several operations arrive after the almost-full flag
+rises.
+
 ### CE18: read behind a queued fill of its way
 
-Stimulus: line L resident in some way. A fill of that way with new data is
-issued, then a read of the way in the next cycle.
+Stimulus: line L resident in way *w*. A read of another way of the set, a
+fill of *w* with new data and a read of *w* are issued back to back, so the
+bank is busy when the fill and the read of *w* arrive.
 
-Expected: the read returns the fill's data. A design that puts the read into
-the read queue starts it before the fill and returns L.
+Expected: the read of *w* returns the fill's data. A design that puts that
+read into the read queue starts it before the fill and returns L.
 
 ### CE19: whole-line write behind a queued read of its way
 
-Stimulus: six reads of other ways of the set, then a read of way *w*, then a
-whole-line write of way *w*, issued back to back.
+Stimulus: twelve reads of other ways of the set, then a read of way *w*,
+then a whole-line write of way *w*, issued back to back.
 
 Expected: the read of *w* returns the old data. After four reads have gone
 ahead of the waiting write, a design that lets the write start regardless of
@@ -172,8 +177,7 @@ the read of its way returns the new data.
 
 ### CE20: reads of one way filling the update queue
 
-Stimulus: the testbench holds each operation 4 cycles between T0 and the bank,
-as T1 to T4 do. A fill of way *w* is issued, then 12 reads of *w*.
+Stimulus: a fill of way *w*, then 12 reads of *w*.
 
 Expected: every read returns the fill's data, and the queue bound assertions
 hold. The reads all go into the update queue behind the fill, so the flag must
