@@ -553,16 +553,15 @@ Verification and implementation not done
      - A second set or a second bank multiplies the state count, and the
        two runs of the pipeline model already take about as long as the
        message model.
-   * - ``test_model_bank_cases`` was run against three faults planted in a
-       copy of ``bll_data_queues.v``. A read behind a queued update of its
-       way sent to the read queue fails it in srv. An update allowed to
-       start past a queued read of its way fails it in edge, by the bank's
-       bound assertion, but passes in srv. Four late operations counted
-       for the almost-full flag instead of five pass in srv.
-     - In srv a read takes two row cycles, so fewer than five reads are
-       queued when the write arrives and its four-read turn comes after the
-       read of its way. The queue overrun needs more pressure than 12 reads
-       of one way give. Edge was not run against the first and third faults.
+   * - ``test_model_bank_cases`` was checked against three faults planted
+       in a copy of ``bll_data_queues.v``, in srv only: a read behind a
+       queued update of its way sent to the read queue, an update allowed to
+       start past a queued read of its way, and four late operations counted
+       for the almost-full flag instead of five. Each fails the test. These
+       faults are not rows of the mutant table.
+     - The mutant table is drawn by its own process. In srv a read drains in
+       two row cycles, so the second and third faults are caught only by the
+       parts that stall hit reads through a full internal-operation path.
    * - The controller's read-out test places one boundary in the cycle of
        the last read-out request, which abandons the decision, and one 152
        cycles after the decision's boundary, just past the drain bound of the

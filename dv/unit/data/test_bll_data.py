@@ -496,8 +496,9 @@ async def test_model_bank_cases(dut):
     """The pipeline model's bank cases. A read that arrives behind a fill of its way
     returns the new line, a whole-line write behind a queued read of its way does not
     overtake it after four reads have gone ahead of the write, and reads of one way
-    behind a fill fill the update queue without overrunning it. Operations spend T1 to
-    T4 in the testbench, so that several arrive after the flag rises."""
+    behind a fill that cannot start fill the update queue without overrunning it.
+    Operations spend T1 to T4 in the testbench, so that several arrive after the flag
+    rises."""
     bench = await setup(dut)
     bench.tagpipe_depth = 4
     bank = 2
@@ -514,7 +515,10 @@ async def test_model_bank_cases(dut):
     await bench.drain()
     bench.check()
 
-    # four or more reads of other ways still queued when the write arrives
+    # four or more reads of other ways still queued when the write arrives,
+    # slowed by a correctable word in each
+    for way in others:
+        bench.flip(key[0], way, 2, [11])
     for index in range(12):
         bench.queue(DOP_READ, key[0], others[index % len(others)], handle=30 + index)
     bench.queue(DOP_READ, *key, handle=60)
@@ -523,11 +527,35 @@ async def test_model_bank_cases(dut):
     await bench.drain()
     bench.check()
 
-    # every read of the way goes into the update queue behind the fill
+    # Hit reads held by a stalled internal-operation port, so that only the
+    # order rule keeps the write behind the read of its way
+    bench.iop_ready_rate = 0.0
+    for way in others[:4]:
+        bench.flip(key[0], way, 1, [3, 40])
+        bench.queue(DOP_READ, key[0], way, handle=20 + way, clean=1)
+    bench.queue(DOP_READ, *key, handle=62)
+    bench.queue(DOP_WRITE, *key, handle=63, mask=(1 << 64) - 1, wdata=random.getrandbits(512),
+                clean=0)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    bench.iop_ready_rate = 1.0
+    await bench.drain()
+    bench.check()
+
+    # Every read of the way goes into the update queue behind a fill that
+    # cannot start, so the queue fills up to what the flag lets through.
+    bench.iop_ready_rate = 0.0
+    for way in others[3:7]:
+        bench.flip(key[0], way, 3, [5, 42])
+        bench.queue(DOP_READ, key[0], way, handle=20 + way, clean=1)
+    bench.queue(DOP_READ, *key, handle=69)
     bench.line_buffers[62] = random_words()
     bench.queue(DOP_FILL, *key, lb=62, wbb=3, victim_dirty=1)
     for handle in range(70, 82):
         bench.queue(DOP_READ, *key, handle=handle)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    bench.iop_ready_rate = 1.0
     await bench.drain()
     bench.check()
 

@@ -168,17 +168,26 @@ read into the read queue starts it before the fill and returns L.
 
 ### CE19: whole-line write behind a queued read of its way
 
-Stimulus: twelve reads of other ways of the set, then a read of way *w*,
-then a whole-line write of way *w*, issued back to back.
+Stimulus, first form: twelve reads of other ways of the set, each way with
+a correctable word, then a read of way *w*, then a whole-line write of way
+*w*, issued back to back. Second form: `dt_iop_ready` held low, four reads of
+other ways with an uncorrectable word on clean lines (each raises
+`ECC_INVAL` and the internal-operation path fills up), then a read of *w* and
+a whole-line write of *w*. `dt_iop_ready` is raised 200 cycles later.
 
-Expected: the read of *w* returns the old data. After four reads have gone
-ahead of the waiting write, a design that lets the write start regardless of
-the read of its way returns the new data.
+Expected: the read of *w* returns the old data in both forms. In the second
+form hit reads cannot start while the path is full, so a design that lets the
+write start regardless of the read of its way writes first and the read
+returns the new data.
 
 ### CE20: reads of one way filling the update queue
 
-Stimulus: a fill of way *w*, then 12 reads of *w*.
+Stimulus: `dt_iop_ready` held low and four reads of other ways with an
+uncorrectable word, as in CE19, then a read of *w*, a fill of *w* and 12 reads
+of *w*. `dt_iop_ready` is raised 200 cycles later.
 
-Expected: every read returns the fill's data, and the queue bound assertions
-hold. The reads all go into the update queue behind the fill, so the flag must
-rise while the operations already past T0 still fit.
+Expected: the first read of *w* returns the old data, the 12 reads return the
+fill's data, and the queue bound assertions hold. The fill cannot start ahead
+of the held read, and the 12 reads go into the update queue behind it, so the
+update queue fills while nothing leaves it. The flag must rise while the
+operations already past T0 still fit.
