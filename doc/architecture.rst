@@ -2267,8 +2267,11 @@ Verification
 The ordering protocol is model-checked in Murphi before the RTL of
 ``bll_tagpipe``, ``bll_mshr`` and ``bll_ingress`` is written. One model covers
 the messages between ingress, tagpipe, MSHRs, fill queue, write records and
-memory, and a second follows the tag pipeline cycle by cycle with its
-interlock and write queue. Both run under ``make model``, outside CI. The
+memory, and a second follows the tag pipeline cycle by cycle with the
+ingress holder and the T0 sources in front of it, its interlock, its write
+queue and the data bank's read and update queues. It runs once with the
+same-set interlock that is built and once with the shared-read interlock.
+Both models run under ``make model``, outside CI. The
 protocol models document describes them and what they leave out. Every
 counterexample they produce becomes a directed test.
 
