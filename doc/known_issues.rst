@@ -554,11 +554,11 @@ Verification and implementation not done
        two runs of the pipeline model already take about as long as the
        message model.
    * - ``test_model_bank_cases`` was checked against three faults planted
-       in a copy of ``bll_data_queues.v``, in srv only: a read behind a
-       queued update of its way sent to the read queue, an update allowed to
-       start past a queued read of its way, and four late operations counted
-       for the almost-full flag instead of five. Each fails the test. These
-       faults are not rows of the mutant table.
+       in a copy of ``bll_data_queues.v``: a read behind a queued update of
+       its way sent to the read queue, an update allowed to start past a
+       queued read of its way, and four late operations counted for the
+       almost-full flag instead of five. Each fails the test in srv and in
+       edge. These faults are not rows of the mutant table.
      - The mutant table is drawn by its own process. In srv a read drains in
        two row cycles, so the second and third faults are caught only by the
        parts that stall hit reads through a full internal-operation path.
