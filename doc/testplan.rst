@@ -410,6 +410,12 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_apb_during_init``
      - Global registers answer during the walk, slice-local reads wait for it,
        every access then within 64 cycles
+   * - ``test_first_cycle_after_power_on``
+     - The power-on reset, the only one that starts from the random initial
+       state. A read and a whole-line write of PARTID 0 are presented from
+       the first cycle after the release, with no register written. AR and
+       AW must be accepted within 8 + 2 cycles after the walk, both answer
+       OKAY, and the written line reads back
    * - ``test_random_one_slice``, ``test_random_several_slices``
      - Mixed legal and error bursts from 8 IDs (or 4 IDs on each of several
        slices) and 6 PARTIDs, random latency and stalls on all ten channels,
@@ -501,6 +507,30 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        because each could wait 65536 cycles for a token. ``WRITEBACK`` must
        equal the memory writes, and ``UNREGULATED`` must count all writes
        before that COMMIT but the tokens the bucket could have held
+   * - ``test_regulator_urgent_order``
+     - Slice 0 with AWREADY held low. Four write-throughs of PARTID 1
+       (unlimited) fill the egress AW queue, and a write-through of PARTID 2
+       (rate 1/256, burst 4, tokens left) waits behind them. A clean of
+       PARTID 3 (rate 1/65536, burst 1, its one token spent) then turns its
+       two dirty lines of sets 2 and 3 into exempt writebacks. After the
+       release the two writebacks must be the first writes granted, back to
+       back, and the write of PARTID 2 must follow both, which a plain
+       round-robin from PARTID 2 would not give. ``WRITEBACK`` and
+       ``UNREGULATED`` must grow by 4 and 0, 1 and 0, and 2 and 2
+
+.. list-table:: ``test_sharing``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_r_partid_round_robin``
+     - Slice 0, memory at 20 cycles. RREADY is held low while 32 misses of
+       PARTID 3 from 16 IDs come back, so that 16 ROB heads of PARTID 3 have
+       their data, and a read hit of PARTID 1 then joins them. After the
+       release the hit may follow at most one burst of PARTID 3 besides the
+       one already presented on R at its AR, since R serves PARTIDs
+       round-robin. Four rounds, each printing the bursts ahead of the hit
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as

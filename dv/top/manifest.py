@@ -25,6 +25,7 @@ BUILDS = [
             "test_maintenance",
             "test_stash",
             "test_scrubber",
+            "test_sharing",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
@@ -40,6 +41,8 @@ BUILDS = [
             "test_isolation_other_sets": 70,
             "test_isolation_stress_same_sets": 70,
             "test_isolation_stress_other_sets": 70,
+            "test_regulator_urgent_order": 40,
+            "test_r_partid_round_robin": 30,
         },
     },
 ]

@@ -7,7 +7,9 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from dv.env.bench import run  # noqa: E402
+from dv.env import maintenance as mt  # noqa: E402
+from dv.env.bench import TestFailure, run  # noqa: E402
+from dv.model.llc_model import OP_CLEAN, SCOPE_PARTID, MaintCommand  # noqa: E402
 
 ONE = 1 << 16
 
@@ -298,3 +300,99 @@ async def writeback_buffer_full(bench):
 @cocotb.test()
 async def test_regulator_writeback_full(dut):
     await run(dut, writeback_buffer_full, budget=30000)
+
+
+# Exempt writes of one PARTID meet a regulated write of another with a token
+def line_dirty(bench, addr):
+    v = bench.variant
+    for entry in bench.backdoor.set_entries(v.slice_of(addr), v.set_of(addr)):
+        if entry.valid and entry.tag == v.tag_of(addr):
+            return entry.dirty
+    return False
+
+
+async def urgent_order(bench):
+    v = bench.variant
+    port = bench.ports[0]
+    memory = bench.memory[0]
+    filler, regulated, urgent = 1, 2, 3
+    names = {filler: "filler", regulated: "regulated", urgent: "urgent"}
+
+    # The urgent PARTID gets one token and spends it on a write-through, so its
+    # clean writebacks can only leave through the exemption. The regulated one
+    # starts with 4 tokens and keeps them.
+    await set_config(bench, p2=dict(wb_bw=bandwidth(1 / 256, 4)), p3=dict(wb_bw=(1 << 16) | 1))
+    await port.write(bench.address(0, 720, 0), bench.random_bytes(8), awid=1, partid=urgent)
+    dirty = [bench.address(0, 2 + k, 0) for k in range(2)]
+    for addr in dirty:
+        await port.write(addr, bench.random_bytes(64), awid=1, partid=urgent)
+    await bench.wait_quiet()
+    before = {p: (await bench.apb.counter(0, p, "WRITEBACK"), await bench.mapped_counter(0, p, "UNREGULATED"))
+              for p in names}
+
+    # four write-throughs fill the AW queue while AWREADY is low, then the
+    # regulated write-through waits behind them
+    start = bench.cycle()
+    memory.hold_writes(True)
+    events = [port.start_write(bench.address(0, 730 + k, 0), bench.random_bytes(8), awid=2 + k, partid=filler)
+              for k in range(4)]
+    await bench.cycles(100)
+    events.append(port.start_write(bench.address(0, 740, 0), bench.random_bytes(8), awid=6, partid=regulated))
+    await bench.cycles(100)
+
+    # a clean of the urgent PARTID adds two exempt writebacks from sets 2 and 3
+    command = MaintCommand(OP_CLEAN, SCOPE_PARTID, partid=urgent)
+    maint_run = await mt.start(bench, command)
+    await bench.until(lambda: not any(line_dirty(bench, addr) for addr in dirty), limit=3000,
+                      what="both dirty lines cleaned by the walk")
+    await bench.cycles(100)
+    early = [w for w in bench.memory_writes if w["slice"] == 0 and w["cycle"] >= start]
+    if early:
+        raise TestFailure(f"{len(early)} memory writes went while AWREADY was held low")
+
+    # Every live record turns exempt at the walk's end. The walk takes one
+    # tag-pipeline slot per set, so it cannot have ended before SETS cycles.
+    if bench.cycle() - maint_run.go_cycle >= v.sets:
+        raise TestFailure(f"release {bench.cycle() - maint_run.go_cycle} cycles after the GO, the walk may "
+                          f"have ended and the case is not reached")
+    released = bench.cycle()
+    memory.hold_writes(False)
+    await mt.wait_done(bench, maint_run, command.walk_bound(v, 2) + mt.APB_SLACK)
+    mt.check_done(bench, maint_run, quiet=False)
+    for event in events:
+        await event.wait()
+    await bench.wait_quiet()
+
+    # Once the urgent PARTID has an exempt write ready, only it is served. While
+    # it is held out after its first grant nothing is granted, so its second
+    # writeback follows the first, and the regulated write comes after both.
+    order = [w["partid"] for w in bench.memory_writes if w["slice"] == 0 and w["cycle"] >= released]
+    seen = ", ".join(names.get(p, str(p)) for p in order)
+    report(bench, f"AW order after the release: {seen}")
+    bench.expect(sorted(order) == sorted([filler] * 4 + [regulated] + [urgent] * 2),
+                 f"memory writes after the release are {seen}, expected 4 filler, 1 regulated and 2 urgent")
+    if urgent in order and regulated in order:
+        lead = order.index(urgent)
+        bench.expect(all(p == filler for p in order[:lead]) and lead <= 4,
+                     f"{seen}: only the 4 writes already in the AW queue may precede the first exempt write")
+        bench.expect(order[lead + 1:lead + 2] == [urgent],
+                     f"{seen}: a write went between the two exempt writebacks of PARTID {urgent}")
+        bench.expect(order.index(regulated) > lead + 1,
+                     f"{seen}: the regulated write went before both exempt writebacks")
+
+    # only the two writebacks went without a token
+    wanted = {filler: (4, 0), regulated: (1, 0), urgent: (2, 2)}
+    for partid, name in names.items():
+        writebacks = await bench.apb.counter(0, partid, "WRITEBACK") - before[partid][0]
+        unregulated = await bench.mapped_counter(0, partid, "UNREGULATED") - before[partid][1]
+        bench.expect((writebacks, unregulated) == wanted[partid],
+                     f"{name} PARTID {partid}: WRITEBACK +{writebacks}, UNREGULATED +{unregulated}, "
+                     f"expected +{wanted[partid][0]} and +{wanted[partid][1]}")
+    for addr in dirty:
+        await port.read(addr, 64, arid=7, partid=urgent)
+
+
+@cocotb.test()
+async def test_regulator_urgent_order(dut):
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, urgent_order, budget=16 * sets + 20000)

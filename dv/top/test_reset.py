@@ -4,12 +4,14 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+from pyuvm import ConfigDB, uvm_root
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from dv.env import coverage  # noqa: E402
-from dv.env.bench import run  # noqa: E402
+from dv.env.bench import PERIOD_PS, Bench, BllTest, run  # noqa: E402
 from dv.model import axi  # noqa: E402
 
 
@@ -155,3 +157,60 @@ async def first_access(bench, after_traffic):
                      f"AR accepted {accepted} cycles after reset, the walk takes {v.init_cycles} + 8")
     back = await port.read(b, 64, arid=3, partid=0)
     bench.expect(back.data == data, "write accepted right after the walk was lost")
+
+
+# The power-on reset leaves every flop without a reset at its random initial
+# value, which a later reset does not. The read and the write are started in
+# the first cycle after the release, with no register written.
+async def power_on_start(bench):
+    dut = bench.dut
+    port = bench.ports[0]
+    dut.rst_n.value = 0
+    await Timer(PERIOD_PS // 2, "ps")
+    cocotb.start_soon(Clock(dut.clk, PERIOD_PS, "ps").start(start_high=False))
+    cocotb.start_soon(bench.monitor.run())
+    bench.watchdog_task = cocotb.start_soon(bench.watchdog())
+    await bench.cycles(bench.reset_cycles)
+    coverage.sample_reset("first_access")
+    bench.first_read = bench.address(0, 7, 0)
+    bench.first_write = bench.address(0, 8, 0)
+    bench.first_data = bench.random_bytes(64)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    bench.release_cycle = bench.cycle()
+    bench.first_requests = (
+        cocotb.start_soon(port.read(bench.first_read, 64, arid=3, partid=0)),
+        cocotb.start_soon(port.write(bench.first_write, bench.first_data, awid=4, partid=0)))
+
+
+async def first_access_after_power_on(bench):
+    v = bench.variant
+    port = bench.ports[0]
+    read, write = bench.first_requests
+    first = await read
+    written = await write
+    bench.expect(first is not None and first.resp == axi.OKAY, "first read after power-on failed")
+    bench.expect(written is not None and written.resp == axi.OKAY, "first write after power-on failed")
+    for kind, log in (("AR", [t.ar_cycle for t in bench.read_log if t.addr == bench.first_read]),
+                      ("AW", [t.aw_cycle for t in bench.monitor.aw_log if t.addr == bench.first_write])):
+        if not log:
+            bench.expect(False, f"no {kind} handshake of the first access seen")
+            continue
+        accepted = log[0] - bench.release_cycle
+        bench.expect(v.init_cycles <= accepted <= v.init_cycles + 8 + 2,
+                     f"{kind} accepted {accepted} cycles after power-on reset, the walk takes "
+                     f"{v.init_cycles} + 8")
+    status = await bench.apb.read(bench.regs.STATUS)
+    bench.expect(bool(status & bench.regs.STATUS_INIT_DONE), "STATUS.INIT_DONE clear after the first access")
+    back = await port.read(bench.first_write, 64, arid=3, partid=0)
+    bench.expect(back.data == bench.first_data, "write accepted right after the power-on walk was lost")
+    again = await port.read(bench.first_read, 64, arid=3, partid=0)
+    bench.expect(again.resp == axi.OKAY, "second read of the first line failed")
+
+
+@cocotb.test()
+async def test_first_cycle_after_power_on(dut):
+    bench = Bench(dut, first_access_after_power_on, 20000, name="first_access_after_power_on")
+    bench.start = lambda: power_on_start(bench)
+    ConfigDB().set(None, "*", "BENCH", bench)
+    await uvm_root().run_test(BllTest, keep_singletons=False, keep_set={ConfigDB})
