@@ -366,9 +366,11 @@ async def urgent_order(bench):
     # Once the urgent PARTID has an exempt write ready, only it is served. While
     # it is held out after its first grant nothing is granted, so its second
     # writeback follows the first, and the regulated write comes after both.
-    order = [w["partid"] for w in bench.memory_writes if w["slice"] == 0 and w["cycle"] >= released]
+    after = [w for w in bench.memory_writes if w["slice"] == 0 and w["cycle"] >= released]
+    order = [w["partid"] for w in after]
     seen = ", ".join(names.get(p, str(p)) for p in order)
-    report(bench, f"AW order after the release: {seen}")
+    report(bench, f"AW order after the release: {seen}, at cycles "
+                  f"{', '.join(str(w['cycle'] - released) for w in after)} after it")
     bench.expect(sorted(order) == sorted([filler] * 4 + [regulated] + [urgent] * 2),
                  f"memory writes after the release are {seen}, expected 4 filler, 1 regulated and 2 urgent")
     if urgent in order and regulated in order:

@@ -89,8 +89,15 @@ async def r_round_robin(bench):
         ahead = [(c, ident) for c, p, ident in bursts if p == stream and c < tenant_first[0]]
         counted = ahead[1:] if ahead and on_channel is not None and ahead[0][1] == on_channel else ahead
         waits.append(len(counted))
+        runs = []
+        for _, partid, _ in bursts:
+            if runs and runs[-1][0] == partid:
+                runs[-1][1] += 1
+            else:
+                runs.append([partid, 1])
+        order = ", ".join(f"PARTID {p} x{n}" for p, n in runs)
         report(bench, f"round {round_index}: {len(ahead)} stream bursts before the tenant's hit, "
-                      f"{len(ahead) - len(counted)} of them on the channel at its AR")
+                      f"{len(ahead) - len(counted)} of them on the channel at its AR. R after the release: {order}")
         bench.expect(len(counted) <= 1,
                      f"round {round_index}: the tenant's read hit waited for {len(counted)} stream bursts "
                      f"after its AR, at most one is allowed with the PARTIDs served round-robin on R")
