@@ -415,7 +415,8 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        state. A read and a whole-line write of PARTID 0 are presented from
        the first cycle after the release, with no register written. AR and
        AW must be accepted within 8 + 2 cycles after the walk, both answer
-       OKAY, and the written line reads back
+       OKAY, and the written line reads back. The same access after a later
+       reset, idle or in traffic, is ``test_first_cycle_after_reset``
    * - ``test_random_one_slice``, ``test_random_several_slices``
      - Mixed legal and error bursts from 8 IDs (or 4 IDs on each of several
        slices) and 6 PARTIDs, random latency and stalls on all ten channels,
@@ -530,7 +531,8 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        their data, and a read hit of PARTID 1 then joins them. After the
        release the hit may follow at most one burst of PARTID 3 besides the
        one already presented on R at its AR, since R serves PARTIDs
-       round-robin. Four rounds, each printing the bursts ahead of the hit
+       round-robin (architecture document, Sharing the slice between
+       PARTIDs). Four rounds, each printing the bursts ahead of the hit
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as
