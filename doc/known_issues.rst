@@ -343,14 +343,15 @@ Failing tests
        on the aggressor's miss rate, and ``test_isolation_stream`` in srv on
        latency as well. ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in both.
-   * - ``test_r_partid_round_robin`` (edge)
+   * - ``test_r_partid_round_robin`` (srv and edge)
      - The PARTID round-robin on R is not built (see Features not built).
        RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
        then a read hit of PARTID 1 joins them. After the release R must serve
        the hit after at most one burst of PARTID 3 besides the one on the
        channel at its AR. In each of the four rounds the hit comes after all
        32 bursts of PARTID 3, so it waits for 31 where one is allowed
-       (``make test VARIANT=edge TESTS=test_r_partid_round_robin``).
+       (``make test VARIANT=srv TESTS=test_r_partid_round_robin``, and the
+       same with ``VARIANT=edge``).
 
 Verification and implementation not done
 ----------------------------------------

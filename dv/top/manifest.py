@@ -41,8 +41,9 @@ BUILDS = [
             "test_isolation_other_sets": 70,
             "test_isolation_stress_same_sets": 70,
             "test_isolation_stress_other_sets": 70,
-            "test_regulator_urgent_order": 40,
-            "test_r_partid_round_robin": 30,
+            "test_regulator_urgent_order": 50,
+            "test_r_partid_round_robin": 20,
+            "test_first_cycle_after_power_on": 10,
         },
     },
 ]
