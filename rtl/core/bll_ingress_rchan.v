@@ -6,6 +6,8 @@
 // for it, through a beat stage into the R queue.
 module bll_ingress_rchan #(
     parameter integer DATA_W = 256,
+    parameter integer PARTID_W = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS  = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W = (BEATS > 2) ? 2 : 1
 ) (
@@ -28,6 +30,7 @@ module bll_ingress_rchan #(
     input wire [                 `BLL_NUM_ROB-1:0] entry_data_error,
     input wire [           `BLL_NUM_ROB*BEATS-1:0] entry_present,
     input wire [   `BLL_NUM_ROB*`BLL_IDSLOT_W-1:0] entry_slot,
+    input wire [         `BLL_NUM_ROB*PARTID_W-1:0] entry_partid,
     input wire [`BLL_NUM_IDSLOT*`BLL_AXI_ID_W-1:0] slot_id,
 
     // incoming line beat
@@ -298,29 +301,90 @@ module bll_ingress_rchan #(
     end
   end
 
-  // Round-robin pick as two prefix-OR trees, one over the heads at or above
-  // the pointer and one over all heads. A 128-entry subtracting arbiter was
+  // PARTID turn. A registered bit per PARTID says that it had a startable
+  // head in the last cycle, and a round-robin over those bits names the
+  // PARTID whose heads are picked from. The turn moves on with every pick.
+  reg [NUM_PARTIDS-1:0] partid_waiting_reg;
+  reg [NUM_PARTIDS-1:0] partid_waiting;
+  wire [NUM_PARTIDS-1:0] partid_turn;
+  // The entries compare with the one-hot turn, so the index stays unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [((NUM_PARTIDS > 1) ? $clog2(NUM_PARTIDS) : 1)-1:0] partid_turn_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NumRob-1:0] turn_request;
+  wire pick_fire;
+
+  always @(*) begin
+    partid_waiting = {NUM_PARTIDS{1'b0}};
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      partid_waiting[entry_partid[candidate*PARTID_W+:PARTID_W]] =
+          partid_waiting[entry_partid[candidate*PARTID_W+:PARTID_W]] | startable[candidate];
+      turn_request[candidate] = startable[candidate] &&
+          partid_turn[entry_partid[candidate*PARTID_W+:PARTID_W]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      partid_waiting_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      partid_waiting_reg <= partid_waiting;
+    end
+  end
+
+  bll_rr_arb #(
+      .N(NUM_PARTIDS)
+  ) u_partid_turn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (partid_waiting_reg),
+      .advance    (pick_fire),
+      .grant      (partid_turn),
+      .grant_index(partid_turn_index)
+  );
+
+  // Round-robin over entries as prefix-OR trees, one over the heads at or
+  // above the pointer and one over all heads, for the named PARTID and for
+  // all PARTIDs. The second pair is used when the named PARTID has no head
+  // left, because its bit is a cycle old. A 128-entry subtracting arbiter was
   // about three times too slow here.
   reg [NumRob-1:0] pick_mask_reg;
+  wire [NumRob-1:0] turn_upper_request = turn_request & pick_mask_reg;
   wire [NumRob-1:0] upper_request = startable & pick_mask_reg;
+  wire [NumRob-1:0] turn_upper_scan[0:RobW];
+  wire [NumRob-1:0] turn_all_scan[0:RobW];
   wire [NumRob-1:0] upper_scan[0:RobW];
   wire [NumRob-1:0] all_scan[0:RobW];
+  assign turn_upper_scan[0] = turn_upper_request;
+  assign turn_all_scan[0] = turn_request;
   assign upper_scan[0] = upper_request;
-  assign all_scan[0]   = startable;
+  assign all_scan[0] = startable;
 
   genvar level;
   generate
     for (level = 0; level < RobW; level = level + 1) begin : g_scan
+      assign turn_upper_scan[level+1] = turn_upper_scan[level] |
+          (turn_upper_scan[level] << (1 << level));
+      assign turn_all_scan[level+1] = turn_all_scan[level] | (turn_all_scan[level] << (1 << level));
       assign upper_scan[level+1] = upper_scan[level] | (upper_scan[level] << (1 << level));
-      assign all_scan[level+1]   = all_scan[level] | (all_scan[level] << (1 << level));
+      assign all_scan[level+1] = all_scan[level] | (all_scan[level] << (1 << level));
     end
   endgenerate
 
+  wire turn_any = turn_all_scan[RobW][NumRob-1];
+  wire turn_upper_any = turn_upper_scan[RobW][NumRob-1];
   wire upper_any = upper_scan[RobW][NumRob-1];
-  wire [NumRob-1:0] pick_grant = upper_any ?
+  wire [NumRob-1:0] turn_grant = turn_upper_any ?
+      (turn_upper_request & ~(turn_upper_scan[RobW] << 1)) :
+      (turn_request & ~(turn_all_scan[RobW] << 1));
+  wire [NumRob-1:0] turn_mask_next = turn_upper_any ? (turn_upper_scan[RobW] << 1) :
+      (turn_all_scan[RobW] << 1);
+  wire [NumRob-1:0] any_grant = upper_any ?
       (upper_request & ~(upper_scan[RobW] << 1)) : (startable & ~(all_scan[RobW] << 1));
-  wire [NumRob-1:0] pick_mask_next = upper_any ? (upper_scan[RobW] << 1) : (all_scan[RobW] << 1);
-  wire pick_fire = pick_open && all_scan[RobW][NumRob-1];
+  wire [NumRob-1:0] any_mask_next = upper_any ? (upper_scan[RobW] << 1) : (all_scan[RobW] << 1);
+  wire [NumRob-1:0] pick_grant = turn_any ? turn_grant : any_grant;
+  wire [NumRob-1:0] pick_mask_next = turn_any ? turn_mask_next : any_mask_next;
+  assign pick_fire = pick_open && all_scan[RobW][NumRob-1];
 
   // Grant index and the picked entry's fields
   reg [RobW-1:0] pick_index_value;

@@ -163,6 +163,7 @@ module bll_ingress_read #(
   reg  [      SlotW-1:0] slot_reg                                    [  0:NumRob-1];
   reg  [   PARTID_W-1:0] partid_reg                                  [  0:NumRob-1];
   reg  [       RobW-1:0] next_reg                                    [  0:NumRob-1];
+  reg  [      BEATS-1:0] needed_reg                                  [  0:NumRob-1];
 
   // Slot lists and PARTID counts
   reg  [       RobW-1:0] tail_reg                                    [0:NumSlots-1];
@@ -219,10 +220,16 @@ module bll_ingress_read #(
   );
 
 
-  // Incoming line beats, the data unit first
+  // Incoming line beats, the data unit first. A fill row that the burst
+  // does not read takes no ROB write cycle, so it is taken beside a data
+  // unit beat.
   wire             fill_valid;
   wire [FillW-1:0] fill_beat;
-  wire             fill_take = fill_valid && !dt_rd_valid;
+  wire [ RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
+  wire [BEAT_W-1:0] fill_row = fill_beat[DATA_W+1+:BEAT_W];
+  wire             fill_needed;
+  wire             fill_aside = fill_valid && !fill_needed;
+  wire             fill_take = fill_valid && (!dt_rd_valid || !fill_needed);
 
   bll_skid #(
       .WIDTH(FillW)
@@ -237,9 +244,9 @@ module bll_ingress_read #(
       .m_data (fill_beat)
   );
 
-  wire in_valid = dt_rd_valid || fill_valid;
-  wire [RobW-1:0] in_index = dt_rd_valid ? dt_rd_handle[RobW-1:0] : fill_beat[FillW-1-:RobW];
-  wire [BEAT_W-1:0] in_beat = dt_rd_valid ? dt_rd_beat : fill_beat[DATA_W+1+:BEAT_W];
+  wire in_valid = dt_rd_valid || (fill_valid && fill_needed);
+  wire [RobW-1:0] in_index = dt_rd_valid ? dt_rd_handle[RobW-1:0] : fill_index;
+  wire [BEAT_W-1:0] in_beat = dt_rd_valid ? dt_rd_beat : fill_row;
   wire in_error = dt_rd_valid ? dt_rd_err : fill_beat[DATA_W];
   wire [DATA_W-1:0] in_data = dt_rd_valid ? dt_rd_data : fill_beat[DATA_W-1:0];
 
@@ -321,19 +328,23 @@ module bll_ingress_read #(
   wire [RobW-1:0] active_index;
   wire [NumRob*BEATS-1:0] present_flat;
   wire [NumRob*SlotW-1:0] slot_flat;
+  wire [NumRob*PARTID_W-1:0] partid_flat;
 
   genvar flat;
   generate
     for (flat = 0; flat < NumRob; flat = flat + 1) begin : g_flat
       assign present_flat[flat*BEATS+:BEATS] = present_reg[flat];
       assign slot_flat[flat*SlotW+:SlotW] = slot_reg[flat];
+      assign partid_flat[flat*PARTID_W+:PARTID_W] = partid_reg[flat];
     end
   endgenerate
 
   bll_ingress_rchan #(
-      .DATA_W(DATA_W),
-      .BEATS (BEATS),
-      .BEAT_W(BEAT_W)
+      .DATA_W     (DATA_W),
+      .PARTID_W   (PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS),
+      .BEATS      (BEATS),
+      .BEAT_W     (BEAT_W)
   ) u_rchan (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -350,6 +361,7 @@ module bll_ingress_read #(
       .entry_data_error (data_error_reg),
       .entry_present    (present_flat),
       .entry_slot       (slot_flat),
+      .entry_partid     (partid_flat),
       .slot_id          (slot_id),
       .in_valid         (in_valid),
       .in_index         (in_index),
@@ -384,13 +396,22 @@ module bll_ingress_read #(
   // reused entry.
   reg [NumRob-1:0] draining_reg;
   reg [ BEATS-1:0] in_present;
+  reg [ BEATS-1:0] aside_present;
   always @(*) begin
     in_present = present_reg[in_index];
     in_present[in_beat] = 1'b1;
+    aside_present = present_reg[fill_index];
+    aside_present[fill_row] = 1'b1;
+    if (dt_rd_valid && fill_aside && (in_index == fill_index)) begin
+      in_present[fill_row] = 1'b1;
+      aside_present[in_beat] = 1'b1;
+    end
   end
   wire drain_done = in_valid && draining_reg[in_index] && (&in_present);
+  wire aside_done = fill_aside && draining_reg[fill_index] && (&aside_present);
   wire release_complete = burst_error_reg[release_entry] || (&present_reg[release_entry]) ||
-      (in_valid && (in_index == release_entry) && (&in_present));
+      (in_valid && (in_index == release_entry) && (&in_present)) ||
+      (fill_aside && (fill_index == release_entry) && (&aside_present));
 
   // List links. A new read becomes the head of its ID when no older read of
   // that ID still has beats to send.
@@ -419,6 +440,12 @@ module bll_ingress_read #(
           data_error_reg[in_index] <= 1'b1;
         end
       end
+      if (fill_aside) begin
+        present_reg[fill_index][fill_row] <= 1'b1;
+        if (fill_beat[DATA_W]) begin
+          data_error_reg[fill_index] <= 1'b1;
+        end
+      end
       if (use_in) begin
         started_reg[in_index] <= 1'b1;
       end
@@ -442,6 +469,10 @@ module bll_ingress_read #(
         valid_reg[in_index] <= 1'b0;
         draining_reg[in_index] <= 1'b0;
       end
+      if (aside_done) begin
+        valid_reg[fill_index] <= 1'b0;
+        draining_reg[fill_index] <= 1'b0;
+      end
       if (ar_accept) begin
         valid_reg[free_index] <= 1'b1;
         head_reg[free_index] <= new_head;
@@ -457,8 +488,32 @@ module bll_ingress_read #(
     end
   end
 
+  // Rows of the line that the burst reads
+  localparam [1:0] BurstFixed = 2'd0;
+  localparam [1:0] BurstIncr = 2'd1;
+  localparam integer RowLsb = $clog2(DATA_W / 8);
+  wire [15:0] head_size_bytes = 16'd1 << head_size;
+  wire [15:0] head_span = ({8'd0, head_len} + 16'd1) << head_size;
+  wire [15:0] head_start = {{(16 - OffsetW) {1'b0}}, head_offset} & ~(head_size_bytes - 16'd1);
+  wire [15:0] head_first = (head_burst == BurstIncr || head_burst == BurstFixed) ? head_start :
+      (head_start & ~(head_span - 16'd1));
+  wire [15:0] head_end = head_first + ((head_burst == BurstFixed) ? head_size_bytes : head_span) -
+      16'd1;
+  reg [BEATS-1:0] head_needed;
+
+  always @(*) begin : b_head_needed
+    integer row;
+    for (row = 0; row < BEATS; row = row + 1) begin
+      head_needed[row] = head_error ||
+          ((head_first >> RowLsb) <= row[15:0] && row[15:0] <= (head_end >> RowLsb));
+    end
+  end
+
+  assign fill_needed = needed_reg[fill_index][fill_row];
+
   always @(posedge clk) begin
     if (ar_accept) begin
+      needed_reg[free_index] <= head_needed;
       slot_reg[free_index]   <= accept_slot;
       partid_reg[free_index] <= head_partid;
       if (link_tail) begin
