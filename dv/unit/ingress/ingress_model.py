@@ -473,8 +473,12 @@ class Bench:
                 if write:
                     self.unlock(req["line"])
                 key = (write, req["slot"])
-                self.accepted.get(key, set()).discard(req["seq"])
-                self.block(key, req["seq"])
+                # A read retried after an uncorrectable word does not block
+                # its ID, and younger reads may be accepted before it, because
+                # the ROB restores the order (architecture, Per-ID order).
+                if write:
+                    self.accepted.get(key, set()).discard(req["seq"])
+                    self.block(key, req["seq"])
                 self.parked.setdefault(key, set()).add(req["seq"])
                 self.last_nack[key + (req["seq"],)] = self.cycle
         if self.rsp_now is not None:

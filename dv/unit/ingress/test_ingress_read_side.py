@@ -188,3 +188,74 @@ async def test_read_side_rate(dut):
     ratio = sum(window) / len(window)
     dut._log.info("R busy %.3f", ratio)
     assert ratio >= 0.9, ratio
+
+
+@cocotb.test()
+async def test_read_side_partid_turns(dut):
+    """R serves PARTIDs in turn: with two PARTIDs holding ready heads, one with
+    twelve and one with four, their bursts alternate until the second is done."""
+    bus_bytes = int(dut.DATA_W.value) // 8
+    beats = 64 // bus_bytes
+    partids = 1 << int(dut.PARTID_W.value)
+    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new"):
+        getattr(dut, name).value = 0
+    dut.ar_user_partid.value = 0
+    dut.cfg_read_cap.value = sum(128 << (8 * part) for part in range(partids))
+    await reset(dut)
+
+    # one single-beat read per ID, so that every read is the head of its ID
+    reads = [(arid, 1) for arid in range(12)] + [(12 + arid, 2) for arid in range(4)]
+    partid_of = dict(reads)
+    handles = []
+    for arid, partid in reads:
+        dut.s_axi_arvalid.value = 1
+        dut.s_axi_arid.value = arid
+        dut.s_axi_araddr.value = 0x1000 * arid
+        dut.s_axi_arlen.value = 0
+        dut.s_axi_arsize.value = bus_bytes.bit_length() - 1
+        dut.s_axi_arburst.value = INCR
+        dut.ar_user_partid.value = partid
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.alloc_valid.value):
+                handles.append(int(dut.alloc_index.value))
+            if int(dut.s_axi_arready.value):
+                break
+        dut.s_axi_arvalid.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        if int(dut.alloc_valid.value):
+            handles.append(int(dut.alloc_index.value))
+    assert len(handles) == len(reads), handles
+
+    # all rows arrive while R is held, then R is released
+    for handle in handles:
+        for beat in range(beats):
+            dut.dt_rd_valid.value = 1
+            dut.dt_rd_handle.value = handle
+            dut.dt_rd_beat.value = beat
+            dut.dt_rd_data.value = handle
+            dut.dt_rd_err.value = 0
+            await FallingEdge(dut.clk)
+    dut.dt_rd_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    # RREADY stays high, so a beat valid at a falling edge is taken at the next rising one
+    dut.s_axi_rready.value = 1
+    order = []
+    for _ in range(200):
+        if int(dut.s_axi_rvalid.value):
+            order.append(partid_of[int(dut.s_axi_rid.value)])
+        if len(order) == len(reads):
+            break
+        await FallingEdge(dut.clk)
+    assert len(order) == len(reads), order
+
+    # The R queue and the picked burst were filled before R was released, in
+    # the order the rows arrived, so the turns are checked after them.
+    settled = order[6:]
+    last_quiet = max(k for k, partid in enumerate(settled) if partid == 2)
+    for k in range(1, last_quiet + 1):
+        assert not (settled[k] == 1 and settled[k - 1] == 1), \
+            "PARTID 1 sent two bursts in a row while PARTID 2 had one ready: %s" % order
+    dut._log.info("R order by PARTID %s", order)
