@@ -288,12 +288,11 @@ matters, hit reads go ahead of fills and writes of other ways. We also remove
 the two places where one request blocked unrelated ones: the same-set
 interlock on read hits and the head-of-line wait in front of T0.
 
-The RTL has the PARTID round-robin at the ingress issue, the MSHR count at
-issue, the two-entry holder, the T0 source order with fill forcing and aging,
-and the bank read and update queues. Two parts are not built yet: the
-shared-read interlock with its replacement-row forward, so that a read still
-waits for every request of its set as in the "Before" column below, and the
-PARTID round-robin on R.
+The RTL has the PARTID round-robin at the ingress issue and on R, the MSHR
+count at issue, the two-entry holder, the T0 source order with fill forcing
+and aging, and the bank read and update queues. The shared-read interlock
+with its replacement-row forward is not built yet, so a read still waits for
+every request of its set as in the "Before" column below.
 
 Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
@@ -503,11 +502,13 @@ reads with two masters, because four take 0.79 R beats a cycle in edge and
 leave less than the aggressor's share of the R channel. The test plan gives
 the whole set-up under Measured targets.
 
-The tables give the figures of ``make test VARIANT=edge
+The edge table gives the figures of ``make test VARIANT=edge
 TESTS=test_isolation_stream,test_isolation_other_sets,test_isolation_stress_same_sets,test_isolation_stress_other_sets``
-and of the same target with ``VARIANT=srv`` (seed 1). The stress columns are
-the earlier set-up with four tenant masters, whose own solo runs measured
-17.1 / 18 and 17.2 / 18 in edge and 13.2 / 14 and 13.2 / 15 in srv.
+(seed 1), taken with the fill-row rule and the PARTID turns on R described
+under R channel. The srv table gives the same target with ``VARIANT=srv``,
+taken before those two changes. The stress columns are the earlier set-up
+with four tenant masters, whose own solo runs measured 17.1 / 18 and
+17.2 / 18 in edge and 13.2 / 14 and 13.2 / 15 in srv.
 
 .. list-table::
    :header-rows: 1
@@ -520,14 +521,14 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - Stress, same sets / other sets
    * - AR handshake to issue
      - 2.0 / 2
+     - 2.1 / 2
      - 2.0 / 2
-     - 2.0 / 2
-     - 2.5 / 5, 2.3 / 4
+     - 2.6 / 5, 2.4 / 4
    * - Issue to T0 grant
      - 1.0 / 1
-     - 1.3 / 3
-     - 1.0 / 1
-     - 1.3 / 4, 1.1 / 2
+     - 1.4 / 4
+     - 1.1 / 2
+     - 1.7 / 5, 1.1 / 2
    * - T1 to T4
      - 4.0 / 4
      - 4.0 / 4
@@ -535,29 +536,29 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 4.0 / 4, 4.0 / 4
    * - T4 to first data beat (data bank)
      - 6.0 / 6
-     - 6.8 / 10
-     - 6.8 / 10
-     - 7.0 / 10, 7.0 / 10
+     - 7.3 / 12
+     - 7.4 / 14
+     - 7.5 / 12, 7.8 / 14
    * - ROB wait
      - 0.0 / 0
      - 0.1 / 0
      - 0.1 / 0
-     - 0.0 / 0, 0.1 / 0
+     - 0.2 / 2, 0.2 / 2
    * - R-channel wait
      - 1.0 / 1
      - 1.1 / 2
      - 1.1 / 2
-     - 1.0 / 1, 1.1 / 2
+     - 1.1 / 2, 1.1 / 2
    * - AR handshake to last R beat
      - 17.0 / 17
-     - 18.3 / 23
-     - 18.0 / 21
-     - 18.9 / 25, 18.5 / 23
+     - 19.0 / 25
+     - 18.6 / 25
+     - 20.1 / 26, 19.6 / 26
    * - Aggressor line reads a cycle
      -
-     - 0.151
-     - 0.149
-     - 0.062, 0.059
+     - 0.177
+     - 0.175
+     - 0.106, 0.104
 
 .. list-table::
    :header-rows: 1
@@ -614,28 +615,43 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 0.283
      - 0.291, 0.293
 
-With the interconnect keeping the aggressor at 64 reads, most of the wait
-before the issue is gone in srv (2.4 cycles against 6.1 in the stress run).
-With the aggressor in other sets the tenant is within 8% of its solo mean.
-In its own sets the tenant still takes 15.6 cycles against the limit of
-14.95, and the added 2.6 cycles are spread over the T0 interlock (0.9), the
-data banks (0.9), the issue (0.4) and T0 arbitration (0.3). The aggressor
-runs at 0.278 and 0.283 line reads a cycle, below the 0.29 of full miss
-bandwidth. Its reads go to memory about 10 cycles after the AR handshake
-and return 7 cycles after their data on average, so with 60 MSHRs it is
-held by the MSHR lifetime of about 212 cycles (design review, R10), which
-allows 60 / 212 = 0.283 lines a cycle.
+In srv, with the interconnect keeping the aggressor at 64 reads, most of the
+wait before the issue is gone (2.4 cycles against 6.1 in the stress run).
+With the aggressor in other sets the tenant is within 8% of its solo mean. In
+its own sets the tenant takes 15.6 cycles against the limit of 14.95, and the
+added 2.6 cycles are spread over the T0 interlock (0.9), the data banks (0.9),
+the issue (0.4) and T0 arbitration (0.3). The interlock share is what the
+shared-read interlock would remove. The aggressor runs at 0.278 and 0.283 line
+reads a cycle, below the 0.29 of full miss bandwidth. Its reads go to memory
+about 10 cycles after the AR handshake and return 7 cycles after their data
+on average. A read holds its MSHR from T4, about 7 cycles after the AR
+handshake, to its last memory R beat. We estimate that a read waiting at the
+issue for an MSHR needs about 7 more cycles to reach T4 after one frees, so
+that each of the 60 MSHRs is used about once in 210 cycles, which allows
+0.286 lines a cycle. The 64 reads of the interconnect limit allow about the
+same, because a read is in the slice for about 218 cycles. The split between
+the two limits was not traced.
 
-In edge the tenant stays within 8% of its solo mean, but the aggressor
-reaches only 0.15 line reads a cycle against the 0.22 that full miss
-bandwidth requires, so both tests fail on the aggressor's rate. Its reads
-reach memory within 10 cycles of the AR handshake and spend 201 cycles
-there. Then each read waits a mean of 50 cycles (2800 at worst) from its
-line's last memory R beat, or from the last R of the older reads of its ID
-if that is later, to its own last R beat. Each read holds its MSHR over that
-wait, so about 57 aggressor reads hold MSHRs while only 30 are at memory. The R
-channel carries about 0.54 beats a cycle in that window, so the wait is not
-for the port. Where the slice holds the data is not yet traced.
+In edge the aggressor first reached only 0.151 and 0.149 line reads a cycle.
+The probe showed the ROB write port busy in 94% of the cycles of the mixed
+phase: data-unit beats of the tenant's hits in 38% of them and fill-queue
+beats in 62%, which is four 128-bit rows for each of the aggressor's 16-byte
+reads. Fill beats yield to data-unit beats, so each aggressor read waited a
+mean of 50 cycles (2800 at worst) after its data, and with 57 of its reads in
+the slice only 30 were at memory. Taking the rows that a burst does not read
+beside data-unit beats (R channel, below) raises the aggressor to 0.177 and
+0.175, and the tenant, which now shares the data banks with more fills,
+stays within 12% of its solo mean.
+
+The edge aggressor is still short of 0.22. The probe (``make test
+VARIANT=edge TESTS=test_isolation_other_sets``) gives a median of 299 cycles
+from an aggressor read's T4 to its first fill beat at the ingress, of which
+about 205 are the memory read. The remaining 94 cycles lie between the last
+memory R beat and the target service of the fill queue, in the fill pass, the
+fill's bank write through the one line-buffer port or the target service
+itself, and the probe does not yet split them. The ingress takes the fill
+beats as they come (14 cycles from the first fill beat to the burst's first R
+beat on average, 3 at the median).
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
@@ -819,11 +835,31 @@ R channel
 ~~~~~~~~~
 
 The next burst is picked one cycle ahead among ROB heads whose first row has
-arrived. A registered per-PARTID bit says that the PARTID has such a head, a
-round-robin over those bits names the PARTID, and the existing entry arbiter
-picks among its heads. If the named PARTID has none left, the pick falls back
-to all heads. A beat that arrives for the head of an idle R channel still goes
-straight to the R queue, which keeps the hit latency.
+arrived. Each PARTID has a registered bit that is set when it had such a head
+in the previous cycle. A round-robin over those bits names the PARTID whose
+turn it is, and the entry round-robin picks among that PARTID's heads. The
+turn moves past the named PARTID with every pick. Because the bits are a
+cycle old, the named PARTID can have no head left (its last one was picked in
+the previous cycle), and the pick then goes to the entry round-robin over all
+heads, so that no cycle is lost. One entry pointer is shared by both picks. A
+beat that arrives for the head of an idle R channel still goes straight to
+the R queue, which keeps the hit latency.
+
+With two PARTIDs that both have heads waiting, the bursts therefore
+alternate between them, whatever the number of heads each one has. A
+streaming tenant with 60 reads in the ROB and a quiet one with two get one
+burst each in turn, and the quiet tenant's read waits for at most one burst
+of the other.
+
+The ROB RAM has one write port, shared by the data unit and the fill queue,
+and the data unit goes first. Both send every row of a line, also rows that
+the burst does not read. A fill row that the burst does not read is only
+marked present and takes no write cycle, so it is taken in the same cycle as
+a data-unit beat. The rows a burst reads are worked out when its ROB entry is
+allocated, from the start offset, length, size and burst type. Without this,
+a streaming tenant's 16-byte reads in edge spent four write cycles per line,
+one for each 128-bit row, and at 0.15 lines a cycle the write port was busy in
+every cycle.
 
 Cases for review
 ~~~~~~~~~~~~~~~~

@@ -16,14 +16,13 @@ Features not built
 
    * - Item
      - Reason
-   * - Two parts of the PARTID sharing change described in the architecture
+   * - One part of the PARTID sharing change described in the architecture
        document, Sharing the slice between PARTIDs: the shared-read interlock
-       with the tag writer's reservation and the replacement-row forward, and
-       the PARTID round-robin on R. Reads still wait for every request of
-       their set, and R picks among all ROB heads round-robin.
-     - The breakdown put them last by payoff (0.4 cycles at the interlock
-       and 0.1 on R in edge before this attempt), and the row forward is the
-       largest and riskiest part of the change.
+       with the tag writer's reservation and the replacement-row forward.
+       Reads still wait for every request of their set.
+     - The breakdown put it last by payoff (0.4 cycles at the interlock in
+       edge before this attempt), and the row forward is the largest and
+       riskiest part of the change.
 
 Targets missed
 --------------
@@ -39,22 +38,26 @@ Targets missed
        64 reads, testbench interconnect holding it at its limits). In srv the
        tenant's mean read latency goes from 13.0 cycles solo to 15.6 (+19.9%)
        beside the aggressor in its sets, against 15%, and to 14.1 (+8.0%)
-       with the aggressor in other sets. In edge it goes from 17.0 to 18.3
-       and 18.0. The hit rate stays at 100%. In neither variant does the
-       aggressor reach full miss bandwidth: 0.278 and 0.283 line reads a
-       cycle in srv against 0.29, and 0.151 and 0.149 in edge against 0.22
-       (``make test VARIANT=srv TESTS=test_isolation_stream`` and
-       ``TESTS=test_isolation_other_sets``, and the same with
-       ``VARIANT=edge``).
+       with the aggressor in other sets. In edge it goes from 17.0 to 19.0
+       (+11.7%) and 18.6 (+9.6%). The hit rate stays at 100%. In neither
+       variant does the aggressor reach full miss bandwidth: 0.278 and 0.283
+       line reads a cycle in srv against 0.29, and 0.177 and 0.175 in edge
+       against 0.22 (``make test VARIANT=edge
+       TESTS=test_isolation_stream,test_isolation_other_sets``, and the same
+       with ``VARIANT=srv``). The srv figures were taken before the fill-row
+       rule and the PARTID turns on R of the architecture document, R
+       channel, and have not been measured since.
      - In srv the added 2.6 cycles in the tenant's sets are spread over the
        T0 interlock (0.9), the data banks (0.9), the issue (0.4) and T0
        arbitration (0.3), and the shared-read interlock, not built, is aimed
-       at the first. The srv aggressor is held by the MSHR lifetime of about
-       212 cycles (design review, R10), which gives 60 MSHRs 0.283 lines a
-       cycle. In edge an aggressor read waits a mean of 50 cycles (2800 at
-       worst) after its data and the older reads of its ID have returned,
-       holding its MSHR, with the R channel about half busy. Where the slice
-       holds it is not yet traced.
+       at the first. The srv aggressor is held by the MSHR round trip of
+       about 210 cycles and by the 64-read limit about equally, by estimate
+       (architecture document, With the hypervisor set-up). In edge the ROB
+       write port, which every row of every fill line used to take, is no
+       longer full, but an aggressor read still takes a median of 94 cycles
+       from its last memory R beat to its first fill beat at the ingress.
+       Where in the fill pass, the bank fill write or the target service
+       those cycles go is not yet traced.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -340,9 +343,11 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv and
        edge)
      - The missed target above. Both isolation tests fail in both variants
-       on the aggressor's miss rate, and ``test_isolation_stream`` in srv on
-       latency as well. ``test_isolation_stress_same_sets`` and
-       ``test_isolation_stress_other_sets`` pass in both.
+       on the aggressor's miss rate (edge 0.177 and 0.175, srv 0.278 and
+       0.283), and ``test_isolation_stream`` in srv on latency as well.
+       ``test_isolation_stress_same_sets`` and
+       ``test_isolation_stress_other_sets`` pass in edge after the change
+       and passed in srv before it.
 
 Verification and implementation not done
 ----------------------------------------
@@ -353,6 +358,13 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The PARTID turn on R puts a 32-way round-robin (16 in edge) and a
+       PARTID compare per ROB entry in front of the 128-entry pick, and the
+       ROB keeps a row mask per entry for the fill-row rule. Neither has
+       been through ``make synth``, so their timing at 384 MHz and their area
+       are not known.
+     - Not run in the time of the change. The pick was already the longest
+       path of the R channel.
    * - The invariant that no allocation takes a line from a partition at or
        below its guarantee is checked at every allocation only in tests that
        run ``watch_occupancy``. Ten tests set a guarantee without it (the four
