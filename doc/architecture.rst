@@ -267,8 +267,8 @@ The plan leaves 2 cycles against the target of 14. Edge has none left,
 because all four 128-bit rows of a line are checked before the first beat
 returns (listed in the known issues). The changes described in Sharing the
 slice between PARTIDs add no cycle to an unloaded hit, since a read with no
-competition takes the direct path and the empty round-robin vectors fall
-back to the old arbiters.
+competition takes the direct path from the AR skid head to the request
+register.
 
 Sharing the slice between PARTIDs
 ---------------------------------
@@ -650,9 +650,10 @@ Arbitration points
    * - Ingress issue
      - Parked requests that may retry before new ones, round-robin over
        entries, with one new request after four retries in a row
-     - Round-robin over PARTIDs that have a candidate. Within the chosen
-       PARTID, retries before new requests with the same four-retry rule,
-       round-robin over entries.
+     - Round-robin over PARTIDs that have waiting entries, registered, then
+       over the named PARTID's entries at their pointers, retries before new
+       requests with the same four-retry rule. A fresh read of a PARTID with
+       nothing waiting may go ahead of the picked request once.
    * - Ingress holder at T0
      - Two-entry skid, served in order
      - Two entries. The younger is granted ahead of an older one that cannot
@@ -681,36 +682,170 @@ Arbitration points
 Ingress issue
 ~~~~~~~~~~~~~
 
-The issue side keeps a registered 32-bit vector (16 in edge) with a bit for
-each PARTID that has a retry or new candidate in the entry table, built from
-the entry states of the previous cycle. The bit of the PARTID of the read at
-the AR skid head is added in the cycle itself, and only when that read is
-allocated this cycle and could take the direct path (it passed the
-``OUTSTANDING`` limit and ID-slot checks at the skid head, its ID has nothing
-waiting, and its PARTID is not held). A round-robin arbiter over the vector
-names a PARTID, and the entry arbiter picks among that PARTID's candidates,
-retries first with the four-retry rule. If the named PARTID has no table
-candidate and the read at the skid head is its own, the read takes the
-direct path even though other PARTIDs have candidates. Without this a quiet
-tenant's new read would always go through the entry table, one cycle longer,
-as soon as any other tenant had work waiting.
+Every ROB and write-buffer entry (160 in all) has an issue state: idle,
+waiting for its W data, ready, in flight, parked with the reason of its
+refusal, or done. Every ID slot (32 for reads and 32 for writes) has a
+pointer to its oldest entry that has still to be issued, and only the entry
+at a pointer can be issued, so the requests of one ID leave in sequence
+order. The issue side decides only from registered state. It is a short
+pipeline of four registers:
 
-Because the table part of the vector is a cycle old, the named PARTID can
-have no candidate left (its last one issued or was parked in the previous
-cycle). The slot then goes to the entry arbiter over all candidates, as
-before, so no issue cycle is lost. The PARTID arbiter moves past the named
-PARTID in every cycle in which the issue register takes a request, whether or
-not the named PARTID issued. A PARTID that cannot issue for many cycles is
-therefore named once per round and cannot pin the arbiter.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
 
-For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5 has
-a fresh read at the skid head. Over three issue cycles the arbiter names 2, 5
-and 9 in turn, so PARTID 5 waits at most two cycles, whatever the number of
-retries behind 2 and 9. Before, it waited for four retries.
+   * - Register
+     - What is decided in front of it
+   * - Answer register
+     - Nothing. ``tp_rsp_*`` is registered as it arrives, and in the next
+       cycle the answer updates the entry's state and reason, the slot's
+       pointer, the PARTID counts and the in-flight count.
+   * - Named PARTID
+     - A round-robin over the PARTIDs that have waiting entries and may
+       issue names one of them.
+   * - Pick register
+     - A round-robin over the named PARTID's entries that sit at their
+       pointers and may go, retries first with the four-retry rule, picks one
+       entry. That entry is in flight from the next cycle on.
+   * - Request register (``ig_req_*``)
+     - Takes the pick register, or a fresh read straight from the AR skid
+       head. The line RAM of the read side or the line and data of the write
+       side are read with the pick register's index in the same cycle.
 
-The per-PARTID hold stays as it is: a PARTID with a read parked for want of
-an MSHR and no MSHR credit has no new candidates, so its bit is set only by
-retries that may go.
+The PARTID level works from six registered counts per PARTID, one for each
+way an entry can wait: ready (new requests), reads parked on ``NACK_MSHR``,
+whole-line writes parked on ``NACK_MSHR``, entries parked on ``NACK_WBB``,
+entries parked on ``NACK_TGT`` or ``NACK_LINE``, and entries parked on
+``NACK_ORDER`` or ``RETRY``. The counts change only on four events, each at
+most once a cycle: a read allocated as ready, a write whose burst is
+complete, an answer that parks an entry, and a pick. A PARTID may be named
+when one of its counts is non-zero and the level that count waits for is
+present: ready entries and the PARTID is not held, parked reads and MSHR
+credit, parked whole-line writes and ``mshr_fq_ok``, ``NACK_WBB`` entries and
+``mshr_wbb_ok``. The last two counts need no level. The round-robin moves
+past the named PARTID in every cycle in which the entry level was free to
+pick, whether or not it picked.
+
+The counts also hold entries that wait behind an older entry of their slot
+and parked entries whose back-off has not run out, so the named PARTID can
+have nothing that may go. The entry level then picks nothing, the cycle is
+free for a fresh read, and the PARTID is marked dormant. A dormant PARTID is
+not named again until something that can let one of its entries go has
+happened: one of its entries reaches its pointer, one of its entries at its
+pointer becomes ready or is parked, its MSHR credit rises, or a level that
+one of its counts waits for rises (``mshr_fq_ok``, ``mshr_wbb_ok``, a line
+event or a back-off tick, the end of the read throttle). Each such change
+costs at most one naming that finds nothing. For example, eight MSHR-bound
+PARTIDs that each have a read parked without credit at the head of an ID and
+a younger read parked on ``NACK_ORDER`` behind it are named once each and
+then stay dormant until their credit returns, so a ninth PARTID's table
+requests take every other cycle after the first round.
+
+The entry level compares each entry's PARTID with the named one. The MSHR
+credit and the hold of the named PARTID reach it as two single bits, so no
+entry looks up a per-PARTID vector. An entry sits at its pointer when its
+own at-pointer flag is set. The flags are set and cleared by the same moves
+that change the pointers, each of which names the entry it leaves and the
+one it reaches, so no entry is compared with the 64 pointers and no slot is
+searched for.
+
+A pointer moves in these cases, at most one forward step per slot in a
+cycle:
+
+#. A pick steps the pointer to the next entry of the slot one cycle after
+   the pick, from the pick register, if the pointer is still at the picked
+   entry. A slot therefore issues from the table at most every other cycle.
+#. A done entry at a pointer (accepted while the pointer was held back, or
+   never to be issued) is found by a search that is registered, and the
+   pointer steps over it in the next cycle if it is still at the pointer and
+   still done.
+#. The release of the entry at a pointer steps it.
+#. The registered answer of a refusal (a NACK, or a ``RETRY``) for an entry
+   at or older than the pointer, as the forward moves of that cycle leave
+   it, pulls the pointer back to the refused entry. This overrides a forward
+   step of the same slot in that cycle. A slot without a pointer keeps the
+   sequence number of its next request, which is younger than every entry of
+   the slot, so a refusal in such a slot always sets the pointer.
+#. An allocation sets the pointer of a slot that has none after the moves
+   above, except for a read that takes the direct path.
+
+A fresh read at the AR skid head goes straight into the request register
+when its slot has nothing waiting and is not the slot of the request in the
+pick register, its PARTID is not held, the read side is not throttled, and
+the answer register does not hold a refusal of its slot. It goes when the
+pick register is empty. When the pick register holds a request, the fresh
+read goes first only if its PARTID is quiet (all six counts are zero) and
+the previous fresh read did not already go ahead of the pick register.
+While that once flag is set and the pick register is full, a read of a
+quiet PARTID stays at the skid head for the cycle, and goes ahead in the
+next one. Any other read
+that cannot go is allocated as ready and issued from the table. An unloaded
+read thus still takes 2 cycles from the AR handshake to the tagpipe, and a
+quiet tenant's fresh reads take every other issue cycle beside a busy table,
+each waiting at most one cycle when they come no faster than that.
+
+For example, PARTIDs 2 and 9 have parked retries that may go and PARTID 5,
+which has nothing waiting, has a fresh read at the skid head. The pick
+register holds a retry of 2. The read of 5 goes into the request register
+first, the retry of 2 follows in the next cycle, and the PARTID level names
+9 and 2 in turn meanwhile. A second read of 5 at the skid head in that next
+cycle waits there and goes in the cycle after.
+
+A request from the table reaches the tagpipe later than before. The cycles
+are counted from the answer in cycle c, or from the allocation in cycle a:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Retry
+     - Ready entry
+   * - Answer registered, entry parked at the end of the cycle
+     - c + 1
+     -
+   * - Counts show the entry, PARTID may be named
+     - c + 2
+     - a + 1
+   * - Entry picked
+     - c + 3
+     - a + 2
+   * - ``ig_req_valid``, at the earliest
+     - c + 5
+     - a + 4
+
+The answer register opens a window of one cycle, and the pick register
+holds one request more, so some requests are picked on state that does not
+yet show an answer. The rules below keep that safe.
+
+* The answered entry stays in flight until its answer is processed in c + 1,
+  and an entry in flight is never picked. It cannot go twice.
+* A younger request of a refused slot can be picked in c or c + 1, or already
+  sit in the pick register. It reaches T4 after the refused one and is
+  refused there with ``NACK_ORDER``, because every NACK, and a ``RETRY`` of a
+  write, sets the slot's blocked bit at T4. From c + 2 the slot's pointer is
+  at the refused entry, and it waits at each younger entry still in flight
+  until that entry's answer has arrived. At most two requests of a slot that
+  are younger than a refused one reach ``ig_req`` after the refusal and
+  before the retry. This fails when the blocked bit already holds an older
+  refusal of the slot that is accepted first, because the bit keeps one
+  sequence number (design review, I6). A read retried after ``ECC_INVAL`` blocks nothing at T4,
+  so such younger reads may be accepted first, which the ROB allows.
+* A PARTID whose read is parked on ``NACK_MSHR`` without credit is held from
+  c + 2, when the count shows the read. Its new requests picked in c and
+  c + 1 still go to the tagpipe, so at most three new requests of the PARTID
+  reach ``ig_req`` after the answer that parked the read.
+* The in-flight count of a PARTID covers its requests from the pick (or the
+  direct path) until their answer is processed. A request is counted one
+  cycle longer than before, which can only hold back a retry.
+* The write side takes ``ACCEPT`` from ``tp_rsp_*`` in cycle c for its B.
+  It registers the answer and then the B response, so the B handshake comes
+  at c + 2 at the earliest, after the issue side has marked the entry done
+  at the end of c + 1. No entry is released while the issue side still has
+  it in flight.
+* A line event counts for a request parked on ``NACK_TGT`` or ``NACK_LINE``
+  when it falls in the cycle before the answer, in the answer's cycle or in
+  the cycle the answer is processed.
 
 A PARTID that uses all the MSHRs it may take (an srv aggressor at 0.32 lines
 a cycle needs all 64) would still waste slots. Its MSHR-available flag is set
@@ -718,10 +853,10 @@ one cycle after an MSHR frees and clears only when a retry allocates at T4,
 six or more cycles later, and the retries issued in between are refused
 again. To avoid this, ``bll_mshr`` gives a registered count per PARTID of the
 MSHRs it may still take (saturating at 7), and the issue side counts per
-PARTID the requests between the issue register and their T4 response that
-may allocate. A retry after ``NACK_MSHR``, or a new request of a held PARTID,
-issues only while that count is below the available count. With this, a
-miss costs two tagpipe slots also when the tenant is MSHR-bound.
+PARTID its requests in flight as above. A retry after ``NACK_MSHR``, or a new
+request of a held PARTID, is picked only while that count is below the
+available count. With this, a miss costs two tagpipe slots also when the
+tenant is MSHR-bound.
 
 Ingress holder at T0
 ~~~~~~~~~~~~~~~~~~~~
@@ -897,7 +1032,8 @@ Parking and wake-up
 
 A refused request is parked in the ingress with the reason. Wake-up is by
 level, not by event. A parked request may retry whenever the resource it
-lacked is available now, and that includes the cycle in which it is parked.
+lacked is available, from the cycle in which its park is registered on. It
+needs no event after the refusal.
 For MSHRs the level is the per-PARTID "MSHR available" flag from ``bll_mshr``,
 and for the writeback buffer its free count. ``NACK_LINE`` and ``NACK_TGT``
 requests retry on a fill-queue retirement or after a short back-off. If a
@@ -2250,6 +2386,12 @@ covers it.
        with a base and no table of the others' counts
      - Every slice held a shadow, 256 counters in flops and a table of 224
        counts, which kept the slice far above what one layout run takes
+   * - The T4 answer is registered at the ingress. The issue names a PARTID
+       from registered per-PARTID counts and then picks an entry into a
+       pick register, using at-pointer flags kept per entry
+     - The answer fed a compare with all 160 entries, both round-robins and
+       the 64 slot pointers in one cycle, and the slice missed 384 MHz by
+       4,876 ps (``make synth VARIANT=srv``)
 
 
 Verification

@@ -15,9 +15,8 @@ being written, listed as T1 to T5. The widened candidate rounds of the
 partition controller, with the scoring under ``PCTL_QOS_LIMIT``, had their
 own review before their RTL, listed as Q1 to Q5. The change that cut the slice's
 configuration, counter and ring state was reviewed before its RTL, listed as
-Z1 to Z7. The registered ingress issue, rebuilt
-for the clock, was reviewed before its RTL, listed as I1 to I6, and is not
-in this release.
+Z1 to Z7. The registered ingress issue, rebuilt for the clock, was reviewed
+before its RTL, listed as I1 to I6.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -661,10 +660,6 @@ full and the apply is a single cycle as before, which removes Z4 to Z6.
 
 Registered ingress issue
 ------------------------
-
-This change was built and then taken back out of the release, because two
-top-level tests failed with it (see the known issues). The tests named in
-the rows below belong to it and are not in this release.
 
 The review worked the change with the cycle of each step (answer in c,
 processed in c + 1, a pick in p on ``ig_req`` in p + 2). It found per-ID

@@ -70,15 +70,21 @@ read after ``ECC_INVAL`` does not, because that path carries no sequence
 number and reads of one ID may be served in any order. The ingress still
 parks the read and retries it in sequence order within its slot.
 
-The ingress retries the parked requests of a slot in sequence order and
-issues no new request of a slot that has parked requests. A PARTID has MSHR
-credit while ``mshr_alloc_ok`` of that PARTID is set and the ingress has
-fewer of its requests between the issue register and their T4 response than
+The ingress registers ``tp_rsp_*`` before its issue side uses the answer, in
+the next cycle. Its write side takes ``ACCEPT`` for B straight from
+``tp_rsp_*``. The ingress retries the parked requests of a slot in sequence
+order and issues no new request of a slot that has parked requests. Requests
+of the slot that were picked before the answer was registered still reach
+T4, where the blocked bit refuses them, and at most two of them reach
+``ig_req`` after the refusal. A PARTID has MSHR credit while
+``mshr_alloc_ok`` of that PARTID is set and the ingress has fewer of its
+requests between their pick and their registered answer than
 ``mshr_alloc_avail`` gives for it. A read parked on NACK_MSHR is retried only
-with credit, and the ingress issues no new request of a PARTID that has a
-read parked on NACK_MSHR while the PARTID has no credit. Wake-up is by level:
-a parked request whose resource is available may be retried at any time,
-including the cycle in which it is parked.
+with credit. From the second cycle after the answer that parked such a read,
+the ingress picks no new request of the PARTID while the PARTID has no
+credit, so at most three new requests of the PARTID reach ``ig_req`` after
+that answer. Wake-up is by level: a parked request whose resource is
+available may be retried in any cycle once its park is registered.
 
 Fill passes
 ~~~~~~~~~~~

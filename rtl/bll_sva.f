@@ -11,6 +11,7 @@ rtl/lib/bll_secded_dec_sva.sv
 
 // Units, one line per rtl/core checker
 rtl/core/bll_ingress_sva.sv
+rtl/core/bll_ingress_issue_sva.sv
 rtl/core/bll_tagpipe_sva.sv
 rtl/core/bll_tagpipe_decide_sva.sv
 rtl/core/bll_tagpipe_probe_sva.sv

@@ -144,6 +144,7 @@ module bll_ingress #(
   wire rd_fetch_valid;
   wire [RobW-1:0] rd_fetch_index;
   wire rd_fetch_new;
+  wire rd_fresh_hold;
   wire [`BLL_LINE_W-1:0] rd_fetch_line;
   wire rd_throttle;
   wire rd_partid_error;
@@ -216,6 +217,7 @@ module bll_ingress #(
       .fetch_valid   (rd_fetch_valid),
       .fetch_index   (rd_fetch_index),
       .fetch_new     (rd_fetch_new),
+      .fresh_hold    (rd_fresh_hold),
       .fetch_line    (rd_fetch_line),
       .fill_throttle (rd_throttle)
   );
@@ -294,6 +296,7 @@ module bll_ingress #(
       .rd_fetch_valid   (rd_fetch_valid),
       .rd_fetch_index   (rd_fetch_index),
       .rd_fetch_new     (rd_fetch_new),
+      .rd_fresh_hold    (rd_fresh_hold),
       .rd_throttle      (rd_throttle),
       .wr_alloc_valid   (wr_alloc_valid),
       .wr_alloc_index   (wr_alloc_index),

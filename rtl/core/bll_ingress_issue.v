@@ -1,13 +1,12 @@
 `include "bll_defs.vh"
 
 // Issue side of the ingress. Every ROB and write-buffer entry has an issue
-// state here, and every ID slot a pointer to its oldest entry that still has
-// to go to the tagpipe, so requests of one ID go out in sequence order and a
-// refused request pulls the pointer back to itself. One request a cycle is
-// picked: a round-robin over PARTIDs with work names one, and within it
-// parked requests whose resource is free go before new ones. A fresh read
-// goes straight from the AR skid when its PARTID is named and has nothing in
-// the table, or when nothing else is waiting.
+// state, and every ID slot a pointer to its oldest entry still to be issued,
+// mirrored by an at-pointer flag in each entry. The T4 answer is registered
+// before it touches any of this. Each cycle the PARTID level names a PARTID,
+// the entry level picks one of its entries at their pointers into the pick
+// register, and the request register takes the pick or a fresh read from the
+// AR skid head.
 module bll_ingress_issue #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W
@@ -28,6 +27,7 @@ module bll_ingress_issue #(
     output wire                                   rd_fetch_valid,
     output wire [             `BLL_ROB_IDX_W-1:0] rd_fetch_index,
     output wire                                   rd_fetch_new,
+    output wire                                   rd_fresh_hold,
     input  wire                                   rd_throttle,
 
     // write entries
@@ -78,7 +78,9 @@ module bll_ingress_issue #(
   localparam integer KeyW = SlotW + 1;
   localparam integer SeqW = `BLL_SEQ_W;
   localparam integer RspW = `BLL_RSP_W;
+  localparam integer NumWakes = 7;
   localparam [EntryW-1:0] WriteBase = NumRob[EntryW-1:0];
+  localparam [NumEntries-1:0] EntryOne = {{(NumEntries - 1) {1'b0}}, 1'b1};
 
   // Issue states
   localparam [2:0] StateIdle = 3'd0;
@@ -88,37 +90,34 @@ module bll_ingress_issue #(
   localparam [2:0] StateParked = 3'd4;
   localparam [2:0] StateDone = 3'd5;
 
+  // Count classes of bll_ingress_partids
+  localparam integer ClassReady = 0;
+  localparam integer ClassMshr = 1;
+  localparam integer ClassFill = 2;
+  localparam integer ClassWbb = 3;
+  localparam integer ClassLine = 4;
+  localparam integer ClassOrder = 5;
+
   // Parked NACK_TGT and NACK_LINE requests retry after two ticks of a
   // 16-cycle timer, 17 to 32 cycles after parking, if no fill-queue event
   // woke them earlier.
   localparam [1:0] BackoffTicks = 2'd2;
   localparam [2:0] StarveLimit = 3'd4;
 
-  integer entry;
-  integer pointer;
-  integer waking;
-  integer candidate;
-  integer passing;
-  integer key;
-  integer slot_key;
-  integer stored;
-  integer gathering;
-  integer matching;
+  // Entry fields, one slice per entry
+  wire [NumEntries*3-1:0] state_flat;
+  wire [NumEntries*PARTID_W-1:0] partid_flat;
+  wire [NumEntries*KeyW-1:0] key_flat;
+  wire [NumEntries*SeqW-1:0] seq_flat;
+  wire [NumEntries-1:0] at_ptr;
+  wire [NumEntries-1:0] at_ptr_next;
 
-  reg [2:0] state_reg[0:NumEntries-1];
-  reg [RspW-1:0] reason_reg[0:NumEntries-1];
-  reg [PARTID_W-1:0] partid_reg[0:NumEntries-1];
-  reg [KeyW-1:0] key_reg[0:NumEntries-1];
-  reg [SeqW-1:0] seq_reg[0:NumEntries-1];
-  reg [1:0] ticks_reg[0:NumEntries-1];
-  reg [NumEntries-1:0] event_reg;
-
+  // Slot pointers
   reg [NumKeys-1:0] ptr_valid_reg;
   reg [EntryW-1:0] ptr_entry_reg[0:NumKeys-1];
   reg [SeqW-1:0] ptr_seq_reg[0:NumKeys-1];
   reg [SeqW-1:0] next_seq_reg[0:NumKeys-1];
 
-  // Links between the entries of one slot, kept by the read and write sides
   function [EntryW-1:0] next_entry;
     input [EntryW-1:0] index;
     begin
@@ -141,350 +140,473 @@ module bll_ingress_issue #(
     end
   endfunction
 
-  // Response of this cycle
-  wire [EntryW-1:0] rsp_entry = tp_rsp_write ? WriteBase + {3'd0, tp_rsp_handle[WbufW-1:0]} :
-      {1'b0, tp_rsp_handle};
-  wire rsp_accept = tp_rsp_valid &&
-      ((tp_rsp_code == `BLL_RSP_ACCEPT) || (tp_rsp_code == `BLL_RSP_ACCEPT_LATE));
-  wire rsp_park = tp_rsp_valid && !rsp_accept;
-  wire [KeyW-1:0] rsp_key = key_reg[rsp_entry];
-  wire [SeqW-1:0] rsp_seq = seq_reg[rsp_entry];
-  wire [PARTID_W-1:0] rsp_partid = partid_reg[rsp_entry];
-  wire rsp_mshr_read = rsp_park && !tp_rsp_write && (tp_rsp_code == `BLL_RSP_NACK_MSHR);
+  // Answer register
+  reg rsp_valid_reg;
+  reg rsp_write_reg;
+  reg [`BLL_HANDLE_W-1:0] rsp_handle_reg;
+  reg [RspW-1:0] rsp_code_reg;
 
-  // A line event in the cycle before the response also counts, because it can
-  // fall between the T4 decision and the response.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= tp_rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_write_reg  <= tp_rsp_write;
+    rsp_handle_reg <= tp_rsp_handle;
+    rsp_code_reg   <= tp_rsp_code;
+  end
+
+  wire [EntryW-1:0] rsp_entry = rsp_write_reg ? WriteBase + {3'd0, rsp_handle_reg[WbufW-1:0]} :
+      {1'b0, rsp_handle_reg};
+  wire rsp_accept = rsp_valid_reg &&
+      ((rsp_code_reg == `BLL_RSP_ACCEPT) || (rsp_code_reg == `BLL_RSP_ACCEPT_LATE));
+  wire rsp_park = rsp_valid_reg && !rsp_accept;
+  wire [KeyW-1:0] rsp_key = key_flat[rsp_entry*KeyW+:KeyW];
+  wire [SeqW-1:0] rsp_seq = seq_flat[rsp_entry*SeqW+:SeqW];
+  wire [PARTID_W-1:0] rsp_partid = partid_flat[rsp_entry*PARTID_W+:PARTID_W];
+  wire [2:0] rsp_state = state_flat[rsp_entry*3+:3];
+
+  // A RETRY after ACCEPT or ACCEPT_LATE answers a request that has already
+  // been counted out, so only answers to entries in flight count.
+  wire rsp_in_flight = rsp_valid_reg && (rsp_state == StateFlight);
+
+  reg [5:0] rsp_class;
+  always @(*) begin
+    rsp_class = 6'd0;
+    case (rsp_code_reg)
+      `BLL_RSP_NACK_MSHR: rsp_class[rsp_write_reg?ClassFill : ClassMshr] = 1'b1;
+      `BLL_RSP_NACK_WBB: rsp_class[ClassWbb] = 1'b1;
+      `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: rsp_class[ClassLine] = 1'b1;
+      default: rsp_class[ClassOrder] = 1'b1;
+    endcase
+  end
+
+  // Line events and the back-off timer. An event up to one cycle before the
+  // answer counts for it, because it can fall between the T4 decision and the
+  // registered answer.
   reg line_event_reg;
+  reg line_event_old_reg;
   reg [3:0] timer_reg;
+  reg throttle_old_reg;
   wire tick = (timer_reg == 4'hf);
-  wire line_event_recent = mshr_line_event || line_event_reg;
+  wire line_event_recent = mshr_line_event || line_event_reg || line_event_old_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       line_event_reg <= 1'b0;
+      line_event_old_reg <= 1'b0;
       timer_reg <= 4'd0;
+      throttle_old_reg <= 1'b0;
     end else begin
       line_event_reg <= mshr_line_event;
+      line_event_old_reg <= line_event_reg;
       timer_reg <= timer_reg + 4'd1;
+      throttle_old_reg <= rd_throttle;
     end
   end
 
-  // Oldest entry still to issue in every slot
-  reg [NumEntries-1:0] at_ptr;
-  always @(*) begin
-    at_ptr = {NumEntries{1'b0}};
-    for (pointer = 0; pointer < NumKeys; pointer = pointer + 1) begin
-      if (ptr_valid_reg[pointer]) begin
-        at_ptr[ptr_entry_reg[pointer]] = 1'b1;
-      end
-    end
-  end
-
-  // Requests per PARTID between the issue register and their T4 response.
-  // A PARTID with a read parked for want of an MSHR sends a retry or a new
-  // request only while these are fewer than the MSHRs it may still take, so
-  // that the retries issued before the refusal of the first one reaches the
-  // flag do not come back refused again.
-  reg [3:0] inflight_reg[0:NUM_PARTIDS-1];
-  reg [NUM_PARTIDS-1:0] mshr_credit;
-  wire issue_taken;
-  wire [PARTID_W-1:0] issue_partid;
-  integer counting;
-
-  // A RETRY after ACCEPT or ACCEPT_LATE answers a request that has already
-  // been counted out, so only responses to entries in flight count.
-  wire rsp_in_flight = tp_rsp_valid && (state_reg[rsp_entry] == StateFlight);
-
-  always @(*) begin
-    for (counting = 0; counting < NUM_PARTIDS; counting = counting + 1) begin
-      mshr_credit[counting] = mshr_alloc_ok[counting] &&
-          (inflight_reg[counting] < {1'b0, mshr_alloc_avail[counting*3+:3]});
-    end
-  end
-
-  always @(posedge clk) begin
-    for (counting = 0; counting < NUM_PARTIDS; counting = counting + 1) begin
-      if (!rst_n) begin
-        inflight_reg[counting] <= 4'd0;
-      end else begin
-        inflight_reg[counting] <= inflight_reg[counting] +
-            {3'd0, issue_taken && (issue_partid == counting[PARTID_W-1:0])} -
-            {3'd0, rsp_in_flight && (rsp_partid == counting[PARTID_W-1:0])};
-      end
-    end
-  end
-
-  // Wake-up levels
-  reg [ NumEntries-1:0] awake;
-  reg [NUM_PARTIDS-1:0] mshr_parked;
-  always @(*) begin
-    mshr_parked = {NUM_PARTIDS{1'b0}};
-    for (waking = 0; waking < NumEntries; waking = waking + 1) begin
-      case (reason_reg[waking])
-        `BLL_RSP_NACK_MSHR: begin
-          awake[waking] = (waking >= NumRob) ? mshr_fq_ok : mshr_credit[partid_reg[waking]];
-        end
-        `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: begin
-          awake[waking] = event_reg[waking] || mshr_line_event || (ticks_reg[waking] == BackoffTicks);
-        end
-        `BLL_RSP_NACK_WBB: awake[waking] = mshr_wbb_ok;
-        default: awake[waking] = 1'b1;
-      endcase
-      if ((waking < NumRob) && (state_reg[waking] == StateParked) &&
-          (reason_reg[waking] == `BLL_RSP_NACK_MSHR)) begin
-        mshr_parked[partid_reg[waking]] = 1'b1;
-      end
-    end
-  end
-
-  // A PARTID with a read parked for want of an MSHR and no MSHR credit
-  // issues nothing new. The response of this cycle is included, and so is
-  // its slot, because both are parked only at the next edge.
-  reg [NUM_PARTIDS-1:0] partid_held;
-  always @(*) begin
-    partid_held = mshr_parked & ~mshr_credit;
-    if (rsp_mshr_read && !mshr_credit[rsp_partid]) begin
-      partid_held[rsp_partid] = 1'b1;
-    end
-  end
-
-  reg [NumEntries-1:0] retry_candidate;
-  reg [NumEntries-1:0] new_candidate;
-  always @(*) begin
-    for (candidate = 0; candidate < NumEntries; candidate = candidate + 1) begin
-      retry_candidate[candidate] = (state_reg[candidate] == StateParked) && at_ptr[candidate] &&
-          awake[candidate] && !(rsp_park && (key_reg[candidate] == rsp_key));
-      new_candidate[candidate] = (state_reg[candidate] == StateReady) && at_ptr[candidate] &&
-          !partid_held[partid_reg[candidate]] && !(rsp_park && (key_reg[candidate] == rsp_key)) &&
-          !((candidate < NumRob) && rd_throttle);
-    end
-  end
-
-  // A new read may skip the entry table when its slot has nothing waiting
-  wire [KeyW-1:0] rd_alloc_key = {1'b0, rd_alloc_slot};
-  wire [KeyW-1:0] wr_alloc_key = {1'b1, wr_alloc_slot};
-  wire [EntryW-1:0] rd_alloc_entry = {1'b0, rd_alloc_index};
-  wire [EntryW-1:0] wr_alloc_entry = WriteBase + {3'd0, wr_alloc_index};
-  wire fast_candidate = rd_alloc_valid && rd_alloc_issue && !ptr_valid_reg[rd_alloc_key] &&
-      !(rsp_park && (rsp_key == rd_alloc_key)) && !partid_held[rd_alloc_partid] && !rd_throttle;
-
-  reg out_valid_reg;
-  reg [2:0] starve_reg;
-  wire out_open = !out_valid_reg || ig_req_ready;
-
-  // PARTIDs with table candidates, a cycle old
-  reg [NUM_PARTIDS-1:0] table_partids;
-  reg [NUM_PARTIDS-1:0] table_partids_reg;
-  always @(*) begin
-    table_partids = {NUM_PARTIDS{1'b0}};
-    for (gathering = 0; gathering < NumEntries; gathering = gathering + 1) begin
-      if (retry_candidate[gathering] || new_candidate[gathering]) begin
-        table_partids[partid_reg[gathering]] = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      table_partids_reg <= {NUM_PARTIDS{1'b0}};
-    end else begin
-      table_partids_reg <= table_partids;
-    end
-  end
-
-  // PARTID round-robin
-  reg [NUM_PARTIDS-1:0] head_partid;
-  always @(*) begin
-    head_partid = {NUM_PARTIDS{1'b0}};
-    head_partid[rd_alloc_partid] = fast_candidate;
-  end
-
-  wire [NUM_PARTIDS-1:0] partid_request = table_partids_reg | head_partid;
-  wire partid_named = |partid_request;
-  // Only the index of the named PARTID is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PARTIDS-1:0] named_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // PARTID level
+  wire named_valid;
   wire [PARTID_W-1:0] named_partid;
+  wire named_credit;
+  wire named_held;
+  wire head_held;
+  wire head_quiet;
+  wire pick_open;
+  wire pick_fire;
+  wire name_empty;
+  wire [5:0] pick_class;
+  wire fast_fire;
+  wire [NumWakes-1:0] wake_valid;
+  wire [NumWakes*PARTID_W-1:0] wake_partid;
+  wire [EntryW-1:0] wr_ready_entry = WriteBase + {3'd0, wr_ready_index};
+  wire [PARTID_W-1:0] wr_ready_partid = partid_flat[wr_ready_entry*PARTID_W+:PARTID_W];
 
-  bll_rr_arb #(
-      .N(NUM_PARTIDS)
-  ) u_partid_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (partid_request),
-      .advance    (issue_taken),
-      .grant      (named_onehot),
-      .grant_index(named_partid)
+  bll_ingress_partids #(
+      .PARTID_W   (PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS),
+      .NUM_WAKES  (NumWakes)
+  ) u_partids (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_ready_valid  (rd_alloc_valid && rd_alloc_issue && !fast_fire),
+      .read_ready_partid (rd_alloc_partid),
+      .write_ready_valid (wr_ready_valid && wr_ready_issue),
+      .write_ready_partid(wr_ready_partid),
+      .park_valid        (rsp_park),
+      .park_partid       (rsp_partid),
+      .park_class        (rsp_class),
+      .pick_valid        (pick_fire),
+      .pick_class        (pick_class),
+      .fast_valid        (fast_fire),
+      .fast_partid       (rd_alloc_partid),
+      .answer_valid      (rsp_in_flight),
+      .answer_partid     (rsp_partid),
+      .wake_valid        (wake_valid),
+      .wake_partid       (wake_partid),
+      .line_wake         (mshr_line_event || tick),
+      .throttle_end      (throttle_old_reg && !rd_throttle),
+      .mshr_alloc_ok     (mshr_alloc_ok),
+      .mshr_alloc_avail  (mshr_alloc_avail),
+      .mshr_fq_ok        (mshr_fq_ok),
+      .mshr_wbb_ok       (mshr_wbb_ok),
+      .name_open         (pick_open),
+      .name_empty        (name_empty),
+      .named_valid       (named_valid),
+      .named_partid      (named_partid),
+      .named_credit      (named_credit),
+      .named_held        (named_held),
+      .head_partid       (rd_alloc_partid),
+      .head_held         (head_held),
+      .head_quiet        (head_quiet)
   );
 
-  reg [NumEntries-1:0] named_entry;
-  always @(*) begin
-    for (matching = 0; matching < NumEntries; matching = matching + 1) begin
-      named_entry[matching] = (partid_reg[matching] == named_partid);
+  // Pick register
+  reg pick_valid_reg;
+  reg pick_first_reg;
+  reg [EntryW-1:0] pick_entry_reg;
+  reg [PARTID_W-1:0] pick_partid_reg;
+  wire pick_move;
+  wire pick_write = pick_entry_reg[EntryW-1];
+  wire [KeyW-1:0] pick_key = key_flat[pick_entry_reg*KeyW+:KeyW];
+  wire [SeqW-1:0] pick_seq = seq_flat[pick_entry_reg*SeqW+:SeqW];
+
+  // Entry events
+  wire [EntryW-1:0] rd_alloc_entry = {1'b0, rd_alloc_index};
+  wire [EntryW-1:0] wr_alloc_entry = WriteBase + {3'd0, wr_alloc_index};
+  wire [EntryW-1:0] rd_release_entry = {1'b0, rd_release_index};
+  wire [EntryW-1:0] wr_release_entry = WriteBase + {3'd0, wr_release_index};
+  wire [NumEntries-1:0] pick_grant;
+  wire [EntryW-1:0] pick_index;
+  wire [NumEntries-1:0] rsp_hits = rsp_valid_reg ? EntryOne << rsp_entry : {NumEntries{1'b0}};
+  wire [NumEntries-1:0] fast_hits = fast_fire ? EntryOne << rd_alloc_entry : {NumEntries{1'b0}};
+  wire [NumEntries-1:0] pick_hits = pick_fire ? pick_grant : {NumEntries{1'b0}};
+  wire [NumEntries-1:0] rd_alloc_hits = (rd_alloc_valid && !fast_fire) ? EntryOne << rd_alloc_entry :
+      {NumEntries{1'b0}};
+  wire [NumEntries-1:0] wr_alloc_hits = wr_alloc_valid ? EntryOne << wr_alloc_entry :
+      {NumEntries{1'b0}};
+  wire [NumEntries-1:0] wr_ready_hits = wr_ready_valid ? EntryOne << wr_ready_entry :
+      {NumEntries{1'b0}};
+  wire [NumEntries-1:0] release_hits =
+      (rd_release_valid ? EntryOne << rd_release_entry : {NumEntries{1'b0}}) |
+      (wr_release_valid ? EntryOne << wr_release_entry : {NumEntries{1'b0}});
+
+  wire [SeqW-1:0] rd_alloc_seq = next_seq_reg[{1'b0, rd_alloc_slot}];
+  wire [SeqW-1:0] wr_alloc_seq = next_seq_reg[{1'b1, wr_alloc_slot}];
+
+  // Entries, with their candidate bits for the named PARTID
+  wire [NumEntries-1:0] retry_candidate;
+  wire [NumEntries-1:0] new_candidate;
+  wire [NumEntries-1:0] done_at_ptr;
+  wire [NumEntries*6-1:0] entry_class;
+
+  genvar index;
+  generate
+    for (index = 0; index < NumEntries; index = index + 1) begin : g_entry
+      localparam IsWrite = (index >= NumRob);
+
+      reg [2:0] state_reg;
+      reg [RspW-1:0] reason_reg;
+      reg [PARTID_W-1:0] partid_reg;
+      reg [KeyW-1:0] key_reg;
+      reg [SeqW-1:0] seq_reg;
+      reg [1:0] ticks_reg;
+      reg event_reg;
+      reg at_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg  <= StateIdle;
+          ticks_reg  <= 2'd0;
+          event_reg  <= 1'b0;
+          at_ptr_reg <= 1'b0;
+        end else begin
+          at_ptr_reg <= at_ptr_next[index];
+          if ((state_reg == StateParked) && tick && (ticks_reg != BackoffTicks)) begin
+            ticks_reg <= ticks_reg + 2'd1;
+          end
+          if (mshr_line_event) begin
+            event_reg <= 1'b1;
+          end
+          if (rsp_hits[index]) begin
+            if (rsp_accept) begin
+              state_reg <= StateDone;
+            end else begin
+              state_reg <= StateParked;
+              ticks_reg <= 2'd0;
+              event_reg <= line_event_recent;
+            end
+          end
+          if (pick_hits[index] || fast_hits[index]) begin
+            state_reg <= StateFlight;
+          end
+          if (wr_ready_hits[index]) begin
+            state_reg <= wr_ready_issue ? StateReady : StateDone;
+          end
+          if (release_hits[index]) begin
+            state_reg <= StateIdle;
+          end
+          if (rd_alloc_hits[index]) begin
+            state_reg <= rd_alloc_issue ? StateReady : StateDone;
+          end
+          if (wr_alloc_hits[index]) begin
+            state_reg <= wr_alloc_issue ? StateData : StateDone;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rsp_hits[index] && !rsp_accept) begin
+          reason_reg <= rsp_code_reg;
+        end
+        if (rd_alloc_hits[index] || fast_hits[index]) begin
+          partid_reg <= rd_alloc_partid;
+          key_reg <= {1'b0, rd_alloc_slot};
+          seq_reg <= rd_alloc_seq;
+        end
+        if (wr_alloc_hits[index]) begin
+          partid_reg <= wr_alloc_partid;
+          key_reg <= {1'b1, wr_alloc_slot};
+          seq_reg <= wr_alloc_seq;
+        end
+      end
+
+      // Wake-up levels. MSHR credit is that of the named PARTID, which is the
+      // only one whose entries can be candidates.
+      reg awake;
+      always @(*) begin
+        case (reason_reg)
+          `BLL_RSP_NACK_MSHR: awake = IsWrite ? mshr_fq_ok : named_credit;
+          `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE:
+          awake = event_reg || mshr_line_event || (ticks_reg == BackoffTicks);
+          `BLL_RSP_NACK_WBB: awake = mshr_wbb_ok;
+          default: awake = 1'b1;
+        endcase
+      end
+
+      wire mine = named_valid && (partid_reg == named_partid);
+      wire parked = (state_reg == StateParked);
+      wire ready = (state_reg == StateReady);
+
+      assign retry_candidate[index] = mine && at_ptr_reg && parked && awake;
+      assign new_candidate[index] = mine && at_ptr_reg && ready && !named_held &&
+          !(!IsWrite && rd_throttle);
+      assign done_at_ptr[index] = at_ptr_reg && (state_reg == StateDone);
+
+      // Count class the entry leaves when it is picked
+      assign entry_class[index*6+ClassReady] = ready;
+      assign entry_class[index*6+ClassMshr] = parked && !IsWrite &&
+          (reason_reg == `BLL_RSP_NACK_MSHR);
+      assign entry_class[index*6+ClassFill] = parked && IsWrite &&
+          (reason_reg == `BLL_RSP_NACK_MSHR);
+      assign entry_class[index*6+ClassWbb] = parked && (reason_reg == `BLL_RSP_NACK_WBB);
+      assign entry_class[index*6+ClassLine] = parked &&
+          ((reason_reg == `BLL_RSP_NACK_TGT) || (reason_reg == `BLL_RSP_NACK_LINE));
+      assign entry_class[index*6+ClassOrder] = parked &&
+          ((reason_reg == `BLL_RSP_NACK_ORDER) || (reason_reg == `BLL_RSP_RETRY));
+
+      assign state_flat[index*3+:3] = state_reg;
+      assign partid_flat[index*PARTID_W+:PARTID_W] = partid_reg;
+      assign key_flat[index*KeyW+:KeyW] = key_reg;
+      assign seq_flat[index*SeqW+:SeqW] = seq_reg;
+      assign at_ptr[index] = at_ptr_reg;
     end
-  end
+  endgenerate
 
-  // The named PARTID's candidates, or all of them when it has none left
-  wire [NumEntries-1:0] named_retry = retry_candidate & named_entry;
-  wire [NumEntries-1:0] named_new = new_candidate & named_entry;
-  wire named_fast = fast_candidate && (rd_alloc_partid == named_partid);
-  wire use_named = partid_named && ((|named_retry) || (|named_new) || named_fast);
-  wire [NumEntries-1:0] retry_set = use_named ? named_retry : retry_candidate;
-  wire [NumEntries-1:0] new_set = use_named ? named_new : new_candidate;
-  wire fast_set = use_named ? named_fast : fast_candidate;
+  // Entry level. Retries go first, but after StarveLimit retries in a row a
+  // waiting new request gets one turn.
+  reg [2:0] starve_reg;
+  wire any_retry = |retry_candidate;
+  wire any_new = |new_candidate;
+  wire pick_retry = any_retry && !((starve_reg == StarveLimit) && any_new);
 
-  // Retries go first, but after StarveLimit retries in a row a waiting new
-  // request gets one turn.
-  wire any_retry = |retry_set;
-  wire any_new = |new_set;
-  wire new_waiting = any_new || fast_set;
-  wire pick_retry = any_retry && !((starve_reg == StarveLimit) && new_waiting);
-  wire pick_table = out_open && (pick_retry || any_new);
-  wire fast_fire = out_open && !pick_retry && !any_new && fast_set;
-  assign issue_taken = pick_table || fast_fire;
-  // Only the index of the grant is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NumEntries-1:0] grant_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [EntryW-1:0] grant;
+  assign pick_open  = !pick_valid_reg || pick_move;
+  assign pick_fire  = pick_open && (any_retry || any_new);
+  assign name_empty = pick_open && named_valid && !any_retry && !any_new;
 
   bll_rr_arb #(
       .N(NumEntries)
-  ) u_arb (
+  ) u_entry_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (pick_retry ? retry_set : new_set),
-      .advance    (pick_table),
-      .grant      (grant_onehot),
-      .grant_index(grant)
+      .request    (pick_retry ? retry_candidate : new_candidate),
+      .advance    (pick_fire),
+      .grant      (pick_grant),
+      .grant_index(pick_index)
   );
 
-  assign issue_partid = pick_table ? partid_reg[grant] : rd_alloc_partid;
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < 6; class_index = class_index + 1) begin : g_pick_class
+      wire [NumEntries-1:0] members;
+      genvar member;
+      for (member = 0; member < NumEntries; member = member + 1) begin : g_member
+        assign members[member] = entry_class[member*6+class_index];
+      end
+      assign pick_class[class_index] = |(pick_grant & members);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       starve_reg <= 3'd0;
-    end else if (pick_table && pick_retry && new_waiting) begin
+    end else if (pick_fire && pick_retry && any_new) begin
       if (starve_reg != StarveLimit) begin
         starve_reg <= starve_reg + 3'd1;
       end
-    end else if (!new_waiting || (out_open && !pick_retry && new_waiting)) begin
+    end else if (!any_new || (pick_fire && !pick_retry)) begin
       starve_reg <= 3'd0;
     end
   end
 
-  // Pointer moves. A slot's pointer steps to the next entry when its entry
-  // is issued, is found accepted, or leaves the unit. Only one found entry
-  // steps per cycle, which is enough because that only happens after a
-  // refusal pulled a pointer back.
-  //
-  // A pointer that was pulled back waits at an entry still in flight until
-  // its response arrives. If it stepped over it, a younger request could be
-  // accepted after the retried oldest one cleared the blocked bit and before
-  // the in-flight one came back NACK_ORDER, which reorders writes of one ID.
-  reg [NumEntries-1:0] passed;
-  reg [EntryW-1:0] hop_entry;
-  reg hop_valid;
-  always @(*) begin
-    hop_entry = {EntryW{1'b0}};
-    hop_valid = 1'b0;
-    for (passing = NumEntries - 1; passing >= 0; passing = passing - 1) begin
-      passed[passing] = at_ptr[passing] && (state_reg[passing] == StateDone);
-      if (passed[passing]) begin
-        hop_entry = passing[EntryW-1:0];
-        hop_valid = 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_first_reg <= 1'b0;
+    end else begin
+      pick_first_reg <= pick_fire;
+      if (pick_fire) begin
+        pick_valid_reg <= 1'b1;
+      end else if (pick_move) begin
+        pick_valid_reg <= 1'b0;
       end
     end
   end
 
-  wire [EntryW-1:0] rd_release_entry = {1'b0, rd_release_index};
-  wire [EntryW-1:0] wr_release_entry = WriteBase + {3'd0, wr_release_index};
-  wire step_grant = pick_table;
-  wire step_rd_release = rd_release_valid && at_ptr[rd_release_entry];
-  wire step_wr_release = wr_release_valid && at_ptr[wr_release_entry];
+  always @(posedge clk) begin
+    if (pick_fire) begin
+      pick_entry_reg  <= pick_index;
+      pick_partid_reg <= named_partid;
+    end
+  end
 
-  wire [KeyW-1:0] grant_key = key_reg[grant];
-  wire [KeyW-1:0] hop_key = key_reg[hop_entry];
-  wire [KeyW-1:0] rd_release_key = key_reg[rd_release_entry];
-  wire [KeyW-1:0] wr_release_key = key_reg[wr_release_entry];
-  wire [EntryW-1:0] grant_next = next_entry(grant);
-  wire [EntryW-1:0] hop_next = next_entry(hop_entry);
+  // Fresh reads. A quiet PARTID's read may pass a waiting pick once, and
+  // while it may not, the read waits at the skid head instead of entering the
+  // table, where it would be three cycles later.
+  reg out_valid_reg;
+  reg passed_reg;
+  wire [KeyW-1:0] rd_alloc_key = {1'b0, rd_alloc_slot};
+  wire slot_busy = ptr_valid_reg[rd_alloc_key] || (pick_valid_reg && (pick_key == rd_alloc_key));
+  wire fast_candidate = rd_alloc_valid && rd_alloc_issue && !slot_busy && !head_held &&
+      !rd_throttle && !(rsp_park && (rsp_key == rd_alloc_key));
+  wire out_open = !out_valid_reg || ig_req_ready;
+
+  assign fast_fire = out_open && fast_candidate && (!pick_valid_reg || (head_quiet && !passed_reg));
+  assign pick_move = out_open && pick_valid_reg && !fast_fire;
+  assign rd_fresh_hold = pick_valid_reg && passed_reg && head_quiet;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_reg <= 1'b0;
+    end else if (pick_move) begin
+      passed_reg <= 1'b0;
+    end else if (fast_fire && pick_valid_reg) begin
+      passed_reg <= 1'b1;
+    end
+  end
+
+  // Pointer steps: the pick register, a registered hop over a done entry,
+  // and the releases. Only the entry at a pointer steps it, and each slot
+  // has one entry there, so two steps of one slot step from one entry.
+  reg hop_valid_reg;
+  reg [EntryW-1:0] hop_entry_reg;
+
+  wire step_pick = pick_first_reg && at_ptr[pick_entry_reg];
+  wire step_hop = hop_valid_reg && at_ptr[hop_entry_reg] &&
+      (state_flat[hop_entry_reg*3+:3] == StateDone);
+  wire step_rd = rd_release_valid && at_ptr[rd_release_entry];
+  wire step_wr = wr_release_valid && at_ptr[wr_release_entry];
+
+  wire [KeyW-1:0] hop_key = key_flat[hop_entry_reg*KeyW+:KeyW];
+  wire [KeyW-1:0] rd_release_key = key_flat[rd_release_entry*KeyW+:KeyW];
+  wire [KeyW-1:0] wr_release_key = key_flat[wr_release_entry*KeyW+:KeyW];
+
+  wire take_pick = step_pick;
+  wire take_hop = step_hop && !(take_pick && (pick_key == hop_key));
+  wire take_rd = step_rd && !(take_pick && (pick_key == rd_release_key)) &&
+      !(take_hop && (hop_key == rd_release_key));
+  wire take_wr = step_wr && !(take_pick && (pick_key == wr_release_key)) &&
+      !(take_hop && (hop_key == wr_release_key));
+
+  wire [EntryW-1:0] pick_next = next_entry(pick_entry_reg);
+  wire [EntryW-1:0] hop_next = next_entry(hop_entry_reg);
   wire [EntryW-1:0] rd_release_next = next_entry(rd_release_entry);
   wire [EntryW-1:0] wr_release_next = next_entry(wr_release_entry);
-  wire grant_has_next = has_next_entry(grant);
-  wire hop_has_next = has_next_entry(hop_entry);
+  wire pick_has_next = has_next_entry(pick_entry_reg);
+  wire hop_has_next = has_next_entry(hop_entry_reg);
   wire rd_release_has_next = has_next_entry(rd_release_entry);
   wire wr_release_has_next = has_next_entry(wr_release_entry);
-  reg [SeqW-1:0] moved_seq_rsp;
-  wire [SeqW-1:0] rsp_distance = moved_seq_rsp - rsp_seq;
 
-  reg [NumKeys-1:0] moved_valid;
+  // Pull-back. A refusal at or older than the pointer, as the steps leave
+  // it, sets the pointer to the refused entry. A slot without a pointer
+  // keeps the sequence number of its next request, so the test also holds
+  // there.
+  wire stepped_rsp = (take_pick && (pick_key == rsp_key)) || (take_hop && (hop_key == rsp_key)) ||
+      (take_rd && (rd_release_key == rsp_key)) || (take_wr && (wr_release_key == rsp_key));
+  wire [SeqW-1:0] rsp_moved_seq = ptr_seq_reg[rsp_key] + {{(SeqW - 1) {1'b0}}, stepped_rsp};
+  wire [SeqW-1:0] rsp_distance = rsp_moved_seq - rsp_seq;
+  wire pull = rsp_park && !rsp_distance[SeqW-1];
+  wire pull_leave = pull && ptr_valid_reg[rsp_key] && !stepped_rsp;
+  wire [EntryW-1:0] pull_left_entry = ptr_entry_reg[rsp_key];
+
+  // Slot updates
   reg [NumKeys-1:0] ptr_valid_next;
   reg [EntryW-1:0] ptr_entry_next[0:NumKeys-1];
   reg [SeqW-1:0] ptr_seq_next[0:NumKeys-1];
-  reg [EntryW-1:0] moved_entry[0:NumKeys-1];
-  reg [SeqW-1:0] moved_seq[0:NumKeys-1];
+  reg [NumKeys-1:0] rd_alloc_takes;
+  reg [NumKeys-1:0] wr_alloc_takes;
+  integer key;
 
   always @(*) begin
-    moved_seq_rsp = {SeqW{1'b0}};
     for (key = 0; key < NumKeys; key = key + 1) begin
-
-      // forward steps, all of which leave the same entry
-      moved_valid[key] = ptr_valid_reg[key];
-      moved_entry[key] = ptr_entry_reg[key];
-      moved_seq[key]   = ptr_seq_reg[key];
-      if (step_grant && (grant_key == key[KeyW-1:0])) begin
-        moved_valid[key] = grant_has_next;
-        moved_entry[key] = grant_next;
-        moved_seq[key]   = ptr_seq_reg[key] + 1'b1;
-      end else if (hop_valid && (hop_key == key[KeyW-1:0])) begin
-        moved_valid[key] = hop_has_next;
-        moved_entry[key] = hop_next;
-        moved_seq[key]   = ptr_seq_reg[key] + 1'b1;
-      end else if (step_rd_release && (rd_release_key == key[KeyW-1:0])) begin
-        moved_valid[key] = rd_release_has_next;
-        moved_entry[key] = rd_release_next;
-        moved_seq[key]   = ptr_seq_reg[key] + 1'b1;
-      end else if (step_wr_release && (wr_release_key == key[KeyW-1:0])) begin
-        moved_valid[key] = wr_release_has_next;
-        moved_entry[key] = wr_release_next;
-        moved_seq[key]   = ptr_seq_reg[key] + 1'b1;
+      ptr_valid_next[key] = ptr_valid_reg[key];
+      ptr_entry_next[key] = ptr_entry_reg[key];
+      ptr_seq_next[key]   = ptr_seq_reg[key];
+      rd_alloc_takes[key] = 1'b0;
+      wr_alloc_takes[key] = 1'b0;
+      if (take_pick && (pick_key == key[KeyW-1:0])) begin
+        ptr_valid_next[key] = pick_has_next;
+        ptr_entry_next[key] = pick_next;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
+      end else if (take_hop && (hop_key == key[KeyW-1:0])) begin
+        ptr_valid_next[key] = hop_has_next;
+        ptr_entry_next[key] = hop_next;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
+      end else if (take_rd && (rd_release_key == key[KeyW-1:0])) begin
+        ptr_valid_next[key] = rd_release_has_next;
+        ptr_entry_next[key] = rd_release_next;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
+      end else if (take_wr && (wr_release_key == key[KeyW-1:0])) begin
+        ptr_valid_next[key] = wr_release_has_next;
+        ptr_entry_next[key] = wr_release_next;
+        ptr_seq_next[key]   = ptr_seq_reg[key] + 1'b1;
       end
-      if (rsp_key == key[KeyW-1:0]) begin
-        moved_seq_rsp = moved_seq[key];
-      end
-    end
-  end
-
-  always @(*) begin
-    for (slot_key = 0; slot_key < NumKeys; slot_key = slot_key + 1) begin
-      ptr_valid_next[slot_key] = moved_valid[slot_key];
-      ptr_entry_next[slot_key] = moved_entry[slot_key];
-      ptr_seq_next[slot_key]   = moved_seq[slot_key];
-
-      // a refused request older than the pointer pulls it back
-      if (rsp_park && (rsp_key == slot_key[KeyW-1:0]) && (rsp_distance != {SeqW{1'b0}}) &&
-          !rsp_distance[SeqW-1]) begin
-        ptr_valid_next[slot_key] = 1'b1;
-        ptr_entry_next[slot_key] = rsp_entry;
-        ptr_seq_next[slot_key]   = rsp_seq;
+      if (pull && (rsp_key == key[KeyW-1:0])) begin
+        ptr_valid_next[key] = 1'b1;
+        ptr_entry_next[key] = rsp_entry;
+        ptr_seq_next[key]   = rsp_seq;
       end
 
       // a new entry of a slot with nothing left to issue
-      if (rd_alloc_valid && (rd_alloc_key == slot_key[KeyW-1:0]) && !ptr_valid_next[slot_key]) begin
+      if (rd_alloc_valid && (rd_alloc_key == key[KeyW-1:0]) && !ptr_valid_next[key]) begin
         if (fast_fire) begin
-          ptr_seq_next[slot_key] = next_seq_reg[slot_key] + 1'b1;
+          ptr_seq_next[key] = next_seq_reg[key] + 1'b1;
         end else begin
-          ptr_valid_next[slot_key] = 1'b1;
-          ptr_entry_next[slot_key] = rd_alloc_entry;
-          ptr_seq_next[slot_key]   = next_seq_reg[slot_key];
+          rd_alloc_takes[key] = 1'b1;
+          ptr_valid_next[key] = 1'b1;
+          ptr_entry_next[key] = rd_alloc_entry;
+          ptr_seq_next[key]   = next_seq_reg[key];
         end
       end
-      if (wr_alloc_valid && (wr_alloc_key == slot_key[KeyW-1:0]) && !ptr_valid_next[slot_key]) begin
-        ptr_valid_next[slot_key] = 1'b1;
-        ptr_entry_next[slot_key] = wr_alloc_entry;
-        ptr_seq_next[slot_key]   = next_seq_reg[slot_key];
+      if (wr_alloc_valid && ({1'b1, wr_alloc_slot} == key[KeyW-1:0]) && !ptr_valid_next[key]) begin
+        wr_alloc_takes[key] = 1'b1;
+        ptr_valid_next[key] = 1'b1;
+        ptr_entry_next[key] = wr_alloc_entry;
+        ptr_seq_next[key]   = next_seq_reg[key];
       end
     end
   end
@@ -497,6 +619,7 @@ module bll_ingress_issue #(
     end
   end
 
+  integer stored;
   always @(posedge clk) begin
     for (stored = 0; stored < NumKeys; stored = stored + 1) begin
       if (!rst_n) begin
@@ -505,7 +628,7 @@ module bll_ingress_issue #(
       end else begin
         ptr_seq_reg[stored] <= ptr_seq_next[stored];
         if ((rd_alloc_valid && (rd_alloc_key == stored[KeyW-1:0])) ||
-            (wr_alloc_valid && (wr_alloc_key == stored[KeyW-1:0]))) begin
+            (wr_alloc_valid && ({1'b1, wr_alloc_slot} == stored[KeyW-1:0]))) begin
           next_seq_reg[stored] <= next_seq_reg[stored] + 1'b1;
         end
       end
@@ -513,67 +636,80 @@ module bll_ingress_issue #(
     end
   end
 
-  // Entry states
-  wire [  SeqW-1:0] rd_alloc_seq = next_seq_reg[rd_alloc_key];
-  wire [  SeqW-1:0] wr_alloc_seq = next_seq_reg[wr_alloc_key];
-  wire [EntryW-1:0] wr_ready_entry = WriteBase + {3'd0, wr_ready_index};
+  // At-pointer flags follow the same moves. A step that the pull-back of its
+  // slot overrides reaches nothing.
+  wire arrive_pick = take_pick && pick_has_next && !(pull && (rsp_key == pick_key));
+  wire arrive_hop = take_hop && hop_has_next && !(pull && (rsp_key == hop_key));
+  wire arrive_rd = take_rd && rd_release_has_next && !(pull && (rsp_key == rd_release_key));
+  wire arrive_wr = take_wr && wr_release_has_next && !(pull && (rsp_key == wr_release_key));
+  wire arrive_rd_alloc = |rd_alloc_takes;
+  wire arrive_wr_alloc = |wr_alloc_takes;
+
+  wire [NumEntries-1:0] leaves = (take_pick ? EntryOne << pick_entry_reg : {NumEntries{1'b0}}) |
+      (take_hop ? EntryOne << hop_entry_reg : {NumEntries{1'b0}}) |
+      (take_rd ? EntryOne << rd_release_entry : {NumEntries{1'b0}}) |
+      (take_wr ? EntryOne << wr_release_entry : {NumEntries{1'b0}}) |
+      (pull_leave ? EntryOne << pull_left_entry : {NumEntries{1'b0}});
+  wire [NumEntries-1:0] arrivals = (arrive_pick ? EntryOne << pick_next : {NumEntries{1'b0}}) |
+      (arrive_hop ? EntryOne << hop_next : {NumEntries{1'b0}}) |
+      (arrive_rd ? EntryOne << rd_release_next : {NumEntries{1'b0}}) |
+      (arrive_wr ? EntryOne << wr_release_next : {NumEntries{1'b0}}) |
+      (pull ? EntryOne << rsp_entry : {NumEntries{1'b0}}) |
+      (arrive_rd_alloc ? EntryOne << rd_alloc_entry : {NumEntries{1'b0}}) |
+      (arrive_wr_alloc ? EntryOne << wr_alloc_entry : {NumEntries{1'b0}});
+
+  assign at_ptr_next = (at_ptr & ~leaves) | arrivals;
+
+  // Arrivals, a refusal at its pointer and a write ready at its pointer end a
+  // dormant spell of their PARTID.
+  assign wake_valid = {
+    arrive_pick,
+    arrive_hop,
+    arrive_rd,
+    arrive_wr,
+    pull,
+    arrive_rd_alloc,
+    wr_ready_valid && wr_ready_issue && at_ptr_next[wr_ready_entry]
+  };
+  assign wake_partid = {
+    partid_flat[pick_next*PARTID_W+:PARTID_W],
+    partid_flat[hop_next*PARTID_W+:PARTID_W],
+    partid_flat[rd_release_next*PARTID_W+:PARTID_W],
+    partid_flat[wr_release_next*PARTID_W+:PARTID_W],
+    rsp_partid,
+    rd_alloc_partid,
+    wr_ready_partid
+  };
+
+  // Hop search, registered. The entry being hopped now is left out, so the
+  // next done entry is found in the same cycle.
+  wire [NumEntries-1:0] hop_request = done_at_ptr &
+      ~(take_hop ? EntryOne << hop_entry_reg : {NumEntries{1'b0}});
+  // Only the index of the grant is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NumEntries-1:0] hop_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EntryW-1:0] hop_index;
+  wire hop_found = |hop_request;
+
+  bll_rr_arb #(
+      .N(NumEntries)
+  ) u_hop_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (hop_request),
+      .advance    (hop_found),
+      .grant      (hop_grant),
+      .grant_index(hop_index)
+  );
 
   always @(posedge clk) begin
-    for (entry = 0; entry < NumEntries; entry = entry + 1) begin
-      if (!rst_n) begin
-        state_reg[entry] <= StateIdle;
-        ticks_reg[entry] <= 2'd0;
-        event_reg[entry] <= 1'b0;
-      end else begin
-        if ((state_reg[entry] == StateParked) && tick && (ticks_reg[entry] != BackoffTicks)) begin
-          ticks_reg[entry] <= ticks_reg[entry] + 2'd1;
-        end
-        if (mshr_line_event) begin
-          event_reg[entry] <= 1'b1;
-        end
-        if (tp_rsp_valid && (rsp_entry == entry[EntryW-1:0])) begin
-          if (rsp_accept) begin
-            state_reg[entry] <= StateDone;
-          end else begin
-            state_reg[entry] <= StateParked;
-            ticks_reg[entry] <= 2'd0;
-            event_reg[entry] <= line_event_recent;
-          end
-        end
-        if ((pick_table && (grant == entry[EntryW-1:0])) ||
-            (fast_fire && (rd_alloc_entry == entry[EntryW-1:0]))) begin
-          state_reg[entry] <= StateFlight;
-        end
-        if (wr_ready_valid && (wr_ready_entry == entry[EntryW-1:0])) begin
-          state_reg[entry] <= wr_ready_issue ? StateReady : StateDone;
-        end
-        if ((rd_release_valid && (rd_release_entry == entry[EntryW-1:0])) ||
-            (wr_release_valid && (wr_release_entry == entry[EntryW-1:0]))) begin
-          state_reg[entry] <= StateIdle;
-        end
-        if (rd_alloc_valid && (rd_alloc_entry == entry[EntryW-1:0]) && !fast_fire) begin
-          state_reg[entry] <= rd_alloc_issue ? StateReady : StateDone;
-        end
-        if (wr_alloc_valid && (wr_alloc_entry == entry[EntryW-1:0])) begin
-          state_reg[entry] <= wr_alloc_issue ? StateData : StateDone;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tp_rsp_valid && !rsp_accept) begin
-      reason_reg[rsp_entry] <= tp_rsp_code;
-    end
-    if (rd_alloc_valid) begin
-      partid_reg[rd_alloc_entry] <= rd_alloc_partid;
-      key_reg[rd_alloc_entry] <= rd_alloc_key;
-      seq_reg[rd_alloc_entry] <= rd_alloc_seq;
-    end
-    if (wr_alloc_valid) begin
-      partid_reg[wr_alloc_entry] <= wr_alloc_partid;
-      key_reg[wr_alloc_entry] <= wr_alloc_key;
-      seq_reg[wr_alloc_entry] <= wr_alloc_seq;
+    if (!rst_n) begin
+      hop_valid_reg <= 1'b0;
+      hop_entry_reg <= {EntryW{1'b0}};
+    end else begin
+      hop_valid_reg <= hop_found;
+      hop_entry_reg <= hop_index;
     end
   end
 
@@ -588,17 +724,17 @@ module bll_ingress_issue #(
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
     end else if (out_open) begin
-      out_valid_reg <= pick_table || fast_fire;
+      out_valid_reg <= pick_move || fast_fire;
     end
   end
 
   always @(posedge clk) begin
-    if (pick_table) begin
-      out_write_reg <= grant[EntryW-1];
-      out_partid_reg <= partid_reg[grant];
-      out_slot_reg <= grant_key[SlotW-1:0];
-      out_seq_reg <= seq_reg[grant];
-      out_handle_reg <= grant[EntryW-1] ? {2'd0, grant[WbufW-1:0]} : grant[RobW-1:0];
+    if (pick_move) begin
+      out_write_reg <= pick_write;
+      out_partid_reg <= pick_partid_reg;
+      out_slot_reg <= pick_key[SlotW-1:0];
+      out_seq_reg <= pick_seq;
+      out_handle_reg <= pick_write ? {2'd0, pick_entry_reg[WbufW-1:0]} : pick_entry_reg[RobW-1:0];
     end else if (fast_fire) begin
       out_write_reg <= 1'b0;
       out_partid_reg <= rd_alloc_partid;
@@ -615,10 +751,10 @@ module bll_ingress_issue #(
   assign ig_req_seq = out_seq_reg;
   assign ig_req_handle = out_handle_reg;
 
-  assign rd_fetch_valid = pick_table && !grant[EntryW-1];
-  assign rd_fetch_index = grant[RobW-1:0];
+  assign rd_fetch_valid = pick_move && !pick_write;
+  assign rd_fetch_index = pick_entry_reg[RobW-1:0];
   assign rd_fetch_new = fast_fire;
-  assign wr_fetch_valid = pick_table && grant[EntryW-1];
-  assign wr_fetch_index = grant[WbufW-1:0];
+  assign wr_fetch_valid = pick_move && pick_write;
+  assign wr_fetch_index = pick_entry_reg[WbufW-1:0];
 
 endmodule

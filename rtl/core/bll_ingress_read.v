@@ -61,6 +61,7 @@ module bll_ingress_read #(
     input  wire                                   fetch_valid,
     input  wire [             `BLL_ROB_IDX_W-1:0] fetch_index,
     input  wire                                   fetch_new,
+    input  wire                                   fresh_hold,
     output wire [                `BLL_LINE_W-1:0] fetch_line,
     output wire                                   fill_throttle
 );
@@ -196,9 +197,10 @@ module bll_ingress_read #(
 
   // The PARTID cap and the ID slot are checked here rather than at the port,
   // so that ARREADY depends on registered state only. A head that fails
-  // either check holds the reads behind it.
+  // either check holds the reads behind it. The issue side holds a quiet
+  // PARTID's read here for a cycle rather than let it into the entry table.
   assign ar_accept = ar_head_valid && free_found && !at_cap[head_partid] &&
-      (lookup_hit || slot_free_any);
+      (lookup_hit || slot_free_any) && !fresh_hold;
 
   bll_ingress_idtab #(
       .COUNT_W(RobW + 1)

@@ -88,15 +88,7 @@ module bll_ingress_sva #(
     input wire                       wr_release_valid,
     input wire [`BLL_WBUF_IDX_W-1:0] wr_release_index,
     input wire [`BLL_WBUF_IDX_W-1:0] wr_b_entry,
-    input wire [  `BLL_NUM_WBUF-1:0] wr_valid,
-
-    // issue side
-    input wire       issue_pick,
-    input wire       issue_fast,
-    input wire       issue_grant_ok,
-    input wire       issue_named,
-    input wire       issue_grant_named,
-    input wire [2:0] issue_rsp_state
+    input wire [  `BLL_NUM_WBUF-1:0] wr_valid
 );
 
   // The simulator can see a clock edge at time zero, before the testbench
@@ -331,27 +323,6 @@ module bll_ingress_sva #(
   a_r_entry_live :
   assert property (@(posedge clk) disable iff (!armed) s_axi_rvalid |-> rd_valid[rd_r_entry]);
 
-  // One request a cycle, from a candidate, and responses only for requests
-  // in flight (a late RETRY follows an accept)
-  localparam [2:0] StateFlight = 3'd3;
-  localparam [2:0] StateDone = 3'd5;
-
-  a_issue_one_source :
-  assert property (@(posedge clk) disable iff (!armed) !(issue_pick && issue_fast));
-
-  a_issue_grant_candidate :
-  assert property (@(posedge clk) disable iff (!armed) issue_pick |-> issue_grant_ok);
-
-  // A named PARTID with work gets the slot
-  a_issue_named_partid :
-  assert property (@(posedge clk) disable iff (!armed) (issue_pick || issue_fast) && issue_named |->
-      issue_grant_named);
-
-  a_rsp_in_flight :
-  assert property (@(posedge clk) disable iff (!armed) tp_rsp_valid |->
-      issue_rsp_state == StateFlight ||
-      (tp_rsp_code == `BLL_RSP_RETRY && issue_rsp_state == StateDone));
-
   // B only after ACCEPT, dt_wdone or a local answer
   reg [NumWbuf-1:0] answered_reg;
   always @(posedge clk) begin
@@ -463,13 +434,5 @@ bind bll_ingress bll_ingress_sva #(
     .wr_release_valid(wr_release_valid),
     .wr_release_index(wr_release_index),
     .wr_b_entry(u_write.b_entry_reg),
-    .wr_valid(u_write.valid_reg),
-    .issue_pick(u_issue.pick_table),
-    .issue_fast(u_issue.fast_fire),
-    .issue_grant_ok  (u_issue.pick_retry ? u_issue.retry_candidate[u_issue.grant] :
-        u_issue.new_candidate[u_issue.grant]),
-    .issue_named(u_issue.use_named),
-    .issue_grant_named(u_issue.fast_fire ? (u_issue.rd_alloc_partid == u_issue.named_partid) :
-        (u_issue.partid_reg[u_issue.grant] == u_issue.named_partid)),
-    .issue_rsp_state(u_issue.state_reg[u_issue.rsp_entry])
+    .wr_valid(u_write.valid_reg)
 );

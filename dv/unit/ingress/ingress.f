@@ -15,6 +15,8 @@ rtl/core/bll_ingress_cap.v
 rtl/core/bll_ingress_rchan.v
 rtl/core/bll_ingress_read.v
 rtl/core/bll_ingress_write.v
+rtl/core/bll_ingress_partids.v
 rtl/core/bll_ingress_issue.v
 rtl/core/bll_ingress.v
 rtl/core/bll_ingress_sva.sv
+rtl/core/bll_ingress_issue_sva.sv

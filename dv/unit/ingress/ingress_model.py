@@ -15,6 +15,11 @@ LINE_BYTES = 64
 # A request whose PARTID is at its limit may still be taken into the address
 # queue, which holds two, and waits there.
 ADDRESS_QUEUE = 2
+# Requests picked before a refusal is registered still reach ig_req after it:
+# at most two younger ones of the refused slot, and at most three new ones of
+# a PARTID held by a read parked on NACK_MSHR.
+REFUSAL_WINDOW = 2
+HOLD_WINDOW = 3
 CLOCK_NS = 10
 
 
@@ -137,6 +142,8 @@ class Bench:
 
         # levels
         self.alloc_ok = [1] * self.num_partids
+        self.alloc_avail = [7] * self.num_partids
+        self.line_event_at = set()
         self.fq_ok = 1
         self.wbb_ok = 1
         self.line_event_rate = 0.0
@@ -147,6 +154,9 @@ class Bench:
         self.bad_lines = set()
         self.late_error_lines = set()
         self.trace = deque(maxlen=400)
+        self.after_refusal = {}
+        self.ecc_retried = {}
+        self.after_hold = {}
 
     # setup
 
@@ -406,11 +416,12 @@ class Bench:
         for part in range(self.num_partids):
             alloc |= self.alloc_ok[part] << part
         dut.mshr_alloc_ok.value = alloc
-        dut.mshr_alloc_avail.value = sum(7 << (3 * part) for part in range(self.num_partids)
+        dut.mshr_alloc_avail.value = sum(self.alloc_avail[part] << (3 * part) for part in range(self.num_partids)
                                          if self.alloc_ok[part])
         dut.mshr_fq_ok.value = self.fq_ok
         dut.mshr_wbb_ok.value = self.wbb_ok
-        dut.mshr_line_event.value = int(rng.random() < self.line_event_rate)
+        line_event = rng.random() < self.line_event_rate
+        dut.mshr_line_event.value = int(line_event or self.cycle in self.line_event_at)
         self.drive_caps()
 
         # tagpipe
@@ -474,7 +485,12 @@ class Bench:
                     self.unlock(req["line"])
                 key = (write, req["slot"])
                 self.accepted.get(key, set()).discard(req["seq"])
-                self.block(key, req["seq"])
+                # A read retried after ECC_INVAL blocks nothing at T4, and
+                # reads of its ID may be accepted ahead of it.
+                if write:
+                    self.block(key, req["seq"])
+                else:
+                    self.ecc_retried.setdefault(key, set()).add(req["seq"])
                 self.parked.setdefault(key, set()).add(req["seq"])
                 self.last_nack[key + (req["seq"],)] = self.cycle
         if self.rsp_now is not None:
@@ -497,7 +513,10 @@ class Bench:
     def decide_code(self, req):
         key = (req["write"], req["slot"])
         if key in self.blocked and self.blocked[key] != req["seq"]:
+            # NACK_ORDER is a NACK too, so an older request moves the blocked
+            # bit back to itself.
             self.order_count += 1
+            self.block(key, req["seq"])
             self.parked.setdefault(key, set()).add(req["seq"])
             return NACK_ORDER
         code, how = self.policy(self, req)
@@ -513,12 +532,16 @@ class Bench:
 
         # requests of one slot are accepted in sequence order
         accepted = self.accepted.setdefault(key, set())
+        retried = self.ecc_retried.setdefault(key, set())
         for older in self.issued.get(key, set()):
+            if older in retried and not req["write"]:
+                continue
             if 0 < ((req["seq"] - older) & 0xFF) < 0x80 and older not in accepted:
                 history = [t for t in self.trace if (t[2], t[3]) == key][-12:]
                 self.fail("slot %s seq %d accepted before older seq %d %s" % (key, req["seq"], older, history))
         accepted.add(req["seq"])
         accepted.discard((req["seq"] + 0x80) & 0xFF)
+        retried.discard(req["seq"])
         if req["write"]:
             if code == ACCEPT:
                 self.apply_write(req)
@@ -641,24 +664,41 @@ class Bench:
         self.seen.add(ident)
         self.requests.append(dict(req, cycle=self.cycle, new=new))
 
-        # parked requests of a slot go again in sequence order
+        # Parked requests of a slot go again in sequence order. Only the few
+        # younger requests picked before the refusal was registered may
+        # still come after it.
         parked = self.parked.get(key, set())
         for older in parked:
-            if older != req["seq"] and ((req["seq"] - older) & 0xFF) < 0x80 and valid_since > self.last_nack.get(
-                key + (older,), -1
-            ):
-                history = [t for t in self.trace if (t[2], t[3]) == key][-12:]
-                self.fail("slot %s issued seq %d while older seq %d was parked %s" % (key, req["seq"], older, history))
+            nack = self.last_nack.get(key + (older,), -1)
+            if older != req["seq"] and ((req["seq"] - older) & 0xFF) < 0x80 and valid_since > nack:
+                window = key + (older, nack)
+                self.after_refusal[window] = self.after_refusal.get(window, 0) + 1
+                if self.after_refusal[window] > REFUSAL_WINDOW:
+                    history = [t for t in self.trace if (t[2], t[3]) == key][-12:]
+                    self.fail(
+                        "slot %s issued seq %d, the %d. younger request after older seq %d was refused %s"
+                        % (key, req["seq"], self.after_refusal[window], older, history)
+                    )
         parked.discard(req["seq"])
 
-        # a PARTID without MSHR credit and a parked MSHR miss issues nothing new
+        # A PARTID without MSHR credit and with a parked MSHR miss issues
+        # nothing new, once the hold window after the refusal has passed.
         for ident_parked, nack_cycle in list(self.parked_mshr.get(req["partid"], {}).items()):
             if ident_parked == ident:
                 del self.parked_mshr[req["partid"]][ident_parked]
-        if new and self.parked_mshr.get(req["partid"]):
-            earliest = min(self.parked_mshr[req["partid"]].values())
-            if earliest < valid_since - 1 and not self.alloc_history(req["partid"], valid_since - 1):
-                self.fail("new request of PARTID %d issued while it had a parked MSHR miss" % req["partid"])
+        if new:
+            for ident_parked, nack_cycle in self.parked_mshr.get(req["partid"], {}).items():
+                if nack_cycle >= valid_since:
+                    continue
+                if any(self.alloc_history(req["partid"], cycle) for cycle in range(nack_cycle, valid_since)):
+                    continue
+                window = ident_parked + (nack_cycle,)
+                self.after_hold[window] = self.after_hold.get(window, 0) + 1
+                if self.after_hold[window] > HOLD_WINDOW:
+                    self.fail(
+                        "new request %d of PARTID %d after its read %s was refused NACK_MSHR in cycle %d"
+                        % (self.after_hold[window], req["partid"], ident_parked, nack_cycle)
+                    )
 
         if req["write"] == 0 and req["mask"] != 0:
             self.fail("read request with a non-zero mask")

@@ -4,6 +4,7 @@ import cocotb
 
 from ingress_model import (
     ACCEPT,
+    HOLD_WINDOW,
     ACCEPT_LATE,
     ADDRESS_QUEUE,
     FIXED,
@@ -418,21 +419,21 @@ async def test_new_not_starved(dut):
 
 
 @cocotb.test()
-async def test_mshr_hold_same_cycle(dut):
-    """A read answered NACK_MSHR holds its PARTID from the response cycle while mshr_alloc_ok is clear."""
+async def test_mshr_hold_window(dut):
+    """After a read is answered NACK_MSHR without credit, at most three new requests of its PARTID reach the tagpipe."""
     bench = Bench(dut, seed=22)
     await bench.start()
     rng = bench.rng
     held_part = 2
-    state = {"held_from": None, "presented": None, "seen": set(), "violations": [], "holds": 0}
+    state = {"held_from": None, "presented": None, "seen": set(), "after": 0, "worst": 0, "holds": 0}
 
     def policy(bench, req):
         if req["partid"] == held_part and not bench.alloc_ok[held_part]:
             return NACK_MSHR, None
         return ACCEPT, "hit"
 
-    # The hold starts in the cycle of the first NACK_MSHR, so a new request of
-    # the PARTID first presented in the next cycle was already picked illegally.
+    # Requests picked before the refusal was registered may still come, up
+    # to HOLD_WINDOW of them, and nothing new of the PARTID after those.
     def watch(bench, out):
         rsp = bench.rsp_now
         if bench.alloc_ok[held_part]:
@@ -440,13 +441,15 @@ async def test_mshr_hold_same_cycle(dut):
         elif rsp is not None and rsp[2] == NACK_MSHR and not rsp[0] and state["held_from"] is None:
             state["held_from"] = bench.cycle
             state["holds"] += 1
+            state["after"] = 0
         request = out.get("req")
         if out["ig_req_valid"] and state["presented"] is None:
             ident = (request["write"], request["slot"], request["seq"])
             since = state["held_from"]
             new = ident not in state["seen"]
             if new and request["partid"] == held_part and since is not None and since < bench.cycle:
-                state["violations"].append((bench.cycle, since, request["slot"], request["seq"]))
+                state["after"] += 1
+                state["worst"] = max(state["worst"], state["after"])
             state["seen"].add(ident)
         state["presented"] = request if out["ig_req_valid"] and not bench.req_ready else None
 
@@ -463,10 +466,10 @@ async def test_mshr_hold_same_cycle(dut):
         bench.alloc_ok[held_part] = 1
         await bench.run_until_idle(5000)
     bench.report()
-    dut._log.info("%d holds, violations %s", state["holds"], state["violations"][:4])
+    dut._log.info("%d holds, at most %d new requests after a refusal", state["holds"], state["worst"])
     assert state["holds"] == 12, state["holds"]
-    assert not state["violations"], "new request of PARTID %d picked after its NACK_MSHR: %s" % (
-        held_part, state["violations"][:4])
+    assert state["worst"] <= HOLD_WINDOW, "%d new requests of PARTID %d after its NACK_MSHR" % (
+        state["worst"], held_part)
     assert bench.reads_done == 144
 
 
@@ -515,3 +518,321 @@ async def test_partid_round_robin(dut):
     assert longest <= 3, "PARTID 1 issued %d times in a row" % longest
     await finish(bench, limit=30000)
     assert bench.reads_done == 29
+
+
+@cocotb.test()
+async def test_refusal_younger_picked(dut):
+    """A refused oldest request while younger ones of its ID are already picked or in flight keeps per-ID order."""
+    bench = Bench(dut, seed=24)
+    await bench.start()
+    rng = bench.rng
+    bench.ar_rate = 0.7
+    bench.aw_rate = 0.7
+    bench.req_ready_rate = 0.85
+    bench.line_event_rate = 0.05
+    full = LINE_BYTES // bench.bus_bytes
+    refuse = {}
+
+    # The first request of every group is refused once, with a code that
+    # depends on the group. PARTID 3 keeps the table busy with retries, so
+    # that the younger requests also go through the pick register.
+    def policy(bench, req):
+        line = req["line"]
+        if line in refuse:
+            how = refuse.pop(line)
+            if how == "ecc":
+                return ACCEPT, "ecc"
+            if how == "late":
+                return ACCEPT_LATE, "retry"
+            return how, None
+        if req["partid"] == 3 and bench.rng.random() < 0.5:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    read_codes = (NACK_MSHR, NACK_TGT, NACK_LINE, "ecc")
+    write_codes = (NACK_WBB, NACK_LINE, "late")
+    written = []
+    for group in range(48):
+        for arid in range(10, 14):
+            bench.read(arid, spread_line(900 + group * 4 + arid), full, partid=3)
+        first = spread_line(group * 8)
+        refuse[first // LINE_BYTES] = read_codes[group % len(read_codes)]
+        for index in range(4):
+            bench.read(5, spread_line(group * 8 + index), full, partid=1)
+        if group % 2 == 0:
+            line = spread_line(700 + group)
+            refuse[line // LINE_BYTES] = write_codes[(group // 2) % len(write_codes)]
+            for index in range(3):
+                offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+                bench.write(2, line + offset, length, size, burst, partid=1)
+            written.append(line)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 48 * 8
+    assert bench.writes_done == 24 * 3
+    assert not refuse, "requests never reached T4: %s" % sorted(refuse)[:4]
+    assert bench.order_count > 0, "no younger request was refused NACK_ORDER"
+    assert bench.after_refusal, "no younger request reached the tagpipe after a refusal"
+    for line in written:
+        address = line // LINE_BYTES
+        assert bench.line_data(bench.mem, address) == bench.line_data(bench.expected_mem, address), hex(line)
+
+
+@cocotb.test()
+async def test_full_rob_parked(dut):
+    """A ROB full of reads parked on NACK_MSHR holds no other PARTID's writes, and drains with credit for one MSHR."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    held_part = 2
+    full = LINE_BYTES // bench.bus_bytes
+    bench.alloc_ok[held_part] = 0
+    peak = {"reads": 0}
+
+    def policy(bench, req):
+        if not req["write"] and req["partid"] == held_part and not bench.alloc_ok[held_part]:
+            return NACK_MSHR, None
+        return ACCEPT, "miss" if not req["write"] else "hit"
+
+    def watch(bench, out):
+        peak["reads"] = max(peak["reads"], bench.read_out[held_part])
+
+    bench.policy = policy
+    bench.checks.append(watch)
+    for index in range(140):
+        bench.read(index % 16, spread_line(index), full, partid=held_part)
+    await bench.run(400)
+    for index in range(20):
+        bench.write(20 + index % 4, spread_line(600 + index), full, partid=3)
+    for _ in range(3000):
+        await bench.step()
+        if bench.writes_done == 20:
+            break
+    dut._log.info("ROB holds %d reads of PARTID %d, %d writes done", peak["reads"], held_part, bench.writes_done)
+    assert peak["reads"] >= 128, peak
+    assert bench.reads_done == 0
+    assert bench.writes_done == 20, "writes of PARTID 3 waited behind the parked reads"
+
+    # credit comes back for one MSHR at a time
+    bench.alloc_avail[held_part] = 1
+    bench.alloc_ok[held_part] = 1
+    await finish(bench, limit=30000)
+    assert bench.reads_done == 140
+
+
+@cocotb.test()
+async def test_wakeup_at_park(dut):
+    """A parked request retries on a level that rises as it is parked, or on a line event around its answer."""
+    bench = Bench(dut, seed=26)
+    await bench.start()
+    full = LINE_BYTES // bench.bus_bytes
+    cases = [("mshr", None), ("fq", None), ("wbb", None), ("event", -1), ("event", 0), ("event", 1)]
+    state = {}
+
+    def policy(bench, req):
+        if req["line"] == state["line"] and "answer" not in state:
+            state["answer"] = bench.cycle
+            kind = state["kind"]
+            if kind == "mshr":
+                bench.alloc_ok[1] = 1
+                return NACK_MSHR, None
+            if kind == "fq":
+                bench.fq_ok = 1
+                return NACK_MSHR, None
+            if kind == "wbb":
+                bench.wbb_ok = 1
+                return NACK_WBB, None
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    # The line event is placed relative to the answer, which comes t4_delay
+    # cycles after the handshake.
+    def watch(bench, out):
+        if state.get("kind") == "event" and "offset_placed" not in state and bench.pipe:
+            due, req = bench.pipe[-1]
+            if req["line"] == state["line"]:
+                bench.line_event_at.add(due + state["offset"])
+                state["offset_placed"] = True
+        if "answer" in state and "retry" not in state and out["ig_req_valid"]:
+            if out["req"]["line"] == state["line"]:
+                state["retry"] = bench.cycle
+
+    bench.policy = policy
+    bench.checks.append(watch)
+    delays = []
+    for index, (kind, offset) in enumerate(cases):
+        state.clear()
+        state.update(kind=kind, offset=offset, line=spread_line(40 + index) // LINE_BYTES)
+        bench.alloc_ok[1] = 0 if kind == "mshr" else 1
+        bench.fq_ok = 0 if kind == "fq" else 1
+        bench.wbb_ok = 0 if kind == "wbb" else 1
+        address = spread_line(40 + index)
+        if kind == "mshr" or kind == "event":
+            bench.read(3, address, full, partid=1)
+        elif kind == "fq":
+            bench.write(3, address, full, partid=1)
+        else:
+            bench.write(3, address + 8, 1, 3, INCR, partid=1)
+        await finish(bench)
+        bench.line_event_at.clear()
+        delays.append((kind, offset, state["retry"] - state["answer"]))
+    dut._log.info("answer to retry: %s", delays)
+    # the back-off alone takes 17 cycles or more
+    for kind, offset, delay in delays:
+        assert delay <= 12, (kind, offset, delay)
+
+
+@cocotb.test()
+async def test_fresh_read_behind_pick(dut):
+    """A fresh read never passes an older read of its own ID that waits in the pick register."""
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    rng = bench.rng
+    bench.line_event_rate = 0.3
+    bench.ar_rate = 0.8
+    bench.alloc_avail[5] = 1
+    full = LINE_BYTES // bench.bus_bytes
+
+    # PARTID 2 keeps the table busy with retries. PARTID 5 is refused now and
+    # then, so its reads move between the table and the direct path.
+    def policy(bench, req):
+        if req["partid"] == 2 and bench.rng.random() < 0.6:
+            return NACK_TGT, None
+        if req["partid"] == 5 and bench.rng.random() < 0.2:
+            return rng.choice((NACK_TGT, NACK_MSHR)), None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    for index in range(300):
+        bench.read(40 + index % 12, spread_line(500 + index % 60), full, partid=2)
+        arid = (index // 2) % 8
+        bench.read(arid, spread_line(index % 40), full, partid=5)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 600
+
+
+@cocotb.test()
+async def test_late_retries_one_id(dut):
+    """Late RETRYs of accepted reads and writes of one ID, at every distance from the pointer, are all retried."""
+    bench = Bench(dut, seed=28)
+    await bench.start()
+    rng = bench.rng
+    bench.line_event_rate = 0.1
+    bench.req_ready_rate = 0.9
+    full = LINE_BYTES // bench.bus_bytes
+
+    def policy(bench, req):
+        if req["write"]:
+            if bench.rng.random() < 0.3:
+                return ACCEPT_LATE, "retry"
+            return ACCEPT, "hit"
+        roll = bench.rng.random()
+        if roll < 0.3:
+            return ACCEPT, "ecc"
+        if roll < 0.4:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    lines = [spread_line(800 + k) for k in range(2)]
+    for index in range(300):
+        bench.read(index % 2, spread_line(index % 30), full)
+        if index % 3 == 0:
+            offset, length, size, burst = legal_burst(rng, bench.bus_bytes)
+            bench.write(6, lines[index % 2] + offset, length, size, burst)
+    await finish(bench, limit=60000)
+    assert bench.reads_done == 300
+    assert bench.writes_done == 100
+    assert bench.late_retries > 50, bench.late_retries
+    for line in lines:
+        address = line // LINE_BYTES
+        assert bench.line_data(bench.mem, address) == bench.line_data(bench.expected_mem, address), hex(line)
+
+
+@cocotb.test()
+async def test_dormant_partids(dut):
+    """PARTIDs whose waiting requests cannot go do not take issue cycles from a PARTID whose requests can."""
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    bench.line_event_rate = 1.0
+    full = LINE_BYTES // bench.bus_bytes
+    held = range(1, 9)
+    refuse_until = 1600
+    window = (400, 1400)
+    for part in held:
+        bench.alloc_ok[part] = 0
+
+    # PARTIDs 1 to 8 each park a read for want of an MSHR, and a younger read
+    # of the same ID is refused behind it. PARTID 9 retries as fast as it can.
+    def policy(bench, req):
+        if req["partid"] in held and not bench.alloc_ok[req["partid"]]:
+            return NACK_MSHR, None
+        if req["partid"] == 9 and bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    bench.policy = policy
+    for part in held:
+        for index in range(2):
+            bench.read(part, spread_line(part * 4 + index), full, partid=part)
+    for arid in range(20, 28):
+        bench.read(arid, spread_line(arid), full, partid=9)
+    await bench.run(window[1] + 10)
+    issued = [req for req in bench.requests if req["partid"] == 9 and window[0] <= req["cycle"] < window[1]]
+    rate = len(issued) / (window[1] - window[0])
+    dut._log.info("PARTID 9 issues %.3f requests a cycle beside %d held PARTIDs", rate, len(held))
+    assert bench.order_count >= len(held), bench.order_count
+    assert rate >= 0.5, rate
+    for part in held:
+        bench.alloc_ok[part] = 1
+    await finish(bench, limit=30000)
+    assert bench.reads_done == 2 * len(held) + 8
+
+
+@cocotb.test()
+async def test_quiet_reads_beside_table(dut):
+    """A quiet PARTID's reads reach the tagpipe within one cycle of the direct path while the table is busy."""
+    bench = Bench(dut, seed=30)
+    await bench.start()
+    bench.line_event_rate = 1.0
+    bench.ar_rate = 0.4
+    full = LINE_BYTES // bench.bus_bytes
+    refuse_until = 2500
+    handshake = {}
+    presented = {}
+
+    def policy(bench, req):
+        if req["partid"] == 2 and bench.cycle < refuse_until:
+            return NACK_TGT, None
+        return ACCEPT, "hit"
+
+    def watch(bench, out):
+        for queue in bench.reads_pending.values():
+            if queue and queue[-1]["start"] == bench.cycle and queue[-1]["partid"] == 5:
+                handshake[queue[-1]["addr"] // LINE_BYTES] = bench.cycle
+        request = out.get("req")
+        if out["ig_req_valid"] and request["partid"] == 5:
+            presented.setdefault(request["line"], bench.cycle)
+
+    bench.policy = policy
+    bench.checks.append(watch)
+    for arid in range(16):
+        bench.read(40 + arid, spread_line(600 + arid), full, partid=2)
+    await bench.run(100)
+    for index in range(300):
+        bench.read(index % 8, spread_line(1000 + index), full, partid=5)
+    await bench.run(2000)
+    busy = [req for req in bench.requests if req["partid"] == 2 and 200 <= req["cycle"] < 2000]
+    await finish(bench, limit=30000)
+
+    # AR handshake to ig_req for every read of PARTID 5 that found the skid
+    # head free, because the read before it had left by then
+    starts = sorted((cycle, line) for line, cycle in handshake.items())
+    late = []
+    for (_, previous), (start, line) in zip(starts, starts[1:]):
+        if presented[previous] <= start + 1 and presented[line] - start > 3:
+            late.append((start, presented[line]))
+    dut._log.info("PARTID 2 issues %.3f a cycle, %d reads of PARTID 5, %d late %s",
+                  len(busy) / 1800, len(starts), len(late), late[:5])
+    assert len(busy) / 1800 >= 0.3, len(busy)
+    assert len(starts) == 300
+    assert not late, late[:5]

@@ -36,7 +36,7 @@ async def read_traffic(dut, count, ready_rate, ids, full_line=False, miss_rate=0
     bus_bytes = int(dut.DATA_W.value) // 8
     beats = 64 // bus_bytes
     partids = 1 << int(dut.PARTID_W.value)
-    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new"):
+    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new", "fresh_hold"):
         getattr(dut, name).value = 0
     dut.ar_user_partid.value = 0
     dut.cfg_read_cap.value = sum(128 << (8 * part) for part in range(partids))
