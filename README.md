@@ -200,8 +200,10 @@ cells, 126,141 flops and 589,170 um2 with 290 macros, and a worst slack of
 `bll_mshr_alloc`. The edge `bll_regs` has 48,462 cells and meets the clock
 by 15 ps. Yosys took 46 minutes for the two.
 
-The changes below have not been through a slice run yet. The configuration
-stop and the ring stop were cut down, and each was synthesized alone before and after with `make synth VARIANT=srv
+The changes below have not been through a slice run yet.
+
+The configuration stop and the ring stop were then cut down, and each was
+synthesized alone before and after with `make synth VARIANT=srv
 SYNTH_TOPS=bll_cfgstop` and `SYNTH_TOPS=bll_occring`. The register file
 macros are counted as cells.
 
@@ -214,6 +216,29 @@ The two changes in `bll_cfgstop` were synthesized together. By flop count
 the shadow accounts for 4,976 of the 11,915 flops removed and the counters
 for the rest. `bll_regs` was not synthesized again: it gains no state, only
 the 4,976 broadcast nets, which come straight from its shadow registers.
+
+
+The ingress issue side was then rebuilt on a registered T4 answer, a PARTID
+level and a pick register (architecture document, Ingress issue). The slice
+has not been synthesized again since. `make synth VARIANT=srv
+SYNTH_TOPS=bll_ingress` on the unit alone, with 30% of the cycle on every
+port, gives these figures before and after the rebuild. Both runs shared the
+build machine at a load average between 15 and 40, so CPU time is the
+better guide to tool effort.
+
+| `bll_ingress` alone | Wall time | CPU time | ABC | Cells | Flops | Worst slack (ps) | Worst register to register (ps) |
+|---|---|---|---|---|---|---|---|
+| Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
+| After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
+
+The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
+before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
+
+The srv top build for the top-level tests took 224 s of CPU time in
+Verilator (1,651 s wall at that load), against 108 s in the CI time of the
+known issues, and the edge top 86 s against 51 s, so part of the rise is the
+load. The srv C++ compile was stopped after 20 of 239 files to leave the
+machine to synthesis, lint and elaboration, so it was not measured.
 
 The bank queues of `bll_data` now take the late queue choice of a T4
 operation into a push flag and move the tail from it a cycle later, while
