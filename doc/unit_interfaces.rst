@@ -3,7 +3,9 @@ carries the same name on both sides, so the port lists of the units are the
 reference for widths. This section gives the meaning and the timing of each
 group. Unless a group says otherwise, a ``valid`` without a ``ready`` is a
 one-cycle pulse that the receiver must take in that cycle, and a ``ready``
-never depends combinationally on the ``valid`` it qualifies.
+never depends combinationally on the ``valid`` it qualifies. On a valid/ready
+channel the sender keeps ``valid`` and every payload field unchanged from the
+first cycle of ``valid`` until the cycle in which ``ready`` takes it.
 
 Two shared rules hold across units. A line address (``*_line``) is address
 bits [39:6]. The set of a line is its low ``SET_W`` bits, and the data and tag
@@ -96,10 +98,12 @@ this fill, so a fill pass is never refused for want of a credit. ``dirty``
 says that writes were merged into the line buffer, ``full`` that they cover
 the whole line, ``err`` that memory returned an error or poison. A fill with
 ``err`` and ``full`` is installed as a dirty line, and its read targets still
-get SLVERR. A MERGE_WRITE into the
-same entry can still pass T4 after the fill request was taken and before the
-fill pass reaches T1, so at T4 the tagpipe adds the effect of the merges it
-issued for that entry in the meantime to ``dirty`` and ``full``.
+get SLVERR. The three flags are those of the line buffer in the first cycle
+the request is offered, and they are held with the rest of the request until
+it is taken. A MERGE_WRITE into the same entry can still pass T4 while the
+request waits, or after it was taken and before the fill pass reaches T1, so
+at T4 the tagpipe adds the effect of every merge it issued for that entry to
+``dirty`` and ``full``.
 
 Internal operations
 ~~~~~~~~~~~~~~~~~~~
@@ -141,7 +145,8 @@ SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
 
 The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
-is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
+is set. In the cycle of ``mt_go`` the signals carry the broadcast itself, so
+``mt_cmd_busy`` is set in that cycle: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
 ``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
 ``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a
 command whose scope is empty. RECLAIM carries its PARTID on

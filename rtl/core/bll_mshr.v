@@ -517,10 +517,28 @@ module bll_mshr #(
 
   assign mt_drained = !mt_fills_pending && !mt_records_pending;
 
-  // Fill pass flags come from the line buffer of the selected entry
-  assign fq_req_dirty = req_dirty;
-  assign fq_req_full = req_full;
-  assign fq_req_err = req_err;
+  // Fill pass flags, held from the first cycle offered. A merge can set dirty
+  // or full in the line buffer while the request waits, and the tagpipe adds
+  // that merge at T4 itself.
+  reg req_wait_reg;
+  reg [2:0] req_flags_reg;
+  wire [2:0] req_flags = req_wait_reg ? req_flags_reg : {req_dirty, req_full, req_err};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_wait_reg <= 1'b0;
+    end else begin
+      req_wait_reg <= fq_req_valid && !fq_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    req_flags_reg <= req_flags;
+  end
+
+  assign fq_req_dirty = req_flags[2];
+  assign fq_req_full = req_flags[1];
+  assign fq_req_err = req_flags[0];
 
   assign mshr_line_event = retire_event || target_event;
 

@@ -32,6 +32,9 @@ module bll_mshr_sva #(
     input wire [ `BLL_LB_IDX_W-1:0] fq_req_lb,
     input wire [   `BLL_LINE_W-1:0] fq_req_line,
     input wire [`BLL_WBB_IDX_W-1:0] fq_req_wbb,
+    input wire                      fq_req_dirty,
+    input wire                      fq_req_full,
+    input wire                      fq_req_err,
 
     input wire                     fq_rd_valid,
     input wire                     fq_rd_ready,
@@ -291,6 +294,8 @@ module bll_mshr_sva #(
       fq_req_line
   ) && $stable(
       fq_req_wbb
+  ) && $stable(
+      {fq_req_dirty, fq_req_full, fq_req_err}
   ));
   a_fq_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -332,6 +337,9 @@ bind bll_mshr bll_mshr_sva #(
     .fq_req_lb(fq_req_lb),
     .fq_req_line(fq_req_line),
     .fq_req_wbb(fq_req_wbb),
+    .fq_req_dirty(fq_req_dirty),
+    .fq_req_full(fq_req_full),
+    .fq_req_err(fq_req_err),
     .fq_rd_valid(fq_rd_valid),
     .fq_rd_ready(fq_rd_ready),
     .fq_rd_handle(fq_rd_handle),

@@ -136,6 +136,8 @@ class MshrEnv:
         self.by_lb = {}
         self.p_install = 0.7
         self.p_fq_ready = 0.8
+        self.fq_waiting = None
+        self.fq_first_seen = None
         self.force_bypass = set()
         self.unlimited_ways = False
 
@@ -465,15 +467,38 @@ class MshrEnv:
         else:
             self.drive["cam_valid"] = 0
 
-        # Fill pass channel
+        # Fill pass channel. The payload must not change while the request
+        # waits, so the flags are those of the first cycle it was offered.
+        valid = int(self.dut.fq_req_valid.value)
+        payload = self.fill_payload() if valid else None
+        if self.fq_waiting is not None:
+            if payload != self.fq_waiting:
+                self.fail("fill pass changed while waiting: %s, then %s" % (self.fq_waiting, payload))
+        elif valid:
+            entry = self.entries.get(payload["line"])
+            if entry is not None:
+                self.fq_first_seen = (self.cycle, entry.merged, entry.last_merge_cycle)
         ready = int(self.rng.random() < self.p_fq_ready)
         self.drive["fq_req_ready"] = ready
-        if ready and int(self.dut.fq_req_valid.value):
+        self.fq_waiting = payload if valid and not ready else None
+        if ready and valid:
             self.accept_fill()
 
         self.drive["mop_valid"] = 0
         if self.t4 is not None:
             self.decide(self.t4)
+
+    def fill_payload(self):
+        dut = self.dut
+        return {
+            "line": int(dut.fq_req_line.value),
+            "lb": int(dut.fq_req_lb.value),
+            "partid": int(dut.fq_req_partid.value),
+            "wbb": int(dut.fq_req_wbb.value),
+            "dirty": int(dut.fq_req_dirty.value),
+            "full": int(dut.fq_req_full.value),
+            "err": int(dut.fq_req_err.value),
+        }
 
     def accept_fill(self):
         dut = self.dut
@@ -497,9 +522,11 @@ class MshrEnv:
         }
         if fill["partid"] != entry.partid:
             self.fail("fill pass PARTID %d, entry %d" % (fill["partid"], entry.partid))
-        if self.cycle - entry.last_merge_cycle > 4:
-            if fill["dirty"] != int(entry.merged != 0) or fill["full"] != int(entry.merged == FULL_MASK):
-                self.fail("fill pass dirty/full %d/%d for merge mask 0x%x" % (fill["dirty"], fill["full"], entry.merged))
+        offered, merged, last_merge = self.fq_first_seen
+        if offered - last_merge > 4:
+            if fill["dirty"] != int(merged != 0) or fill["full"] != int(merged == FULL_MASK):
+                self.fail("fill pass dirty/full %d/%d for merge mask 0x%x when offered in cycle %d"
+                          % (fill["dirty"], fill["full"], merged, offered))
         if fill["err"] != int(entry.err):
             self.fail("fill pass err %d, model %d" % (fill["err"], entry.err))
         self.fills.append(fill)

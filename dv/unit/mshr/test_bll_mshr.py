@@ -151,6 +151,25 @@ async def test_merge_after_bypass(dut):
 
 
 @cocotb.test()
+async def test_merge_while_fill_waits(dut):
+    """A write merged while the fill pass waits for the tagpipe leaves the offered request unchanged."""
+    env = await new_env(dut, 41)
+    env.read_latency = 30
+    env.p_fq_ready = 0.0
+    line = 0x700
+    env.read(line, 1)
+    await env.run_until(lambda: int(dut.fq_req_valid.value) == 1, 300, "the fill pass offer")
+    offered = env.cycle
+    env.write(line, 2, 0xF0, env.rng.getrandbits(512))
+    await env.run(80)
+    entry = env.entries[line]
+    assert entry.last_merge_cycle > offered, "the write did not merge while the fill pass waited"
+    env.p_fq_ready = 1.0
+    await env.drain()
+    env.check_final()
+
+
+@cocotb.test()
 async def test_wake_on_free(dut):
     """alloc_ok of a PARTID at its cap returns in the cycle after its MSHR frees."""
     env = await new_env(dut, 3)
