@@ -1565,11 +1565,16 @@ nets. The broadcast and its answer are plain nets from ``bll_regs`` through
 ``bll_top`` to every slice and back, not part of the configuration bus.
 ``bll_maint`` registers the command at ``mt_go`` and drives the ``mt_cmd_*``
 scope signals of the tagpipe from those registers, so they are stable for the
-whole command. ``mt_cmd_busy`` follows the register block's ``BUSY`` one cycle
-late. We hold it low for a command whose scope is empty (a PARTID at or above
-``NUM_PARTIDS``, or a range whose end is below its start), because a PARTID of
-16 would alias to PARTID 0 in the 4-bit owner field of edge. Such a command
-visits no set.
+whole command. In the cycle of ``mt_go`` itself it passes the broadcast
+through instead, so ``mt_cmd_busy`` rises together with the register block's
+``BUSY`` and falls one cycle after it. The scope compare at T3 then covers
+every fill pass that reaches T4 from the cycle after ``mt_go`` on. A fill pass
+at T4 in the cycle of ``mt_go`` passed T3 before the GO write completed and
+installs as usual, and the walk finds its line like any line valid at the GO.
+We hold ``mt_cmd_busy`` low for a command whose scope is empty (a PARTID at or
+above ``NUM_PARTIDS``, or a range whose end is below its start), because a
+PARTID of 16 would alias to PARTID 0 in the 4-bit owner field of edge. Such a
+command visits no set.
 
 ``OP`` 1, 2 and 3 become CLEAN, INVAL and CLEAN_INVAL. The walk visits sets 0
 to ``SETS`` - 1, and each set takes one operation plus one per line acted on.

@@ -1641,8 +1641,9 @@ go to memory without waiting for tokens and count ``WRITEBACK`` and
 ``UNREGULATED`` for the line's owner.
 
 While a command is ``BUSY``, a fill or whole-line write allocation of a line
-in scope bypasses: read targets are served, write data goes to memory as with
-any bypass, nothing is installed, and ``BYPASS`` counts it. This holds for a
+in scope bypasses from the second cycle after the GO write: read targets are
+served, write data goes to memory as with any bypass, nothing is installed,
+and ``BYPASS`` counts it. This holds for a
 clean too, so that a write merged into a fetch before the GO reaches memory
 before ``MAINT_DONE``. With ``SCOPE`` 3 an allocation is in scope when the way
 it would install into is ``WAY``. Writes that hit a line in scope during such a

@@ -347,13 +347,18 @@ module bll_maint #(
     end
   end
 
-  assign mt_cmd_busy = busy_reg && !empty_reg;
-  assign mt_cmd_op = cmd_op_reg;
-  assign mt_cmd_scope = cmd_scope_reg;
-  assign mt_cmd_partid = cmd_partid_reg;
-  assign mt_cmd_way = cmd_way_reg;
-  assign mt_cmd_lo_line = cmd_lo_reg;
-  assign mt_cmd_hi_line = cmd_hi_reg;
+  // The register block shows BUSY from the cycle of mt_go, while our copies
+  // load at its end. The tagpipe takes the broadcast in that cycle, so that a
+  // fill pass at T4 in the next cycle already bypasses in scope.
+  wire go_now = (cmd_state_reg == CmdIdle) && mt_go;
+
+  assign mt_cmd_busy = go_now ? !go_empty : busy_reg && !empty_reg;
+  assign mt_cmd_op = go_now ? mt_op : cmd_op_reg;
+  assign mt_cmd_scope = go_now ? mt_scope : cmd_scope_reg;
+  assign mt_cmd_partid = go_now ? mt_partid : cmd_partid_reg;
+  assign mt_cmd_way = go_now ? mt_way : cmd_way_reg;
+  assign mt_cmd_lo_line = go_now ? mt_lo_line : cmd_lo_reg;
+  assign mt_cmd_hi_line = go_now ? mt_hi_line : cmd_hi_reg;
   assign mt_done = done_reg;
 
   assign mt_snap = (cmd_state_reg == CmdSnap);

@@ -230,6 +230,16 @@ class Bench:
                     self.error("mt_done while the MSHR unit was not drained")
             if int(d.mt_cmd_busy.value):
                 self.cmd_busy_seen = True
+
+            # The scope reaches the tagpipe in the cycle of mt_go, with BUSY
+            if self.go_cycle == self.cycle:
+                op, scope, partid, way, low, high = self.cmd
+                empty = ((scope == SCOPE_PARTID and partid >= self.np)
+                         or (scope == SCOPE_RANGE and high < low))
+                if int(d.mt_cmd_busy.value) != int(not empty):
+                    self.error("mt_cmd_busy %d in the cycle of mt_go, scope %s" % (int(d.mt_cmd_busy.value), self.cmd))
+                elif not empty and self.read_scope() != (op, scope, partid, way, low, high):
+                    self.error("scope %s in the cycle of mt_go, command %s" % (self.read_scope(), self.cmd))
             self.reclaim_high.append(int(d.mt_reclaim.value))
 
     async def command(self, op, scope, partid=0, way=0, low=0, high=0, limit=100000):
