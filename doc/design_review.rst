@@ -16,7 +16,7 @@ partition controller, with the scoring under ``PCTL_QOS_LIMIT``, had their
 own review before their RTL, listed as Q1 to Q5. The change that cut the slice's
 configuration, counter and ring state was reviewed before its RTL, listed as
 Z1 to Z7. The registered ingress issue, rebuilt for the clock, was reviewed
-before its RTL, listed as I1 to I6.
+before its RTL, listed as I1 to I6, with two later findings as I7 and I8.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -740,3 +740,31 @@ the counts under four events in one cycle, and the unloaded hit latency.
        the slot waits, which is a tagpipe change. The known issues list it.
      - ``test_ingress.py::test_late_retries_one_id``, failing and listed in
        the known failures
+   * - I7
+     - Found by an edge top-level run with this change, not by the review.
+       The fill queue offers a fill pass with the dirty, full and error
+       flags read live from the line buffer. A write merged into the entry
+       while the request waits for the tagpipe's fill holder changes
+       ``dirty`` or ``full`` under a waiting request, which the holder's
+       skid checker stops on (``a_input_held``). The decide stage ORs
+       every merge of the entry into the flags at T4, so the fill's outcome
+       was right, but the channel broke its rule.
+     - protocol (checker stop)
+     - The MSHR unit holds the flags of the first cycle in which the request
+       is offered until it is taken.
+     - ``dv/unit/mshr/test_bll_mshr.py``, whose stand-in tagpipe now checks
+       that a waiting fill pass does not change and compares the flags with
+       the merges seen when it was first offered
+   * - I8
+     - Found by reading, after an srv top-level run with this change failed
+       ``test_random_one_slice`` on a line installed in scope while a command
+       ran. The slice's ``mt_cmd_busy`` rose a cycle after the register
+       block's ``BUSY``, so a fill pass at T4 in the second cycle after the
+       GO write was compared with no command at T3 and installed.
+     - target at risk (maintenance scope)
+     - ``bll_maint`` passes the broadcast command to the tagpipe in the
+       cycle of ``mt_go``. The range compare at T3 then also takes the
+       broadcast nets in that one cycle.
+     - ``dv/unit/maint/test_maint.py``, which checks the busy flag and the
+       scope in the cycle of ``mt_go``. Whether this was the cause of the
+       top-level failure was not confirmed by a run (see the known issues)
