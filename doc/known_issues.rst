@@ -351,7 +351,12 @@ Failing tests
        same exposure for a younger write issued before the ``RETRY`` arrived,
        and the registered answer widens it by the cycles of the window. The
        fix belongs to the blocked bit, which must not clear while another
-       refusal of the slot waits, and is not built.
+       refusal of the slot waits, and is not built. One more sequence number
+       per slot is not enough, because each of the eight partial-write locks
+       can end in a late ``RETRY``, so several refusals of one slot can wait
+       at once. The slot has to keep every refused sequence number until its
+       request is accepted, and the spread of those numbers within a slot
+       has no bound in the specification yet.
 
 Verification and implementation not done
 ----------------------------------------
@@ -413,21 +418,35 @@ Verification and implementation not done
        ``bll_cfgstop`` and ``bll_occring`` in srv only, and the edge figure
        for review finding Z7 is not measured.
      - A slice run takes about 65 minutes of Yosys, more than was left.
-   * - With the rebuilt ingress issue side, the srv top-level tests
-       (``test_hit_latency``, ``test_r_busy_all_hits``,
-       ``test_miss_bandwidth``, ``test_outstanding_limit``,
-       ``test_random_one_slice`` and the two isolation tests) were not run,
-       and the srv top's C++ compile time was not measured. ``make test
-       VARIANT=edge`` was stopped after 128 unit tests, none of them failing,
-       while the edge top was still compiling, so no edge top-level test
-       ran. The ingress unit tests pass in both
-       variants apart from the known failure above, with the unloaded
-       latency from AR to the tagpipe still 2 cycles
-       (``TESTS=test_hit_latency`` of the ingress unit).
-     - The srv top build and the edge suite could not finish on the shared
-       build machine, at a load average near 40, in the time of this
-       change. The figures in the targets above are from the issue side as
-       it was before.
+   * - The registered ingress issue side failed two top-level tests in one
+       ``bash .ci/run`` and passed the others. In edge
+       ``test_monitor_curves`` stopped on the skid checker of the tagpipe's
+       fill holder (``a_input_held`` in slice 2), because the fill queue
+       offered its flags live from the line buffer and a merged write set
+       ``dirty`` under the waiting request (design review, I7). In srv
+       ``test_random_one_slice`` found a line of a command's scope installed
+       while the command ran. The slice's ``mt_cmd_busy`` rose a cycle after
+       the register block's ``BUSY`` (I8), which can explain it, but the srv
+       top was not built again to confirm that. Both are fixed, and the
+       cases are covered at unit level (``make test VARIANT=srv
+       TESTS=test_bll_mshr,test_maint``): ``test_merge_while_fill_waits``
+       fails on the old MSHR unit with a request whose ``dirty`` changed
+       while it waited, and four ``test_maint`` cases fail on the old
+       maintenance engine (the log read, of ``test_walkers_together``, on
+       ``mt_cmd_busy`` low in the cycle of ``mt_go``). The top-level figures
+       in the README were not measured again with this change.
+     - The shared build machine ran at a load average between 28 and 40. An
+       edge top build then took more than an hour and an srv top build
+       several, so the top-level runs of both variants (the two failing tests
+       and the order and maintenance tests) were left for CI.
+   * - The top-level maintenance check reads the tags before the GO write
+       and compares them with the tags at ``MAINT_DONE``. A line whose fill
+       passed T4 between that read and the cycle of ``mt_go``, or whose tag
+       write still waited in a bank's write queue at the read, is missing
+       from the first copy. For a command that does not invalidate, such a
+       line can be reported as installed while the command ran.
+     - Found by reading the testbench. The backdoor sees the tag RAMs only,
+       not the bank write queues, so the check has not been changed.
    * - The protocol models do not contain the ingress answer register, the
        pick register or the direct path, so the window they open (a younger
        request of a refused slot picked before the refusal is registered) is
