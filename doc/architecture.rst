@@ -1566,8 +1566,9 @@ nets. The broadcast and its answer are plain nets from ``bll_regs`` through
 ``bll_maint`` registers the command at ``mt_go`` and drives the ``mt_cmd_*``
 scope signals of the tagpipe from those registers, so they are stable for the
 whole command. In the cycle of ``mt_go`` itself it passes the broadcast
-through instead, so ``mt_cmd_busy`` rises together with the register block's
-``BUSY`` and falls one cycle after it. The scope compare at T3 then covers
+through instead, so ``mt_cmd_busy`` rises and falls together with the
+register block's ``BUSY``. A command started right after ``MAINT_DONE`` thus
+never shows the scope of the one before. The scope compare at T3 then covers
 every fill pass that reaches T4 from the cycle after ``mt_go`` on. A fill pass
 at T4 in the cycle of ``mt_go`` passed T3 before the GO write completed and
 installs as usual, and the walk finds its line like any line valid at the GO.

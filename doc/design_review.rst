@@ -763,8 +763,8 @@ the counts under four events in one cycle, and the unloaded hit latency.
        GO write was compared with no command at T3 and installed.
      - target at risk (maintenance scope)
      - ``bll_maint`` passes the broadcast command to the tagpipe in the
-       cycle of ``mt_go``. The range compare at T3 then also takes the
-       broadcast nets in that one cycle.
+       cycle of ``mt_go``, and its busy flag falls with ``BUSY``. The range
+       compare at T3 then also takes the broadcast nets in that one cycle.
      - ``dv/unit/maint/test_maint.py``, which checks the busy flag and the
        scope in the cycle of ``mt_go``. Whether this was the cause of the
        top-level failure was not confirmed by a run (see the known issues)

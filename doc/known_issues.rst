@@ -435,10 +435,13 @@ Verification and implementation not done
        maintenance engine (the log read, of ``test_walkers_together``, on
        ``mt_cmd_busy`` low in the cycle of ``mt_go``). The top-level figures
        in the README were not measured again with this change.
-     - The shared build machine ran at a load average between 28 and 40. An
-       edge top build then took more than an hour and an srv top build
-       several, so the top-level runs of both variants (the two failing tests
-       and the order and maintenance tests) were left for CI.
+     - The shared build machine ran at a load average between 25 and 40.
+       The edge top build of the old RTL timed out in the test runner after
+       2,400 s with 44 of its 105 C++ files compiled, the srv top build was
+       stopped after 14 of 238, and an edge top build with the fixes was
+       stopped unfinished. No top-level test ran with this change, so the
+       two failing tests and the order and maintenance tests of both
+       variants are left for CI.
    * - The top-level maintenance check reads the tags before the GO write
        and compares them with the tags at ``MAINT_DONE``. A line whose fill
        passed T4 between that read and the cycle of ``mt_go``, or whose tag

@@ -349,10 +349,11 @@ module bll_maint #(
 
   // The register block shows BUSY from the cycle of mt_go, while our copies
   // load at its end. The tagpipe takes the broadcast in that cycle, so that a
-  // fill pass at T4 in the next cycle already bypasses in scope.
+  // fill pass at T4 in the next cycle already bypasses in scope. Busy falls
+  // with BUSY too, so a GO right after MAINT_DONE never meets the old scope.
   wire go_now = (cmd_state_reg == CmdIdle) && mt_go;
 
-  assign mt_cmd_busy = go_now ? !go_empty : busy_reg && !empty_reg;
+  assign mt_cmd_busy = go_now ? !go_empty : busy_reg && mt_busy && !empty_reg;
   assign mt_cmd_op = go_now ? mt_op : cmd_op_reg;
   assign mt_cmd_scope = go_now ? mt_scope : cmd_scope_reg;
   assign mt_cmd_partid = go_now ? mt_partid : cmd_partid_reg;

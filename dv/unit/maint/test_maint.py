@@ -231,7 +231,10 @@ class Bench:
             if int(d.mt_cmd_busy.value):
                 self.cmd_busy_seen = True
 
-            # The scope reaches the tagpipe in the cycle of mt_go, with BUSY
+            # The scope reaches the tagpipe in the cycle of mt_go, with BUSY,
+            # and busy falls with BUSY
+            if not self.busy and int(d.mt_cmd_busy.value):
+                self.error("mt_cmd_busy set while BUSY is clear")
             if self.go_cycle == self.cycle:
                 op, scope, partid, way, low, high = self.cmd
                 empty = ((scope == SCOPE_PARTID and partid >= self.np)
