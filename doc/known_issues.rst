@@ -421,14 +421,18 @@ Verification and implementation not done
    * - The registered ingress issue side failed two top-level tests in one
        ``bash .ci/run`` and passed the others. In edge
        ``test_monitor_curves`` stopped on the skid checker of the tagpipe's
-       fill holder (``a_input_held`` in slice 2), because the fill queue
-       offered its flags live from the line buffer and a merged write set
-       ``dirty`` under the waiting request (design review, I7). In srv
+       fill holder (``a_input_held`` in slice 2). The fill queue offered its
+       flags live from the line buffer, so a write merged while the request
+       waited could set ``dirty`` under it (design review, I7). In srv
        ``test_random_one_slice`` found a line of a command's scope installed
        while the command ran. The slice's ``mt_cmd_busy`` rose a cycle after
-       the register block's ``BUSY`` (I8), which can explain it, but the srv
-       top was not built again to confirm that. Both are fixed, and the
-       cases are covered at unit level (``make test VARIANT=srv
+       the register block's ``BUSY`` (I8), so a fill at T4 in the second
+       cycle after the GO write could install in scope. For a command that
+       does not invalidate, that line stays and the check reports it. For an
+       invalidating command the walk would still remove it, so if the
+       failing command invalidated, its cause is elsewhere and has not been
+       found. The srv top was not built again to tell. Both faults are
+       fixed, and the cases are covered at unit level (``make test VARIANT=srv
        TESTS=test_bll_mshr,test_maint``): ``test_merge_while_fill_waits``
        fails on the old MSHR unit with a request whose ``dirty`` changed
        while it waited, and four ``test_maint`` cases fail on the old

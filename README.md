@@ -130,7 +130,7 @@ unless noted. Each figure names the test that measured it
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled (row 16 proved equivalent), row 8 (`bll_slice`) by `test_ce1_victim_after_queued_dirty_bit` in edge. Rows 22 and 26 waived, argued equivalent | | `make mutants` |
+| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled (row 16 proved equivalent), row 8 (`bll_slice`) by `test_ce1_victim_after_queued_dirty_bit` in edge. Rows 22 and 26 waived, argued equivalent. Row 25 points at its line in the registered ingress issue, where `scripts/mutants.py run --ids 25` killed it when that side was first merged, and was not rerun since | | `make mutants` |
 | Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | not measured on a whole suite (a partial merge is in the known issues) | | `make coverage` |
 
 The missed targets and the failing tests are listed in
