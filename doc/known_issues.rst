@@ -89,7 +89,9 @@ Targets missed
        answer, and synthesized alone (``make synth VARIANT=srv
        SYNTH_TOPS=bll_ingress``) it goes from -5,473 ps to -1,145 ps, now
        through the MSHR credit and the PARTID round-robin into the named
-       PARTID register (-493 ps register to register). The bank queues take
+       PARTID register (-493 ps register to register, 168,767 cells). The
+       same target run again with this release's fill-pass and maintenance
+       fixes gives the same figures. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
        with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
        ``SYNTH_EXTRA_SDC`` setting that input delay). The slice has not been
