@@ -341,7 +341,7 @@ Failing tests
        latency as well. ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in both.
    * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
-       and edge)
+       and edge, though one edge run with the default seed passed)
      - Two refusals in one write slot lose the slot's order at T4. W32 is
        retried after a refusal, and W33, accepted with ``ACCEPT_LATE``
        before, gets its ``RETRY`` while W32 waits. The blocked bit keeps only
