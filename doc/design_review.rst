@@ -752,9 +752,10 @@ the counts under four events in one cycle, and the unloaded hit latency.
      - protocol (checker stop)
      - The MSHR unit holds the flags of the first cycle in which the request
        is offered until it is taken.
-     - ``dv/unit/mshr/test_bll_mshr.py``, whose stand-in tagpipe now checks
-       that a waiting fill pass does not change and compares the flags with
-       the merges seen when it was first offered
+     - ``dv/unit/mshr/test_bll_mshr.py::test_merge_while_fill_waits``, and
+       the stand-in tagpipe of every MSHR unit test, which checks that a
+       waiting fill pass does not change and compares its flags with the
+       merges seen when it was first offered
    * - I8
      - Found by reading, after an srv top-level run with this change failed
        ``test_random_one_slice`` on a line installed in scope while a command
@@ -766,5 +767,5 @@ the counts under four events in one cycle, and the unloaded hit latency.
        cycle of ``mt_go``, and its busy flag falls with ``BUSY``. The range
        compare at T3 then also takes the broadcast nets in that one cycle.
      - ``dv/unit/maint/test_maint.py``, which checks the busy flag and the
-       scope in the cycle of ``mt_go``. Whether this was the cause of the
+       scope in the cycle of ``mt_go`` and the busy flag's fall. Whether this was the cause of the
        top-level failure was not confirmed by a run (see the known issues)
