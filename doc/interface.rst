@@ -1643,9 +1643,8 @@ go to memory without waiting for tokens and count ``WRITEBACK`` and
 While a command is ``BUSY``, a fill or whole-line write allocation of a line
 in scope bypasses from the second cycle after the GO write: read targets are
 served, write data goes to memory as with any bypass, nothing is installed,
-and ``BYPASS`` counts it. This holds for a
-clean too, so that a write merged into a fetch before the GO reaches memory
-before ``MAINT_DONE``. With ``SCOPE`` 3 an allocation is in scope when the way
+and ``BYPASS`` counts it. This holds for a clean too, so that a write merged
+into a fetch before the GO reaches memory before ``MAINT_DONE``. With ``SCOPE`` 3 an allocation is in scope when the way
 it would install into is ``WAY``. Writes that hit a line in scope during such a
 command leave the line dirty until the walk reaches it. With ``OP`` 2 a write
 accepted in scope while the command is ``BUSY`` may therefore be lost, and

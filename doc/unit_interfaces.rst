@@ -145,11 +145,12 @@ SCRUB           A valid line: a data ``SCRUB`` operation for it. The tag
 
 The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
-is set. In the cycle of ``mt_go`` the signals carry the broadcast itself, so
-``mt_cmd_busy`` is set in that cycle: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
+is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
 ``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
-``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a
-command whose scope is empty. RECLAIM carries its PARTID on
+``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. In the cycle of ``mt_go`` they
+carry the broadcast itself, so ``mt_cmd_busy`` is set from that cycle, and it
+falls with ``mt_busy``. ``mt_cmd_busy`` stays low for a command whose scope
+is empty. RECLAIM carries its PARTID on
 ``mt_iop_partid``, which is zero for the other operations. While
 ``mt_cmd_busy`` is set, T4 bypasses every fill pass of a line in scope, for
 any ``mt_cmd_op``. With ``SCOPE`` 3 the fill is in scope when its victim way
