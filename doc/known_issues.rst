@@ -88,26 +88,23 @@ Targets missed
        -744 ps edge), into ``bll_mshr_alloc`` (-481, -338) and into the bank
        queues (-89, -521). ``bll_regs`` (+40 ps srv, +15 ps edge) and
        ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``) meet the clock.
-       Since then the bank queues take the late queue choice into a push
-       flag, and ``bll_data`` alone meets with the T4 fields arriving at
-       1,600 ps (+166 ps, was -148 ps, with ``SYNTH_EXTRA_SDC`` setting that
-       input delay). The slice has not been timed again with this change.
+       Since then the ingress issue side has been rebuilt on a registered
+       answer, and synthesized alone (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_ingress``) it goes from -5,473 ps to -1,145 ps, now
+       through the MSHR credit and the PARTID round-robin into the named
+       PARTID register (-493 ps register to register, 168,767 cells). The
+       same target run again with this release's fill-pass and maintenance
+       fixes gives the same figures. The bank queues take
+       the late queue choice into a push flag, and ``bll_data`` alone meets
+       with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
+       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice has not been
+       timed again with these changes.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count
        changes, which all meet in the slice. A first pipelined ingress cut
-       did not finish in Verilator or Yosys and was taken out of main. A
-       second one, reviewed first (design review, Registered ingress issue),
-       registers the T4 answer at the ingress and picks from registered
-       per-PARTID counts and per-entry at-pointer flags. Alone (``make synth
-       VARIANT=srv SYNTH_TOPS=bll_ingress``) it went from -5,473 ps to
-       -1,145 ps (-493 ps register to register), with 168,767 cells against
-       180,233 and 647 CPU seconds of Yosys against 1,712. It passed the
-       ingress unit tests and all but two of the top-level tests of both
-       variants in one ``bash .ci/run``, and was taken back out because of
-       those two (see the first item under Verification and implementation
-       not done). Its merge and the commit that reverts it are in the
-       history. On the MSHR side a
+       did not finish in Verilator or Yosys and was taken out of main. The
+       rebuilt one goes through Yosys in 647 CPU seconds. On the MSHR side a
        record stage one cycle after T4 and an allocation counted a cycle
        later were built and passed the MSHR unit tests, but with the T4
        fields at 1,600 ps ``bll_mshr`` alone went from -1,244 ps to -1,445
@@ -357,6 +354,25 @@ Failing tests
        32 bursts of PARTID 3, so it waits for 31 where one is allowed
        (``make test VARIANT=srv TESTS=test_r_partid_round_robin``, and the
        same with ``VARIANT=edge``).
+   * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
+       and edge, though one edge run with the default seed passed)
+     - Two refusals in one write slot lose the slot's order at T4. W32 is
+       retried after a refusal, and W33, accepted with ``ACCEPT_LATE``
+       before, gets its ``RETRY`` while W32 waits. The blocked bit keeps only
+       the oldest refused sequence number (32), so it clears when W32 is
+       accepted on retry, and W34, picked in the cycle before W33's answer
+       was registered, is accepted ahead of W33's retry. The partial-write
+       line lock ends with the ``RETRY``, so for writes of one line this is
+       lost data (design review, I6). The issue side as it was before had the
+       same exposure for a younger write issued before the ``RETRY`` arrived,
+       and the registered answer widens it by the cycles of the window. The
+       fix belongs to the blocked bit, which must not clear while another
+       refusal of the slot waits, and is not built. One more sequence number
+       per slot is not enough, because each of the eight partial-write locks
+       can end in a late ``RETRY``, so several refusals of one slot can wait
+       at once. The slot has to keep every refused sequence number until its
+       request is accepted, and the spread of those numbers within a slot
+       has no bound in the specification yet.
 
 Verification and implementation not done
 ----------------------------------------
@@ -425,36 +441,50 @@ Verification and implementation not done
        ``bll_cfgstop`` and ``bll_occring`` in srv only, and the edge figure
        for review finding Z7 is not measured.
      - A slice run takes about 65 minutes of Yosys, more than was left.
-   * - The registered ingress issue (see the slice timing item) is not in
-       this release. With it, one ``bash .ci/run`` failed two top-level
-       tests that pass without it. In edge ``test_monitor_curves`` stopped
-       on the skid checker of the tagpipe's fill holder (``a_input_held``
-       in ``u_tagpipe.u_admit.u_fill_hold`` of slice 2): the fill request's
-       payload changed while the holder was full. The payload carries the
-       line buffer's dirty, full and error flags, which a write merging into
-       the open fill-queue entry can change while its fill pass waits, so
-       the new issue timing may only have exposed this. In srv
-       ``test_random_one_slice`` found a line of the INVAL ALL command's
-       scope installed in slice 0 between the GO and ``MAINT_DONE``. The
-       slice's copy of the command's busy flag is a cycle behind the
-       register block's, which may leave a cycle in which a fill installs.
-       Neither was traced further.
-     - Both failures pass with the issue side as it was (``make test
-       TESTS=test_monitor_curves,test_random_one_slice`` in both variants).
-   * - With two refusals in one write slot the slot's order can be lost at
-       T4. W32 is retried after a refusal, and W33, accepted with
-       ``ACCEPT_LATE`` before, gets its ``RETRY`` while W32 waits. The
-       blocked bit keeps only the oldest refused sequence number (32), so it
-       clears when W32 is accepted on retry, and a W34 issued before W33's
-       ``RETRY`` arrived can be accepted ahead of W33's retry. The
-       partial-write line lock ends with the ``RETRY``, so for writes of one
-       line this loses data.
-     - Found by the ingress unit testbench of the registered issue side,
-       where the answer register widens the window. The issue side of this
-       release has the same exposure for a younger write already issued
-       when the ``RETRY`` arrives, and no test of it is in this release. The
-       fix belongs to the blocked bit, which must not clear while another
-       refusal of the slot waits, and is not built.
+   * - The registered ingress issue side failed two top-level tests in one
+       ``bash .ci/run`` and passed the others. In edge
+       ``test_monitor_curves`` stopped on the skid checker of the tagpipe's
+       fill holder (``a_input_held`` in slice 2). The fill queue offered its
+       flags live from the line buffer, so a write merged while the request
+       waited could set ``dirty`` under it (design review, I7). In srv
+       ``test_random_one_slice`` found a line of a command's scope installed
+       while the command ran. The slice's ``mt_cmd_busy`` rose a cycle after
+       the register block's ``BUSY`` (I8), so a fill at T4 in the second
+       cycle after the GO write could install in scope. For a command that
+       does not invalidate, that line stays and the check reports it. For an
+       invalidating command the walk would still remove it, so if the
+       failing command invalidated, its cause is elsewhere and has not been
+       found. The srv top was not built again to tell. Both faults are
+       fixed, and the cases are covered at unit level (``make test VARIANT=srv
+       TESTS=test_bll_mshr,test_maint``): ``test_merge_while_fill_waits``
+       fails on the old MSHR unit with a request whose ``dirty`` changed
+       while it waited, and four ``test_maint`` cases fail on the old
+       maintenance engine (the log read, of ``test_walkers_together``, on
+       ``mt_cmd_busy`` low in the cycle of ``mt_go``). The top-level figures
+       in the README were not measured again with this change.
+     - The shared build machine ran at a load average between 25 and 40.
+       The edge top build of the old RTL timed out in the test runner after
+       2,400 s with 44 of its 105 C++ files compiled, the srv top build was
+       stopped after 14 of 238, and an edge top build with the fixes was
+       stopped unfinished. No top-level test ran with this change, so the
+       two failing tests and the order and maintenance tests of both
+       variants are left for CI.
+   * - The top-level maintenance check reads the tags before the GO write
+       and compares them with the tags at ``MAINT_DONE``. A line whose fill
+       passed T4 between that read and the cycle of ``mt_go``, or whose tag
+       write still waited in a bank's write queue at the read, is missing
+       from the first copy. For a command that does not invalidate, such a
+       line can be reported as installed while the command ran.
+     - Found by reading the testbench. The backdoor sees the tag RAMs only,
+       not the bank write queues, so the check has not been changed.
+   * - The protocol models do not contain the ingress answer register, the
+       pick register or the direct path, so the window they open (a younger
+       request of a refused slot picked before the refusal is registered) is
+       argued in the architecture document and its review, and tested at
+       unit level, but not model-checked.
+     - The models follow the message order at T4, which the window does not
+       change as long as the blocked bit refuses such requests (see the
+       failing test above for the case where it does not).
    * - The class of a memory write (regulated or exempt) is fixed when the
        egress grants its PARTID, a cycle before the writeback buffer picks
        the record. A miss that links to the PARTID's only record in the grant

@@ -3,7 +3,9 @@ carries the same name on both sides, so the port lists of the units are the
 reference for widths. This section gives the meaning and the timing of each
 group. Unless a group says otherwise, a ``valid`` without a ``ready`` is a
 one-cycle pulse that the receiver must take in that cycle, and a ``ready``
-never depends combinationally on the ``valid`` it qualifies.
+never depends combinationally on the ``valid`` it qualifies. On a valid/ready
+channel the sender keeps ``valid`` and every payload field unchanged from the
+first cycle of ``valid`` until the cycle in which ``ready`` takes it.
 
 Two shared rules hold across units. A line address (``*_line``) is address
 bits [39:6]. The set of a line is its low ``SET_W`` bits, and the data and tag
@@ -70,15 +72,21 @@ read after ``ECC_INVAL`` does not, because that path carries no sequence
 number and reads of one ID may be served in any order. The ingress still
 parks the read and retries it in sequence order within its slot.
 
-The ingress retries the parked requests of a slot in sequence order and
-issues no new request of a slot that has parked requests. A PARTID has MSHR
-credit while ``mshr_alloc_ok`` of that PARTID is set and the ingress has
-fewer of its requests between the issue register and their T4 response than
+The ingress registers ``tp_rsp_*`` before its issue side uses the answer, in
+the next cycle. Its write side takes ``ACCEPT`` for B straight from
+``tp_rsp_*``. The ingress retries the parked requests of a slot in sequence
+order and issues no new request of a slot that has parked requests. Requests
+of the slot that were picked before the answer was registered still reach
+T4, where the blocked bit refuses them, and at most two of them reach
+``ig_req`` after the refusal. A PARTID has MSHR credit while
+``mshr_alloc_ok`` of that PARTID is set and the ingress has fewer of its
+requests between their pick and their registered answer than
 ``mshr_alloc_avail`` gives for it. A read parked on NACK_MSHR is retried only
-with credit, and the ingress issues no new request of a PARTID that has a
-read parked on NACK_MSHR while the PARTID has no credit. Wake-up is by level:
-a parked request whose resource is available may be retried at any time,
-including the cycle in which it is parked.
+with credit. From the second cycle after the answer that parked such a read,
+the ingress picks no new request of the PARTID while the PARTID has no
+credit, so at most three new requests of the PARTID reach ``ig_req`` after
+that answer. Wake-up is by level: a parked request whose resource is
+available may be retried in any cycle once its park is registered.
 
 Fill passes
 ~~~~~~~~~~~
@@ -90,10 +98,12 @@ this fill, so a fill pass is never refused for want of a credit. ``dirty``
 says that writes were merged into the line buffer, ``full`` that they cover
 the whole line, ``err`` that memory returned an error or poison. A fill with
 ``err`` and ``full`` is installed as a dirty line, and its read targets still
-get SLVERR. A MERGE_WRITE into the
-same entry can still pass T4 after the fill request was taken and before the
-fill pass reaches T1, so at T4 the tagpipe adds the effect of the merges it
-issued for that entry in the meantime to ``dirty`` and ``full``.
+get SLVERR. The three flags are those of the line buffer in the first cycle
+the request is offered, and they are held with the rest of the request until
+it is taken. A MERGE_WRITE into the same entry can still pass T4 while the
+request waits, or after it was taken and before the fill pass reaches T1, so
+at T4 the tagpipe adds the effect of every merge it issued for that entry to
+``dirty`` and ``full``.
 
 Internal operations
 ~~~~~~~~~~~~~~~~~~~
@@ -137,8 +147,10 @@ The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
 is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
 ``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
-``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. ``mt_cmd_busy`` stays low for a
-command whose scope is empty. RECLAIM carries its PARTID on
+``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. In the cycle of ``mt_go`` they
+carry the broadcast itself, so ``mt_cmd_busy`` is set from that cycle, and it
+falls with ``mt_busy``. ``mt_cmd_busy`` stays low for a command whose scope
+is empty. RECLAIM carries its PARTID on
 ``mt_iop_partid``, which is zero for the other operations. While
 ``mt_cmd_busy`` is set, T4 bypasses every fill pass of a line in scope, for
 any ``mt_cmd_op``. With ``SCOPE`` 3 the fill is in scope when its victim way
