@@ -93,15 +93,16 @@ test:
 	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR)/sim
 
 # Coverage builds carry the line and branch counters, so they live apart from
-# the test builds. A variant whose suite is missing, or older than a file in
-# rtl/ or dv/, runs first, and the merge then reports both variants.
+# the test builds (CI runs its tests on them instead). A variant whose suite is
+# missing, or older than a file in rtl/ or dv/, runs first, and the merge then
+# reports both variants. The merge fails on missing or unreadable data.
 COVERAGE_DIR = $(BUILD_DIR)/cov
 
 coverage:
 	@set -e; stale=""; \
 	for variant in srv edge; do \
 	  record=$(COVERAGE_DIR)/$$variant.runs.json; \
-	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' ! -name coverage_exclusions.txt -print -quit)" ]; then \
+	  if [ ! -f $$record ] || [ -n "$$(find rtl dv -newer $$record -type f ! -name '*.pyc' ! -name 'coverage_*.txt' -print -quit)" ]; then \
 	    stale="$$stale,$$variant"; \
 	  fi; \
 	done; \
