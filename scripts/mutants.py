@@ -219,7 +219,7 @@ def check():
     return 1 if gone else 0
 
 
-def run_row(row, variant):
+def run_row(row, variant, coverage):
     with tempfile.TemporaryDirectory(prefix="bll_mutant_") as temp:
         copy = Path(temp) / "tree"
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
@@ -238,7 +238,8 @@ def run_row(row, variant):
         with log.open("w") as stream:
             process = subprocess.Popen(
                 [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-                 "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
+                 "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"]
+                + (["--coverage"] if coverage else []),
                 cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
             )
             # wait4 counts the CPU time of the row's builds and tests too
@@ -262,7 +263,7 @@ def run_row(row, variant):
         return outcome
 
 
-def run(ids, ci_only, variant, jobs):
+def run(ids, ci_only, variant, jobs, coverage=False):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
@@ -293,7 +294,7 @@ def run(ids, ci_only, variant, jobs):
     others = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = dict(zip([row["id"] for row in pending],
-                            pool.map(lambda row: run_row(row, row["variant"] or variant), pending)))
+                            pool.map(lambda row: run_row(row, row["variant"] or variant, coverage), pending)))
     for row in rows:
         if row["id"] in settled:
             kind, reason = settled[row["id"]]
@@ -323,6 +324,8 @@ def main():
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--variant", default="srv")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--coverage", action="store_true",
+                            help="build with the coverage counters, as the CI test stage does")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, [item for item in args.units.split(",") if item] or None)
@@ -330,7 +333,7 @@ def main():
     if args.command == "check":
         return check()
     ids = [item for item in args.ids.split(",") if item]
-    return run(ids, args.ci, args.variant, args.jobs)
+    return run(ids, args.ci, args.variant, args.jobs, args.coverage)
 
 
 if __name__ == "__main__":

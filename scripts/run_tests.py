@@ -29,9 +29,15 @@ BUILD_ARGS = [
     # simulation build also reads testbench wrappers that lint does not cover,
     # so warnings there must not stop a test run.
     "-Wno-fatal",
+    # Generated functions are split, because gcc took more than 20 minutes
+    # on single functions of 15,000 lines in the edge slice files
+    "--output-split",
+    "20000",
+    "--output-split-cfuncs",
+    "3000",
 ]
 # With --coverage every test run writes its own line and branch counts and
-# cover points, which make coverage merges
+# cover points, which make coverage merges and CI runs its tests on
 COVERAGE_ARGS = ["--coverage-line"]
 PLUSARGS = ["+verilator+rand+reset+2"]
 

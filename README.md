@@ -57,20 +57,31 @@ make lint  VARIANT=srv            # Verilator -Wall and slang
 make test  VARIANT=srv            # every unit and top-level test
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
-make coverage                     # line, branch and cover point coverage of both variants' suites, outside CI
+make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
 make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
-bash .ci/run                      # what CI runs: lint, test, elab and formal for both variants, and the CI mutant rows
+bash .ci/run                      # what CI runs: lint, test with coverage, elab and formal for both variants, and the CI mutant rows
 ```
 
 `make test` builds each test area once per variant and starts its tests as
 soon as that build is done, one process per test function. `make synth` needs
 `FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
 and macro libraries.
+
+`make coverage` merges the Verilator line and branch counts of every test run
+of both variants' suites with `verilator_coverage` and reports them for
+`rtl/` without the bound checkers, together with the hit counts of the test
+plan's cover points. Every exclusion is a line of
+`dv/coverage_exclusions.txt` with its reason. The goal is 90% of the lines
+and of the branches, and every cover bin hit. A figure below 90% passes only
+at or above the floor listed for it in `dv/coverage_known_misses.txt`, and a
+bin never hit must be listed there too. Missing, cut or unreadable data fails
+the target. CI runs its tests on the coverage builds, so one build of each top
+serves the tests and the report, which names the test runs it merged.
 
 ## What works on main
 
