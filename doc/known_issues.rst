@@ -112,22 +112,23 @@ Targets missed
        -1,244 to -1,064), because the late free of a moving MSHR then fed
        the new candidates. That change was not kept, and its specification
        text was not taken either.
-   * - CI runs past its half-hour aim, and runs lint, test, elab, formal
-       and the CI mutant rows, but not ``make coverage``. The last full
-       ``bash .ci/run``, on the design of this release, took 3,735 s after
-       set-up (62 minutes) on the 8-core build machine while a slice
-       synthesis ran beside it. Coverage builds are about 30% larger than
-       the plain ones and have not run a whole suite, so they would lengthen
-       the chain below by an amount not yet known.
-     - The chain that bounds it is the srv top build (172 s of Verilator and
-       317 s of C++ on all cores, 2,047 CPU seconds) and then the srv run of
-       ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch of
-       the requirements' set-up on a single-threaded model and took 3,186 s
-       (2,993 CPU seconds, against 3,363 in the run before the size cut).
-       Everything else finished beside it: lint and elab of both variants
+   * - CI runs past its half-hour aim. ``bash .ci/run`` runs lint, test,
+       elab, coverage, formal and the CI mutant rows, and its tests run on
+       the coverage builds, so one build of each top serves the tests and
+       the coverage report. The whole of ``.ci/run`` has not been timed
+       since that change. From the rates under `CI time`_ we expect the
+       chain below to take about an hour on a quiet 8-core machine, against
+       62 minutes (3,735 s after set-up) for the last full run with plain
+       builds while a slice synthesis ran beside it.
+     - The chain that bounds it is the srv top build and then the srv run
+       of ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch
+       of the requirements' set-up on a single-threaded model. On plain
+       builds that test took 3,186 s (2,993 CPU seconds), and the coverage
+       counters slow the model by about 11%. Everything else finished
+       beside it in the last full run: lint and elab of both variants
        within 853 s, ``make formal`` in 247 s and the 42 CI mutant rows in
-       2,183 s. A threaded srv model did not shorten that chain on the
-       shared machine. See `CI time`_ for the breakdown and what was tried.
+       2,183 s. A threaded srv model has not been measured on a quiet
+       machine. See `CI time`_ for the breakdown and what was tried.
 
 CI time
 -------
@@ -194,22 +195,63 @@ exact under that load: two runs of the edge epoch test took 662 s and
      - 645 s (946 s wall)
      - ``make test VARIANT=srv TESTS=test_random_one_slice``
 
-Line coverage adds about 30% of C++ to the top builds: srv grows from 187
-to 243 MB single-threaded (258 MB on four threads) and edge from 73 to
-95 MB. Two of the edge slice files hold single functions of about 15,000
-lines, which gcc compiled for more than 20 minutes each under a load
-average of 27, so the runner's time-out of 2,400 s stopped the edge top
-compile (``.ci/run`` allows 5,400 s). ``--output-split-cfuncs`` would split
-such functions and was not tried.
+The generated functions are split (``--output-split-cfuncs 3000``, with
+``--output-split 20000``), because two of the edge slice files held single
+functions of about 15,000 lines, which gcc compiled for more than 20 minutes
+each with coverage. With the split the largest function of either top with
+coverage is the cold coverage set-up of a slice, at about 6,000 lines. The
+figures below come from one srv top build of each kind with the split, made
+one after the other on four jobs under a load average of 27 to 41, and from
+``test_epoch_apply_wait`` in a scratch copy whose epoch was cut to 2^15
+cycles (33,437 cycles from reset to the end).
 
-The coverage counters are only in the builds of ``make coverage``
-(``run_tests.py --coverage``, in ``build/cov``). The plain test builds and
-the mutant builds carry none.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
 
-The slowdown that the coverage counters cost was not measured. It needs a
-top build with and one without them at the same thread count, and the
-second srv build (243 MB) was stopped after 14 of its 227 files, because it
-would not have finished in the time left on the shared machine.
+   * - srv top, one thread
+     - Without coverage
+     - With ``--coverage-line``
+     - Ratio
+   * - Verilator output
+     - 210 MB in 297 files
+     - 203 MB in 292 files
+     -
+   * - Verilator run
+     - 164 CPU s
+     - 143 CPU s
+     -
+   * - C++ compile
+     - 1,441 CPU s
+     - 1,573 CPU s
+     - 1.09
+   * - Epoch test cut to 2^15
+     - 122 CPU s (228 s wall)
+     - 136 CPU s (267 s wall)
+     - 1.11
+   * - Cycles per CPU second
+     - 274
+     - 246
+     -
+
+Both builds are smaller and compile in less time than the 187 MB and about
+2,000 CPU seconds measured before the split. The rates include the start
+of Python and the model, and are lower than the 351 cycles per CPU second
+of the whole epoch in the last full CI run, because CPU time stretches on
+a machine this loaded. At 11% slower the whole srv epoch test on the
+coverage build should take about 3,300 CPU seconds on a quiet machine.
+
+The coverage build reports three UNOPTFLAT warnings on
+``bll_tagpipe.wq_force`` that the plain build does not, so that loop
+settles by iteration there. Its cost is inside the 11% above.
+
+CI runs its tests on the coverage builds (``run_tests.py --coverage``, in
+``build/cov``) and the mutant rows build with the counters too
+(``mutants.py run --coverage``), because only builds with the same options
+find the unit builds in the compiler cache. ``make test`` and ``make
+mutants`` build without the counters. Separate plain and coverage builds
+would not shorten the chain, because the coverage report needs the whole
+suite, the srv epoch test included, on a coverage build.
 
 A dedicated 8-core machine is bound by the longest chain: the srv Verilator
 run, the srv compile on all cores (about five minutes) and then the srv
@@ -370,18 +412,20 @@ Verification and implementation not done
        ``test_monitor_curves`` and ``test_controller_registers``.
      - They turn the teardown check off. No test or the bench gives the
        reason, and it has not been tried with the check on.
-   * - ``make coverage`` has not run on a whole suite of either variant, so
-       the coverage goal (90% of the lines and of the branches of ``rtl/``,
-       and every cover point bin of the test plan) is not measured. A
+   * - The coverage goal (90% of the lines and of the branches of
+       ``rtl/``, and every cover point bin of the test plan) has not been
+       measured on the whole suites. ``bash .ci/run`` now merges the counts
+       of every test run of both variants, and ``make coverage`` fails on a
+       figure below 90% unless ``dv/coverage_known_misses.txt`` lists a
+       floor for it, and on a bin never hit unless that file lists it as a
+       gap. That file lists nothing yet, so the target fails until the first
+       whole-suite figures below the goal are entered there and here. A
        partial merge, described under `Partial coverage`_, is all there is.
        Its gaps were not worked through, and no test or exclusion was added
        for them beyond the SECDED constant functions.
-     - The top builds with coverage and the suites of both variants did not
-       fit in the time the shared build machine gave (load average 27 to
-       40 on 8 cores). The edge top compile hit the runner's time-out of
-       2,400 s (see `CI time`_). Because the target would fail on its
-       unmeasured goal and its suites would add to the CI time, ``.ci/run``
-       does not run it yet.
+     - No whole suite with coverage fitted in the time the shared build
+       machine gave (load average 27 to 41 on 8 cores), where one srv top
+       build with coverage took 30 minutes of wall time on four jobs.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
