@@ -201,7 +201,8 @@ functions of about 15,000 lines, which gcc compiled for more than 20 minutes
 each with coverage. With the split the largest function of either top with
 coverage is the cold coverage set-up of a slice, at about 6,000 lines. The
 figures below come from one srv top build of each kind with the split, made
-one after the other on four jobs under a load average of 27 to 41, and from
+one after the other on four jobs under a load average of 27 to 41, so the
+compile ratio is rough, and from
 ``test_epoch_apply_wait`` in a scratch copy whose epoch was cut to 2^15
 cycles (33,437 cycles from reset to the end).
 
@@ -324,6 +325,11 @@ run under a load average of 35 to 65. ``test_random_one_slice`` took 645
 CPU seconds on the threaded model, against an estimate of 50 for one
 thread. On a loaded machine the threads wait for each other, so the
 threaded build was not kept. A comparison on a quiet machine was not made.
+A second four-thread srv build with coverage and the split functions (236
+MB in 330 files, 172 CPU seconds of Verilator and 1,268 of C++) ran the
+epoch test cut to 2^15 cycles in 465 s of wall time and 658 CPU seconds,
+against 267 s and 136 CPU seconds on one thread, under a load average of
+16 to 26. Two threads were not measured.
 
 The epoch test does not use the AXI drivers. It holds the ports idle,
 drives APB by hand and waits with one ``Timer`` per phase, so Python runs
