@@ -245,12 +245,28 @@ module bll_mshr_wbb #(
     end
   end
 
-  // Kept apart from the pending vectors, which must not depend on the take
+  // The egress grants from this cycle's vectors and takes in the next. We
+  // take from the vectors of the grant cycle, so that the record and its
+  // class (urgent or not) are the ones the grant saw. A link or a buffer that
+  // stops being full in the grant cycle counts from the next grant on.
+  reg [NumWrec-1:0] grant_send_reg;
+  reg [NumWrec-1:0] grant_urgent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_send_reg   <= {NumWrec{1'b0}};
+      grant_urgent_reg <= {NumWrec{1'b0}};
+    end else begin
+      grant_send_reg   <= send_vec;
+      grant_urgent_reg <= urgent_vec;
+    end
+  end
+
   always @(*) begin : b_take
     integer index;
     for (index = 0; index < NumWrec; index = index + 1) begin
-      take_vec[index] = send_vec[index] && (rec_partid_reg[index] == mw_take_partid);
-      take_urgent_vec[index] = take_vec[index] && urgent_vec[index];
+      take_vec[index] = grant_send_reg[index] && (rec_partid_reg[index] == mw_take_partid);
+      take_urgent_vec[index] = take_vec[index] && grant_urgent_reg[index];
     end
   end
 

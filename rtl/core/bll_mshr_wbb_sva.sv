@@ -6,6 +6,8 @@ module bll_mshr_wbb_sva (
     input wire                       rst_n,
     input wire                       mw_take,
     input wire                       take_any_valid,
+    input wire [  `BLL_NUM_WREC-1:0] send_now,
+    input wire [`BLL_WREC_IDX_W-1:0] take_index,
     input wire [  `BLL_NUM_MSHR-1:0] mshr_blocked,
     input wire [                1:0] rec_state     [0:`BLL_NUM_WREC-1],
     input wire [  `BLL_NUM_WREC-1:0] rec_link,
@@ -33,6 +35,10 @@ module bll_mshr_wbb_sva (
   a_take_finds_record :
   assert property (@(posedge clk) disable iff (!checking) mw_take |-> take_any_valid);
 
+  // The record chosen in the grant cycle can still be sent
+  a_take_still_sendable :
+  assert property (@(posedge clk) disable iff (!checking) mw_take |-> send_now[take_index]);
+
 endmodule
 
 bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
@@ -40,6 +46,8 @@ bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
     .rst_n(rst_n),
     .mw_take(mw_take),
     .take_any_valid(take_any[`BLL_WREC_IDX_W]),
+    .send_now(send_vec),
+    .take_index(take_index),
     .mshr_blocked(mshr_blocked),
     .rec_state(rec_state_reg),
     .rec_link(rec_link_reg),

@@ -236,6 +236,9 @@ module bll_tagpipe_decide #(
   wire stash_room_ok = t4_stash_room[room_index];
   wire stash_alloc = t4_stash && t4_full_line && stash_room_ok;
 
+  // A whole-line write miss is installed, so it waits for a fill-queue entry
+  wire line_alloc = t4_full_line && (stash_alloc || !t4_stash);
+
   // A fill in the scope of a running command installs nothing
   wire scope_bypass = t4_fill_in_scope || (t4_fill_way_scope && (chosen_way == t4_cmd_way));
 
@@ -377,10 +380,10 @@ module bll_tagpipe_decide #(
               mop_op = `BLL_MOP_MERGE_WRITE;
               merge_note = 1'b1;
               ev_write_miss = 1'b1;
-            end else if (stash_alloc && !mshr_fq_ok) begin
+            end else if (line_alloc && !mshr_fq_ok) begin
               refuse   = 1'b1;
               rsp_code = `BLL_RSP_NACK_MSHR;
-            end else if (stash_alloc || (t4_full_line && mshr_fq_ok && !t4_stash)) begin
+            end else if (line_alloc) begin
               accept = 1'b1;
               mop_valid = 1'b1;
               mop_op = `BLL_MOP_ALLOC_LINE;

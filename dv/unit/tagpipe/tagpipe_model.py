@@ -337,16 +337,16 @@ class TagModel:
         full = request.mask == FULL_MASK
         if cam["lb_hit"]:
             mop.update({"op": MOP["MERGE_WRITE"], "lb": cam["lb_idx"]})
-        elif stash and full and room:
+        elif full and (room or not stash):
+            # a whole-line miss is installed, so it waits for a fill-queue entry
             if not levels["fq_ok"]:
                 self.nack(decision, request, "NACK_MSHR")
                 return decision
-            mop.update({"op": MOP["ALLOC_LINE"], "stash": 1})
-            decision.stash_inc = request.partid
-            self.stash_occ[request.partid] += 1
-            self.count("stash_alloc")
-        elif full and levels["fq_ok"] and not stash:
-            mop.update({"op": MOP["ALLOC_LINE"], "stash": 0})
+            mop.update({"op": MOP["ALLOC_LINE"], "stash": 1 if stash else 0})
+            if stash:
+                decision.stash_inc = request.partid
+                self.stash_occ[request.partid] += 1
+                self.count("stash_alloc")
         elif levels["wbb_ok"]:
             mop["op"] = MOP["WRITE_THRU"]
             if stash:

@@ -80,17 +80,25 @@ async def test_decision_table(dut):
     blocked.clear()
     await env.drain()
 
-    # write misses: no WBB, then write-through instead of ALLOC_LINE, then ALLOC_LINE
+    # write misses: the partial one waits for a WBB entry, the whole-line one for a fill-queue entry
     fq_ok = [False]
     wbb_ok = [False]
     env.fq_ok = lambda: fq_ok[0]
     env.wbb_ok = lambda: wbb_ok[0]
+    stats = env.model.stats
+    before = {name: stats.get(name, 0) for name in ("WRITE_THRU", "ALLOC_LINE", "NACK_MSHR")}
     env.write(line_of(env, 11, 0x33), p, mask=0xF0)
     env.write(line_of(env, 12, 0x34), p, mask=tm.FULL_MASK)
     await env.cycles(20)
     wbb_ok[0] = True
-    await env.drain()
+    await env.cycles(60)
+    assert stats.get("WRITE_THRU", 0) == before["WRITE_THRU"] + 1
+    assert stats.get("ALLOC_LINE", 0) == before["ALLOC_LINE"]
+    assert stats.get("NACK_MSHR", 0) > before["NACK_MSHR"], "whole-line miss was not held for the fill queue"
     fq_ok[0] = True
+    await env.drain()
+    assert stats.get("WRITE_THRU", 0) == before["WRITE_THRU"] + 1
+    assert stats.get("ALLOC_LINE", 0) == before["ALLOC_LINE"] + 1
     env.write(line_of(env, 13, 0x35), p, mask=tm.FULL_MASK)
     await env.drain()
 
