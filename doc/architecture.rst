@@ -195,6 +195,12 @@ write miss takes a fill pass with data from the write buffer and no memory
 read. A partial write miss goes to memory as a write-through. A write that
 matches an MSHR merges its bytes into the line buffer.
 
+When the fill queue has no free entry, a whole-line write miss is refused
+with NACK_MSHR and retried once an entry frees, as a whole-line stash write
+is. We do not send it to memory instead, because the interface document
+(Reads and writes) promises that a whole-line write miss is installed, and a
+later read of the line would then have to fetch it back from memory.
+
 The tagpipe takes one request a cycle from four sources: partial-write lock
 passes, internal operations (ECC invalidations and maintenance), the
 ingress and fill passes. How they and the tenants behind them share the

@@ -471,7 +471,10 @@ tag bank change held in every case worked, with edge hit latency still at
        record, the held-out one included, and grants nothing when only it
        is urgent.
      - ``a_urgent_set`` in the egress checker, bound in every egress and
-       top-level test. A directed test of the AW order is not yet written.
+       top-level test, and
+       ``dv/unit/egress/test_regulators.py::test_urgent_only_order``, which
+       expects grants of 3, 3 and 9 two cycles apart and AW in the order R1,
+       R2, R9.
    * - T3
      - The exemption is fixed at the grant in cycle N, but the record is
        chosen at the take in N+1. A miss that links to p's only record in N,
@@ -479,8 +482,14 @@ tag bank change held in every case worked, with edge hit latency still at
        write, so ``UNREGULATED`` and the bucket level can differ from the
        interface's rule by one line.
      - minor (counter and bucket level)
-     - Not fixed. The known issues list it.
-     - Not yet written.
+     - The MSHR unit takes the record from the ready and urgent vectors of
+       cycle N, which it registers, so the write and its class are both
+       those of the grant. The interface document places the rule in the
+       grant cycle, with the two cases above as its example.
+     - ``dv/unit/egress/test_regulators.py::test_class_at_grant`` (both
+       cases, ``UNREGULATED`` and the write bucket level against the model
+       in every cycle) and ``dv/unit/mshr/test_records.py::test_take_as_granted``
+       (a link in the grant cycle does not change the record taken).
    * - T4
      - The controller's capture row was one cycle short, and the
        scoring row did not match its own formula, 10 x (8 x (2 x 34 + 6) +

@@ -434,15 +434,6 @@ Verification and implementation not done
        when the ``RETRY`` arrives, and no test of it is in this release. The
        fix belongs to the blocked bit, which must not clear while another
        refusal of the slot waits, and is not built.
-   * - The class of a memory write (regulated or exempt) is fixed when the
-       egress grants its PARTID, a cycle before the writeback buffer picks
-       the record. A miss that links to the PARTID's only record in the grant
-       cycle, or a buffer that stops being full in it, gives one write the
-       other class, so ``UNREGULATED`` and the bucket level can differ by
-       one line from the interface document's rule (design review T3). The
-       urgent-only mode fix (T2) has no directed test of the AW order.
-     - Found by the review of the registered write grant at the end of
-       this work. It moves no line out of order and loses no token.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
@@ -458,13 +449,6 @@ Verification and implementation not done
        built, and must come with the shared-read interlock.
      - The built interlock never lets two requests of a set overlap, so the
        case cannot arise in this release and no test can show it.
-   * - A whole-line write miss that finds no fill-queue entry goes to memory
-       as a write-through, while the unit interface answers it
-       ``NACK_MSHR``. A whole-line stash write with room is answered
-       ``NACK_MSHR`` in that case, as the unit interface says, so that it is
-       still stashed.
-     - Found while building the stash check. The plain write keeps its old
-       behaviour, which no test has shown to be wrong at the ports.
    * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
        written from the unit interfaces, with 16 or 32 sets. The engine's
        cycle figures in the architecture document are counted from the

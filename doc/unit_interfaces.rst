@@ -352,7 +352,11 @@ Writes are granted a cycle ahead of the take, so that neither unit has the
 other's logic in front of its own registers. The egress grants PARTID p from
 ``mw_pending`` and ``mw_urgent`` in cycle N and registers the grant.
 ``mw_take`` and ``mw_take_partid`` come from that register in cycle N+1, when
-the MSHR unit takes one of p's records, an urgent one first if p has any. The
+the MSHR unit takes one of p's records as they stood in cycle N, an urgent one
+first if p had any then. It keeps the ready and urgent vectors of cycle N in
+registers for this. A record that a miss links to in cycle N, or that stops
+being urgent because the buffer is no longer full, is therefore taken with the
+class of cycle N, which is the class the egress granted. The
 MSHR unit registers the record, so ``mw_wrec``, ``mw_wbb``, ``mw_line`` and
 ``mw_mask`` are valid in cycle N+2 and are not looked at otherwise. The taken
 record still shows in ``mw_pending`` in cycle N+1, so the egress leaves p out

@@ -87,12 +87,12 @@ class RegulatorModel:
         """Requests and whether they are the urgent set.
 
         The PARTID granted in the cycle before is left out, because its taken
-        record still shows as pending.
+        record still shows as pending. It still counts for urgent-only mode,
+        so nothing is granted while it alone is urgent.
         """
         pending = inputs["mw_pending"] & ~self.held
-        urgent = pending & inputs["mw_urgent"]
-        if urgent:
-            return urgent, True
+        if inputs["mw_pending"] & inputs["mw_urgent"]:
+            return pending & inputs["mw_urgent"], True
         return pending & self.writes.tokens(inputs["wb_bw"]), False
 
     def expected_read(self, inputs):

@@ -339,3 +339,109 @@ async def test_apply_during_burst(dut):
         bench.fill_bw[partid] = RESET_BW
         await bench.drain()
     bench.check()
+
+
+def write_level(dut, partid):
+    return int(dut.g_bucket[partid].u_write_bucket.level_reg.value)
+
+
+def set_urgent(bench, partid, urgent):
+    record = bench.writes[partid][0]
+    bench.writes[partid][0] = record[:4] + (urgent,) + record[5:]
+
+
+@cocotb.test()
+async def test_class_at_grant(dut):
+    """A write keeps the class of its grant cycle when its record changes class a cycle later.
+
+    PARTID 3's only record is regulated when 3 is granted and urgent in the
+    next cycle, as when a miss links to it in the grant cycle. PARTID 5's only
+    record is urgent when 5 is granted and regulated in the next cycle, as
+    when the writeback buffer stops being full in the grant cycle. By the
+    rule of the grant cycle, 3 spends a token and counts no UNREGULATED, and
+    5 counts one and spends none. Both write buckets follow the model in
+    every cycle.
+    """
+    bench, regulated = await regulated_bench(dut)
+    model = regulated.model
+    linked, released = 3, 5
+    for partid in (linked, released):
+        bench.wb_bw[partid] = bw_word(0x0100, 4)
+    levels_off = []
+
+    def compare(cycle, *_):
+        for partid in (linked, released):
+            level = write_level(dut, partid)
+            expected = model.writes.buckets[partid].level
+            if level != expected:
+                levels_off.append((cycle, partid, level, expected))
+    bench.cycle_hooks.append(compare)
+    await cycles(dut, 20)
+
+    first = bench.cycle + 3
+    second = first + 20
+
+    def producer(bench):
+        if bench.cycle == first:
+            assert bench.add_write(linked, FULL_MASK)
+        elif bench.cycle == first + 1:
+            set_urgent(bench, linked, True)
+        elif bench.cycle == second:
+            assert bench.add_write(released, FULL_MASK, urgent=True)
+        elif bench.cycle == second + 1:
+            set_urgent(bench, released, False)
+    bench.producers.append(producer)
+    await cycles(dut, 60)
+
+    assert regulated.write_takes[linked] == [first], "PARTID %d granted at %s, case needs %d" % (
+        linked, regulated.write_takes[linked], first)
+    assert regulated.write_takes[released] == [second], "PARTID %d granted at %s, case needs %d" % (
+        released, regulated.write_takes[released], second)
+    assert model.token_writes[linked] == 1 and model.unregulated[linked] == 0
+    assert model.token_writes[released] == 0 and model.unregulated[released] == 1
+    assert bench.unregulated_events == [released], "UNREGULATED events %s" % bench.unregulated_events
+    assert not levels_off, "write bucket levels off the model: %s" % levels_off[:4]
+    assert model.writes.buckets[linked].level < model.writes.buckets[released].level, (
+        "the token spent by PARTID %d does not show" % linked)
+    dut._log.info("levels after the writes: PARTID %d 0x%x, PARTID %d 0x%x", linked, write_level(dut, linked),
+                  released, write_level(dut, released))
+    bench.producers.clear()
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_urgent_only_order(dut):
+    """Two exempt writes of PARTID 3 reach AW before a write of PARTID 9 that holds tokens.
+
+    While PARTID 3 is held out after its grant and is the only one urgent,
+    nothing is granted, so AW carries R1, R2 and then PARTID 9's write.
+    """
+    bench, regulated = await regulated_bench(dut)
+    model = regulated.model
+    exempt, regulated_partid = 3, 9
+    bench.wb_bw[regulated_partid] = bw_word(0x0400, 4)
+    await cycles(dut, 20)
+    assert model.writes.tokens(bench.wb_bw) >> regulated_partid & 1
+    start = bench.cycle + 3
+    order = []
+
+    def producer(bench):
+        if bench.cycle == start:
+            for partid, urgent in ((exempt, True), (exempt, True), (regulated_partid, False)):
+                assert bench.add_write(partid, FULL_MASK, urgent=urgent)
+                order.append(bench.writes[partid][-1][0])
+    bench.producers.append(producer)
+    await cycles(dut, 40)
+
+    grants = sorted((cycle, partid) for partid in (exempt, regulated_partid)
+                    for cycle in regulated.write_takes[partid])
+    assert grants == [(start, exempt), (start + 2, exempt), (start + 4, regulated_partid)], (
+        "grants %s from cycle %d" % (grants, start))
+    sent = [fields["id"] for _, fields in bench.aw_seen[-3:]]
+    assert len(bench.aw_seen) == 3 and sent == order, "AW carried %s, expected %s" % (sent, order)
+    assert bench.unregulated_events == [exempt, exempt]
+    assert model.token_writes[regulated_partid] == 1
+    bench.producers.clear()
+    await bench.drain()
+    bench.check()

@@ -203,6 +203,7 @@ class MshrEnv:
         self.mw_enable_at = None
         self.p_mw_take = 1.0
         self.mw_granted = None
+        self.mw_grant = None
 
     # ------------------------------------------------------------------
     # Helpers
@@ -332,7 +333,8 @@ class MshrEnv:
         )
 
     def records_idle(self):
-        return all(not recs for recs in self.records.values()) and self.w_active is None and not self.w_queue
+        return (all(not recs for recs in self.records.values()) and self.w_active is None and not self.w_queue
+                and self.mw_grant is None)
 
     async def drain(self, limit=20000):
         await self.run_until(self.idle, limit, "traffic to drain")
@@ -844,13 +846,17 @@ class MshrEnv:
         if self.mw_enable_at is not None and self.cycle >= self.mw_enable_at:
             self.mw_enable = True
             self.mw_enable_at = None
-        if (self.mw_enable and self.mw_pending and self.w_active is None and not self.w_queue
+        # A PARTID is granted from this cycle's vectors and taken in the next
+        if self.mw_grant is not None:
+            self.drive["mw_take"] = 1
+            self.drive["mw_take_partid"] = self.mw_grant
+            self.mw_grant = None
+        elif (self.mw_enable and self.mw_pending and self.w_active is None and not self.w_queue
                 and self.mw_granted is None and self.rng.random() < self.p_mw_take):
             source = self.mw_urgent if self.mw_urgent else self.mw_pending
             self.urgent_takes += int(self.mw_urgent != 0)
             choices = [p for p in range(self.num_partids) if (source >> p) & 1]
-            self.drive["mw_take"] = 1
-            self.drive["mw_take_partid"] = self.rng.choice(choices)
+            self.mw_grant = self.rng.choice(choices)
 
         # W beats through wbb_rd
         if self.w_active is None and self.w_queue:

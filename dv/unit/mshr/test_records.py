@@ -80,14 +80,14 @@ async def test_b_around_match(dut):
                 await evicted(env, line, 2, env.rng.getrandbits(512))
             env.preload(rival, 3, True, env.rng.getrandbits(512))
 
-            # The read enters T2 at start, T3 is start + 1. The egress takes
-            # the record at take, W data returns over the following cycles and
+            # The read enters T2 at start, T3 is start + 1. The egress grants
+            # a cycle before take and takes the record at take, W data returns over the following cycles and
             # the release pulse follows the last beat.
             start = env.cycle + 12
             read = env.read(line, 1, not_before=start)
             env.evict(rival, not_before=start + 1)
             take = start + 1 + offset - env.beats - 2
-            env.mw_enable_at = take
+            env.mw_enable_at = take - 1
             await env.run_until(lambda: read.get("t2_cycle") is not None, 40, "the read lookup")
             await env.drain()
             releases = [cycle for cycle, _ in env.release_log if cycle >= take]
@@ -201,7 +201,7 @@ async def test_b_each_cycle_around_match(dut):
         pinned["line"] = line
         pinned["b"] = t3 + b
         take = t3 + release - env.beats - 2
-        env.mw_enable_at = take
+        env.mw_enable_at = take - 1
 
         # A dirty eviction close behind the read wants a free writeback entry
         read = env.read(line, 1, not_before=start)
@@ -230,3 +230,43 @@ async def test_b_each_cycle_around_match(dut):
     for release, b, outcome in outcomes:
         dut._log.info("release %+d, B %+d after T3: %s", release, b, outcome)
     assert any(o[2] == "copy" for o in outcomes) and any(o[2] != "copy" for o in outcomes)
+
+
+@cocotb.test()
+async def test_take_as_granted(dut):
+    """A miss links the PARTID's other record in the grant cycle, and the take follows the grant cycle.
+
+    PARTID 3 holds write-throughs A and B, and a read of B's line already
+    waits, so B alone is urgent. A read of A's line links A in the cycle in
+    which the egress grants PARTID 3. The take must hand over B, the urgent
+    record of the grant cycle, and A follows.
+    """
+    env = await new_env(dut, 61)
+    env.mw_enable = False
+    first, second = 0xD00, 0xD40
+    env.write(first, 3, 0xFF00, env.rng.getrandbits(512))
+    await env.run_until(lambda: env.live_records(first), 20, "the first write-through")
+    env.write(second, 3, 0x00FF, env.rng.getrandbits(512))
+    await env.run_until(lambda: env.live_records(second), 20, "the second write-through")
+    env.read(second, 1)
+    await env.run_until(lambda: any(op == ALLOC_READ and fields["line"] == second
+                                    for _, op, fields in env.mop_log), 40, "the miss on B")
+    await env.run(4)
+
+    # The read of A is decided at T4, two cycles after T2, which is the grant cycle
+    start = env.cycle + 6
+    read = env.read(first, 2, not_before=start)
+    env.mw_enable_at = start + 2
+    await env.run_until(lambda: len([entry for entry in env.aw_log if entry[0] > start]) >= 2, 80,
+                        "both writes")
+    links = [cycle for cycle, op, fields in env.mop_log if op == ALLOC_READ and fields["line"] == first]
+    assert read["t2_cycle"] == start and links == [start + 2], (
+        "case not built: T2 at %s, link at %s, grant at %d" % (read["t2_cycle"], links, start + 2))
+    sent = [(line, wrec) for cycle, line, wrec, _ in env.aw_log if cycle > start]
+    wrec_of = {line: wrec for line, wrec in sent}
+    assert wrec_of[first] < wrec_of[second], "record A is not the lower index, so the case shows nothing"
+    assert [line for line, _ in sent] == [second, first], (
+        "take order %s, the grant cycle had only B urgent" % ["0x%x" % line for line, _ in sent])
+    env.mw_enable = True
+    await env.drain()
+    env.check_final()
