@@ -2192,7 +2192,12 @@ A write goes to memory without a token, and takes none, in three cases:
 While any PARTID has such a write ready, the AW arbiter goes round-robin over
 those PARTIDs only and ignores tokens. Each of these writes adds one to
 ``UNREGULATED`` of its PARTID (counter 14 in `Slice windows`_), whether its
-``UNLIMITED`` is set or not.
+``UNLIMITED`` is set or not. We need the exemption because a full writeback
+buffer waiting for a PARTID with no tokens would hold every fill without a
+writeback credit, and the slice would stop. The same holds for a miss that
+waits on a write, which may belong to another tenant. The lowest regulated
+rate is ``RATE`` 1, and the exemption keeps such a PARTID's writes moving
+once they fill the writeback buffer.
 
 The arbiter decides in one cycle which PARTID goes, which of its writes goes
 (an exempt one first) and whether that write takes a token, all from the state
@@ -2200,12 +2205,7 @@ of that cycle. A write keeps that class even if its case starts or ends
 before its AW handshake. For example, a regulated write that is picked in the
 cycle in which a miss of its line arrives still takes its token and does not
 count ``UNREGULATED``, and a write picked in the last cycle in which the
-writeback buffer is full still goes without a token and counts it. We need the exemption because a full writeback
-buffer waiting for a PARTID with no tokens would hold every fill without a
-writeback credit, and the slice would stop. The same holds for a miss that
-waits on a write, which may belong to another tenant. The lowest regulated
-rate is ``RATE`` 1, and the exemption keeps such a PARTID's writes moving
-once they fill the writeback buffer.
+writeback buffer is full still goes without a token and counts it.
 
 The bandwidth that a regulated PARTID ``p`` receives on one slice's memory
 port is bounded as follows. Let ``r`` be its ``RATE`` / 65536 in lines a
