@@ -449,6 +449,15 @@ Verification and implementation not done
        built, and must come with the shared-read interlock.
      - The built interlock never lets two requests of a set overlap, so the
        case cannot arise in this release and no test can show it.
+   * - A whole-line write miss that finds no free fill-queue entry is now
+       refused with ``NACK_MSHR`` and retried, where it used to go to memory
+       as a write-through. The tagpipe unit test
+       (``test_bll_tagpipe::test_decision_table``) drives that refusal and
+       the later allocation, but no top-level test has been shown to reach
+       it, so its retry through the ingress is checked only as the stash
+       write's is.
+     - The top-level write, stash and random tests pass in both variants
+       with the change, but they do not count these refusals.
    * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
        written from the unit interfaces, with 16 or 32 sets. The engine's
        cycle figures in the architecture document are counted from the
