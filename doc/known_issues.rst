@@ -454,8 +454,8 @@ Verification and implementation not done
        as a write-through. The tagpipe unit test
        (``test_bll_tagpipe::test_decision_table``) drives that refusal and
        the later allocation, but no top-level test has been shown to reach
-       it, so its retry through the ingress is checked only as the stash
-       write's is.
+       it, so the retry through the ingress has not been checked for this
+       case.
      - The top-level write, stash and random tests pass in both variants
        with the change, but they do not count these refusals.
    * - The maintenance unit test drives ``bll_maint`` against a tagpipe stub
