@@ -2199,6 +2199,14 @@ waits on a write, which may belong to another tenant. The lowest regulated
 rate is ``RATE`` 1, and the exemption keeps such a PARTID's writes moving
 once they fill the writeback buffer.
 
+The arbiter decides in one cycle which PARTID goes, which of its writes goes
+(an exempt one first) and whether that write takes a token, all from the state
+of that cycle. A write keeps that class even if its case starts or ends
+before its AW handshake. For example, a regulated write that is picked in the
+cycle in which a miss of its line arrives still takes its token and does not
+count ``UNREGULATED``, and a write picked in the last cycle in which the
+writeback buffer is full still goes without a token and counts it.
+
 The bandwidth that a regulated PARTID ``p`` receives on one slice's memory
 port is bounded as follows. Let ``r`` be its ``RATE`` / 65536 in lines a
 cycle and ``b`` its ``BURST``, both unchanged over a window of ``W``
