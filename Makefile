@@ -227,6 +227,22 @@ pnr:
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
 
+# Cells, area and slack per corner after global routing, from the folders of
+# make pnr, for a run that was stopped later in the flow
+.PHONY: pnr_grt
+pnr_grt:
+	@set -e; \
+	for block in $(PNR_BLOCKS); do \
+	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/5_1_grt.odb || { echo "ERROR: $$block has no global route in $(PNR_DIR)"; exit 1; }; \
+	  echo "pnr_grt $$block"; \
+	  TMPDIR=/tmp env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/grt_figures.tcl RUN_LOG_NAME_STEM=grt_figures run > $(PNR_DIR)/$$block/grt.log 2>&1 \
+	    || { echo "ERROR: see $(PNR_DIR)/$$block/grt.log"; exit 1; }; \
+	  grep '^grt ' $(PNR_DIR)/$$block/grt.log | sed "s/^grt /$$block /"; \
+	  test $$(grep -c '^grt ' $(PNR_DIR)/$$block/grt.log) -eq 6 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/grt.log"; exit 1; }; \
+	done
+
 # Reset from X of a synthesized netlist in Icarus with the platform's cell
 # models, outside CI. The netlist comes from make synth, and dv/gate holds the
 # macro models and the testbench (make gate VARIANT=srv GATE_TOP=bll_pctl).

@@ -477,16 +477,55 @@ Verification and implementation not done
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
    * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
-       README's layout table. ``bll_pctl_curve``, ``bll_pctl_plan``,
-       ``bll_pctl_regs``, ``bll_pctl_score`` and ``bll_occring`` (at edge
-       sizes) have not been run to the end. The first run of ``bll_pctl_curve`` stopped in
+       README's layout table. Every other run was stopped after 35 minutes
+       or not started, so none of them has a routed and checked layout. The
+       table gives the figures of ``make pnr_grt`` after global routing of
+       the stopped runs, with parasitics estimated from the route guides.
+       Both met setup and hold at both corners at that point, and the
+       detailed router was still in its first pass.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Block
+            - Stopped in
+            - Cells
+            - Area (um2)
+            - Setup WC (ps)
+            - Setup BC (ps)
+            - Hold WC (ps)
+            - Hold BC (ps)
+          * - ``bll_pctl_score``
+            - detailed routing, first pass at 70% with 486 open violations
+            - 6,901
+            - 849
+            - 135
+            - 582
+            - 53
+            - 2
+          * - ``bll_pctl_regs``
+            - detailed routing, first pass at 80% with 1,233 open violations
+            - 9,476
+            - 1,101
+            - 47
+            - 253
+            - 54
+            - 2
+
+       ``bll_pctl_plan``, ``bll_pctl_curve`` and ``bll_occring`` (at edge
+       sizes) were only synthesized by the flow, and ``bll_occring`` comes
+       to 32,209 cells there, past the 30,000 that a run is kept under.
+       The first run of ``bll_pctl_curve`` stopped in
        clock tree synthesis when hold repair ran out of buffers (worst hold
        slack -139 ps after 5,025 buffers, on inputs registered straight
        from the ports), which led to the present minimum input delay. The
        second run met setup (+131 ps) with no hold violation after clock
        tree synthesis and was stopped in global routing after 35 minutes.
-     - Time. The build machine was shared and loaded four times over, so
-       the runs went smallest first to give finished figures.
+     - Time. The build machine was shared and loaded three to five times
+       over (load average 20 to 41 on 8 cores), so each OpenROAD step got
+       about one core. Pin access alone took 438 s in global routing of
+       ``bll_pctl_score`` and runs again in detailed routing. The runs went
+       smallest first to give finished figures.
    * - The logic in ``bll_pctl`` itself, outside its units (the decision
        sequencer, input capture and tenant selection, about 20,600 cells in
        ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl``), is in no layout run.

@@ -63,6 +63,7 @@ make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
+make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
 make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
 bash .ci/run                      # what CI runs: lint, test, elab and formal for both variants, and the CI mutant rows
 ```
@@ -241,11 +242,20 @@ each run below about 30,000 cells:
 | Block | Cells in synthesis (srv) | How it is run |
 |---|---|---|
 | `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
-| `bll_occring` | 84,421 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
+| `bll_occring` | 60,436 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
 | `bll_slice` | 993,630 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
 
 A unit laid out alone has 30% of the cycle on each port that is not in the
-shared-port rule, as in synthesis.
+shared-port rule, as in synthesis. The flow's own synthesis gives these
+sizes (cells before placement, from `make pnr PNR_BLOCKS=...`):
+
+| Block | Cells |
+|---|---|
+| `bll_pctl_score` | 6,384 |
+| `bll_pctl_regs` | 8,898 |
+| `bll_pctl_plan` | 15,123 |
+| `bll_pctl_curve` | 23,976 |
+| `bll_occring` at edge sizes | 32,209 |
 
 The table below was printed by `syn/pnr_report.py` over the build folders
 of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul` and `bll_pctl_update`
@@ -261,7 +271,10 @@ is the sum of the flow's steps on the shared 8-core build machine with
 | `bll_pctl_update` | 4,057 | 0 | 530 | 205 | 758 | 54 | 2 | 0 | 0 | 31 | 2.4 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out to
-the end. The known issues list them with the figures of the stopped runs.
+the end. A run is stopped after 35 minutes or at 12 GB, and
+`make pnr_grt PNR_BLOCKS=...` prints the cells, area and slack per corner
+of a stopped run from its global route, with parasitics estimated from the
+route guides. The known issues list the stopped runs with these figures.
 
 ## Netlist check
 
