@@ -477,12 +477,18 @@ Verification and implementation not done
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
    * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
-       README's layout table. Every other run was stopped after 35 minutes
-       or not started, so none of them has a routed and checked layout. The
+       README's layout table. Every other run was stopped before the end or
+       not started, so none of them has a routed and checked layout. The
        table gives the figures of ``make pnr_grt`` after global routing of
        the stopped runs, with parasitics estimated from the route guides.
-       Both met setup and hold at both corners at that point, and the
-       detailed router was still in its first pass.
+       ``bll_pctl_score`` and ``bll_pctl_regs`` met setup and hold at both
+       corners at that point, with the detailed router still in its first
+       pass. ``bll_pctl_plan`` misses setup at the slow corner by 148 ps on
+       a path from port to port, ``mul_product[1]`` through 1,140 ps of
+       logic to ``div_dividend[47]``, which leaves 992 ps between the two
+       external delays of 30% and the clock uncertainty. In ``bll_pctl``
+       that path runs from the multiplier into the divider, and it is timed
+       properly only when the controller is laid out whole.
 
        .. list-table::
           :header-rows: 1
@@ -511,9 +517,18 @@ Verification and implementation not done
             - 253
             - 54
             - 2
+          * - ``bll_pctl_plan``
+            - detailed routing, at its start (stopped after 20 minutes for
+              lack of machine time)
+            - 15,680
+            - 2,064
+            - -148
+            - 425
+            - 56
+            - 1
 
-       ``bll_pctl_plan``, ``bll_pctl_curve`` and ``bll_occring`` (at edge
-       sizes) were only synthesized by the flow, and ``bll_occring`` comes
+       ``bll_pctl_curve`` and ``bll_occring`` (at edge sizes) were only
+       synthesized by the flow, and ``bll_occring`` comes
        to 32,209 cells there, past the 30,000 that a run is kept under.
        The first run of ``bll_pctl_curve`` stopped in
        clock tree synthesis when hold repair ran out of buffers (worst hold
