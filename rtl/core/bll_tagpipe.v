@@ -4,8 +4,10 @@
 // Tag lookup and serialization point of a slice. A request granted at T0
 // reads the tag and SRRIP banks (T1), has them corrected (T2) and compared
 // (T3), and is decided in T4. The bank controls are registered at T0, so the
-// read data comes back in T2. The admission in front, the per-way compare and
-// the row updates behind are in their own modules.
+// read data comes back in T2. Reads of different lines of one set may be in
+// T1 to T4 together, so each carries its set's replacement row forwarded from
+// T4, the write stage and the queue. The admission in front, the per-way
+// compare and the row updates behind are in their own modules.
 module bll_tagpipe #(
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
@@ -188,6 +190,7 @@ module bll_tagpipe #(
   localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
   localparam [2:0] CODE_MT = `BLL_TP_SRC_MT;
   localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
+  localparam integer SLOTS = BANKS * WQ_DEPTH;
 
   // Request fields carried from T0 to T4
   localparam integer P_WAY = `BLL_TP_WAY;
@@ -217,6 +220,8 @@ module bll_tagpipe #(
   reg [PAYLOAD_W-1:0] t1_payload_reg;
   reg t2_valid_reg;
   reg [PAYLOAD_W-1:0] t2_payload_reg;
+  reg t2_forward_reg;
+  reg [RRPV_ROW_W-1:0] t2_forward_row_reg;
   reg t3_valid_reg;
   reg [PAYLOAD_W-1:0] t3_payload_reg;
   reg [RRPV_ROW_W-1:0] t3_rrpv_row_reg;
@@ -251,6 +256,7 @@ module bll_tagpipe #(
 
   // T4 row update
   wire row_write;
+  wire row_tag;
   wire [ENTRY_ROW_W-1:0] entries_next;
   wire [RRPV_ROW_W-1:0] rrpv_next;
 
@@ -261,16 +267,28 @@ module bll_tagpipe #(
   wire [2:0] t4_src = t4_payload_reg[P_SRC+:3];
   wire t4_partial = t4_payload_reg[P_PARTIAL];
 
+  // Everything but an ingress read may change the tags of its set
+  wire t1_writer = (t1_payload_reg[P_SRC+:3] != CODE_IG) || t1_payload_reg[P_WRITE];
+  wire t2_writer = (t2_payload_reg[P_SRC+:3] != CODE_IG) || t2_payload_reg[P_WRITE];
+  wire t3_writer = (t3_payload_reg[P_SRC+:3] != CODE_IG) || t3_payload_reg[P_WRITE];
+  wire t4_writer = (t4_src != CODE_IG) || t4_payload_reg[P_WRITE];
+
   // T0 admission
   wire init_done_value;
   wire grant_valid;
   wire [PAYLOAD_W-1:0] grant_payload;
   wire [SET_W-1:0] grant_set = grant_payload[P_LINE+:SET_W];
   wire wr_valid;
-  wire [SET_W-1:0] wr_set;
+  wire wr_tag;
+  wire [LINE_W-1:0] wr_line;
+  wire [SET_W-1:0] wr_set = wr_line[SET_W-1:0];
+  wire [RRPV_ROW_W-1:0] wr_rrpv;
   wire [BANKS*WQ_DEPTH-1:0] slot_needed;
   wire [BANKS*WQ_DEPTH-1:0] slot_valid_all;
+  wire [BANKS*WQ_DEPTH-1:0] slot_tag_all;
   wire [BANKS*WQ_DEPTH*SET_W-1:0] slot_set_all;
+  wire [BANKS*WQ_DEPTH*RRPV_ROW_W-1:0] slot_rrpv_all;
+  wire sc_push_valid;
   wire [BANKS*3-1:0] wq_count_all;
   wire [BANKS-1:0] wq_force;
   wire lock_alloc;
@@ -323,16 +341,22 @@ module bll_tagpipe #(
       .dt_rmw_way(dt_rmw_way),
       .dt_rmw_bad(dt_rmw_bad),
       .t1_valid(t1_valid_reg),
-      .t1_set(t1_set),
+      .t1_writer(t1_writer),
+      .t1_line(t1_payload_reg[P_LINE+:LINE_W]),
       .t2_valid(t2_valid_reg),
-      .t2_set(t2_set),
+      .t2_writer(t2_writer),
+      .t2_line(t2_payload_reg[P_LINE+:LINE_W]),
       .t3_valid(t3_valid_reg),
-      .t3_set(t3_set),
+      .t3_writer(t3_writer),
+      .t3_line(t3_payload_reg[P_LINE+:LINE_W]),
       .t4_valid(t4_valid_reg),
-      .t4_set(t4_set),
+      .t4_writer(t4_writer),
+      .t4_line(t4_payload_reg[P_LINE+:LINE_W]),
       .wr_valid(wr_valid),
-      .wr_set(wr_set),
+      .wr_tag(wr_tag),
+      .wr_line(wr_line),
       .slot_valid_all(slot_valid_all),
+      .slot_tag_all(slot_tag_all),
       .slot_set_all(slot_set_all),
       .wq_count_all(wq_count_all),
       .wq_force(wq_force),
@@ -346,6 +370,9 @@ module bll_tagpipe #(
       .lock_alloc_slot(t4_payload_reg[P_SLOT+:`BLL_IDSLOT_W]),
       .lock_alloc_seq(t4_payload_reg[P_SEQ+:`BLL_SEQ_W]),
       .lock_release(t4_valid_reg && (t4_src == CODE_IG) && t4_partial),
+      .sc_push_valid(sc_push_valid),
+      .sc_push_line(t4_payload_reg[P_LINE+:LINE_W]),
+      .sc_push_way(t4_hit_way),
       .grant_valid(grant_valid),
       .grant_payload(grant_payload),
       .slot_needed(slot_needed)
@@ -365,7 +392,8 @@ module bll_tagpipe #(
       .rst_n(rst_n),
       .init_done(init_done_value),
       .row_write(row_write),
-      .row_set(t4_set),
+      .row_tag(row_tag),
+      .row_line(t4_payload_reg[P_LINE+:LINE_W]),
       .row_entries(entries_next),
       .row_rrpv(rrpv_next),
       .lookup_valid(grant_valid),
@@ -377,9 +405,13 @@ module bll_tagpipe #(
       .ram_rrpv_wdata(ram_rrpv_wdata),
       .slot_needed(slot_needed),
       .wr_valid(wr_valid),
-      .wr_set(wr_set),
+      .wr_tag(wr_tag),
+      .wr_line(wr_line),
+      .wr_rrpv(wr_rrpv),
       .slot_valid_all(slot_valid_all),
+      .slot_tag_all(slot_tag_all),
       .slot_set_all(slot_set_all),
+      .slot_rrpv_all(slot_rrpv_all),
       .wq_count_all(wq_count_all),
       .wq_force(wq_force)
   );
@@ -417,9 +449,40 @@ module bll_tagpipe #(
     end
   endgenerate
 
+  // Replacement row forward. At T1 the row T4 writes now comes first, then
+  // the write stage, then the queued row of the set. T4's row replaces the
+  // carried one in T2 and T3 whenever T4 writes the same set.
+  wire t4_row_to_t1 = row_write && (t4_set == t1_set);
+  wire t4_row_to_t2 = row_write && (t4_set == t2_set);
+  wire t4_row_to_t3 = row_write && (t4_set == t3_set);
+  reg t1_forward;
+  reg [RRPV_ROW_W-1:0] t1_forward_row;
+  integer slot;
+
+  always @(*) begin
+    t1_forward = 1'b0;
+    t1_forward_row = wr_rrpv;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (slot_valid_all[slot] && (slot_set_all[slot*SET_W+:SET_W] == t1_set)) begin
+        t1_forward = 1'b1;
+        t1_forward_row = slot_rrpv_all[slot*RRPV_ROW_W+:RRPV_ROW_W];
+      end
+    end
+    if (wr_valid && (wr_set == t1_set)) begin
+      t1_forward = 1'b1;
+      t1_forward_row = wr_rrpv;
+    end
+    if (t4_row_to_t1) begin
+      t1_forward = 1'b1;
+      t1_forward_row = rrpv_next;
+    end
+  end
+
   // T2 bank read, correction and T3 compare
   wire [TAG_ROW_W-1:0] t2_tag_row = tag_rdata_all[t2_set[1:0]*TAG_ROW_W+:TAG_ROW_W];
-  wire [RRPV_ROW_W-1:0] t2_rrpv_row = rrpv_rdata_all[t2_set[1:0]*RRPV_ROW_W+:RRPV_ROW_W];
+  wire [RRPV_ROW_W-1:0] t2_bank_rrpv_row = rrpv_rdata_all[t2_set[1:0]*RRPV_ROW_W+:RRPV_ROW_W];
+  wire [RRPV_ROW_W-1:0] t2_rrpv_row = t4_row_to_t2 ? rrpv_next :
+      (t2_forward_reg ? t2_forward_row_reg : t2_bank_rrpv_row);
   wire [PARTID_W-1:0] t3_partid = t3_payload_reg[P_PARTID+:PARTID_W];
   wire [ENTRY_ROW_W-1:0] t3_entries;
   wire [WAYS-1:0] t3_hit_mask;
@@ -504,12 +567,14 @@ module bll_tagpipe #(
     t1_payload_reg <= grant_payload;
 
     t2_payload_reg <= t1_payload_reg;
+    t2_forward_reg <= t1_forward;
+    t2_forward_row_reg <= t1_forward_row;
 
     t3_payload_reg <= t2_payload_reg;
     t3_rrpv_row_reg <= t2_rrpv_row;
 
     t4_payload_reg <= t3_payload_reg;
-    t4_rrpv_row_reg <= t3_rrpv_row_reg;
+    t4_rrpv_row_reg <= t4_row_to_t3 ? rrpv_next : t3_rrpv_row_reg;
     t4_own_only_reg <= q_at_ceiling[t3_partid] || q_alloc_blocked[t3_partid];
     t4_cam_lb_hit_reg <= cam_lb_hit;
     t4_cam_lb_idx_reg <= cam_lb_idx;
@@ -617,10 +682,14 @@ module bll_tagpipe #(
       .mt_rsp_next_way(mt_rsp_next_way),
       .mt_rsp_retry(mt_rsp_retry),
       .row_write(row_write),
+      .sc_push(sc_push_valid),
       .entries_next(entries_next),
       .rrpv_next(rrpv_next),
       .lock_alloc(lock_alloc)
   );
+
+  // A row that changes tags, or corrects them, holds back later reads of its set
+  assign row_tag = t4_writer || t4_row_err || (entries_next != t4_entries);
 
   // T4 outputs
   assign tp_rsp_valid = rsp_valid;

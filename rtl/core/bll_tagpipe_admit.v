@@ -1,11 +1,13 @@
 `include "bll_defs.vh"
 `include "bll_tagpipe_payload.vh"
 
-// T0 of the tagpipe. Each source waits in its holder until its set is free
+// T0 of the tagpipe. A tag writer waits in its holder until its set is free
 // in T1 to T4, in the write stage, in the bank's tag write queue and in the
-// partial-write locks. The ingress holder has two entries, and the younger
-// may go first when the older cannot. The eligible sources are granted in a
-// fixed order with two aging rules between the ingress and the fills.
+// partial-write locks. A read waits only for tag writers of its set, for
+// requests of its own line and for a tag writer of its set waiting at T0.
+// The ingress holder has two entries, and the younger may go first when the
+// older cannot. The eligible sources are granted in a fixed order with two
+// aging rules between the ingress and the fills.
 module bll_tagpipe_admit #(
     parameter integer SET_W    = 11,
     parameter integer PARTID_W = 5
@@ -62,18 +64,24 @@ module bll_tagpipe_admit #(
     input wire [`BLL_WAY_W-1:0] dt_rmw_way,
     input wire                  dt_rmw_bad,
 
-    // pipeline and write queue occupancy
+    // pipeline and write queue occupancy, with the tag writer bits
     input wire                                          t1_valid,
-    input wire [                             SET_W-1:0] t1_set,
+    input wire                                          t1_writer,
+    input wire [                           `BLL_LINE_W-1:0] t1_line,
     input wire                                          t2_valid,
-    input wire [                             SET_W-1:0] t2_set,
+    input wire                                          t2_writer,
+    input wire [                           `BLL_LINE_W-1:0] t2_line,
     input wire                                          t3_valid,
-    input wire [                             SET_W-1:0] t3_set,
+    input wire                                          t3_writer,
+    input wire [                           `BLL_LINE_W-1:0] t3_line,
     input wire                                          t4_valid,
-    input wire [                             SET_W-1:0] t4_set,
+    input wire                                          t4_writer,
+    input wire [                           `BLL_LINE_W-1:0] t4_line,
     input wire                                          wr_valid,
-    input wire [                             SET_W-1:0] wr_set,
+    input wire                                          wr_tag,
+    input wire [                           `BLL_LINE_W-1:0] wr_line,
     input wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_valid_all,
+    input wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_tag_all,
     input wire [`BLL_BANKS*`BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set_all,
     input wire [                      `BLL_BANKS*3-1:0] wq_count_all,
     input wire [                        `BLL_BANKS-1:0] wq_force,
@@ -89,6 +97,11 @@ module bll_tagpipe_admit #(
     input wire [`BLL_IDSLOT_W-1:0] lock_alloc_slot,
     input wire [   `BLL_SEQ_W-1:0] lock_alloc_seq,
     input wire                     lock_release,
+
+    // stash-clear operation asked for by a read hit at T4
+    input wire                   sc_push_valid,
+    input wire [`BLL_LINE_W-1:0] sc_push_line,
+    input wire [ `BLL_WAY_W-1:0] sc_push_way,
 
     // grant to T1
     output wire                                    grant_valid,
@@ -111,6 +124,12 @@ module bll_tagpipe_admit #(
   localparam integer SRC_DT = `BLL_TP_SRC_DT;
   localparam integer SRC_MT = `BLL_TP_SRC_MT;
   localparam integer SRC_IG = `BLL_TP_SRC_IG;
+  localparam integer SRC_SC = `BLL_TP_SRC_SC;
+  localparam integer P_WRITE = `BLL_TP_WRITE;
+  localparam integer P_SRC = `BLL_TP_SRC;
+  localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
+  localparam integer SC_DEPTH = 8;
+  localparam [3:0] SC_LIMIT = SC_DEPTH[3:0];
   localparam integer CANDIDATES = SOURCES + 1;
   localparam integer IG_YOUNG = SOURCES;
   localparam [1:0] SHARE_WAIT = 2'd3;
@@ -143,6 +162,9 @@ module bll_tagpipe_admit #(
   wire mt_hold_valid;
   wire [MT_HOLD_W-1:0] mt_hold;
   wire [PARTID_W-1:0] mt_partid;
+  wire sc_hold_valid;
+  wire [LINE_W+WAY_W-1:0] sc_hold;
+  wire [3:0] sc_count;
   wire [SOURCES-1:0] grant;
 
   assign ig_req_ready = ig_hold_ready && init_done;
@@ -224,6 +246,25 @@ module bll_tagpipe_admit #(
       .m_data({mt_partid, mt_hold})
   );
 
+  // Stash clears. T0 keeps a place for every read in T1 to T4, so a push
+  // always finds room.
+  wire unused_sc_ready;
+
+  bll_fifo #(
+      .DEPTH(SC_DEPTH),
+      .WIDTH(LINE_W + WAY_W)
+  ) u_sc_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(sc_push_valid),
+      .s_ready(unused_sc_ready),
+      .s_data({sc_push_line, sc_push_way}),
+      .m_valid(sc_hold_valid),
+      .m_ready(grant[SRC_SC]),
+      .m_data(sc_hold),
+      .count(sc_count)
+  );
+
   // Partial-write locks
   wire lock_ready_valid;
   wire [LINE_W-1:0] lock_ready_line;
@@ -298,7 +339,13 @@ module bll_tagpipe_admit #(
   wire ig_young_full_line = &ig_young[`BLL_LINE_BITS+:`BLL_LINE_BYTES];
   wire [CANDIDATES*PAYLOAD_W-1:0] candidate;
   wire [CANDIDATES-1:0] candidate_valid = {
-    ig_young_valid, ig_hold_valid, mt_hold_valid, dt_hold_valid, fill_hold_valid, lock_ready_valid
+    ig_young_valid,
+    sc_hold_valid,
+    ig_hold_valid,
+    mt_hold_valid,
+    dt_hold_valid,
+    fill_hold_valid,
+    lock_ready_valid
   };
 
   assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
@@ -387,6 +434,24 @@ module bll_tagpipe_admit #(
     {`BLL_IOP_W{1'b0}},
     {WAY_W{1'b0}}
   };
+  assign candidate[SRC_SC*PAYLOAD_W+:PAYLOAD_W] = {
+    1'b0,
+    3'd5,
+    sc_hold[WAY_W+:LINE_W],
+    {PARTID_W{1'b0}},
+    1'b0,
+    {`BLL_IDSLOT_W{1'b0}},
+    {`BLL_SEQ_W{1'b0}},
+    {`BLL_HANDLE_W{1'b0}},
+    {`BLL_LINE_BYTES{1'b0}},
+    {`BLL_LINE_BITS{1'b0}},
+    2'b00,
+    {`BLL_LB_IDX_W{1'b0}},
+    {`BLL_WBB_IDX_W{1'b0}},
+    4'b0000,
+    {`BLL_IOP_W{1'b0}},
+    sc_hold[WAY_W-1:0]
+  };
   assign candidate[IG_YOUNG*PAYLOAD_W+:PAYLOAD_W] = {
     ig_young_stash,
     3'd4,
@@ -401,40 +466,83 @@ module bll_tagpipe_admit #(
   };
 
   // Same-set interlock and bank credits
+  wire [1:0] t1_bank = t1_line[1:0];
+  wire [1:0] t2_bank = t2_line[1:0];
+  wire [1:0] t3_bank = t3_line[1:0];
+  wire [1:0] t4_bank = t4_line[1:0];
+  wire [1:0] wr_bank = wr_line[1:0];
+  reg [CANDIDATES-1:0] writer;
   reg [CANDIDATES-1:0] pipe_busy;
   reg [CANDIDATES-1:0] queue_busy;
   reg [CANDIDATES-1:0] lock_busy;
+  reg [CANDIDATES-1:0] reserved;
   reg [CANDIDATES-1:0] eligible;
   reg [BANKS*WQ_DEPTH-1:0] slot_needed_value;
   reg [BANKS-1:0] credit_ok;
   reg [2:0] inflight;
+  reg [LINE_W-1:0] source_line;
   reg [SET_W-1:0] source_set;
   reg [4:0] locks_claimed;
   reg [3:0] lock_reserved_reg;
   integer source;
   integer slot;
   integer bank_index;
+  wire sc_room;
+
+  // A stage holds back a read only if it is a tag writer or of the read's line
+  function stage_blocks;
+    input stage_valid;
+    input stage_writer;
+    input [LINE_W-1:0] stage_line;
+    input source_writer;
+    input [LINE_W-1:0] line;
+    begin
+      stage_blocks = stage_valid && (stage_line[SET_W-1:0] == line[SET_W-1:0]) &&
+          (source_writer || stage_writer || (stage_line == line));
+    end
+  endfunction
+
+  // Tag writers waiting at T0 reserve their set against reads, except one in
+  // the younger ingress entry, which would otherwise wait for an older read
+  // that waits for it
+  wire [SET_W-1:0] lock_pass_set = candidate[SRC_RMW*PAYLOAD_W+P_LINE+:SET_W];
+  wire [SET_W-1:0] fill_set = candidate[SRC_FILL*PAYLOAD_W+P_LINE+:SET_W];
+  wire [SET_W-1:0] dt_set = candidate[SRC_DT*PAYLOAD_W+P_LINE+:SET_W];
+  wire [SET_W-1:0] mt_set = candidate[SRC_MT*PAYLOAD_W+P_LINE+:SET_W];
+  wire [SET_W-1:0] sc_set = candidate[SRC_SC*PAYLOAD_W+P_LINE+:SET_W];
+  wire [SET_W-1:0] ig_old_set = candidate[SRC_IG*PAYLOAD_W+P_LINE+:SET_W];
+  wire ig_old_reserves = ig_hold_valid && ig_write;
+
+  wire [2:0] reads_inflight = {2'd0, t1_valid && !t1_writer} + {2'd0, t2_valid && !t2_writer} +
+      {2'd0, t3_valid && !t3_writer} + {2'd0, t4_valid && !t4_writer};
+  assign sc_room = ({1'b0, sc_count} + {2'b00, reads_inflight}) < {1'b0, SC_LIMIT};
 
   always @(*) begin
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-      inflight = {2'd0, t1_valid && (t1_set[1:0] == bank_index[1:0])} +
-          {2'd0, t2_valid && (t2_set[1:0] == bank_index[1:0])} +
-          {2'd0, t3_valid && (t3_set[1:0] == bank_index[1:0])} +
-          {2'd0, t4_valid && (t4_set[1:0] == bank_index[1:0])} +
-          {2'd0, wr_valid && (wr_set[1:0] == bank_index[1:0])};
+      inflight = {2'd0, t1_valid && (t1_bank == bank_index[1:0])} +
+          {2'd0, t2_valid && (t2_bank == bank_index[1:0])} +
+          {2'd0, t3_valid && (t3_bank == bank_index[1:0])} +
+          {2'd0, t4_valid && (t4_bank == bank_index[1:0])} +
+          {2'd0, wr_valid && (wr_bank == bank_index[1:0])};
       credit_ok[bank_index] = ({1'b0, wq_count_all[bank_index*3+:3]} + {1'b0, inflight}) < WQ_LIMIT;
     end
 
     locks_claimed = {1'b0, lock_count} + {1'b0, lock_reserved_reg};
     slot_needed_value = {BANKS * WQ_DEPTH{1'b0}};
     for (source = 0; source < CANDIDATES; source = source + 1) begin
-      source_set = candidate[source*PAYLOAD_W+P_LINE+:SET_W];
-      pipe_busy[source] = (t1_valid && (t1_set == source_set)) ||
-          (t2_valid && (t2_set == source_set)) || (t3_valid && (t3_set == source_set)) ||
-          (t4_valid && (t4_set == source_set)) || (wr_valid && (wr_set == source_set));
+      source_line = candidate[source*PAYLOAD_W+P_LINE+:LINE_W];
+      source_set = source_line[SET_W-1:0];
+      writer[source] = (candidate[source*PAYLOAD_W+P_SRC+:3] != CODE_IG) ||
+          candidate[source*PAYLOAD_W+P_WRITE];
+      pipe_busy[source] = stage_blocks(t1_valid, t1_writer, t1_line, writer[source], source_line) ||
+          stage_blocks(t2_valid, t2_writer, t2_line, writer[source], source_line) ||
+          stage_blocks(t3_valid, t3_writer, t3_line, writer[source], source_line) ||
+          stage_blocks(t4_valid, t4_writer, t4_line, writer[source], source_line) ||
+          stage_blocks(wr_valid, wr_tag, wr_line, writer[source], source_line);
       queue_busy[source] = 1'b0;
       for (slot = 0; slot < BANKS * WQ_DEPTH; slot = slot + 1) begin
-        if (slot_valid_all[slot] && (slot_set_all[slot*SET_W+:SET_W] == source_set)) begin
+        if (slot_valid_all[slot] && (slot_set_all[slot*SET_W+:SET_W] == source_set) &&
+            (writer[source] || slot_tag_all[slot])) begin
           queue_busy[source] = 1'b1;
           if (candidate_valid[source]) begin
             slot_needed_value[slot] = 1'b1;
@@ -447,12 +555,20 @@ module bll_tagpipe_admit #(
           lock_busy[source] = 1'b1;
         end
       end
+      reserved[source] = !writer[source] && (
+          (lock_ready_valid && (lock_pass_set == source_set)) ||
+          (fill_hold_valid && (fill_set == source_set)) ||
+          (dt_hold_valid && (dt_set == source_set)) ||
+          (mt_hold_valid && (mt_set == source_set)) ||
+          (sc_hold_valid && (sc_set == source_set)) ||
+          ((source == IG_YOUNG) && ig_old_reserves && (ig_old_set == source_set)));
       eligible[source] = candidate_valid[source] && !pipe_busy[source] && !queue_busy[source] &&
-          !wq_force[source_set[1:0]] && credit_ok[source_set[1:0]];
+          !reserved[source] && !wq_force[source_set[1:0]] && credit_ok[source_set[1:0]];
     end
 
     // The lock pass owns its set, data operations need room in the data bank,
-    // and a partial write needs a lock it may take at T4
+    // a partial write needs a lock it may take at T4, and a read needs room
+    // for the stash clear it may ask for
     for (source = SRC_FILL; source < CANDIDATES; source = source + 1) begin
       if (lock_busy[source]) begin
         eligible[source] = 1'b0;
@@ -462,11 +578,13 @@ module bll_tagpipe_admit #(
       eligible[SRC_FILL] = 1'b0;
     end
     if (dt_bank_afull[candidate[SRC_IG*PAYLOAD_W+P_LINE+:2]] ||
-        (ig_partial && (locks_claimed >= LOCK_LIMIT))) begin
+        (ig_partial && (locks_claimed >= LOCK_LIMIT)) ||
+        (!ig_write && !sc_room)) begin
       eligible[SRC_IG] = 1'b0;
     end
     if (dt_bank_afull[candidate[IG_YOUNG*PAYLOAD_W+P_LINE+:2]] ||
-        (ig_young_partial && (locks_claimed >= LOCK_LIMIT))) begin
+        (ig_young_partial && (locks_claimed >= LOCK_LIMIT)) ||
+        (!ig_young_write && !sc_room)) begin
       eligible[IG_YOUNG] = 1'b0;
     end
   end
@@ -479,7 +597,7 @@ module bll_tagpipe_admit #(
   wire ig_pick_young = !eligible[SRC_IG] && ig_young_ok;
   wire ig_ok = eligible[SRC_IG] || ig_young_ok;
 
-  // Lock passes, internal operations, ingress, fills. A fill that has been
+  // Lock passes, internal operations (stash clears first), ingress, fills. A fill that has been
   // eligible and lost four cycles goes ahead of the ingress, and so do all
   // fills while the fill queue is nearly full, unless the ingress has lost
   // three eligible cycles in a row.
@@ -495,6 +613,8 @@ module bll_tagpipe_admit #(
     grant_value = {SOURCES{1'b0}};
     if (eligible[SRC_RMW]) begin
       grant_value[SRC_RMW] = 1'b1;
+    end else if (eligible[SRC_SC]) begin
+      grant_value[SRC_SC] = 1'b1;
     end else if (eligible[SRC_DT]) begin
       grant_value[SRC_DT] = 1'b1;
     end else if (eligible[SRC_MT]) begin

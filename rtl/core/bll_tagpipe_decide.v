@@ -111,6 +111,7 @@ module bll_tagpipe_decide #(
 
     // row update and lock
     output wire                                  row_write,
+    output reg                                   sc_push,
     output reg  [`BLL_WAYS*`BLL_TAG_ENTRY_W-1:0] entries_next,
     output reg  [                          31:0] rrpv_next,
     output reg                                   lock_alloc
@@ -129,6 +130,7 @@ module bll_tagpipe_decide #(
   localparam [2:0] SRC_DT = 3'd2;
   localparam [2:0] SRC_MT = 3'd3;
   localparam [2:0] SRC_IG = 3'd4;
+  localparam [2:0] SRC_SC = 3'd5;
 
   wire [TAG_W-1:0] line_tag = t4_line[`BLL_LINE_W-1:SET_W];
   wire [SET_W-1:0] line_set = t4_line[SET_W-1:0];
@@ -301,6 +303,7 @@ module bll_tagpipe_decide #(
     merge_note = 1'b0;
     merge_clear = 1'b0;
     lock_alloc = 1'b0;
+    sc_push = 1'b0;
     ev_read_hit = 1'b0;
     ev_read_miss = 1'b0;
     ev_write_hit = 1'b0;
@@ -329,13 +332,10 @@ module bll_tagpipe_decide #(
             dop_valid = 1'b1;
             rrpv_next[2*t4_hit_way+:2] = 2'd0;
             if (!t4_write) begin
+              // Another read of the set may already carry this tag row, so
+              // the mark is cleared by a tag writer of its own
               ev_read_hit = 1'b1;
-              if (hit_stashed) begin
-                entries_next[t4_hit_way*ENTRY_W+STASH_BIT] = 1'b0;
-                ev_stash_hit = 1'b1;
-                stash_dec_valid = 1'b1;
-                stash_dec_partid = hit_owner;
-              end
+              sc_push = hit_stashed;
             end else begin
               dop_op = `BLL_DOP_WRITE;
               ev_write_hit = 1'b1;
@@ -487,6 +487,14 @@ module bll_tagpipe_decide #(
           end
         end
 
+        SRC_SC: begin
+          if (way_holds_line && way_stashed) begin
+            entries_next[t4_way*ENTRY_W+STASH_BIT] = 1'b0;
+            ev_stash_hit = 1'b1;
+            stash_dec_valid = 1'b1;
+          end
+        end
+
         SRC_RMW: begin
           if (!t4_rmw_bad) begin
             if (way_valid) begin
@@ -590,7 +598,7 @@ module bll_tagpipe_decide #(
       event_partid[counter*PARTID_W+:PARTID_W] = t4_partid;
     end
     event_partid[`BLL_CNT_EVICTED*PARTID_W+:PARTID_W] = victim_owner;
-    event_partid[`BLL_CNT_STASH_HIT*PARTID_W+:PARTID_W] = hit_owner;
+    event_partid[`BLL_CNT_STASH_HIT*PARTID_W+:PARTID_W] = way_owner;
     event_partid[`BLL_CNT_STASH_UNREAD*PARTID_W+:PARTID_W] = unread_partid;
   end
 

@@ -14,7 +14,8 @@ module bll_tagpipe_rows #(
 
     // row decided at T4
     input wire                                  row_write,
-    input wire [                     SET_W-1:0] row_set,
+    input wire                                  row_tag,
+    input wire [                   `BLL_LINE_W-1:0] row_line,
     input wire [`BLL_WAYS*`BLL_TAG_ENTRY_W-1:0] row_entries,
     input wire [     `BLL_WAYS*`BLL_RRPV_W-1:0] row_rrpv,
 
@@ -32,9 +33,13 @@ module bll_tagpipe_rows #(
     // write stage and queue state for the interlock
     input  wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_needed,
     output wire                                          wr_valid,
-    output wire [                             SET_W-1:0] wr_set,
+    output wire                                          wr_tag,
+    output wire [                           `BLL_LINE_W-1:0] wr_line,
+    output wire [                `BLL_WAYS*`BLL_RRPV_W-1:0] wr_rrpv,
     output wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_valid_all,
+    output wire [      `BLL_BANKS*`BLL_TAG_WQ_DEPTH-1:0] slot_tag_all,
     output wire [`BLL_BANKS*`BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set_all,
+    output wire [`BLL_BANKS*`BLL_TAG_WQ_DEPTH*`BLL_WAYS*`BLL_RRPV_W-1:0] slot_rrpv_all,
     output wire [                      `BLL_BANKS*3-1:0] wq_count_all,
     output wire [                        `BLL_BANKS-1:0] wq_force
 );
@@ -77,7 +82,9 @@ module bll_tagpipe_rows #(
 
   // Write stage
   reg wr_valid_reg;
-  reg [SET_W-1:0] wr_set_reg;
+  reg wr_tag_reg;
+  reg [`BLL_LINE_W-1:0] wr_line_reg;
+  wire [SET_W-1:0] wr_set_reg = wr_line_reg[SET_W-1:0];
   reg [ENTRY_ROW_W-1:0] wr_entries_reg;
   reg [RRPV_ROW_W-1:0] wr_rrpv_row_reg;
   wire [TAG_ROW_W-1:0] wr_tag_row;
@@ -91,13 +98,16 @@ module bll_tagpipe_rows #(
   end
 
   always @(posedge clk) begin
-    wr_set_reg <= row_set;
+    wr_tag_reg <= row_tag;
+    wr_line_reg <= row_line;
     wr_entries_reg <= row_entries;
     wr_rrpv_row_reg <= row_rrpv;
   end
 
   assign wr_valid = wr_valid_reg;
-  assign wr_set   = wr_set_reg;
+  assign wr_tag = wr_tag_reg;
+  assign wr_line = wr_line_reg;
+  assign wr_rrpv = wr_rrpv_row_reg;
 
   genvar way;
   generate
@@ -132,6 +142,7 @@ module bll_tagpipe_rows #(
           .clk(clk),
           .rst_n(rst_n),
           .push_valid(push_here),
+          .push_tag(wr_tag_reg),
           .push_set(wr_set_reg),
           .push_tag_row(wr_tag_row),
           .push_rrpv_row(wr_rrpv_row_reg),
@@ -143,7 +154,9 @@ module bll_tagpipe_rows #(
           .write_tag_row(write_tag_row),
           .write_rrpv_row(write_rrpv_row),
           .slot_valid(slot_valid_all[bank*WQ_DEPTH+:WQ_DEPTH]),
+          .slot_tag(slot_tag_all[bank*WQ_DEPTH+:WQ_DEPTH]),
           .slot_set(slot_set_all[bank*WQ_DEPTH*SET_W+:WQ_DEPTH*SET_W]),
+          .slot_rrpv_row(slot_rrpv_all[bank*WQ_DEPTH*RRPV_ROW_W+:WQ_DEPTH*RRPV_ROW_W]),
           .count(wq_count_all[bank*3+:3])
       );
 

@@ -44,7 +44,11 @@ module bll_tagpipe_sva #(
     input wire [    SET_W-1:0] t4_set,
     input wire [    SET_W-1:0] wr_set_reg,
     input wire [          2:0] t4_src,
-    input wire [          4:0] grant,
+    input wire [          3:0] stage_writer,
+    input wire [4*`BLL_LINE_W-1:0] stage_line,
+    input wire                 sc_push_valid,
+    input wire                 sc_push_ready,
+    input wire [          5:0] grant,
     input wire [`BLL_WAYS-1:0] t3_hit_mask,
     input wire [         11:0] wq_count_all,
     input wire [         15:0] slot_valid_all,
@@ -84,13 +88,13 @@ module bll_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!checking) init_done |=> init_done);
 
   a_no_lookup_before_init :
-  assert property (@(posedge clk) disable iff (!checking) !init_done |-> grant == 5'd0);
+  assert property (@(posedge clk) disable iff (!checking) !init_done |-> grant == 6'd0);
 
   // One grant a cycle
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(grant));
 
-  // No two requests of one set in T1 to T4 or the write stage
+  // Two requests of one set in T1 to T4 are reads of different lines
   wire [4:0] stage_valid = {wr_valid_reg, t4_valid_reg, t3_valid_reg, t2_valid_reg, t1_valid_reg};
   wire [5*SET_W-1:0] stage_set = {wr_set_reg, t4_set, t3_set, t2_set, t1_set};
   reg interlock_ok;
@@ -101,7 +105,10 @@ module bll_tagpipe_sva #(
     for (first = 0; first < 4; first = first + 1) begin
       for (second = first + 1; second < 4; second = second + 1) begin
         if (stage_valid[first] && stage_valid[second] &&
-            (stage_set[first*SET_W+:SET_W] == stage_set[second*SET_W+:SET_W])) begin
+            (stage_set[first*SET_W+:SET_W] == stage_set[second*SET_W+:SET_W]) &&
+            (stage_writer[first] || stage_writer[second] ||
+             (stage_line[first*`BLL_LINE_W+:`BLL_LINE_W] ==
+              stage_line[second*`BLL_LINE_W+:`BLL_LINE_W]))) begin
           interlock_ok = 1'b0;
         end
       end
@@ -111,7 +118,8 @@ module bll_tagpipe_sva #(
   a_interlock :
   assert property (@(posedge clk) disable iff (!checking) interlock_ok);
 
-  // A queued write and a lookup of its set never overlap
+  // A queued row and a tag writer of its set never overlap, and a new row of
+  // a set replaces the queued one
   reg queue_overlap;
   reg queue_duplicate;
   reg lock_duplicate;
@@ -124,7 +132,7 @@ module bll_tagpipe_sva #(
     lock_duplicate  = 1'b0;
     for (slot = 0; slot < 16; slot = slot + 1) begin
       for (stage = 0; stage < 4; stage = stage + 1) begin
-        if (slot_valid_all[slot] && stage_valid[stage] &&
+        if (slot_valid_all[slot] && stage_valid[stage] && stage_writer[stage] &&
             (slot_set_all[slot*SET_W+:SET_W] == stage_set[stage*SET_W+:SET_W])) begin
           queue_overlap = 1'b1;
         end
@@ -146,7 +154,7 @@ module bll_tagpipe_sva #(
     end
   end
 
-  a_no_lookup_over_queued_write :
+  a_no_writer_over_queued_write :
   assert property (@(posedge clk) disable iff (!checking) !queue_overlap);
 
   a_one_queued_write_per_set :
@@ -255,6 +263,10 @@ module bll_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       mt_iop_valid && !mt_iop_ready |=> mt_iop_valid);
 
+  // The stash-clear holder always has room for a read hit's request
+  a_stash_clear_room :
+  assert property (@(posedge clk) disable iff (!checking) sc_push_valid |-> sc_push_ready);
+
   a_rmw_has_lock :
   assert property (@(posedge clk) disable iff (!checking) dt_rmw_valid |-> |lock_valid);
 
@@ -299,6 +311,15 @@ bind bll_tagpipe bll_tagpipe_sva #(
     .t4_set(t4_set),
     .wr_set_reg(wr_set),
     .t4_src(t4_src),
+    .stage_writer({t4_writer, t3_writer, t2_writer, t1_writer}),
+    .stage_line({
+      t4_payload_reg[P_LINE+:LINE_W],
+      t3_payload_reg[P_LINE+:LINE_W],
+      t2_payload_reg[P_LINE+:LINE_W],
+      t1_payload_reg[P_LINE+:LINE_W]
+    }),
+    .sc_push_valid(sc_push_valid),
+    .sc_push_ready(u_admit.unused_sc_ready),
     .grant(u_admit.grant),
     .t3_hit_mask(t3_hit_mask),
     .wq_count_all(wq_count_all),

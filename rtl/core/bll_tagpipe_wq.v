@@ -1,9 +1,11 @@
 `include "bll_defs.vh"
 
-// Tag and replacement write queue of one bank. The tagpipe only lets one write
-// per set into the queue (same-set interlock), so slots drain in any order.
-// The bank port registers its controls, so the row leaves the slot one cycle
-// after write_go and the data is read from the slot that was picked.
+// Tag and replacement write queue of one bank. Reads of one set may follow
+// each other closely, and each row carries every older decision of its set,
+// so a new row of a set replaces the queued one. The queue therefore holds at
+// most one row per set and its slots drain in any order. The bank port
+// registers its controls, so the row leaves the slot one cycle after write_go
+// and the data is read from the slot that was picked.
 module bll_tagpipe_wq #(
     parameter integer SET_W      = 11,
     parameter integer TAG_ROW_W  = `BLL_WAYS * `BLL_TAG_CODE_W,
@@ -14,6 +16,7 @@ module bll_tagpipe_wq #(
 
     // new write from the wr stage
     input wire                  push_valid,
+    input wire                  push_tag,
     input wire [     SET_W-1:0] push_set,
     input wire [ TAG_ROW_W-1:0] push_tag_row,
     input wire [RRPV_ROW_W-1:0] push_rrpv_row,
@@ -28,8 +31,10 @@ module bll_tagpipe_wq #(
     output wire [       RRPV_ROW_W-1:0] write_rrpv_row,
 
     // occupancy for the interlock and the credits
-    output wire [      `BLL_TAG_WQ_DEPTH-1:0] slot_valid,
-    output wire [`BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set,
+    output wire [           `BLL_TAG_WQ_DEPTH-1:0] slot_valid,
+    output wire [           `BLL_TAG_WQ_DEPTH-1:0] slot_tag,
+    output wire [     `BLL_TAG_WQ_DEPTH*SET_W-1:0] slot_set,
+    output wire [`BLL_TAG_WQ_DEPTH*RRPV_ROW_W-1:0] slot_rrpv_row,
     output wire [                        2:0] count
 );
 
@@ -39,6 +44,7 @@ module bll_tagpipe_wq #(
   localparam [2:0] HALF_FULL = HALF_VALUE[2:0];
 
   reg [DEPTH-1:0] valid_reg;
+  reg [DEPTH-1:0] tag_reg;
   reg [SET_W-1:0] set_reg[0:DEPTH-1];
   reg [TAG_ROW_W-1:0] tag_row_reg[0:DEPTH-1];
   reg [RRPV_ROW_W-1:0] rrpv_row_reg[0:DEPTH-1];
@@ -46,8 +52,11 @@ module bll_tagpipe_wq #(
   reg [INDEX_W-1:0] pick;
   reg [INDEX_W-1:0] pick_reg;
   reg [INDEX_W-1:0] free_slot;
+  reg [INDEX_W-1:0] push_slot;
+  reg push_merge;
   reg [2:0] count_value;
   integer slot;
+  integer match;
 
   // Slot choice
   always @(*) begin
@@ -72,18 +81,34 @@ module bll_tagpipe_wq #(
     end
   end
 
+  // A row of a set already queued replaces it, unless that slot goes to the
+  // bank this cycle and so still needs its old row
+  always @(*) begin
+    push_slot  = free_slot;
+    push_merge = 1'b0;
+    for (match = 0; match < DEPTH; match = match + 1) begin
+      if (valid_reg[match] && (set_reg[match] == push_set) &&
+          !(write_go && (pick == match[INDEX_W-1:0]))) begin
+        push_slot  = match[INDEX_W-1:0];
+        push_merge = 1'b1;
+      end
+    end
+  end
+
   assign force_write = (count_value >= HALF_FULL) || |(valid_reg & needed);
   assign write_go = |valid_reg && (force_write || !lookup_busy);
   assign write_row = set_reg[pick][SET_W-1:2];
   assign write_tag_row = tag_row_reg[pick_reg];
   assign write_rrpv_row = rrpv_row_reg[pick_reg];
   assign slot_valid = valid_reg;
+  assign slot_tag = tag_reg;
   assign count = count_value;
 
   genvar index;
   generate
     for (index = 0; index < DEPTH; index = index + 1) begin : g_slot_set
       assign slot_set[index*SET_W+:SET_W] = set_reg[index];
+      assign slot_rrpv_row[index*RRPV_ROW_W+:RRPV_ROW_W] = rrpv_row_reg[index];
     end
   endgenerate
 
@@ -96,8 +121,14 @@ module bll_tagpipe_wq #(
         valid_reg[pick] <= 1'b0;
       end
       if (push_valid) begin
-        valid_reg[free_slot] <= 1'b1;
+        valid_reg[push_slot] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_valid) begin
+      tag_reg[push_slot] <= push_tag || (push_merge && tag_reg[push_slot]);
     end
   end
 
@@ -106,9 +137,9 @@ module bll_tagpipe_wq #(
   always @(posedge clk) begin
     pick_reg <= pick;
     if (push_valid) begin
-      set_reg[free_slot] <= push_set;
-      tag_row_reg[free_slot] <= push_tag_row;
-      rrpv_row_reg[free_slot] <= push_rrpv_row;
+      set_reg[push_slot] <= push_set;
+      tag_row_reg[push_slot] <= push_tag_row;
+      rrpv_row_reg[push_slot] <= push_rrpv_row;
     end
   end
 

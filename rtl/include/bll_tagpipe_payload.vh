@@ -33,6 +33,7 @@
 `define BLL_TP_SRC_DT    2
 `define BLL_TP_SRC_MT    3
 `define BLL_TP_SRC_IG    4
-`define BLL_TP_SOURCES   5
+`define BLL_TP_SRC_SC    5
+`define BLL_TP_SOURCES   6
 
 `endif

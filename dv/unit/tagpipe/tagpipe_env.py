@@ -239,6 +239,7 @@ class TagpipeEnv:
                     len([entry for entry in self.mshr.values() if entry["state"] != "retired"]),
                     len(self.fq_queue)))
         await self.cycles(settle)
+        self.settle_stash_clears()
         self.check_errors()
         return waited
 
@@ -779,6 +780,14 @@ class TagpipeEnv:
             decision = self.model.maintenance(operation, self.levels_now, quota["evict_blocked"])
             operation.answer = outputs["mt_rsp"]
             source = ("mt", operation)
+        elif self.model.stash_clears and tm.CNT["STASH_HIT"] in outputs["events"]:
+            # Clears that found no mark showed nothing at their own T4
+            while self.model.stash_clears:
+                line, way = self.model.stash_clears.pop(0)
+                decision = self.model.stash_clear(line, way)
+                if decision.events or decision.err is not None:
+                    break
+            source = ("stash clear", (hex(line), way))
         elif self.scrub_pending and (outputs["occ_dec"] is not None or outputs["err"] is not None):
             operation = self.scrub_pending.pop(0)
             decision = self.model.scrub_inval(operation)
@@ -794,6 +803,14 @@ class TagpipeEnv:
         self.decision_log.append((self.cycle, source[0]))
         self.compare(decision, outputs, source)
         self.after_decision(decision, outputs, source)
+
+    def settle_stash_clears(self):
+        """Stash clears still pending after a drain must have found no mark."""
+        for line, way in self.model.stash_clears:
+            decision = self.model.stash_clear(line, way)
+            if decision.events or decision.err is not None:
+                self.error("stash clear of %#x way %d left no trace at T4" % (line, way))
+        self.model.stash_clears = []
 
     def settle_scrubs(self):
         """Scrub invalidations that showed nothing at T4 must have been expected to show nothing."""

@@ -151,6 +151,8 @@ class TagModel:
         self.stats = {}
         self.stash_occ = [0] * geometry.partids
         self.stash_quota = [0] * geometry.partids
+        # stash clears asked for by read hits, oldest first: (line, way)
+        self.stash_clears = []
         # maintenance command scope: None, or dict busy, scope, partid, way, lo, hi
         self.command = None
 
@@ -290,7 +292,10 @@ class TagModel:
                    "handle": request.handle, "partid": entry.owner}
             if not request.write:
                 decision.dop = dop
-                self.unmark(decision, entry, "STASH_HIT")
+                if entry.stashed:
+                    # the read leaves the mark, a stash-clear operation takes it later
+                    self.stash_clears.append((request.line, way))
+                    self.count("stash_clear_asked")
                 decision.events[CNT["READ_HIT"]] = request.partid
                 self.accept(decision, request, "ACCEPT")
                 self.count("read_hit")
@@ -446,6 +451,20 @@ class TagModel:
         return decision
 
     # Internal operations
+    def stash_clear(self, line, way):
+        """A stash-clear operation clears the mark only if the way still holds the line marked."""
+        decision = Decision()
+        set_index = self.geometry.set_of(line)
+        self.check_row(set_index, decision, line, 0)
+        entries, _ = self.row(set_index)
+        entry = entries[way]
+        if entry.valid and entry.tag == self.geometry.tag_of(line) and entry.stashed:
+            self.unmark(decision, entry, "STASH_HIT")
+            self.count("stash_clear_done")
+        else:
+            self.count("stash_clear_skipped")
+        return decision
+
     def ecc_inval(self, operation):
         decision = Decision()
         set_index = self.geometry.set_of(operation.line)

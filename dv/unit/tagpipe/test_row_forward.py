@@ -65,6 +65,13 @@ async def run_gaps(dut, seed, first_write):
         set_index = 4 * (60 + gap) + gap % 4
         results.append((gap,) + await run_pair(env, set_index, gap, first_write))
     env.log.info("offered gap, taken gap, T4 gap: %s", results)
+    if not first_write:
+        # Reads of two lines of a set wait for nothing of each other, so the
+        # second decides as many cycles after the first as it was offered
+        for gap, taken, decided in results:
+            if (taken, decided) != (gap, gap):
+                env.error("gap %d: taken %d and decided %d cycles after the first read, expected %d"
+                          % (gap, taken, decided, gap))
     env.check_image()
     env.check_errors()
     assert env.events_seen.get("READ_HIT", 0) >= 7, "the reads did not hit: %s" % env.events_seen
@@ -72,8 +79,8 @@ async def run_gaps(dut, seed, first_write):
 
 @cocotb.test()
 async def test_two_hits_one_set(dut):
-    """Read hits of lines A and B of one set offered 1 to 7 cycles apart keep both promotions
-    (design review, S3)."""
+    """Read hits of lines A and B of one set offered 1 to 7 cycles apart are decided that many
+    cycles apart and keep both promotions (design review, S3)."""
     await run_gaps(dut, 31, first_write=False)
 
 
