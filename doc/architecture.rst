@@ -290,10 +290,9 @@ interlock on read hits and the head-of-line wait in front of T0.
 
 The RTL has the PARTID round-robin at the ingress issue, the MSHR count at
 issue, the two-entry holder, the T0 source order with fill forcing and aging,
-and the bank read and update queues. Two parts are not built yet: the
-shared-read interlock with its replacement-row forward, so that a read still
-waits for every request of its set as in the "Before" column below, and the
-PARTID round-robin on R.
+the bank read and update queues, and the shared-read interlock with the tag
+writer's reservation and the replacement-row forward. The PARTID round-robin
+on R is not built yet.
 
 Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
@@ -660,7 +659,8 @@ Arbitration points
    * - T0 sources
      - Lock passes, fills, internal operations, ingress in fixed priority,
        ingress first after three lost cycles
-     - Lock passes, internal operations, ingress, fills. Fills go ahead of the
+     - Lock passes, internal operations (stash clears first), ingress, fills.
+       Fills go ahead of the
        ingress while the fill queue holds 6 or more of its 8 entries, and the
        ingress then still goes first after three lost cycles. Below 6, a fill
        goes first after four lost cycles.
@@ -974,8 +974,8 @@ Same-set interlock
 ~~~~~~~~~~~~~~~~~~
 
 Requests are of two kinds at T0. Tag writers are fill passes, writes,
-internal operations and lock passes, and they may change the tags of their
-set. Reads change only the replacement state, except when they correct a tag
+internal operations (stash clears included) and lock passes, and they may
+change the tags of their set. Reads change only the replacement state, except when they correct a tag
 ECC error. The kind is known at T0 from the source and the write bit, and it
 travels with the request through T4, the write stage and the tag-write queue,
 where each row write carries a tag bit that is set when the write changes
@@ -987,7 +987,8 @@ at T0 while an older tag writer of its set, or an older request of its own
 line, is in T1 to T4 or the write stage, while a row write of the set with
 the tag bit is queued, or while a tag writer of its set waits at T0 (in the
 older entry of the ingress holder, at the head of the fill holder, as an
-internal operation or as a lock pass). There is no tag bypass path.
+internal operation or as a lock pass). For the stash clears only the head of
+their holder counts. There is no tag bypass path.
 
 A waiting tag writer therefore reserves its set. Without the reservation,
 reads of two lines of one set granted every three cycles would keep some read
@@ -1034,6 +1035,19 @@ promotion, the replacement row is forwarded:
 The forward is 32 bits wide and needs one set compare per stage against T4,
 which the interlock already makes, so its cost is small. Tags are not
 forwarded, which is why tag writers still hold their set.
+
+Because every row carries all older decisions of its set, a row write of a
+set that is already queued replaces the queued row, and its tag bit is the OR
+of the two. The bank's queue thus holds at most one row per set, and its
+slots may still drain in any order. The one exception is a queued row whose
+bank write was decided in the same cycle. It keeps its old row for the bank,
+and the new one takes a free slot.
+
+For example, hits of lines A and B of set 804, granted one cycle apart, both
+read the replacement row from the bank at T1. When A decides at T4, B is in
+T3 and takes A's new row, so B's own row at T4 has both ways near. The two
+rows reach the queue one cycle apart, and B's replaces A's if A's is still
+queued.
 
 A partial-word write hit on a clean line keeps its set locked at T0 until the
 ECC check of the old words. The dirty bit is set only after a clean check. If
@@ -1295,7 +1309,7 @@ other decrement is a mark that goes at T4:
    * - Stash fill pass that installs nothing
      - -1 for the writer
      - ``BYPASS`` only
-   * - Read hit on a marked line
+   * - Stash clear that finds its line marked
      - -1 for the owner
      - ``STASH_HIT``
    * - Fill that evicts a marked line
@@ -1322,13 +1336,20 @@ the previous cycle gives ``n`` = 1, and ``room[3]`` (1 + 1 < 2) is false, so
 the write falls back. The flags use ``act_stash_quota``, so decisions from the third
 cycle after an apply check against the new quota.
 
-A read hit that clears a mark writes the tag row, which reads normally do
-not. The same-set interlock holds every request behind an older one of its
-set in T1 to T4, so no request carries a row older than that write. If reads
-of a set are ever allowed to overlap, a later read's row write would restore
-the mark. The protocol models settle that case by moving the clear into an
-internal operation that is a tag writer and counts ``STASH_HIT`` when it
-clears, and that must be built together with such an interlock.
+A read hit leaves the mark in place, because another read of the set can be
+in T1 to T4 beside it and would write the mark back with its own tag row. A
+read hit on a marked line instead pushes its line and way into the
+stash-clear holder of the tagpipe, eight entries in order. The head of the
+holder is an internal operation and a tag writer. At T4 it clears the mark
+and counts ``STASH_HIT`` and the stash decrement for the way's owner, but only
+if the way still holds that line marked, so a second clear of one line does
+nothing. A read is granted at T0 only while the entries held plus the reads
+in T1 to T4 are fewer than eight, so the holder always has room for the push.
+The head of the holder is first among the internal operations and reserves
+its set against reads. Any other tag writer but a lock pass waits at T0 while
+the holder has a clear of its set, wherever that clear is in the holder. A
+fill that evicts the line after its read therefore finds the mark cleared
+and counts no ``STASH_UNREAD``.
 
 MSHR reservations
 ~~~~~~~~~~~~~~~~~

@@ -250,10 +250,8 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        queued rows.
      - ``dv/unit/tagpipe/test_same_set.py::test_set_held_by_hits``, hits of
        two lines of one set every three cycles for 2,000 cycles with a fill
-       and a write of the set waiting. It runs against the interlock that is
-       built, where reads still hold their set, so it checks the fill aging
-       at T0 rather than the reservation. The shared-read interlock is not
-       built.
+       and a write of the set waiting, each of which must be decided within
+       100 cycles (pass in srv and edge).
    * - S2
      - One fill-queue entry waits while other tenants send all-hit reads at
        one a cycle. With the fill queue below 6 the ingress wins T0 in every
@@ -284,10 +282,10 @@ RMWs, R busy, and reset and ECC errors under the new interlock.
        the hit of B 1 to 7 cycles after the hit of A is taken and checks
        that the RRPV row afterwards has both ways at 0 and the others
        unchanged, and ``test_write_then_read_hit_one_set`` does the same
-       with a whole-line write hit first (pass in srv and edge). The
-       interlock that is built grants the second hit 7 cycles after the
-       first at every offer, so the forward itself is not exercised until
-       the shared-read interlock is built.
+       with a whole-line write hit first (pass in srv and edge). The first
+       test also checks that the second hit is decided as many cycles after
+       the first as it was offered, so every gap from 1 to 7 goes through
+       the forward.
    * - S4
      - An srv aggressor at 0.32 lines a cycle needs all 64 MSHRs. Its
        MSHR-available flag is set a cycle after an MSHR frees and clears

@@ -16,14 +16,11 @@ Features not built
 
    * - Item
      - Reason
-   * - Two parts of the PARTID sharing change described in the architecture
-       document, Sharing the slice between PARTIDs: the shared-read interlock
-       with the tag writer's reservation and the replacement-row forward, and
-       the PARTID round-robin on R. Reads still wait for every request of
-       their set, and R picks among all ROB heads round-robin.
-     - The breakdown put them last by payoff (0.4 cycles at the interlock
-       and 0.1 on R in edge before this attempt), and the row forward is the
-       largest and riskiest part of the change.
+   * - The PARTID round-robin on R described in the architecture document,
+       Sharing the slice between PARTIDs. R picks among all ROB heads
+       round-robin.
+     - The breakdown put it last by payoff (0.1 cycles on R in edge before
+       the sharing change).
 
 Targets missed
 --------------
@@ -448,16 +445,21 @@ Verification and implementation not done
        in the slice, so their timing together is checked by the top-level
        stash tests alone.
      - The unit tests drive the tagpipe's ports, as for the quota flags.
-   * - A read hit that clears a stash mark writes the tag row. It is correct
-       only because the same-set interlock holds every request of a set
-       behind an older one. The protocol model found that with reads of one
-       set overlapping, as the shared-read interlock listed under Features
-       not built allows, a later read's row restores an earlier read's
-       cleared mark. Its rule moves the clear into an internal operation that
-       is a tag writer, and counts ``STASH_HIT`` there. That rule is not
-       built, and must come with the shared-read interlock.
-     - The built interlock never lets two requests of a set overlap, so the
-       case cannot arise in this release and no test can show it.
+   * - The tagpipe unit testbench sees a stash clear only by its
+       ``STASH_HIT`` at T4, since the operation has no port of its own. A
+       clear that finds no mark shows nothing there, so the testbench
+       decides it in its model only at the next clear that counts, or at the
+       end of a drain, where it must find no mark either.
+     - A clear that wrongly did nothing would then be reported against the
+       next clear, or at the drain, and the report would name the wrong
+       cycle.
+   * - No test shows the case the stash-clear operation exists for, a later
+       read's row restoring an earlier read's cleared mark, at the ports.
+       ``test_ce17_stash_marks_two_reads`` reads two marked lines of one set
+       0 to 6 cycles apart and checks ``STASH_HIT`` and ``STASH_UNREAD``,
+       which would catch it.
+     - The pipeline model found the case (protocol models document), and
+       the RTL no longer clears marks at a read hit at all.
    * - A whole-line write miss that finds no fill-queue entry goes to memory
        as a write-through, while the unit interface answers it
        ``NACK_MSHR``. A whole-line stash write with room is answered
@@ -532,16 +534,11 @@ Verification and implementation not done
        (``bll_mshr_fq.v``) and writeback buffer (``bll_mshr_wbb_data.v``),
        the register block (``bll_regs_part.v``, ``bll_regs_errlog.v``) and
        the controller (``bll_pctl_regs.v``, ``bll_pctl_round.v``).
-   * - The design review's test for S3 passes, but the interlock that is
-       built grants the second hit of the set 7 cycles after the first
-       whatever the gap it is offered at, so the row forward is not
-       exercised. The S1 test runs against the interlock that is built, so
-       it checks the fill aging and not the tag writer's reservation. The
-       message model has neither the two-entry holder, the fill aging nor
-       the bank read and update queues. The pipeline model has all three,
-       with both interlocks.
-     - S3 and the reservation belong to the shared-read interlock, which is
-       not built.
+   * - The message model has neither the two-entry holder, the fill aging
+       nor the bank read and update queues. The pipeline model has all
+       three, with both interlocks.
+     - The message model checks the message protocol between the units,
+       and the pipeline model the tagpipe and the bank.
    * - The pipeline model has one set and one bank. With the built
        interlock both holder entries of a set are eligible together, so the
        holder's pass between sets is not model-checked. The bank's
@@ -730,6 +727,27 @@ Points settled by the specification
      - A read and a younger tag writer of one slot would hold each other.
        The holder's slot compare includes the write bit, so this matters
        only for the model, where reads and writes of an ID share a slot.
+   * - The stash clears wait in an ordered holder of eight entries, and a
+       read is granted only while the entries held plus the reads in T1 to
+       T4 are fewer than eight. Two reads of one marked line make two
+       clears, and the second does nothing. The pipeline model keeps one
+       pending clear per way instead.
+     - The holder needs a bound, and T4 cannot wait. A clear that finds no
+       mark changes nothing, so a duplicate costs one tagpipe slot.
+   * - A tag writer other than a lock pass waits at T0 while the stash-clear
+       holder has a clear of its set, not only while that clear is at the
+       head.
+     - Without it a fill of the set could pass a clear that waits behind the
+       clear of another set, evict the read line and count
+       ``STASH_UNREAD`` for a line that was read. A lock pass cannot meet a
+       clear of its set, because a partial-write lock holds every request
+       of its set.
+   * - A row write of a set already in the tag-write queue replaces the
+       queued row, unless the queue wrote that row to the bank in the same
+       cycle.
+     - Two reads of one set can each queue a row, and the younger row
+       already holds the older one's promotion. Drained in the other order,
+       the older row would undo it.
    * - A request held at the AR or AW skid head by its PARTID's
        ``OUTSTANDING`` limit also holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the

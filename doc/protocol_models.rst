@@ -18,9 +18,10 @@ before their RTL.
 ``make model`` generates C with rumur, compiles it with ``cc -O2 -mcx16`` and
 runs it. A model exits non-zero on a failed invariant or assertion, a read of
 an undefined value, or a deadlock, and zero when clean. The pipeline model
-runs twice, once as written with the same-set interlock that is built
-(``SHARED_READS`` 0) and once with the shared-read interlock of the
-architecture document (``SHARED_READS`` 1). The second copy is made by the
+runs twice, once as written with the earlier same-set interlock, in which
+every request holds its set (``SHARED_READS`` 0), and once with the
+shared-read interlock of the architecture document (``SHARED_READS`` 1),
+which the RTL now has. The second copy is made by the
 make target, which fails if the setting changes nothing in the source.
 
 Sizes
@@ -335,7 +336,7 @@ memory when the stash quota is full (a free choice). With ``SHARED_READS``
 1 a read hit on a marked line asks for a stash-clear operation on its way,
 which enters T0 as a tag writer and clears the mark at T4 if the way still
 holds that line marked. With ``SHARED_READS`` 0 the read hit clears the mark
-in the tag row it writes, as the RTL does, which is safe only because no
+in the tag row it writes, as the earlier RTL did, which is safe only because no
 other request of the set can be in T1 to T4 beside it.
 
 Every tag write in the pipeline model now carries the whole tag row of the

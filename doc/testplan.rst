@@ -855,6 +855,40 @@ runs. At each quiet point ``STASH_OCC`` is checked against the marks, and
 single data bits are flipped in two valid lines per slice. At the end the
 error log may hold only ``DATA_CORR`` entries of those lines.
 
+Tagpipe unit tests of the shared-read interlock
+-----------------------------------------------
+
+The tagpipe unit testbench (``dv/unit/tagpipe``) drives ``bll_tagpipe``
+through its ports and checks every T4 decision against its own tag model.
+Three of its tests are aimed at the shared-read interlock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_two_hits_one_set`` (design review, S3)
+     - Read hits of lines A and B of one set, B offered 1 to 7 cycles after
+       A is taken. B must be taken and decided exactly as many cycles after
+       A as it was offered, so no interlock wait comes between them, and the
+       RRPV row must then have both ways at 0 and the others unchanged.
+   * - ``test_write_then_read_hit_one_set``
+     - The same with a whole-line write hit of A first. The write is a tag
+       writer, so only the RRPV row is checked.
+   * - ``test_set_held_by_hits`` (design review, S1)
+     - Hits of two lines of one set every three cycles for 2,000 cycles,
+       with a write and a fill of the set waiting. Each must be decided
+       within 100 cycles of the time it starts to wait, which needs the tag
+       writer's reservation.
+
+In every test the testbench expects a read hit on a marked line to leave
+the mark and to ask for a stash clear. The clear, when it is decided, must
+clear the mark, count ``STASH_HIT`` and lower the stash count of the way's
+owner if the way still holds the line marked, and otherwise show nothing.
+``test_stash_random`` runs stash and plain traffic on a few sets with
+quotas that bind.
+
 Partition controller unit testbench
 -----------------------------------
 

@@ -129,6 +129,7 @@ module bll_tagpipe_admit #(
   localparam integer P_SRC = `BLL_TP_SRC;
   localparam [2:0] CODE_IG = `BLL_TP_SRC_IG;
   localparam integer SC_DEPTH = 8;
+  localparam integer SC_INDEX_W = 3;
   localparam [3:0] SC_LIMIT = SC_DEPTH[3:0];
   localparam integer CANDIDATES = SOURCES + 1;
   localparam integer IG_YOUNG = SOURCES;
@@ -246,24 +247,51 @@ module bll_tagpipe_admit #(
       .m_data({mt_partid, mt_hold})
   );
 
-  // Stash clears. T0 keeps a place for every read in T1 to T4, so a push
-  // always finds room.
-  wire unused_sc_ready;
+  // Stash clears, in order. T0 keeps a place for every read in T1 to T4, so
+  // a push always finds room.
+  reg [SC_DEPTH-1:0] sc_valid_reg;
+  reg [LINE_W-1:0] sc_line_reg[0:SC_DEPTH-1];
+  reg [WAY_W-1:0] sc_way_reg[0:SC_DEPTH-1];
+  reg [SC_INDEX_W-1:0] sc_head_reg;
+  reg [SC_INDEX_W-1:0] sc_tail_reg;
+  reg [3:0] sc_count_value;
+  integer sc_entry;
 
-  bll_fifo #(
-      .DEPTH(SC_DEPTH),
-      .WIDTH(LINE_W + WAY_W)
-  ) u_sc_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(sc_push_valid),
-      .s_ready(unused_sc_ready),
-      .s_data({sc_push_line, sc_push_way}),
-      .m_valid(sc_hold_valid),
-      .m_ready(grant[SRC_SC]),
-      .m_data(sc_hold),
-      .count(sc_count)
-  );
+  always @(*) begin
+    sc_count_value = 4'd0;
+    for (sc_entry = 0; sc_entry < SC_DEPTH; sc_entry = sc_entry + 1) begin
+      sc_count_value = sc_count_value + {3'd0, sc_valid_reg[sc_entry]};
+    end
+  end
+
+  assign sc_hold_valid = sc_valid_reg[sc_head_reg];
+  assign sc_hold = {sc_line_reg[sc_head_reg], sc_way_reg[sc_head_reg]};
+  assign sc_count = sc_count_value;
+  wire sc_push_room = !sc_valid_reg[sc_tail_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sc_valid_reg <= {SC_DEPTH{1'b0}};
+      sc_head_reg  <= {SC_INDEX_W{1'b0}};
+      sc_tail_reg  <= {SC_INDEX_W{1'b0}};
+    end else begin
+      if (grant[SRC_SC]) begin
+        sc_valid_reg[sc_head_reg] <= 1'b0;
+        sc_head_reg <= sc_head_reg + 1'b1;
+      end
+      if (sc_push_valid) begin
+        sc_valid_reg[sc_tail_reg] <= 1'b1;
+        sc_tail_reg <= sc_tail_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sc_push_valid) begin
+      sc_line_reg[sc_tail_reg] <= sc_push_line;
+      sc_way_reg[sc_tail_reg]  <= sc_push_way;
+    end
+  end
 
   // Partial-write locks
   wire lock_ready_valid;
@@ -476,6 +504,7 @@ module bll_tagpipe_admit #(
   reg [CANDIDATES-1:0] queue_busy;
   reg [CANDIDATES-1:0] lock_busy;
   reg [CANDIDATES-1:0] reserved;
+  reg [CANDIDATES-1:0] clear_pending;
   reg [CANDIDATES-1:0] eligible;
   reg [BANKS*WQ_DEPTH-1:0] slot_needed_value;
   reg [BANKS-1:0] credit_ok;
@@ -562,8 +591,17 @@ module bll_tagpipe_admit #(
           (mt_hold_valid && (mt_set == source_set)) ||
           (sc_hold_valid && (sc_set == source_set)) ||
           ((source == IG_YOUNG) && ig_old_reserves && (ig_old_set == source_set)));
+      clear_pending[source] = 1'b0;
+      for (slot = 0; slot < SC_DEPTH; slot = slot + 1) begin
+        if (sc_valid_reg[slot] && (sc_line_reg[slot][SET_W-1:0] == source_set)) begin
+          clear_pending[source] = 1'b1;
+        end
+      end
       eligible[source] = candidate_valid[source] && !pipe_busy[source] && !queue_busy[source] &&
           !reserved[source] && !wq_force[source_set[1:0]] && credit_ok[source_set[1:0]];
+      if (writer[source] && (source != SRC_SC) && (source != SRC_RMW) && clear_pending[source]) begin
+        eligible[source] = 1'b0;
+      end
     end
 
     // The lock pass owns its set, data operations need room in the data bank,

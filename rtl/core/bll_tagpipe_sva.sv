@@ -319,7 +319,7 @@ bind bll_tagpipe bll_tagpipe_sva #(
       t1_payload_reg[P_LINE+:LINE_W]
     }),
     .sc_push_valid(sc_push_valid),
-    .sc_push_ready(u_admit.unused_sc_ready),
+    .sc_push_ready(u_admit.sc_push_room),
     .grant(u_admit.grant),
     .t3_hit_mask(t3_hit_mask),
     .wq_count_all(wq_count_all),

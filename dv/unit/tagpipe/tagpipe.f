@@ -2,8 +2,6 @@
 rtl/lib/bll_ram_sp.v
 rtl/lib/bll_ram_sp_sva.sv
 rtl/lib/bll_skid.v
-rtl/lib/bll_fifo.v
-rtl/lib/bll_fifo_sva.sv
 rtl/lib/bll_skid_sva.sv
 rtl/lib/bll_secded_enc.v
 rtl/lib/bll_secded_enc_sva.sv
