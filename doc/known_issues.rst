@@ -550,6 +550,14 @@ Verification and implementation not done
      - A second set or a second bank multiplies the state count, and the
        two runs of the pipeline model already take about as long as the
        message model.
+   * - ``test_set_held_by_hits`` was checked in srv only against the tag
+       writer's reservation removed in a copy of ``bll_tagpipe_admit.v``.
+       The fill of the set was then decided after 1,715 cycles and the
+       write after 1,708, against 100 allowed, and the test failed. With
+       the reservation they take 14 and 7 cycles.
+     - The edge run was left out for time. The pipeline model finds the
+       same starvation only as a missing rule, since a deadlock check over
+       a finite set of requests cannot show it.
    * - ``test_model_bank_cases`` was checked against three faults planted
        in a copy of ``bll_data_queues.v``: a read behind a queued update of
        its way sent to the read queue, an update allowed to start past a
@@ -731,7 +739,10 @@ Points settled by the specification
        read is granted only while the entries held plus the reads in T1 to
        T4 are fewer than eight. Two reads of one marked line make two
        clears, and the second does nothing. The pipeline model keeps one
-       pending clear per way instead.
+       pending clear per way instead. ``STASH_HIT`` and the stash count
+       therefore change when the clear is decided, at the earliest one cycle
+       after the read's T4, not at the read hit as the interface document
+       has it.
      - The holder needs a bound, and T4 cannot wait. A clear that finds no
        mark changes nothing, so a duplicate costs one tagpipe slot.
    * - A tag writer other than a lock pass waits at T0 while the stash-clear
