@@ -555,9 +555,7 @@ Verification and implementation not done
        The fill of the set was then decided after 1,715 cycles and the
        write after 1,708, against 100 allowed, and the test failed. With
        the reservation they take 14 and 7 cycles.
-     - The edge run was left out for time. The pipeline model finds the
-       same starvation only as a missing rule, since a deadlock check over
-       a finite set of requests cannot show it.
+     - The edge run was left out for time.
    * - ``test_model_bank_cases`` was checked against three faults planted
        in a copy of ``bll_data_queues.v``: a read behind a queued update of
        its way sent to the read queue, an update allowed to start past a
