@@ -751,6 +751,13 @@ Points settled by the specification
        ``STASH_UNREAD`` for a line that was read. A lock pass cannot meet a
        clear of its set, because a partial-write lock holds every request
        of its set.
+   * - A tag ECC error can be logged twice. A read of another line of the
+       set that was already in T1 to T3 when the first read found the error
+       read the same bad row, and corrects or drops the entry again at its
+       own T4, with its own error log entry.
+     - The architecture document lets that read correct the entry itself
+       rather than wait. No test reads two lines of a set with a planted tag
+       error so close together, so the double entry is not seen in a test.
    * - A row write of a set already in the tag-write queue replaces the
        queued row, unless the queue wrote that row to the bank in the same
        cycle.
