@@ -521,12 +521,17 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 2.0 / 2
      - 2.0 / 2
      - 2.0 / 2
-     - 2.5 / 5, 2.3 / 4
+     - 2.2 / 4, 2.2 / 4
    * - Issue to T0 grant
      - 1.0 / 1
-     - 1.3 / 3
+     - 1.1 / 1
      - 1.0 / 1
-     - 1.3 / 4, 1.1 / 2
+     - 1.1 / 1, 1.0 / 1
+   * - of which interlock waits at T0
+     - 0.0 / 0
+     - 0.1 / 0
+     - 0.0 / 0
+     - 0.1 / 0, 0.0 / 0
    * - T1 to T4
      - 4.0 / 4
      - 4.0 / 4
@@ -534,14 +539,14 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 4.0 / 4, 4.0 / 4
    * - T4 to first data beat (data bank)
      - 6.0 / 6
+     - 6.6 / 10
      - 6.8 / 10
-     - 6.8 / 10
-     - 7.0 / 10, 7.0 / 10
+     - 6.8 / 10, 7.0 / 10
    * - ROB wait
      - 0.0 / 0
+     - 0.1 / 2
      - 0.1 / 0
-     - 0.1 / 0
-     - 0.0 / 0, 0.1 / 0
+     - 0.0 / 0, 0.1 / 2
    * - R-channel wait
      - 1.0 / 1
      - 1.1 / 2
@@ -549,14 +554,14 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 1.0 / 1, 1.1 / 2
    * - AR handshake to last R beat
      - 17.0 / 17
-     - 18.3 / 23
+     - 17.9 / 21
      - 18.0 / 21
-     - 18.9 / 25, 18.5 / 23
+     - 18.2 / 22, 18.4 / 24
    * - Aggressor line reads a cycle
      -
-     - 0.151
      - 0.149
-     - 0.062, 0.059
+     - 0.149
+     - 0.056, 0.059
 
 .. list-table::
    :header-rows: 1
