@@ -420,9 +420,9 @@ Both runs are now within the limit of 19.8 cycles, at 6% and 3% over the solo
 mean. Of the 1.1 cycles left with the aggressor in the same sets, the data
 banks take 0.6 and the ingress issue 0.2. A hit read still waits for an update
 that is already running in its bank, and for one update after four reads in
-a row, so part of the bank figure remains by design. The interlock still costs
-0.3 cycles in the same sets, which is what the shared-read interlock would
-remove. The unloaded hit latency is unchanged at 14 cycles
+a row, so part of the bank figure remains by design. The interlock cost 0.3
+cycles in the same sets, the wait that the shared-read interlock, built
+since, is aimed at. The unloaded hit latency is unchanged at 14 cycles
 (``make test VARIANT=edge TESTS=test_hit_latency``).
 
 In srv, the first attempt (the ingress round-robin alone) measured 13.3 to
@@ -506,7 +506,8 @@ The tables give the figures of ``make test VARIANT=edge
 TESTS=test_isolation_stream,test_isolation_other_sets,test_isolation_stress_same_sets,test_isolation_stress_other_sets``
 and of the same target with ``VARIANT=srv`` (seed 1). The stress columns are
 the earlier set-up with four tenant masters, whose own solo runs measured
-17.1 / 18 and 17.2 / 18 in edge and 13.2 / 14 and 13.2 / 15 in srv.
+17.1 / 17 in edge and 13.0 / 13 in srv. The figures were taken with the
+shared-read interlock built.
 
 .. list-table::
    :header-rows: 1
@@ -576,17 +577,17 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 2.0 / 2
      - 2.4 / 5
      - 2.0 / 2
-     - 6.1 / 15, 4.7 / 11
+     - 5.8 / 15, 4.2 / 10
    * - Issue to T0 grant
      - 1.0 / 1
-     - 2.2 / 7
+     - 2.0 / 7
      - 1.1 / 2
-     - 2.7 / 8, 1.7 / 4
+     - 2.5 / 10, 1.8 / 4
    * - of which interlock waits at T0
      - 0.0 / 0
-     - 0.9 / 5
+     - 0.7 / 6
      - 0.0 / 0
-     - 1.1 / 6, 0.1 / 0
+     - 0.9 / 7, 0.0 / 0
    * - T1 to T4
      - 4.0 / 4
      - 4.0 / 4
@@ -594,14 +595,14 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 4.0 / 4, 4.0 / 4
    * - T4 to first data beat (data bank)
      - 4.0 / 4
-     - 4.9 / 9
+     - 5.0 / 9
      - 4.9 / 8
-     - 5.3 / 9, 5.3 / 9
+     - 5.3 / 10, 5.4 / 9
    * - ROB wait
      - 0.0 / 0
-     - 0.1 / 0
+     - 0.1 / 2
      - 0.0 / 0
-     - 0.3 / 2, 0.4 / 2
+     - 0.4 / 2, 0.4 / 2
    * - R-channel wait
      - 1.0 / 1
      - 1.1 / 2
@@ -609,21 +610,27 @@ the earlier set-up with four tenant masters, whose own solo runs measured
      - 1.3 / 2, 1.3 / 2
    * - AR handshake to last R beat
      - 13.0 / 13
-     - 15.6 / 22
-     - 14.1 / 17
-     - 20.7 / 31, 18.4 / 26
+     - 15.5 / 21
+     - 14.0 / 17
+     - 20.3 / 33, 18.1 / 26
    * - Aggressor line reads a cycle
      -
      - 0.278
      - 0.283
-     - 0.291, 0.293
+     - 0.290, 0.293
 
 With the interconnect keeping the aggressor at 64 reads, most of the wait
-before the issue is gone in srv (2.4 cycles against 6.1 in the stress run).
+before the issue is gone in srv (2.4 cycles against 5.8 in the stress run).
 With the aggressor in other sets the tenant is within 8% of its solo mean.
-In its own sets the tenant still takes 15.6 cycles against the limit of
-14.95, and the added 2.6 cycles are spread over the T0 interlock (0.9), the
-data banks (0.9), the issue (0.4) and T0 arbitration (0.3). The aggressor
+In its own sets the tenant still takes 15.5 cycles against the limit of
+14.95, and the added 2.5 cycles are spread over the data banks (1.0), the
+T0 interlock (0.7), the issue (0.4) and T0 arbitration (0.3). With the
+interlock that held reads behind every request of their set, the same run
+measured 15.6 cycles with 0.9 at the interlock. By the interlock's rules
+the wait that is left is for tag writers of the tenant's sets, which in this
+test are the aggressor's fill passes, in T1 to the write stage or reserving
+the set at T0, and for older reads of the same line. The probe does not
+split the figure further. The aggressor
 runs at 0.278 and 0.283 line reads a cycle, below the 0.29 of full miss
 bandwidth. Its reads go to memory about 10 cycles after the AR handshake
 and return 7 cycles after their data on average, so with 60 MSHRs it is
