@@ -34,19 +34,20 @@ Targets missed
    * - Isolation, with the hypervisor set-up of the test plan (tenant with a
        2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
        64 reads, testbench interconnect holding it at its limits). In srv the
-       tenant's mean read latency goes from 13.0 cycles solo to 15.6 (+19.9%)
-       beside the aggressor in its sets, against 15%, and to 14.1 (+8.0%)
-       with the aggressor in other sets. In edge it goes from 17.0 to 18.3
+       tenant's mean read latency goes from 13.0 cycles solo to 15.5 (+19.5%)
+       beside the aggressor in its sets, against 15%, and to 14.0 (+7.4%)
+       with the aggressor in other sets. In edge it goes from 17.0 to 17.9
        and 18.0. The hit rate stays at 100%. In neither variant does the
        aggressor reach full miss bandwidth: 0.278 and 0.283 line reads a
-       cycle in srv against 0.29, and 0.151 and 0.149 in edge against 0.22
+       cycle in srv against 0.29, and 0.149 in both edge runs against 0.22
        (``make test VARIANT=srv TESTS=test_isolation_stream`` and
        ``TESTS=test_isolation_other_sets``, and the same with
        ``VARIANT=edge``).
-     - In srv the added 2.6 cycles in the tenant's sets are spread over the
-       T0 interlock (0.9), the data banks (0.9), the issue (0.4) and T0
-       arbitration (0.3), and the shared-read interlock, not built, is aimed
-       at the first. The srv aggressor is held by the MSHR lifetime of about
+     - In srv the added 2.5 cycles in the tenant's sets are spread over the
+       data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
+       arbitration (0.3). The shared-read interlock took the interlock from
+       0.9 to 0.7 cycles, and what is left waits for the aggressor's fill
+       passes in the tenant's sets. The srv aggressor is held by the MSHR lifetime of about
        212 cycles (design review, R10), which gives 60 MSHRs 0.283 lines a
        cycle. In edge an aggressor read waits a mean of 50 cycles (2800 at
        worst) after its data and the older reads of its ID have returned,

@@ -76,7 +76,7 @@ and macro libraries.
 
 - Both variants from one source: eight or four slices, each with the ingress
   (ROB, write buffer, per-ID order, retries), the tag pipeline (SECDED tags,
-  SRRIP, partition-aware victims, same-set interlock), MSHRs with the fill
+  SRRIP, partition-aware victims, shared-read interlock), MSHRs with the fill
   queue and the writeback buffer, SECDED data banks with read-modify-write,
   and the memory egress with per-PARTID token buckets on line reads and
   writes.
@@ -118,10 +118,10 @@ unless noted. Each figure names the test that measured it
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.326 | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate, hypervisor set-up | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.6, +19.9% (missed) | 17.0 to 18.3, +7.8% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.1, +8.0% | 17.0 to 18.0, +5.8% | `test_isolation_other_sets` |
-| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.283 (missed) | 0.151 and 0.149 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.2 to 20.7 and 18.4 | 17.1 to 18.9, 17.2 to 18.5 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.5, +19.5% (missed) | 17.0 to 17.9, +5.5% | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.0, +7.4% | 17.0 to 18.0, +5.8% | `test_isolation_other_sets` |
+| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.283 (missed) | 0.149 and 0.149 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 20.3 and 18.1 | 17.1 to 18.2 and 18.4 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
 | Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | none | `test_quota_even` |
 | Quotas: the same, skewed addresses | as above | 2 lines | 1 line | `test_quota_skewed` |
 | Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
