@@ -987,11 +987,11 @@ Same-set interlock
 
 Requests are of two kinds at T0. Tag writers are fill passes, writes,
 internal operations (stash clears included) and lock passes, and they may
-change the tags of their set. Reads change only the replacement state, except when they correct a tag
-ECC error. The kind is known at T0 from the source and the write bit, and it
-travels with the request through T4, the write stage and the tag-write queue,
-where each row write carries a tag bit that is set when the write changes
-tags.
+change the tags of their set. Reads change only the replacement state, except
+when they correct a tag ECC error. The kind is known at T0 from the source and
+the write bit, and it travels with the request through T4, the write stage and
+the tag-write queue, where each row write carries a tag bit that is set when
+the write comes from a tag writer or changes tags.
 
 A tag writer waits at T0 while any older request of its set is in T1 to T4 or
 the write stage, or while any write to the set is still queued. A read waits
