@@ -2303,7 +2303,8 @@ the messages between ingress, tagpipe, MSHRs, fill queue, write records and
 memory, and a second follows the tag pipeline cycle by cycle with the
 ingress holder and the T0 sources in front of it, its interlock, its write
 queue and the data bank's read and update queues. It runs once with the
-same-set interlock that is built and once with the shared-read interlock.
+earlier interlock, in which every request holds its set, and once with the
+shared-read interlock that the RTL has.
 Both models run under ``make model``, outside CI. The
 protocol models document describes them and what they leave out. Every
 counterexample they produce becomes a directed test.
