@@ -455,12 +455,12 @@ Verification and implementation not done
        next clear, or at the drain, and the report would name the wrong
        cycle.
    * - No test shows the case the stash-clear operation exists for, a later
-       read's row restoring an earlier read's cleared mark, at the ports.
+       read's row restoring an earlier read's cleared mark.
        ``test_ce17_stash_marks_two_reads`` reads two marked lines of one set
-       0 to 6 cycles apart and checks ``STASH_HIT`` and ``STASH_UNREAD``,
-       which would catch it.
-     - The pipeline model found the case (protocol models document), and
-       the RTL no longer clears marks at a read hit at all.
+       0 to 6 cycles apart, and a restored mark would show there as a
+       ``STASH_UNREAD`` when the 16 later lines evict it.
+     - The pipeline model found the case (protocol models document). A read
+       hit no longer clears a mark, so the case cannot arise in the RTL.
    * - A whole-line write miss that finds no fill-queue entry goes to memory
        as a write-through, while the unit interface answers it
        ``NACK_MSHR``. A whole-line stash write with room is answered
