@@ -551,6 +551,12 @@ Verification and implementation not done
      - A second set or a second bank multiplies the state count, and the
        two runs of the pipeline model already take about as long as the
        message model.
+   * - No bound checker asserts that the replacement row a request decides
+       on at T4 is the current one, as the pipeline model does. The forward
+       is checked by the RRPV rows that the tagpipe unit tests read back
+       (``test_two_hits_one_set`` and the random tests' image check).
+     - A checker needs a copy of every set's row, written in T4 order, and
+       was left out for time.
    * - ``test_set_held_by_hits`` was checked in srv only against the tag
        writer's reservation removed in a copy of ``bll_tagpipe_admit.v``.
        The fill of the set was then decided after 1,715 cycles and the
