@@ -296,9 +296,8 @@ interlock on read hits and the head-of-line wait in front of T0.
 
 The RTL has the PARTID round-robin at the ingress issue and on R, the MSHR
 count at issue, the two-entry holder, the T0 source order with fill forcing
-and aging, and the bank read and update queues. The shared-read interlock
-with its replacement-row forward is not built yet, so a read still waits for
-every request of its set as in the "Before" column below.
+and aging, the bank read and update queues, and the shared-read interlock
+with the tag writer's reservation and the replacement-row forward.
 
 Where the cycles went
 ~~~~~~~~~~~~~~~~~~~~~
@@ -426,9 +425,9 @@ Both runs are now within the limit of 19.8 cycles, at 6% and 3% over the solo
 mean. Of the 1.1 cycles left with the aggressor in the same sets, the data
 banks take 0.6 and the ingress issue 0.2. A hit read still waits for an update
 that is already running in its bank, and for one update after four reads in
-a row, so part of the bank figure remains by design. The interlock still costs
-0.3 cycles in the same sets, which is what the shared-read interlock would
-remove. The unloaded hit latency is unchanged at 14 cycles
+a row, so part of the bank figure remains by design. The interlock cost 0.3
+cycles in the same sets, the wait that the shared-read interlock, built
+since, is aimed at. The unloaded hit latency is unchanged at 14 cycles
 (``make test VARIANT=edge TESTS=test_hit_latency``).
 
 In srv, the first attempt (the ingress round-robin alone) measured 13.3 to
@@ -511,10 +510,11 @@ the whole set-up under Measured targets.
 The edge table gives the figures of ``make test VARIANT=edge
 TESTS=test_isolation_stream,test_isolation_other_sets,test_isolation_stress_same_sets,test_isolation_stress_other_sets``
 (seed 1), taken with the fill-row rule and the PARTID turns on R described
-under R channel. The srv table gives the same target with ``VARIANT=srv``,
-taken before those two changes. The stress columns are the earlier set-up
-with four tenant masters, whose own solo runs measured 17.1 / 18 and
-17.2 / 18 in edge and 13.2 / 14 and 13.2 / 15 in srv.
+under R channel, before the shared-read interlock was built. The srv table
+gives the same target with ``VARIANT=srv``, taken with the shared-read
+interlock and before those two changes. The stress columns are the earlier
+set-up with four tenant masters, whose own solo runs measured 17.1 / 18 and
+17.2 / 18 in edge and 13.0 / 13 in srv.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +547,7 @@ with four tenant masters, whose own solo runs measured 17.1 / 18 and
      - 7.5 / 12, 7.8 / 14
    * - ROB wait
      - 0.0 / 0
+     - 0.1 / 2
      - 0.1 / 0
      - 0.1 / 0
      - 0.2 / 2, 0.2 / 2
@@ -579,17 +580,17 @@ with four tenant masters, whose own solo runs measured 17.1 / 18 and
      - 2.0 / 2
      - 2.4 / 5
      - 2.0 / 2
-     - 6.1 / 15, 4.7 / 11
+     - 5.8 / 15, 4.2 / 10
    * - Issue to T0 grant
      - 1.0 / 1
-     - 2.2 / 7
+     - 2.0 / 7
      - 1.1 / 2
-     - 2.7 / 8, 1.7 / 4
+     - 2.5 / 10, 1.8 / 4
    * - of which interlock waits at T0
      - 0.0 / 0
-     - 0.9 / 5
+     - 0.7 / 6
      - 0.0 / 0
-     - 1.1 / 6, 0.1 / 0
+     - 0.9 / 7, 0.0 / 0
    * - T1 to T4
      - 4.0 / 4
      - 4.0 / 4
@@ -597,14 +598,14 @@ with four tenant masters, whose own solo runs measured 17.1 / 18 and
      - 4.0 / 4, 4.0 / 4
    * - T4 to first data beat (data bank)
      - 4.0 / 4
-     - 4.9 / 9
+     - 5.0 / 9
      - 4.9 / 8
-     - 5.3 / 9, 5.3 / 9
+     - 5.3 / 10, 5.4 / 9
    * - ROB wait
      - 0.0 / 0
-     - 0.1 / 0
+     - 0.1 / 2
      - 0.0 / 0
-     - 0.3 / 2, 0.4 / 2
+     - 0.4 / 2, 0.4 / 2
    * - R-channel wait
      - 1.0 / 1
      - 1.1 / 2
@@ -612,31 +613,32 @@ with four tenant masters, whose own solo runs measured 17.1 / 18 and
      - 1.3 / 2, 1.3 / 2
    * - AR handshake to last R beat
      - 13.0 / 13
-     - 15.6 / 22
-     - 14.1 / 17
-     - 20.7 / 31, 18.4 / 26
+     - 15.5 / 21
+     - 14.0 / 17
+     - 20.3 / 33, 18.1 / 26
    * - Aggressor line reads a cycle
      -
      - 0.278
      - 0.283
-     - 0.291, 0.293
+     - 0.290, 0.293
 
-In srv, with the interconnect keeping the aggressor at 64 reads, most of the
-wait before the issue is gone (2.4 cycles against 6.1 in the stress run).
-With the aggressor in other sets the tenant is within 8% of its solo mean. In
-its own sets the tenant takes 15.6 cycles against the limit of 14.95, and the
-added 2.6 cycles are spread over the T0 interlock (0.9), the data banks (0.9),
-the issue (0.4) and T0 arbitration (0.3). The interlock share is what the
-shared-read interlock would remove. The aggressor runs at 0.278 and 0.283 line
-reads a cycle, below the 0.29 of full miss bandwidth. Its reads go to memory
-about 10 cycles after the AR handshake and return 7 cycles after their data
-on average. A read holds its MSHR from T4, about 7 cycles after the AR
-handshake, to its last memory R beat. We estimate that a read waiting at the
-issue for an MSHR needs about 7 more cycles to reach T4 after one frees, so
-that each of the 60 MSHRs is used about once in 210 cycles, which allows
-0.286 lines a cycle. The 64 reads of the interconnect limit allow about the
-same, because a read is in the slice for about 218 cycles. The split between
-the two limits was not traced.
+With the interconnect keeping the aggressor at 64 reads, most of the wait
+before the issue is gone in srv (2.4 cycles against 5.8 in the stress run).
+With the aggressor in other sets the tenant is within 8% of its solo mean.
+In its own sets the tenant still takes 15.5 cycles against the limit of
+14.95, and the added 2.5 cycles are spread over the data banks (1.0), the
+T0 interlock (0.7), the issue (0.4) and T0 arbitration (0.3). With the
+interlock that held reads behind every request of their set, the same run
+measured 15.6 cycles with 0.9 at the interlock. By the interlock's rules
+the wait that is left is for tag writers of the tenant's sets, which in this
+test are the aggressor's fill passes, in T1 to the write stage or reserving
+the set at T0, and for older reads of the same line. The probe does not
+split the figure further. The aggressor
+runs at 0.278 and 0.283 line reads a cycle, below the 0.29 of full miss
+bandwidth. Its reads go to memory about 10 cycles after the AR handshake
+and return 7 cycles after their data on average, so with 60 MSHRs it is
+held by the MSHR lifetime of about 212 cycles (design review, R10), which
+allows 60 / 212 = 0.283 lines a cycle.
 
 In edge the aggressor first reached only 0.151 and 0.149 line reads a cycle.
 The probe showed the ROB write port busy in 94% of the cycles of the mixed
@@ -683,7 +685,8 @@ Arbitration points
    * - T0 sources
      - Lock passes, fills, internal operations, ingress in fixed priority,
        ingress first after three lost cycles
-     - Lock passes, internal operations, ingress, fills. Fills go ahead of the
+     - Lock passes, internal operations (stash clears first), ingress, fills.
+       Fills go ahead of the
        ingress while the fill queue holds 6 or more of its 8 entries, and the
        ingress then still goes first after three lost cycles. Below 6, a fill
        goes first after four lost cycles.
@@ -1152,12 +1155,12 @@ Same-set interlock
 ~~~~~~~~~~~~~~~~~~
 
 Requests are of two kinds at T0. Tag writers are fill passes, writes,
-internal operations and lock passes, and they may change the tags of their
-set. Reads change only the replacement state, except when they correct a tag
-ECC error. The kind is known at T0 from the source and the write bit, and it
-travels with the request through T4, the write stage and the tag-write queue,
-where each row write carries a tag bit that is set when the write changes
-tags.
+internal operations (stash clears included) and lock passes, and they may
+change the tags of their set. Reads change only the replacement state, except
+when they correct a tag ECC error. The kind is known at T0 from the source and
+the write bit, and it travels with the request through T4, the write stage and
+the tag-write queue, where each row write carries a tag bit that is set when
+the write comes from a tag writer or changes tags.
 
 A tag writer waits at T0 while any older request of its set is in T1 to T4 or
 the write stage, or while any write to the set is still queued. A read waits
@@ -1165,7 +1168,8 @@ at T0 while an older tag writer of its set, or an older request of its own
 line, is in T1 to T4 or the write stage, while a row write of the set with
 the tag bit is queued, or while a tag writer of its set waits at T0 (in the
 older entry of the ingress holder, at the head of the fill holder, as an
-internal operation or as a lock pass). There is no tag bypass path.
+internal operation or as a lock pass). For the stash clears only the head of
+their holder counts. There is no tag bypass path.
 
 A waiting tag writer therefore reserves its set. Without the reservation,
 reads of two lines of one set granted every three cycles would keep some read
@@ -1212,6 +1216,19 @@ promotion, the replacement row is forwarded:
 The forward is 32 bits wide and needs one set compare per stage against T4,
 which the interlock already makes, so its cost is small. Tags are not
 forwarded, which is why tag writers still hold their set.
+
+Because every row carries all older decisions of its set, a row write of a
+set that is already queued replaces the queued row, and its tag bit is the OR
+of the two. The bank's queue thus holds at most one row per set, and its
+slots may still drain in any order. The one exception is a queued row whose
+bank write was decided in the same cycle. It keeps its old row for the bank,
+and the new one takes a free slot.
+
+For example, hits of lines A and B of set 804, granted one cycle apart, both
+read the replacement row from the bank at T1. When A decides at T4, B is in
+T3 and takes A's new row, so B's own row at T4 has both ways near. The two
+rows reach the queue one cycle apart, and B's replaces A's if A's is still
+queued.
 
 A partial-word write hit on a clean line keeps its set locked at T0 until the
 ECC check of the old words. The dirty bit is set only after a clean check. If
@@ -1473,7 +1490,7 @@ other decrement is a mark that goes at T4:
    * - Stash fill pass that installs nothing
      - -1 for the writer
      - ``BYPASS`` only
-   * - Read hit on a marked line
+   * - Stash clear that finds its line marked
      - -1 for the owner
      - ``STASH_HIT``
    * - Fill that evicts a marked line
@@ -1500,13 +1517,20 @@ the previous cycle gives ``n`` = 1, and ``room[3]`` (1 + 1 < 2) is false, so
 the write falls back. The flags use ``act_stash_quota``, so decisions from the third
 cycle after an apply check against the new quota.
 
-A read hit that clears a mark writes the tag row, which reads normally do
-not. The same-set interlock holds every request behind an older one of its
-set in T1 to T4, so no request carries a row older than that write. If reads
-of a set are ever allowed to overlap, a later read's row write would restore
-the mark. The protocol models settle that case by moving the clear into an
-internal operation that is a tag writer and counts ``STASH_HIT`` when it
-clears, and that must be built together with such an interlock.
+A read hit leaves the mark in place, because another read of the set can be
+in T1 to T4 beside it and would write the mark back with its own tag row. A
+read hit on a marked line instead pushes its line and way into the
+stash-clear holder of the tagpipe, eight entries in order. The head of the
+holder is an internal operation and a tag writer. At T4 it clears the mark
+and counts ``STASH_HIT`` and the stash decrement for the way's owner, but only
+if the way still holds that line marked, so a second clear of one line does
+nothing. A read is granted at T0 only while the entries held plus the reads
+in T1 to T4 are fewer than eight, so the holder always has room for the push.
+The head of the holder is first among the internal operations and reserves
+its set against reads. Any other tag writer but a lock pass waits at T0 while
+the holder has a clear of its set, wherever that clear is in the holder. A
+fill that evicts the line after its read therefore finds the mark cleared
+and counts no ``STASH_UNREAD``.
 
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
@@ -2460,7 +2484,8 @@ the messages between ingress, tagpipe, MSHRs, fill queue, write records and
 memory, and a second follows the tag pipeline cycle by cycle with the
 ingress holder and the T0 sources in front of it, its interlock, its write
 queue and the data bank's read and update queues. It runs once with the
-same-set interlock that is built and once with the shared-read interlock.
+earlier interlock, in which every request holds its set, and once with the
+shared-read interlock that the RTL has.
 Both models run under ``make model``, outside CI. The
 protocol models document describes them and what they leave out. Every
 counterexample they produce becomes a directed test.

@@ -1,28 +1,11 @@
 Banihal-LLC known issues
 ========================
 
-The items below are features not built yet, targets missed, failing tests,
+The items below are targets missed, failing tests,
 checks not run, and points that the specification had to settle. Figures are
 from seed 1 and name the make target that measured them. The failing tests
 below are also listed in ``dv/known_failures.txt``, so ``make test`` reports
 them as known and does not fail on them.
-
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Item
-     - Reason
-   * - One part of the PARTID sharing change described in the architecture
-       document, Sharing the slice between PARTIDs: the shared-read interlock
-       with the tag writer's reservation and the replacement-row forward.
-       Reads still wait for every request of their set.
-     - The breakdown put it last by payoff (0.4 cycles at the interlock in
-       edge before this attempt), and the row forward is the largest and
-       riskiest part of the change.
 
 Targets missed
 --------------
@@ -36,28 +19,29 @@ Targets missed
    * - Isolation, with the hypervisor set-up of the test plan (tenant with a
        2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
        64 reads, testbench interconnect holding it at its limits). In srv the
-       tenant's mean read latency goes from 13.0 cycles solo to 15.6 (+19.9%)
-       beside the aggressor in its sets, against 15%, and to 14.1 (+8.0%)
+       tenant's mean read latency goes from 13.0 cycles solo to 15.5 (+19.5%)
+       beside the aggressor in its sets, against 15%, and to 14.0 (+7.4%)
        with the aggressor in other sets. In edge it goes from 17.0 to 19.0
        (+11.7%) and 18.6 (+9.6%). The hit rate stays at 100%. In neither
        variant does the aggressor reach full miss bandwidth: 0.278 and 0.283
        line reads a cycle in srv against 0.29, and 0.177 and 0.175 in edge
        against 0.22 (``make test VARIANT=edge
        TESTS=test_isolation_stream,test_isolation_other_sets``, and the same
-       with ``VARIANT=srv``). The srv figures were taken before the fill-row
-       rule and the PARTID turns on R of the architecture document, R
-       channel, and have not been measured since.
-     - In srv the added 2.6 cycles in the tenant's sets are spread over the
-       T0 interlock (0.9), the data banks (0.9), the issue (0.4) and T0
-       arbitration (0.3), and the shared-read interlock, not built, is aimed
-       at the first. The srv aggressor is held by the MSHR round trip of
-       about 210 cycles and by the 64-read limit about equally, by estimate
-       (architecture document, With the hypervisor set-up). In edge the ROB
-       write port, which every row of every fill line used to take, is no
-       longer full, but an aggressor read still takes a median of 94 cycles
-       from its last memory R beat to its first fill beat at the ingress.
-       Where in the fill pass, the bank fill write or the target service
-       those cycles go is not yet traced.
+       with ``VARIANT=srv``). The srv figures were taken with the shared-read
+       interlock and before the fill-row rule and the PARTID turns on R of
+       the architecture document, R channel. The edge figures were taken with
+       those two and before the interlock.
+     - In srv the added 2.5 cycles in the tenant's sets are spread over the
+       data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
+       arbitration (0.3). The shared-read interlock took the interlock from
+       0.9 to 0.7 cycles, and what is left waits for the aggressor's fill
+       passes in the tenant's sets. The srv aggressor is held by the MSHR
+       lifetime of about 212 cycles (design review, R10), which gives 60
+       MSHRs 0.283 lines a cycle. In edge the ROB write port, which every row
+       of every fill line used to take, is no longer full, but an aggressor
+       read still takes a median of 94 cycles from its last memory R beat to
+       its first fill beat at the ingress. Where in the fill pass, the bank
+       fill write or the target service those cycles go is not yet traced.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -394,7 +378,7 @@ Failing tests
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
    * - ``test_r_partid_round_robin`` (srv and edge)
-     - The PARTID round-robin on R is not built (see Features not built).
+     - The PARTID round-robin on R is not built .
        RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
        then a read hit of PARTID 1 joins them. After the release R must serve
        the hit after at most one burst of PARTID 3 besides the one on the
@@ -540,16 +524,21 @@ Verification and implementation not done
        in the slice, so their timing together is checked by the top-level
        stash tests alone.
      - The unit tests drive the tagpipe's ports, as for the quota flags.
-   * - A read hit that clears a stash mark writes the tag row. It is correct
-       only because the same-set interlock holds every request of a set
-       behind an older one. The protocol model found that with reads of one
-       set overlapping, as the shared-read interlock listed under Features
-       not built allows, a later read's row restores an earlier read's
-       cleared mark. Its rule moves the clear into an internal operation that
-       is a tag writer, and counts ``STASH_HIT`` there. That rule is not
-       built, and must come with the shared-read interlock.
-     - The built interlock never lets two requests of a set overlap, so the
-       case cannot arise in this release and no test can show it.
+   * - The tagpipe unit testbench sees a stash clear only by its
+       ``STASH_HIT`` at T4, since the operation has no port of its own. A
+       clear that finds no mark shows nothing there, so the testbench
+       decides it in its model only at the next clear that counts, or at the
+       end of a drain, where it must find no mark either.
+     - A clear that wrongly did nothing would then be reported against the
+       next clear, or at the drain, and the report would name the wrong
+       cycle.
+   * - No test shows the case the stash-clear operation exists for, a later
+       read's row restoring an earlier read's cleared mark.
+       ``test_ce17_stash_marks_two_reads`` reads two marked lines of one set
+       0 to 6 cycles apart, and a restored mark would show there as a
+       ``STASH_UNREAD`` when the 16 later lines evict it.
+     - The pipeline model found the case (protocol models document). A read
+       hit no longer clears a mark, so the case cannot arise in the RTL.
    * - A whole-line write miss that finds no free fill-queue entry is now
        refused with ``NACK_MSHR`` and retried, where it used to go to memory
        as a write-through. The tagpipe unit test
@@ -680,16 +669,11 @@ Verification and implementation not done
        (``bll_mshr_fq.v``) and writeback buffer (``bll_mshr_wbb_data.v``),
        the register block (``bll_regs_part.v``, ``bll_regs_errlog.v``) and
        the controller (``bll_pctl_regs.v``, ``bll_pctl_round.v``).
-   * - The design review's test for S3 passes, but the interlock that is
-       built grants the second hit of the set 7 cycles after the first
-       whatever the gap it is offered at, so the row forward is not
-       exercised. The S1 test runs against the interlock that is built, so
-       it checks the fill aging and not the tag writer's reservation. The
-       message model has neither the two-entry holder, the fill aging nor
-       the bank read and update queues. The pipeline model has all three,
-       with both interlocks.
-     - S3 and the reservation belong to the shared-read interlock, which is
-       not built.
+   * - The message model has neither the two-entry holder, the fill aging
+       nor the bank read and update queues. The pipeline model has all
+       three, with both interlocks.
+     - The message model checks the message protocol between the units,
+       and the pipeline model the tagpipe and the bank.
    * - The pipeline model has one set and one bank. With the built
        interlock both holder entries of a set are eligible together, so the
        holder's pass between sets is not model-checked. The bank's
@@ -701,6 +685,18 @@ Verification and implementation not done
      - A second set or a second bank multiplies the state count, and the
        two runs of the pipeline model already take about as long as the
        message model.
+   * - No bound checker asserts that the replacement row a request decides
+       on at T4 is the current one, as the pipeline model does. The forward
+       is checked by the RRPV rows that the tagpipe unit tests read back
+       (``test_two_hits_one_set`` and the random tests' image check).
+     - A checker needs a copy of every set's row, written in T4 order, and
+       was left out for time.
+   * - ``test_set_held_by_hits`` was checked in srv only against the tag
+       writer's reservation removed in a copy of ``bll_tagpipe_admit.v``.
+       The fill of the set was then decided after 1,715 cycles and the
+       write after 1,708, against 100 allowed, and the test failed. With
+       the reservation they take 14 and 7 cycles.
+     - The edge run was left out for time.
    * - ``test_model_bank_cases`` was checked against three faults planted
        in a copy of ``bll_data_queues.v``: a read behind a queued update of
        its way sent to the read queue, an update allowed to start past a
@@ -878,6 +874,37 @@ Points settled by the specification
      - A read and a younger tag writer of one slot would hold each other.
        The holder's slot compare includes the write bit, so this matters
        only for the model, where reads and writes of an ID share a slot.
+   * - The stash clears wait in an ordered holder of eight entries, and a
+       read is granted only while the entries held plus the reads in T1 to
+       T4 are fewer than eight. Two reads of one marked line make two
+       clears, and the second does nothing. The pipeline model keeps one
+       pending clear per way instead. ``STASH_HIT`` and the stash count
+       therefore change when the clear is decided, at the earliest one cycle
+       after the read's T4, not at the read hit as the interface document
+       has it.
+     - The holder needs a bound, and T4 cannot wait. A clear that finds no
+       mark changes nothing, so a duplicate costs one tagpipe slot.
+   * - A tag writer other than a lock pass waits at T0 while the stash-clear
+       holder has a clear of its set, not only while that clear is at the
+       head.
+     - Without it a fill of the set could pass a clear that waits behind the
+       clear of another set, evict the read line and count
+       ``STASH_UNREAD`` for a line that was read. A lock pass cannot meet a
+       clear of its set, because a partial-write lock holds every request
+       of its set.
+   * - A tag ECC error can be logged twice. A read of another line of the
+       set that was already in T1 to T3 when the first read found the error
+       read the same bad row, and corrects or drops the entry again at its
+       own T4, with its own error log entry.
+     - The architecture document lets that read correct the entry itself
+       rather than wait. No test reads two lines of a set with a planted tag
+       error so close together, so the double entry is not seen in a test.
+   * - A row write of a set already in the tag-write queue replaces the
+       queued row, unless the queue wrote that row to the bank in the same
+       cycle.
+     - Two reads of one set can each queue a row, and the younger row
+       already holds the older one's promotion. Drained in the other order,
+       the older row would undo it.
    * - A request held at the AR or AW skid head by its PARTID's
        ``OUTSTANDING`` limit also holds the requests behind it.
      - AXI has one address channel per port. Isolation relies on the
