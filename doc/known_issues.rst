@@ -378,14 +378,16 @@ Failing tests
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
    * - ``test_r_partid_round_robin`` (srv and edge)
-     - The PARTID round-robin on R is not built .
-       RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
+     - RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
        then a read hit of PARTID 1 joins them. After the release R must serve
        the hit after at most one burst of PARTID 3 besides the one on the
-       channel at its AR. In each of the four rounds the hit comes after all
-       32 bursts of PARTID 3, so it waits for 31 where one is allowed
-       (``make test VARIANT=srv TESTS=test_r_partid_round_robin``, and the
-       same with ``VARIANT=edge``).
+       channel at its AR. With the PARTID turns on R (architecture document,
+       R channel) the hit waits for 3 further bursts in srv and 2 in edge in
+       each of the four rounds, where it waited for 31 without them (``make
+       test VARIANT=srv TESTS=test_r_partid_round_robin``, and the same with
+       ``VARIANT=edge``). The turn is taken from per-PARTID bits registered a
+       cycle earlier, and the bursts already picked or held on the way to R
+       go first. Which of these makes up the excess was not traced.
    * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
        and edge, though one edge run with the default seed passed)
      - Two refusals in one write slot lose the slot's order at T4. W32 is

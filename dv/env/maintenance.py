@@ -98,6 +98,13 @@ async def start(bench, command, exact=True, loss_lines=None):
         bench.model.scoreboard.open_loss_window(run.discarded, bench.cycle())
     await bench.apb.write(r.MAINT_CMD, command.cmd_word(r) | r.MAINT_GO)
     run.go_cycle = bench.cycle()
+    # A fill may still install in the cycle of the GO write and the next one
+    # (fills bypass from the second cycle after it), and the tags read above
+    # come a few cycles before the write, so the lines present now count as
+    # present at the GO as well.
+    seen = {(e.slice_index, e.set_index, e.way, e.tag) for e in run.at_go}
+    run.at_go = run.at_go + [e for e in all_entries(bench)
+                             if (e.slice_index, e.set_index, e.way, e.tag) not in seen]
     for exact_slice in bench.model.exact:
         if not exact:
             exact_slice.disable("traffic beside a maintenance walk")
