@@ -505,14 +505,20 @@ Verification and implementation not done
        stopped unfinished. No top-level test ran with this change, so the
        two failing tests and the order and maintenance tests of both
        variants are left for CI.
-   * - The top-level maintenance check reads the tags before the GO write
-       and compares them with the tags at ``MAINT_DONE``. A line whose fill
-       passed T4 between that read and the cycle of ``mt_go``, or whose tag
-       write still waited in a bank's write queue at the read, is missing
-       from the first copy. For a command that does not invalidate, such a
-       line can be reported as installed while the command ran.
-     - Found by reading the testbench. The backdoor sees the tag RAMs only,
-       not the bank write queues, so the check has not been changed.
+   * - The top-level maintenance check counts as present at the GO every
+       line in the tag arrays 8 cycles after the GO write (``GO_SETTLE`` in
+       ``dv/env/maintenance.py``), because a fill decided at T4 in the cycle
+       of the GO write or the next one may install and its tag row reaches
+       the array a few cycles later. A fill wrongly installed in scope in
+       those 8 cycles is therefore not caught at the top level. The
+       maintenance unit test checks the command's busy flag and scope in the
+       cycle of ``mt_go`` (``make test TESTS=test_maint``).
+     - Without it, srv ``test_random_one_slice`` with the registered ingress
+       issue reported a line of a CLEAN ALL's scope, which a probe found in
+       the tag array 3 cycles after the GO write had returned, as installed
+       while the command ran. The backdoor sees the tag arrays only, not the
+       write stage or the bank write queues, so the testbench cannot tell
+       the T4 cycle of such a fill.
    * - The protocol models do not contain the ingress answer register, the
        pick register or the direct path, so the window they open (a younger
        request of a refused slot picked before the refusal is registered) is

@@ -1,6 +1,7 @@
 """Maintenance commands, forced reclaim and the scrubber, driven over APB and
 checked against the model and the memory image."""
 
+import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from ..model.llc_model import MaintCommand, scrub_pass_bound
@@ -8,6 +9,10 @@ from .bench import PERIOD_PS, TestFailure
 
 # APB polls and the irq register add a few cycles to every bound we wait on
 APB_SLACK = 64
+
+# Cycles after the GO write in which the tag rows of fills decided before the
+# bypass began may still reach the tag array
+GO_SETTLE = 8
 
 
 def all_entries(bench):
@@ -55,6 +60,7 @@ class MaintRun:
         self.go_cycle = None
         self.done_cycle = None
         self.at_go = []
+        self.settled = set()
         self.at_done = []
         self.discarded = []
         self.written = []
@@ -98,13 +104,12 @@ async def start(bench, command, exact=True, loss_lines=None):
         bench.model.scoreboard.open_loss_window(run.discarded, bench.cycle())
     await bench.apb.write(r.MAINT_CMD, command.cmd_word(r) | r.MAINT_GO)
     run.go_cycle = bench.cycle()
-    # A fill may still install in the cycle of the GO write and the next one
-    # (fills bypass from the second cycle after it), and the tags read above
-    # come a few cycles before the write, so the lines present now count as
-    # present at the GO as well.
-    seen = {(e.slice_index, e.set_index, e.way, e.tag) for e in run.at_go}
-    run.at_go = run.at_go + [e for e in all_entries(bench)
-                             if (e.slice_index, e.set_index, e.way, e.tag) not in seen]
+    # A fill decided in the cycle of the GO write or the next one may still
+    # install (fills bypass from the second cycle after it), and its tag row
+    # reaches the array through the write stage and the bank's write queue a
+    # few cycles later, so lines present GO_SETTLE cycles after the GO count
+    # as installed before the command.
+    cocotb.start_soon(collect_settling(bench, run))
     for exact_slice in bench.model.exact:
         if not exact:
             exact_slice.disable("traffic beside a maintenance walk")
@@ -114,6 +119,12 @@ async def start(bench, command, exact=True, loss_lines=None):
     bench.expect(status & r.MAINT_STATUS_BUSY and not status & r.MAINT_STATUS_DONE,
                  f"MAINT_STATUS {status:#x} just after GO, BUSY must be set and DONE clear")
     return run
+
+
+async def collect_settling(bench, run):
+    for _ in range(GO_SETTLE):
+        await RisingEdge(bench.dut.clk)
+    run.settled = {(e.slice_index, e.set_index, e.way, e.tag) for e in all_entries(bench)}
 
 
 async def wait_done(bench, run, bound):
@@ -150,7 +161,7 @@ def check_done(bench, run, quiet=True):
 
     # tags. Allocations in scope bypass while any command runs, so nothing in
     # scope can be valid at MAINT_DONE that was not there at the GO.
-    before = {(e.slice_index, e.set_index, e.way, e.tag) for e in scope_go}
+    before = {(e.slice_index, e.set_index, e.way, e.tag) for e in scope_go} | run.settled
     for e in scope_done:
         if (e.slice_index, e.set_index, e.way, e.tag) not in before:
             bench.expect(False, f"{command}: line {entry_line(bench, e):#x} (slice {e.slice_index} way "
