@@ -305,7 +305,7 @@ module bll_ingress_rchan #(
   // head in the last cycle, and a round-robin over those bits names the
   // PARTID whose heads are picked from. The turn moves on with every pick.
   reg [NUM_PARTIDS-1:0] partid_waiting_reg;
-  reg [NUM_PARTIDS-1:0] partid_waiting;
+  wire [NUM_PARTIDS-1:0] partid_waiting;
   wire [NUM_PARTIDS-1:0] partid_turn;
   // The entries compare with the one-hot turn, so the index stays unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -314,11 +314,23 @@ module bll_ingress_rchan #(
   reg [NumRob-1:0] turn_request;
   wire pick_fire;
 
+  // Each PARTID's bit is its own OR over the heads that carry it, so the
+  // heads do not form a chain of indexed updates.
+  genvar part;
+  genvar head;
+  generate
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_partid_waiting
+      localparam [PARTID_W-1:0] PartId = part;
+      wire [NumRob-1:0] carries;
+      for (head = 0; head < NumRob; head = head + 1) begin : g_head
+        assign carries[head] = entry_partid[head*PARTID_W+:PARTID_W] == PartId;
+      end
+      assign partid_waiting[part] = |(carries & startable);
+    end
+  endgenerate
+
   always @(*) begin
-    partid_waiting = {NUM_PARTIDS{1'b0}};
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      partid_waiting[entry_partid[candidate*PARTID_W+:PARTID_W]] =
-          partid_waiting[entry_partid[candidate*PARTID_W+:PARTID_W]] | startable[candidate];
       turn_request[candidate] = startable[candidate] &&
           partid_turn[entry_partid[candidate*PARTID_W+:PARTID_W]];
     end
