@@ -197,7 +197,8 @@ async def test_read_side_partid_turns(dut):
     bus_bytes = int(dut.DATA_W.value) // 8
     beats = 64 // bus_bytes
     partids = 1 << int(dut.PARTID_W.value)
-    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new"):
+    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new",
+                 "fresh_hold"):
         getattr(dut, name).value = 0
     dut.ar_user_partid.value = 0
     dut.cfg_read_cap.value = sum(128 << (8 * part) for part in range(partids))
@@ -215,12 +216,14 @@ async def test_read_side_partid_turns(dut):
         dut.s_axi_arsize.value = bus_bytes.bit_length() - 1
         dut.s_axi_arburst.value = INCR
         dut.ar_user_partid.value = partid
-        while True:
+        for _ in range(100):
             await FallingEdge(dut.clk)
             if int(dut.alloc_valid.value):
                 handles.append(int(dut.alloc_index.value))
             if int(dut.s_axi_arready.value):
                 break
+        else:
+            assert False, f"AR of ID {arid} not accepted within 100 cycles"
         dut.s_axi_arvalid.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
