@@ -377,6 +377,16 @@ Failing tests
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
+   * - ``test_writeback_bandwidth`` (srv)
+     - The srv slice writes back 0.316 lines a cycle against the 0.32 of
+       the requirements (``make test VARIANT=srv
+       TESTS=test_writeback_bandwidth``), where the design before this
+       release measured 0.326. This release changed the writeback buffer's
+       take (the record is chosen from the grant cycle's state, design review
+       T3), the ingress issue (registered T4 answer) and the tag pipeline's
+       interlock (shared reads). The egress change alone passed this test in
+       both variants, and the other two were not run with it alone, so which
+       change costs the cycles is not known. The edge run passes.
    * - ``test_r_partid_round_robin`` (srv and edge)
      - RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
        then a read hit of PARTID 1 joins them. After the release R must serve
@@ -478,7 +488,7 @@ Verification and implementation not done
        for review finding Z7 is not measured.
      - A slice run takes about 65 minutes of Yosys, more than was left.
    * - The registered ingress issue side failed two top-level tests in one
-       ``bash .ci/run`` and passed the others. In edge
+       earlier ``bash .ci/run`` and passed the others. In edge
        ``test_monitor_curves`` stopped on the skid checker of the tagpipe's
        fill holder (``a_input_held`` in slice 2). The fill queue offered its
        flags live from the line buffer, so a write merged while the request
@@ -486,25 +496,17 @@ Verification and implementation not done
        ``test_random_one_slice`` found a line of a command's scope installed
        while the command ran. The slice's ``mt_cmd_busy`` rose a cycle after
        the register block's ``BUSY`` (I8), so a fill at T4 in the second
-       cycle after the GO write could install in scope. For a command that
-       does not invalidate, that line stays and the check reports it. For an
-       invalidating command the walk would still remove it, so if the
-       failing command invalidated, its cause is elsewhere and has not been
-       found. The srv top was not built again to tell. Both faults are
-       fixed, and the cases are covered at unit level (``make test VARIANT=srv
+       cycle after the GO write could install in scope. Both faults are
+       fixed and covered at unit level (``make test VARIANT=srv
        TESTS=test_bll_mshr,test_maint``): ``test_merge_while_fill_waits``
-       fails on the old MSHR unit with a request whose ``dirty`` changed
-       while it waited, and four ``test_maint`` cases fail on the old
-       maintenance engine (the log read, of ``test_walkers_together``, on
-       ``mt_cmd_busy`` low in the cycle of ``mt_go``). The top-level figures
-       in the README were not measured again with this change.
-     - The shared build machine ran at a load average between 25 and 40.
-       The edge top build of the old RTL timed out in the test runner after
-       2,400 s with 44 of its 105 C++ files compiled, the srv top build was
-       stopped after 14 of 238, and an edge top build with the fixes was
-       stopped unfinished. No top-level test ran with this change, so the
-       two failing tests and the order and maintenance tests of both
-       variants are left for CI.
+       fails on the old MSHR unit, and four ``test_maint`` cases fail on the
+       old maintenance engine.
+     - With the fixes, edge ``test_monitor_curves`` passes. Srv
+       ``test_random_one_slice`` still failed, on a CLEAN ALL whose line
+       appeared in the tag array 3 cycles after the GO write, which is the
+       testbench's window described below, and passes with the check
+       changed as described there (``make test VARIANT=srv
+       TESTS=test_random_one_slice,test_random_several_slices``).
    * - The top-level maintenance check counts as present at the GO every
        line in the tag arrays 8 cycles after the GO write (``GO_SETTLE`` in
        ``dv/env/maintenance.py``), because a fill decided at T4 in the cycle
