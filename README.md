@@ -182,37 +182,51 @@ of the synthesis timing and timed by the layout flow.
 The figures are from synthesis without placement or wire load. The flow
 stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
-line is not understood. Every run below used the srv parameters.
+line is not understood.
+
+Two slice runs were made on this release. The first (`make synth
+VARIANT=srv` and `VARIANT=edge`) is of the design with the size cuts below,
+before the ingress issue rebuild, the PARTID turns on R, the shared-read
+interlock and the maintenance timing fix. The second (`make synth
+VARIANT=srv SYNTH_TOPS=bll_slice`) is of the design with them, except that
+the R channel's per-PARTID ready bits were then rewritten from a chain of
+indexed updates, one per ROB head, into one OR per PARTID, which is the same
+function. That chain is the -33,928 ps path of the second run, and the
+rewritten unit's figure is in the ingress table further down.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| `bll_slice` | 993,630 | 148,976 | 500: 256 x fakeram7_2048x39, 144 x fakeram7_256x34, 8 x fakeram7_256x32, 39 x fakeregfile_128x64, 29 x fakeregfile_64x64, 24 x fakeregfile_32x46 | 1,070,115 | -4,876 | a tagpipe T4 flop through the T4 decision, the answer into the ingress and both issue arbiters of `bll_ingress_issue` |
-| `u_ingress` in it | 179,964 | 22,035 | 9 x fakeregfile_128x64, 12 x fakeregfile_32x46 | 27,122 | -4,876 | as above. Into the write side -3,673, into the write-buffer and ROB RAM read ports -3,097 and -3,086 |
-| `u_mshr` in it | 211,426 | 24,772 | 65 register files | 41,910 | -639 | a `bll_tagpipe_compare` flop (the T4 operation) through the FILL_DONE match into a `bll_mshr_wbb` record register, then -481 from a T4 flop into `bll_mshr_alloc` |
-| `u_data` in it | 203,084 | 35,970 | 256 x fakeram7_2048x39 | 887,647 | -89 | a `bll_tagpipe_compare` flop into the bank update queue |
-| `u_tagpipe` in it | 101,928 | 17,898 | 144 x fakeram7_256x34, 8 x fakeram7_256x32 | 69,962 | 704 | a `bll_tagpipe_compare` flop into a row-update register |
-| `u_egress` in it | 30,223 | 3,916 | none | 4,194 | 148 | a `bll_mshr_table` flop into an egress register |
-| `u_occring`, `u_stash`, `u_cfgstop`, `u_maint`, `u_umon` in it | 84,421, 8,205, 110,920, 1,489, 61,611 | | 6 register files in `u_umon` | | 93, 192, 147, 1,123, 691 | |
-| `bll_regs` | 89,386 | 16,859 | none | 13,365 | 40 | `slice_partid_err` into the PARTID error count |
-| `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
+| srv `bll_slice`, first run | 919,883 | 133,029 | 512 | 1,060,042 | -5,017 over 161,684 endpoints | a tagpipe T4 flop through the T4 answer into the ingress issue |
+| edge `bll_slice`, first run | 818,532 | 123,673 | 290 | 587,839 | -4,573 over 140,879 endpoints | the same path |
+| srv `bll_slice`, second run | 946,094 | 135,448 | 512 | 1,063,144 | -33,928 over 164,268 endpoints | the R channel's PARTID bits, since rewritten |
+| srv `bll_regs`, first run | 87,005 | 16,813 | none | 13,205 | 40 | `slice_partid_err` into the PARTID error count |
+| edge `bll_regs`, first run | 47,199 | 9,149 | none | 7,182 | 9 | an APB address bit into the epoch pulse |
+| `bll_pctl` (`SYNTH_TOPS=bll_pctl`) | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
 
-The rows come from one run of `make synth VARIANT=srv` (Yosys about 65
-minutes, then OpenSTA), which synthesizes `bll_slice`, `bll_regs` and
-`bll_pctl`, except the `bll_pctl` row, which comes from a later run of
-`make synth VARIANT=srv SYNTH_TOPS=bll_pctl` on the controller with its
-widened candidate rounds. The slice's worst negative slack is -4,876 ps
-over 176,922 endpoints, so the slice does not yet close at 384 MHz. The
-register block and the controller meet it. The known issues list the
-failing paths and what was tried on them.
+The units of the srv slice in the second run:
 
-`make synth VARIANT=edge` on the same design gave the edge slice 829,330
-cells, 126,141 flops and 589,170 um2 with 290 macros, and a worst slack of
--4,822 ps over 143,350 endpoints on the same ingress path, with -744 ps into
-`bll_mshr_wbb`, -521 ps into the bank queues and -338 ps into
-`bll_mshr_alloc`. The edge `bll_regs` has 48,462 cells and meets the clock
-by 15 ps. Yosys took 46 minutes for the two.
+| Unit | Cells | Flops | Worst slack (ps) | Worst path |
+|---|---|---|---|---|
+| `u_ingress` | 200,233 | 24,322 | -33,928 | R channel as above. The issue side's worst is -949, from the fill queue's MSHR availability through the credit into the PARTID level |
+| `u_mshr` | 214,623 | 24,904 | -1,114 | `mt_go` into a writeback buffer record, and -313 from a T4 flop into `bll_mshr_alloc` |
+| `u_data` | 207,260 | 35,986 | -603 | `mt_go` into a bank update queue |
+| `u_stash` | 8,197 | 672 | -298 | `mt_go` into the stash counts |
+| `u_egress` | 30,223 | 3,916 | -223 | a `bll_mshr_table` flop into an egress register |
+| `u_occring` | 60,663 | 6,567 | -64 | `mt_go` into a count register |
+| `u_tagpipe` | 101,838 | 17,898 | 164 | `mt_go` into a row-update register |
+| `u_cfgstop` | 50,399 | 10,729 | 497 | `mt_go` into the configuration stop |
+| `u_umon` | 70,811 | 10,167 | 569 | a configuration read address into the monitors |
+| `u_maint` | 1,488 | 244 | 604 | `scrub_interval` into the scrubber |
 
-The changes below have not been through a slice run yet.
+The `mt_go` paths are new. The port arrives at half the cycle, as a shared
+port, and since the maintenance timing fix (design review, I8) it reaches the
+tag pipeline's scope compare and the units that stop on a command in its own
+cycle. Before this release the srv slice had 993,630 cells, 148,976 flops and
+-4,876 ps, and the edge slice 829,330 cells, 126,141 flops and -4,822 ps, so
+the slice is 5% smaller, not the half that was aimed at. Yosys took 68
+minutes (3,920 CPU seconds) for the first srv run of the slice and
+`bll_regs`, 54 minutes for the edge one and 75 minutes (2,554 CPU seconds)
+for the second srv run, on a machine shared with test runs.
 
 The configuration stop and the ring stop were then cut down, and each was
 synthesized alone before and after with `make synth VARIANT=srv
@@ -226,8 +240,9 @@ macros are counted as cells.
 
 The two changes in `bll_cfgstop` were synthesized together. By flop count
 the shadow accounts for 4,976 of the 11,915 flops removed and the counters
-for the rest. `bll_regs` was not synthesized again: it gains no state, only
-the 4,976 broadcast nets, which come straight from its shadow registers.
+for the rest. `bll_regs` gains no state, only the 4,976 broadcast nets,
+which come straight from its shadow registers, and meets the clock in the
+first run above.
 
 
 The ingress issue side was then rebuilt on a registered T4 answer, a PARTID
