@@ -250,6 +250,8 @@ def run_row(row, variant, coverage):
         real = [line for line in failures if "timed out" not in line]
         if "BUILD FAILED" in output:
             outcome = "does not build"
+            print("       row %s build output ends:\n%s" % (row["id"], "\n".join(output.splitlines()[-15:])),
+                  flush=True)
         elif real:
             outcome = "killed"
         elif failures:
@@ -292,9 +294,16 @@ def run(ids, ci_only, variant, jobs, coverage=False):
     pending = [row for row in rows if row["id"] not in settled]
     killed = 0
     others = 0
+    # A top-level build can fail for want of memory on a loaded machine, so a
+    # row that does not build is built once more before it counts
+    def run_row_again(row):
+        outcome = run_row(row, row["variant"] or variant, coverage)
+        if outcome == "does not build":
+            outcome = run_row(row, row["variant"] or variant, coverage)
+        return outcome
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = dict(zip([row["id"] for row in pending],
-                            pool.map(lambda row: run_row(row, row["variant"] or variant, coverage), pending)))
+        outcomes = dict(zip([row["id"] for row in pending], pool.map(run_row_again, pending)))
     for row in rows:
         if row["id"] in settled:
             kind, reason = settled[row["id"]]
