@@ -258,6 +258,7 @@ better guide to tool effort.
 | Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
 | After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
 | After, again with the fill-pass and maintenance fixes | 56 min 3 s | 371 s | 307 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145 (TNS -1,888,207 over 26,547 endpoints), same path | -493, same path |
+| After, with the R channel's PARTID turns and the fill-row rule, the turns' ready bits as one OR per PARTID | 11 min 56 s | 679 s | | 183,812 (`u_issue` 77,381, `u_read` 72,820 of which `u_rchan` 41,349) | 24,322 | -1,074 (TNS -1,847,910 over 26,879 endpoints), `mshr_alloc_avail` into the PARTID level as before. The R channel's worst is -60 ps and the read side's -347 ps, both from the `dt_rd_valid` port | -414, in the PARTID level |
 
 The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
 before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
