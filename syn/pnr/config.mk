@@ -41,6 +41,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export NUM_CORES ?= 3
+# Hold repair aims 20 ps above zero, because the fast corner is only timed
+# after detailed routing and a routed block came out at -2 ps
+export HOLD_SLACK_MARGIN ?= 20
 
 # Per-corner slack and open nets, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(BLL_ROOT)/syn/pnr/corners.tcl

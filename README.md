@@ -299,7 +299,7 @@ each run below about 30,000 cells:
 |---|---|---|
 | `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
 | `bll_occring` | 60,436 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
-| `bll_slice` | 993,630 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
+| `bll_slice` | 946,094 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
 
 A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis. The flow's own synthesis gives these
@@ -314,8 +314,13 @@ sizes (cells before placement, from `make pnr PNR_BLOCKS=...`):
 | `bll_occring` at edge sizes | 32,209 |
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul` and `bll_pctl_update`
-(three runs, with `FLOW_HOME=/opt/orfs/flow`), one row per block. Cells leave out fill, tap and decap cells, and slacks are the
+of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`
+and `bll_pctl_score` (four runs, with `FLOW_HOME=/opt/orfs/flow`), one row
+per block. The first three ran before the configuration asked hold repair
+for a margin of 20 ps (`HOLD_SLACK_MARGIN`), which came in after a run of
+`bll_pctl_score` without it ended at -2 ps of hold at the fast corner, with
+every net routed and no DRC violation. The `bll_pctl_score` row is from the
+run with the margin. Cells leave out fill, tap and decap cells, and slacks are the
 worst over all paths at each corner after routing and extraction. Run time
 is the sum of the flow's steps on the shared 8-core build machine with
 `NUM_CORES` 3.
@@ -325,9 +330,11 @@ is the sum of the flow's steps on the shared 8-core build machine with
 | `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
 | `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
 | `bll_pctl_update` | 4,057 | 0 | 530 | 205 | 758 | 54 | 2 | 0 | 0 | 31 | 2.4 |
+| `bll_pctl_score` | 7,946 | 0 | 925 | 167 | 610 | 92 | 17 | 0 | 0 | 67 | 3.0 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out to
-the end. A run is stopped after 35 minutes or at 12 GB, and
+the end. The `bll_pctl_score` run with the margin took 67 minutes because
+it shared the machine with a CI run. A run is stopped after 35 minutes or at 12 GB, and
 `make pnr_grt PNR_BLOCKS=...` prints the cells, area and slack per corner
 of a stopped run from its global route, with parasitics estimated from the
 route guides. The known issues list the stopped runs with these figures.
