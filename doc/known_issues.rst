@@ -99,20 +99,23 @@ Targets missed
    * - CI runs past its half-hour aim. ``bash .ci/run`` runs lint, test,
        elab, coverage, formal and the CI mutant rows, and its tests run on
        the coverage builds, so one build of each top serves the tests and
-       the coverage report. The whole of ``.ci/run`` has not been timed
-       since that change. From the rates under `CI time`_ we expect the
-       chain below to take about an hour on a quiet 8-core machine, against
-       62 minutes (3,735 s after set-up) for the last full run with plain
-       builds while a slice synthesis ran beside it.
-     - The chain that bounds it is the srv top build and then the srv run
-       of ``test_epoch_apply_wait``, which simulates the 2^20-cycle epoch
-       of the requirements' set-up on a single-threaded model. On plain
-       builds that test took 3,186 s (2,993 CPU seconds), and the coverage
-       counters slow the model by about 11%. Everything else finished
-       beside it in the last full run: lint and elab of both variants
-       within 853 s, ``make formal`` in 247 s and the 42 CI mutant rows in
-       2,183 s. A threaded srv model has not been measured on a quiet
-       machine. See `CI time`_ for the breakdown and what was tried.
+       the coverage report. The last full run took 5,875 s after set-up (98
+       minutes) on the 8-core build machine, which also ran a layout and a
+       slice synthesis beside it. Its stage times were lint 242 s (edge) and
+       486 s (srv), elab 306 s and 889 s, formal 285 s, mutant rows 3,014 s,
+       tests 5,857 s and the coverage merge 18 s. The half hour was missed
+       in two attempts (plain builds with the scheduler, then coverage
+       builds), so the breakdown stands here.
+     - The chain that bounds it is the srv top build (about 550 s) and then
+       the srv run of ``test_epoch_apply_wait``, which simulates the
+       2^20-cycle epoch of the requirements' set-up on a single-threaded
+       model. On the coverage build it took 5,262 s (4,857 CPU seconds),
+       against 3,186 s (2,993 CPU seconds) on a plain build in the run
+       before, so the counters and this release's logic cost it more than
+       the 11% measured on a short run. ``TEST_TIMEOUT`` in ``.ci/run`` is
+       6,600 s for it. Everything else finished beside it. A threaded srv
+       model has not been measured on a quiet machine. See `CI time`_ for
+       the breakdown and what was tried.
 
 CI time
 -------
@@ -451,20 +454,19 @@ Verification and implementation not done
        ``test_monitor_curves`` and ``test_controller_registers``.
      - They turn the teardown check off. No test or the bench gives the
        reason, and it has not been tried with the check on.
-   * - The coverage goal (90% of the lines and of the branches of
-       ``rtl/``, and every cover point bin of the test plan) has not been
-       measured on the whole suites. ``bash .ci/run`` now merges the counts
-       of every test run of both variants, and ``make coverage`` fails on a
-       figure below 90% unless ``dv/coverage_known_misses.txt`` lists a
-       floor for it, and on a bin never hit unless that file lists it as a
-       gap. That file lists nothing yet, so the target fails until the first
-       whole-suite figures below the goal are entered there and here. A
-       partial merge, described under `Partial coverage`_, is all there is.
-       Its gaps were not worked through, and no test or exclusion was added
-       for them beyond the SECDED constant functions.
-     - No whole suite with coverage fitted in the time the shared build
-       machine gave (load average 27 to 41 on 8 cores), where one srv top
-       build with coverage took 30 minutes of wall time on four jobs.
+   * - Sixteen of the test plan's 74 cover bins are never hit: PARTIDs
+       10, 14, 16 to 19 and 22 to 30 of ``top.partid``, because no
+       top-level test reads or writes with them, and a FIXED read that is
+       not narrow (``top.read.burst_x_narrow``), because the four FIXED
+       reads of the top-level tests are all narrow. They are listed as gaps
+       in ``dv/coverage_known_misses.txt``, so ``make coverage`` passes with
+       them, and no test was added for them. Lines (99.5%) and branches
+       (98.2%) meet the goal in the merge of the last ``bash .ci/run``.
+     - That merge lacks the two runs of
+       ``test_ingress_read_side::test_read_side_partid_turns``, which hung
+       in that run on an undriven input and were fixed after it. The 497
+       lines and branches never hit (``build/coverage/missed.txt``) were not
+       worked through.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge

@@ -119,31 +119,33 @@ serves the tests and the report, which names the test runs it merged.
 ## Measured results
 
 Seed 1, from one run of `bash .ci/run` on the merged design, both variants
-unless noted. Each figure names the test that measured it
+unless noted. That run came before the R channel's PARTID bits were rewritten
+as one OR per PARTID (the same function) and before the fixes to the
+read-side test and the mutant runner. Each figure names the test that measured it
 (`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
-| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 96.5% | 98.8% | `test_r_busy_all_hits` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.332 | 0.246 | `test_miss_bandwidth` |
+| R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.329 | 0.245 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.326 | 0.250 | `test_writeback_bandwidth` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.316 (missed) | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate, hypervisor set-up | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.5, +19.5% (missed) | 17.0 to 17.9, +5.5% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.0, +7.4% | 17.0 to 18.0, +5.8% | `test_isolation_other_sets` |
-| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.283 (missed) | 0.149 and 0.149 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 20.3 and 18.1 | 17.1 to 18.2 and 18.4 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | none | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 2 lines | 1 line | `test_quota_skewed` |
-| Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.2, +17.1% (missed) | 17.0 to 18.4, +7.9% | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.4, +11.0% | 17.0 to 18.3, +7.8% | `test_isolation_other_sets` |
+| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.278 (missed) | 0.169 and 0.169 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 19.0 | 17.1 to 19.0 and 19.0 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | none | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 2 lines | none | `test_quota_skewed` |
+| Quotas: the same, one slice | as above | none (36 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled (row 16 proved equivalent), row 8 (`bll_slice`) by `test_ce1_victim_after_queued_dirty_bit` in edge. Rows 22 and 26 waived, argued equivalent. Row 25 points at its line in the registered ingress issue, where `scripts/mutants.py run --ids 25` killed it when that side was first merged, and was not rerun since | | `make mutants` |
-| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | not measured on a whole suite (a partial merge is in the known issues) | | `make coverage` |
+| Planted faults, rows run in CI | all killed or settled | 41 of 42 killed or settled in the last `bash .ci/run` (row 16 proved equivalent, rows 22 and 26 waived, argued equivalent). Row 8 (`bll_slice`, `test_ce1_victim_after_queued_dirty_bit` in edge) did not build in that run, and built and was killed by the test's idle bound when run again by hand | | `make mutants` |
+| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,980 lines, 98.2% of 26,006 branches, 58 of 74 cover bins (16 listed as gaps), without the two runs of the read-side PARTID turn test, which hung in that run and were fixed after it | | `make coverage`, from the test runs of `bash .ci/run` |
 
 The missed targets and the failing tests are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
