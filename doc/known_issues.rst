@@ -454,6 +454,15 @@ Verification and implementation not done
        ``test_monitor_curves`` and ``test_controller_registers``.
      - They turn the teardown check off. No test or the bench gives the
        reason, and it has not been tried with the check on.
+   * - Mutant row 8 (``bll_slice``, run with the edge test
+       ``test_ce1_victim_after_queued_dirty_bit``) did not build in the last
+       ``bash .ci/run``. Its build stopped after 163 s with 1 s of CPU time,
+       and the build output was not kept. Run again by hand on the same
+       tree, it built and the test's idle bound killed it. The mutant runner
+       now prints the end of the build output of a row that does not build
+       and builds it once more before it counts.
+     - The cause was not found. The machine ran a layout and a slice
+       synthesis beside CI at the time.
    * - Sixteen of the test plan's 74 cover bins are never hit: PARTIDs
        10, 14, 16 to 19 and 22 to 30 of ``top.partid``, because no
        top-level test reads or writes with them, and a FIXED read that is
