@@ -19,18 +19,17 @@ Targets missed
    * - Isolation, with the hypervisor set-up of the test plan (tenant with a
        2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
        64 reads, testbench interconnect holding it at its limits). In srv the
-       tenant's mean read latency goes from 13.0 cycles solo to 15.5 (+19.5%)
-       beside the aggressor in its sets, against 15%, and to 14.0 (+7.4%)
-       with the aggressor in other sets. In edge it goes from 17.0 to 19.0
-       (+11.7%) and 18.6 (+9.6%). The hit rate stays at 100%. In neither
-       variant does the aggressor reach full miss bandwidth: 0.278 and 0.283
-       line reads a cycle in srv against 0.29, and 0.177 and 0.175 in edge
-       against 0.22 (``make test VARIANT=edge
+       tenant's mean read latency goes from 13.0 cycles solo to 15.2 (+17.1%)
+       beside the aggressor in its sets, against 15%, and to 14.4 (+11.0%)
+       with the aggressor in other sets. In edge it goes from 17.0 to 18.4
+       (+7.9%) and 18.3 (+7.8%). The hit rate stays at 100%. In neither
+       variant does the aggressor reach full miss bandwidth: 0.278 line
+       reads a cycle in both srv runs against 0.29, and 0.169 in both edge
+       runs against 0.22 (``make test VARIANT=srv
        TESTS=test_isolation_stream,test_isolation_other_sets``, and the same
-       with ``VARIANT=srv``). The srv figures were taken with the shared-read
-       interlock and before the fill-row rule and the PARTID turns on R of
-       the architecture document, R channel. The edge figures were taken with
-       those two and before the interlock.
+       with ``VARIANT=edge``, in the last ``bash .ci/run``, with every change
+       of the architecture document's sharing design built). The breakdown
+       below was taken with one change at a time.
      - In srv the added 2.5 cycles in the tenant's sets are spread over the
        data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
        arbitration (0.3). The shared-read interlock took the interlock from
