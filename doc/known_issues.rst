@@ -587,9 +587,7 @@ Verification and implementation not done
        ``bll_pctl_score`` has since been routed to the end twice: first at
        -2 ps of hold at the fast corner with every net routed and no DRC
        violation, then clean with hold repair aiming at 20 ps (the README's
-       layout table). ``bll_pctl_regs`` met setup and hold at both corners
-       after global routing, with the detailed router still in its first
-       pass. ``bll_pctl_plan`` misses setup at the slow corner by 148 ps on
+       layout table). ``bll_pctl_regs`` has since been routed clean as well. ``bll_pctl_plan`` misses setup at the slow corner by 148 ps on
        a path from port to port, ``mul_product[1]`` through 1,140 ps of
        logic to ``div_dividend[47]``, which leaves 992 ps between the two
        external delays of 30% and the clock uncertainty. In ``bll_pctl``

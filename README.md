@@ -316,13 +316,13 @@ sizes (cells before placement, from `make pnr PNR_BLOCKS=...`):
 | `bll_occring` at edge sizes | 32,209 |
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`
-and `bll_pctl_score` (four runs, with `FLOW_HOME=/opt/orfs/flow`), one row
-per block. The first three ran before the configuration asked hold repair
+of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`,
+`bll_pctl_score` and `bll_pctl_regs` (five runs, with
+`FLOW_HOME=/opt/orfs/flow`), one row per block. The first three ran before the configuration asked hold repair
 for a margin of 20 ps (`HOLD_SLACK_MARGIN`), which came in after a run of
 `bll_pctl_score` without it ended at -2 ps of hold at the fast corner, with
-every net routed and no DRC violation. The `bll_pctl_score` row is from the
-run with the margin. Cells leave out fill, tap and decap cells, and slacks are the
+every net routed and no DRC violation. The `bll_pctl_score` and
+`bll_pctl_regs` rows are from runs with the margin. Cells leave out fill, tap and decap cells, and slacks are the
 worst over all paths at each corner after routing and extraction. Run time
 is the sum of the flow's steps on the shared 8-core build machine with
 `NUM_CORES` 3.
@@ -333,6 +333,7 @@ is the sum of the flow's steps on the shared 8-core build machine with
 | `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
 | `bll_pctl_update` | 4,057 | 0 | 530 | 205 | 758 | 54 | 2 | 0 | 0 | 31 | 2.4 |
 | `bll_pctl_score` | 7,946 | 0 | 925 | 167 | 610 | 92 | 17 | 0 | 0 | 67 | 3.0 |
+| `bll_pctl_regs` | 10,655 | 0 | 1,187 | 66 | 273 | 89 | 19 | 0 | 0 | 36 | 3.9 |
 
 The other units of `bll_pctl` and `bll_occring` have not been laid out to
 the end. The `bll_pctl_score` run with the margin took 67 minutes because
