@@ -114,32 +114,64 @@ coverage:
 	$(PYTHON) scripts/coverage.py --build-dir $(COVERAGE_DIR) --out $(BUILD_DIR)/coverage
 
 # Every model runs as written, and then once for each setting below
-# (model:CONSTANT=value), so the tagpipe model checks the interlock that is
-# built and the shared-read one.
-MODEL_SETTINGS := bll_tagpipe:SHARED_READS=1
+# (model:CONSTANT=value,CONSTANT=value). The tagpipe model checks the
+# interlock that is built and the shared-read one, and the message model
+# checks one ID of three requests for the per-ID order.
+PROTOCOL_ORDER := NUM_IDS=1,NUM_SEQ=3,RESIDENT=1
+MODEL_SETTINGS := bll_tagpipe:SHARED_READS=1 bll_protocol:$(PROTOCOL_ORDER)
+
+# Each of these settings must fail with the error given last (words joined
+# by underscores), which shows that the check still finds the case its rule
+# fixes. A clean run or another error fails the target.
+MODEL_FAILURES := bll_protocol:$(PROTOCOL_ORDER),FIX_BLOCKED_ALL=0:writes_of_one_ID_took_effect_out_of_AW_order
 
 model:
 	@set -e; models="$(wildcard model/*.m)"; \
 	if [ -z "$$models" ]; then echo "ERROR: no Murphi model in model/"; exit 1; fi; \
 	mkdir -p $(BUILD_DIR)/model; \
-	run() { \
-	  echo "model $$1"; \
+	build() { \
 	  rumur --output $(BUILD_DIR)/model/$$1.c $$2; \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$1 $(BUILD_DIR)/model/$$1.c -lpthread; \
-	  $(BUILD_DIR)/model/$$1; \
+	}; \
+	variant() { \
+	  name=$${1%%:*}; assigns=$${1#*:}; \
+	  variant=$(BUILD_DIR)/model/$${name}_$$(echo $$assigns | tr -d = | tr , _); \
+	  cp model/$$name.m $$variant.m; \
+	  for assign in $$(echo $$assigns | tr , ' '); do \
+	    constant=$${assign%%=*}; value=$${assign#*=}; \
+	    cp $$variant.m $$variant.old; \
+	    sed -E "s/^( *$$constant:) *[0-9]+;/\1 $$value;/" $$variant.old > $$variant.m; \
+	    if cmp -s $$variant.old $$variant.m; then \
+	      echo "ERROR: $$name:$$assign changes nothing in model/$$name.m"; exit 1; \
+	    fi; \
+	  done; \
 	}; \
 	for source in $$models; do \
-	  run $$(basename $$source .m) $$source; \
+	  name=$$(basename $$source .m); \
+	  echo "model $$name"; \
+	  build $$name $$source; \
+	  $(BUILD_DIR)/model/$$name; \
 	done; \
 	for setting in $(MODEL_SETTINGS); do \
-	  name=$${setting%%:*}; assign=$${setting#*:}; \
-	  constant=$${assign%%=*}; value=$${assign#*=}; \
-	  variant=$(BUILD_DIR)/model/$${name}_$$constant$$value.m; \
-	  sed -E "s/^( *$$constant:) *[0-9]+;/\1 $$value;/" model/$$name.m > $$variant; \
-	  if cmp -s model/$$name.m $$variant; then \
-	    echo "ERROR: $$setting changes nothing in model/$$name.m"; exit 1; \
+	  variant $$setting; \
+	  echo "model $$setting"; \
+	  build $$(basename $$variant) $$variant.m; \
+	  $$variant; \
+	done; \
+	for setting in $(MODEL_FAILURES); do \
+	  expected=$$(echo $${setting##*:} | tr _ ' '); \
+	  variant $${setting%:*}; \
+	  echo "model $${setting%:*}, expecting: $$expected"; \
+	  build $$(basename $$variant) $$variant.m; \
+	  if $$variant > $$variant.log 2>&1; then \
+	    echo "ERROR: $${setting%:*} ran clean, expected: $$expected"; exit 1; \
 	  fi; \
-	  run $${name}_$$constant$$value $$variant; \
+	  if ! grep -qF "$$expected" $$variant.log; then \
+	    tail -n 20 $$variant.log; \
+	    echo "ERROR: $${setting%:*} did not fail with: $$expected"; exit 1; \
+	  fi; \
+	  grep -F "$$expected" $$variant.log; \
+	  grep -A 2 "^State Space Explored" $$variant.log | tail -n 1; \
 	done
 
 # SymbiYosys proofs in dv/formal. Every task of every job runs, and anything

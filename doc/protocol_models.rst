@@ -21,8 +21,18 @@ an undefined value, or a deadlock, and zero when clean. The pipeline model
 runs twice, once as written with the earlier same-set interlock, in which
 every request holds its set (``SHARED_READS`` 0), and once with the
 shared-read interlock of the architecture document (``SHARED_READS`` 1),
-which the RTL now has. The second copy is made by the
-make target, which fails if the setting changes nothing in the source.
+which the RTL now has. The message model also runs twice, once as written
+and once with one ID of three requests and both lines resident at the start
+of every round (``NUM_IDS`` 1, ``NUM_SEQ`` 3, ``RESIDENT`` 1), which is the
+smallest size at which two refusals of one ID wait at once. These copies are
+made by the make target, which fails if a setting changes nothing in the
+source.
+
+The three-request setting then runs a third time with ``FIX_BLOCKED_ALL`` at
+0, the blocked bit that keeps one sequence number. That run must stop with
+the assertion that writes of one ID took effect out of AW order, and the
+make target fails if it runs clean or stops on anything else. This keeps the
+check from passing unnoticed if a later change to the model hides the case.
 
 Sizes
 -----
@@ -34,8 +44,15 @@ Sizes
      - message model
      - pipeline model
    * - AXI IDs, requests per ID
-     - 3, 1 (2, 2 for the per-ID order rules)
+     - 3, 1, and 1, 3 for two refusals of one ID (2, 2 for the other per-ID
+       order rules)
      - 3, 1 (2, 2 for the per-ID order rules and the stash mark)
+   * - lines resident at the start of a round
+     - none, or both clean in the run of 1, 3
+     - none
+   * - partial writes waiting for their check
+     - 2, each locking its own line
+     - 1, locking the set
    * - PARTIDs
      - one per ID, MSHR cap 1 each
      - one per ID, no cap
@@ -88,7 +105,8 @@ write. In the message model a partial write writes word 0. IDs and lines,
 and in the message model MSHRs and write records too, are scalarsets, so
 states that differ only by their names are counted once. When every request has completed and every
 table is empty, the model starts over, so a state with nothing left to do is
-not taken for a deadlock.
+not taken for a deadlock. With ``RESIDENT`` 1 every round starts with both
+lines resident clean.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -98,22 +116,41 @@ not taken for a deadlock.
      - rules fired
      - time (8 threads)
    * - message model
-     - 2,172,628
-     - 7,977,991
-     - 146 s
+     - 2,172,664
+     - 7,980,643
+     - 85 s
+   * - message model, one ID of three requests (``NUM_IDS`` 1, ``NUM_SEQ``
+       3, ``RESIDENT`` 1)
+     - 4,153,132
+     - 14,056,155
+     - 184 s
+   * - the same with the blocked bit of one sequence number
+       (``FIX_BLOCKED_ALL`` 0), which must fail
+     - 1,004,296 when the write order assertion fired
+     - 3,182,345
+     - 43 s
    * - pipeline model, built interlock (``SHARED_READS`` 0)
      - 1,524,449
      - 4,486,922
-     - 133 s
+     - 74 s
    * - pipeline model, shared reads (``SHARED_READS`` 1)
      - 1,477,629
      - 4,358,882
-     - 134 s
+     - 94 s
 
 The times were taken with ``make model`` on an 8-thread machine shared with
-other builds, at a load between 35 and 40. Expect them to vary by a factor
-of five with the load. Before the holder, the T0 source order and the bank
-queues were added, the pipeline model had 685,206 states with shared reads.
+other builds, at a load of about 20. The whole target took 10 minutes with
+the compiles. Expect the times to vary by a factor of five with the load.
+Run alone at the same load, the three-request run took 120 s, and its copy
+with ``FIX_BLOCKED_ALL`` 0 stopped after 28 s at 839,745 states. A
+multi-threaded run that stops reports the states it had explored by then,
+so that count changes from run to run. When a waiting check still stopped
+T4 for both lines, the message model had 2,172,628 states. With a lock per
+line it has 2,172,664 with one lock or two, because three requests of
+different IDs cannot leave two partial writes waiting on resident clean
+lines. Before the holder, the T0
+source order and the bank queues were added, the pipeline model had 685,206
+states with shared reads.
 
 Adding maintenance multiplied the state count many times over, because the
 command may start at any point of a round. At two requests per ID neither
@@ -145,6 +182,11 @@ bank queues were added, and with shared reads.
    * - message model
      - ``NUM_IDS`` 2
      - 52,700 states, clean
+   * - message model
+     - ``NUM_IDS`` 1, ``NUM_SEQ`` 3, ``RESIDENT`` 1, ``NUM_LOCKS`` 1,
+       ``FIX_BLOCKED_ALL`` 0
+     - 3,579,239 states, clean (70 s with eight threads), so the old
+       blocked bit fails only with two checks waiting at once
    * - pipeline model
      - ``NUM_IDS`` 2, ``NUM_SEQ`` 2, ``MAINT`` 0
      - 2,148,358 states, clean, 530 s with two threads
@@ -238,7 +280,9 @@ entry frees when the W data is sent.
 ECC is a free choice at the point where the data unit would find it: a read
 hit may see an uncorrectable word, and so may the old word under a partial
 write to a clean line. The first sends the read back to retry and queues an
-invalidate pass, the second locks the set until its check ends.
+invalidate pass, the second locks its line until its check ends. Two such
+checks may wait at once, on the two lines, and every other request of a
+locked line waits at T4.
 
 The pipeline model
 ------------------
@@ -428,7 +472,8 @@ These rules were not settled by the architecture document and are fixed here.
 Each one marked with a constant can be switched off in the model (set it to 0)
 to replay its counterexample. The cases that need two requests of one ID
 (``FIX_BLOCKED_BIT``, ``FIX_RETRY_BLOCKS``, ``FIX_COPY_DECOUPLED``) also need
-``NUM_IDS`` 2 and ``NUM_SEQ`` 2, and the stash mark case needs four requests
+``NUM_IDS`` 2 and ``NUM_SEQ`` 2, ``FIX_BLOCKED_ALL`` needs the three-request
+setting of ``make model``, and the stash mark case needs four requests
 (``NUM_IDS`` 4 in the pipeline model). ``FIX_RRPV_FORWARD``,
 ``FIX_STASH_CLEAR_PASS`` and ``FIX_OLDER_RESERVATION`` apply to
 ``SHARED_READS`` 1 only, and ``FIX_OLDER_RESERVATION`` needs a read and a
@@ -514,6 +559,10 @@ because its counterexample comes back without it:
      - ``FIX_BANK_READ_FIRST``, pipeline
    * - per-ID blocked bit at T4 (Ordering and hazards)
      - ``FIX_BLOCKED_BIT``, both
+   * - every refused sequence number of an ID slot is kept until its request
+       is accepted, and no request of the slot is accepted at T4 while an
+       older one is kept (Per-ID order)
+     - ``FIX_BLOCKED_ALL``, message
    * - fill-queue entry closed at its fill pass, NACK reason LINE after a
        bypass
      - ``FIX_FILL_CLOSE``, both
@@ -591,6 +640,21 @@ invalid way, which needs no credit. In the pipeline model the first is NACKed
 with reason LINE behind a bypassed fill, and the second misses and is
 accepted once the fill-queue entry has retired.
 
+*Two late refusals in one slot* (``FIX_BLOCKED_ALL``). A and B are resident
+clean. ID 0 issues a partial write W0 to A and a partial write W1 to B, and
+both hit and wait for their old-word checks, so the ID's blocked bit is
+clear. W0's check fails and W0 is retried. Nothing of the ID is parked at
+that moment, so ID 0 issues a whole-line write W2 to B behind the retry.
+W1's check then fails too. The bit already holds W0's sequence number,
+which is older, so W1's refusal leaves no trace in it. W0's retry misses A,
+goes through to memory and clears the bit, and W2 is accepted ahead of W1's
+retry, which then lands on top of it. The write order assertion fires
+after 839,745 states. With the rule, T4 keeps W1's sequence number as well
+and answers W2 ``NACK_ORDER``. With one lock the old bit runs clean at this
+size (3,579,239 states), so the case needs two checks waiting at once, which
+the RTL's eight locks allow. This is finding I6 of the design review, and
+CE21 of the protocol counterexamples runs it against the tagpipe.
+
 *Write merged after a bypass* (``FIX_FILL_CLOSE``). Two reads of B miss and
 B's fill bypasses. A full-line write to B arrives just after the fill pass,
 merges into the closed entry and gets B OKAY. Nothing writes it to memory, so
@@ -614,12 +678,12 @@ older request of its ID is parked, and let a new request issue when none is
 parked. With three requests in flight this loses write order: W1 is retried
 after a bad ECC check, W2 comes back NACK_ORDER while W3 is still in the pipe,
 and a new W4 issues because nothing is parked at that moment. W3 is refused at
-T4, retried, and lands after W4 on the same line. The models keep two
-sequence numbers per ID and cannot reach this. The ingress therefore issues a
-slot strictly in sequence order after any refusal, waiting at a request still
-in flight until its response has arrived, so every request of one ID passes T4
-in sequence order. Adding a third sequence number to the message model would
-show the trace, at a state count we did not try.
+T4, retried, and lands after W4 on the same line. The models reach at most
+three requests of one ID and cannot show this trace. The ingress therefore
+issues a slot strictly in sequence order after any refusal, waiting at a
+request still in flight until its response has arrived, so every request of
+one ID passes T4 in sequence order. With every refused sequence number kept
+at T4 (``FIX_BLOCKED_ALL``), W4 would also be refused behind W3.
 
 *Clean after a merged write* (``FIX_CLEAN_BYPASS``). ID 1 reads B, which
 misses, and ID 0's whole-line write to B merges into the MSHR and gets its
@@ -689,8 +753,23 @@ What the models leave out
 
 Both models were cut to stay under five minutes. By default each runs three
 IDs of one request each, so no collision of four requests is reached with
-maintenance on, and the per-ID order is checked only in the runs with two
-requests per ID listed under Results. In the message model a partial write
+maintenance on. The per-ID order is checked in the message model's run of
+one ID with three requests, and in the runs with two requests per ID listed
+under Other runs.
+
+The three-request run has a single ID, so no request of another ID meets
+the three, and every round starts with A and B resident clean in the two
+ways. Rounds that start empty are covered by the default run. A lock holds
+only its own line, where the RTL locks the set, so as far as the locks go
+the two lines stand for two sets, while they still share the two ways. A
+locked way is never chosen as a victim, which the set lock gives in the RTL.
+A request of a locked line waits at the head of the model's pipe and holds
+up the requests behind it, where the RTL's holder lets a request of another
+slot pass. Three refusals waiting at once need four requests of one ID and
+are not reached, so the model shows the rule for two, and the bound for more
+rests on the architecture document.
+
+In the message model a partial write
 writes word 0 only. With either word allowed (two IDs of two requests, no
 maintenance) it had 11,936,206 states and ran clean in 61 s on an idle
 machine, but took more than seven minutes under load, so two partial writes

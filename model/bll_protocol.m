@@ -2,7 +2,9 @@
 
 const
   -- Three IDs of one request each keep the run short with maintenance on.
-  -- The per-ID order rules need two requests per ID (2 and 2).
+  -- The per-ID order rules need two requests per ID (2 and 2), and two
+  -- refusals of one ID waiting at once need one ID of three (1 and 3, with
+  -- RESIDENT at 1).
   NUM_IDS: 3;
   NUM_SEQ: 1;
   NUM_LINES: 2;
@@ -14,10 +16,16 @@ const
   NUM_WBB: 2;
   PIPE_DEPTH: 2;
   MAX_VERSION: 4;
+  -- partial-write checks that can wait at once, each on its own line
+  NUM_LOCKS: 2;
+  -- 1 starts every round with both lines resident clean
+  RESIDENT: 0;
 
   -- Each rule found necessary by the model can be switched off (0) to
   -- replay its counterexample.
   FIX_BLOCKED_BIT: 1;
+  -- 0 keeps only the oldest refused sequence number of an ID
+  FIX_BLOCKED_ALL: 1;
   FIX_FILL_CLOSE: 1;
   FIX_INVAL_CHECK: 1;
   FIX_YOUNGEST_RECORD: 1;
@@ -50,6 +58,7 @@ type
   VerT: 0..MAX_VERSION;
   WrittenT: 1..MAX_VERSION;
   MshrT: scalarset(NUM_MSHRS);
+  LockT: scalarset(NUM_LOCKS);
   RecT: scalarset(NUM_RECORDS);
   PipeT: 0..PIPE_DEPTH-1;
   PipeCountT: 0..PIPE_DEPTH;
@@ -162,14 +171,13 @@ type
 var
   req: array [IdT] of array [SeqT] of Request;
   issued: array [IdT] of CountT;
-  blocked: array [IdT] of boolean;
-  blocked_seq: array [IdT] of SeqT;
+  blocked: array [IdT] of array [SeqT] of boolean;
 
   pipe: array [PipeT] of PipeEntry;
   pipe_count: PipeCountT;
 
   tags: array [WayT] of Way;
-  lock: EccLock;
+  lock: array [LockT] of EccLock;
   inval: InvalOp;
 
   mshr: array [MshrT] of Mshr;
@@ -202,6 +210,24 @@ begin
     endif;
   endfor;
   return result;
+end;
+
+-- A lock stands for its set, so it holds only its own line here. The two
+-- lines still share the ways, and a locked way is never a victim.
+function LineLocked(line: LineT): boolean;
+begin
+  return exists k: LockT do lock[k].active & tags[lock[k].way].line = line endexists;
+end;
+
+function WayLocked(way: WayChoiceT): boolean;
+begin
+  return way != NUM_WAYS
+       & exists k: LockT do lock[k].active & lock[k].way = way endexists;
+end;
+
+function LockFree(): boolean;
+begin
+  return exists k: LockT do !lock[k].active endexists;
 end;
 
 function MshrExists(line: LineT): boolean;
@@ -386,7 +412,7 @@ begin
             & forall s: SeqT do req[i][s].state = REQ_DONE endforall
           endforall)
        & pipe_count = 0
-       & !lock.active
+       & (forall k: LockT do !lock[k].active endforall)
        & inval.state = INVAL_NONE
        & fill.state = FILL_FREE
        & (forall m: MshrT do mshr[m].state = MSHR_FREE endforall)
@@ -435,23 +461,46 @@ begin
   endfor;
 end;
 
+-- Each line takes a way of its own, clean and as in memory, as if one ID
+-- had read both in an earlier round.
+procedure Preload();
+var w: WayChoiceT;
+    owner: IdT;
+begin
+  for i: IdT do
+    owner := i;
+  endfor;
+  w := 0;
+  for l: LineT do
+    if w < NUM_WAYS then
+      tags[w].valid := true;
+      tags[w].dirty := false;
+      tags[w].owner := owner;
+      tags[w].line := l;
+      tags[w].data := memory[l];
+      w := w + 1;
+    endif;
+  endfor;
+end;
+
 procedure Init();
 begin
   for i: IdT do
     for s: SeqT do
       ClearRequest(req[i][s]);
+      blocked[i][s] := false;
     endfor;
     issued[i] := 0;
-    blocked[i] := false;
-    undefine blocked_seq[i];
   endfor;
   undefine pipe;
   pipe_count := 0;
   for w: WayT do
     ClearWay(tags[w]);
   endfor;
-  undefine lock;
-  lock.active := false;
+  for k: LockT do
+    undefine lock[k];
+    lock[k].active := false;
+  endfor;
   undefine inval;
   inval.state := INVAL_NONE;
   for m: MshrT do
@@ -472,6 +521,9 @@ begin
   undefine written_mask;
   undefine maint;
   maint.state := MAINT_IDLE;
+  if RESIDENT = 1 then
+    Preload();
+  endif;
 end;
 
 -- Checks
@@ -592,11 +644,12 @@ begin
   end;
   if reason != NACK_RETRY | FIX_RETRY_BLOCKS = 1 then
     if FIX_BLOCKED_BIT = 1 then
-      if !blocked[id] then
-        blocked[id] := true;
-        blocked_seq[id] := seq;
-      elsif seq < blocked_seq[id] then
-        blocked_seq[id] := seq;
+      if FIX_BLOCKED_ALL = 1 then
+        blocked[id][seq] := true;
+      elsif !exists s: SeqT do s <= seq & blocked[id][s] endexists then
+        for s: SeqT do
+          blocked[id][s] := s = seq;
+        endfor;
       endif;
     endif;
   endif;
@@ -604,10 +657,20 @@ end;
 
 procedure Accept(id: IdT; seq: SeqT);
 begin
-  if blocked[id] & blocked_seq[id] = seq then
-    blocked[id] := false;
-    undefine blocked_seq[id];
+  blocked[id][seq] := false;
+end;
+
+-- With every refusal kept, a request waits only for older ones. The old bit
+-- held one sequence number and let through nothing else.
+function Refused(id: IdT; seq: SeqT): boolean;
+begin
+  if FIX_BLOCKED_BIT = 0 then
+    return false;
   endif;
+  if FIX_BLOCKED_ALL = 1 then
+    return exists s: SeqT do s < seq & blocked[id][s] endexists;
+  endif;
+  return (exists s: SeqT do blocked[id][s] endexists) & !blocked[id][seq];
 end;
 
 procedure Respond(id: IdT; seq: SeqT);
@@ -674,7 +737,7 @@ end;
 -- of the set.
 function VictimLegal(partid: IdT; victim: WayChoiceT): boolean;
 begin
-  return victim != NUM_WAYS | !OwnsWayIn(partid);
+  return !WayLocked(victim) & (victim != NUM_WAYS | !OwnsWayIn(partid));
 end;
 
 -- Only whole-line writes choose a victim. Any of them may go through to
@@ -690,7 +753,22 @@ begin
     if BypassInScope(r.line) then
       return victim = NUM_WAYS;
     endif;
-    return STASH = 1 | VictimLegal(id, victim);
+    return !WayLocked(victim) & (STASH = 1 | VictimLegal(id, victim));
+  endalias;
+end;
+
+-- A request of a locked line waits, and so does a partial write that needs
+-- a lock when none is free.
+function RequestMayDecide(id: IdT; seq: SeqT): boolean;
+var hit: WayChoiceT;
+begin
+  alias r: req[id][seq] do
+    if LineLocked(r.line) then
+      return false;
+    endif;
+    hit := HitWay(r.line);
+    return r.op != OP_WRITE_PART | hit = NUM_WAYS | tags[hit].dirty
+         | Refused(id, seq) | LockFree();
   endalias;
 end;
 
@@ -711,7 +789,7 @@ var hit: WayChoiceT;
 begin
   alias r: req[id][seq] do
 
-  if FIX_BLOCKED_BIT = 1 & blocked[id] & seq != blocked_seq[id] then
+  if Refused(id, seq) then
     Nack(id, seq, NACK_ORDER);
     return;
   endif;
@@ -756,10 +834,16 @@ begin
         r.slverr := false;
         Respond(id, seq);
       else
-        lock.active := true;
-        lock.id := id;
-        lock.seq := seq;
-        lock.way := hit;
+        found := false;
+        for k: LockT do
+          if !lock[k].active & !found then
+            found := true;
+            lock[k].active := true;
+            lock[k].id := id;
+            lock[k].seq := seq;
+            lock[k].way := hit;
+          endif;
+        endfor;
         r.state := REQ_WAIT;
       endif;
     endswitch;
@@ -1007,7 +1091,8 @@ endruleset;
 
 ruleset victim: WayChoiceT; ecc_bad: boolean do
   rule "T4 decides a request"
-    pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_REQUEST
+    pipe_count > 0 & pipe[0].kind = PIPE_REQUEST
+    & RequestMayDecide(pipe[0].id, pipe[0].seq)
     & RequestVictimLegal(pipe[0].id, pipe[0].seq, victim)
     & (!ecc_bad | (ECC_ERRORS = 1 & req[pipe[0].id][pipe[0].seq].op = OP_READ))
     & (!ecc_bad | inval.state = INVAL_NONE)
@@ -1024,7 +1109,7 @@ endruleset;
 
 ruleset victim: WayChoiceT do
   rule "T4 decides a fill"
-    pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_FILL
+    pipe_count > 0 & pipe[0].kind = PIPE_FILL
     & (BypassInScope(fill.line) ? victim = NUM_WAYS : VictimLegal(fill.partid, victim))
   ==>
   begin
@@ -1034,7 +1119,7 @@ ruleset victim: WayChoiceT do
 endruleset;
 
 rule "T4 runs an ECC invalidate"
-  pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_INVAL
+  pipe_count > 0 & pipe[0].kind = PIPE_INVAL & !LineLocked(inval.line)
 ==>
 begin
   PipePop();
@@ -1051,27 +1136,27 @@ endrule;
 
 -- Partial write hit on a clean line, old word checked
 
-ruleset bad: boolean do
+ruleset k: LockT; bad: boolean do
   rule "data unit checks the old word"
-    lock.active & (!bad | ECC_ERRORS = 1)
+    lock[k].active & (!bad | ECC_ERRORS = 1)
   ==>
   var id: IdT;
       seq: SeqT;
   begin
-    id := lock.id;
-    seq := lock.seq;
+    id := lock[k].id;
+    seq := lock[k].seq;
     if bad then
-      ClearWay(tags[lock.way]);
+      ClearWay(tags[lock[k].way]);
       Nack(id, seq, NACK_RETRY);
     else
       SerializeWrite(id, seq);
-      WriteData(id, seq, tags[lock.way].data);
-      tags[lock.way].dirty := true;
+      WriteData(id, seq, tags[lock[k].way].data);
+      tags[lock[k].way].dirty := true;
       req[id][seq].slverr := false;
       Respond(id, seq);
     endif;
-    undefine lock;
-    lock.active := false;
+    undefine lock[k];
+    lock[k].active := false;
   endrule;
 endruleset;
 
@@ -1332,7 +1417,7 @@ begin
 endrule;
 
 rule "T4 runs a walk operation"
-  pipe_count > 0 & !lock.active & pipe[0].kind = PIPE_WALK
+  pipe_count > 0 & pipe[0].kind = PIPE_WALK & !LineLocked(maint.line)
 ==>
 begin
   PipePop();
