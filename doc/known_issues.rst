@@ -419,6 +419,19 @@ Failing tests
        at once. The slot has to keep every refused sequence number until its
        request is accepted, and the spread of those numbers within a slot
        has no bound in the specification yet.
+   * - ``dv/unit/tagpipe/test_order.py::test_two_late_refusals_one_slot``
+       (srv and edge)
+     - The same fault at the tagpipe's ports, as the message model found it
+       (protocol counterexamples, CE21). Partial writes W0 and W1 of one
+       write slot hit clean lines in two sets and are accepted with
+       ``ACCEPT_LATE``, and both checks fail. W0 is presented again and a
+       whole-line write W2 of W1's line right behind it. When W1's ``RETRY``
+       comes before W0's retry is accepted, W2 must be answered
+       ``NACK_ORDER``, but the tagpipe accepts it, so W1's retry lands on
+       top of W2. In srv this happens with 1 to 7 cycles between the two
+       checks, and edge fails at the first step of the sweep as well. The
+       test should pass once the blocked bit keeps every refused sequence
+       number.
 
 Verification and implementation not done
 ----------------------------------------

@@ -191,3 +191,21 @@ fill's data, and the queue bound assertions hold. The fill cannot start ahead
 of the held read, and the 12 reads go into the update queue behind it, so the
 update queue fills while nothing leaves it. The flag must rise while the
 operations already past T0 still fit.
+
+## Tag pipeline case of the message model
+
+This case needs two late refusals of one write slot at once, with a younger
+write of the slot presented between them, and only the tagpipe's own ports
+can set that up exactly. It runs at unit level in
+`test_two_late_refusals_one_slot` of the tagpipe unit testbench, whose
+ingress model presents the slot's requests in the order of the trace.
+
+### CE21: two late refusals in one write slot
+
+Stimulus:
+1. Line A resident clean in set *a* and line B resident clean in set *a* + 1, both owned by PARTID 1.
+2. Write slot *s*: W0, a partial write of bytes 0 to 3 of A, then W1, a partial write of bytes 8 to 11 of B. Both are answered ACCEPT_LATE and lock their sets.
+3. The old-word checks of both fail (`dt_rmw_bad`), W1's *g* cycles after W0's. Sweep *g* from 1 to 10, on a new pair of sets and a new slot each time.
+4. W0 is presented again as soon as its RETRY is registered, and W2, a full-line write of B in slot *s*, is presented right behind it, before W1's retry.
+
+Expected: W0 and W1 are answered RETRY and their ways are invalidated. W0's retry misses A and writes through. Whenever W2 reaches T4 after W1's RETRY and before W1 has been accepted on retry, W2 is answered NACK_ORDER. In every step W1 takes effect before W2, so B ends with W2's data. The sweep must reach at least one step in which W1's RETRY comes before W0's retry is accepted, so that two refusals of the slot wait at once. A design that keeps only the oldest refused sequence number of a slot accepts W2 there as soon as W0's retry is accepted, and W1's retry then lands on top of W2.
