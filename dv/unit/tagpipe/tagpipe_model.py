@@ -147,7 +147,7 @@ class TagModel:
         self.entries = {}
         self.rrpv = {}
         self.faults = {}      # (set, way) -> flipped codeword
-        self.blocked = {}     # (write, slot) -> refused seqs still waiting
+        self.blocked = {}     # (write, slot) -> seq
         self.stats = {}
         self.stash_occ = [0] * geometry.partids
         self.stash_quota = [0] * geometry.partids
@@ -255,12 +255,10 @@ class TagModel:
 
     # Blocked bits
     def block(self, key, seq):
-        """Keep every refused sequence number of a slot until it is accepted."""
-        self.blocked.setdefault(key, set()).add(seq)
-
-    def older_refused(self, key, seq):
-        """A refused request of the slot older than seq still waits (8-bit, wrapping)."""
-        return any(0 < ((seq - held) & SEQ_MASK) <= SEQ_MASK >> 1 for held in self.blocked.get(key, ()))
+        """Record the oldest refused sequence number of a slot (8-bit, wrapping)."""
+        held = self.blocked.get(key)
+        if held is None or ((seq - held) & SEQ_MASK) > SEQ_MASK >> 1:
+            self.blocked[key] = seq
 
     def nack(self, decision, request, code):
         self.block((request.write, request.slot), request.seq)
@@ -269,11 +267,9 @@ class TagModel:
         self.count(code)
 
     def accept(self, decision, request, code):
-        held = self.blocked.get((request.write, request.slot))
-        if held is not None:
-            held.discard(request.seq)
-            if not held:
-                del self.blocked[(request.write, request.slot)]
+        key = (request.write, request.slot)
+        if self.blocked.get(key) == request.seq:
+            del self.blocked[key]
         decision.rsp = (request.write, request.handle, RSP[code])
 
     # Ingress requests
@@ -284,7 +280,7 @@ class TagModel:
         set_index = geometry.set_of(request.line)
         self.check_row(set_index, decision, request.line, request.partid)
         key = (request.write, request.slot)
-        if self.older_refused(key, request.seq):
+        if key in self.blocked and self.blocked[key] != request.seq:
             self.nack(decision, request, "NACK_ORDER")
             return decision
         entries, rrpv = self.row(set_index)
