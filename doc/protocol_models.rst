@@ -284,6 +284,15 @@ invalidate pass, the second locks its line until its check ends. Two such
 checks may wait at once, on the two lines, and every other request of a
 locked line waits at T4.
 
+T4 keeps a refusal list for each ID, as the architecture document describes
+under Per-ID order, with one bit per sequence number and the oldest as the
+head. A NACK for a resource adds its request only to an empty list,
+``NACK_ORDER`` adds nothing, and a ``RETRY`` adds its request in sequence
+order. Reads and writes of one ID share a slot here, so a read retried
+after an uncorrectable word is added like a write's ``RETRY``. With
+``FIX_BLOCKED_ALL`` at 0 the list keeps only its oldest number, which is
+the blocked bit that the RTL had before.
+
 The pipeline model
 ------------------
 
@@ -434,6 +443,10 @@ Checks
    * - writes of one ID to one line take effect in AW order
      - assertion when each write is serialized
      - assertion when each write is serialized
+   * - no request reaches T4 older than the head of its ID's refusal list,
+       which the list relies on
+     - assertion at every T4 decision of a request
+     - not modelled
    * - reads return in AR order and B in AW order per ID
      - by construction of the ingress
      - not modelled
@@ -559,9 +572,8 @@ because its counterexample comes back without it:
      - ``FIX_BANK_READ_FIRST``, pipeline
    * - per-ID blocked bit at T4 (Ordering and hazards)
      - ``FIX_BLOCKED_BIT``, both
-   * - every refused sequence number of an ID slot is kept until its request
-       is accepted, and no request of the slot is accepted at T4 while an
-       older one is kept (Per-ID order)
+   * - a refusal list per ID slot, in which T4 answers every request of the
+       slot but the head ``NACK_ORDER`` (Per-ID order)
      - ``FIX_BLOCKED_ALL``, message
    * - fill-queue entry closed at its fill pass, NACK reason LINE after a
        bypass
@@ -649,8 +661,9 @@ W1's check then fails too. The bit already holds W0's sequence number,
 which is older, so W1's refusal leaves no trace in it. W0's retry misses A,
 goes through to memory and clears the bit, and W2 is accepted ahead of W1's
 retry, which then lands on top of it. The write order assertion fires
-after 839,745 states. With the rule, T4 keeps W1's sequence number as well
-and answers W2 ``NACK_ORDER``. With one lock the old bit runs clean at this
+after 839,745 states. With the refusal list of the architecture document,
+W1's ``RETRY`` puts its sequence number behind W0's, and W2, which is not
+the head once W0's retry is accepted, is answered ``NACK_ORDER``. With one lock the old bit runs clean at this
 size (3,579,239 states), so the case needs two checks waiting at once, which
 the RTL's eight locks allow. This is finding I6 of the design review, and
 CE21 of the protocol counterexamples runs it against the tagpipe.
@@ -682,8 +695,9 @@ T4, retried, and lands after W4 on the same line. The models reach at most
 three requests of one ID and cannot show this trace. The ingress therefore
 issues a slot strictly in sequence order after any refusal, waiting at a
 request still in flight until its response has arrived, so every request of
-one ID passes T4 in sequence order. With every refused sequence number kept
-at T4 (``FIX_BLOCKED_ALL``), W4 would also be refused behind W3.
+one ID passes T4 in sequence order. The refusal list at T4
+(``FIX_BLOCKED_ALL``) does not keep ``NACK_ORDER`` refusals, so it would not
+stop W4 either, and the ingress rule is still needed with it.
 
 *Clean after a merged write* (``FIX_CLEAN_BYPASS``). ID 1 reads B, which
 misses, and ID 0's whole-line write to B merges into the MSHR and gets its

@@ -24,7 +24,7 @@ const
   -- Each rule found necessary by the model can be switched off (0) to
   -- replay its counterexample.
   FIX_BLOCKED_BIT: 1;
-  -- 0 keeps only the oldest refused sequence number of an ID
+  -- 1 keeps a refusal list per ID, 0 only its oldest refused number
   FIX_BLOCKED_ALL: 1;
   FIX_FILL_CLOSE: 1;
   FIX_INVAL_CHECK: 1;
@@ -632,6 +632,23 @@ end;
 
 -- T4 decisions
 
+-- The refusal list of an ID, one bit per sequence number. The head is the
+-- oldest.
+function ListHeld(id: IdT): boolean;
+begin
+  return exists s: SeqT do blocked[id][s] endexists;
+end;
+
+function ListHead(id: IdT): SeqT;
+begin
+  for s: SeqT do
+    if blocked[id][s] then
+      return s;
+    endif;
+  endfor;
+  error "refusal list is empty";
+end;
+
 procedure Nack(id: IdT; seq: SeqT; reason: NackT);
 begin
   alias r: req[id][seq] do
@@ -644,12 +661,16 @@ begin
   end;
   if reason != NACK_RETRY | FIX_RETRY_BLOCKS = 1 then
     if FIX_BLOCKED_BIT = 1 then
-      if FIX_BLOCKED_ALL = 1 then
+      if FIX_BLOCKED_ALL = 0 then
+        if !exists s: SeqT do s <= seq & blocked[id][s] endexists then
+          for s: SeqT do
+            blocked[id][s] := s = seq;
+          endfor;
+        endif;
+      elsif reason = NACK_RETRY then
         blocked[id][seq] := true;
-      elsif !exists s: SeqT do s <= seq & blocked[id][s] endexists then
-        for s: SeqT do
-          blocked[id][s] := s = seq;
-        endfor;
+      elsif reason != NACK_ORDER & !ListHeld(id) then
+        blocked[id][seq] := true;
       endif;
     endif;
   endif;
@@ -660,17 +681,11 @@ begin
   blocked[id][seq] := false;
 end;
 
--- With every refusal kept, a request waits only for older ones. The old bit
--- held one sequence number and let through nothing else.
+-- Everything but the head of a held list is refused. The old bit held one
+-- sequence number, which was then the head.
 function Refused(id: IdT; seq: SeqT): boolean;
 begin
-  if FIX_BLOCKED_BIT = 0 then
-    return false;
-  endif;
-  if FIX_BLOCKED_ALL = 1 then
-    return exists s: SeqT do s < seq & blocked[id][s] endexists;
-  endif;
-  return (exists s: SeqT do blocked[id][s] endexists) & !blocked[id][seq];
+  return ListHeld(id) & ListHead(id) != seq;
 end;
 
 procedure Respond(id: IdT; seq: SeqT);
@@ -789,6 +804,9 @@ var hit: WayChoiceT;
 begin
   alias r: req[id][seq] do
 
+  if FIX_BLOCKED_ALL = 1 & ListHeld(id) then
+    assert seq >= ListHead(id) "request older than the head of its refusal list reached T4";
+  endif;
   if Refused(id, seq) then
     Nack(id, seq, NACK_ORDER);
     return;

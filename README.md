@@ -142,7 +142,7 @@ read-side test and the mutant runner. Each figure names the test that measured i
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
-| Protocol models | no error | no error at the reduced size | | `make model` |
+| Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 42 killed or settled in the last `bash .ci/run` (row 16 proved equivalent, rows 22 and 26 waived, argued equivalent). Row 8 (`bll_slice`, `test_ce1_victim_after_queued_dirty_bit` in edge) did not build in that run, and built and was killed by the test's idle bound when run again by hand | | `make mutants` |
 | Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,980 lines, 98.2% of 26,006 branches, 58 of 74 cover bins (16 listed as gaps), without the two runs of the read-side PARTID turn test, which hung in that run and were fixed after it | | `make coverage`, from the test runs of `bash .ci/run` |
