@@ -419,7 +419,7 @@ Failing tests
        at once. The slot has to keep every refused sequence number until its
        request is accepted, and the spread of those numbers within a slot
        has no bound in the specification yet.
-   * - ``dv/unit/tagpipe/test_order.py::test_two_late_refusals_one_slot``
+   * - ``dv/unit/tagpipe/test_late_refusals.py::test_two_late_refusals_one_slot``
        (srv and edge)
      - The same fault at the tagpipe's ports, as the message model found it
        (protocol counterexamples, CE21). Partial writes W0 and W1 of one

@@ -1,6 +1,7 @@
 # bll_tagpipe unit builds, one per variant geometry
 
-TESTS = ["test_bll_tagpipe", "test_same_set", "test_order", "test_maint_stash", "test_row_forward"]
+TESTS = ["test_bll_tagpipe", "test_same_set", "test_order", "test_maint_stash", "test_row_forward",
+         "test_late_refusals"]
 
 BUILDS = [
     {
