@@ -78,7 +78,10 @@ async def test_two_late_refusals_one_slot(dut):
         plan.extend((first, third))
         await env.drain()
 
-        retry_of_second = [cycle for cycle, name in second.responses if name == "RETRY"][0]
+        for request in (first, second):
+            assert [name for _, name in request.responses] == ["ACCEPT_LATE", "RETRY", "ACCEPT"], (
+                gap, request, request.responses)
+        retry_of_second = second.responses[1][0]
         first_accept = first.final_cycle
         third_first = third.responses[0]
         waiting = retry_of_second < first_accept
