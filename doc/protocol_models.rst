@@ -118,39 +118,39 @@ lines resident clean.
    * - message model
      - 2,172,664
      - 7,980,643
-     - 85 s
+     - 124 s
    * - message model, one ID of three requests (``NUM_IDS`` 1, ``NUM_SEQ``
        3, ``RESIDENT`` 1)
-     - 4,153,132
-     - 14,056,155
-     - 184 s
+     - 3,705,961
+     - 12,446,125
+     - 171 s
    * - the same with the blocked bit of one sequence number
        (``FIX_BLOCKED_ALL`` 0), which must fail
-     - 1,004,296 when the write order assertion fired
-     - 3,182,345
-     - 43 s
+     - 230,753 when the write order assertion fired
+     - 556,303
+     - 8 s
    * - pipeline model, built interlock (``SHARED_READS`` 0)
      - 1,524,449
      - 4,486,922
-     - 74 s
+     - 111 s
    * - pipeline model, shared reads (``SHARED_READS`` 1)
      - 1,477,629
      - 4,358,882
-     - 94 s
+     - 96 s
 
 The times were taken with ``make model`` on an 8-thread machine shared with
-other builds, at a load of about 20. The whole target took 10 minutes with
-the compiles. Expect the times to vary by a factor of five with the load.
-Run alone at the same load, the three-request run took 120 s, and its copy
-with ``FIX_BLOCKED_ALL`` 0 stopped after 28 s at 839,745 states. A
-multi-threaded run that stops reports the states it had explored by then,
-so that count changes from run to run. When a waiting check still stopped
-T4 for both lines, the message model had 2,172,628 states. With a lock per
-line it has 2,172,664 with one lock or two, because three requests of
-different IDs cannot leave two partial writes waiting on resident clean
-lines. Before the holder, the T0
-source order and the bank queues were added, the pipeline model had 685,206
-states with shared reads.
+other builds, at a load between 30 and 35. The whole target took 10 minutes
+with the compiles. Expect the times to vary by a factor of five with the
+load. In four runs the copy with ``FIX_BLOCKED_ALL`` 0 stopped at between
+230,753 and 1,004,296 states (8 to 43 s), because a multi-threaded run that
+stops reports the states its threads had explored by then.
+
+When a waiting check still stopped T4 for both lines, the message model had
+2,172,628 states. With a lock per line it has 2,172,664 with one lock or
+two, because three requests of different IDs cannot leave two partial
+writes waiting on resident clean lines. Before the holder, the T0 source
+order and the bank queues were added, the pipeline model had 685,206 states
+with shared reads.
 
 Adding maintenance multiplied the state count many times over, because the
 command may start at any point of a round. At two requests per ID neither
@@ -661,7 +661,7 @@ W1's check then fails too. The bit already holds W0's sequence number,
 which is older, so W1's refusal leaves no trace in it. W0's retry misses A,
 goes through to memory and clears the bit, and W2 is accepted ahead of W1's
 retry, which then lands on top of it. The write order assertion fires
-after 839,745 states. With the refusal list of the architecture document,
+after 0.2 to 1.0 million states, depending on the threads. With the refusal list of the architecture document,
 W1's ``RETRY`` puts its sequence number behind W0's, and W2, which is not
 the head once W0's retry is accepted, is answered ``NACK_ORDER``. With one lock the old bit runs clean at this
 size (3,579,239 states), so the case needs two checks waiting at once, which
