@@ -780,8 +780,11 @@ locked way is never chosen as a victim, which the set lock gives in the RTL.
 A request of a locked line waits at the head of the model's pipe and holds
 up the requests behind it, where the RTL's holder lets a request of another
 slot pass. Three refusals waiting at once need four requests of one ID and
-are not reached, so the model shows the rule for two, and the bound for more
-rests on the architecture document.
+are not reached, so the model shows the rule for two, and the bound of the
+refusal list rests on the architecture document. The list's rule for a read
+that reaches T4 older than the head is not modelled either. Here a read's
+``RETRY`` enters the list like a write's, so no request reaches T4 older
+than the head, which the assertion at T4 confirms at the sizes run.
 
 In the message model a partial write
 writes word 0 only. With either word allowed (two IDs of two requests, no
