@@ -14,6 +14,7 @@ class Backdoor:
     def __init__(self, dut, variant):
         self.dut = dut
         self.variant = variant
+        self.tag_arrays = {}
 
     def _slice(self, slice_index):
         return self.dut.g_slice[slice_index].u_slice
@@ -44,7 +45,11 @@ class Backdoor:
                         tag=entry & ((1 << v.tag_w) - 1))
 
     def tag_row(self, slice_index, set_index):
-        ram = self.tag_ram(slice_index, set_index % BANKS)
+        # The watcher reads rows every cycle, so the array handles are kept
+        key = (slice_index, set_index % BANKS)
+        ram = self.tag_arrays.get(key)
+        if ram is None:
+            ram = self.tag_arrays[key] = self.tag_ram(*key)
         return int(ram[set_index // BANKS].value)
 
     def set_entries(self, slice_index, set_index):

@@ -149,7 +149,7 @@ class BllScoreboard(uvm_component):
                 coverage.sample_overlap("read_after_b")
 
     def on_write_request(self, txn):
-        self.bench.touch(txn.port, txn.addr)
+        self.bench.touch(txn.port, txn.addr, install=txn.full_line())
         self.model.on_write_request(txn, concurrent=self._concurrent(txn.port, 0, 1))
         if txn.strobe_violation and not self.model.protocol_error(txn):
             self.error(f"slice {txn.port} write {txn.addr:#x}: testbench drove strobes outside "
@@ -160,7 +160,7 @@ class BllScoreboard(uvm_component):
                                                          txn.start_cycle, txn.data)
 
     def on_write_done(self, txn):
-        self.bench.touch(txn.port, txn.addr)
+        self.bench.touch(txn.port, txn.addr, install=txn.full_line())
         expected = self.model.expected_write_resps(txn)
         if txn.bresp not in expected:
             self.error(f"slice {txn.port} write {txn.addr:#x} ID {txn.awid:#x}: BRESP "
@@ -185,7 +185,7 @@ class BllScoreboard(uvm_component):
                        f"{partid}, which never requested that line")
 
     def on_memory_read_done(self, slice_index, request):
-        self.bench.touch(slice_index, request["addr"])
+        self.bench.touch(slice_index, request["addr"], install=True)
 
     def on_memory_write(self, slice_index, request):
         self.bench.touch(slice_index, request["addr"])
@@ -284,8 +284,11 @@ class Bench:
         self.scoreboard = None
         self.touched = {}
         self.recent = {}
+        self.installing = {}
         self.watch_task = None
         self.watch_stop = []
+        self.watch_interval = 1
+        self.watch_ceilings = True
         self.stash_used = False
 
         v = self.variant
@@ -401,9 +404,13 @@ class Bench:
         await self.check_identity()
         await self.body(self)
         await self.wait_quiet()
-        if self.check_occupancy_at_end:
-            await self.check_occupancy()
-        await self.stop_watch()
+
+        # The watcher reports its findings even when the teardown check fails
+        try:
+            if self.check_occupancy_at_end:
+                await self.check_occupancy()
+        finally:
+            await self.stop_watch()
         self.watchdog_task.cancel()
 
     def all_errors(self):
@@ -428,9 +435,11 @@ class Bench:
         self.fail_now_if_errors()
 
     # Whole-cache occupancy
-    def touch(self, slice_index, addr):
+    def touch(self, slice_index, addr, install=False):
         key = (slice_index, self.variant.set_of(addr))
         self.touched[key] = self.recent[key] = self.cycle()
+        if install:
+            self.installing[key] = self.cycle()
 
     def sample_rows(self, rows, cycle):
         tracker = self.model.tracker
@@ -441,38 +450,71 @@ class Bench:
                 continue
             entries = self.backdoor.set_entries(slice_index, set_index)
             evictions += tracker.update(slice_index, set_index, raw, entries, cycle)
-        tracker.check(cycle, evictions)
+
+        # Rows that no install touches can lose lines to walks and reclaims. The
+        # guarantee-only watch does not read them every cycle, so the rows of a
+        # guaranteed victim are read again before its total is judged.
+        if not self.watch_ceilings:
+            victims = {victim for victim, _, _, _ in evictions
+                       if self.model.config.in_force(victim, "GUARANTEE")[0]}
+            for key in tracker.rows_of(victims):
+                raw = self.backdoor.tag_row(*key)
+                if tracker.raw.get(key) != raw:
+                    entries = self.backdoor.set_entries(*key)
+                    evictions += tracker.update(key[0], key[1], raw, entries, cycle)
+        tracker.check(cycle, evictions, ceilings=self.watch_ceilings)
 
     def watch_occupancy(self, interval=1):
         """Sample the tag rows of recently used sets every interval cycles and check
         each PARTID's whole-cache occupancy against its ceiling and guarantee."""
+        self.watch_interval = interval
+        if self.watch_task is not None and not self.watch_ceilings:
+            self.watch_ceilings = True
+            self.sample_rows(sorted(self.touched), self.cycle())
+        self.watch_ceilings = True
+        self._start_watch()
+
+    def watch_guarantees(self):
+        """Check every allocation against the guarantees only. Rows are read while
+        an install can still land in them, which costs far less than the full watch."""
+        if self.watch_task is None:
+            self.watch_interval = 1
+            self.watch_ceilings = False
+            self._start_watch()
+
+    def _start_watch(self):
+        if self.watch_task is not None:
+            return
         self.watch_stop = []
         self.sample_rows(sorted(self.touched), self.cycle())
-        self.watch_task = cocotb.start_soon(self._watch(interval))
+        self.watch_task = cocotb.start_soon(self._watch())
 
-    async def _watch(self, interval):
+    async def _watch(self):
         # Rows change only through requests of their own sets, and an install ends
         # within 64 cycles of the last transaction of its line (SLICE_STATUS.IDLE).
         # A row is therefore read until 128 cycles after the last upstream request,
         # memory transfer or write of its set.
         # Maintenance walks, forced reclaims and the scrubber change rows that no
         # request touches, so every row ever touched is read again now and then.
+        # The guarantee-only watch reads a row only after a memory read or a
+        # whole-line write of its set, because only installs take lines.
         window = 128
         full_every = 512
         last_full = self.cycle()
         while not self.watch_stop:
-            await ClockCycles(self.dut.clk, interval)
+            await ClockCycles(self.dut.clk, self.watch_interval)
             if self.monitor.in_reset:
                 continue
             now = self.cycle()
-            stale = [key for key, last in self.recent.items() if now - last > window]
+            rows = self.recent if self.watch_ceilings else self.installing
+            stale = [key for key, last in rows.items() if now - last > window]
             for key in stale:
-                del self.recent[key]
-            if now - last_full >= full_every:
+                del rows[key]
+            if self.watch_ceilings and now - last_full >= full_every:
                 last_full = now
                 self.sample_rows(sorted(self.touched), now)
             else:
-                self.sample_rows(list(self.recent), now)
+                self.sample_rows(list(rows), now)
 
     async def stop_watch(self):
         if self.watch_task is None:
@@ -488,6 +530,8 @@ class Bench:
         self.log.info("occupancy: %d samples, %d evictions by another PARTID, %d of them from a "
                       "PARTID with a guarantee", tracker.samples, tracker.evictions,
                       tracker.guarded_evictions)
+        print(f"{self.name}: guarantee check over {tracker.samples} samples, {tracker.evictions} lines "
+              f"taken by another PARTID, {tracker.guarded_evictions} of them from a PARTID with a guarantee")
         for problem in tracker.problems:
             self.expect(False, f"occupancy: {problem}")
 
@@ -721,6 +765,8 @@ class Bench:
             field = name.upper()
             await self.apb.write(self.regs.part_cfg(partid, field), value)
             self.model.config.write(partid, field, value)
+            if field == "GUARANTEE" and value:
+                self.watch_guarantees()
 
     # Traffic helpers
     def address(self, slice_index, set_index, tag_index=0, offset=0):

@@ -763,9 +763,35 @@ class OccupancyTracker:
         self.rows[key] = new
         return evictions
 
-    def check(self, cycle, evictions):
+    def rows_of(self, partids):
+        """Every sampled row holding a line of one of partids."""
+        if not partids:
+            return []
+        return [key for key, row in self.rows.items()
+                if any(line is not None and line[1] in partids for line in row)]
+
+    def check(self, cycle, evictions, ceilings=True):
         """Ceiling and guarantee checks on the state after one whole sample."""
         self.samples += 1
+        if ceilings:
+            self.check_ceilings(cycle)
+
+        # Every line taken in the sample counts as made before the others, as the
+        # specification counts the fills of other slices in the same cycle. The
+        # victim must still hold its guarantee, with no margin: the view slack is
+        # the design's own, and the flags keep it away from the true count.
+        for victim, taker, line_addr, way in evictions:
+            self.evictions += 1
+            guarantee, _ = self.config.in_force(victim, "GUARANTEE")
+            if guarantee:
+                self.guarded_evictions += 1
+            total = self.totals.get(victim, 0)
+            if total < guarantee:
+                self.problem(f"cycle {cycle}: PARTID {taker} took line {line_addr:#x} (way {way}) "
+                             f"of PARTID {victim}, leaving it {total} lines against a guarantee "
+                             f"of {guarantee}")
+
+    def check_ceilings(self, cycle):
         for partid, total in self.totals.items():
             low, high = self.config.in_force(partid, "CEILING")
             self.peak[partid] = max(self.peak.get(partid, 0), total)
@@ -780,16 +806,6 @@ class OccupancyTracker:
             if total > allowed:
                 self.problem(f"cycle {cycle}: PARTID {partid} holds {total} lines, ceiling {high}, "
                              f"at most {allowed} allowed")
-        for victim, taker, line_addr, way in evictions:
-            self.evictions += 1
-            guarantee, _ = self.config.in_force(victim, "GUARANTEE")
-            if guarantee:
-                self.guarded_evictions += 1
-            total = self.totals.get(victim, 0)
-            if total < guarantee:
-                self.problem(f"cycle {cycle}: PARTID {taker} took line {line_addr:#x} (way {way}) "
-                             f"of PARTID {victim}, leaving it {total} lines against a guarantee "
-                             f"of {guarantee}")
 
     def ceiling_lowered(self, partid):
         """A ceiling cut below the occupancy starts a forced reclaim. Until the PARTID

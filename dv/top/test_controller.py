@@ -173,6 +173,22 @@ async def active_words(bench):
     return words
 
 
+def expect_controller_words(bench, decision, position):
+    """The model takes a position's words as the incoming copy, so either copy may govern."""
+    config = bench.model.config
+    config.incoming = [dict(p) for p in config.active]
+    for address, value in decision.update_words(position):
+        partid, offset = divmod(address - pctl.PART_CFG_BASE, pctl.PART_STRIDE)
+        config.incoming[partid]["GUARANTEE" if offset == pctl.PART_GUARANTEE else "CEILING"] = value
+
+
+def controller_words_applied(bench, decision, position):
+    config = bench.model.config
+    expect_controller_words(bench, decision, position)
+    config.active = config.incoming
+    config.incoming = None
+
+
 async def controller_run(bench):
     r = bench.regs
     stop = []
@@ -227,9 +243,11 @@ async def controller_run(bench):
     watch = QuotaWatch(bench)
     for _, partid, _, _, _ in TENANTS:
         watch.set_ceiling(partid, bench.model.config.active[partid]["CEILING"])
+    bench.watch_guarantees()
     started = False
     seen = set()
     checks = 0
+    position = -1
     for _ in range(2 * positions + 4):
         if checks > positions:
             break
@@ -237,6 +255,12 @@ async def controller_run(bench):
         while bench.cycle() + 700 < following:
             await watch.sample()
             await bench.cycles(300)
+
+        # Position 0 applies at the first boundary after its check, and each
+        # boundary after that moves to the next position, so the guarantee
+        # checks take either neighbour until the position has been read back.
+        await bench.wait_until(following - 1)
+        expect_controller_words(bench, decision, (position + 1) % positions if started else 0)
         await bench.wait_until(following + 150)
         position = (await bench.apb.read(pctl.PCTL_SCHEDULE) >> 8) & 0xF
         words = await active_words(bench)
@@ -244,6 +268,7 @@ async def controller_run(bench):
             started = position == 0 and words == decision.update_words(0)
             if not started:
                 continue
+        controller_words_applied(bench, decision, position)
         seen.add(position)
         checks += 1
         bench.expect(words == decision.update_words(position),
@@ -354,7 +379,7 @@ async def controller_registers(bench):
 @cocotb.test()
 async def test_controller_registers(dut):
     """Controller registers reset, strobe and refuse writes as specified (srv), and are not in the map in edge."""
-    await run(dut, controller_registers, budget=30000, check_occupancy=False)
+    await run(dut, controller_registers, budget=30000)
 
 
 async def partition_control(bench):

@@ -123,4 +123,4 @@ async def monitor_curves(bench):
 @cocotb.test()
 async def test_monitor_curves(dut):
     """Snapshots of bound, unbound and idle monitors in every slice match the shadow-tag model."""
-    await run(dut, monitor_curves, budget=120000, slices=(0, 2), check_occupancy=False)
+    await run(dut, monitor_curves, budget=120000, slices=(0, 2))

@@ -113,7 +113,7 @@ async def tenant_setup(bench):
 async def test_tenant_setup(dut):
     """PART_CFG and monitor binding of PARTID 7, applied by COMMIT at the next boundary in every slice."""
     variant = variants.current(dut)
-    await run(dut, tenant_setup, budget=60000, slices=tuple(range(variant.num_slices)), check_occupancy=False)
+    await run(dut, tenant_setup, budget=60000, slices=tuple(range(variant.num_slices)))
 
 
 # The long epoch runs without the AXI agents or the APB master, whose
