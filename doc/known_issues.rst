@@ -436,23 +436,21 @@ Verification and implementation not done
        are not known.
      - Not run in the time of the change. The pick was already the longest
        path of the R channel.
-   * - The invariant that no allocation takes a line from a partition at or
-       below its guarantee is checked at every allocation only in tests that
-       run ``watch_occupancy``. Ten tests set a guarantee without it (the four
-       isolation tests, ``test_guarantee_two_slices``,
-       ``test_set_held_by_guarantees``, ``test_merge_after_bypass``,
-       ``test_recycle_own_lines``, ``test_tenant_setup``,
-       ``test_partition_control``) and the bypass set-up of
-       ``test_protocol_cases``. Most of them check the owners of their own
-       sets at the end, which misses a line taken and refilled in between.
-     - The watcher reads tag rows through the backdoor every cycle or two,
-       and these tests were sized without it. Its cost on them has not been
-       measured.
-   * - The occupancy invariant (``OCCUPANCY`` equals the valid lines each
-       PARTID owns) is not checked in ``test_tenant_setup``,
-       ``test_monitor_curves`` and ``test_controller_registers``.
-     - They turn the teardown check off. No test or the bench gives the
-       reason, and it has not been tried with the check on.
+   * - The guarantee check sees an allocation when its tag row is written,
+       a few cycles after the decision. A change of the victim's count
+       decided in those cycles can be counted on either side of the taking,
+       and between an accepted GO and the apply the lower of the two
+       guarantees applies. The three cycles after an apply, in which no line
+       of another PARTID may be taken, are not tested apart.
+     - The interface document gives the gap between a count change and the
+       tag write only as a few cycles, and the bench learns of an apply by
+       polling ``COMMIT``.
+   * - In srv ``test_partition_control`` the guarantee check takes the words
+       of either neighbouring position from the cycle before each epoch
+       boundary until 150 cycles after it, when the test reads the position
+       back.
+     - The controller's words are known from its model, but the test
+       confirms which position applied only by reading ``PCTL_SCHEDULE``.
    * - Mutant row 8 (``bll_slice``, run with the edge test
        ``test_ce1_victim_after_queued_dirty_bit``) did not build in the last
        ``bash .ci/run``. Its build stopped after 163 s with 1 s of CPU time,
@@ -737,19 +735,19 @@ Verification and implementation not done
    * - The register block's side of the update port is tested at unit level
        in srv only (``test_update_races_apb``).
      - Edge has no controller.
-   * - While the controller's schedule runs (``test_partition_control``)
-       the guarantee invariant is checked only at the victim, by the tag
-       pipeline's bound assertion on the quota flags that T4 used, not by
-       the whole-cache tracker. Monitor drops are not modelled at the top
-       level.
-     - The exact slice model cannot follow ceilings set by the controller in
-       time, and drops depend on queue timing. The monitor unit tests cover
-       drops. The assertion ran in one srv run of the test, which passed.
+   * - Monitor drops are not modelled at the top level.
+     - Drops depend on queue timing. The monitor unit tests cover drops.
    * - Whole-cache occupancy is sampled from the tag rows of recently used
        sets, so a line taken and refilled by its old owner between two
-       samples is not seen as an eviction. The quota tests are short runs on
-       one seed, and the random runs took almost no line from a PARTID with a
-       guarantee.
+       samples is not seen as an eviction. A row is read every cycle for 128
+       cycles after the last transaction of its set, and an install written
+       later than that is seen only at the next sample of its row. The quota
+       tests are short runs on one seed, and the random runs took almost no
+       line from a PARTID with a guarantee. The tests that gained the
+       guarantee check take no line from a PARTID with a guarantee at seed 1
+       in either variant, so they show only that none is taken. Lines are
+       taken from such a PARTID in ``test_guarantee_margin_two_slices`` (6 in
+       edge).
      - Reading every row each cycle would slow the simulation several times
        over, and top-level tests must stay within a few minutes each.
    * - The write lower bound of the regulators is not checked at the top

@@ -184,8 +184,7 @@ Whole-cache quotas
   rows can change, because an install ends within the 64 cycles that
   ``SLICE_STATUS.IDLE`` allows. After each sample the tracker checks that no
   PARTID holds more than its ceiling plus 8 lines per slice (the Quotas
-  target, 32 lines in edge and 64 in srv), and that a PARTID that lost a line
-  to another PARTID since the last sample still holds at least its guarantee.
+  target, 32 lines in edge and 64 in srv), and the guarantees as below.
   While a COMMIT is pending the higher ceiling and the lower guarantee of the
   two copies apply. When an apply lowers a ceiling, the PARTID may keep what
   it holds, and until it is back at or under the new ceiling it may not grow
@@ -196,14 +195,52 @@ Whole-cache quotas
   array is not read, so RRPVs are checked only through the victims they
   choose.
 
+Guarantees
+  The interface document (Quota view, Bounds) states the rule on the true
+  count, not on the view: a fill takes a line of another PARTID ``q`` only
+  while ``q``'s whole-cache occupancy is above ``G(q)``, with the fills of
+  the other slices in the same cycle counted as made first. The view can be
+  up to ``MARGIN`` above the truth, but the over guarantee flag already
+  takes ``MARGIN`` and the two decisions it has not seen off the view, so
+  the ring's lag leaves no slack for the check. After every sample in which
+  another PARTID took a line of ``q``, ``q`` must therefore still own at
+  least ``G(q)`` lines over all slices, counted from the tag arrays with the
+  model's owner of each line, and with every other change of the same
+  sample counted first. For example, with ``G(q)`` = 56, a sample in which
+  two slices each take one line of ``q`` from 57 lines fails, and one in
+  which a single slice does passes.
+
+  The check gives way only where the specification leaves room. A count
+  changes when a fill or invalidation is decided, a few cycles before the
+  tag array is written (interface document, ``OCCUPANCY``), so a change of
+  ``q`` decided in those cycles may be seen on either side of the taking.
+  Between an accepted GO and the apply the lower guarantee of the two copies
+  applies, because the bench learns of the apply by polling and a taking
+  decided before it can be written after it. The three cycles after an
+  apply, in which no line of another PARTID may be taken at all, are not
+  tested apart. An invalidation after an uncorrectable tag error can widen
+  the bound by one line, and no test that sets a guarantee injects one, so
+  no allowance is made for it.
+
+  Every test that writes a non-zero guarantee gets the check from
+  ``Bench.configure``, in a cheaper form when it does not run
+  ``watch_occupancy``: a row is read every cycle only from the last R beat
+  of a memory read or a whole-line write of its set until 128 cycles later,
+  since only installs take lines, and ceilings are not checked. Walks and
+  reclaims remove lines without an install, so when a line of a PARTID with
+  a guarantee is taken, every sampled row that holds lines of that PARTID is
+  read again before its total is judged. ``test_partition_control`` in srv
+  feeds the tracker the controller's words from the controller model: the
+  words of the next position, or of position 0 before the schedule starts,
+  may govern from the cycle before each boundary, and the words read back
+  alone from 150 cycles after it.
+
 Guarantees at the victim
   The tag pipeline's bound checker asserts, at every fill that evicts a line
   of another PARTID, that the victim's owner was over its guarantee in the
   quota flags that T4 used. It is bound in every build that holds the tag
-  pipeline, the top-level ones included, so it also holds while the
-  controller changes guarantees and ceilings epoch by epoch
-  (``test_partition_control``), where the whole-cache tracker cannot follow
-  them.
+  pipeline, the top-level ones included. It reads the design's own flags,
+  so it cannot catch a wrong flag, which the tracker above does.
 
 Maintenance
   ``MAINT_DONE`` is taken from ``irq`` with only ``IRQ_ENABLE.MAINT_DONE`` set,
@@ -1059,23 +1096,18 @@ and where it does not.
    * - Occupancy counters equal the valid lines each PARTID owns
      - The quiet-point check of ``OCCUPANCY`` against the tag arrays, in the
        teardown and at the tests' own quiet points
-     - Every test but ``test_tenant_setup``, ``test_monitor_curves`` and
-       ``test_controller_registers``, which turn the teardown check off
+     - Every test
    * - No allocation takes a line from a partition at or below its guarantee
-     - The whole-cache tracker, at every sample of ``watch_occupancy``. Tests
-       without it check the owners of their sets directly where the case
-       needs it
-     - Tests that run ``watch_occupancy``: both random tests, every test of
+     - The whole-cache tracker after every sample, with no margin (see
+       Guarantees above). The tag pipeline's bound checker adds the same
+       rule on the design's own flags at every T4 victim
+     - Every test that writes a non-zero guarantee, from the write on, and
+       ``test_partition_control`` in srv, where the controller writes them.
+       The full watch runs in both random tests, every test of
        ``test_quotas``, ``test_teardown_flush_partid``,
-       ``test_quota_cut_under_misses`` and ``test_guaranteed_set_full``. With
-       every guarantee at 0 the invariant holds trivially
-
-Tests that set a guarantee without the watcher (the isolation tests,
-``test_guarantee_two_slices``, ``test_set_held_by_guarantees``,
-``test_merge_after_bypass``, ``test_recycle_own_lines``,
-``test_tenant_setup``, ``test_partition_control`` and the bypass set-up of
-``test_protocol_cases``) are not checked for the third invariant at every
-allocation. They are listed in the known issues.
+       ``test_quota_cut_under_misses`` and ``test_guaranteed_set_full``, and
+       the guarantee-only watch in the others. With every guarantee at 0 the
+       invariant holds trivially
 
 Formal proofs
 -------------

@@ -467,11 +467,13 @@ class Bench:
     def watch_occupancy(self, interval=1):
         """Sample the tag rows of recently used sets every interval cycles and check
         each PARTID's whole-cache occupancy against its ceiling and guarantee."""
+        upgrade = self.watch_task is not None and not self.watch_ceilings
         self.watch_interval = interval
-        if self.watch_task is not None and not self.watch_ceilings:
-            self.watch_ceilings = True
-            self.sample_rows(sorted(self.touched), self.cycle())
         self.watch_ceilings = True
+
+        # The guarantee-only watch left out rows that no install touched
+        if upgrade:
+            self.sample_rows(sorted(self.touched), self.cycle())
         self._start_watch()
 
     def watch_guarantees(self):

@@ -776,10 +776,10 @@ class OccupancyTracker:
         if ceilings:
             self.check_ceilings(cycle)
 
-        # Every line taken in the sample counts as made before the others, as the
-        # specification counts the fills of other slices in the same cycle. The
-        # victim must still hold its guarantee, with no margin: the view slack is
-        # the design's own, and the flags keep it away from the true count.
+        # Every line taken in the sample counts as taken before the others are
+        # judged, as the specification counts other slices' fills of one cycle.
+        # No margin is allowed, because the over guarantee flag already takes
+        # the ring's lag off the view and the rule holds on the true count.
         for victim, taker, line_addr, way in evictions:
             self.evictions += 1
             guarantee, _ = self.config.in_force(victim, "GUARANTEE")
