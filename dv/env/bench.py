@@ -3,6 +3,7 @@
 import logging
 import os
 import random
+import time
 import warnings
 
 import cocotb
@@ -289,6 +290,7 @@ class Bench:
         self.watch_stop = []
         self.watch_interval = 1
         self.watch_ceilings = True
+        self.watch_seconds = 0.0
         self.stash_used = False
 
         v = self.variant
@@ -512,11 +514,13 @@ class Bench:
             stale = [key for key, last in rows.items() if now - last > window]
             for key in stale:
                 del rows[key]
+            started = time.process_time()
             if self.watch_ceilings and now - last_full >= full_every:
                 last_full = now
                 self.sample_rows(sorted(self.touched), now)
             else:
                 self.sample_rows(list(rows), now)
+            self.watch_seconds += time.process_time() - started
 
     async def stop_watch(self):
         if self.watch_task is None:
@@ -532,8 +536,9 @@ class Bench:
         self.log.info("occupancy: %d samples, %d evictions by another PARTID, %d of them from a "
                       "PARTID with a guarantee", tracker.samples, tracker.evictions,
                       tracker.guarded_evictions)
-        print(f"{self.name}: guarantee check over {tracker.samples} samples, {tracker.evictions} lines "
-              f"taken by another PARTID, {tracker.guarded_evictions} of them from a PARTID with a guarantee")
+        print(f"{self.name}: {tracker.samples} occupancy samples in {self.watch_seconds:.1f} CPU seconds, "
+              f"{tracker.evictions} lines taken by another PARTID, {tracker.guarded_evictions} of them from a "
+              f"PARTID with a guarantee")
         for problem in tracker.problems:
             self.expect(False, f"occupancy: {problem}")
 
