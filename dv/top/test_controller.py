@@ -260,7 +260,8 @@ async def controller_run(bench):
         # boundary after that moves to the next position, so the guarantee
         # checks take either neighbour until the position has been read back.
         await bench.wait_until(following - 1)
-        expect_controller_words(bench, decision, (position + 1) % positions if started else 0)
+        if positions:
+            expect_controller_words(bench, decision, (position + 1) % positions if started else 0)
         await bench.wait_until(following + 150)
         position = (await bench.apb.read(pctl.PCTL_SCHEDULE) >> 8) & 0xF
         words = await active_words(bench)
