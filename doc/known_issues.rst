@@ -334,6 +334,72 @@ model for that test alone should be measured on a machine with free cores.
 finished. Simulating a shorter epoch would change what the test checks,
 because the requirements' set-up writes an epoch of 2^20 cycles.
 
+The teardown occupancy check in ``test_tenant_setup``,
+``test_monitor_curves`` and ``test_controller_registers``, and the guarantee
+check in the tests that set a guarantee, were timed in one run of the tree
+before them and one after, at seed 1, from the ``TIME`` lines of ``make
+test`` on the loaded build machine. The watcher's own row reads and checks
+took 0.1 to 2.1 CPU seconds a test (the bench prints them with the sample
+count), so the differences below are mostly load. Tests named together ran
+in one process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 18 18
+
+   * - Tests
+     - Variant
+     - Before, CPU s
+     - After, CPU s
+   * - The four isolation tests, ``test_guarantee_two_slices``,
+       ``test_set_held_by_guarantees``, ``test_merge_after_bypass`` and
+       ``test_recycle_own_lines``
+     - edge
+     - 73
+     - 60
+   * - ``test_controller_registers`` and ``test_partition_control``
+     - edge
+     - 73
+     - 70
+   * - ``test_monitor_curves``
+     - edge
+     - 24
+     - 25
+   * - ``test_tenant_setup``
+     - edge
+     - 12
+     - 10
+   * - ``test_ce3a_same_id_nack_writeback_credit``,
+       ``test_ce3b_same_id_nack_line`` and
+       ``test_ce4_write_merged_after_bypass`` (three processes after)
+     - edge
+     - 13
+     - 16
+   * - ``test_isolation_stream``, ``test_isolation_stress_same_sets``,
+       ``test_guarantee_two_slices``, ``test_set_held_by_guarantees``,
+       ``test_merge_after_bypass`` and ``test_recycle_own_lines``
+     - srv
+     - 91
+     - 98
+   * - ``test_partition_control``
+     - srv
+     - 238
+     - 245
+   * - ``test_monitor_curves``
+     - srv
+     - 90
+     - 75
+   * - ``test_tenant_setup``
+     - srv
+     - 34
+     - 33
+   * - ``test_ce3a_same_id_nack_writeback_credit``,
+       ``test_ce3b_same_id_nack_line`` and
+       ``test_ce4_write_merged_after_bypass``
+     - srv
+     - 35
+     - 41
+
 Partial coverage
 ----------------
 
