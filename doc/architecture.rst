@@ -848,14 +848,15 @@ yet show an answer. The rules below keep that safe.
 * A younger request of a refused slot can be picked in c or c + 1, or already
   sit in the pick register. It reaches T4 after the refused one and is
   refused there with ``NACK_ORDER``, because every NACK, and a ``RETRY`` of a
-  write, sets the slot's blocked bit at T4. From c + 2 the slot's pointer is
-  at the refused entry, and it waits at each younger entry still in flight
-  until that entry's answer has arrived. At most two requests of a slot that
-  are younger than a refused one reach ``ig_req`` after the refusal and
-  before the retry. This fails when the blocked bit already holds an older
-  refusal of the slot that is accepted first, because the bit keeps one
-  sequence number (design review, I6). A read retried after ``ECC_INVAL`` blocks nothing at T4,
-  so such younger reads may be accepted first, which the ROB allows.
+  write, puts the refused request in its slot's refusal list at T4 (see
+  Per-ID order). From c + 2 the slot's pointer is at the refused entry, and
+  it waits at each younger entry still in flight until that entry's answer
+  has arrived. At most two requests of a slot that are younger than a
+  refused one reach ``ig_req`` after the refusal and before the retry. The
+  list keeps every refusal of the slot that still waits, so this also holds
+  when several late ``RETRY`` answers of one slot overlap. A read retried
+  after ``ECC_INVAL`` blocks nothing at T4, so such younger reads may be
+  accepted first, which the ROB allows.
 * A PARTID whose read is parked on ``NACK_MSHR`` without credit is held from
   c + 2, when the count shows the read. Its new requests picked in c and
   c + 1 still go to the tagpipe, so at most three new requests of the PARTID
@@ -893,8 +894,8 @@ the interlock for both entries. The older is granted if it is eligible. If it
 is not, the younger is granted when it is eligible and holds another ID slot
 than the older. The compare includes the write bit, so a read and a write
 never count as one slot. Requests
-of one ID therefore still reach T4 in sequence order, and the per-ID blocked
-bit and the issue pointers see no change. The older entry keeps its place and
+of one ID therefore still reach T4 in sequence order, and the refusal lists
+and the issue pointers see no change. The older entry keeps its place and
 is evaluated first again in the next cycle.
 
 For example, an aggressor read to set 804 waits at T0 because a fill of set
@@ -1065,14 +1066,85 @@ Per-ID order
 ~~~~~~~~~~~~
 
 The ROB returns reads of one ID in AR order, and the ingress returns B in AW
-order. Each request carries a per-ID sequence number. When T4 refuses a
-request, it sets a blocked bit for that ID slot, and any younger request of
-the ID that reaches T4 is refused too (``NACK_ORDER``) until the oldest one
-has been accepted on retry. A ``RETRY`` of a write blocks the ID in the same
-way. A read retried after an uncorrectable word does not block its ID,
-because the ROB restores the order of reads and reads change no data. This
-keeps the order of one ID whatever the pipeline held when the first refusal
-happened.
+order. Each request carries a per-ID sequence number, and T4 keeps a refusal
+list for every ID slot ({write, slot}, 64 in all). The list holds the
+sequence numbers of the slot's refused requests that still wait for their
+retry to be accepted, oldest first. Its first entry is the head. No request
+of a slot may be accepted while an older refused request of the same slot
+waits. T4 keeps this rule by answering ``NACK_ORDER`` to every request of
+the slot whose sequence number is not the head, as long as the list is not
+empty. The ingress never sends a request that is older than the head, so a
+request that is not the head is a younger one.
+
+Each answer at T4 changes the list of its own slot, and a request at T4 in
+the next cycle sees the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Answer for sequence number s
+     - Refusal list
+   * - ``ACCEPT`` or ``ACCEPT_LATE``
+     - s is removed if it is the head, and the next entry becomes the head.
+   * - ``NACK_MSHR``, ``NACK_TGT``, ``NACK_WBB`` or ``NACK_LINE``
+     - s is added if the list is empty. Otherwise s is the head already.
+   * - ``NACK_ORDER``
+     - No change. s is younger than the head, and the ingress retries it
+       after the head.
+   * - ``RETRY`` of a write (a lock pass after a bad check)
+     - s is added in sequence order, in front of the head if it is older.
+   * - ``RETRY`` of a read after ``ECC_INVAL``
+     - No change. The ROB restores the order of reads, and reads change no
+       data.
+
+A read slot holds at most one entry, because only a NACK adds one to a read
+list and a NACK adds to an empty list only. A write slot holds at most nine,
+one more than the slice has partial-write locks. To see why, take one write
+slot and count the entries that a NACK added (N), the entries that a
+``RETRY`` added (K) and the slot's writes that hold a lock (L). A NACK adds
+only to an empty list, where K is 0 and L is at most 8, so N + K + L is at
+most 9 after it. A write takes a lock only together with ``ACCEPT_LATE``.
+T4 gives that either with an empty list, where the sum is at most 8 with the
+new lock, or to the head, which leaves the list as it takes the lock, so the
+sum does not change. A ``RETRY`` releases a lock and adds an entry, which
+keeps the sum, and every other answer can only lower it. The list therefore
+never holds more than nine entries.
+
+The head of every slot is a valid bit and a sequence number in flops, as the
+single blocked entry was before. The 32 write slots have eight more
+sequence numbers each, kept in sequence order behind the head, and a count.
+That is 9 x 64 + (8 x 8 + 4) x 32 = 2,752 flops per slice. T4 compares only
+the head, with the same equality compare as before, so the decision does not
+get deeper. The insert position, the shifted list and the next head are
+formed from the registers and ``t4_seq`` beside the decision, and the answer
+only chooses among them at the end of the cycle. Sequence numbers are 8 bits
+and are ordered modulo 256. All entries of a write list belong to writes in
+the 32-entry write buffer, whose entries leave with their B in AW order, so
+they span fewer than 32 numbers.
+
+Here are three cases with writes of AWID 6 (slot 6).
+
+* W32 and W33 are partial writes to two clean lines. Both get
+  ``ACCEPT_LATE`` and hold a lock. W32's check finds a bad word and its lock
+  pass answers ``RETRY``, so the list is {32}. W34 is picked while W33's
+  check is still running. W33's lock pass answers ``RETRY`` too, and the
+  list is {32, 33}. W32's retry is accepted, and the list is {33}. W34
+  reaches T4 after that and gets ``NACK_ORDER``. W33's retry is accepted,
+  the list is empty, and W34's retry is accepted. With one sequence number
+  per slot, W34 was accepted ahead of W33 here, and for writes of one line
+  the older data won.
+* W40 to W47 are partial writes to eight clean lines and hold all eight
+  locks. W48 is a whole-line write miss that finds the fill queue full and
+  gets ``NACK_MSHR``, so the list is {48}, and W49 gets ``NACK_ORDER``
+  behind it. The eight checks all fail, and their ``RETRY`` answers come in
+  the order 45, 41, 47, 40, 46, 42, 44, 43. The list grows to {41, 45, 48},
+  and then to {40, 41, ..., 48}, nine entries. The writes are accepted in
+  sequence order on their retries, W48 once the fill queue has room.
+* The list is {48} and W48's retry is in T2 when W43's lock pass answers
+  ``RETRY``. The list becomes {43, 48}, and W48's retry gets ``NACK_ORDER``
+  at T4 without changing it. The ingress has pulled the slot's pointer back
+  to W43, so W43 goes next and W48 after it.
 
 Parking and wake-up
 ~~~~~~~~~~~~~~~~~~~
@@ -1110,8 +1182,8 @@ names the case that goes wrong without the rule.
      - A full fill queue waiting for writeback credits and a copy waiting for
        the fill queue hold each other.
      - ``bll_mshr``
-   * - A partial write retried after a bad ECC check sets its ID's blocked
-       bit again.
+   * - A partial write retried after a bad ECC check is put in its ID's
+       refusal list again.
      - A younger write of the ID overtakes the retried one.
      - ``bll_tagpipe``
    * - The ECC invalidation after a read hit on a bad clean line is its own

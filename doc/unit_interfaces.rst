@@ -26,7 +26,7 @@ line           line address
 partid         PARTID after range checking (out of range becomes 0)
 stash          stash hint of a write
 slot           active-ID slot. Reads and writes have separate tables of 32
-               slots, so a blocked bit is indexed by {write, slot}
+               slots, so a refusal list is indexed by {write, slot}
 seq            per-slot sequence number, counted in AR or AW order. A retry
                carries the sequence number of the original request
 handle         ROB index of a read, write-buffer index of a write
@@ -63,21 +63,27 @@ RETRY           Reissue as soon as possible. For a read it can follow an
                 write it follows ACCEPT_LATE instead of ``dt_wdone``.
 =============== ===========================================================
 
-Every NACK sets the blocked bit of the request's {write, slot} with its
-sequence number. While the bit is set, a request of that slot that reaches T4
-with another sequence number is answered NACK_ORDER. The request with the
-recorded sequence number is processed normally, and the bit clears when it is
-accepted. A ``RETRY`` of a write sets the blocked bit too. A ``RETRY`` of a
-read after ``ECC_INVAL`` does not, because that path carries no sequence
+T4 keeps a refusal list per {write, slot}, the sequence numbers of the
+slot's refused requests that still wait, oldest first (architecture
+document, Per-ID order). While the list is not empty, a request of that
+slot that reaches T4 with another sequence number than the head is answered
+NACK_ORDER. The head is processed normally and leaves the list when it is
+accepted (ACCEPT or ACCEPT_LATE). A NACK other than NACK_ORDER adds its
+sequence number to an empty list. A ``RETRY`` of a write adds its sequence
+number in sequence order, also in front of the head. A ``RETRY`` of a read
+after ``ECC_INVAL`` adds nothing, because that path carries no sequence
 number and reads of one ID may be served in any order. The ingress still
-parks the read and retries it in sequence order within its slot.
+parks the read and retries it in sequence order within its slot. A read
+list holds at most one entry and a write list at most nine. The ingress
+must never send a request of a slot that is older than the head of its
+list.
 
 The ingress registers ``tp_rsp_*`` before its issue side uses the answer, in
 the next cycle. Its write side takes ``ACCEPT`` for B straight from
 ``tp_rsp_*``. The ingress retries the parked requests of a slot in sequence
 order and issues no new request of a slot that has parked requests. Requests
 of the slot that were picked before the answer was registered still reach
-T4, where the blocked bit refuses them, and at most two of them reach
+T4, where the refusal list refuses them, and at most two of them reach
 ``ig_req`` after the refusal. A PARTID has MSHR credit while
 ``mshr_alloc_ok`` of that PARTID is set and the ingress has fewer of its
 requests between their pick and their registered answer than
