@@ -29,6 +29,7 @@ rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
 rtl/core/bll_tagpipe_scope.v
 rtl/core/bll_tagpipe_mtpick.v
+rtl/core/bll_tagpipe_order.v
 rtl/core/bll_tagpipe_decide.v
 rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v

@@ -14,6 +14,7 @@ rtl/core/bll_ingress_sva.sv
 rtl/core/bll_ingress_issue_sva.sv
 rtl/core/bll_tagpipe_sva.sv
 rtl/core/bll_tagpipe_decide_sva.sv
+rtl/core/bll_tagpipe_order_sva.sv
 rtl/core/bll_tagpipe_probe_sva.sv
 rtl/core/bll_mshr_sva.sv
 rtl/core/bll_mshr_wbb_sva.sv

@@ -113,7 +113,7 @@ module bll_tagpipe_admit #(
   localparam integer WAY_W = `BLL_WAY_W;
   localparam integer BANKS = `BLL_BANKS;
   localparam integer WQ_DEPTH = `BLL_TAG_WQ_DEPTH;
-  localparam integer LOCKS = 8;
+  localparam integer LOCKS = `BLL_NUM_LOCKS;
   localparam [3:0] WQ_LIMIT = WQ_DEPTH[3:0];
   localparam [4:0] LOCK_LIMIT = LOCKS[4:0];
   localparam integer P_LINE = `BLL_TP_LINE;

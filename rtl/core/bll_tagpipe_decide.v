@@ -3,7 +3,7 @@
 // Decision stage (T4) of the tag pipeline. It picks the outcome for the
 // request in T4, drives the MSHR and data operations, the counter, occupancy
 // and error events, and builds the updated tag and replacement row. The
-// per-ID blocked bits and the merges seen per line buffer live here, because
+// per-ID refusal lists and the merges seen per line buffer live here, because
 // only T4 reads and writes them.
 module bll_tagpipe_decide #(
     parameter integer SET_W       = 11,
@@ -123,8 +123,7 @@ module bll_tagpipe_decide #(
   localparam integer VALID_BIT = 30;
   localparam integer DIRTY_BIT = 29;
   localparam integer STASH_BIT = 28;
-  localparam integer BLOCK_W = `BLL_IDSLOT_W + 1;
-  localparam integer BLOCKS = 1 << BLOCK_W;
+  localparam integer ORDER_DEPTH = `BLL_NUM_LOCKS + 1;
   localparam [2:0] SRC_RMW = 3'd0;
   localparam [2:0] SRC_FILL = 3'd1;
   localparam [2:0] SRC_DT = 3'd2;
@@ -244,18 +243,11 @@ module bll_tagpipe_decide #(
   // A fill in the scope of a running command installs nothing
   wire scope_bypass = t4_fill_in_scope || (t4_fill_way_scope && (chosen_way == t4_cmd_way));
 
-  // Blocked bits and merged line buffers
-  reg [BLOCKS-1:0] blocked_valid_reg;
-  reg [`BLL_SEQ_W-1:0] blocked_seq_reg[0:BLOCKS-1];
+  // Refusal lists and merged line buffers
+  wire order_refused;
   reg [`BLL_NUM_LB-1:0] merged_dirty_reg;
   reg [`BLL_NUM_LB-1:0] merged_full_reg;
 
-  wire [BLOCK_W-1:0] block_index = {t4_write, t4_slot};
-  wire held = blocked_valid_reg[block_index];
-  wire [`BLL_SEQ_W-1:0] held_seq = blocked_seq_reg[block_index];
-  localparam [`BLL_SEQ_W-1:0] SEQ_HALF = 1 << (`BLL_SEQ_W - 1);
-  wire seq_older = (t4_seq - held_seq) >= SEQ_HALF;
-  wire order_refused = held && (held_seq != t4_seq);
   wire fill_dirty = t4_fill_dirty || merged_dirty_reg[t4_lb];
   wire fill_full = t4_fill_full || merged_full_reg[t4_lb];
 
@@ -524,22 +516,31 @@ module bll_tagpipe_decide #(
     end
   end
 
-  // A refusal records the oldest refused sequence number of the slot, so a
-  // retried older request is never ordered behind a younger one.
-  wire block_write = (refuse || retry_block) && (!held || seq_older);
-  wire block_clear = accept && held && (held_seq == t4_seq);
+  // Refusal lists
+  wire order_request = t4_valid && (t4_src == SRC_IG);
+
+  bll_tagpipe_order #(
+      .SLOT_W(`BLL_IDSLOT_W),
+      .SEQ_W (`BLL_SEQ_W),
+      .DEPTH (ORDER_DEPTH)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(order_request),
+      .write(t4_write),
+      .slot(t4_slot),
+      .seq(t4_seq),
+      .refused(order_refused),
+      .refuse(refuse),
+      .retry(retry_block),
+      .accepted(accept)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      blocked_valid_reg <= {BLOCKS{1'b0}};
-      merged_dirty_reg  <= {`BLL_NUM_LB{1'b0}};
-      merged_full_reg   <= {`BLL_NUM_LB{1'b0}};
+      merged_dirty_reg <= {`BLL_NUM_LB{1'b0}};
+      merged_full_reg  <= {`BLL_NUM_LB{1'b0}};
     end else begin
-      if (block_write) begin
-        blocked_valid_reg[block_index] <= 1'b1;
-      end else if (block_clear) begin
-        blocked_valid_reg[block_index] <= 1'b0;
-      end
       if (merge_note) begin
         merged_dirty_reg[t4_cam_lb_idx] <= 1'b1;
         if (t4_full_line) begin
@@ -550,12 +551,6 @@ module bll_tagpipe_decide #(
         merged_dirty_reg[t4_lb] <= 1'b0;
         merged_full_reg[t4_lb]  <= 1'b0;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (block_write) begin
-      blocked_seq_reg[block_index] <= t4_seq;
     end
   end
 

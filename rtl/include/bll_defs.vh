@@ -62,6 +62,7 @@
 `define BLL_SEQ_W           8
 `define BLL_HANDLE_W        7
 `define BLL_TAG_WQ_DEPTH    4
+`define BLL_NUM_LOCKS       8
 `define BLL_DATA_Q_DEPTH    8
 `define BLL_ERRLOG_DEPTH    16
 `define BLL_RING_SLACK      8

@@ -21,6 +21,9 @@ ADDRESS_QUEUE = 2
 REFUSAL_WINDOW = 2
 HOLD_WINDOW = 3
 CLOCK_NS = 10
+# A write slot's refusal list holds the eight partial-write locks' RETRYs
+# and one NACK at most, a read slot's one number.
+WRITE_LIST_DEPTH = 9
 
 
 # Burst arithmetic, written from the AXI rules in the specification
@@ -111,7 +114,7 @@ class Bench:
         self.req_ready = 0
         self.pipe = deque()
         self.late = deque()
-        self.blocked = {}
+        self.refusals = {}
         self.parked = {}
         self.seen = set()
         self.parked_mshr = {}
@@ -488,7 +491,7 @@ class Bench:
                 # A read retried after ECC_INVAL blocks nothing at T4, and
                 # reads of its ID may be accepted ahead of it.
                 if write:
-                    self.block(key, req["seq"])
+                    self.refuse(key, req["seq"], retry=True)
                 else:
                     self.ecc_retried.setdefault(key, set()).add(req["seq"])
                 self.parked.setdefault(key, set()).add(req["seq"])
@@ -512,23 +515,22 @@ class Bench:
 
     def decide_code(self, req):
         key = (req["write"], req["slot"])
-        if key in self.blocked and self.blocked[key] != req["seq"]:
-            # NACK_ORDER is a NACK too, so an older request moves the blocked
-            # bit back to itself.
+        waiting = self.refusals.get(key)
+        if waiting and waiting[0] != req["seq"]:
             self.order_count += 1
-            self.block(key, req["seq"])
+            self.refuse(key, req["seq"])
             self.parked.setdefault(key, set()).add(req["seq"])
             return NACK_ORDER
         code, how = self.policy(self, req)
         if code in NACK_CODES:
             self.nack_count += 1
-            self.block(key, req["seq"])
+            self.refuse(key, req["seq"])
             self.parked.setdefault(key, set()).add(req["seq"])
             if code == NACK_MSHR and not req["write"]:
                 self.parked_mshr.setdefault(req["partid"], {})[key + (req["seq"],)] = self.cycle
             return code
-        if key in self.blocked and self.blocked[key] == req["seq"]:
-            del self.blocked[key]
+        if waiting and waiting[0] == req["seq"]:
+            waiting.pop(0)
 
         # requests of one slot are accepted in sequence order
         accepted = self.accepted.setdefault(key, set())
@@ -578,10 +580,27 @@ class Bench:
         if not self.locked_lines[line]:
             del self.locked_lines[line]
 
-    def block(self, key, seq):
-        """Set the blocked bit of a slot, keeping the older sequence number."""
-        if key not in self.blocked or 0 < ((self.blocked[key] - seq) & 0xFF) < 0x80:
-            self.blocked[key] = seq
+    def refuse(self, key, seq, retry=False):
+        """Put a refusal in its slot's refusal list, oldest number first.
+
+        A number older than the head goes in front, and replaces the head of
+        a read list. Behind the head only a write RETRY is listed, in order.
+        """
+        waiting = self.refusals.setdefault(key, [])
+        if seq in waiting:
+            return
+        if not waiting or older(seq, waiting[0]):
+            if key[0]:
+                waiting.insert(0, seq)
+            else:
+                waiting[:] = [seq]
+        elif retry:
+            place = 0
+            while place < len(waiting) and older(waiting[place], seq):
+                place += 1
+            waiting.insert(place, seq)
+        if len(waiting) > (WRITE_LIST_DEPTH if key[0] else 1):
+            self.fail("slot %s holds %d refusals: %s" % (key, len(waiting), waiting))
 
     def apply_write(self, req):
         line = self.line_data(self.mem, req["line"])
@@ -784,6 +803,11 @@ class Bench:
 
     def report(self):
         assert not self.errors, "\n".join(self.errors)
+
+
+def older(first, second):
+    """True when sequence number first is older than second (modulo 256)."""
+    return 0 < ((second - first) & 0xFF) < 0x80
 
 
 def default_policy(bench, req):

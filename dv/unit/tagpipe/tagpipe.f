@@ -12,6 +12,7 @@ rtl/core/bll_tagpipe_locks.v
 rtl/core/bll_tagpipe_victim.v
 rtl/core/bll_tagpipe_scope.v
 rtl/core/bll_tagpipe_mtpick.v
+rtl/core/bll_tagpipe_order.v
 rtl/core/bll_tagpipe_decide.v
 rtl/core/bll_tagpipe_hold.v
 rtl/core/bll_tagpipe_admit.v
@@ -20,3 +21,4 @@ rtl/core/bll_tagpipe_compare.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_tagpipe_sva.sv
 rtl/core/bll_tagpipe_decide_sva.sv
+rtl/core/bll_tagpipe_order_sva.sv

@@ -162,6 +162,9 @@ class TagpipeEnv:
         self.rmw_schedule = []
         self.rmw_pending_bad = {}
         self.afull_now = [0] * 4
+        # The ingress may issue a new request of a slot while a retry of the
+        # slot is in flight, once nothing of the slot is parked
+        self.issue_behind_retry = False
 
         # measurements
         self.decisions = 0
@@ -579,7 +582,8 @@ class TagpipeEnv:
             if key in seen:
                 continue
             seen.add(key)
-            if key in self.parked or self.retrying.get(key) or request.wake > self.cycle:
+            in_flight = self.retrying.get(key) and not self.issue_behind_retry
+            if key in self.parked or in_flight or request.wake > self.cycle:
                 continue
             pool = self.free_handles[request.write]
             if not pool:

@@ -147,7 +147,8 @@ class TagModel:
         self.entries = {}
         self.rrpv = {}
         self.faults = {}      # (set, way) -> flipped codeword
-        self.blocked = {}     # (write, slot) -> seq
+        self.refusals = {}    # (write, slot) -> refused sequence numbers, oldest first
+        self.list_peak = [0, 0]  # longest read and write refusal list so far
         self.stats = {}
         self.stash_occ = [0] * geometry.partids
         self.stash_quota = [0] * geometry.partids
@@ -253,23 +254,40 @@ class TagModel:
             return partid == command["partid"]
         return way == command["way"]
 
-    # Blocked bits
-    def block(self, key, seq):
-        """Record the oldest refused sequence number of a slot (8-bit, wrapping)."""
-        held = self.blocked.get(key)
-        if held is None or ((seq - held) & SEQ_MASK) > SEQ_MASK >> 1:
-            self.blocked[key] = seq
+    # Refusal lists
+    @staticmethod
+    def older(first, second):
+        """True when sequence number first is older than second (8-bit, wrapping)."""
+        return 0 < ((second - first) & SEQ_MASK) <= SEQ_MASK >> 1
+
+    def refuse(self, key, seq, retry=False):
+        """List a refusal. A number older than the head goes in front (in a read
+        list in its place), and behind the head only a write RETRY is listed."""
+        waiting = self.refusals.setdefault(key, [])
+        if seq in waiting:
+            return
+        if not waiting or self.older(seq, waiting[0]):
+            if key[0]:
+                waiting.insert(0, seq)
+            else:
+                waiting[:] = [seq]
+        elif retry:
+            place = 0
+            while place < len(waiting) and self.older(waiting[place], seq):
+                place += 1
+            waiting.insert(place, seq)
+        self.list_peak[key[0]] = max(self.list_peak[key[0]], len(waiting))
 
     def nack(self, decision, request, code):
-        self.block((request.write, request.slot), request.seq)
+        self.refuse((request.write, request.slot), request.seq)
         decision.rsp = (request.write, request.handle, RSP[code])
         decision.events[CNT["NACK"]] = request.partid
         self.count(code)
 
     def accept(self, decision, request, code):
-        key = (request.write, request.slot)
-        if self.blocked.get(key) == request.seq:
-            del self.blocked[key]
+        waiting = self.refusals.get((request.write, request.slot))
+        if waiting and waiting[0] == request.seq:
+            waiting.pop(0)
         decision.rsp = (request.write, request.handle, RSP[code])
 
     # Ingress requests
@@ -280,7 +298,8 @@ class TagModel:
         set_index = geometry.set_of(request.line)
         self.check_row(set_index, decision, request.line, request.partid)
         key = (request.write, request.slot)
-        if key in self.blocked and self.blocked[key] != request.seq:
+        waiting = self.refusals.get(key)
+        if waiting and waiting[0] != request.seq:
             self.nack(decision, request, "NACK_ORDER")
             return decision
         entries, rrpv = self.row(set_index)
@@ -569,7 +588,7 @@ class TagModel:
             decision.occ_dec = entries[way].owner
             self.unmark(decision, entries[way], "STASH_UNREAD")
             entries[way] = Entry()
-        self.block((1, request.slot), request.seq)
+        self.refuse((1, request.slot), request.seq, retry=True)
         decision.rsp = (1, request.handle, RSP["RETRY"])
         self.count("rmw_bad")
         return decision
