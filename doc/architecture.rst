@@ -1073,8 +1073,10 @@ retry to be accepted, oldest first. Its first entry is the head. No request
 of a slot may be accepted while an older refused request of the same slot
 waits. T4 keeps this rule by answering ``NACK_ORDER`` to every request of
 the slot whose sequence number is not the head, as long as the list is not
-empty. The ingress never sends a request that is older than the head, so a
-request that is not the head is a younger one.
+empty. The ingress never sends a write that is older than the head, so a
+write that is not the head is a younger one. A read can be older, when it
+is retried after ``ECC_INVAL`` while a younger read of its ID waits, and its
+``NACK_ORDER`` then puts it in front of the head as below.
 
 Each answer at T4 changes the list of its own slot, and a request at T4 in
 the next cycle sees the change.
@@ -1089,7 +1091,10 @@ the next cycle sees the change.
      - s is removed if it is the head, and the next entry becomes the head.
    * - ``NACK_MSHR``, ``NACK_TGT``, ``NACK_WBB`` or ``NACK_LINE``
      - s is added if the list is empty. Otherwise s is the head already.
-   * - ``NACK_ORDER``
+   * - ``NACK_ORDER`` for a read older than the head
+     - s becomes the head. A read list keeps one number, so the younger
+       read leaves the list and waits in the ingress alone.
+   * - Any other ``NACK_ORDER``
      - No change. s is younger than the head, and the ingress retries it
        after the head.
    * - ``RETRY`` of a write (a lock pass after a bad check)
@@ -1098,8 +1103,13 @@ the next cycle sees the change.
      - No change. The ROB restores the order of reads, and reads change no
        data.
 
-A read slot holds at most one entry, because only a NACK adds one to a read
-list and a NACK adds to an empty list only. A write slot holds at most nine,
+In the hardware every refusal of a number older than the head puts it in
+front, but only the two cases in the table occur. For reads the rule is
+therefore looser than for writes: a read that lost its place to an older
+one can be passed by younger reads of its ID, which the ROB allows.
+
+A read slot holds at most one entry by construction. A write slot holds at
+most nine,
 one more than the slice has partial-write locks. To see why, take one write
 slot and count the entries that a NACK added (N), the entries that a
 ``RETRY`` added (K) and the slot's writes that hold a lock (L). A NACK adds

@@ -17,6 +17,8 @@ own review before their RTL, listed as Q1 to Q5. The change that cut the slice's
 configuration, counter and ring state was reviewed before its RTL, listed as
 Z1 to Z7. The registered ingress issue, rebuilt for the clock, was reviewed
 before its RTL, listed as I1 to I6, with two later findings as I7 and I8.
+The refusal lists that replaced the one-number blocked bit at T4 were
+reviewed before their RTL, listed as L1 onwards.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -673,7 +675,8 @@ processed in c + 1, a pick in p on ``ig_req`` in p + 2). It found per-ID
 order kept when the oldest request of an ID is refused while a younger one is
 in the pick register, picked in c or c + 1 beside the pull-back, or taken on
 the direct path, for read and write NACKs and both kinds of ``RETRY``,
-except in the case that the ingress unit testbench found later (I6). It
+except in the case that the ingress unit testbench found later (I6), which
+the refusal lists fix. It
 also found correct the level wake-up with the C3 case, a release and a hop
 of one entry, a full ROB of parked reads with credit returning for one MSHR,
 the counts under four events in one cycle, and the unloaded hit latency.
@@ -743,10 +746,13 @@ the counts under four events in one cycle, and the unloaded hit latency.
        and W34 is picked in that answer's cycle. W32 is accepted on retry
        and clears the bit, then W34 is accepted ahead of W33's retry.
      - data corruption (writes of one line, two refusals in one slot)
-     - Not fixed. The blocked bit must not clear while another refusal of
-       the slot waits, which is a tagpipe change. The known issues list it.
-     - ``test_ingress.py::test_late_retries_one_id``, failing and listed in
-       the known failures
+     - T4 keeps a refusal list per slot, every refused number that still
+       waits, oldest first, up to nine for a write slot (architecture
+       document, Per-ID order). It had its own review (see Refusal lists).
+     - ``test_ingress.py::test_late_retries_one_id``, whose tagpipe
+       stand-in follows the lists,
+       ``test_order.py::test_late_retries_one_slot`` of the tagpipe unit,
+       and the ``tagpipe_order`` proof
    * - I7
      - Found by an edge top-level run with this change, not by the review.
        The fill queue offers a fill pass with the dirty, full and error
@@ -776,3 +782,43 @@ the counts under four events in one cycle, and the unloaded hit latency.
      - ``dv/unit/maint/test_maint.py``, which checks the busy flag and the
        scope in the cycle of ``mt_go`` and the busy flag's fall. Whether this was the cause of the
        top-level failure was not confirmed by a run (see the known issues)
+
+
+Refusal lists
+-------------
+
+The review worked the refusal lists (architecture document, Per-ID order)
+with the cycles of the registered ingress issue: the three examples of the
+specification, a write list at nine entries and a tenth refusal, the head's
+retry accepted with ``ACCEPT_LATE`` and failing its check again, NACKs of the
+head with younger entries listed, deadlock through a lock or the write
+buffer, the claim that no write reaches T4 older than the head, sequence
+wrap, reset in mid-traffic and two answers in one cycle. It recomputed the
+bound of nine and found it and all of these correct, except for reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - Read R10 of ARID 3 hits a clean line and gets ``ACCEPT``. R11 of the
+       same ID is refused ``NACK_MSHR``, so the read list is {11}. The data
+       unit then finds an uncorrectable word under R10, and ``ECC_INVAL``
+       answers ``RETRY`` without listing R10. The ingress pulls its pointer
+       back to R10 and retries it. R10 is older than the head, gets
+       ``NACK_ORDER``, and with the table as first written the list stayed
+       {11}, so R10 was refused for ever and R11 never retried.
+     - hang
+     - A refusal of a number older than the head puts it in front, so R10's
+       ``NACK_ORDER`` makes it the head of the one-entry read list in place
+       of R11, as the one-number blocked bit did. The decision keeps the
+       equality compare. The assertion that a refused request has an older
+       refusal waiting covers writes only.
+     - ``dv/unit/tagpipe/test_order.py::test_read_retried_behind_younger_refusal``,
+       which fails without the fix (the RTL and the model part on the
+       retried read)

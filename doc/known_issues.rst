@@ -400,25 +400,6 @@ Failing tests
        ``VARIANT=edge``). The turn is taken from per-PARTID bits registered a
        cycle earlier, and the bursts already picked or held on the way to R
        go first. Which of these makes up the excess was not traced.
-   * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
-       and edge, though one edge run with the default seed passed)
-     - Two refusals in one write slot lose the slot's order at T4. W32 is
-       retried after a refusal, and W33, accepted with ``ACCEPT_LATE``
-       before, gets its ``RETRY`` while W32 waits. The blocked bit keeps only
-       the oldest refused sequence number (32), so it clears when W32 is
-       accepted on retry, and W34, picked in the cycle before W33's answer
-       was registered, is accepted ahead of W33's retry. The partial-write
-       line lock ends with the ``RETRY``, so for writes of one line this is
-       lost data (design review, I6). The issue side as it was before had the
-       same exposure for a younger write issued before the ``RETRY`` arrived,
-       and the registered answer widens it by the cycles of the window. The
-       fix belongs to the blocked bit, which must not clear while another
-       refusal of the slot waits, and is not built. One more sequence number
-       per slot is not enough, because each of the eight partial-write locks
-       can end in a late ``RETRY``, so several refusals of one slot can wait
-       at once. The slot has to keep every refused sequence number until its
-       request is accepted, and the spread of those numbers within a slot
-       has no bound in the specification yet.
 
 Verification and implementation not done
 ----------------------------------------
@@ -429,6 +410,21 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The refusal lists (architecture document, Per-ID order) add 2,752
+       flops per slice and an insert and shift of one write slot's list
+       beside the T4 decision. Neither has been through ``make synth``, so
+       their area and timing at 384 MHz are not measured.
+     - Not run in the time of the change. The refusal compare at T4 is the
+       same equality compare as before, and the list update only takes the
+       answer as a late select.
+   * - The order proof (``make formal``, ``tagpipe_order``) is at 2 ID slots,
+       3-bit sequence numbers and 2 or 3 locks. It proves safety and the
+       bound. That the head of a list is retried at all, and that no write
+       reaches T4 older than the head of its list, is the ingress's part, and
+       is checked by ``a_refused_only_behind_older`` in simulation only.
+     - The ingress pointer and its windows are not in the harness. With
+       4-bit sequence numbers the two-lock task took 12 minutes, over the
+       time-out.
    * - The PARTID turn on R puts a 32-way round-robin (16 in edge) and a
        PARTID compare per ROB entry in front of the 128-entry pick, and the
        ROB keeps a row mask per entry for the fill-row rule. Neither has
@@ -537,8 +533,7 @@ Verification and implementation not done
        argued in the architecture document and its review, and tested at
        unit level, but not model-checked.
      - The models follow the message order at T4, which the window does not
-       change as long as the blocked bit refuses such requests (see the
-       failing test above for the case where it does not).
+       change as long as the refusal lists refuse such requests.
    * - In the tagpipe unit tests the testbench plays ``bll_stash`` and
        forms the room flags itself. The stash unit and the tagpipe meet only
        in the slice, so their timing together is checked by the top-level
@@ -798,8 +793,8 @@ Verification and implementation not done
      - The state count grows many times over with a command that can start
        at any point, and a third sequence number was not tried for the same
        reason.
-   * - A read retried after ``ECC_INVAL`` does not set its ID's blocked bit,
-       unlike the protocol models' rule.
+   * - A read retried after ``ECC_INVAL`` is not put in its ID's refusal
+       list, unlike the protocol models' rule.
      - The internal operation carries no sequence number. Reads of one ID may
        be served in any order, so order at the port is kept by the ROB.
    * - A range or way command waits at its end for every MSHR and fill that

@@ -921,6 +921,37 @@ owner if the way still holds the line marked, and otherwise show nothing.
 ``test_stash_random`` runs stash and plain traffic on a few sets with
 quotas that bind.
 
+Tagpipe unit tests of per-ID order
+----------------------------------
+
+Two tests of the same testbench fill the refusal list of one write slot
+(architecture document, Per-ID order). In both, every write's first old-word
+check fails, and the testbench issues a new write of a slot while a retry of
+the slot is in flight, as the ingress may.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_late_retries_one_slot`` (design review, I6)
+     - Partial writes W0 and W1 of slot 6 to clean lines A and B, W1 issued
+       0 to 11 cycles after W0, and a whole-line write W2 of B issued once
+       W0 has its ``RETRY``. Both partial writes must get ``ACCEPT_LATE``
+       and then ``RETRY``, and the three must be accepted in sequence order.
+       In at least one of the twelve runs W2 must get ``NACK_ORDER`` after
+       W0's retry was accepted and W1's ``RETRY`` was given, which is the
+       case that one sequence number per slot got wrong.
+   * - ``test_nine_refusals_one_slot``
+     - Eight partial writes of slot 9 to clean lines of eight sets take all
+       eight locks. A whole-line write miss behind them is refused
+       ``NACK_MSHR`` while the fill queue has no room, and a whole-line write
+       of the fourth partial write's line follows. The checks fail in random
+       order, and the fill queue has room again once all eight have failed.
+       The model's list must reach nine entries, and the ten writes must be
+       accepted in sequence order.
+
 Partition controller unit testbench
 -----------------------------------
 
@@ -1081,11 +1112,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys jobs in ``dv/formal`` on parts of
-``bll_mshr`` at small sizes. Each harness instantiates one part, plays the
-units around it under the rules of the unit interfaces, and states every
-property as an immediate assertion. The same properties run as concurrent
-assertions in ``bll_mshr_sva`` in every simulation of the MSHR unit, at full
-size. Every job has prove tasks (``abc pdr``, unbounded) and a cover task
+``bll_mshr`` and ``bll_tagpipe`` at small sizes. Each harness instantiates
+one part, plays the units around it under the rules of the unit interfaces,
+and states every property as an immediate assertion. The same properties run
+as concurrent assertions in the part's bound checker (``bll_mshr_sva``,
+``bll_tagpipe_order_sva``) in every simulation of the unit, at full size. Every job has prove tasks (``abc pdr``, unbounded) and a cover task
 (``smtbmc`` with Boolector, 16 steps) whose cover points show that the
 assumptions leave the interesting cases reachable, such as a full MSHR pool
 or a PARTID refused while another one has reserved room. The target fails on any
@@ -1132,6 +1163,22 @@ result but PASS, including a time-out (10 minutes per task).
      - ``bll_mshr_alloc_formal``
      - none, see below
      - as above (6 and 7 cycles)
+   * - No write is accepted while an older refused write of its slot waits
+     - ``bll_tagpipe_order_formal``
+     - ``a_write_order``
+     - 2 ID slots, 3-bit sequence numbers, 2 or 3 locks (lists of 3 or 4)
+   * - A write whose slot has an older refused write waiting is refused
+     - ``bll_tagpipe_order_formal``
+     - ``a_refused_behind_older``
+     - as above
+   * - A write is refused only behind an older refused write of its slot
+     - ``bll_tagpipe_order_formal``
+     - ``a_refused_only_behind_older``
+     - as above
+   * - A write slot never has more refusals waiting than locks plus one
+     - ``bll_tagpipe_order_formal``
+     - ``a_write_list_bound``
+     - as above
 
 "Settled" means that ``NUM_PARTIDS`` + 2 cycles have passed since the last
 apply and that every MSHR allocated before the end of that window has freed.
@@ -1182,6 +1229,20 @@ Environment rules of the budget harness:
   MSHR in use, at most one a cycle, and every MSHR frees within its lifetime
   (2 or 3 cycles) of its allocation.
 
+Environment rules of the order harness:
+
+* One T4 event a cycle: a request of either kind, or a lock pass of a held
+  lock. A request that the lists do not refuse is accepted, accepted with
+  ``ACCEPT_LATE`` (a write, only with a free lock, which it then holds) or
+  refused with a NACK. A lock pass ends its lock and answers ``RETRY`` if its
+  check failed.
+* A write of a slot uses numbers less than half the sequence space past the
+  oldest number that the slot may still use. That oldest number moves on
+  only past a write that is neither waiting nor holding a lock.
+* A write does not reach T4 while it holds a lock, nor older than every
+  waiting refusal of its slot. Numbers may otherwise arrive in any order,
+  so the harness allows more than the ingress sends. Reads are free.
+
 Each proof was shown to fail with a fault planted by hand in a scratch copy
 of the RTL, never committed:
 
@@ -1202,6 +1263,11 @@ of the RTL, never committed:
      - only closed entries retire, line buffer retired after its FILL_DONE
    * - Closed entries drop out of the fill queue without retiring
      - busy entry kept until it retires
+   * - The refusal lists keep one number per slot, the oldest refused one,
+       and an acceptance of it empties the slot
+     - no write passes an older waiting refusal (both order tasks), with a
+       write list emptied by the accepted retry of its older entry while
+       the younger one waits
 
 Measured targets
 ----------------

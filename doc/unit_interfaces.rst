@@ -73,10 +73,11 @@ sequence number to an empty list. A ``RETRY`` of a write adds its sequence
 number in sequence order, also in front of the head. A ``RETRY`` of a read
 after ``ECC_INVAL`` adds nothing, because that path carries no sequence
 number and reads of one ID may be served in any order. The ingress still
-parks the read and retries it in sequence order within its slot. A read
-list holds at most one entry and a write list at most nine. The ingress
-must never send a request of a slot that is older than the head of its
-list.
+parks the read and retries it in sequence order within its slot, so such a
+read can reach T4 older than the head of its list. Its NACK_ORDER makes it
+the head in place of the younger read. A read list holds at most one entry
+and a write list at most nine. The ingress must never send a write that is
+older than the head of its list.
 
 The ingress registers ``tp_rsp_*`` before its issue side uses the answer, in
 the next cycle. Its write side takes ``ACCEPT`` for B straight from

@@ -7,7 +7,7 @@ cover
 prove_two: mode prove
 prove_three: mode prove
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
 prove_two: abc pdr

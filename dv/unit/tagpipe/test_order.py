@@ -173,3 +173,41 @@ async def test_nine_refusals_one_slot(dut):
     assert env.model.list_peak[1] == LOCKS + 1, env.model.list_peak
     env.check_write_order()
     env.check_errors()
+
+
+@cocotb.test()
+async def test_read_retried_behind_younger_refusal(dut):
+    """A read retried after ECC_INVAL while a younger read of its ID is listed takes the head and goes."""
+    env = TagpipeEnv(dut, 35)
+    await env.start()
+    await env.wait_init()
+    partid = 3
+    slot = 3
+    refuse = {"alloc": True}
+    env.alloc_ok = lambda part: not (refuse["alloc"] and part == partid)
+    line_a = clean_line(env, 520, 0x3A0, partid)
+    line_b = env.geometry.line_of(0x3B0, 530)
+    first = env.read(line_a, partid, slot=slot)
+    second = env.read(line_b, partid, slot=slot)
+    settled = await wait_for(env, lambda: first.responses and second.responses)
+    assert settled, (first.responses, second.responses)
+    assert first.responses[0][1] == "ACCEPT", first.responses
+    assert second.responses[0][1] == "NACK_MSHR", second.responses
+
+    # The data unit finds an uncorrectable word under the first read's hit,
+    # so the way is invalidated and the read gets RETRY. The ingress then
+    # retries it, older than the listed second read.
+    operation = env.ecc_inval(line_a, 0)
+    answered = await wait_for(env, lambda: (operation.write, operation.handle) not in env.iop_pending
+                              and not env.iop_queue and env.iop_current is None)
+    assert answered, "ECC_INVAL was not answered"
+    first.done = False
+    first.handle = env.free_handles[0].pop(0)
+    env.park(first, 1)
+    ordered = await wait_for(env, lambda: any(name == "NACK_ORDER" for _, name in first.responses[1:]))
+    assert ordered, first.responses
+    refuse["alloc"] = False
+    await env.drain()
+    env.log.info("first read %s, second read %s", first.responses, second.responses)
+    assert first.responses[-1][1] == "ACCEPT" and second.responses[-1][1] == "ACCEPT"
+    env.check_errors()
