@@ -1109,9 +1109,8 @@ therefore looser than for writes: a read that lost its place to an older
 one can be passed by younger reads of its ID, which the ROB allows.
 
 A read slot holds at most one entry by construction. A write slot holds at
-most nine,
-one more than the slice has partial-write locks. To see why, take one write
-slot and count the entries that a NACK added (N), the entries that a
+most nine, one more than the slice has partial-write locks. To see why, take
+one write slot and count the entries that a NACK added (N), the entries that a
 ``RETRY`` added (K) and the slot's writes that hold a lock (L). A NACK adds
 only to an empty list, where K is 0 and L is at most 8, so N + K + L is at
 most 9 after it. A write takes a lock only together with ``ACCEPT_LATE``.
