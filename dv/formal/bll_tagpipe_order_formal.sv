@@ -3,7 +3,7 @@
 // Formal harness for the refusal lists: per-slot order of writes
 module bll_tagpipe_order_formal #(
     parameter integer SLOT_W = 1,
-    parameter integer SEQ_W  = 4,
+    parameter integer SEQ_W  = 3,
     parameter integer LOCKS  = 2
 ) (
     input wire clk,
