@@ -418,13 +418,15 @@ Verification and implementation not done
        same equality compare as before, and the list update only takes the
        answer as a late select.
    * - The order proof (``make formal``, ``tagpipe_order``) is at 2 ID slots,
-       3-bit sequence numbers and 2 or 3 locks. It proves safety and the
-       bound. That the head of a list is retried at all, and that no write
-       reaches T4 older than the head of its list, is the ingress's part, and
-       is checked by ``a_refused_only_behind_older`` in simulation only.
+       3-bit sequence numbers and 2 locks. It proves safety and the bound.
+       That the head of a list is retried at all, and that no write reaches
+       T4 older than the head of its list, is the ingress's part, and is
+       checked by ``a_refused_only_behind_older`` in simulation only.
      - The ingress pointer and its windows are not in the harness. With
        4-bit sequence numbers the two-lock task took 12 minutes, over the
-       time-out.
+       10-minute time-out. A task with 3 locks passed by hand in 200 s on
+       an idle machine and in 489 s on a loaded one, too near the time-out
+       for CI, so it is not in the job.
    * - The PARTID turn on R puts a 32-way round-robin (16 in edge) and a
        PARTID compare per ROB entry in front of the 128-entry pick, and the
        ROB keeps a row mask per entry for the fill-row rule. Neither has

@@ -1166,7 +1166,7 @@ result but PASS, including a time-out (10 minutes per task).
    * - No write is accepted while an older refused write of its slot waits
      - ``bll_tagpipe_order_formal``
      - ``a_write_order``
-     - 2 ID slots, 3-bit sequence numbers, 2 or 3 locks (lists of 3 or 4)
+     - 2 ID slots, 3-bit sequence numbers, 2 locks (lists of 3)
    * - A write whose slot has an older refused write waiting is refused
      - ``bll_tagpipe_order_formal``
      - ``a_refused_behind_older``
@@ -1265,9 +1265,8 @@ of the RTL, never committed:
      - busy entry kept until it retires
    * - The refusal lists keep one number per slot, the oldest refused one,
        and an acceptance of it empties the slot
-     - no write passes an older waiting refusal (both order tasks), with a
-       write list emptied by the accepted retry of its older entry while
-       the younger one waits
+     - no write passes an older waiting refusal, with a write list emptied
+       by the accepted retry of its older entry while the younger one waits
 
 Measured targets
 ----------------

@@ -59,7 +59,7 @@ make test  VARIANT=edge TESTS=test_regs SEED=11
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
-make formal                       # SymbiYosys proofs on bll_mshr at small sizes
+make formal                       # SymbiYosys proofs on bll_mshr and the T4 refusal lists at small sizes
 make mutants VARIANT=srv          # planted faults against their tests
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
@@ -144,6 +144,7 @@ read-side test and the mutant runner. Each figure names the test that measured i
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
+| Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
 | Planted faults, rows run in CI | all killed or settled | 41 of 42 killed or settled in the last `bash .ci/run` (row 16 proved equivalent, rows 22 and 26 waived, argued equivalent). Row 8 (`bll_slice`, `test_ce1_victim_after_queued_dirty_bit` in edge) did not build in that run, and built and was killed by the test's idle bound when run again by hand | | `make mutants` |
 | Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,980 lines, 98.2% of 26,006 branches, 58 of 74 cover bins (16 listed as gaps), without the two runs of the read-side PARTID turn test, which hung in that run and were fixed after it | | `make coverage`, from the test runs of `bash .ci/run` |
 
