@@ -445,20 +445,6 @@ Failing tests
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
-   * - ``dv/unit/tagpipe/test_late_refusals.py::test_two_late_refusals_one_slot``
-       (srv and edge)
-     - Two late refusals of one write slot lose the slot's order at T4, as
-       the message model found (protocol counterexamples, CE21). Partial
-       writes W0 and W1 of one write slot hit clean lines in two sets, are
-       accepted with ``ACCEPT_LATE``, and both fail their checks. W0 is
-       presented again, and a whole-line write W2 of W1's line right behind
-       it. When W1's ``RETRY`` comes before W0's retry is accepted, W2 must
-       be answered ``NACK_ORDER``. The blocked bit keeps only W0's sequence
-       number and clears when W0's retry is accepted, so the tagpipe accepts
-       W2 and W1's retry lands on top of it (design review, I6). In srv this
-       happens with 1 to 7 cycles between the two checks, and edge fails at
-       the first step of the sweep as well. The test should pass once the
-       blocked bit keeps every refused sequence number.
    * - ``test_writeback_bandwidth`` (srv)
      - The srv slice writes back 0.316 lines a cycle against the 0.32 of
        the requirements (``make test VARIANT=srv
