@@ -1638,15 +1638,59 @@ The register block keeps ``MAINT_CMD`` and the range registers and, at a
 GO, broadcasts a one-cycle ``mt_go`` pulse with the latched command on static
 nets. The broadcast and its answer are plain nets from ``bll_regs`` through
 ``bll_top`` to every slice and back, not part of the configuration bus.
-``bll_maint`` registers the command at ``mt_go`` and drives the ``mt_cmd_*``
-scope signals of the tagpipe from those registers, so they are stable for the
-whole command. In the cycle of ``mt_go`` itself it passes the broadcast
-through instead, so ``mt_cmd_busy`` rises and falls together with the
-register block's ``BUSY``. A command started right after ``MAINT_DONE`` thus
-never shows the scope of the one before. The scope compare at T3 then covers
-every fill pass that reaches T4 from the cycle after ``mt_go`` on. A fill pass
-at T4 in the cycle of ``mt_go`` passed T3 before the GO write completed and
+
+The broadcast arrives at half the cycle under the shared-port budget, and the
+scope reaches the T4 decision, so every slice registers ``mt_go``, ``mt_busy``
+and the command fields where they enter the slice. ``bll_maint`` sees the
+registered copies and loads its own command registers from them. In the
+first cycle of the registered pulse it passes the registered fields through to
+the ``mt_cmd_*`` scope signals of the tagpipe, and after that it drives them
+from its own registers, so they are stable for the whole command. The register
+block shows ``BUSY`` from the cycle after ``mt_go``, which is the cycle in
+which the slices take the command. This one rule keeps review case I8 true. A
+fill pass that reaches T4 after the first cycle of ``BUSY`` was compared at T3
+with the command and never installs a line in scope. A fill pass at T4 in the
+first cycle of ``BUSY`` passed T3 before the slices had the command and
 installs as usual, and the walk finds its line like any line valid at the GO.
+No APB read can tell the later rise, because the earliest access after the
+GO write reads ``BUSY`` two cycles after ``mt_go``.
+
+In the example below, W is the first access cycle of the GO write, in which
+the register block decodes it. Fills A to D are fill passes of lines in scope
+at T4 in the cycles shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Cycle
+     - Register block
+     - Slice
+     - Fill pass at T4
+   * - W
+     - GO decoded, command latched at the end of the cycle
+     -
+     - A installs (T3 in W - 1)
+   * - W + 1
+     - ``mt_go``, PREADY of the GO write
+     - Registers the broadcast
+     - B installs (T3 in W)
+   * - W + 2
+     - ``BUSY`` set
+     - Registered ``mt_go``. ``mt_cmd_*`` carry the command, T3 compares
+     - C installs (T3 in W + 1)
+   * - W + 3
+     - Earliest APB read access, sees ``BUSY``
+     - ``bll_maint`` drives ``mt_cmd_*`` from its registers
+     - D bypasses (T3 in W + 2)
+
+The slices' command busy is formed from the registered ``mt_busy``, so it
+falls one cycle after ``BUSY``. A fill pass at T4 in the cycle after
+``MAINT_DONE`` may therefore still bypass, which costs a line but loses
+nothing. A command started right after ``MAINT_DONE`` never shows the scope
+of the one before. Its GO write is decoded at the earliest in the cycle in
+which ``BUSY`` has fallen, and the slices take it two cycles later, one
+cycle after their copy of ``BUSY`` has fallen.
 We hold ``mt_cmd_busy`` low for a command whose scope is empty (a PARTID at or
 above ``NUM_PARTIDS``, or a range whose end is below its start), because a
 PARTID of 16 would alias to PARTID 0 in the 4-bit owner field of edge. Such a

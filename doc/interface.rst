@@ -1594,8 +1594,9 @@ FLUSH_PARTID is ``OP`` 3 with ``SCOPE`` 2.
 
 One command runs at a time over all slices, concurrent with traffic. A write
 of ``MAINT_CMD`` with ``GO`` set latches the command and the four address
-registers, sets ``BUSY`` and clears ``DONE``. Later writes to these registers
-take effect at the next GO. A ``MAINT_CMD`` write with ``GO`` set while
+registers, sets ``BUSY`` and clears ``DONE``. ``BUSY`` is set from the second
+cycle after the GO write, which is before any later APB access can read it.
+Later writes to these registers take effect at the next GO. A ``MAINT_CMD`` write with ``GO`` set while
 ``BUSY`` is set, or with ``OP`` 0, gets PSLVERR and changes nothing. A write
 with ``GO`` clear only stores the fields.
 
@@ -1641,7 +1642,7 @@ go to memory without waiting for tokens and count ``WRITEBACK`` and
 ``UNREGULATED`` for the line's owner.
 
 While a command is ``BUSY``, a fill or whole-line write allocation of a line
-in scope bypasses from the second cycle after the GO write: read targets are
+in scope bypasses from the third cycle after the GO write: read targets are
 served, write data goes to memory as with any bypass, nothing is installed,
 and ``BYPASS`` counts it. This holds for a clean too, so that a write merged
 into a fetch before the GO reaches memory before ``MAINT_DONE``. With ``SCOPE`` 3 an allocation is in scope when the way
