@@ -31,6 +31,7 @@ module bll_maint_cmd #(
     input  wire [        NUM_SLICES-1:0] slice_mt_reclaim,
 
     // status and interrupt
+    output wire maint_busy,
     output wire maint_done_event
 );
 
@@ -96,7 +97,7 @@ module bll_maint_cmd #(
       AddrLoHi: reg_rdata = {24'd0, lo_hi_reg};
       AddrEnd: reg_rdata = {end_reg[31:6], 6'd0};
       AddrEndHi: reg_rdata = {24'd0, end_hi_reg};
-      AddrStatus: reg_rdata = {29'd0, reclaim_reg, done_reg, busy_reg};
+      AddrStatus: reg_rdata = {29'd0, reclaim_reg, done_reg, maint_busy};
       AddrScrub: reg_rdata = {8'd0, scrub_reg};
       default: reg_rdata = 32'd0;
     endcase
@@ -157,6 +158,11 @@ module bll_maint_cmd #(
 
   assign mt_go = go_reg;
   assign mt_busy = busy_reg;
+
+  // BUSY shows from the cycle in which the slices take the registered
+  // broadcast, one cycle after mt_go. A GO is still refused from busy_reg.
+  assign maint_busy = busy_reg && !go_reg;
+
   assign mt_op = run_cmd_reg[1:0];
   assign mt_scope = run_cmd_reg[3:2];
   assign mt_partid = run_cmd_reg[12:8];

@@ -202,6 +202,7 @@ module bll_regs #(
   wire maint_hit;
   wire maint_error;
   wire [31:0] maint_rdata;
+  wire maint_busy;
   wire maint_done_event;
 
   // Read value of a global or mirrored register
@@ -224,7 +225,7 @@ module bll_regs #(
       case (addr)
         20'h00000: read_value = 32'h424C_4C01;
         20'h00004: read_value = ConfigValue;
-        20'h00008: read_value = {29'd0, mt_busy, commit_busy, &slice_init_done};
+        20'h00008: read_value = {29'd0, maint_busy, commit_busy, &slice_init_done};
         20'h00010: read_value = epoch_len_reg;
         20'h00014: read_value = epoch_count_reg;
         20'h00018: begin
@@ -370,6 +371,7 @@ module bll_regs #(
       .scrub_interval(scrub_interval),
       .slice_mt_done(slice_mt_done),
       .slice_mt_reclaim(slice_mt_reclaim),
+      .maint_busy(maint_busy),
       .maint_done_event(maint_done_event)
   );
 

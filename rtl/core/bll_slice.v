@@ -500,20 +500,51 @@ module bll_slice #(
       .view(view)
   );
 
+  // The maintenance broadcast arrives at half the cycle and its scope reaches the T4
+  // decision, so we register it here. The register block shows BUSY from the
+  // cycle after mt_go to match.
+  reg                          mt_go_reg;
+  reg                          mt_busy_reg;
+  reg [                   1:0] mt_op_reg;
+  reg [                   1:0] mt_scope_reg;
+  reg [`BLL_USER_PARTID_W-1:0] mt_partid_reg;
+  reg [        `BLL_WAY_W-1:0] mt_way_reg;
+  reg [       `BLL_LINE_W-1:0] mt_lo_line_reg;
+  reg [       `BLL_LINE_W-1:0] mt_hi_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mt_go_reg   <= 1'b0;
+      mt_busy_reg <= 1'b0;
+    end else begin
+      mt_go_reg   <= mt_go;
+      mt_busy_reg <= mt_busy;
+    end
+  end
+
+  always @(posedge clk) begin
+    mt_op_reg      <= mt_op;
+    mt_scope_reg   <= mt_scope;
+    mt_partid_reg  <= mt_partid;
+    mt_way_reg     <= mt_way;
+    mt_lo_line_reg <= mt_lo_line;
+    mt_hi_line_reg <= mt_hi_line;
+  end
+
   bll_maint #(
       .SET_W(SET_W),
       .PARTID_W(PARTID_W)
   ) u_maint (
       .clk(clk),
       .rst_n(rst_n),
-      .mt_go(mt_go),
-      .mt_busy(mt_busy),
-      .mt_op(mt_op),
-      .mt_scope(mt_scope),
-      .mt_partid(mt_partid),
-      .mt_way(mt_way),
-      .mt_lo_line(mt_lo_line),
-      .mt_hi_line(mt_hi_line),
+      .mt_go(mt_go_reg),
+      .mt_busy(mt_busy_reg),
+      .mt_op(mt_op_reg),
+      .mt_scope(mt_scope_reg),
+      .mt_partid(mt_partid_reg),
+      .mt_way(mt_way_reg),
+      .mt_lo_line(mt_lo_line_reg),
+      .mt_hi_line(mt_hi_line_reg),
       .scrub_interval(scrub_interval),
       .mt_done(mt_done),
       .mt_reclaim(mt_reclaim),
