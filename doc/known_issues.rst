@@ -520,10 +520,12 @@ Verification and implementation not done
    * - The top-level maintenance check counts as present at the GO every
        line in the tag arrays 8 cycles after the GO write (``GO_SETTLE`` in
        ``dv/env/maintenance.py``), because a fill decided at T4 in the cycle
-       of the GO write or the next one may install and its tag row reaches
+       of the GO write or the next two may install and its tag row reaches
        the array a few cycles later. A fill wrongly installed in scope in
-       those 8 cycles is therefore not caught at the top level. The
-       maintenance unit test checks the command's busy flag and scope in the
+       those 8 cycles is therefore not caught at the top level, except by
+       ``test_flush_meets_fill_at_t4``, which times one fill at T4 in each
+       of the first four cycles after the GO write and checks its
+       ``BYPASS`` count. The maintenance unit test checks the command's busy flag and scope in the
        cycle of ``mt_go`` (``make test TESTS=test_maint``).
      - Without it, srv ``test_random_one_slice`` with the registered ingress
        issue reported a line of a CLEAN ALL's scope, which a probe found in

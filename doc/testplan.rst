@@ -809,6 +809,15 @@ through the cache. Each case notes the model and the rule it checks.
        line races the line's fill, which carries a write merged (and answered)
        before the GO, with the GO 40 to 280 cycles ahead of the fill. The fill
        must bypass, and memory must hold the write at ``MAINT_DONE``
+   * - ``test_flush_meets_fill_at_t4``
+     - A miss of PARTID 7 with a 300-cycle memory and a write merged (and
+       answered) before the GO of ``FLUSH_PARTID 7``. A probe of slice 0's T4
+       stage and of ``mt_go`` moves the GO until the fill's pass reaches T4
+       in each of the first four cycles after the GO write, on a fresh line
+       each time. At ``MAINT_DONE`` the line must not be valid, memory must
+       hold the write, and a read must return it. ``BYPASS`` must count the
+       fill exactly when it reaches T4 from the third cycle after the GO
+       write on
    * - ``test_forced_reclaim_victims``
      - Slice 0 alone, PARTID 4 with three lines in each of 13 sets, dirty and
        stashed lines among them, and a ceiling cut by 13 lines. The first

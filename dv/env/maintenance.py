@@ -104,8 +104,8 @@ async def start(bench, command, exact=True, loss_lines=None):
         bench.model.scoreboard.open_loss_window(run.discarded, bench.cycle())
     await bench.apb.write(r.MAINT_CMD, command.cmd_word(r) | r.MAINT_GO)
     run.go_cycle = bench.cycle()
-    # A fill decided in the cycle of the GO write or the next one may still
-    # install (fills bypass from the second cycle after it), and its tag row
+    # A fill decided in the cycle of the GO write or the next two may still
+    # install (fills bypass from the third cycle after it), and its tag row
     # reaches the array through the write stage and the bank's write queue a
     # few cycles later, so lines present GO_SETTLE cycles after the GO count
     # as installed before the command.

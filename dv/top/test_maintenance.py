@@ -4,7 +4,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
@@ -468,6 +468,94 @@ async def clean_merged_write_before_go(bench):
 async def test_clean_merged_write_before_go(dut):
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
     await run(dut, clean_merged_write_before_go, budget=4 * 16 * sets + 20000)
+
+
+# A fill at T4 in each of the first four cycles after the GO write of a flush
+async def flush_meets_fill_at_t4(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    tenant = 7
+    latency = 300
+    command = mt.flush_partid(tenant)
+    tagpipe = bench.dut.g_slice[0].u_slice.u_tagpipe
+    src_fill = 1
+
+    # The offset of a fill is the cycle of its pass at T4 less the GO write's
+    # first access cycle, which is the cycle before mt_go.
+    seen = {}
+
+    async def watch(line, stop):
+        cycle = 0
+        while not stop:
+            await RisingEdge(bench.dut.clk)
+            cycle += 1
+            if int(bench.dut.mt_go.value):
+                seen["go"] = cycle - 1
+            if int(tagpipe.t4_valid_reg.value):
+                payload = int(tagpipe.t4_payload_reg.value)
+                src_lsb = len(tagpipe.t4_payload_reg) - 4
+                line_lsb = src_lsb - 34
+                if (payload >> src_lsb) & 7 == src_fill and (payload >> line_lsb) & (2**34 - 1) == line:
+                    seen["fill"] = cycle
+            if "go" in seen and "fill" in seen:
+                break
+
+    lead = latency - 30
+    covered = set()
+    for attempt in range(12):
+        racing = bench.address(0, 660 + attempt, 0)
+        bench.memory[0].line_latency[racing // 64] = latency
+        seen.clear()
+        stop = []
+        watcher = cocotb.start_soon(watch(racing // 64, stop))
+
+        # the merged write has its B before the GO, so it must be in memory at MAINT_DONE
+        bypass_before = await bench.apb.counter(0, tenant, "BYPASS")
+        read = port.start_read(racing, 64, arid=13, partid=tenant)
+        start_cycle = bench.cycle()
+        await bench.cycles(20)
+        merged = bench.random_bytes(8)
+        await port.write(racing + 24, merged, awid=13, partid=tenant)
+        await bench.wait_until(start_cycle + lead)
+        maint_run = await mt.start(bench, command, exact=False)
+        # the read-backs of earlier rounds are the tenant's lines too
+        bound = command.walk_bound(v, attempt + 2) + latency + mt.APB_SLACK
+        await mt.wait_done(bench, maint_run, bound)
+        mt.check_done(bench, maint_run, quiet=False)
+        await read.wait()
+        stop.append(True)
+        await watcher
+
+        bench.expect("go" in seen and "fill" in seen, f"attempt {attempt}: GO or fill pass not seen {seen}")
+        if "go" not in seen or "fill" not in seen:
+            break
+        offset = seen["fill"] - seen["go"]
+        report(bench, f"flush with a fill at T4 {offset} cycles after the GO write")
+        bench.expect(bench.backdoor.find(racing) is None,
+                     f"fill {offset} cycles after the GO write: line {racing:#x} valid after MAINT_DONE")
+        for problem in mt.memory_problems(bench, [racing], maint_run.go_cycle)[:2]:
+            bench.expect(False, f"fill {offset} cycles after the GO write: {problem}")
+        bypass = await bench.apb.counter(0, tenant, "BYPASS") - bypass_before
+        expected = 1 if offset >= 3 else 0
+        bench.expect(bypass == expected, f"fill {offset} cycles after the GO write: BYPASS +{bypass}, "
+                                         f"expected +{expected}")
+        data = await port.read(racing + 24, 8, arid=14, partid=tenant)
+        bench.expect(bytes(data.data) == bytes(merged),
+                     f"fill {offset} cycles after the GO write: read back {bytes(data.data).hex()}, "
+                     f"written {bytes(merged).hex()}")
+        if 1 <= offset <= 4:
+            covered.add(offset)
+        if covered == {1, 2, 3, 4}:
+            break
+        # a GO moved later by one cycle meets the fill one cycle earlier
+        lead += offset - min({1, 2, 3, 4} - covered)
+    bench.expect(covered == {1, 2, 3, 4}, f"fills met the GO at offsets {sorted(covered)} only")
+
+
+@cocotb.test()
+async def test_flush_meets_fill_at_t4(dut):
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, flush_meets_fill_at_t4, budget=10 * 16 * sets + 20000)
 
 
 # Forced reclaim without traffic

@@ -281,6 +281,32 @@ arriving at 1,600 ps (`SYNTH_EXTRA_SDC` naming an SDC with that input delay
 on the `dop_*` ports), `make synth VARIANT=srv SYNTH_TOPS=bll_data` goes from
 -148 ps to +166 ps.
 
+The maintenance broadcast is now registered where it enters the slice, and
+the register block shows `BUSY` from the cycle in which the slices take it
+(architecture document, Command walk). The slice's `mt_*` ports therefore end
+at that register, and `bll_maint` and the tagpipe get the command from flops.
+The slice has not been timed again. The two units on the old paths were
+timed alone from one netlist each (`make synth VARIANT=srv
+SYNTH_TOPS="bll_tagpipe bll_maint"`), first with `syn/bll.sdc` alone, which
+gives their `mt_*` ports half a cycle as before the change, and then with
+`SYNTH_EXTRA_SDC` naming an SDC that sets the maximum input delay of the
+ports now fed from flops to the unit budget of 30% (`mt_cmd_*` of
+`bll_tagpipe`, and `mt_go`, `mt_busy` and the command fields of
+`bll_maint`). `bll_tagpipe` is not changed and `bll_maint` is not changed
+either, so the difference is the arrival alone.
+
+| Unit | Paths from | Half a cycle (ps) | Fed from flops (ps) | Worst endpoint |
+|---|---|---|---|---|
+| `bll_tagpipe` | `mt_cmd_way` | -269 | +251 | `stash_dec_partid`, through the T4 decision |
+| `bll_tagpipe` | `mt_cmd_lo_line`, `mt_cmd_hi_line` | +594 | +1,115 | the T3 scope flags |
+| `bll_tagpipe` | whole unit | -269 | +107 | |
+| `bll_maint` | `mt_go` | -250 | +271 | `mt_cmd_hi_line`, through the pass-through of the GO cycle |
+| `bll_maint` | whole unit | -653 | -132 | `mt_hi_line` through the empty-range check of the GO cycle into `mt_cmd_busy`, port to port |
+
+The slack of the `bll_maint` outputs is only indicative, because its
+`mt_cmd_*` outputs keep half a cycle of output delay under the shared-port
+rule while in the slice they feed the tagpipe directly.
+
 ## Layout
 
 `make pnr` takes blocks through the stock OpenROAD flow on ASAP7, from
