@@ -80,8 +80,19 @@ Targets missed
        fixes gives the same figures. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
        with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
-       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice has not been
-       timed again with these changes.
+       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice run after
+       the ingress rebuild (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``)
+       started its worst paths at ``mt_go``, into a writeback-buffer record
+       (-1,114 ps), the bank queues (-603), the stash (-298) and a ring stop
+       count (-64), and had -313 ps from a T4 flop into ``bll_mshr_alloc``.
+       The maintenance broadcast is now registered where it enters the
+       slice. Timed alone from one netlist (``make synth VARIANT=srv
+       SYNTH_TOPS="bll_tagpipe bll_maint"``), ``bll_tagpipe`` goes from -269
+       ps with its ``mt_cmd_*`` ports at half a cycle to +107 ps with them
+       fed from flops at the unit budget (``SYNTH_EXTRA_SDC``), and its paths
+       from ``mt_cmd_way`` from -269 to +251 ps. The slice has not been
+       timed again with these changes, and the path into
+       ``bll_mshr_alloc`` is not cut.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count
