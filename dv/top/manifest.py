@@ -4,7 +4,7 @@ BUILDS = [
     {
         "name": "top",
         "toplevel": "bll_top",
-        "sources": ["rtl/bll_rtl.f", "rtl/bll_sva.f"],
+        "sources": ["rtl/bll_rtl.f", "rtl/bll_sva.f", "dv/top/probes.vlt"],
         "variant": True,
         "ports_public": True,
         "tests": [

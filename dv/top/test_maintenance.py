@@ -484,19 +484,15 @@ async def flush_meets_fill_at_t4(bench):
     # first access cycle, which is the cycle before mt_go.
     seen = {}
 
-    async def watch(line, stop):
+    async def watch(stop):
         cycle = 0
         while not stop:
             await RisingEdge(bench.dut.clk)
             cycle += 1
             if int(bench.dut.mt_go.value):
                 seen["go"] = cycle - 1
-            if int(tagpipe.t4_valid_reg.value):
-                payload = int(tagpipe.t4_payload_reg.value)
-                src_lsb = len(tagpipe.t4_payload_reg) - 4
-                line_lsb = src_lsb - 34
-                if (payload >> src_lsb) & 7 == src_fill and (payload >> line_lsb) & (2**34 - 1) == line:
-                    seen["fill"] = cycle
+            if int(tagpipe.t4_valid_reg.value) and int(tagpipe.t4_src.value) == src_fill:
+                seen.setdefault("fill", cycle)
             if "go" in seen and "fill" in seen:
                 break
 
@@ -507,7 +503,7 @@ async def flush_meets_fill_at_t4(bench):
         bench.memory[0].line_latency[racing // 64] = latency
         seen.clear()
         stop = []
-        watcher = cocotb.start_soon(watch(racing // 64, stop))
+        watcher = cocotb.start_soon(watch(stop))
 
         # the merged write has its B before the GO, so it must be in memory at MAINT_DONE
         bypass_before = await bench.apb.counter(0, tenant, "BYPASS")
@@ -540,6 +536,7 @@ async def flush_meets_fill_at_t4(bench):
         bench.expect(bypass == expected, f"fill {offset} cycles after the GO write: BYPASS +{bypass}, "
                                          f"expected +{expected}")
         data = await port.read(racing + 24, 8, arid=14, partid=tenant)
+        await bench.wait_quiet()
         bench.expect(bytes(data.data) == bytes(merged),
                      f"fill {offset} cycles after the GO write: read back {bytes(data.data).hex()}, "
                      f"written {bytes(merged).hex()}")
