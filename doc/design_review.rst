@@ -17,6 +17,8 @@ own review before their RTL, listed as Q1 to Q5. The change that cut the slice's
 configuration, counter and ring state was reviewed before its RTL, listed as
 Z1 to Z7. The registered ingress issue, rebuilt for the clock, was reviewed
 before its RTL, listed as I1 to I6, with two later findings as I7 and I8.
+The registered maintenance broadcast was reviewed before its RTL and had no
+finding.
 
 Each row names the test or run that covers it. Top-level tests are in
 ``dv/top/test_review.py`` and unit tests in ``dv/unit/tagpipe/``,
@@ -776,3 +778,49 @@ the counts under four events in one cycle, and the unloaded hit latency.
      - ``dv/unit/maint/test_maint.py``, which checks the busy flag and the
        scope in the cycle of ``mt_go`` and the busy flag's fall. Whether this was the cause of the
        top-level failure was not confirmed by a run (see the known issues)
+
+
+Registered maintenance broadcast
+--------------------------------
+
+Every slice registers the maintenance broadcast where it enters, and the
+register block shows ``BUSY`` from the cycle after ``mt_go`` (architecture
+document, Command walk). The review worked the change with the cycle of each
+step, W being the first access cycle of the GO write, and found no failing
+case. The table lists the cases it worked and the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Case worked
+     - Outcome
+     - Test or run
+   * - A fill in scope at T4 in W, W + 1 or W + 2
+     - Installs, at the latest in the first cycle of ``BUSY``, and the walk
+       finds the line
+     - ``test_flush_meets_fill_at_t4``
+   * - A fill in scope at T4 from W + 3 on, with merged bytes
+     - Bypasses, and the walk-end snapshot holds ``MAINT_DONE`` until the
+       write's B
+     - ``test_flush_meets_fill_at_t4``, ``test_flush_races_fill``
+   * - Way scope at T4 in W + 2 and W + 3
+     - The T3 flag and the way register belong to one command in each cycle
+     - Not covered by a test of its own
+   * - A GO decoded in the first cycle of ``BUSY`` clear
+     - The old scope is used at T3 up to that cycle, none in the next, and
+       the new one from the cycle after. A fill at T4 in the cycle after
+       ``MAINT_DONE`` may still bypass
+     - Not covered by a test of its own
+   * - APB reads and a second GO from W to W + 3
+     - The earliest access is in W + 3 and sees ``BUSY``, and a second GO
+       there gets PSLVERR
+     - ``test_maint_registers``, and the ``BUSY`` check after every GO in
+       ``dv/env/maintenance.py``
+   * - An empty scope
+     - ``BUSY`` is set for at least one cycle and ``MAINT_DONE`` follows
+     - ``test_maint_clean_invalidate``, unit ``test_maint::test_empty_scope``
+   * - ``SLICE_STATUS.IDLE`` after a command
+     - The quiet count restarts a cycle after ``BUSY`` falls, which can only
+       delay ``IDLE``
+     - ``test_walk_then_idle``
