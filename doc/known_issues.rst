@@ -92,7 +92,15 @@ Targets missed
        fed from flops at the unit budget (``SYNTH_EXTRA_SDC``), and its paths
        from ``mt_cmd_way`` from -269 to +251 ps. The slice has not been
        timed again with these changes, and the path into
-       ``bll_mshr_alloc`` is not cut.
+       ``bll_mshr_alloc`` is not cut. With the operation's fields
+       (``alloc_valid``, ``alloc_partid``, ``free_valid``, ``free_partid``)
+       arriving at 1,600 ps, ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_mshr_alloc`` gives -202 ps, from ``free_partid`` into
+       the unused-reservation count of the previous configuration. Forming
+       the counts one up and one down ahead moved the worst path into the
+       flags at -172 ps, and picking the PARTID's reservation bit by index
+       instead of reducing over all PARTIDs gave -190 ps, so neither was
+       kept.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count

@@ -307,6 +307,12 @@ The slack of the `bll_maint` outputs is only indicative, because its
 `mt_cmd_*` outputs keep half a cycle of output delay under the shared-port
 rule while in the slice they feed the tagpipe directly.
 
+The path from T4 into the MSHR counts is not cut yet. With
+`alloc_valid`, `alloc_partid`, `free_valid` and `free_partid` arriving at
+1,600 ps, `make synth VARIANT=srv SYNTH_TOPS=bll_mshr_alloc` gives -202 ps
+(14,734 cells, 856 flops), from `free_partid` into an unused-reservation
+count.
+
 ## Layout
 
 `make pnr` takes blocks through the stock OpenROAD flow on ASAP7, from
