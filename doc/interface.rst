@@ -1596,8 +1596,9 @@ One command runs at a time over all slices, concurrent with traffic. A write
 of ``MAINT_CMD`` with ``GO`` set latches the command and the four address
 registers, sets ``BUSY`` and clears ``DONE``. ``BUSY`` is set from the second
 cycle after the GO write, which is before any later APB access can read it.
-Later writes to these registers take effect at the next GO. A ``MAINT_CMD`` write with ``GO`` set while
-``BUSY`` is set, or with ``OP`` 0, gets PSLVERR and changes nothing. A write
+Later writes to these registers take effect at the next GO. A ``MAINT_CMD``
+write with ``GO`` set while ``BUSY`` is set, or with ``OP`` 0, gets PSLVERR
+and changes nothing. A write
 with ``GO`` clear only stores the fields.
 
 .. list-table:: Scopes

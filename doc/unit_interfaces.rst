@@ -147,9 +147,9 @@ The command scope is held on static signals from registers in bll_maint,
 loaded at the register block's GO broadcast and stable while ``mt_cmd_busy``
 is set: ``mt_cmd_op`` and ``mt_cmd_scope`` (the ``MAINT_CMD`` fields),
 ``mt_cmd_partid`` (5 bits in both variants), ``mt_cmd_way``,
-``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. In the cycle of ``mt_go`` they
-carry the broadcast itself, so ``mt_cmd_busy`` is set from that cycle, and it
-falls with ``mt_busy``. ``mt_cmd_busy`` stays low for a command whose scope
+``mt_cmd_lo_line`` and ``mt_cmd_hi_line``. In the cycle of bll_maint's
+``mt_go`` input they carry that input's command, so ``mt_cmd_busy`` is set
+from that cycle, and it falls with bll_maint's ``mt_busy`` input. ``mt_cmd_busy`` stays low for a command whose scope
 is empty. RECLAIM carries its PARTID on
 ``mt_iop_partid``, which is zero for the other operations. While
 ``mt_cmd_busy`` is set, T4 bypasses every fill pass of a line in scope, for
@@ -177,11 +177,14 @@ carries no command tag.
 Maintenance broadcast and snapshot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register block drives ``mt_go`` (a pulse at GO), ``mt_busy`` (the
-``BUSY`` level), the latched command (``mt_op``, ``mt_scope``, ``mt_partid``
-in 5 bits, ``mt_way``, ``mt_lo_line``, ``mt_hi_line``) and
-``scrub_interval`` to every slice from registers. Each slice answers with a
-one-cycle ``mt_done`` pulse and a ``mt_reclaim`` level.
+The register block drives ``mt_go`` (a pulse at GO), ``mt_busy`` (its
+internal busy level, set with ``mt_go``), the latched command (``mt_op``,
+``mt_scope``, ``mt_partid`` in 5 bits, ``mt_way``, ``mt_lo_line``,
+``mt_hi_line``) and ``scrub_interval`` to every slice from registers. The
+slice registers all but ``scrub_interval`` where they enter, so bll_maint
+sees each of them one cycle later, which is the first cycle in which the
+register-visible ``BUSY`` is set. Each slice answers with a one-cycle
+``mt_done`` pulse and a ``mt_reclaim`` level.
 
 =================== =======================================================
 signal              meaning
