@@ -292,8 +292,9 @@ gives their `mt_*` ports half a cycle as before the change, and then with
 `SYNTH_EXTRA_SDC` naming an SDC that sets the maximum input delay of the
 ports now fed from flops to the unit budget of 30% (`mt_cmd_*` of
 `bll_tagpipe`, and `mt_go`, `mt_busy` and the command fields of
-`bll_maint`). `bll_tagpipe` is not changed and `bll_maint` is not changed
-either, so the difference is the arrival alone.
+`bll_maint`). The slack of the paths from each port was read with OpenSTA
+from the netlists of that run. Neither unit is changed, so the difference
+is the arrival alone.
 
 | Unit | Paths from | Half a cycle (ps) | Fed from flops (ps) | Worst endpoint |
 |---|---|---|---|---|
