@@ -80,8 +80,27 @@ Targets missed
        fixes gives the same figures. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
        with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
-       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice has not been
-       timed again with these changes.
+       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice run after
+       the ingress rebuild (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``)
+       started its worst paths at ``mt_go``, into a writeback-buffer record
+       (-1,114 ps), the bank queues (-603), the stash (-298) and a ring stop
+       count (-64), and had -313 ps from a T4 flop into ``bll_mshr_alloc``.
+       The maintenance broadcast is now registered where it enters the
+       slice. Timed alone from one netlist (``make synth VARIANT=srv
+       SYNTH_TOPS="bll_tagpipe bll_maint"``), ``bll_tagpipe`` goes from -269
+       ps with its ``mt_cmd_*`` ports at half a cycle to +107 ps with them
+       fed from flops at the unit budget (``SYNTH_EXTRA_SDC``), and its paths
+       from ``mt_cmd_way`` from -269 to +251 ps. The slice has not been
+       timed again with these changes, and the path into
+       ``bll_mshr_alloc`` is not cut. With the operation's fields
+       (``alloc_valid``, ``alloc_partid``, ``free_valid``, ``free_partid``)
+       arriving at 1,600 ps, ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_mshr_alloc`` gives -202 ps, from ``free_partid`` into
+       the unused-reservation count of the previous configuration. Forming
+       the counts one up and one down ahead moved the worst path into the
+       flags at -172 ps, and picking the PARTID's reservation bit by index
+       instead of reducing over all PARTIDs gave -190 ps, so neither was
+       kept.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count
@@ -582,10 +601,12 @@ Verification and implementation not done
    * - The top-level maintenance check counts as present at the GO every
        line in the tag arrays 8 cycles after the GO write (``GO_SETTLE`` in
        ``dv/env/maintenance.py``), because a fill decided at T4 in the cycle
-       of the GO write or the next one may install and its tag row reaches
+       of the GO write or the next two may install and its tag row reaches
        the array a few cycles later. A fill wrongly installed in scope in
-       those 8 cycles is therefore not caught at the top level. The
-       maintenance unit test checks the command's busy flag and scope in the
+       those 8 cycles is therefore not caught at the top level, except by
+       ``test_flush_meets_fill_at_t4``, which times one fill at T4 in each
+       of the first four cycles after the GO write and checks its
+       ``BYPASS`` count. The maintenance unit test checks the command's busy flag and scope in the
        cycle of ``mt_go`` (``make test TESTS=test_maint``).
      - Without it, srv ``test_random_one_slice`` with the registered ingress
        issue reported a line of a CLEAN ALL's scope, which a probe found in
