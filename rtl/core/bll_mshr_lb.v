@@ -384,28 +384,49 @@ module bll_mshr_lb #(
   wire [FifoCountW:0] fifo_used = {1'b0, fifo_count} + {{FifoCountW{1'b0}}, q_valid_reg};
   wire fifo_room = (fifo_used < FifoLimit) && fifo_ready;
 
-  // Serve the first closed entry that still has targets, one target at a time
-  reg [FqW:0] serve_pick_comb;
+  // Serve closed entries that still have targets round-robin, one target at a
+  // time. A fixed order by entry left the top entries unserved for thousands
+  // of cycles under a miss stream, and their lines held the fill queue.
+  reg [NumFq-1:0] serve_request;
+  wire [NumFq-1:0] serve_grant;
   reg [LbW-1:0] serve_pick_lb;
+  wire serve_start;
 
-  always @(*) begin : b_serve_pick
+  // The buffer is taken from the one-hot grant, so the index stays unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FqW-1:0] serve_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin : b_serve_request
     integer index;
 
-    serve_pick_comb = {1'b0, {FqW{1'b0}}};
-    serve_pick_lb   = {LbW{1'b0}};
-    for (index = NumFq - 1; index >= 0; index = index - 1) begin
-      if (fq_serve[index] && (count_reg[fq_lb_flat[index*LbW+:LbW]] != {CountW{1'b0}})) begin
-        serve_pick_comb = {1'b1, index[FqW-1:0]};
-        serve_pick_lb   = fq_lb_flat[index*LbW+:LbW];
-      end
+    serve_pick_lb = {LbW{1'b0}};
+    for (index = 0; index < NumFq; index = index + 1) begin
+      serve_request[index] = fq_serve[index]
+          && (count_reg[fq_lb_flat[index*LbW+:LbW]] != {CountW{1'b0}});
+      serve_pick_lb = serve_pick_lb | ({LbW{serve_grant[index]}} & fq_lb_flat[index*LbW+:LbW]);
     end
   end
 
+  bll_rr_arb #(
+      .N(NumFq)
+  ) u_serve_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(serve_request),
+      .advance(serve_start),
+      .grant(serve_grant),
+      .grant_index(serve_grant_index)
+  );
+
+  wire serve_pick_valid = |serve_request;
+
   wire wt_read = wt_busy_reg && !wt_read_done_reg;
-  wire serve_has_work = serve_active_reg || serve_pick_comb[FqW];
+  wire serve_has_work = serve_active_reg || serve_pick_valid;
   assign serve_lb = serve_active_reg ? serve_lb_reg : serve_pick_lb;
   wire serve_read = !wt_read && serve_has_work && fifo_room;
   assign serve_count = count_reg[serve_lb];
+  assign serve_start = serve_read && !serve_active_reg;
   assign serve_target_done = serve_read && (serve_beat_reg == LastBeat);
   wire [LineBytes-1:0] serve_mask = mask_reg[serve_lb];
   wire [LineBytes-1:0] wt_mask = mask_reg[wt_lb_reg];
@@ -433,7 +454,7 @@ module bll_mshr_lb #(
   end
 
   always @(posedge clk) begin
-    if (serve_read && !serve_active_reg) begin
+    if (serve_start) begin
       serve_lb_reg <= serve_pick_lb;
     end
     if (port_q_read) begin
