@@ -651,15 +651,18 @@ beside data-unit beats (R channel, below) raises the aggressor to 0.177 and
 0.175, and the tenant, which now shares the data banks with more fills,
 stays within 12% of its solo mean.
 
-The edge aggressor is still short of 0.22. The probe (``make test
-VARIANT=edge TESTS=test_isolation_other_sets``) gives a median of 299 cycles
-from an aggressor read's T4 to its first fill beat at the ingress, of which
-about 205 are the memory read. The remaining 94 cycles lie between the last
-memory R beat and the target service of the fill queue, in the fill pass, the
-fill's bank write through the one line-buffer port or the target service
-itself, and the probe does not yet split them. The ingress takes the fill
-beats as they come (14 cycles from the first fill beat to the burst's first R
-beat on average, 3 at the median).
+The edge aggressor is still short of 0.22, and the limit is the fill queue's
+target service. It reads every 128-bit row of a line through one line-buffer
+port, so a 16-byte read costs four port cycles, and the row that the burst
+reads waits for a ROB write cycle behind the tenant's hit beats. With the
+port saturated at about 0.17 lines a cycle, the fill queue stays full and a
+finished MSHR waits a median of 78 cycles for an entry, most of the 94
+cycles from an aggressor line's last memory R beat to its first fill beat at
+the ingress. The fill pass takes about 7 cycles of it without waiting at T0,
+and the bank fill write runs beside the target service. The known issues
+document gives the full split.
+We now serve the closed entries round-robin, because the lowest-entry pick
+we had left some entries unserved for thousands of cycles.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~

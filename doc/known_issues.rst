@@ -21,26 +21,55 @@ Targets missed
        64 reads, testbench interconnect holding it at its limits). In srv the
        tenant's mean read latency goes from 13.0 cycles solo to 15.2 (+17.1%)
        beside the aggressor in its sets, against 15%, and to 14.4 (+11.0%)
-       with the aggressor in other sets. In edge it goes from 17.0 to 18.4
-       (+7.9%) and 18.3 (+7.8%). The hit rate stays at 100%. In neither
+       with the aggressor in other sets. In edge it goes from 17.0 to 18.1
+       (+6.5%) and 18.1 (+6.1%). The hit rate stays at 100%. In neither
        variant does the aggressor reach full miss bandwidth: 0.278 line
-       reads a cycle in both srv runs against 0.29, and 0.169 in both edge
+       reads a cycle in both srv runs against 0.29, and 0.170 in both edge
        runs against 0.22 (``make test VARIANT=srv
-       TESTS=test_isolation_stream,test_isolation_other_sets``, and the same
-       with ``VARIANT=edge``, in the last ``bash .ci/run``, with every change
-       of the architecture document's sharing design built). The breakdown
-       below was taken with one change at a time.
+       TESTS=test_isolation_stream,test_isolation_other_sets`` in the last
+       ``bash .ci/run``, and ``make test VARIANT=edge
+       TESTS=test_isolation_stream,test_isolation_other_sets`` with the
+       round-robin target service below). The srv breakdown was taken with
+       one change at a time.
      - In srv the added 2.5 cycles in the tenant's sets are spread over the
        data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
        arbitration (0.3). The shared-read interlock took the interlock from
        0.9 to 0.7 cycles, and what is left waits for the aggressor's fill
        passes in the tenant's sets. The srv aggressor is held by the MSHR
        lifetime of about 212 cycles (design review, R10), which gives 60
-       MSHRs 0.283 lines a cycle. In edge the ROB write port, which every row
-       of every fill line used to take, is no longer full, but an aggressor
-       read still takes a median of 94 cycles from its last memory R beat to
-       its first fill beat at the ingress. Where in the fill pass, the bank
-       fill write or the target service those cycles go is not yet traced.
+       MSHRs 0.283 lines a cycle.
+
+       In edge the aggressor is held by the fill queue's target service. A
+       fill-queue entry sends every 128-bit row of its line to the ROB
+       through one line-buffer read port at one row a cycle, so each 16-byte
+       aggressor read takes four port cycles. In the mixed phase the port
+       reads in 70% of the cycles and waits in the other 30%, because the
+       one row that the burst reads must wait for a ROB write cycle while the
+       tenant's hit beats (38% of the cycles) go first. That caps the
+       aggressor near 0.17 lines a cycle. The fill queue is then full (8
+       entries in 79% of the cycles), and every MSHR waits for a free entry
+       after its last R beat.
+
+       A cycle trace of slice 0 in ``test_isolation_other_sets`` (743
+       aggressor lines) splits the median 98 cycles (mean 94) from a line's
+       last memory R beat to its first fill beat taken by the ingress into 78
+       waiting for a fill-queue entry, 7 for the writeback credit, the fill
+       holder and the fill pass to FILL_DONE (no wait at T0), 7 waiting for
+       the target service and 3 in the service. The bank fill write (8
+       cycles from FILL_DONE) runs beside the service and delays only the
+       entry's retirement. The tenant's hits at T0, the interlock, the data
+       banks and R turns take no measurable share. Of the 98 cycles, 10% of
+       the lines took under 45 and 10% over 117.
+
+       The target service also picked the lowest closed entry, which left
+       three of the eight entries unserved for the whole mixed phase (one
+       read waited 3,850 cycles). It now picks round-robin, which bounds
+       every wait but leaves the rate at 0.170, because the port stays
+       saturated. The median gap grows to 162 cycles (118 for a fill-queue
+       entry, 34 for the service), since all eight entries now queue for
+       it. Reaching 0.22 needs the target service to send only the rows
+       that the burst reads, which changes the fill-row rule of the
+       architecture and waits for a design review.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -440,7 +469,7 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv and
        edge)
      - The missed target above. Both isolation tests fail in both variants
-       on the aggressor's miss rate (edge 0.177 and 0.175, srv 0.278 and
+       on the aggressor's miss rate (edge 0.170 and 0.170, srv 0.278 and
        0.283), and ``test_isolation_stream`` in srv on latency as well.
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
