@@ -8,7 +8,7 @@ module bll_ingress_rchan #(
     parameter integer DATA_W = 256,
     parameter integer PARTID_W = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
-    parameter integer BEATS  = `BLL_LINE_BITS / DATA_W,
+    parameter integer BEATS = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W = (BEATS > 2) ? 2 : 1
 ) (
     input wire clk,
@@ -30,7 +30,7 @@ module bll_ingress_rchan #(
     input wire [                 `BLL_NUM_ROB-1:0] entry_data_error,
     input wire [           `BLL_NUM_ROB*BEATS-1:0] entry_present,
     input wire [   `BLL_NUM_ROB*`BLL_IDSLOT_W-1:0] entry_slot,
-    input wire [         `BLL_NUM_ROB*PARTID_W-1:0] entry_partid,
+    input wire [        `BLL_NUM_ROB*PARTID_W-1:0] entry_partid,
     input wire [`BLL_NUM_IDSLOT*`BLL_AXI_ID_W-1:0] slot_id,
 
     // incoming line beat
@@ -73,11 +73,24 @@ module bll_ingress_rchan #(
   localparam integer RDepth = 4;
   localparam integer RCountW = $clog2(RDepth + 1);
   localparam [RCountW:0] RLimit = RDepth[RCountW:0];
+  localparam integer StartBeats = 2;
+  localparam [RCountW:0] StartLimit = StartBeats[RCountW:0];
   localparam integer RW = RobW + 1 + 2 + IdW + DATA_W;
   localparam [1:0] RespOkay = 2'b00;
   localparam [1:0] RespSlverr = 2'b10;
 
   integer candidate;
+
+  // R queue fill
+  wire [RCountW-1:0] r_count;
+  reg r1_valid_reg;
+  wire [RCountW:0] r_waiting = {1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg};
+  wire r_room = r_waiting < RLimit;
+
+  // A new burst is taken on only while at most one beat waits besides the
+  // one RREADY takes now. Otherwise a stalled R channel collects bursts ahead
+  // of the PARTID turn, and they all go before a read that arrives later.
+  wire start_room = (r_waiting < StartLimit) || ((r_waiting == StartLimit) && s_axi_rready);
 
   // Burst shape per entry
   reg [OffsetW-1:0] offset_reg[0:NumRob-1];
@@ -135,7 +148,7 @@ module bll_ingress_rchan #(
   wire [NumRob-1:0] in_ready = entry_valid & entry_head & ~entry_started & ~entry_burst_error &
       ~taken_mask;
   wire in_first = (in_beat == first_rows[in_index*BEAT_W+:BEAT_W]);
-  wire in_start = in_valid && in_ready[in_index] && in_first;
+  wire in_start = in_valid && in_ready[in_index] && in_first && start_room;
 
   wire nxt_live = nxt_valid_reg && !pick_clash_reg;
   wire use_cur = cur_valid_reg;
@@ -210,9 +223,6 @@ module bll_ingress_rchan #(
   );
 
   // The R queue takes a beat only if it has room for every beat in flight
-  wire [RCountW-1:0] r_count;
-  reg r1_valid_reg;
-  wire r_room = ({1'b0, r_count} + {{RCountW{1'b0}}, r1_valid_reg}) < RLimit;
   wire active_data_error = entry_data_error[active_index] ||
       (active_bypass && !active_present && in_error);
   assign beat_fire = r_room && (use_reg ? (reg_error || reg_present || reg_bypass) : in_start);
@@ -291,7 +301,7 @@ module bll_ingress_rchan #(
 
   // Next burst, picked one cycle ahead among heads whose first row is here
   reg [NumRob-1:0] startable;
-  wire pick_open = !nxt_live || use_nxt;
+  wire pick_open = (!nxt_live || use_nxt) && start_room;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
