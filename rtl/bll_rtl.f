@@ -18,6 +18,7 @@ rtl/core/bll_ingress_idtab.v
 rtl/core/bll_ingress_decode.v
 rtl/core/bll_ingress_step.v
 rtl/core/bll_ingress_cap.v
+rtl/core/bll_ingress_pick.v
 rtl/core/bll_ingress_rchan.v
 rtl/core/bll_ingress_read.v
 rtl/core/bll_ingress_write.v

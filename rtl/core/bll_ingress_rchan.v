@@ -321,30 +321,33 @@ module bll_ingress_rchan #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [((NUM_PARTIDS > 1) ? $clog2(NUM_PARTIDS) : 1)-1:0] partid_turn_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [NumRob-1:0] turn_request;
+  wire [NumRob-1:0] turn_request;
   wire pick_fire;
 
-  // Each PARTID's bit is its own OR over the heads that carry it, so the
+  // One decode of each head's PARTID serves both the waiting bits and the
+  // turn. Each PARTID's bit is its own OR over the heads that carry it, so the
   // heads do not form a chain of indexed updates.
+  wire [NumRob*NUM_PARTIDS-1:0] owner;
   genvar part;
   genvar head;
   generate
+    for (head = 0; head < NumRob; head = head + 1) begin : g_owner
+      for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_partid
+        localparam [PARTID_W-1:0] PartId = part;
+        assign owner[head*NUM_PARTIDS+part] = entry_partid[head*PARTID_W+:PARTID_W] == PartId;
+      end
+      assign turn_request[head] = startable[head] &&
+          |(owner[head*NUM_PARTIDS+:NUM_PARTIDS] & partid_turn);
+    end
+
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_partid_waiting
-      localparam [PARTID_W-1:0] PartId = part;
       wire [NumRob-1:0] carries;
       for (head = 0; head < NumRob; head = head + 1) begin : g_head
-        assign carries[head] = entry_partid[head*PARTID_W+:PARTID_W] == PartId;
+        assign carries[head] = owner[head*NUM_PARTIDS+part];
       end
       assign partid_waiting[part] = |(carries & startable);
     end
   endgenerate
-
-  always @(*) begin
-    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      turn_request[candidate] = startable[candidate] &&
-          partid_turn[entry_partid[candidate*PARTID_W+:PARTID_W]];
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -365,48 +368,42 @@ module bll_ingress_rchan #(
       .grant_index(partid_turn_index)
   );
 
-  // Round-robin over entries as prefix-OR trees, one over the heads at or
-  // above the pointer and one over all heads, for the named PARTID and for
-  // all PARTIDs. The second pair is used when the named PARTID has no head
-  // left, because its bit is a cycle old. A 128-entry subtracting arbiter was
-  // about three times too slow here.
+  // Round-robin over entries, among the named PARTID's heads and among all
+  // heads, with one shared pointer. The second pick is used when the named
+  // PARTID has no head left, because its bit is a cycle old. Both are
+  // prefix-OR scans, since a 128-entry subtracting arbiter was about three
+  // times too slow here.
   reg [NumRob-1:0] pick_mask_reg;
-  wire [NumRob-1:0] turn_upper_request = turn_request & pick_mask_reg;
-  wire [NumRob-1:0] upper_request = startable & pick_mask_reg;
-  wire [NumRob-1:0] turn_upper_scan[0:RobW];
-  wire [NumRob-1:0] turn_all_scan[0:RobW];
-  wire [NumRob-1:0] upper_scan[0:RobW];
-  wire [NumRob-1:0] all_scan[0:RobW];
-  assign turn_upper_scan[0] = turn_upper_request;
-  assign turn_all_scan[0] = turn_request;
-  assign upper_scan[0] = upper_request;
-  assign all_scan[0] = startable;
+  wire turn_any;
+  wire [NumRob-1:0] turn_grant;
+  wire [NumRob-1:0] turn_mask_next;
+  wire startable_any;
+  wire [NumRob-1:0] any_grant;
+  wire [NumRob-1:0] any_mask_next;
 
-  genvar level;
-  generate
-    for (level = 0; level < RobW; level = level + 1) begin : g_scan
-      assign turn_upper_scan[level+1] = turn_upper_scan[level] |
-          (turn_upper_scan[level] << (1 << level));
-      assign turn_all_scan[level+1] = turn_all_scan[level] | (turn_all_scan[level] << (1 << level));
-      assign upper_scan[level+1] = upper_scan[level] | (upper_scan[level] << (1 << level));
-      assign all_scan[level+1] = all_scan[level] | (all_scan[level] << (1 << level));
-    end
-  endgenerate
+  bll_ingress_pick #(
+      .N(NumRob)
+  ) u_turn_pick (
+      .request  (turn_request),
+      .mask     (pick_mask_reg),
+      .any      (turn_any),
+      .grant    (turn_grant),
+      .mask_next(turn_mask_next)
+  );
 
-  wire turn_any = turn_all_scan[RobW][NumRob-1];
-  wire turn_upper_any = turn_upper_scan[RobW][NumRob-1];
-  wire upper_any = upper_scan[RobW][NumRob-1];
-  wire [NumRob-1:0] turn_grant = turn_upper_any ?
-      (turn_upper_request & ~(turn_upper_scan[RobW] << 1)) :
-      (turn_request & ~(turn_all_scan[RobW] << 1));
-  wire [NumRob-1:0] turn_mask_next = turn_upper_any ? (turn_upper_scan[RobW] << 1) :
-      (turn_all_scan[RobW] << 1);
-  wire [NumRob-1:0] any_grant = upper_any ?
-      (upper_request & ~(upper_scan[RobW] << 1)) : (startable & ~(all_scan[RobW] << 1));
-  wire [NumRob-1:0] any_mask_next = upper_any ? (upper_scan[RobW] << 1) : (all_scan[RobW] << 1);
+  bll_ingress_pick #(
+      .N(NumRob)
+  ) u_any_pick (
+      .request  (startable),
+      .mask     (pick_mask_reg),
+      .any      (startable_any),
+      .grant    (any_grant),
+      .mask_next(any_mask_next)
+  );
+
   wire [NumRob-1:0] pick_grant = turn_any ? turn_grant : any_grant;
   wire [NumRob-1:0] pick_mask_next = turn_any ? turn_mask_next : any_mask_next;
-  assign pick_fire = pick_open && all_scan[RobW][NumRob-1];
+  assign pick_fire = pick_open && startable_any;
 
   // Grant index and the picked entry's fields
   reg [RobW-1:0] pick_index_value;
