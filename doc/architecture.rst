@@ -997,19 +997,20 @@ streaming tenant with 60 reads in the ROB and a quiet one with two get one
 burst each in turn, and the quiet tenant's read waits for at most one burst
 of the other.
 
-Beats leave through a beat stage and a four-beat R queue. A burst is taken
-on, by the pick or by an incoming beat, only while the beat stage and the R
-queue hold at most one beat besides the one that RREADY takes in that cycle.
-With RREADY high the queue never holds more than one beat, so the rule costs
+Beats leave through a beat stage and a four-beat R queue. A burst is taken on,
+by the pick or by an incoming beat, only while the beat stage and the R queue
+hold at most one beat besides the one that RREADY takes in that cycle. With
+RREADY high the queue never holds more than one beat, so the rule costs
 nothing there. While the master holds RREADY low, the queue fills with the
 bursts already taken on and nothing more is picked, so a read that becomes
 ready during the stall gets its PARTID's turn at the first pick after RREADY
-rises. For example, when a streaming tenant stalls R in srv, the queue ends up
-with two of its two-beat bursts, the one on the channel and one more. A hit of
-a quiet tenant that arrives during the stall follows them. In edge the queue
-holds one four-beat burst, and at most one more waits in the burst register. When
-RREADY rises after a stall, RVALID can drop for a cycle, because the queue
-drains to one beat before the next burst is read from the ROB.
+rises. For example, if RREADY is held low while a streaming tenant's reads
+return in srv, the queue holds at most two of its two-beat bursts, the one on
+the channel and one more, and a quiet tenant's hit that arrives during the
+stall is sent right after them. In edge the queue holds one four-beat burst,
+and at most one more waits in the burst register. When RREADY rises after a
+stall, RVALID can drop for a cycle, because the queue drains to one beat
+before the next burst is read from the ROB.
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. Both send every row of a line, also rows that

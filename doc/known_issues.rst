@@ -389,17 +389,6 @@ Failing tests
        interlock (shared reads). The egress change alone passed this test in
        both variants, and the other two were not run with it alone, so which
        change costs the cycles is not known. The edge run passes.
-   * - ``test_r_partid_round_robin`` (srv and edge)
-     - RREADY is held low while 32 misses of PARTID 3 from 16 IDs return,
-       then a read hit of PARTID 1 joins them. After the release R must serve
-       the hit after at most one burst of PARTID 3 besides the one on the
-       channel at its AR. With the PARTID turns on R (architecture document,
-       R channel) the hit waits for 3 further bursts in srv and 2 in edge in
-       each of the four rounds, where it waited for 31 without them (``make
-       test VARIANT=srv TESTS=test_r_partid_round_robin``, and the same with
-       ``VARIANT=edge``). The turn is taken from per-PARTID bits registered a
-       cycle earlier, and the bursts already picked or held on the way to R
-       go first. Which of these makes up the excess was not traced.
    * - ``dv/unit/ingress/test_ingress.py::test_late_retries_one_id`` (srv
        and edge, though one edge run with the default seed passed)
      - Two refusals in one write slot lose the slot's order at T4. W32 is
@@ -433,7 +422,9 @@ Verification and implementation not done
        PARTID compare per ROB entry in front of the 128-entry pick, and the
        ROB keeps a row mask per entry for the fill-row rule. Neither has
        been through ``make synth``, so their timing at 384 MHz and their area
-       are not known.
+       are not known. The same holds for the rule that holds the pick while
+       the R queue is backed up, which brings RREADY into the pick's enable
+       and into a burst's start from an incoming beat.
      - Not run in the time of the change. The pick was already the longest
        path of the R channel.
    * - The invariant that no allocation takes a line from a partition at or

@@ -121,13 +121,16 @@ serves the tests and the report, which names the test runs it merged.
 Seed 1, from one run of `bash .ci/run` on the merged design, both variants
 unless noted. That run came before the R channel's PARTID bits were rewritten
 as one OR per PARTID (the same function) and before the fixes to the
-read-side test and the mutant runner. Each figure names the test that measured it
-(`make test VARIANT=... TESTS=...`).
+read-side test and the mutant runner. The hit latency, R busy, miss bandwidth
+and R turn rows were measured again with `make test` after the R channel's
+rule for taking on bursts (architecture document, R channel). Each figure
+names the test that measured it (`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
+| R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds | 0 in each of 4 rounds | `test_r_partid_round_robin` |
 | Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.329 | 0.245 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.316 (missed) | 0.250 | `test_writeback_bandwidth` |
