@@ -549,7 +549,6 @@ set-up with four tenant masters, whose own solo runs measured 17.1 / 18 and
      - 0.0 / 0
      - 0.1 / 2
      - 0.1 / 0
-     - 0.1 / 0
      - 0.2 / 2, 0.2 / 2
    * - R-channel wait
      - 1.0 / 1

@@ -870,3 +870,57 @@ case. The table lists the cases it worked and the tests that cover them.
      - The quiet count restarts a cycle after ``BUSY`` falls, which can only
        delay ``IDLE``
      - ``test_walk_then_idle``
+
+R channel burst room
+--------------------
+
+The R channel takes on a new burst only while at most one beat waits
+(architecture document, R channel). The review was made while the RTL was
+being written, from the documents alone, with a cycle model of the R path
+that reproduces the figures measured before the change. Its counts rest on
+that assumed path, so each row says what was measured against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B1
+     - PARTID 3 streams with RREADY high. In the cycle before RREADY falls
+       the rule still allows a pick, because one beat is held besides the
+       one taken, so a further burst is picked. RREADY falls while R shows
+       the last beat of a burst, and the picked burst is loaded behind the
+       next one. A hit of PARTID 1 that arrives during the stall then waits
+       for two further bursts in srv (half of the stall phases) and in edge
+       (one phase in four), against one.
+     - bound wrong (isolation)
+     - Not fixed. A picked burst would count as taken on only when it
+       leaves the pick register, and would be picked again each cycle while
+       it waits. The known issues list it.
+     - not yet written (RREADY dropped in the cycle of the last beat of a
+       burst, both variants)
+   * - B2
+     - RREADY high. The hit's PARTID bit is registered a cycle after its
+       row arrives, and a pick reaches R four cycles later, so in the cycle
+       model the hit waits for two further bursts in srv and in two of four
+       phases in edge.
+     - bound wrong
+     - Not fixed. ``test_r_partid_round_robin`` measures no further burst
+       in any of its rounds in either variant, and ``test_sharing`` passes,
+       but no test places the hit in every cycle of a burst with RREADY
+       high. The known issues list it.
+     - not yet written
+   * - B3
+     - RREADY high, high, low repeating. The queue drains to empty before
+       the next burst's first beat arrives, so in the cycle model 17% of the
+       cycles with RREADY high carry no beat in srv and 11% in edge, against
+       almost none before. After a long stall RVALID is low for two cycles.
+     - performance
+     - No target uses R backpressure. The cost is listed in the known
+       issues, and the fix of B1 would remove most of it.
+     - ``test_random_one_slice`` and ``test_random_several_slices`` (RREADY
+       low 20% of the time) pass, but measure no rate

@@ -881,6 +881,17 @@ Verification and implementation not done
        simulation only its settled form runs (``a_reserved_progress``).
      - Memory latency, and so the MSHR lifetime, has no fixed bound in
        simulation.
+   * - The R channel's burst room rule still lets a hit wait for two
+       further bursts of another PARTID in two cases found by design review
+       (B1 and B2): RREADY falling on the last beat of a burst, after a
+       burst was picked in the cycle before, and, in the review's cycle
+       model, a hit arriving with RREADY high. No test places the hit in
+       those cycles, and ``test_r_partid_round_robin`` measures none. Under
+       a RREADY pattern of high, high, low, R carries no beat in about 17%
+       (srv) and 11% (edge) of the cycles with RREADY high in the same model
+       (B3). The rule was not synthesized.
+     - Fix of B1 (re-pick until the burst leaves the pick register) and its
+       test not built
    * - No formal proof covers the per-ID order of the ingress.
      - It was not attempted. The order rules run as concurrent assertions in
        ``bll_ingress_sva`` and in the protocol models.
