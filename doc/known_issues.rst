@@ -496,13 +496,25 @@ Failing tests
    * - ``test_writeback_bandwidth`` (srv)
      - The srv slice writes back 0.316 lines a cycle against the 0.32 of
        the requirements (``make test VARIANT=srv
-       TESTS=test_writeback_bandwidth``), where the design before this
-       release measured 0.326. This release changed the writeback buffer's
-       take (the record is chosen from the grant cycle's state, design review
-       T3), the ingress issue (registered T4 answer) and the tag pipeline's
-       interlock (shared reads). The egress change alone passed this test in
-       both variants, and the other two were not run with it alone, so which
-       change costs the cycles is not known. The edge run passes.
+       TESTS=test_writeback_bandwidth``), where the design before the
+       registered ingress issue measured 0.326. With that change reverted on
+       a scratch copy the test gives 0.326, so the registered issue costs
+       the cycles. The other two changes of that release (the writeback
+       buffer's take at the grant and the shared-read interlock) were not
+       tried alone. A trace of memory AR, R, AW and B per line shows four
+       waves of 64 writebacks, each write record reused about 218 cycles
+       later (202 from AW to B). With the registered issue the time from a
+       fill to the next miss's memory AR grows from 17 to 29 to 32 cycles in
+       the second and third waves, and the last wave, bound by write
+       records, carries the delay (last AW at cycle 1031 against 1008). Two
+       changes together gave 0.328 on a scratch branch: a fill's writeback
+       credit taking the record that this cycle's B frees, and a PARTID
+       named in the cycle its MSHR credit rises although dormant. The second
+       alone gives 0.316. The design review of the first found that under a
+       stream of dirty victims every freed record would go to a waiting
+       fill, so a maintenance clean, a parked write-through or a forced
+       reclaim that needs a free record could wait for as long as the stream
+       lasts. Neither change was taken.
 
 Verification and implementation not done
 ----------------------------------------
