@@ -761,8 +761,10 @@ not named again until something that can let one of its entries go has
 happened: one of its entries reaches its pointer, one of its entries at its
 pointer becomes ready or is parked, its MSHR credit rises, or a level that
 one of its counts waits for rises (``mshr_fq_ok``, ``mshr_wbb_ok``, a line
-event or a back-off tick, the end of the read throttle). Each such change
-costs at most one naming that finds nothing. For example, eight MSHR-bound
+event or a back-off tick, the end of the read throttle). Such an event ends
+the dormant spell from the next cycle, and when it comes in the cycle of an
+empty naming of the same PARTID it wins over the new mark, so no change is
+ever missed. Each such change costs at most one naming that finds nothing. For example, eight MSHR-bound
 PARTIDs that each have a read parked without credit at the head of an ID and
 a younger read parked on ``NACK_ORDER`` behind it are named once each and
 then stay dormant until their credit returns, so a ninth PARTID's table

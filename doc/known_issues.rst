@@ -904,6 +904,17 @@ Verification and implementation not done
        (B3). The rule was not synthesized.
      - Fix of B1 (re-pick until the burst leaves the pick register) and its
        test not built
+   * - Two costs of the ingress PARTID level, found by a design review and
+       not measured in the RTL. PARTIDs without reserved MSHRs all count the
+       same freed MSHR of the shared pool as credit, so with eight such
+       PARTIDs parked on ``NACK_MSHR`` one freed MSHR can send up to eight
+       retries to the tag pipeline and up to seven come back ``NACK_MSHR``
+       (a cycle model of the section gave 2,901 refusals for 5,806
+       allocations). A read parked on ``NACK_ORDER`` behind a read parked on
+       ``NACK_MSHR`` is retried without a credit check, so it can take a
+       third tag pipeline slot per miss.
+     - A slice-wide count of picks in flight that draw on the shared pool,
+       and a credit check for those retries, not built
    * - No formal proof covers the per-ID order of the ingress.
      - It was not attempted. The order rules run as concurrent assertions in
        ``bll_ingress_sva`` and in the protocol models.
