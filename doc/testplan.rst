@@ -352,6 +352,12 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
      - AxLOCK gets OKAY. PARTID 31 counts a PARTID error in edge only
    * - ``test_same_line_many_ids``
      - Reads and writes of one line from 12 IDs at once
+   * - ``test_fixed_full_width``
+     - Single-beat FIXED reads at full size from five offsets in every beat
+       return the bytes from the start address to the end of the beat. A
+       one-beat FIXED write in each beat and one that misses (a
+       write-through) land their bytes. Two-beat FIXED reads and writes at
+       full size get SLVERR, reach no memory and leave the line unchanged
 
 .. list-table:: ``test_errors``
    :header-rows: 1
@@ -425,6 +431,34 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        (guarantee, ceiling, reservation, cap, read and write rate) and
        committed in mid-traffic with 256-cycle epochs. Whole-cache quotas are
        watched throughout
+   * - ``test_random_write_order``
+     - Slice 0, PARTID 0, 24 rounds. Each round reads in four fresh lines,
+       one per tag bank, gives each an uncorrectable word while it is clean,
+       and reads in two more clean lines in each of those sets. AWID 6
+       writes inside the bad word of the four lines back to back, so that
+       each write is answered ``ACCEPT_LATE`` and then ``RETRY``. After a
+       random gap it writes the same bytes of the second line again, then 6
+       to 12 more writes anywhere in the four lines. AWIDs 9 and 12 write
+       parts of words of the other clean lines, holding their sets' lock
+       while the old words are checked, and now and then the four lines.
+       Up to 24 full-line hits on the banks of all but the first line delay
+       those checks. Three ARIDs read the lines, a planted one only after a
+       write to it has its B. W is paused in runs of up to 24 cycles, and R,
+       B and memory stall at random. Every read is checked against the
+       scoreboard and every B must be OKAY. Each round's log may hold only
+       ``DATA_CLEAN`` entries, at most one per planted line, at least three
+       quarters of the planted words must be found, and every line written
+       is read back at the end
+   * - ``test_random_every_partid``
+     - Every PARTID of the variant installs one line by a whole-line write
+       and one by a read miss, and ``OCCUPANCY`` is checked for each. Then
+       the traffic of ``test_random_one_slice`` runs over all PARTIDs, each
+       with a drawn ``PART_CFG``, and ``IRQ_STATUS.PARTID_ERR`` must stay
+       clear. In edge a read and a write with each AxUSER PARTID from 16 to
+       31 follow, which must be served as PARTID 0 and add 32 to
+       ``PARTID_ERR_COUNT``. This test hits every bin of ``top.partid``.
+       Only the srv run uses 16 to 31 as valid PARTIDs, so it must stay in
+       the srv suite
    * - ``test_hit_latency``
      - Unloaded hit latency, AR handshake to first R valid, at most 14 cycles
    * - ``test_r_busy_all_hits``

@@ -271,6 +271,61 @@ async def test_error_bursts(dut):
     await run(dut, error_bursts, budget=30000)
 
 
+async def fixed_full_width(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    a = line_of(bench, 0, 72, 0)
+    data = bytearray(bench.random_bytes(64))
+    await port.write(a, data, awid=1, partid=2)
+
+    # A single-beat FIXED burst at full size carries the bytes from its start
+    # address to the end of its beat, as the first beat of an INCR burst does.
+    for beat in range(v.beats):
+        for offset in sorted({0, 1, 8, v.beat_bytes - 3, v.beat_bytes - 1}):
+            start = beat * v.beat_bytes + offset
+            length = v.beat_bytes - offset
+            result = await port.read(a + start, length, arid=2, partid=2, burst=axi.FIXED, size=v.size_full)
+            bench.expect(result.resp == axi.OKAY and result.data == data[start:start + length],
+                         f"FIXED read at offset {start} returned {result.resp} {result.data.hex()}")
+        start = beat * v.beat_bytes + bench.rng.randrange(v.beat_bytes)
+        payload = bench.random_bytes(v.beat_bytes - start % v.beat_bytes)
+        result = await port.write(a + start, payload, awid=3, partid=2, burst=axi.FIXED, size=v.size_full)
+        bench.expect(result.resp == axi.OKAY, f"FIXED write at offset {start} got {result.resp}")
+        data[start:start + len(payload)] = payload
+    result = await port.read(a, 64, arid=2, partid=2)
+    bench.expect(result.data == data, "line after the FIXED writes is not the written bytes")
+
+    # a FIXED write that misses goes to memory as a write-through
+    b = line_of(bench, 0, 73, 0)
+    original = bytes(bench.store.line(b // 64))
+    payload = bench.random_bytes(v.beat_bytes - 5)
+    result = await port.write(b + 5, payload, awid=3, partid=2, burst=axi.FIXED, size=v.size_full)
+    bench.expect(result.resp == axi.OKAY, f"FIXED write miss got {result.resp}")
+    result = await port.read(b, 64, arid=2, partid=2)
+    expected = original[:5] + payload + original[5 + len(payload):]
+    bench.expect(result.data == expected, "line after a FIXED write miss is not memory with the written bytes")
+
+    # FIXED of two beats at full size is an error burst and touches nothing
+    await bench.wait_quiet()
+    reads_before = len(bench.memory_reads)
+    writes_before = len(bench.memory_writes)
+    result = await port.read(a, 2 * v.beat_bytes, arid=2, partid=2, burst=axi.FIXED, size=v.size_full)
+    bench.expect(result.resp == axi.SLVERR, f"two-beat FIXED read got {result.resp}")
+    result = await port.write(a, bench.random_bytes(2 * v.beat_bytes), awid=3, partid=2, burst=axi.FIXED,
+                              size=v.size_full)
+    bench.expect(result.resp == axi.SLVERR, f"two-beat FIXED write got {result.resp}")
+    await bench.wait_quiet()
+    bench.expect(len(bench.memory_reads) == reads_before and len(bench.memory_writes) == writes_before,
+                 "a two-beat FIXED burst reached memory")
+    result = await port.read(a, 64, arid=2, partid=2)
+    bench.expect(result.data == data, "a two-beat FIXED write changed the line")
+
+
+@cocotb.test()
+async def test_fixed_full_width(dut):
+    await run(dut, fixed_full_width, budget=20000)
+
+
 async def exclusive_and_attributes(bench):
     port = bench.ports[0]
     a = line_of(bench, 0, 80, 0)

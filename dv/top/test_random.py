@@ -13,6 +13,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
+from dv.env import coverage  # noqa: E402
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.env.memory import random_pause  # noqa: E402
@@ -239,3 +240,265 @@ async def random_several_slices(bench):
 async def test_random_several_slices(dut):
     slices = (0, 1, 2) if len(dut.s_axi_arvalid) == 8 else (0, 1, 2, 3)
     await run(dut, random_several_slices, budget=120000 * SCALE, slices=slices)
+
+
+async def every_partid(bench):
+    v = bench.variant
+    r = bench.regs
+    port = bench.ports[0]
+    partids = list(range(v.num_partids))
+
+    # each PARTID installs one line by a whole-line write and one by a read miss
+    events = []
+    for partid in partids:
+        events.append(port.start_write(bench.address(0, 300 + partid, 0), bench.random_bytes(64),
+                                       awid=partid % 8, partid=partid))
+        events.append(port.start_read(bench.address(0, 300 + partid, 1), 64, arid=partid % 8,
+                                      partid=partid))
+    for event in events:
+        await event.wait()
+    await bench.check_occupancy()
+
+    await random_traffic(bench, [0], 8, 240 * SCALE, partids)
+    status = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(not status & r.IRQ_PARTID_ERR, "IRQ_STATUS.PARTID_ERR set with every PARTID in range")
+    if v.num_partids == 32:
+        return
+
+    # AxUSER values past the variant's PARTIDs are served as PARTID 0 and counted
+    before = await bench.apb.read(r.PARTID_ERR_COUNT)
+    outside = range(v.num_partids, 32)
+    events = []
+    for k, value in enumerate(outside):
+        events.append(port.start_write(bench.address(0, 400 + k, 0), bench.random_bytes(64),
+                                       awid=k % 8, partid=value))
+        events.append(port.start_read(bench.address(0, 400 + k, 1), 64, arid=k % 8, partid=value))
+    for event in events:
+        await event.wait()
+    after = await bench.apb.read(r.PARTID_ERR_COUNT)
+    bench.expect(after - before == 2 * len(outside),
+                 f"PARTID_ERR_COUNT moved by {after - before} for {2 * len(outside)} requests out of range")
+    status = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(status & r.IRQ_PARTID_ERR, "IRQ_STATUS.PARTID_ERR not set by PARTIDs out of range")
+    await bench.check_occupancy()
+
+
+@cocotb.test()
+async def test_random_every_partid(dut):
+    await run(dut, every_partid, budget=120000 * SCALE)
+
+
+def burst_pause(rng, probability, longest):
+    """Pauses that come in runs, so several bursts can be held back and then let go."""
+    while True:
+        if rng.random() < probability:
+            for _ in range(rng.randint(1, longest)):
+                yield True
+        else:
+            yield False
+
+
+def meeting_span(rng, word, partial):
+    """Offset and length of a write that meets word `word` of its line. A partial
+    span stays inside the word and never covers it whole."""
+    low = 8 * word
+    if partial:
+        start = low + rng.randrange(8)
+        end = rng.randint(start + 1, low + 8)
+        if start == low and end == low + 8:
+            end -= 1
+        return start, end - start
+    kind = rng.random()
+    if kind < 0.3:
+        return low, 8
+    if kind < 0.5:
+        return 0, 64
+    start = rng.randrange(max(0, low - 12), low + 8)
+    end = rng.randint(max(start, low) + 1, min(64, low + 20))
+    return start, end - start
+
+
+def any_span(rng):
+    """Offset and length of a write anywhere in a line, mostly inside one word."""
+    kind = rng.random()
+    if kind < 0.6:
+        return meeting_span(rng, rng.randrange(8), True)
+    if kind < 0.85:
+        start = rng.randrange(60)
+        return start, rng.randint(2, min(24, 64 - start))
+    if kind < 0.95:
+        return 8 * rng.randrange(8), 8
+    return 0, 64
+
+
+def write_shape(rng, variant, start, length):
+    """INCR at full size, or a narrow INCR when the span is aligned to a smaller size."""
+    sizes = [s for s in range(variant.size_full) if start % (1 << s) == 0 and length % (1 << s) == 0]
+    if sizes and rng.random() < 0.3:
+        return rng.choice(sizes)
+    return variant.size_full
+
+
+async def write_order_rounds(bench, rounds):
+    """Rounds of partial and whole-line writes of a few IDs to a few lines of one
+    slice. At the start of a round every target line is clean in the cache and
+    carries an uncorrectable word, so the first partial write there is answered
+    ACCEPT_LATE and then RETRY, and partial writes to the other clean lines of
+    those sets hold the set lock while their old words are checked."""
+    v = bench.variant
+    rng = bench.rng
+    port = bench.ports[0]
+
+    # All traffic is of PARTID 0. Lines of a PARTID within its guarantee and
+    # margin are never evicted for another PARTID, so with many PARTIDs the
+    # target sets would soon be full of such lines and the reads that should
+    # install the next round's lines would bypass.
+    master = port.master
+    order_id, lock_ids, read_ids, pressure_ids = 6, (9, 12), (1, 2, 3), (4, 5)
+    base = rng.randrange(8, v.sets - 32) & ~3
+    target_sets = [base + bank for bank in range(4)]
+    pressure_lines = {bank: [bench.address(0, base + 16 + bank, k) for k in range(4)] for bank in range(4)}
+    every_pressure_line = [a for lines in pressure_lines.values() for a in lines]
+    written = set()
+    retries = 0
+    planted_total = 0
+
+    # backpressure on every channel but AR and AW
+    bench.memory[0].set_latency(read=(8, 120), write=(4, 80))
+    bench.memory[0].set_backpressure(0.2)
+    master.write_if.w_channel.set_pause_generator(burst_pause(random.Random(rng.random()), 0.04, 24))
+    master.read_if.r_channel.set_pause_generator(random_pause(random.Random(rng.random()), 0.15))
+    master.write_if.b_channel.set_pause_generator(random_pause(random.Random(rng.random()), 0.15))
+
+    for round_index in range(rounds):
+        tag = 1 + 3 * round_index
+        planted_lines = [bench.address(0, s, tag) for s in target_sets]
+        lock_lines = [bench.address(0, s, tag + k) for s in target_sets for k in (1, 2)]
+
+        # every line of the round is read in clean
+        primed = planted_lines + lock_lines + (every_pressure_line if round_index == 0 else [])
+        primes = [port.start_read(a, 64, arid=read_ids[k % 3], partid=0) for k, a in enumerate(primed)]
+        for event in primes:
+            await event.wait()
+        await bench.wait_quiet()
+
+        # one uncorrectable word in each target line
+        planted = {}
+        for line in planted_lines:
+            entry = bench.backdoor.find(line)
+            if entry is None or entry.dirty:
+                continue
+            word = rng.randrange(8)
+            bench.backdoor.flip_data(line, rng.sample(range(72), 2), word=word)
+            planted[line] = word
+        if planted:
+            coverage.sample_ecc("data_uncorrectable_clean")
+            bench.model.disturb(0, "uncorrectable words in clean lines")
+        planted_total += len(planted)
+        opened = set()
+
+        async def write(addr, data, awid, size):
+            await port.write(addr, data, awid=awid, partid=0, size=size)
+            opened.add(addr // 64 * 64)
+            written.add(addr // 64 * 64)
+
+        def launch(line, start, length, awid):
+            size = write_shape(rng, v, start, length)
+            return cocotb.start_soon(write(line + start, bench.random_bytes(length), awid, size))
+
+        # The order ID writes each planted line once inside its bad word, back
+        # to back, and after a gap writes the second line again on the same
+        # bytes. Reads on the banks of all but the first line delay their
+        # checks, so the RETRYs of one ID come at different distances. The
+        # writes after that need not meet the bad words, because per-ID order
+        # puts them behind the first writes, and most of them miss the bytes
+        # of the first two, so that a write taking effect out of order is
+        # still seen in the read-back.
+        firsts = list(planted)
+        rng.shuffle(firsts)
+        spans = {line: meeting_span(rng, planted[line], True) for line in firsts}
+        follow = [(line, spans[line]) for line in firsts[1:2]]
+        for _ in range(rng.randint(6, 12)):
+            line = rng.choice(firsts) if firsts and rng.random() < 0.8 else rng.choice(planted_lines)
+            follow.append((line, any_span(rng)))
+        gap = rng.choice([0, rng.randint(1, 8), rng.randint(8, 40)])
+
+        async def order_writer():
+            pressure = [a for line in firsts[1:] for a in pressure_lines[v.set_of(line) % 4]]
+            if pressure:
+                for k in range(rng.randint(0, 24)):
+                    port.start_read(rng.choice(pressure), 64, arid=pressure_ids[k % 2],
+                                    partid=0)
+            events = [launch(line, *spans[line], order_id) for line in firsts]
+            await bench.cycles(gap)
+            for line, span in follow:
+                events.append(launch(line, *span, order_id))
+                if rng.random() < 0.2:
+                    await bench.cycles(rng.randint(1, 12))
+            for task in events:
+                await task
+
+        async def lock_writer(awid):
+            await bench.cycles(rng.randint(0, 20))
+            for _ in range(rng.randint(4, 8)):
+                if rng.random() < 0.15:
+                    line = rng.choice(planted_lines)
+                    start, length = meeting_span(rng, planted.get(line, rng.randrange(8)),
+                                                 rng.random() < 0.6)
+                else:
+                    line = rng.choice(lock_lines)
+                    start, length = meeting_span(rng, rng.randrange(8), rng.random() < 0.8)
+                await write(line + start, bench.random_bytes(length), awid,
+                            write_shape(rng, v, start, length))
+
+        async def reader(arid):
+            for _ in range(rng.randint(4, 8)):
+                choice = rng.random()
+                if choice < 0.4:
+                    line = rng.choice(every_pressure_line)
+                elif choice < 0.7:
+                    line = rng.choice(lock_lines)
+                else:
+                    # a target line only once a write to it has its B, so that a
+                    # write, not a read, is the first to meet the bad word
+                    line = rng.choice(planted_lines)
+                    if line in planted and line not in opened:
+                        line = rng.choice(lock_lines)
+                offset = rng.randrange(0, 64, v.beat_bytes)
+                await port.read(line + offset, rng.randint(1, 64 - offset), arid=arid,
+                                partid=0)
+
+        tasks = [cocotb.start_soon(order_writer())]
+        tasks += [cocotb.start_soon(lock_writer(awid)) for awid in lock_ids]
+        tasks += [cocotb.start_soon(reader(arid)) for arid in read_ids]
+        for task in tasks:
+            await task
+        await bench.wait_quiet()
+
+        # each planted word found is one DATA_CLEAN entry
+        found = set()
+        while (entry := await bench.pop_log()) is not None:
+            key = entry["addr"]
+            bench.expect(entry["type"] == bench.regs.ERR_DATA_CLEAN and entry["slice"] == 0
+                         and key in planted and key not in found,
+                         f"round {round_index}: error log entry {entry} is not the first find of a "
+                         f"planted word")
+            found.add(key)
+        retries += len(found)
+
+    # read back every line written, with no backpressure left
+    bench.memory[0].set_backpressure(0)
+    for channel in (master.read_if.r_channel, master.write_if.b_channel, master.write_if.w_channel):
+        channel.clear_pause_generator()
+        channel.pause = False
+    for line in sorted(written):
+        await port.read(line, 64, arid=1, partid=0)
+    bench.log.info("write order: %d rounds, %d planted words, %d found", rounds, planted_total, retries)
+    bench.expect(planted_total >= 2 * rounds and retries * 4 >= planted_total * 3,
+                 f"only {retries} of {planted_total} planted words were found, in {rounds} rounds")
+
+
+@cocotb.test()
+async def test_random_write_order(dut):
+    await run(dut, lambda bench: write_order_rounds(bench, 24 * SCALE), budget=200000 * SCALE,
+              name="random_write_order")
