@@ -35,6 +35,8 @@ BUILDS = [
             "test_monitor_curves": 90,
             "test_random_several_slices": 60,
             "test_random_one_slice": 50,
+            "test_random_write_order": 100,
+            "test_random_every_partid": 50,
             "test_quota_one_slice": 50,
             "test_regulator_three_rates": 50,
             "test_isolation_stream": 70,

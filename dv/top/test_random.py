@@ -339,20 +339,59 @@ def write_shape(rng, variant, start, length):
     return variant.size_full
 
 
+def memory_order_problems(bench, writes, memory_writes):
+    """Two writes of one AWID to one line take effect in AW order, and memory
+    gets the writes of a line in the order they were decided. So where both
+    went to memory as write-throughs, the later AW must come second there. A
+    memory write is traced to the upstream write whose bytes it carries, and
+    only an exact, unique match counts."""
+    v = bench.variant
+    sources = {}
+    for txn in writes:
+        if txn.port == 0 and txn.data:
+            sources.setdefault(frozenset(txn.data.items()), []).append(txn)
+    latest = {}
+    problems = []
+    traced = 0
+    for request in memory_writes:
+        if request["slice"] != 0:
+            continue
+        data = {}
+        for beat, (word, strobe) in enumerate(zip(request["data"], request["strobes"])):
+            base = request["addr"] + beat * v.beat_bytes
+            for lane in range(v.beat_bytes):
+                if (strobe >> lane) & 1:
+                    data[base + lane] = (word >> (8 * lane)) & 0xFF
+        matches = sources.get(frozenset(data.items()), [])
+        if len(data) == 64 or len(matches) != 1:
+            continue
+        txn = matches[0]
+        traced += 1
+        key = (request["addr"], txn.awid)
+        before = latest.get(key)
+        if before is not None and before.seq > txn.seq:
+            problems.append(f"line {request['addr']:#x}: the write of AWID {txn.awid} with AW at cycle "
+                            f"{txn.aw_cycle} reached memory at cycle {request['cycle']}, after the one "
+                            f"with AW at cycle {before.aw_cycle} that follows it")
+        if before is None or txn.seq > before.seq:
+            latest[key] = txn
+    return problems, traced
+
+
 async def write_order_rounds(bench, rounds):
     """Rounds of partial and whole-line writes of a few IDs to a few lines of one
     slice. At the start of a round every target line is clean in the cache and
     carries an uncorrectable word, so the first partial write there is answered
     ACCEPT_LATE and then RETRY, and partial writes to the other clean lines of
-    those sets hold the set lock while their old words are checked."""
+    those sets hold the set lock while their old words are checked.
+
+    All traffic is of PARTID 0. Lines of a PARTID within its guarantee and
+    margin are never evicted for another PARTID, so with many PARTIDs the
+    target sets would soon be full of such lines, and the reads that should
+    install the next round's lines would bypass."""
     v = bench.variant
     rng = bench.rng
     port = bench.ports[0]
-
-    # All traffic is of PARTID 0. Lines of a PARTID within its guarantee and
-    # margin are never evicted for another PARTID, so with many PARTIDs the
-    # target sets would soon be full of such lines and the reads that should
-    # install the next round's lines would bypass.
     master = port.master
     order_id, lock_ids, read_ids, pressure_ids = 6, (9, 12), (1, 2, 3), (4, 5)
     base = rng.randrange(8, v.sets - 32) & ~3
@@ -362,6 +401,7 @@ async def write_order_rounds(bench, rounds):
     written = set()
     retries = 0
     planted_total = 0
+    write_throughs = 0
 
     # backpressure on every channel but AR and AW
     bench.memory[0].set_latency(read=(8, 120), write=(4, 80))
@@ -408,12 +448,13 @@ async def write_order_rounds(bench, rounds):
 
         # The order ID writes each planted line once inside its bad word, back
         # to back, and after a gap writes the second line again on the same
-        # bytes. Reads on the banks of all but the first line delay their
-        # checks, so the RETRYs of one ID come at different distances. The
+        # bytes. Reads and whole-line writes on the bank of the second line
+        # delay its check, so the RETRYs of one ID come at different
+        # distances. The
         # writes after that need not meet the bad words, because per-ID order
-        # puts them behind the first writes, and most of them miss the bytes
-        # of the first two, so that a write taking effect out of order is
-        # still seen in the read-back.
+        # puts them behind the first writes. Most of them miss the bytes of
+        # the first two, so that a write taking effect out of order is still
+        # seen in the read-back, and the memory order check sees it anyway.
         firsts = list(planted)
         rng.shuffle(firsts)
         spans = {line: meeting_span(rng, planted[line], True) for line in firsts}
@@ -421,15 +462,17 @@ async def write_order_rounds(bench, rounds):
         for _ in range(rng.randint(6, 12)):
             line = rng.choice(firsts) if firsts and rng.random() < 0.8 else rng.choice(planted_lines)
             follow.append((line, any_span(rng)))
-        gap = rng.choice([0, rng.randint(1, 8), rng.randint(8, 40)])
+        gap = rng.choice([0, rng.randint(1, 48), rng.randint(1, 48)])
 
         async def order_writer():
-            pressure = [a for line in firsts[1:] for a in pressure_lines[v.set_of(line) % 4]]
+            pressure = [a for line in firsts[1:2] for a in pressure_lines[v.set_of(line) % 4]]
             if pressure:
-                for k in range(rng.randint(0, 24)):
+                for k in range(rng.randint(0, 32)):
                     port.start_read(rng.choice(pressure), 64, arid=pressure_ids[k % 2],
                                     partid=0)
-            events = [launch(line, *spans[line], order_id) for line in firsts]
+            events = [launch(rng.choice(pressure), 0, 64, pressure_ids[k % 2])
+                      for k in range(rng.choice([0, rng.randint(1, 6)])) if pressure]
+            events += [launch(line, *spans[line], order_id) for line in firsts]
             await bench.cycles(gap)
             for line, span in follow:
                 events.append(launch(line, *span, order_id))
@@ -468,12 +511,20 @@ async def write_order_rounds(bench, rounds):
                 await port.read(line + offset, rng.randint(1, 64 - offset), arid=arid,
                                 partid=0)
 
+        first_aw = len(bench.monitor.aw_log)
+        first_memory_write = len(bench.memory_writes)
         tasks = [cocotb.start_soon(order_writer())]
         tasks += [cocotb.start_soon(lock_writer(awid)) for awid in lock_ids]
         tasks += [cocotb.start_soon(reader(arid)) for arid in read_ids]
         for task in tasks:
             await task
         await bench.wait_quiet()
+
+        problems, traced = memory_order_problems(bench, bench.monitor.aw_log[first_aw:],
+                                                 bench.memory_writes[first_memory_write:])
+        for problem in problems:
+            bench.expect(False, f"round {round_index}: {problem}")
+        write_throughs += traced
 
         # each planted word found is one DATA_CLEAN entry
         found = set()
@@ -493,7 +544,9 @@ async def write_order_rounds(bench, rounds):
         channel.pause = False
     for line in sorted(written):
         await port.read(line, 64, arid=1, partid=0)
-    bench.log.info("write order: %d rounds, %d planted words, %d found", rounds, planted_total, retries)
+    bench.log.info("write order: %d rounds, %d planted words, %d found, %d write-throughs traced",
+                   rounds, planted_total, retries, write_throughs)
+    bench.expect(write_throughs >= rounds, f"only {write_throughs} write-throughs traced to their writes")
     bench.expect(planted_total >= 2 * rounds and retries * 4 >= planted_total * 3,
                  f"only {retries} of {planted_total} planted words were found, in {rounds} rounds")
 
