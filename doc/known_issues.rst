@@ -418,7 +418,20 @@ Failing tests
        can end in a late ``RETRY``, so several refusals of one slot can wait
        at once. The slot has to keep every refused sequence number until its
        request is accepted, and the spread of those numbers within a slot
-       has no bound in the specification yet.
+       has no bound in the specification yet. The top-level
+       ``test_random_write_order`` finds the same fault in edge with
+       ``SEED=17`` (next row).
+   * - ``test_random_write_order`` (edge with ``SEED=17``)
+     - In round 9 AWID 6 writes byte 0x70878d once on a clean line whose
+       word 1 was given an uncorrectable error (AW at cycle 8707), and
+       again 31 cycles later (AW at 8738). Both go to memory as
+       write-throughs, the younger at cycle 8765 and the older at 8832, so
+       the older byte lands last, although both B responses come in AW
+       order (8769 and 8795). This is the fault of
+       ``test_late_retries_one_id`` seen at the ports (``make test
+       VARIANT=edge TESTS=test_random_write_order SEED=17``). The runs with
+       seeds 1, 3, 5, 11 and 13 in edge and seed 1 in srv pass, so the
+       suite's own seed does not show it.
 
 Verification and implementation not done
 ----------------------------------------
@@ -462,14 +475,19 @@ Verification and implementation not done
        and builds it once more before it counts.
      - The cause was not found. The machine ran a layout and a slice
        synthesis beside CI at the time.
-   * - Sixteen of the test plan's 74 cover bins are never hit: PARTIDs
-       10, 14, 16 to 19 and 22 to 30 of ``top.partid``, because no
-       top-level test reads or writes with them, and a FIXED read that is
-       not narrow (``top.read.burst_x_narrow``), because the four FIXED
-       reads of the top-level tests are all narrow. They are listed as gaps
-       in ``dv/coverage_known_misses.txt``, so ``make coverage`` passes with
-       them, and no test was added for them. Lines (99.5%) and branches
-       (98.2%) meet the goal in the merge of the last ``bash .ci/run``.
+   * - Lines (99.5%) and branches (98.2%) meet the goal in the merge of
+       the last ``bash .ci/run``. Sixteen of the test plan's 74 cover bins
+       were never hit in it: PARTIDs 10, 14, 16 to 19 and 22 to 30 of
+       ``top.partid`` and a FIXED read that is not narrow. The tests
+       ``test_random_every_partid`` and ``test_fixed_full_width`` were added
+       for them. Their coverage runs hit all sixteen. The edge run of
+       ``test_random_every_partid`` alone hits every ``top.partid`` bin,
+       16 to 31 as values out of range, and the FIXED bin is hit in both
+       variants. The first srv run of ``test_random_every_partid`` ran past
+       its budget of 120,000 cycles after both of its maintenance walks
+       (about 23,000 cycles each) and wrote no cover points, and the cause
+       of the long tail was not traced. A whole ``make coverage`` has not
+       been run since.
      - That merge lacks the two runs of
        ``test_ingress_read_side::test_read_side_partid_turns``, which hung
        in that run on an undriven input and were fixed after it. The 497

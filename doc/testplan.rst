@@ -441,14 +441,16 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        to 12 more writes anywhere in the four lines. AWIDs 9 and 12 write
        parts of words of the other clean lines, holding their sets' lock
        while the old words are checked, and now and then the four lines.
-       Up to 24 full-line hits on the banks of all but the first line delay
-       those checks. Three ARIDs read the lines, a planted one only after a
-       write to it has its B. W is paused in runs of up to 24 cycles, and R,
-       B and memory stall at random. Every read is checked against the
-       scoreboard and every B must be OKAY. Each round's log may hold only
-       ``DATA_CLEAN`` entries, at most one per planted line, at least three
-       quarters of the planted words must be found, and every line written
-       is read back at the end
+       Up to 32 full-line reads and 6 full-line writes on the bank of the
+       second line delay its check. Three ARIDs read the lines, a planted
+       one only after a write to it has its B. W is paused in runs of up to
+       24 cycles, and R, B and memory stall at random. Every read is checked
+       against the scoreboard and every B must be OKAY. Where two writes of
+       one AWID to one line both go to memory as write-throughs, traced by
+       their bytes, the later AW must reach memory second. Each round's log
+       may hold only ``DATA_CLEAN`` entries, at most one per planted line, at
+       least three quarters of the planted words must be found, and every
+       line written is read back at the end
    * - ``test_random_every_partid``
      - Every PARTID of the variant installs one line by a whole-line write
        and one by a read miss, and ``OCCUPANCY`` is checked for each. Then

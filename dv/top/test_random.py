@@ -285,7 +285,8 @@ async def every_partid(bench):
 
 @cocotb.test()
 async def test_random_every_partid(dut):
-    await run(dut, every_partid, budget=120000 * SCALE)
+    # srv maintenance walks alone take over 20,000 cycles each
+    await run(dut, every_partid, budget=400000 * SCALE)
 
 
 def burst_pause(rng, probability, longest):
@@ -367,12 +368,15 @@ def memory_order_problems(bench, writes, memory_writes):
             continue
         txn = matches[0]
         traced += 1
+        txn.memory_cycle = request["cycle"]
         key = (request["addr"], txn.awid)
         before = latest.get(key)
         if before is not None and before.seq > txn.seq:
-            problems.append(f"line {request['addr']:#x}: the write of AWID {txn.awid} with AW at cycle "
-                            f"{txn.aw_cycle} reached memory at cycle {request['cycle']}, after the one "
-                            f"with AW at cycle {before.aw_cycle} that follows it")
+            problems.append(f"line {request['addr']:#x}: the write of AWID {txn.awid} to {txn.addr:#x} "
+                            f"({len(txn.data)} bytes, AW at cycle {txn.aw_cycle}, B at {txn.b_cycle}) "
+                            f"reached memory at cycle {request['cycle']}, after the write to "
+                            f"{before.addr:#x} ({len(before.data)} bytes, AW at {before.aw_cycle}, B at "
+                            f"{before.b_cycle}) that follows it, at cycle {before.memory_cycle}")
         if before is None or txn.seq > before.seq:
             latest[key] = txn
     return problems, traced
