@@ -515,17 +515,6 @@ Failing tests
        fill, so a maintenance clean, a parked write-through or a forced
        reclaim that needs a free record could wait for as long as the stream
        lasts. Neither change was taken.
-   * - ``test_random_write_order`` (edge with ``SEED=17``)
-     - In round 9 AWID 6 writes byte 0x70878d once on a clean line whose
-       word 1 was given an uncorrectable error (AW at cycle 8707), and
-       again 31 cycles later (AW at 8738). Both go to memory as
-       write-throughs, the younger at cycle 8765 and the older at 8832, so
-       the older byte lands last, although both B responses come in AW
-       order (8769 and 8795). This is the fault of
-       ``test_late_retries_one_id`` (design review, I6) seen at the ports (``make test
-       VARIANT=edge TESTS=test_random_write_order SEED=17``). The runs with
-       seeds 1, 3, 5, 11 and 13 in edge and seed 1 in srv pass, so the
-       suite's own seed does not show it.
    * - ``test_random_every_partid`` (srv)
      - The run stops on its budget of 400,000 cycles (``make test
        VARIANT=srv TESTS=test_random_every_partid``). Both maintenance walks
