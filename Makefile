@@ -89,8 +89,18 @@ elab:
 	    yosys -q -l $(BUILD_DIR)/elab/$$module.log -c syn/elab.tcl > /dev/null; \
 	done
 
+# Without TESTS, make test runs the variant's share of the CI suite
+# (dv/ci_tests.txt) and make regress runs every test of both variants
 test:
 	$(PYTHON) scripts/run_tests.py --variant $(VARIANT) --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR)/sim
+
+# The srv run of test_epoch_apply_wait took 5,262 s on a loaded machine
+REGRESS_TIMEOUT ?= 7200
+
+.PHONY: regress
+regress:
+	$(PYTHON) scripts/run_tests.py --variant srv,edge --suite full --seed $(SEED) --jobs $(JOBS) \
+	  --timeout $(REGRESS_TIMEOUT) --build-dir $(BUILD_DIR)/regress
 
 # Coverage builds carry the line and branch counters, so they live apart from
 # the test builds (CI runs its tests on them instead). A variant whose suite is

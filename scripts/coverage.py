@@ -237,7 +237,8 @@ def measure(args, out, problems, report):
     runs = sum(len(record["runs"]) for record in records)
     report.append("Verilator line and branch coverage of rtl/ without the *_sva.sv checkers and")
     report.append("testbench wrappers, merged from %d test runs (%s), with %d exclusions from %s"
-                  % (runs, ", ".join("%s seed %d, %d runs" % (record["variant"], record["seed"], len(record["runs"]))
+                  % (runs, ", ".join("%s seed %d, %s suite, %d runs" % (record["variant"], record["seed"],
+                                                                 record.get("suite", "full"), len(record["runs"]))
                                      for record in records),
                      len(entries), EXCLUSIONS.relative_to(ROOT)))
     report.append("The test runs are listed at the end of %s" % (out / "report.txt"))

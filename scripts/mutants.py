@@ -16,11 +16,11 @@ time-out does not.
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
-import tempfile
 import time
 from pathlib import Path
 
@@ -219,53 +219,56 @@ def check():
     return 1 if gone else 0
 
 
-def run_row(row, variant, coverage):
-    with tempfile.TemporaryDirectory(prefix="bll_mutant_") as temp:
-        copy = Path(temp) / "tree"
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-        path = copy / row["file"]
-        lines = path.read_text().splitlines()
-        number = locate(lines, row)
-        if number is None:
-            return "line gone"
-        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"]
-        path.write_text("\n".join(lines) + "\n")
-        if not row["tests"]:
-            return "no test"
-        log = Path(temp) / "run.log"
-        start = time.monotonic()
-        with log.open("w") as stream:
-            process = subprocess.Popen(
-                [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-                 "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"]
-                + (["--coverage"] if coverage else []),
-                cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
-            )
-            # wait4 counts the CPU time of the row's builds and tests too
-            _, status, usage = os.wait4(process.pid, 0)
-            process.returncode = os.waitstatus_to_exitcode(status)
-        output = log.read_text()
-        failures = [line for line in output.splitlines() if line.startswith("FAIL")]
-        real = [line for line in failures if "timed out" not in line]
-        if "BUILD FAILED" in output:
-            outcome = "does not build"
-            print("       row %s build output ends:\n%s" % (row["id"], "\n".join(output.splitlines()[-15:])),
-                  flush=True)
-        elif real:
-            outcome = "killed"
-        elif failures:
-            outcome = "timed out"
-        else:
-            outcome = "survived"
-        print("TIME   mutant %s %s, %.0f s, cpu %.0f s" % (row["id"], outcome, time.monotonic() - start,
-                                                         usage.ru_utime + usage.ru_stime), flush=True)
-        if failures:
-            print("       %s" % failures[0], flush=True)
-        return outcome
+def run_row(row, variant, slot):
+    # The copy sits at the same path for every row of a slot, because
+    # Verilator writes source paths into the C++ and the compiler cache
+    # would miss on a new one
+    shutil.rmtree(slot, ignore_errors=True)
+    slot.mkdir(parents=True)
+    copy = slot / "tree"
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    path = copy / row["file"]
+    lines = path.read_text().splitlines()
+    number = locate(lines, row)
+    if number is None:
+        return "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+    if not row["tests"]:
+        return "no test"
+    log = slot / "run.log"
+    start = time.monotonic()
+    with log.open("w") as stream:
+        process = subprocess.Popen(
+            [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
+             "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
+            cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
+        )
+        # wait4 counts the CPU time of the row's builds and tests too
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    output = log.read_text()
+    failures = [line for line in output.splitlines() if line.startswith("FAIL")]
+    real = [line for line in failures if "timed out" not in line]
+    if "BUILD FAILED" in output:
+        outcome = "does not build"
+        print("       row %s build output ends:\n%s" % (row["id"], "\n".join(output.splitlines()[-15:])),
+              flush=True)
+    elif real:
+        outcome = "killed"
+    elif failures:
+        outcome = "timed out"
+    else:
+        outcome = "survived"
+    print("TIME   mutant %s %s, %.0f s, cpu %.0f s" % (row["id"], outcome, time.monotonic() - start,
+                                                     usage.ru_utime + usage.ru_stime), flush=True)
+    if failures:
+        print("       %s" % failures[0], flush=True)
+    return outcome
 
 
-def run(ids, ci_only, variant, jobs, coverage=False):
+def run(ids, ci_only, variant, jobs):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
@@ -291,19 +294,30 @@ def run(ids, ci_only, variant, jobs, coverage=False):
         print("ERROR: %d rows waived, at most %d allowed" % (len(waived), MAX_WAIVED))
         print("0 passed, 1 failed")
         return 1
-    pending = [row for row in rows if row["id"] not in settled]
+    # Rows of one unit run one after the other, so that with one job each
+    # finds the files of the row before it in the compiler cache
+    pending = sorted((row for row in rows if row["id"] not in settled), key=lambda row: row["unit"])
     killed = 0
     others = 0
     # A top-level build can fail for want of memory on a loaded machine, so a
     # row that does not build is built once more before it counts
+    slots = queue.Queue()
+    for index in range(jobs):
+        slots.put(ROOT / "build" / "mutant_slots" / str(index))
+
     def run_row_again(row):
-        outcome = run_row(row, row["variant"] or variant, coverage)
-        if outcome == "does not build":
-            outcome = run_row(row, row["variant"] or variant, coverage)
+        slot = slots.get()
+        try:
+            outcome = run_row(row, row["variant"] or variant, slot)
+            if outcome == "does not build":
+                outcome = run_row(row, row["variant"] or variant, slot)
+        finally:
+            slots.put(slot)
         return outcome
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = dict(zip([row["id"] for row in pending], pool.map(run_row_again, pending)))
+    shutil.rmtree(ROOT / "build" / "mutant_slots", ignore_errors=True)
     for row in rows:
         if row["id"] in settled:
             kind, reason = settled[row["id"]]
@@ -333,8 +347,6 @@ def main():
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--variant", default="srv")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    run_parser.add_argument("--coverage", action="store_true",
-                            help="build with the coverage counters, as the CI test stage does")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, [item for item in args.units.split(",") if item] or None)
@@ -342,7 +354,7 @@ def main():
     if args.command == "check":
         return check()
     ids = [item for item in args.ids.split(",") if item]
-    return run(ids, args.ci, args.variant, args.jobs, args.coverage)
+    return run(ids, args.ci, args.variant, args.jobs)
 
 
 if __name__ == "__main__":

@@ -17,6 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 DEFS = ROOT / "rtl" / "include" / "bll_defs.vh"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+CI_TESTS = ROOT / "dv" / "ci_tests.txt"
 VARIANT_KEYS = ("NUM_SLICES", "SET_W", "DATA_W", "PARTID_W", "HAS_PCTL")
 
 BUILD_ARGS = [
@@ -121,6 +122,65 @@ def read_known_failures():
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def read_ci_tests():
+    """Variants of the tests that dv/ci_tests.txt lists, and the CPU seconds of runs it leaves out."""
+    listed = {}
+    for number, line in enumerate(CI_TESTS.read_text().splitlines(), 1):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        where = "%s:%d" % (CI_TESTS.name, number)
+        if len(fields) < 2:
+            raise ValueError("%s names no variants" % where)
+        variants = set() if fields[1] == "none" else set(fields[1].split(","))
+        moved = {}
+        for item in fields[2:]:
+            variant, _, seconds = item.partition("=")
+            if not seconds.isdigit():
+                raise ValueError("%s: %s is not variant=seconds" % (where, item))
+            moved[variant] = int(seconds)
+        if not variants <= {"srv", "edge"} or not set(moved) <= {"srv", "edge"}:
+            raise ValueError("%s names a variant other than srv and edge" % where)
+        listed[fields[0]] = (variants, moved, where)
+    return listed
+
+
+def ci_variants(listed, area, module, name):
+    """Variants in which CI runs a test: its line in dv/ci_tests.txt, else the default."""
+    for key in ("%s.%s" % (module, name), name):
+        if key in listed:
+            return listed[key][0]
+    return {"edge"} if area.name == "top" else {"srv"}
+
+
+def check_ci_tests(listed, areas):
+    """Every line names a test, and every run it leaves out has its CPU seconds."""
+    problems = []
+    found = {}
+    for area, entries in areas:
+        for entry in entries:
+            for module in entry["tests"]:
+                path = area / (module + ".py")
+                if path.exists():
+                    for name in test_functions(path):
+                        for key in (name, "%s.%s" % (module, name)):
+                            if (area, module, name) not in found.setdefault(key, []):
+                                found[key].append((area, module, name))
+    for name, (variants, moved, where) in listed.items():
+        if name not in found:
+            problems.append("%s names no test: %s" % (where, name))
+            continue
+        if len({place[:2] for place in found[name]}) > 1:
+            problems.append("%s: %s is in several modules, so it needs its module name" % (where, name))
+            continue
+        default = ci_variants({}, *found[name][0])
+        for variant in default - variants:
+            if variant not in moved:
+                problems.append("%s leaves the %s run of %s out of CI without its CPU seconds"
+                                % (where, variant, name))
+    return problems
 
 
 def child_main(request):
@@ -315,8 +375,13 @@ def parse_results(results_path):
     return outcomes
 
 
-def select_builds(variant, selected, build_root, matched, results, coverage):
-    """Builds of one variant, each with the test runs that use it."""
+def select_builds(variant, selected, build_root, matched, results, coverage, suite, listed):
+    """Builds of one variant, each with the test runs that use it.
+
+    Named tests run wherever they are asked for. Without names the ci suite
+    takes each test in the variants of dv/ci_tests.txt, and the full suite
+    takes every test.
+    """
     builds = []
     for area, entries in load_areas():
         for entry in entries:
@@ -338,6 +403,10 @@ def select_builds(variant, selected, build_root, matched, results, coverage):
                         results.append(("%s/%s" % (label, module), module, False, "test module not found"))
                     continue
                 functions = test_functions(module_path)
+                if not selected and suite == "ci":
+                    functions = [name for name in functions if variant in ci_variants(listed, area, module, name)]
+                    if not functions:
+                        continue
                 if not selected or module in selected:
                     matched.add(module)
                     chosen = functions
@@ -474,6 +543,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="stop at the first test that fails and is not a known failure")
+    parser.add_argument("--suite", choices=("ci", "full"), default="ci",
+                        help="without --tests: the tests that CI runs (dv/ci_tests.txt) or every test")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage and keep every run's counts")
     parser.add_argument("--child")
@@ -495,8 +566,18 @@ def main():
     matched = set()
     results = []
     builds = []
+    try:
+        listed = read_ci_tests()
+        problems = check_ci_tests(listed, load_areas())
+    except (OSError, ValueError) as error:
+        problems = [str(error)]
+    if problems:
+        print("\n".join("ERROR: " + problem for problem in problems))
+        print("0 passed, 1 failed")
+        return 1
     for variant in variants:
-        builds += select_builds(variant, selected, build_root, matched, results, args.coverage)
+        builds += select_builds(variant, selected, build_root, matched, results, args.coverage, args.suite,
+                                listed)
     missing = [name for name in selected if name not in matched]
     if missing:
         print("ERROR: no test named %s" % ", ".join(missing))
@@ -603,7 +684,8 @@ def main():
                     for _, chosen, request in test_runs if request["variant"] == variant]
             builds_run = [build["label"] for build in builds if build["variant"] == variant]
             record = build_root / ("%s.runs.json" % variant)
-            record.write_text(json.dumps({"variant": variant, "seed": args.seed, "builds": builds_run,
+            record.write_text(json.dumps({"variant": variant, "seed": args.seed, "suite": args.suite,
+                                          "builds": builds_run,
                                           "runs": runs}, indent=1) + "\n")
 
     # Report
