@@ -54,8 +54,9 @@ Verible and Python 3 with the packages pinned in `dv/requirements.txt`.
 
 ```
 make lint  VARIANT=srv            # Verilator -Wall and slang
-make test  VARIANT=srv            # every unit and top-level test
+make test  VARIANT=srv            # the srv share of the CI suite
 make test  VARIANT=edge TESTS=test_regs SEED=11
+make regress                      # every unit and top-level test of both variants, before a release
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
@@ -69,7 +70,20 @@ bash .ci/run                      # what CI runs: lint, test with coverage, elab
 ```
 
 `make test` builds each test area once per variant and starts its tests as
-soon as that build is done, one process per test function. `make synth` needs
+soon as that build is done, one process per test function. Named tests
+(`TESTS=...`) run in the variant asked for.
+
+CI runs a share of the suite, which `dv/ci_tests.txt` sets. A top-level
+test runs in edge, because most of the logic is the same in both variants
+and the edge top builds and simulates in about half the time. It runs in srv
+as well where srv behaves differently (the partition controller, PARTIDs 16
+to 31, the register map) or where it measures a target at srv sizes (hit
+latency, R busy, miss and writeback bandwidth, isolation, quotas). A unit
+test runs on its srv build, so the srv parameters of every unit are covered.
+A new test follows these defaults until it gets a line in the file. A test
+that leaves CI for `make regress` gets a line that gives its CPU seconds,
+and the known issues list it. `make regress` runs every test of both
+variants, the long runs included, and must pass before each release. `make synth` needs
 `FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
 and macro libraries.
 
