@@ -61,7 +61,7 @@ make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
 make coverage                     # line, branch and cover point coverage of both variants' suites
 make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr at small sizes
-make mutants VARIANT=srv          # planted faults against their tests
+make mutants VARIANT=srv          # planted faults against their tests (IDS=3,7 for some rows)
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
 make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
@@ -95,8 +95,11 @@ plan's cover points. Every exclusion is a line of
 and of the branches, and every cover bin hit. A figure below 90% passes only
 at or above the floor listed for it in `dv/coverage_known_misses.txt`, and a
 bin never hit must be listed there too. Missing, cut or unreadable data fails
-the target. CI runs its tests on the coverage builds, so one build of each top
-serves the tests and the report, which names the test runs it merged.
+the target. CI runs its share of the suite on the coverage builds, so one build
+of each top and of each unit harness serves the tests and the report, which
+names the suite and every test run it merged. The goal holds on that share
+alone, so a test that leaves CI must not take coverage with it. The mutant
+rows and `make regress` build without the counters.
 
 ## What works on main
 
