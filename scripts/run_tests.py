@@ -276,6 +276,14 @@ def run_build(request, timeout):
     if STOP.is_set():
         return -1, NOT_RUN
     code, message = run_child(request, timeout)
+
+    # On the shared build machine a build's runner process has been killed
+    # from outside while its compilers ran on, so such a build runs once more
+    if code < 0 and not message and not STOP.is_set():
+        print("RETRY  %s %s, killed by signal %d" % (request["action"], request["label"], -code), flush=True)
+        code, message = run_child(request, timeout)
+        if code < 0 and not message:
+            message = "killed by signal %d twice" % -code
     if STOP.is_set() and code != 0:
         return code, NOT_RUN
     return code, message
@@ -342,11 +350,13 @@ def run_child(request, timeout):
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
+
+    # Nothing of the child's group may outlive it
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
     if timed_out.is_set():
-        try:
-            os.killpg(process.pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
         code = -1
         message = "timed out after %d s" % timeout
     else:
