@@ -420,6 +420,38 @@ Failing tests
        request is accepted, and the spread of those numbers within a slot
        has no bound in the specification yet.
 
+Tests run only in make regress
+------------------------------
+
+CI must finish within 100 minutes on a two-core machine, so it runs the
+share of the suite that ``dv/ci_tests.txt`` sets and leaves the rest to
+``make regress``, which runs every test of both variants before each
+release. Every measurement of a target, every corner case of the
+requirements and the test of every design review finding stays in CI in at
+least one variant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Runs left to ``make regress``
+     - Reason
+   * - ``test_epoch_apply_wait`` in srv
+     - It simulates the 2^20-cycle epoch of the requirements' set-up on the
+       eight-slice model, which took 2,993 CPU seconds on a plain build and
+       4,857 on a coverage build (5,262 s of wall time), more than CI's
+       whole budget on one core. The edge run, which checks the same
+       sequence on four slices, stays in CI.
+   * - The srv runs of the top-level tests that ``dv/ci_tests.txt`` does
+       not name (@@SRVCOUNT@@ tests)
+     - The logic they reach is the same in both variants, and their edge
+       runs stay in CI. The srv runs kept in CI are those of the targets,
+       the controller, the register map and PARTIDs 16 to 31. @@SRVCPU@@
+   * - The edge runs of the unit tests (@@EDGECOUNT@@ runs on 12 edge unit
+       builds)
+     - Each unit is built at srv sizes in CI, and the edge top-level suite
+       reaches the edge parameter branches. @@EDGECPU@@
+
 Verification and implementation not done
 ----------------------------------------
 

@@ -422,8 +422,12 @@ def select_builds(variant, selected, build_root, matched, results, coverage, sui
                     chosen = functions
                     testcase = None
                 else:
+                    # a name can carry its module (test_bll_data.test_read_errors)
+                    qualified = {"%s.%s" % (module, name): name for name in functions}
                     chosen = [name for name in functions if name in selected]
+                    chosen += [name for key, name in qualified.items() if key in selected and name not in chosen]
                     matched.update(chosen)
+                    matched.update(key for key in qualified if key in selected)
                     testcase = ",".join(chosen) if chosen else None
                 if chosen or testcase is None and (not selected or module in selected):
                     jobs.append((module, chosen, testcase))

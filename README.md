@@ -83,7 +83,9 @@ test runs on its srv build, so the srv parameters of every unit are covered.
 A new test follows these defaults until it gets a line in the file. A test
 that leaves CI for `make regress` gets a line that gives its CPU seconds,
 and the known issues list it. `make regress` runs every test of both
-variants, the long runs included, and must pass before each release. `make synth` needs
+variants, the long runs included, and must pass before each release.
+
+`make synth` needs
 `FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
 and macro libraries.
 
@@ -100,6 +102,27 @@ of each top and of each unit harness serves the tests and the report, which
 names the suite and every test run it merged. The goal holds on that share
 alone, so a test that leaves CI must not take coverage with it. The mutant
 rows and `make regress` build without the counters.
+
+## CI time
+
+CI must finish within 100 minutes on a machine with two cores. The figures
+below are wall times after set-up (apt and pip), from a fresh clone with an
+empty `HOME`.
+
+| Run | Machine | Result | Time | Measured by |
+|---|---|---|---|---|
+| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | @@RESULT@@ | @@TIME@@ | `bash .ci/run` |
+| CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
+| Every test of both variants | | **not run yet** | | `make regress` |
+
+The stages of that two-core run overlap, so each has its own wall time and
+the time after the start of CI at which it finished.
+
+@@STAGES@@
+
+The largest steps in CPU seconds, from the `TIME` lines of the same run:
+
+@@STEPS@@
 
 ## What works on main
 
