@@ -95,31 +95,65 @@ Targets missed
        -1,244 to -1,064), because the late free of a moving MSHR then fed
        the new candidates. That change was not kept, and its specification
        text was not taken either.
-   * - CI runs past its half-hour aim. ``bash .ci/run`` runs lint, test,
-       elab, coverage, formal and the CI mutant rows, and its tests run on
-       the coverage builds, so one build of each top serves the tests and
-       the coverage report. The last full run took 5,875 s after set-up (98
-       minutes) on the 8-core build machine, which also ran a layout and a
-       slice synthesis beside it. Its stage times were lint 242 s (edge) and
-       486 s (srv), elab 306 s and 889 s, formal 285 s, mutant rows 3,014 s,
-       tests 5,857 s and the coverage merge 18 s. The half hour was missed
-       in two attempts (plain builds with the scheduler, then coverage
-       builds), so the breakdown stands here.
-     - The chain that bounds it is the srv top build (about 550 s) and then
-       the srv run of ``test_epoch_apply_wait``, which simulates the
-       2^20-cycle epoch of the requirements' set-up on a single-threaded
-       model. On the coverage build it took 5,262 s (4,857 CPU seconds),
-       against 3,186 s (2,993 CPU seconds) on a plain build in the run
-       before, so the counters and this release's logic cost it more than
-       the 11% measured on a short run. ``TEST_TIMEOUT`` in ``.ci/run`` is
-       6,600 s for it. Everything else finished beside it. A threaded srv
-       model has not been measured on a quiet machine. See `CI time`_ for
-       the breakdown and what was tried.
+   * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
+       took @@CIMIN@@ minutes after set-up (README, CI time), inside the 100
+       minutes that a two-core CI machine allows. It was not timed on eight
+       cores with the present share of the suite.
+     - The two top builds alone take @@TOPCPU@@ CPU seconds, and the edge
+       run of ``test_epoch_apply_wait`` @@EPOCHCPU@@. The srv run of that
+       test and the other runs listed under `Tests run only in make
+       regress`_ are left to ``make regress``. See `CI time`_ for the
+       breakdown and what was tried.
 
 CI time
 -------
 
-The figures below are CPU seconds, which the test runner now prints for
+CI now runs on two cores. Each top and each unit harness is built once per
+run, with the coverage counters, because the tests that run on it feed the
+coverage report. The mutant rows build without them. The runs that CI
+leaves out are listed under `Tests run only in make regress`_.
+
+@@TWOCORE@@
+
+Verilator threads were measured on the srv top with coverage, on two cores
+that nothing else used (``taskset -c 0,1``), with the same three tests on
+each build (``make test VARIANT=srv
+TESTS=test_hit_latency,test_quota_even,test_isolation_stream`` with the
+manifest's ``threads`` entry set for the threaded build). The rest of the
+machine was loaded by other work, which may account for part of the
+difference between the two compiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - srv top with coverage, two cores
+     - One thread
+     - ``--threads 2``
+   * - Verilator output
+     - 294 MB in 400 files
+     - 330 MB in 438 files
+   * - Verilator run
+     - 128 CPU s (178 s wall)
+     - 124 CPU s (144 s wall)
+   * - C++ compile on two jobs
+     - 889 CPU s (455 s wall)
+     - 666 CPU s (340 s wall)
+   * - ``test_hit_latency``
+     - 6 CPU s (7 s wall)
+     - 9 CPU s (6 s wall)
+   * - ``test_isolation_stream``
+     - 33 CPU s (34 s wall)
+     - 57 CPU s (32 s wall)
+   * - ``test_quota_even``
+     - 27 CPU s (28 s wall)
+     - 41 CPU s (28 s wall)
+
+The threaded model is no faster in wall time and costs 40% to 70% more CPU,
+and each of its tests holds both cores. @@THREADS@@ The single-threaded
+build was kept.
+
+The figures below are earlier CPU seconds, which the test runner now prints for
 every Verilator run, C++ compile and test (the ``TIME`` lines of
 ``make test``, and of ``make mutants`` for each row). Wall times on the
 shared build machine mean little, because its load average stayed between
@@ -232,22 +266,6 @@ The coverage build reports three UNOPTFLAT warnings on
 ``bll_tagpipe.wq_force`` that the plain build does not, so that loop
 settles by iteration there. Its cost is inside the 11% above.
 
-CI runs its tests on the coverage builds (``run_tests.py --coverage``, in
-``build/cov``) and the mutant rows build with the counters too
-(``mutants.py run --coverage``), because only builds with the same options
-find the unit builds in the compiler cache. ``make test`` and ``make
-mutants`` build without the counters. Separate plain and coverage builds
-would not shorten the chain, because the coverage report needs the whole
-suite, the srv epoch test included, on a coverage build.
-
-A dedicated 8-core machine is bound by the longest chain: the srv Verilator
-run, the srv compile on all cores (about five minutes) and then the srv
-epoch test on one core. The rest (the edge build and tests, the unit builds
-and tests, lint, elab and the mutant rows) is estimated at about two hours
-of CPU time, which fits on the other seven cores in that time. The unit
-tests and most mutant rows were not timed, and a full ``bash .ci/run`` was
-not timed on a quiet machine, before or after these changes.
-
 The C++ compile costs about 12 CPU seconds per megabyte of Verilator output
 at the default ``-Os``. The top builds are large because Verilator emits the
 clocked logic of every slice instance separately. The functions differ in
@@ -269,9 +287,15 @@ What changed:
   mostly take the cores that the tests leave idle.
 * With ccache the first compile finishes before any other starts, so every
   other build finds the Verilator runtime (about 27 CPU seconds) in the
-  cache. A build of the same sources in another folder found every file in
-  the cache, so a mutant row should recompile only the files of its changed
-  module, once the plain build of its unit is done.
+  cache. The mutant rows run one at a time in a copy at a fixed path, so a
+  row finds the files that the row before it compiled for the same unit.
+  Verilator writes source paths into a few of its files, which would miss
+  the cache in a new folder.
+* A build whose runner process is killed from outside is built once more.
+  In the first two-core CI run on the shared machine the runner process of
+  the srv top compile died after 236 s with no message while its compilers
+  ran on, and every srv top test then failed. The build of mutant row 8
+  that failed in an earlier run ended the same way, with 1 s of CPU time.
 * Test processes stay in the runner's session. With the kernel's
   autogroups every session is a scheduling group of its own, so with one
   session per test a niced job still got an equal share of the CPU.
@@ -326,13 +350,12 @@ the clock in the GPI layer (``impl="gpi"``), so it costs about 55 µs a
 cycle, or about 58 s of the 2^20-cycle epoch (2% of the srv run). The test
 was left unchanged.
 
-What would reach the aim: the srv epoch test alone is more than twice the
-aim. Perf on the edge run shows 80% of its time in the slices' clocked and
-input logic and about 10% in assertion bookkeeping. A threaded
-model for that test alone should be measured on a machine with free cores.
-``OPT_FAST=-O2`` for the top builds was started but not
-finished. Simulating a shorter epoch would change what the test checks,
-because the requirements' set-up writes an epoch of 2^20 cycles.
+The srv epoch test alone is more than twice the half-hour aim, so it runs
+in ``make regress`` only. Perf on the edge run shows 80% of its time in the
+slices' clocked and input logic and about 10% in assertion bookkeeping.
+``OPT_FAST=-O2`` for the top builds was started but not finished.
+Simulating a shorter epoch would change what the test checks, because the
+requirements' set-up writes an epoch of 2^20 cycles.
 
 Partial coverage
 ----------------

@@ -346,7 +346,7 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--variant", default="srv")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, [item for item in args.units.split(",") if item] or None)

@@ -553,7 +553,7 @@ def main():
     parser.add_argument("--tests", default="")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-dir", default="build/sim")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "2400")))
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="stop at the first test that fails and is not a known failure")
