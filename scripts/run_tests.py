@@ -435,11 +435,11 @@ def select_builds(variant, selected, build_root, matched, results, coverage, sui
                 continue
 
             # One process per test function, so a long module does not hold
-            # the run up. Every test resets the design itself, so none relies
+            # the run up, also where several functions of a module are named. Every test resets the design itself, so none relies
             # on the one before it.
             runs = []
             for module, chosen, testcase in jobs:
-                if testcase is None and chosen:
+                if chosen:
                     runs.extend((module, [name], name) for name in chosen)
                 else:
                     runs.append((module, chosen, testcase))
