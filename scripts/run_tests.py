@@ -434,9 +434,10 @@ def select_builds(variant, selected, build_root, matched, results, coverage, sui
             if not jobs:
                 continue
 
-            # One process per test function, so a long module does not hold
-            # the run up, also where several functions of a module are named. Every test resets the design itself, so none relies
-            # on the one before it.
+            # One process per test function, also where several functions of
+            # a module are named, so a long module does not hold the run up.
+            # Every test resets the design itself, so none relies on the one
+            # before it.
             runs = []
             for module, chosen, testcase in jobs:
                 if chosen:
