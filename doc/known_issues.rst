@@ -96,11 +96,11 @@ Targets missed
        the new candidates. That change was not kept, and its specification
        text was not taken either.
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
-       took @@CIMIN@@ minutes after set-up (README, CI time), inside the 100
+       took 64 minutes after set-up (README, CI time), inside the 100
        minutes that a two-core CI machine allows. It was not timed on eight
        cores with the present share of the suite.
-     - The two top builds alone take @@TOPCPU@@ CPU seconds, and the edge
-       run of ``test_epoch_apply_wait`` @@EPOCHCPU@@. The srv run of that
+     - The two top builds alone take 1,603 CPU seconds, and the edge
+       run of ``test_epoch_apply_wait`` 785. The srv run of that
        test and the other runs listed under `Tests run only in make
        regress`_ are left to ``make regress``. See `CI time`_ for the
        breakdown and what was tried.
@@ -113,7 +113,12 @@ run, with the coverage counters, because the tests that run on it feed the
 coverage report. The mutant rows build without them. The runs that CI
 leaves out are listed under `Tests run only in make regress`_.
 
-@@TWOCORE@@
+The two-core run of the README (``taskset -c 0,1 env JOBS=2 bash .ci/run``
+on a fresh clone) took 3,843 s after set-up. Its test stage ended after
+3,261 s, and the mutant rows, which run at a lower priority, took the last
+ten minutes. The tests used 5,251 CPU seconds and the mutant rows 1,467, so
+with lint, elab and formal the two cores were busy throughout. The compiler
+cache served 923 of 2,332 compiles.
 
 Verilator threads were measured on the srv top with coverage, on two cores
 that nothing else used (``taskset -c 0,1``), with the same three tests on
@@ -150,7 +155,9 @@ difference between the two compiles.
      - 41 CPU s (28 s wall)
 
 The threaded model is no faster in wall time and costs 40% to 70% more CPU,
-and each of its tests holds both cores. @@THREADS@@ The single-threaded
+and each of its tests holds both cores. The 18 srv tests of CI took 880 CPU seconds on one thread in the
+two-core run, so two threads would add about 350 to 600 CPU seconds to them
+against about 220 saved in the compile. The single-threaded
 build was kept.
 
 The figures below are earlier CPU seconds, which the test runner now prints for
@@ -466,14 +473,14 @@ least one variant.
        whole budget on one core. The edge run, which checks the same
        sequence on four slices, stays in CI.
    * - The srv runs of the top-level tests that ``dv/ci_tests.txt`` does
-       not name (@@SRVCOUNT@@ tests)
+       not name (85 tests)
      - The logic they reach is the same in both variants, and their edge
        runs stay in CI. The srv runs kept in CI are those of the targets,
        the controller, the register map and PARTIDs 16 to 31. @@SRVCPU@@
-   * - The edge runs of the unit tests (@@EDGECOUNT@@ runs on 12 edge unit
+   * - The edge runs of the unit tests (136 runs on 12 edge unit
        builds)
      - Each unit is built at srv sizes in CI, and the edge top-level suite
-       reaches the edge parameter branches. @@EDGECPU@@
+       reaches the edge parameter branches. Their CPU time was not measured.
 
 Verification and implementation not done
 ----------------------------------------

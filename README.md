@@ -111,18 +111,40 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | @@RESULT@@ | @@TIME@@ | `bash .ci/run` |
+| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | 339 passed, 0 failed: 291 tests with 7 known failures, 42 mutant rows, lint, elab, coverage and formal | 3,843 s (64 min) | `bash .ci/run` |
 | CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
 | Every test of both variants | | **not run yet** | | `make regress` |
 
 The stages of that two-core run overlap, so each has its own wall time and
 the time after the start of CI at which it finished.
 
-@@STAGES@@
+| Stage | Own wall time | Finished after the start of CI |
+|---|---|---|
+| `make lint VARIANT=edge` | 406 s | 406 s |
+| `make formal` | 416 s | 416 s |
+| `make elab VARIANT=edge` | 487 s | 487 s |
+| `make lint VARIANT=srv` | 676 s | 676 s |
+| `make elab VARIANT=srv` | 842 s | 842 s |
+| tests of both variants on coverage builds | 3,261 s | 3,261 s |
+| coverage merge | 5 s | 3,266 s |
+| mutant rows | 3,843 s | 3,843 s |
 
 The largest steps in CPU seconds, from the `TIME` lines of the same run:
 
-@@STEPS@@
+| Step | CPU time |
+|---|---|
+| srv top build with coverage (Verilator 148 s, C++ 960 s) | 1,108 s |
+| edge top build with coverage (Verilator 51 s, C++ 444 s) | 495 s |
+| edge top-level tests, 104 runs | 1,891 s, of which `test_epoch_apply_wait` 785 s |
+| srv top-level tests, 18 runs | 880 s, of which `test_partition_control` 288 s and `test_random_one_slice` 175 s |
+| unit harness builds, 22 at srv sizes | 518 s |
+| unit tests, 176 runs | 359 s |
+| mutant rows, 39 run | 1,467 s, of which row 8 (a plain edge top build) 389 s |
+
+In that run the mutant rows still named their units' test modules. Each
+now names the one test that killed it there, and every such row was killed
+again by that test alone (`make mutants IDS=...`). The CPU time of lint,
+elab and formal was not recorded.
 
 ## What works on main
 
@@ -184,11 +206,14 @@ read-side test and the mutant runner. Each figure names the test that measured i
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 41 of 42 killed or settled in the last `bash .ci/run` (row 16 proved equivalent, rows 22 and 26 waived, argued equivalent). Row 8 (`bll_slice`, `test_ce1_victim_after_queued_dirty_bit` in edge) did not build in that run, and built and was killed by the test's idle bound when run again by hand | | `make mutants` |
-| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,980 lines, 98.2% of 26,006 branches, 58 of 74 cover bins (16 listed as gaps), without the two runs of the read-side PARTID turn test, which hung in that run and were fixed after it | | `make coverage`, from the test runs of `bash .ci/run` |
+| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the two-core `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
+| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,977 lines, 97.8% of 20,740 branches, 58 of 74 cover bins (16 listed as gaps), from the 298 runs of the CI suite (194 srv, 104 edge) in the two-core `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
 
-The missed targets and the failing tests are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The last two rows come from the two-core run under CI time. The branch count
+is lower than in the run before it, which merged both variants' whole suites,
+because Verilator counts the branches of each build apart and the edge unit
+builds are no longer in CI. The missed targets and the failing tests are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Synthesis and timing
 
