@@ -75,19 +75,19 @@ soon as that build is done, one process per test function. Named tests
 
 CI runs a share of the suite, which `dv/ci_tests.txt` sets. A top-level
 test runs in edge, because most of the logic is the same in both variants
-and the edge top builds and simulates in about half the time. It runs in srv
-as well where srv behaves differently (the partition controller, PARTIDs 16
-to 31, the register map) or where it measures a target at srv sizes (hit
-latency, R busy, miss and writeback bandwidth, isolation, quotas). A unit
-test runs on its srv build, so the srv parameters of every unit are covered.
-A new test follows these defaults until it gets a line in the file. A test
-that leaves CI for `make regress` gets a line that gives its CPU seconds,
-and the known issues list it. `make regress` runs every test of both
-variants, the long runs included, and must pass before each release.
+and the edge top builds and runs its tests in less than half the CPU time
+of the srv top. It runs in srv as well where srv behaves differently (the
+partition controller, PARTIDs 16 to 31, the register map) or where it
+measures a target at srv sizes (hit latency, R busy, miss and writeback
+bandwidth, isolation, quotas). A unit test runs on its srv build, so the srv
+parameters of every unit are covered. A new test follows these defaults
+until it gets a line in the file. A test that leaves CI for `make regress`
+gets a line that gives its CPU seconds, and the known issues list it. `make
+regress` runs every test of both variants, the long runs included, and must
+pass before each release.
 
-`make synth` needs
-`FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
-and macro libraries.
+`make synth` needs `FLOW_HOME` to point at the OpenROAD flow, whose ASAP7
+platform gives the cell and macro libraries.
 
 `make coverage` merges the Verilator line and branch counts of every test run
 of both variants' suites with `verilator_coverage` and reports them for
