@@ -283,8 +283,8 @@ of every bin over all runs of both variants (see `Code coverage`_).
 Code coverage
 -------------
 
-``make coverage`` runs the whole suite of both variants with
-``--coverage-line`` builds in a folder of their own (``build/cov``), and
+``make coverage`` runs the CI share of both variants' suites (the README,
+Running the checks) with ``--coverage-line`` builds in a folder of their own (``build/cov``), and
 every test run writes its own ``coverage.dat`` next to its log. The plain
 ``make test`` builds carry no counters. A variant whose recorded suite is
 missing, or older than a file in ``rtl/`` or ``dv/``, is run again, and the

@@ -58,7 +58,7 @@ make test  VARIANT=srv            # the srv share of the CI suite
 make test  VARIANT=edge TESTS=test_regs SEED=11
 make regress                      # every unit and top-level test of both variants, before a release
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
-make coverage                     # line, branch and cover point coverage of both variants' suites
+make coverage                     # line, branch and cover point coverage of both variants' CI suites
 make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr at small sizes
 make mutants VARIANT=srv          # planted faults against their tests (IDS=3,7 for some rows)
@@ -90,7 +90,7 @@ pass before each release.
 platform gives the cell and macro libraries.
 
 `make coverage` merges the Verilator line and branch counts of every test run
-of both variants' suites with `verilator_coverage` and reports them for
+of both variants' CI suites with `verilator_coverage` and reports them for
 `rtl/` without the bound checkers, together with the hit counts of the test
 plan's cover points. Every exclusion is a line of
 `dv/coverage_exclusions.txt` with its reason. The goal is 90% of the lines
