@@ -142,9 +142,11 @@ The largest steps in CPU seconds, from the `TIME` lines of the same run:
 | mutant rows, 39 run | 1,467 s, of which row 8 (a plain edge top build) 389 s |
 
 In that run the mutant rows still named their units' test modules. Each
-now names the one test that killed it there, and every such row was killed
-again by that test alone (`make mutants IDS=...`). The CPU time of lint,
-elab and formal was not recorded.
+unit row now names the one test that killed it there, and all 38 were killed
+again by that test alone (`make mutants IDS=...` on the same two cores), in
+919 CPU seconds against 1,078 for the same rows in the CI run. Row 8 keeps
+its edge top-level test. The CPU time of lint, elab and formal was not
+recorded.
 
 ## What works on main
 
