@@ -469,18 +469,27 @@ least one variant.
    * - ``test_epoch_apply_wait`` in srv
      - It simulates the 2^20-cycle epoch of the requirements' set-up on the
        eight-slice model, which took 2,993 CPU seconds on a plain build and
-       4,857 on a coverage build (5,262 s of wall time), more than CI's
-       whole budget on one core. The edge run, which checks the same
-       sequence on four slices, stays in CI.
-   * - The srv runs of the top-level tests that ``dv/ci_tests.txt`` does
-       not name (85 tests)
+       4,857 on a coverage build (5,262 s of wall time). On a coverage build
+       it alone would hold one of CI's two cores for 81 of the 100 minutes.
+       The edge run, which checks the same sequence on four slices, stays in
+       CI.
+   * - The srv runs of the 85 top-level tests that ``dv/ci_tests.txt`` runs
+       in edge only
      - The logic they reach is the same in both variants, and their edge
        runs stay in CI. The srv runs kept in CI are those of the targets,
-       the controller, the register map and PARTIDs 16 to 31. @@SRVCPU@@
-   * - The edge runs of the unit tests (136 runs on 12 edge unit
-       builds)
+       the controller, the register map and PARTIDs 16 to 31. After the
+       two-core CI run the 85 srv runs were made on its srv coverage build
+       (``scripts/run_tests.py --variant srv --coverage`` with their names,
+       on the same two cores beside a mutant check). They took 2,747 CPU
+       seconds, which ``dv/ci_tests.txt`` gives test by test, and 84 passed
+       with ``test_r_partid_round_robin`` failing as known. Merged with the
+       CI runs they hit no further line and no further cover bin, and 68
+       further branches (97.8% to 98.1% of 20,740), 27 of them in
+       ``bll_tagpipe_decide.v``. CI does without these branches.
+   * - The edge runs of the unit tests (136 runs on 12 edge unit builds)
      - Each unit is built at srv sizes in CI, and the edge top-level suite
-       reaches the edge parameter branches. Their CPU time was not measured.
+       reaches the edge parameter branches. Their CPU time and the coverage
+       that they alone reach were not measured.
 
 Verification and implementation not done
 ----------------------------------------
