@@ -54,13 +54,14 @@ Verible and Python 3 with the packages pinned in `dv/requirements.txt`.
 
 ```
 make lint  VARIANT=srv            # Verilator -Wall and slang
-make test  VARIANT=srv            # every unit and top-level test
+make test  VARIANT=srv            # the srv share of the CI suite
 make test  VARIANT=edge TESTS=test_regs SEED=11
+make regress                      # every unit and top-level test of both variants, before a release
 make elab  VARIANT=srv            # Yosys: latches, loops, undriven nets
-make coverage                     # line, branch and cover point coverage of both variants' suites
+make coverage                     # line, branch and cover point coverage of both variants' CI suites
 make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr and the T4 refusal lists at small sizes
-make mutants VARIANT=srv          # planted faults against their tests
+make mutants VARIANT=srv          # planted faults against their tests (IDS=3,7 for some rows)
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
 make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
@@ -69,20 +70,83 @@ bash .ci/run                      # what CI runs: lint, test with coverage, elab
 ```
 
 `make test` builds each test area once per variant and starts its tests as
-soon as that build is done, one process per test function. `make synth` needs
-`FLOW_HOME` to point at the OpenROAD flow, whose ASAP7 platform gives the cell
-and macro libraries.
+soon as that build is done, one process per test function. Named tests
+(`TESTS=...`) run in the variant asked for.
+
+CI runs a share of the suite, which `dv/ci_tests.txt` sets. A top-level
+test runs in edge, because most of the logic is the same in both variants
+and the edge top builds and runs its tests in less than half the CPU time
+of the srv top. It runs in srv as well where srv behaves differently (the
+partition controller, PARTIDs 16 to 31, the register map) or where it
+measures a target at srv sizes (hit latency, R busy, miss and writeback
+bandwidth, isolation, quotas). A unit test runs on its srv build, so the srv
+parameters of every unit are covered. A new test follows these defaults
+until it gets a line in the file. A test that leaves CI for `make regress`
+gets a line that gives its CPU seconds, and the known issues list it. `make
+regress` runs every test of both variants, the long runs included, and must
+pass before each release.
+
+`make synth` needs `FLOW_HOME` to point at the OpenROAD flow, whose ASAP7
+platform gives the cell and macro libraries.
 
 `make coverage` merges the Verilator line and branch counts of every test run
-of both variants' suites with `verilator_coverage` and reports them for
+of both variants' CI suites with `verilator_coverage` and reports them for
 `rtl/` without the bound checkers, together with the hit counts of the test
 plan's cover points. Every exclusion is a line of
 `dv/coverage_exclusions.txt` with its reason. The goal is 90% of the lines
 and of the branches, and every cover bin hit. A figure below 90% passes only
 at or above the floor listed for it in `dv/coverage_known_misses.txt`, and a
 bin never hit must be listed there too. Missing, cut or unreadable data fails
-the target. CI runs its tests on the coverage builds, so one build of each top
-serves the tests and the report, which names the test runs it merged.
+the target. CI runs its share of the suite on the coverage builds, so one build
+of each top and of each unit harness serves the tests and the report, which
+names the suite and every test run it merged. The goal holds on that share
+alone, so a test that leaves CI must not take coverage with it. The mutant
+rows and `make regress` build without the counters.
+
+## CI time
+
+CI must finish within 100 minutes on a machine with two cores. The figures
+below are wall times after set-up (apt and pip), from a fresh clone with an
+empty `HOME`.
+
+| Run | Machine | Result | Time | Measured by |
+|---|---|---|---|---|
+| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | 339 passed, 0 failed: 291 tests with 7 known failures, 42 mutant rows, lint, elab, coverage and formal | 3,843 s (64 min) | `bash .ci/run` |
+| CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
+| Every test of both variants | | **not run yet** | | `make regress` |
+
+The stages of that two-core run overlap, so each has its own wall time and
+the time after the start of CI at which it finished.
+
+| Stage | Own wall time | Finished after the start of CI |
+|---|---|---|
+| `make lint VARIANT=edge` | 406 s | 406 s |
+| `make formal` | 416 s | 416 s |
+| `make elab VARIANT=edge` | 487 s | 487 s |
+| `make lint VARIANT=srv` | 676 s | 676 s |
+| `make elab VARIANT=srv` | 842 s | 842 s |
+| tests of both variants on coverage builds | 3,261 s | 3,261 s |
+| coverage merge | 5 s | 3,266 s |
+| mutant rows | 3,843 s | 3,843 s |
+
+The largest steps in CPU seconds, from the `TIME` lines of the same run:
+
+| Step | CPU time |
+|---|---|
+| srv top build with coverage (Verilator 148 s, C++ 960 s) | 1,108 s |
+| edge top build with coverage (Verilator 51 s, C++ 444 s) | 495 s |
+| edge top-level tests, 104 runs | 1,891 s, of which `test_epoch_apply_wait` 785 s |
+| srv top-level tests, 18 runs | 880 s, of which `test_partition_control` 288 s and `test_random_one_slice` 175 s |
+| unit harness builds, 22 at srv sizes | 518 s |
+| unit tests, 176 runs | 359 s |
+| mutant rows, 39 run | 1,467 s, of which row 8 (a plain edge top build) 389 s |
+
+In that run the mutant rows still named their units' test modules. Each
+unit row now names the one test that killed it there, and all 38 were killed
+again by that test alone (`make mutants IDS=...` on the same two cores), in
+919 CPU seconds against 1,078 for the same rows in the CI run. Row 8 keeps
+its edge top-level test. The CPU time of lint, elab and formal was not
+recorded.
 
 ## What works on main
 
@@ -148,11 +212,14 @@ names the test that measured it (`make test VARIANT=... TESTS=...`).
 | Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 41 of 42 killed or settled in the last `bash .ci/run` (row 16 proved equivalent, rows 22 and 26 waived, argued equivalent). Row 8 (`bll_slice`, `test_ce1_victim_after_queued_dirty_bit` in edge) did not build in that run, and built and was killed by the test's idle bound when run again by hand | | `make mutants` |
-| Line and branch coverage of `rtl/`, both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,980 lines, 98.2% of 26,006 branches, 58 of 74 cover bins (16 listed as gaps), without the two runs of the read-side PARTID turn test, which hung in that run and were fixed after it | | `make coverage`, from the test runs of `bash .ci/run` |
+| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the two-core `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
+| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,977 lines, 97.8% of 20,740 branches, 58 of 74 cover bins (16 listed as gaps), from the 298 runs of the CI suite (194 srv, 104 edge) in the two-core `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
 
-The missed targets and the failing tests are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The last two rows come from the two-core run under CI time. The branch count
+is lower than in the run before it, which merged both variants' whole suites,
+because Verilator counts the branches of each build apart and the edge unit
+builds are no longer in CI. The missed targets and the failing tests are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Synthesis and timing
 
