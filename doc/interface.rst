@@ -945,7 +945,9 @@ R beat. PARTID ``p`` may take one when ``used(p)`` < ``CAP(p)`` and either
 ``used(p)`` < ``RESERVE(p)`` or the shared pool is not empty. The shared pool
 is the number of free MSHRs less the sum over all PARTIDs ``q`` of max(0,
 ``RESERVE(q)`` - ``used(q)``). A PARTID with a reservation therefore always
-gets an MSHR within one MSHR lifetime.
+gets an MSHR within one MSHR lifetime. Note that while the reservations add up
+to 64 the shared pool is never positive, so the read misses of a PARTID without
+a reservation wait until a later COMMIT changes that.
 
 A lowered cap governs every allocation decided after the apply cycle. The
 MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,

@@ -526,14 +526,6 @@ Failing tests
        VARIANT=edge TESTS=test_random_write_order SEED=17``). The runs with
        seeds 1, 3, 5, 11 and 13 in edge and seed 1 in srv pass, so the
        suite's own seed does not show it.
-   * - ``test_random_every_partid`` (srv)
-     - The run stops on its budget of 400,000 cycles (``make test
-       VARIANT=srv TESTS=test_random_every_partid``). Both maintenance walks
-       of the random traffic over 32 PARTIDs, each with a drawn
-       ``PART_CFG``, end by cycle 50,000, and nothing is logged after them,
-       so the traffic, the quiet-point check or the read-back never
-       finishes. Whether the slice or the testbench waits was not traced.
-       The edge run passes.
 
 Verification and implementation not done
 ----------------------------------------
@@ -602,9 +594,8 @@ Verification and implementation not done
        for them. Their coverage runs hit all sixteen. The edge run of
        ``test_random_every_partid`` alone hits every ``top.partid`` bin,
        16 to 31 as values out of range, and the FIXED bin is hit in both
-       variants. The srv run of ``test_random_every_partid`` fails (see
-       Failing tests) and writes no cover points. A whole ``make coverage``
-       has not been run since.
+       variants. The srv run of ``test_random_every_partid`` has not been
+       run with coverage. A whole ``make coverage`` has not been run since.
      - That merge lacks the two runs of
        ``test_ingress_read_side::test_read_side_partid_turns``, which hung
        in that run on an undriven input and were fixed after it. The 497

@@ -466,8 +466,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        a quiet-point check halfway, and a final read of every line touched.
        In each half a legal ``PART_CFG`` is drawn for every PARTID
        (guarantee, ceiling, reservation, cap, read and write rate) and
-       committed in mid-traffic with 256-cycle epochs. Whole-cache quotas are
-       watched throughout
+       committed in mid-traffic with 256-cycle epochs. The reservations add
+       up to at most 48, so PARTIDs without one still find MSHRs in the
+       shared pool. Whole-cache quotas are watched throughout
    * - ``test_random_write_order``
      - Slice 0, PARTID 0, 24 rounds. Each round reads in four fresh lines,
        one per tag bank, gives each an uncorrectable word while it is clean,

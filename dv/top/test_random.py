@@ -68,7 +68,10 @@ def random_partition(rng, variant, partids):
     rates. Outstanding limits stay at the totals, because the traffic does not keep
     within smaller ones."""
     fields = {}
-    reserve_left = 64
+
+    # A PARTID without a reservation takes MSHRs only from the shared pool, which
+    # stays empty while the reservations add up to 64, so we keep 16 unreserved.
+    reserve_left = 48
     for partid in partids:
         guarantee = rng.choice([0, 0, rng.randint(1, 48), rng.randint(48, 400)])
         ceiling = rng.choice([variant.total_lines, rng.randint(max(guarantee, 24), guarantee + 600)])
