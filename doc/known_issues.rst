@@ -545,14 +545,6 @@ Failing tests
        fill, so a maintenance clean, a parked write-through or a forced
        reclaim that needs a free record could wait for as long as the stream
        lasts. Neither change was taken.
-   * - ``test_random_every_partid`` (srv)
-     - The run stops on its budget of 400,000 cycles (``make test
-       VARIANT=srv TESTS=test_random_every_partid``). Both maintenance walks
-       of the random traffic over 32 PARTIDs, each with a drawn
-       ``PART_CFG``, end by cycle 50,000, and nothing is logged after them,
-       so the traffic, the quiet-point check or the read-back never
-       finishes. Whether the slice or the testbench waits was not traced.
-       The edge run passes.
 
 Tests run only in make regress
 ------------------------------
@@ -662,9 +654,8 @@ Verification and implementation not done
        for them. Their coverage runs hit all sixteen. The edge run of
        ``test_random_every_partid`` alone hits every ``top.partid`` bin,
        16 to 31 as values out of range, and the FIXED bin is hit in both
-       variants. The srv run of ``test_random_every_partid`` fails (see
-       Failing tests) and writes no cover points. A whole ``make coverage``
-       has not been run since.
+       variants. The srv run of ``test_random_every_partid`` has not been
+       run with coverage. A whole ``make coverage`` has not been run since.
      - That merge lacks the two runs of
        ``test_ingress_read_side::test_read_side_partid_turns``, which hung
        in that run on an undriven input and were fixed after it. The 497
