@@ -827,6 +827,21 @@ Verification and implementation not done
        from the ports), which led to the present minimum input delay. The
        second run met setup (+131 ps) with no hold violation after clock
        tree synthesis and was stopped in global routing after 35 minutes.
+       Two more runs were made with hold repair aiming at 20 ps
+       (``HOLD_SLACK_MARGIN``, ``make pnr PNR_BLOCKS=bll_pctl_curve`` with
+       ``NUM_CORES`` 2). In both, hold repair stopped improving on one
+       endpoint of a register chain and kept adding buffers with the worst
+       slack and the total unchanged: in the first at -4.3 ps on
+       ``level_tag_reg[3][6]`` after clock tree synthesis (3,927 endpoints
+       below the margin at the start, worst -56 ps, on the write inputs of
+       the curve RAM macros), where the flow stopped on its buffer limit
+       (RSZ-0060, 5,014 hold buffers), and in the second, with the repair
+       after clock tree synthesis skipped, at -6.2 ps on ``tag_reg[13]``
+       in global routing, where the run was stopped at 3,880 buffers. The
+       slow and fast corner libraries of the platform come from different
+       releases (the flow warns of timing arcs missing between them), which
+       may be why the repair cannot move that endpoint. This was not
+       traced further.
      - Time. The build machine was shared and loaded three to five times
        over (load average 20 to 41 on 8 cores), so each OpenROAD step got
        about one core. Pin access alone took 438 s in global routing of
