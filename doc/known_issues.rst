@@ -565,7 +565,8 @@ least one variant.
    * - ``test_epoch_apply_wait`` in srv
      - It simulates the 2^20-cycle epoch of the requirements' set-up on the
        eight-slice model, which took 2,993 CPU seconds on a plain build and
-       4,857 on a coverage build (5,262 s of wall time). On a coverage build
+       4,857 on a coverage build (5,262 s of wall time) in earlier runs, and
+       1,540 CPU seconds on a plain build in the last ``make regress``. On a coverage build
        it alone would hold one of CI's two cores for 81 of the 100 minutes.
        The edge run, which checks the same sequence on four slices, stays in
        CI.

@@ -113,7 +113,7 @@ empty `HOME`.
 |---|---|---|---|---|
 | CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | 339 passed, 0 failed: 291 tests with 7 known failures, 42 mutant rows, lint, elab, coverage and formal | 3,843 s (64 min) | `bash .ci/run` |
 | CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
-| Every test of both variants | | **not run yet** | | `make regress` |
+| Every test of both variants, plain builds | six cores of the shared 8-core build machine (`taskset -c 2-7`, `JOBS=6`), beside the two-core CI run | 531 passed, 0 failed, 5 known failures (both isolation tests in both variants, srv writeback bandwidth), 6,945 CPU seconds, of which the srv `test_epoch_apply_wait` 1,540 s | 1,908 s (32 min) | `make regress` |
 
 The stages of that two-core run overlap, so each has its own wall time and
 the time after the start of CI at which it finished.
