@@ -144,8 +144,8 @@ Targets missed
        the new candidates. That change was not kept, and its specification
        text was not taken either.
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
-       took 64 minutes after set-up (README, CI time), inside the 100
-       minutes that a two-core CI machine allows. It was not timed on eight
+       took 67 minutes after set-up on the released tree (README, CI
+       time), inside the 100 minutes that a two-core CI machine allows. It was not timed on eight
        cores with the present share of the suite.
      - The two top builds alone take 1,603 CPU seconds, and the edge
        run of ``test_epoch_apply_wait`` 785. The srv run of that
@@ -162,11 +162,12 @@ coverage report. The mutant rows build without them. The runs that CI
 leaves out are listed under `Tests run only in make regress`_.
 
 The two-core run of the README (``taskset -c 0,1 env JOBS=2 bash .ci/run``
-on a fresh clone) took 3,843 s after set-up. Its test stage ended after
-3,261 s, and the mutant rows, which run at a lower priority, took the last
-ten minutes. The tests used 5,251 CPU seconds and the mutant rows 1,467, so
-with lint, elab and formal the two cores were busy throughout. The compiler
-cache served 923 of 2,332 compiles.
+on a fresh clone of the released tree) took 4,030 s after set-up. Its test
+stage ended after 3,359 s, and the mutant rows, which run at a lower
+priority, took the last eleven minutes. The first cut of the share, on an
+earlier tree, took 3,843 s, with 5,251 CPU seconds of tests and 1,467 of
+mutant rows, so with lint, elab and formal the two cores were busy
+throughout.
 
 Verilator threads were measured on the srv top with coverage, on two cores
 that nothing else used (``taskset -c 0,1``), with the same three tests on

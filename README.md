@@ -111,42 +111,42 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`) | 339 passed, 0 failed: 291 tests with 7 known failures, 42 mutant rows, lint, elab, coverage and formal | 3,843 s (64 min) | `bash .ci/run` |
+| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`), with `make regress` on the other six cores for its first 32 minutes | 350 passed, 0 failed: 302 tests with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,030 s (67 min) | `bash .ci/run` |
+| CI suite, first cut of the share, before this release's last RTL changes | the same two cores, beside other builds | 339 passed, 0 failed | 3,843 s (64 min) | `bash .ci/run` |
 | CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
 | Every test of both variants, plain builds | six cores of the shared 8-core build machine (`taskset -c 2-7`, `JOBS=6`), beside the two-core CI run | 531 passed, 0 failed, 5 known failures (both isolation tests in both variants, srv writeback bandwidth), 6,945 CPU seconds, of which the srv `test_epoch_apply_wait` 1,540 s | 1,908 s (32 min) | `make regress` |
 
-The stages of that two-core run overlap, so each has its own wall time and
-the time after the start of CI at which it finished.
+The first row and `make regress` ran on the same tree, and the stage times
+below are from the first row. The stages overlap, so each has its own wall
+time and the time after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make lint VARIANT=edge` | 406 s | 406 s |
-| `make formal` | 416 s | 416 s |
-| `make elab VARIANT=edge` | 487 s | 487 s |
-| `make lint VARIANT=srv` | 676 s | 676 s |
-| `make elab VARIANT=srv` | 842 s | 842 s |
-| tests of both variants on coverage builds | 3,261 s | 3,261 s |
-| coverage merge | 5 s | 3,266 s |
-| mutant rows | 3,843 s | 3,843 s |
+| `make elab VARIANT=edge` | 476 s | 476 s |
+| `make lint VARIANT=edge` | 497 s | 497 s |
+| `make formal` (seven tasks) | 582 s | 582 s |
+| `make elab VARIANT=srv` | 1,120 s | 1,120 s |
+| `make lint VARIANT=srv` | 1,628 s | 1,628 s |
+| tests of both variants on coverage builds | 3,359 s | 3,359 s |
+| coverage merge | 5 s | 3,364 s |
+| mutant rows | 4,030 s | 4,030 s |
 
 The largest steps in CPU seconds, from the `TIME` lines of the same run:
 
 | Step | CPU time |
 |---|---|
-| srv top build with coverage (Verilator 148 s, C++ 960 s) | 1,108 s |
-| edge top build with coverage (Verilator 51 s, C++ 444 s) | 495 s |
-| edge top-level tests, 104 runs | 1,891 s, of which `test_epoch_apply_wait` 785 s |
-| srv top-level tests, 18 runs | 880 s, of which `test_partition_control` 288 s and `test_random_one_slice` 175 s |
-| unit harness builds, 22 at srv sizes | 518 s |
-| unit tests, 176 runs | 359 s |
-| mutant rows, 39 run | 1,467 s, of which row 8 (a plain edge top build) 389 s |
+| srv top build with coverage (Verilator 317 s, C++ 1,004 s) | 1,321 s |
+| edge top build with coverage (Verilator 66 s, C++ 423 s) | 489 s |
+| edge top-level tests, 108 runs | 1,819 s, of which `test_epoch_apply_wait` 722 s |
+| srv top-level tests, 19 runs | 880 s, of which `test_partition_control` 276 s, `test_random_every_partid` 153 s and `test_random_one_slice` 121 s |
+| unit harness builds, 21 at srv sizes | 562 s |
+| unit tests, 180 runs | 336 s |
+| mutant rows, 39 run, each on one unit test but row 8 | 1,509 s, of which row 8 (a plain edge top build and its test) 465 s |
 
-In that run the mutant rows still named their units' test modules. Each
-unit row now names the one test that killed it there, and all 38 were killed
-again by that test alone (`make mutants IDS=...` on the same two cores), in
-919 CPU seconds against 1,078 for the same rows in the CI run. Row 8 keeps
-its edge top-level test. The CPU time of lint, elab and formal was not
-recorded.
+The Verilator run and the compile of the srv top took more CPU time than in
+the first cut (148 s and 960 s), partly because the build machine ran `make
+regress` on its other cores at the same time. The CPU time of lint, elab and
+formal was not recorded.
 
 ## What works on main
 
@@ -182,30 +182,26 @@ recorded.
 
 ## Measured results
 
-Seed 1, from one run of `bash .ci/run` on the merged design, both variants
-unless noted. That run came before the R channel's PARTID bits were rewritten
-as one OR per PARTID (the same function) and before the fixes to the
-read-side test and the mutant runner. The hit latency, R busy, miss bandwidth
-and R turn rows were measured again with `make test` after the R channel's
-rule for taking on bursts (architecture document, R channel). Each figure
-names the test that measured it (`make test VARIANT=... TESTS=...`).
+Seed 1, from the two-core run of `bash .ci/run` on the merged design given
+under CI time, both variants unless noted. Each figure names the test that
+measured it (`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
-| R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds | 0 in each of 4 rounds | `test_r_partid_round_robin` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.329 | 0.245 | `test_miss_bandwidth` |
+| R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds (`make test`, not in the CI share) | 0 in each of 4 rounds | `test_r_partid_round_robin` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.329 | 0.249 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.316 (missed) | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate, hypervisor set-up | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.2, +17.1% (missed) | 17.0 to 18.4, +7.9% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.4, +11.0% | 17.0 to 18.3, +7.8% | `test_isolation_other_sets` |
-| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.278 and 0.278 (missed) | 0.169 and 0.169 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 19.0 | 17.1 to 19.0 and 19.0 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | none | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 2 lines | none | `test_quota_skewed` |
-| Quotas: the same, one slice | as above | none (36 under) | none (1 under) | `test_quota_one_slice` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.4, +18.3% (missed) | 17.0 to 18.1, +6.5% | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.8, +13.4% | 17.0 to 18.1, +6.1% | `test_isolation_other_sets` |
+| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.277 and 0.278 (missed) | 0.170 and 0.170 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 20.7 and 18.8 | 17.1 to 18.7 and 18.6 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | 1 line | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 3 lines | none | `test_quota_skewed` |
+| Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
@@ -213,7 +209,7 @@ names the test that measured it (`make test VARIANT=... TESTS=...`).
 | Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
 | Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the two-core `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
-| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 4,977 lines, 97.8% of 20,740 branches, 58 of 74 cover bins (16 listed as gaps), from the 298 runs of the CI suite (194 srv, 104 edge) in the two-core `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
+| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 5,018 lines, 97.8% of 20,867 branches, 74 of 74 cover bins, from the 307 runs of the CI suite (199 srv, 108 edge) in the two-core `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
 
 The last two rows come from the two-core run under CI time. The branch count
 is lower than in the run before it, which merged both variants' whole suites,
