@@ -648,21 +648,15 @@ Verification and implementation not done
        and builds it once more before it counts.
      - The cause was not found. The machine ran a layout and a slice
        synthesis beside CI at the time.
-   * - Lines (99.5%) and branches (98.2%) meet the goal in the merge of
-       the last ``bash .ci/run``. Sixteen of the test plan's 74 cover bins
-       were never hit in it: PARTIDs 10, 14, 16 to 19 and 22 to 30 of
-       ``top.partid`` and a FIXED read that is not narrow. The tests
-       ``test_random_every_partid`` and ``test_fixed_full_width`` were added
-       for them. Their coverage runs hit all sixteen. The edge run of
-       ``test_random_every_partid`` alone hits every ``top.partid`` bin,
-       16 to 31 as values out of range, and the FIXED bin is hit in both
-       variants. The srv run of ``test_random_every_partid`` has not been
-       run with coverage. A whole ``make coverage`` has not been run since.
-     - That merge lacks the two runs of
-       ``test_ingress_read_side::test_read_side_partid_turns``, which hung
-       in that run on an undriven input and were fixed after it. The 497
-       lines and branches never hit (``build/coverage/missed.txt``) were not
-       worked through.
+   * - Lines (99.5% of 5,018) and branches (97.8% of 20,867) meet the goal
+       in the merge of the last two-core ``bash .ci/run``, and all 74 cover
+       bins are hit. The 494 lines and branches never hit
+       (``build/coverage/missed.txt``) were not worked through. The CI share
+       leaves out 68 branches that the srv runs of ``make regress`` reach,
+       27 of them in ``bll_tagpipe_decide.v`` (counted on an earlier tree).
+     - The counts of the edge unit builds and of the srv top-level runs
+       left to ``make regress`` are not merged, because those runs are
+       built without the counters.
    * - Five counter kinds of the configuration stop (``EVICTED``,
        ``STASH_HIT``, ``STASH_UNREAD``, ``WRITEBACK``, ``UNREGULATED``) stay
        in flops, 5 x 1,024 per srv slice, each with one incrementer. In edge
