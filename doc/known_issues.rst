@@ -538,7 +538,7 @@ Failing tests
        fill to the next miss's memory AR grows from 17 to 29 to 32 cycles in
        the second and third waves, and the last wave, bound by write
        records, carries the delay (last AW at cycle 1031 against 1008). Two
-       changes together gave 0.328 on a scratch branch: a fill's writeback
+       changes together gave 0.328 on a scratch copy: a fill's writeback
        credit taking the record that this cycle's B frees, and a PARTID
        named in the cycle its MSHR credit rises although dormant. The second
        alone gives 0.316. The design review of the first found that under a
