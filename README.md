@@ -113,7 +113,7 @@ empty `HOME`.
 |---|---|---|---|---|
 | CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`), with `make regress` on the other six cores for its first 32 minutes | 350 passed, 0 failed: 302 tests with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,030 s (67 min) | `bash .ci/run` |
 | CI suite, first cut of the share, before this release's last RTL changes | the same two cores, beside other builds | 339 passed, 0 failed | 3,843 s (64 min) | `bash .ci/run` |
-| CI suite | eight cores | not measured with this share of the suite | | `bash .ci/run` |
+| CI suite | the eight cores of the build machine (`JOBS=8`), with nothing else running | 350 passed, 0 failed, the same tree and results as the first row. Stages finished after formal 169 s, lint and elab edge 172 s, elab srv 514 s, lint srv 899 s, tests 1,112 s, coverage 1,117 s and mutant rows 1,933 s, which run one at a time | 1,933 s (32 min) | `bash .ci/run` |
 | Every test of both variants, plain builds | six cores of the shared 8-core build machine (`taskset -c 2-7`, `JOBS=6`), beside the two-core CI run | 531 passed, 0 failed, 5 known failures (both isolation tests in both variants, srv writeback bandwidth), 6,945 CPU seconds, of which the srv `test_epoch_apply_wait` 1,540 s | 1,908 s (32 min) | `make regress` |
 
 The first row and `make regress` ran on the same tree, and the stage times
