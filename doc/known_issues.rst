@@ -145,9 +145,10 @@ Targets missed
        text was not taken either.
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
        took 67 minutes after set-up on the released tree (README, CI
-       time), inside the 100 minutes that a two-core CI machine allows. On eight cores it took 32 minutes.
-     - The two top builds alone take 1,603 CPU seconds, and the edge
-       run of ``test_epoch_apply_wait`` 785. The srv run of that
+       time), inside the 100 minutes that a two-core CI machine allows.
+       On eight cores it took 32 minutes.
+     - The two top builds alone take 1,810 CPU seconds, and the edge
+       run of ``test_epoch_apply_wait`` 722. The srv run of that
        test and the other runs listed under `Tests run only in make
        regress`_ are left to ``make regress``. See `CI time`_ for the
        breakdown and what was tried.
