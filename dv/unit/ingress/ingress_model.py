@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from model.refusals import RefusalLists
+
 FIXED, INCR, WRAP = 0, 1, 2
 OKAY, SLVERR = 0, 2
 ACCEPT, ACCEPT_LATE, NACK_MSHR, NACK_TGT, NACK_WBB, NACK_LINE, NACK_ORDER, RETRY = range(8)
@@ -114,7 +116,7 @@ class Bench:
         self.req_ready = 0
         self.pipe = deque()
         self.late = deque()
-        self.refusals = {}
+        self.refusals = RefusalLists()
         self.parked = {}
         self.seen = set()
         self.parked_mshr = {}
@@ -515,8 +517,8 @@ class Bench:
 
     def decide_code(self, req):
         key = (req["write"], req["slot"])
-        waiting = self.refusals.get(key)
-        if waiting and waiting[0] != req["seq"]:
+        head = self.refusals.head(key)
+        if head is not None and head != req["seq"]:
             self.order_count += 1
             self.refuse(key, req["seq"])
             self.parked.setdefault(key, set()).add(req["seq"])
@@ -529,8 +531,7 @@ class Bench:
             if code == NACK_MSHR and not req["write"]:
                 self.parked_mshr.setdefault(req["partid"], {})[key + (req["seq"],)] = self.cycle
             return code
-        if waiting and waiting[0] == req["seq"]:
-            waiting.pop(0)
+        self.refusals.accept(key, req["seq"])
 
         # requests of one slot are accepted in sequence order
         accepted = self.accepted.setdefault(key, set())
@@ -581,24 +582,8 @@ class Bench:
             del self.locked_lines[line]
 
     def refuse(self, key, seq, retry=False):
-        """Put a refusal in its slot's refusal list, oldest number first.
-
-        A number older than the head goes in front, and replaces the head of
-        a read list. Behind the head only a write RETRY is listed, in order.
-        """
-        waiting = self.refusals.setdefault(key, [])
-        if seq in waiting:
-            return
-        if not waiting or older(seq, waiting[0]):
-            if key[0]:
-                waiting.insert(0, seq)
-            else:
-                waiting[:] = [seq]
-        elif retry:
-            place = 0
-            while place < len(waiting) and older(waiting[place], seq):
-                place += 1
-            waiting.insert(place, seq)
+        """Put a refusal in its slot's refusal list and check the list's bound."""
+        waiting = self.refusals.refuse(key, seq, retry)
         if len(waiting) > (WRITE_LIST_DEPTH if key[0] else 1):
             self.fail("slot %s holds %d refusals: %s" % (key, len(waiting), waiting))
 
@@ -803,11 +788,6 @@ class Bench:
 
     def report(self):
         assert not self.errors, "\n".join(self.errors)
-
-
-def older(first, second):
-    """True when sequence number first is older than second (modulo 256)."""
-    return 0 < ((second - first) & 0xFF) < 0x80
 
 
 def default_policy(bench, req):

@@ -13,6 +13,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "lib"))
 
 import secded_model  # noqa: E402
+from model.refusals import RefusalLists  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
 
@@ -58,7 +59,6 @@ CNT_NAME = {value: name for name, value in CNT.items()}
 ERR = {"TAG_CORR": DEFS["ERR_TAG_CORR"], "TAG_FATAL": DEFS["ERR_TAG_FATAL"]}
 
 FULL_MASK = (1 << 64) - 1
-SEQ_MASK = (1 << DEFS["SEQ_W"]) - 1
 
 
 def partly_written(mask):
@@ -147,7 +147,7 @@ class TagModel:
         self.entries = {}
         self.rrpv = {}
         self.faults = {}      # (set, way) -> flipped codeword
-        self.refusals = {}    # (write, slot) -> refused sequence numbers, oldest first
+        self.refusals = RefusalLists()
         self.list_peak = [0, 0]  # longest read and write refusal list so far
         self.stats = {}
         self.stash_occ = [0] * geometry.partids
@@ -255,27 +255,8 @@ class TagModel:
         return way == command["way"]
 
     # Refusal lists
-    @staticmethod
-    def older(first, second):
-        """True when sequence number first is older than second (8-bit, wrapping)."""
-        return 0 < ((second - first) & SEQ_MASK) <= SEQ_MASK >> 1
-
     def refuse(self, key, seq, retry=False):
-        """List a refusal. A number older than the head goes in front (in a read
-        list in its place), and behind the head only a write RETRY is listed."""
-        waiting = self.refusals.setdefault(key, [])
-        if seq in waiting:
-            return
-        if not waiting or self.older(seq, waiting[0]):
-            if key[0]:
-                waiting.insert(0, seq)
-            else:
-                waiting[:] = [seq]
-        elif retry:
-            place = 0
-            while place < len(waiting) and self.older(waiting[place], seq):
-                place += 1
-            waiting.insert(place, seq)
+        waiting = self.refusals.refuse(key, seq, retry)
         self.list_peak[key[0]] = max(self.list_peak[key[0]], len(waiting))
 
     def nack(self, decision, request, code):
@@ -285,9 +266,7 @@ class TagModel:
         self.count(code)
 
     def accept(self, decision, request, code):
-        waiting = self.refusals.get((request.write, request.slot))
-        if waiting and waiting[0] == request.seq:
-            waiting.pop(0)
+        self.refusals.accept((request.write, request.slot), request.seq)
         decision.rsp = (request.write, request.handle, RSP[code])
 
     # Ingress requests
@@ -298,8 +277,8 @@ class TagModel:
         set_index = geometry.set_of(request.line)
         self.check_row(set_index, decision, request.line, request.partid)
         key = (request.write, request.slot)
-        waiting = self.refusals.get(key)
-        if waiting and waiting[0] != request.seq:
+        head = self.refusals.head(key)
+        if head is not None and head != request.seq:
             self.nack(decision, request, "NACK_ORDER")
             return decision
         entries, rrpv = self.row(set_index)
