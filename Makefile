@@ -246,7 +246,7 @@ synth:
 	  echo "ERROR: the $(VARIANT) variant has no bll_pctl"; exit 1; \
 	fi; \
 	mkdir -p $(SYNTH_DIR); \
-	scratch=$$(mktemp -d /tmp/bll_synth.XXXXXX); trap 'rm -rf $$scratch' EXIT; \
+	scratch=$$(mktemp -d "$${TMPDIR:-/tmp}/bll_synth.XXXXXX"); trap 'rm -rf $$scratch' EXIT; \
 	export SYNTH_PERIOD_PS=2604 SYNTH_SEQ_LIB="$(SYNTH_SEQ_LIB)" SYNTH_LIBS="$(SYNTH_CELL_LIBS)" \
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)"; \
 	pids=""; outputs=""; \
