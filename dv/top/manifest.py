@@ -26,6 +26,8 @@ BUILDS = [
             "test_stash",
             "test_scrubber",
             "test_sharing",
+            "test_r_stall",
+            "test_fill_targets",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {

@@ -1,0 +1,245 @@
+"""R channel turns when RREADY stalls on a given beat of a burst."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env.bench import TestFailure, run  # noqa: E402
+from dv.env.signals import SliceSignal  # noqa: E402
+
+# Hit latency target, AR handshake to first R beat
+HIT_LATENCY = 14
+
+STREAM, TENANT = 3, 1
+
+
+def report(bench, text):
+    bench.log.info(text)
+    print(text)
+
+
+class FollowedReady(SliceSignal):
+    """RREADY as the R sink sees it. The sink still samples it, but its writes are dropped."""
+
+    def __init__(self, signal):
+        super().__init__(signal.handle, signal.index, signal.width, signal.shared)
+
+    @property
+    def value(self):
+        return (int(self.handle.value) >> (self.index * self.width)) & 1
+
+    @value.setter
+    def value(self, new):
+        pass
+
+
+class ReadyDriver:
+    """Drives RREADY of one slice cycle by cycle and keeps what R showed."""
+
+    def __init__(self, bench, slice_index):
+        self.bench = bench
+        self.slice_index = slice_index
+        sink = bench.ports[slice_index].master.read_if.r_channel
+        sink.ready = FollowedReady(sink.ready)
+        self.vector = bench.upstream_vectors.shared["rready"]
+        self.width = len(bench.dut.s_axi_rid) // bench.variant.num_slices
+        self.hold = False
+        self.plan = None
+        self.beat = 0
+        self.samples = {}
+        self.misses = 0
+        self.dropped = Event()
+        self.released = Event()
+        self.drop_cycle = None
+        self.release_cycle = None
+        self.vector.set(slice_index, 1)
+        cocotb.start_soon(self.run())
+
+    def bit(self, name):
+        return (int(getattr(self.bench.dut, name).value) >> self.slice_index) & 1
+
+    def arm(self, phase, length):
+        """RREADY low in a cycle in which R shows beat `phase` of a burst, for `length` cycles."""
+        self.plan = dict(phase=phase, length=length, state="armed")
+        self.dropped = Event()
+        self.released = Event()
+        self.drop_cycle = None
+        self.release_cycle = None
+
+    async def run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.bench.cycle()
+            valid, ready, last = self.bit("s_axi_rvalid"), self.bit("s_axi_rready"), self.bit("s_axi_rlast")
+            rid = (int(dut.s_axi_rid.value) >> (self.slice_index * self.width)) & ((1 << self.width) - 1)
+            self.samples[cycle] = (valid, ready, rid if valid else None, self.beat)
+            if valid and ready:
+                self.beat = 0 if last else self.beat + 1
+            self.vector.set(self.slice_index, int(self.next_ready(cycle, valid, ready, last)))
+
+    def next_ready(self, cycle, valid, ready, last):
+        plan = self.plan
+        if plan is None:
+            return not self.hold
+        if plan["state"] == "armed":
+            # Drop after the beat before the wanted one, which streams in the next cycle
+            wanted = plan["phase"]
+            if valid and ready and self.beat == wanted:
+                plan["state"] = "check"
+                return False
+            return True
+        if plan["state"] == "check":
+            beats = self.bench.variant.beats
+            shown = valid and not ready and self.beat == plan["phase"] and \
+                bool(last) == (plan["phase"] == beats - 1)
+            if not shown:
+                self.misses += 1
+                plan["state"] = "armed"
+                return True
+            plan["state"] = "stalled"
+            plan["low"] = 1
+            self.drop_cycle = cycle
+            self.dropped.set()
+        if plan["state"] == "stalled":
+            if plan["low"] >= plan["length"]:
+                self.release_cycle = cycle + 1
+                self.plan = None
+                self.released.set()
+                return True
+            plan["low"] += 1
+            return False
+        return True
+
+
+async def wait_ar(bench, arid, addr, since):
+    await bench.until(lambda: any(t.arid == arid and t.addr == addr and t.ar_cycle >= since
+                                  for t in bench.read_log[-40:]), limit=400, what=f"AR of ID {arid}")
+    return [t for t in bench.read_log if t.arid == arid and t.addr == addr and t.ar_cycle >= since][-1]
+
+
+def bursts_after(bench, start):
+    return sorted((t.beats[0][0], t.user & 0x1F, t.arid) for t in bench.read_log
+                  if t.beats and t.beats[0][0] >= start)
+
+
+async def r_stall_last_beat(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    last = v.beats - 1
+    bench.memory[0].set_latency(read=(20, 20))
+    driver = ReadyDriver(bench, 0)
+
+    # (kind, phase, bursts before the drop, stall length, tenant offset)
+    # kind "stall": the tenant's AR comes this many cycles after the drop.
+    # kind "waiting": RREADY drops at the first wanted beat this many cycles
+    # after the tenant's AR.
+    # Every stall outlasts the tenant's hit latency, so its data is in the
+    # slice when RREADY rises. A hit accepted while R streams can take longer
+    # than the unloaded figure, and the ports do not show when it is ready.
+    middle = last // 2
+    rounds = [
+        ("stall", last, 1, 24, 0),
+        ("stall", last, 2, 40, 3),
+        ("stall", last, 3, 64, 9),
+        ("stall", last, 2, 18, 1),
+        ("stall", last, 4, 32, 6),
+        ("stall", last, 1, 22, 5),
+        ("stall", 0, 2, 32, 2),
+        ("stall", middle, 3, 40, 4),
+        ("waiting", last, 2, 24, 1),
+        ("waiting", last, 3, 40, 4),
+        ("waiting", last, 1, 16, 8),
+        ("waiting", last, 2, 20, 2),
+    ]
+
+    # resident lines for both PARTIDs
+    stream_lines = [bench.address(0, 300 + k, 1) for k in range(32)]
+    tenant_lines = [bench.address(0, 40 + k, 0) for k in range(len(rounds))]
+    for k, addr in enumerate(stream_lines):
+        await port.read(addr, 64, arid=k % 16, partid=STREAM)
+    for addr in tenant_lines:
+        await port.read(addr, 64, arid=20, partid=TENANT)
+    await bench.wait_quiet()
+
+    results = []
+    for index, (kind, phase, skip, length, offset) in enumerate(rounds):
+        # every stream read has its data before RREADY rises
+        driver.hold = True
+        start = bench.cycle()
+        events = [port.start_read(addr, 64, arid=k % 16, partid=STREAM) for k, addr in enumerate(stream_lines)]
+        await bench.until(lambda: len([t for t in bench.read_log if t.ar_cycle >= start]) >= len(events),
+                          limit=800, what="every stream AR")
+        await bench.cycles(80)
+        driver.hold = False
+        opened = bench.cycle()
+        await bench.until(lambda: len(bursts_after(bench, opened)) >= skip, limit=400,
+                          what="stream bursts before the drop")
+
+        arid = 32 + index
+        tenant_addr = tenant_lines[index]
+        if kind == "stall":
+            driver.arm(phase, length)
+            await driver.dropped.wait()
+            await bench.cycles(offset)
+            since = bench.cycle()
+            hit = port.start_read(tenant_addr, 64, arid=arid, partid=TENANT)
+            tenant = await wait_ar(bench, arid, tenant_addr, since)
+        else:
+            since = bench.cycle()
+            hit = port.start_read(tenant_addr, 64, arid=arid, partid=TENANT)
+            tenant = await wait_ar(bench, arid, tenant_addr, since)
+            await bench.until(lambda: bench.cycle() >= tenant.ar_cycle + offset, limit=100,
+                              what="drop point")
+            driver.arm(phase, length)
+            await driver.dropped.wait()
+        await driver.released.wait()
+        await hit.wait()
+        for event in events:
+            await event.wait()
+        await bench.cycles(4)
+
+        drop, release = driver.drop_cycle, driver.release_cycle
+        if kind == "stall" and not drop <= tenant.ar_cycle < release:
+            raise TestFailure(f"round {index}: tenant AR at {tenant.ar_cycle} outside the stall "
+                              f"{drop} to {release}")
+        if kind == "waiting" and not tenant.ar_cycle < drop < tenant.beats[0][0]:
+            raise TestFailure(f"round {index}: tenant read (AR {tenant.ar_cycle}, first beat "
+                              f"{tenant.beats[0][0]}) was not waiting at the drop in {drop}")
+
+        if release - max(drop, tenant.ar_cycle) < HIT_LATENCY:
+            raise TestFailure(f"round {index}: RREADY rose {release - max(drop, tenant.ar_cycle)} cycles "
+                              f"after the tenant's AR and the drop, short of the hit latency")
+
+        # The tenant can be sent from the release. The stream burst on R at
+        # that point is not counted.
+        ready_point = release
+        first = tenant.beats[0][0]
+        later = [(c, ident) for c, p, ident in bursts_after(bench, opened) if p == STREAM]
+        counted = [(c, ident) for c, ident in later if ready_point < c < first]
+        behind = [c for c, _ in later if c > first]
+        if not behind:
+            raise TestFailure(f"round {index}: the stream ran dry before the tenant's read, so "
+                              f"the round shows nothing")
+        results.append(len(counted))
+        report(bench, f"round {index} ({kind}, beat {phase}, {length} cycles low): drop {drop}, "
+                      f"release {release}, tenant AR {tenant.ar_cycle}, sendable {ready_point}, "
+                      f"first beat {first}, stream bursts between {len(counted)} {counted}")
+        bench.expect(len(counted) <= 1,
+                     f"round {index}: RREADY low for {length} cycles from beat {phase} of a burst, the "
+                     f"tenant's read hit waited for {len(counted)} stream bursts after it could be "
+                     f"sent, at most one is allowed")
+        await bench.wait_quiet()
+
+    if driver.misses:
+        report(bench, f"{driver.misses} drops found R without the wanted beat and were tried again")
+    report(bench, f"stream bursts ahead of the tenant per round: {results}, worst {max(results)}")
+
+
+@cocotb.test()
+async def test_r_stall_last_beat(dut):
+    await run(dut, r_stall_last_beat, budget=40000)
