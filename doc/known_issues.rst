@@ -546,6 +546,16 @@ Failing tests
        fill, so a maintenance clean, a parked write-through or a forced
        reclaim that needs a free record could wait for as long as the stream
        lasts. Neither change was taken.
+   * - ``test_r_stall_last_beat`` (edge)
+     - Design review B1. PARTID 3 streams read hits with RREADY high, and
+       RREADY falls in the cycle in which R shows the last beat of one of
+       its bursts. A read hit of PARTID 1 accepted during the stall then
+       waits for two further PARTID 3 bursts after RREADY rises, where the
+       architecture document (R channel) allows one. This holds in all ten
+       such rounds (``make test VARIANT=edge
+       TESTS=test_r_stall_last_beat``), with stalls of 16 to 64 cycles and
+       the hit accepted during the stall or up to 10 cycles before it. With
+       RREADY falling on the first or a middle beat the hit waits for one.
 
 Tests run only in make regress
 ------------------------------
@@ -981,13 +991,15 @@ Verification and implementation not done
        further bursts of another PARTID in two cases found by design review
        (B1 and B2): RREADY falling on the last beat of a burst, after a
        burst was picked in the cycle before, and, in the review's cycle
-       model, a hit arriving with RREADY high. No test places the hit in
-       those cycles, and ``test_r_partid_round_robin`` measures none. Under
+       model, a hit arriving with RREADY high. ``test_r_stall_last_beat``
+       places the hit in the first case and fails on it (Failing tests
+       above). No test places it in the second, and
+       ``test_r_partid_round_robin`` measures none. Under
        a RREADY pattern of high, high, low, R carries no beat in about 17%
        (srv) and 11% (edge) of the cycles with RREADY high in the same model
        (B3). The rule was not synthesized.
-     - Fix of B1 (re-pick until the burst leaves the pick register) and its
-       test not built
+     - Fix of B1 (re-pick until the burst leaves the pick register) not
+       built
    * - Two costs of the ingress PARTID level, found by a design review and
        not measured in the RTL. PARTIDs without reserved MSHRs all count the
        same freed MSHR of the shared pool as credit, so with eight such

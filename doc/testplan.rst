@@ -608,6 +608,78 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        round-robin (architecture document, Sharing the slice between
        PARTIDs). Four rounds, each printing the bursts ahead of the hit
 
+.. list-table:: ``test_r_stall``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_r_stall_last_beat``
+     - Design review B1. Slice 0, 32 resident lines of PARTID 3 read from 16
+       IDs with RREADY low until every read has its data, then streamed with
+       RREADY high. The test drives RREADY itself and drops it in a cycle in
+       which R shows a chosen beat of a PARTID 3 burst, checked at the port,
+       for 16 to 64 cycles. In eight rounds a read hit of PARTID 1 is
+       accepted during the stall, and in four more it is accepted up to 10
+       cycles before the drop and is still waiting. The drop is on the last
+       beat in ten rounds, with 1 to 4 bursts sent before it, and on the
+       first and a middle beat in the other two. RREADY stays low for at
+       least the hit latency target (14 cycles) after both the hit's AR and
+       the drop, so the hit can be sent when RREADY rises. At most one
+       PARTID 3 burst may start after that cycle and before the hit,
+       besides the one on R then (architecture document, R channel).
+       Each round must leave PARTID 3 bursts behind the hit
+
+.. list-table:: ``test_fill_targets``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_fill_wrap_miss``
+     - Six WRAP read misses on fresh lines, at full size and narrow, with
+       windows of 16 to 64 bytes that start in the middle of the line or of
+       the window. Every byte the burst addresses, in its beat and lane, must
+       match memory, the line must be fetched once, and the same burst and a
+       whole-line read then hit
+   * - ``test_fill_fixed_narrow_miss``
+     - As above with eight misses: single-beat FIXED reads at sizes 1 to
+       ``DATA_W`` from aligned and unaligned starts, and narrow INCR reads of
+       sizes 1 to 8 bytes, some starting unaligned
+   * - ``test_fill_merged_targets``
+     - A miss of ID 1, then reads of IDs 2 and 3 with other PARTIDs,
+       shapes and rows of the same line, started 4 to 77 cycles after the
+       memory AR (memory at 60 cycles). The line must be fetched once for all
+       three and every read must return the memory bytes. Each joining read
+       is placed by its AR against the memory R beats of the line and the
+       cycle in which the tag RAM shows the line. The sweep must place
+       joining reads before the memory data and between its last beat and
+       the install
+   * - ``test_fill_memory_error_targets``
+     - RRESP SLVERR on the fetch of a missing line (memory at 200 cycles)
+       with five reads of five IDs and PARTIDs in different rows, all
+       accepted before the memory data. Every beat of every one must be
+       SLVERR, the line fetched once and not installed, and one
+       ``MEM_READ`` logged with the first reader's PARTID. The same reads
+       then return the memory bytes from a second fetch. Two lines, each
+       led by another shape
+   * - ``test_fill_merged_write_rows``
+     - A write of part of a line merges into a whole-line read miss
+       (memory at 200 cycles). Three writes: across a word and row
+       boundary, inside one word, and two whole words. B must come before
+       the end of the only memory read of the line. The read target
+       accepted before the write, a WRAP read accepted after its B, and
+       then a whole-row and a narrow read of every row must all return the
+       merged bytes. The line must be held dirty with no memory write
+   * - ``test_fill_refetch_targets``
+     - A clean resident line gets an uncorrectable word (word 0, then word
+       5 of another line). Three reads of different rows and shapes are
+       accepted at once, and two more once the refetch has reached memory
+       (memory at 80 cycles). Every read must return OKAY and the memory
+       bytes, the bad word's codeword must be clean again, the log may hold
+       only ``DATA_CLEAN`` of the line with its owner and way (one to
+       three entries), and a later read must hit
+
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as
 ``test_fill_under_hit_streams``, C4 being in ``test_maintenance``) and the
