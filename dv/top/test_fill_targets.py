@@ -246,7 +246,6 @@ async def test_fill_merged_targets(dut):
 # (d): a memory read error fails every merged target, and the line is read again
 async def memory_error_targets(bench):
     v = bench.variant
-    port = bench.ports[0]
     wraps, narrows = wrap_shapes(v), narrow_shapes(v)
     shapes = [Shape(0x00, 1, v.size_full, axi.INCR), wraps[0], narrows[4], narrows[0], wraps[2]]
     lines = [line_address(bench, 240 + k) for k in range(2)]

@@ -215,19 +215,18 @@ async def r_stall_last_beat(bench):
             raise TestFailure(f"round {index}: RREADY rose {release - max(drop, tenant.ar_cycle)} cycles "
                               f"after the tenant's AR and the drop, short of the hit latency")
 
-        # The tenant can be sent from the release. The stream burst on R at
-        # that point is not counted.
-        ready_point = release
+        # The tenant can be sent from the release. The stream burst on R in
+        # that cycle is not counted.
         first = tenant.beats[0][0]
         later = [(c, ident) for c, p, ident in bursts_after(bench, opened) if p == STREAM]
-        counted = [(c, ident) for c, ident in later if ready_point < c < first]
+        counted = [(c, ident) for c, ident in later if release < c < first]
         behind = [c for c, _ in later if c > first]
         if not behind:
             raise TestFailure(f"round {index}: the stream ran dry before the tenant's read, so "
                               f"the round shows nothing")
         results.append(len(counted))
         report(bench, f"round {index} ({kind}, beat {phase}, {length} cycles low): drop {drop}, "
-                      f"release {release}, tenant AR {tenant.ar_cycle}, sendable {ready_point}, "
+                      f"release {release}, tenant AR {tenant.ar_cycle}, "
                       f"first beat {first}, stream bursts between {len(counted)} {counted}")
         bench.expect(len(counted) <= 1,
                      f"round {index}: RREADY low for {length} cycles from beat {phase} of a burst, the "
