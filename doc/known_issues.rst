@@ -554,7 +554,7 @@ Failing tests
        architecture document (R channel) allows one. This holds in all ten
        such rounds (``make test VARIANT=edge
        TESTS=test_r_stall_last_beat``), with stalls of 16 to 64 cycles and
-       the hit accepted during the stall or up to 10 cycles before it. With
+       the hit accepted during the stall or a few cycles before it. With
        RREADY falling on the first or a middle beat the hit waits for one.
 
 Tests run only in make regress

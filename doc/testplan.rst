@@ -620,10 +620,11 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        RREADY high. The test drives RREADY itself and drops it in a cycle in
        which R shows a chosen beat of a PARTID 3 burst, checked at the port,
        for 16 to 64 cycles. In eight rounds a read hit of PARTID 1 is
-       accepted during the stall, and in four more it is accepted up to 10
+       accepted during the stall, and in four more it is accepted a few
        cycles before the drop and is still waiting. The drop is on the last
-       beat in ten rounds, with 1 to 4 bursts sent before it, and on the
-       first and a middle beat in the other two. RREADY stays low for at
+       beat in ten rounds, with 1 to 4 bursts sent before it, and on an
+       earlier beat in the other two (the first and a middle one in edge,
+       the first in srv). RREADY stays low for at
        least the hit latency target (14 cycles) after both the hit's AR and
        the drop, so the hit can be sent when RREADY rises. At most one
        PARTID 3 burst may start after that cycle and before the hit,
@@ -1521,6 +1522,10 @@ low sets, which the first pass reaches first, and wait for the log rather
 than for a whole pass. With traffic beside a maintenance command, the tags are
 read in the cycle after ``MAINT_DONE``, so a fill decided in the cycle of
 ``MAINT_DONE`` itself is not told apart from one decided before it.
+The R turn tests measure a hit's wait only from a point where its data must
+be in the slice, the end of a stall at least as long as the hit latency
+target. A hit accepted while R streams with RREADY high is not bounded,
+because the ports do not show when its data arrives (design review, B2).
 
 Running
 -------
