@@ -546,16 +546,16 @@ Failing tests
        fill, so a maintenance clean, a parked write-through or a forced
        reclaim that needs a free record could wait for as long as the stream
        lasts. Neither change was taken.
-   * - ``test_r_stall_last_beat`` (edge)
+   * - ``test_r_stall_last_beat`` (srv and edge)
      - Design review B1. PARTID 3 streams read hits with RREADY high, and
        RREADY falls in the cycle in which R shows the last beat of one of
        its bursts. A read hit of PARTID 1 accepted during the stall then
        waits for two further PARTID 3 bursts after RREADY rises, where the
        architecture document (R channel) allows one. This holds in all ten
-       such rounds (``make test VARIANT=edge
+       such rounds in both variants (``make test VARIANT=edge
        TESTS=test_r_stall_last_beat``), with stalls of 16 to 64 cycles and
        the hit accepted during the stall or a few cycles before it. With
-       RREADY falling on the first or a middle beat the hit waits for one.
+       RREADY falling on an earlier beat the hit waits for one.
 
 Tests run only in make regress
 ------------------------------

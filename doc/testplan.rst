@@ -649,8 +649,8 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        sizes 1 to 8 bytes, some starting unaligned
    * - ``test_fill_merged_targets``
      - A miss of ID 1, then reads of IDs 2 and 3 with other PARTIDs,
-       shapes and rows of the same line, started 4 to 77 cycles after the
-       memory AR (memory at 60 cycles). The line must be fetched once for all
+       shapes and rows of the same line, started from 4 cycles after the
+       memory AR to a few cycles past the install (memory at 60 cycles). The line must be fetched once for all
        three and every read must return the memory bytes. Each joining read
        is placed by its AR against the memory R beats of the line and the
        cycle in which the tag RAM shows the line. The sweep must place

@@ -42,7 +42,7 @@ def wrap_shapes(variant):
     full = variant.size_full
     return [
         Shape(0x20, variant.beats, full, axi.WRAP),
-        Shape(0x30, variant.beats, full, axi.WRAP),
+        Shape((variant.beats - 1) * variant.beat_bytes, 2, full, axi.WRAP),
         Shape(0x28, 8, 3, axi.WRAP),
         Shape(0x34, 16, 2, axi.WRAP),
         Shape(0x38, 2, 3, axi.WRAP),
@@ -76,6 +76,8 @@ def image(bench, addr):
 
 
 def start(bench, line, shape, arid, partid):
+    if axi.error_burst(shape.offset, shape.beats, shape.size, shape.burst, bench.variant.beat_bytes):
+        raise TestFailure(f"{shape} is an error burst in {bench.variant.name}")
     port = bench.ports[0]
     return port.start_read(line + shape.offset, shape.length(), arid=arid, partid=partid,
                            burst=shape.burst, size=shape.size)
