@@ -47,6 +47,7 @@ BUILDS = [
             "test_isolation_stress_other_sets": 70,
             "test_regulator_urgent_order": 50,
             "test_r_partid_round_robin": 20,
+            "test_r_stall_last_beat": 20,
             "test_first_cycle_after_power_on": 10,
         },
     },
