@@ -26,6 +26,8 @@ BUILDS = [
             "test_stash",
             "test_scrubber",
             "test_sharing",
+            "test_r_stall",
+            "test_fill_targets",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
@@ -45,6 +47,7 @@ BUILDS = [
             "test_isolation_stress_other_sets": 70,
             "test_regulator_urgent_order": 50,
             "test_r_partid_round_robin": 20,
+            "test_r_stall_last_beat": 20,
             "test_first_cycle_after_power_on": 10,
         },
     },
