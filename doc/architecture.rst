@@ -1640,6 +1640,29 @@ reservations, updated incrementally on each allocation and free rather than
 summed each cycle. From these it derives the "MSHR available" flag of each
 PARTID.
 
+The allocation comes from the T4 decision and the free from the move of an
+MSHR to the fill queue, which can follow the last R beat in the same cycle.
+Both arrive late, and a count that took both in one cycle did not fit the
+clock. ``bll_mshr_alloc`` therefore holds the free in a register for one
+cycle and applies it together with the next cycle's allocation. Everything
+that depends on the held free (the counts after it, the cap and reservation
+compares one up and as they are, whether the allocating PARTID would take a
+reserved entry, and the pool margins) is formed from registers at the start
+of the cycle. The late allocation then only picks among these results with
+its PARTID, and its path into the flags and counts is a decode, a 32-way pick
+and two muxes.
+
+The free's own return of a reserved entry depends on the reservations from
+the configuration port, which arrive at half the cycle. The margins and the
+``mshr_alloc_avail`` pool are therefore formed both with and without that
+return and the return picks between them.
+
+As a result a free reaches ``mshr_alloc_ok`` a cycle later than an
+allocation (interface specification, MSHR reservations). ``mshr_alloc_avail``
+is formed from the counts after the held free and before the allocation of
+the same cycle, so it still trails ``mshr_alloc_ok`` by one allocation and
+no free.
+
 Outstanding limits
 ~~~~~~~~~~~~~~~~~~
 

@@ -949,6 +949,14 @@ gets an MSHR within one MSHR lifetime. Note that while the reservations add up
 to 64 the shared pool is never positive, so the read misses of a PARTID without
 a reservation wait until a later COMMIT changes that.
 
+An allocation counts against every decision from the next cycle on. A free
+counts one cycle later, because ``used(p)`` and the free MSHRs include an MSHR
+up to the cycle after the one in which it leaves. For example, when PARTID 1
+is at a cap of 1 and its MSHR leaves at the last R beat in cycle N, its next
+read miss can take an MSHR at T4 in cycle N + 2 at the earliest. This adds one
+cycle to the time a PARTID at its cap or reservation waits for each free, and
+is not otherwise visible at the ports.
+
 A lowered cap governs every allocation decided after the apply cycle. The
 MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,
 and until it is done it decides with the previous reservations and with the

@@ -169,13 +169,34 @@ module bll_mshr_alloc_formal #(
   // An allocation always finds a free MSHR
   always @(*) if (rst_n && alloc_valid) assert (slot_busy_reg != '1);
 
+  // The budget counts an MSHR as used until the cycle after its free
+  reg held_valid_reg;
+  reg [PARTID_W-1:0] held_partid_reg;
+  reg [2:0] budget_used[0:NUM_PARTIDS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else begin
+      held_valid_reg <= free_valid;
+    end
+    held_partid_reg <= free_partid;
+  end
+
+  always @(*) begin
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      budget_used[partid] = used_reg[partid]
+          + ((held_valid_reg && held_partid_reg == partid) ? 3'd1 : 3'd0);
+    end
+  end
+
   // Once the rebuild after an apply is over and every MSHR decided under the
   // previous configuration has freed, reserved room means alloc_ok
   wire settled = !in_window && (slot_old_reg == '0);
   always @(*) begin
     if (rst_n && started_reg && settled) begin
       for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
-        if ({4'd0, used_reg[partid]} < cfg_mshr_reserve[partid*7+:7]) assert (alloc_ok[partid]);
+        if ({4'd0, budget_used[partid]} < cfg_mshr_reserve[partid*7+:7]) assert (alloc_ok[partid]);
       end
     end
   end
@@ -184,7 +205,7 @@ module bll_mshr_alloc_formal #(
   reg [3:0] wait_reg[0:NUM_PARTIDS-1];
   always @(posedge clk) begin
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
-      if (!rst_n || alloc_ok[partid] || !({4'd0, used_reg[partid]} < cfg_mshr_reserve[partid*7+:7])) begin
+      if (!rst_n || alloc_ok[partid] || !({4'd0, budget_used[partid]} < cfg_mshr_reserve[partid*7+:7])) begin
         wait_reg[partid] <= 4'd0;
       end else if (wait_reg[partid] != 4'd15) begin
         wait_reg[partid] <= wait_reg[partid] + 4'd1;

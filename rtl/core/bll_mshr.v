@@ -3,7 +3,8 @@
 // Miss handling for one slice: MSHRs, line buffers and the fill queue, the
 // writeback buffer with its write records, and the per-PARTID MSHR budget.
 // Every T4 operation takes effect here in its own cycle, and the CAM answers
-// and resource levels reflect all operations of earlier cycles.
+// and resource levels reflect all operations of earlier cycles. The one
+// exception is the MSHR budget, which takes a free a cycle late.
 module bll_mshr #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,

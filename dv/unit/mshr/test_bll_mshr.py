@@ -171,7 +171,7 @@ async def test_merge_while_fill_waits(dut):
 
 @cocotb.test()
 async def test_wake_on_free(dut):
-    """alloc_ok of a PARTID at its cap returns in the cycle after its MSHR frees."""
+    """alloc_ok of a PARTID at its cap returns in the second cycle after its MSHR frees."""
     env = await new_env(dut, 3)
     env.cfg_cap[1] = 1
     env.res_model.cap[1] = 1
@@ -188,7 +188,9 @@ async def test_wake_on_free(dut):
     await env.run_until(lambda: 0x600 in done, 400, "the first fill")
     assert not (env.flags["alloc_ok"] >> 1) & 1, "flag rose before the last R beat"
     await env.step()
-    assert (env.flags["alloc_ok"] >> 1) & 1, "flag did not return in the cycle after the last R beat"
+    assert not (env.flags["alloc_ok"] >> 1) & 1, "flag rose in the cycle after the last R beat"
+    await env.step()
+    assert (env.flags["alloc_ok"] >> 1) & 1, "flag did not return in the second cycle after the last R beat"
     await env.drain(3000)
     env.check_final()
 
