@@ -169,16 +169,20 @@ module bll_mshr_alloc_formal #(
   // An allocation always finds a free MSHR
   always @(*) if (rst_n && alloc_valid) assert (slot_busy_reg != '1);
 
-  // The budget counts an MSHR as used until the cycle after its free
+  // The budget counts an MSHR as used until the cycle after its free, and
+  // an MSHR decided under the previous configuration with it
   reg held_valid_reg;
+  reg held_old_reg;
   reg [PARTID_W-1:0] held_partid_reg;
   reg [2:0] budget_used[0:NUM_PARTIDS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held_valid_reg <= 1'b0;
+      held_old_reg <= 1'b0;
     end else begin
       held_valid_reg <= free_valid;
+      held_old_reg <= (slot_old_reg & free_onehot) != '0;
     end
     held_partid_reg <= free_partid;
   end
@@ -192,7 +196,7 @@ module bll_mshr_alloc_formal #(
 
   // Once the rebuild after an apply is over and every MSHR decided under the
   // previous configuration has freed, reserved room means alloc_ok
-  wire settled = !in_window && (slot_old_reg == '0);
+  wire settled = !in_window && (slot_old_reg == '0) && !held_old_reg;
   always @(*) begin
     if (rst_n && started_reg && settled) begin
       for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
