@@ -80,11 +80,14 @@ Targets missed
        would not fit the 20,000-cycle budget with the others. The 40 mixes
        of the target all pass (``TESTS=test_mix_quality``). The extra mixes
        were a probe on the model and are not a test.
-   * - ``bll_mshr`` alone reaches 0.311 lines a cycle at a 200-cycle memory
-       (``TESTS=test_miss_bandwidth_unit``), short of 0.32. The whole srv
-       slice reaches 0.332 (``TESTS=test_miss_bandwidth``).
-     - The unit adds two cycles to each MSHR round trip, and its unit test
-       drives the fill passes and the R channel harder than the slice does.
+   * - ``bll_mshr`` alone reaches 0.3095 lines a cycle at a 200-cycle memory
+       (``TESTS=test_miss_bandwidth_unit``), short of 0.32. It reached 0.311
+       before the MSHR budget took a free a cycle late. The whole srv slice
+       reached 0.332 (``TESTS=test_miss_bandwidth``) before that change and
+       has not been measured since.
+     - The unit adds 2.6 cycles to each MSHR round trip (2.0 before the
+       change), and its unit test drives the fill passes and the R channel
+       harder than the slice does.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -120,16 +123,17 @@ Targets missed
        ps with its ``mt_cmd_*`` ports at half a cycle to +107 ps with them
        fed from flops at the unit budget (``SYNTH_EXTRA_SDC``), and its paths
        from ``mt_cmd_way`` from -269 to +251 ps. The slice has not been
-       timed again with these changes, and the path into
-       ``bll_mshr_alloc`` is not cut. With the operation's fields
-       (``alloc_valid``, ``alloc_partid``, ``free_valid``, ``free_partid``)
-       arriving at 1,600 ps, ``make synth VARIANT=srv
-       SYNTH_TOPS=bll_mshr_alloc`` gives -202 ps, from ``free_partid`` into
-       the unused-reservation count of the previous configuration. Forming
-       the counts one up and one down ahead moved the worst path into the
-       flags at -172 ps, and picking the PARTID's reservation bit by index
-       instead of reducing over all PARTIDs gave -190 ps, so neither was
-       kept.
+       timed again with these changes. The MSHR budget now holds a free for
+       a cycle before it counts (architecture document, MSHR reservations).
+       With the operation's fields (``alloc_valid``, ``alloc_partid``,
+       ``free_valid``, ``free_partid``) arriving at 1,600 ps, ``make synth
+       VARIANT=srv SYNTH_TOPS=bll_mshr_alloc`` now gives +38 ps, from
+       ``alloc_partid`` into a flag, where it gave -202 ps from
+       ``free_partid`` into the unused-reservation count of the previous
+       configuration. The fields are timed with ``SYNTH_EXTRA_SDC`` naming
+       an SDC that sets that input delay, and the configuration ports keep
+       half a cycle. The ingress and the T4 decision still read the flags
+       straight from registers.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count
