@@ -133,7 +133,34 @@ Targets missed
        configuration. The fields are timed with ``SYNTH_EXTRA_SDC`` naming
        an SDC that sets that input delay, and the configuration ports keep
        half a cycle. The ingress and the T4 decision still read the flags
-       straight from registers.
+       straight from registers. In ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_mshr`` with ``mop_valid``, ``mop_op`` and
+       ``mop_partid`` at 1,600 ps, the paths into ``bll_mshr_alloc`` go
+       from -831 ps to +42 ps. ``bll_mshr`` no longer has an ``mt_go``
+       port. Its walk-end snapshot ports come from ``bll_maint`` registers
+       and have +597 ps at half a cycle, so the old -1,114 ps path is gone.
+
+       The slice run's -223 ps from a ``bll_mshr_table`` flop into an egress
+       register and -141 ps in the MSHR table are both the read take. It is
+       a loop from the table's pending PARTIDs through the egress read
+       arbiter back to the table's pick of the MSHR and its line, and it
+       ends in the AR register and the MSHR state. Each unit sees the loop
+       only up to its own ports, so it is not reproduced when the units are
+       synthesized without the slice. ``make synth VARIANT=srv
+       SYNTH_TOPS="bll_mshr bll_egress"`` gives a worst register-to-register
+       path of +350 ps in ``bll_mshr`` (+399 ps before the MSHR budget
+       change) and +1,274 ps in ``bll_egress``, whose RTL is unchanged. The
+       whole-unit figures are port paths, -506 ps from ``mop_lb`` into a
+       writeback-buffer record and +196 ps in the egress. No change was kept
+       for the read take. Two rewrites of the table's pick (the line selected
+       by the one-hot lowest request instead of its index, and then the
+       search written out as a prefix OR) were slower, because synthesis
+       mapped the search as a chain of ANDs. With ``mr_take`` and
+       ``mr_take_partid`` at 1,300 ps and 100 ps of output delay on
+       ``mr_line`` and ``mr_mshr`` (``SYNTH_EXTRA_SDC``), ``make synth
+       VARIANT=srv SYNTH_TOPS=bll_mshr_table`` gave -387 ps and -463 ps
+       against -98 ps for the kept RTL. Cutting the loop with a register
+       would add a cycle to every miss.
      - Earlier attempts fixed the flow, the register block's error path, the
        MSHR move arbiter, the data macro controls, the memory write grant,
        the tag bank controls, the R-channel pick and the ring stop's count
