@@ -133,12 +133,13 @@ Targets missed
        configuration. The fields are timed with ``SYNTH_EXTRA_SDC`` naming
        an SDC that sets that input delay, and the configuration ports keep
        half a cycle. The ingress and the T4 decision still read the flags
-       straight from registers. In ``make synth VARIANT=srv
-       SYNTH_TOPS=bll_mshr`` with ``mop_valid``, ``mop_op`` and
-       ``mop_partid`` at 1,600 ps, the paths into ``bll_mshr_alloc`` go
-       from -831 ps to +42 ps. ``bll_mshr`` no longer has an ``mt_go``
-       port. Its walk-end snapshot ports come from ``bll_maint`` registers
-       and have +597 ps at half a cycle, so the old -1,114 ps path is gone.
+       straight from registers. The netlists of ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_mshr`` before and after the change, timed again in
+       OpenSTA with ``mop_valid``, ``mop_op`` and ``mop_partid`` at 1,600 ps,
+       give -831 ps and +42 ps on the paths into ``bll_mshr_alloc``.
+       ``bll_mshr`` no longer has an ``mt_go`` port. Its walk-end snapshot
+       ports come from ``bll_maint`` registers and have +597 ps at half a
+       cycle in the same netlist, so the old -1,114 ps path is gone.
 
        The slice run's -223 ps from a ``bll_mshr_table`` flop into an egress
        register and -141 ps in the MSHR table are both the read take. It is
