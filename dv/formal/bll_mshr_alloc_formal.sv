@@ -179,10 +179,10 @@ module bll_mshr_alloc_formal #(
   always @(posedge clk) begin
     if (!rst_n) begin
       held_valid_reg <= 1'b0;
-      held_old_reg <= 1'b0;
+      held_old_reg   <= 1'b0;
     end else begin
       held_valid_reg <= free_valid;
-      held_old_reg <= (slot_old_reg & free_onehot) != '0;
+      held_old_reg   <= (slot_old_reg & free_onehot) != '0;
     end
     held_partid_reg <= free_partid;
   end

@@ -66,10 +66,10 @@ module bll_mshr_alloc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_valid_reg <= 1'b0;
+      free_valid_reg  <= 1'b0;
       free_partid_reg <= {PARTID_W{1'b0}};
     end else begin
-      free_valid_reg <= free_valid;
+      free_valid_reg  <= free_valid;
       free_partid_reg <= free_partid;
     end
   end
@@ -164,8 +164,8 @@ module bll_mshr_alloc #(
   // PARTID scanned next is fetched a cycle ahead, which keeps the 32-way mux
   // off the configuration input. The active values change only with the
   // apply pulse, and that pulse restarts the scan.
-  reg [CountW-1:0] scan_reserve_reg;
-  wire [CountW-1:0] scan_base = base_used[scan_index_reg*CountW+:CountW];
+  reg  [ CountW-1:0] scan_reserve_reg;
+  wire [ CountW-1:0] scan_base = base_used[scan_index_reg*CountW+:CountW];
   wire [UnusedW-1:0] scan_sum_held = scan_sum_reg + unused_of(scan_reserve_reg, scan_base);
   wire [UnusedW-1:0] live_held = scan_end ? scan_sum_held : unused_reg;
   wire [UnusedW-1:0] scan_sum_base = scan_sum_held + {{(UnusedW - 1) {1'b0}}, free_counts};
@@ -362,9 +362,9 @@ module bll_mshr_alloc #(
         cap_room = saturate(room(cfg_mshr_cap[partid*CountW+:CountW], used));
         own_room = saturate(room(cfg_mshr_reserve[partid*CountW+:CountW], used));
       end
-      alloc_avail_next[partid*3+:3] = unused_return
-          ? avail_of(own_room, pool_sat_return, cap_room, free_sat)
-          : avail_of(own_room, pool_sat_hold, cap_room, free_sat);
+      alloc_avail_next[partid*3+:3] = unused_return ?
+          avail_of(own_room, pool_sat_return, cap_room, free_sat) :
+          avail_of(own_room, pool_sat_hold, cap_room, free_sat);
     end
   end
 
