@@ -680,6 +680,30 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        bytes, the bad word's codeword must be clean again, the log may hold
        only ``DATA_CLEAN`` of the line with its owner and way (one to
        three entries), and a later read must hit
+   * - ``test_ecc_refetch_during_target_service``
+     - Design review F3. A whole-row read of ID 1 misses on a fresh line,
+       and reads of IDs 2 to 4 with other rows join it while memory answers
+       (60 cycles). All-hit 16-byte reads of PARTIDs 1 and 2 from 16 other
+       IDs run throughout, so the data unit keeps the ROB write port busy
+       and the fill's targets wait. Once the tag RAM shows the line and the
+       bank holds the filled word, two bits of one word are flipped, from 0
+       to 400 cycles after the install in 30 rounds, and a read of ID 5
+       follows. A read of ID 6 starts when the refetch reaches memory, and
+       one of ID 7 after all the others. Each of the seven reads has a
+       PARTID of its own (3 to 9), so ``READ_HIT`` and ``READ_MISS`` show
+       how each was served. Every read must return OKAY and the memory
+       bytes. A read that finds the bad word is counted twice, and there
+       must be at least one such read. The log must hold one ``DATA_CLEAN``
+       for each of them, with the slice, line, way, a non-zero syndrome and
+       the PARTID of the line's first memory AR. The line must be fetched,
+       counted as ARs of its address at the memory port, at least twice and
+       at most once more than there are such reads, because each of them is
+       fetched again and shares a fetch only while one is pending. The reads
+       of IDs 6 and 7 are counted once, the last as a hit, and the word must
+       be clean again. A round is in the window when a target that was
+       counted as a single miss, and so joined a fetch, still lacks R beats
+       at the AR of ID 5. The sweep must have rounds in the window and after
+       it
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as
@@ -1526,6 +1550,15 @@ The R turn tests measure a hit's wait only from a point where its data must
 be in the slice, the end of a stall at least as long as the hit latency
 target. A hit accepted while R streams with RREADY high is not bounded,
 because the ports do not show when its data arrives (design review, B2).
+In the same way, ``test_ecc_refetch_during_target_service`` sees the
+fill's targets only at R. A target whose rows have left the line buffer but
+wait for the ROB write port still counts as waiting there, so the test can
+show that the refetch's memory AR came before every target had its data,
+but not whether the fill-queue entry had retired by then. It also allows
+one fetch for each read that found the bad word, because the specification
+does not say whether an invalidation decided after the refetch installed the
+line may drop that clean copy. In edge with seed 2, one round fetched the
+line three times after three reads had found the word.
 
 Running
 -------

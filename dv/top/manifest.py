@@ -48,6 +48,7 @@ BUILDS = [
             "test_regulator_urgent_order": 50,
             "test_r_partid_round_robin": 20,
             "test_r_stall_last_beat": 20,
+            "test_ecc_refetch_during_target_service": 60,
             "test_first_cycle_after_power_on": 10,
         },
     },

@@ -429,3 +429,227 @@ async def refetch_targets(bench):
 @cocotb.test()
 async def test_fill_refetch_targets(dut):
     await run(dut, refetch_targets, budget=30000)
+
+
+# (g): an uncorrectable word on a freshly filled line whose targets still wait.
+# All-hit streams of other IDs hold the service back, because the data unit's
+# beats take the ROB write port ahead of fill rows.
+class HitStreams:
+    """All-hit reads of PARTIDs 1 and 2 on lines of their own sets."""
+
+    def __init__(self, bench, first_set, workers=16):
+        self.bench = bench
+        self.lines = {partid: [bench.address(0, first_set + 8 * partid + s, k) for s in range(8) for k in range(4)]
+                      for partid in (1, 2)}
+        self.workers = workers
+        self.stop = []
+        self.tasks = []
+        self.reads = 0
+
+    async def warm(self):
+        port = self.bench.ports[0]
+        for partid, lines in self.lines.items():
+            for k in range(0, len(lines), 16):
+                events = [port.start_read(addr, LINE_BYTES, arid=j, partid=partid)
+                          for j, addr in enumerate(lines[k:k + 16])]
+                for event in events:
+                    await event.wait()
+        await self.bench.wait_quiet()
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self.worker(1 + k % 2, 10 + k)) for k in range(self.workers)]
+
+    async def worker(self, partid, arid):
+        port = self.bench.ports[0]
+        rng = self.bench.rng
+        while not self.stop:
+            events = [port.start_read(rng.choice(self.lines[partid]), 16, arid=arid, partid=partid)
+                      for _ in range(4)]
+            for event in events:
+                await event.wait()
+            self.reads += 4
+
+    async def finish(self):
+        self.stop.append(True)
+        for task in self.tasks:
+            await task
+
+
+def logged_since(bench, arid, addr, first):
+    return [t for t in bench.read_log[first:] if t.arid == arid and t.addr == addr]
+
+
+async def accepted_since(bench, arid, addr, first):
+    """The monitor's record of a read accepted after read_log[first]."""
+    await bench.until(lambda: logged_since(bench, arid, addr, first), limit=3000,
+                      what=f"AR of ID {arid} at {addr:#x}")
+    return logged_since(bench, arid, addr, first)[0]
+
+
+def waiting(txns):
+    return {index for index, txn in enumerate(txns) if len(txn.beats) < txn.length}
+
+
+async def read_counts(bench, partids):
+    """READ_HIT, READ_MISS and NACK of slice 0 for each PARTID."""
+    counts = {}
+    for partid in partids:
+        counts[partid] = [await bench.apb.counter(0, partid, name) for name in ("READ_HIT", "READ_MISS", "NACK")]
+    return counts
+
+
+async def ecc_refetch_during_service(bench):
+    v = bench.variant
+    regs = bench.regs
+    wraps, narrows = wrap_shapes(v), narrow_shapes(v)
+    # Every read of the line has a PARTID of its own, so the counters place it
+    targets = [(Shape(0x00, 1, v.size_full, axi.INCR), 3), (wraps[1], 5), (narrows[1], 6), (narrows[5], 7)]
+    probe = Shape(0x30, 4, 2, axi.INCR)
+    whole = Shape(0x00, v.beats, v.size_full, axi.INCR)
+    partids = [partid for _, partid in targets] + [4, 8, 9]
+    word_mask = (1 << 64) - 1
+
+    streams = HitStreams(bench, 600)
+    await streams.warm()
+    bench.memory[0].set_latency(read=(60, 60))
+    bench.model.disturb(0, "uncorrectable data on a clean line")
+    streams.start()
+    await bench.cycles(200)
+    counts = await read_counts(bench, partids)
+
+    # Delay of the injection after the install shows in the tag RAM. Under the
+    # streams the targets take up to about 200 cycles to reach R, so the last
+    # delays fall after every target has its data.
+    delays = list(range(0, 44, 2)) + [60, 90, 120, 160, 200, 250, 300, 400]
+    rounds = []
+    for index, delay in enumerate(delays):
+        line = line_address(bench, 400 + index)
+        word = index % 8
+        bits = [(5 * index) % 64, 64 + index % 8]
+        expected = image(bench, line)
+        expected_word = int.from_bytes(expected[8 * word:8 * word + 8], "little")
+
+        # the miss and its joining targets, each of another ID and rows
+        watch = InstallWatch(bench, line)
+        first = len(bench.read_log)
+        events, txns = [], []
+        for arid, (shape, partid) in enumerate(targets, 1):
+            events.append(start(bench, line, shape, arid=arid, partid=partid))
+            txns.append(await accepted_since(bench, arid, line + shape.offset, first))
+            if arid == 1:
+                await bench.until(lambda: memory_reads_of(bench, line), limit=400, what="memory AR of the miss")
+        fetch = memory_reads_of(bench, line)[0]
+
+        # inject once the install shows and the bank holds the filled word
+        await bench.until(lambda: watch.cycle is not None, limit=2000, what="install of the line")
+        watch.stop = True
+        await bench.until(lambda: bench.cycle() >= watch.cycle + delay, limit=delay + 2, what="injection point")
+        await bench.until(lambda: bench.backdoor.data_codeword(line, word) & word_mask == expected_word,
+                          limit=200, what="bank write of the filled word")
+        before = bench.backdoor.data_codeword(line, word)
+        entry = bench.backdoor.flip_data(line, bits, word=word)
+        coverage.sample_ecc("data_uncorrectable_clean")
+        injected = bench.cycle()
+        waiting_at_flip = waiting(txns)
+        await bench.cycles(1)
+        flipped = bench.backdoor.data_codeword(line, word)
+        bench.expect(flipped == before ^ sum(1 << b for b in bits),
+                     f"set {400 + index}: flipped codeword of word {word} overwritten a cycle later")
+
+        # a read of another ID hits the bad word
+        first = len(bench.read_log)
+        events.append(start(bench, line, probe, arid=5, partid=partids[4]))
+        hit = await accepted_since(bench, 5, line + probe.offset, first)
+        waiting_at_probe = waiting(txns)
+        await bench.until(lambda: len(memory_reads_of(bench, line)) > 1, limit=3000, what="refetch of the line")
+        refetch = memory_reads_of(bench, line)[1]
+        waiting_at_refetch = waiting(txns)
+
+        # one read joins the refetch, another comes after it
+        first = len(bench.read_log)
+        events.append(start(bench, line, whole, arid=6, partid=partids[5]))
+        joined = await accepted_since(bench, 6, line, first)
+        for event in events:
+            await event.wait()
+        first = len(bench.read_log)
+        events.append(start(bench, line, whole, arid=7, partid=partids[6]))
+        after = await accepted_since(bench, 7, line, first)
+        await events[-1].wait()
+
+        where = f"set {400 + index} word {word}, injected {injected - watch.cycle} cycles after the install"
+        for (shape, _), txn in zip(targets, txns):
+            check_data(bench, txn, expected, f"{where}: target {shape}")
+        check_data(bench, hit, expected, f"{where}: read that found the bad word, {probe}")
+        check_data(bench, joined, expected, f"{where}: read during the refetch")
+        check_data(bench, after, expected, f"{where}: read after the refetch")
+        fetches = memory_reads_of(bench, line)
+        bench.expect(all(t.ar_cycle < fetch["first_r_cycle"] for t in txns),
+                     f"{where}: a target was accepted after the memory data, so it need not have joined")
+        bench.expect(joined.ar_cycle < refetch.get("first_r_cycle", joined.ar_cycle + 1),
+                     f"{where}: the joining read came after the refetch data")
+        bench.expect(bench.backdoor.data_codeword(line, word) & word_mask == expected_word and
+                     bench.backdoor.data_codeword(line, word) != flipped,
+                     f"{where}: word not clean after the refetch")
+
+        # A read that finds the bad word makes one DATA_CLEAN entry, is counted
+        # again when it is served again and may start a fetch of its own. Reads
+        # that the ingress issues late hit the installed line instead of joining
+        # the fill, so any of them can be the one that finds the word.
+        before, counts = counts, await read_counts(bench, partids)
+        seen = {p: [counts[p][k] - before[p][k] for k in range(3)] for p in partids}
+        twice = [p for p in partids if seen[p][0] + seen[p][1] == 2]
+        for position, partid in enumerate(partids):
+            hits, misses, _ = seen[partid]
+            allowed = {1} if position > 4 else {1, 2}
+            bench.expect(hits + misses in allowed and (hits + misses < 2 or hits >= 1),
+                         f"{where}: the read of PARTID {partid} counted {hits} hits and {misses} misses")
+        bench.expect(twice, f"{where}: no read was served again after the bad word")
+        bench.expect(2 <= len(fetches) <= 1 + len(twice),
+                     f"{where}: line fetched {len(fetches)} times, expected the miss and one to "
+                     f"{len(twice)} refetches, one for each read that found the bad word")
+        bench.expect(seen[partids[6]][:2] == [1, 0], f"{where}: last read counted {seen[partids[6]][:2]}, "
+                                                     f"expected one hit")
+        owner = fetch["user"] & 0x1F
+        entries = []
+        while len(entries) <= len(partids):
+            logged = await bench.pop_log()
+            if logged is None:
+                break
+            entries.append(logged)
+            bench.expect(logged["type"] == regs.ERR_DATA_CLEAN and logged["slice"] == 0 and logged["addr"] == line
+                         and logged["partid"] == owner and logged["way"] == entry.way and logged["syndrome"] != 0,
+                         f"{where}: log entry {logged}, expected DATA_CLEAN of {line:#x} PARTID {owner} "
+                         f"way {entry.way} with a syndrome")
+        bench.expect(len(entries) == len(twice), f"{where}: {len(entries)} log entries, but the reads of "
+                                                 f"PARTIDs {twice} were counted twice")
+
+        served = [t.beats[-1][0] - watch.cycle for t in txns if t.beats]
+        joined_fill = {k for k, (_, partid) in enumerate(targets) if seen[partid][:2] == [0, 1]}
+        waiting_at_flip = len(waiting_at_flip & joined_fill)
+        waiting_at_probe = len(waiting_at_probe & joined_fill)
+        waiting_at_refetch = len(waiting_at_refetch & joined_fill)
+        looked_up = [partid for _, partid in targets if seen[partid][0]]
+        rounds.append((index, injected - watch.cycle, waiting_at_flip, waiting_at_probe, waiting_at_refetch,
+                       looked_up))
+        print(f"round {index}: install {watch.cycle}, last fill R {fetch.get('last_r_cycle')}, injection "
+              f"+{injected - watch.cycle}, probe AR +{hit.ar_cycle - watch.cycle}, refetch AR "
+              f"+{refetch['cycle'] - watch.cycle}, fetches (cycle, PARTID) "
+              f"{[(f['cycle'] - watch.cycle, f['user'] & 0x1F) for f in fetches]}, "
+              f"last target beats +{served}, joined targets {len(joined_fill)}, of them without all data at "
+              f"injection {waiting_at_flip}, probe AR {waiting_at_probe}, refetch AR {waiting_at_refetch}, "
+              f"(hits, misses, NACKs) by PARTID {seen}, log entries {len(entries)}")
+
+    await streams.finish()
+    inside = [r for r in rounds if r[3] > 0]
+    print(f"hit streams {streams.reads} reads; rounds with targets waiting at the probe AR "
+          f"{[r[0] for r in inside]}, at the refetch AR {[r[0] for r in rounds if r[4] > 0]}, with a target "
+          f"that hit the installed line {[(r[0], r[5]) for r in rounds if r[5]]}")
+    bench.expect(inside, "no round's probe found targets of the fill still waiting, so the sweep missed "
+                         "the window")
+    bench.expect(len(inside) < len(rounds), "every round fell inside the window, so the sweep never reached "
+                                             "a fill whose targets were all served")
+
+
+@cocotb.test()
+async def test_ecc_refetch_during_target_service(dut):
+    await run(dut, ecc_refetch_during_service, budget=80000)
