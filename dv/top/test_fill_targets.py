@@ -556,7 +556,7 @@ async def ecc_refetch_during_service(bench):
         bench.expect(flipped == before ^ sum(1 << b for b in bits),
                      f"set {400 + index}: flipped codeword of word {word} overwritten a cycle later")
 
-        # a read of another ID hits the bad word
+        # a read of another ID looks the line up
         first = len(bench.read_log)
         events.append(start(bench, line, probe, arid=5, partid=partids[4]))
         hit = await accepted_since(bench, 5, line + probe.offset, first)
@@ -579,7 +579,7 @@ async def ecc_refetch_during_service(bench):
         where = f"set {400 + index} word {word}, injected {injected - watch.cycle} cycles after the install"
         for (shape, _), txn in zip(targets, txns):
             check_data(bench, txn, expected, f"{where}: target {shape}")
-        check_data(bench, hit, expected, f"{where}: read that found the bad word, {probe}")
+        check_data(bench, hit, expected, f"{where}: read after the injection, {probe}")
         check_data(bench, joined, expected, f"{where}: read during the refetch")
         check_data(bench, after, expected, f"{where}: read after the refetch")
         fetches = memory_reads_of(bench, line)
