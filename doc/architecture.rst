@@ -715,7 +715,7 @@ refusal, or done. Every ID slot (32 for reads and 32 for writes) has a
 pointer to its oldest entry that has still to be issued, and only the entry
 at a pointer can be issued, so the requests of one ID leave in sequence
 order. The issue side decides only from registered state. It is a short
-pipeline of four registers:
+pipeline of four registers, with a fifth that holds the MSHR credit:
 
 .. list-table::
    :header-rows: 1
@@ -727,6 +727,10 @@ pipeline of four registers:
      - Nothing. ``tp_rsp_*`` is registered as it arrives, and in the next
        cycle the answer updates the entry's state and reason, the slot's
        pointer, the PARTID counts and the in-flight count.
+   * - MSHR credit
+     - Each PARTID's in-flight count as it will be in the next cycle is
+       compared with ``mshr_alloc_avail``, and the result is taken with
+       ``mshr_alloc_ok``.
    * - Named PARTID
      - A round-robin over the PARTIDs that have waiting entries and may
        issue names one of them.
@@ -745,11 +749,19 @@ whole-line writes parked on ``NACK_MSHR``, entries parked on ``NACK_WBB``,
 entries parked on ``NACK_TGT`` or ``NACK_LINE``, and entries parked on
 ``NACK_ORDER`` or ``RETRY``. The counts change only on four events, each at
 most once a cycle: a read allocated as ready, a write whose burst is
-complete, an answer that parks an entry, and a pick. A PARTID may be named
+complete, an answer that parks an entry, and a pick. A pick is taken off its
+count one cycle late, from the pick register, because the class of the
+picked entry is known only at the end of the entry round-robin and the count
+adders did not fit behind it. A count is therefore never below the entries
+it stands for, and for one cycle after a pick it can name a PARTID that has
+nothing left, which costs one empty naming. A PARTID may be named
 when one of its counts is non-zero and the level that count waits for is
 present: ready entries and the PARTID is not held, parked reads and MSHR
 credit, parked whole-line writes and ``mshr_fq_ok``, ``NACK_WBB`` entries and
-``mshr_wbb_ok``. The last two counts need no level. The round-robin moves
+``mshr_wbb_ok``. The last two counts need no level. An entry parked on
+``NACK_TGT`` or ``NACK_LINE`` may go once a line event has been registered
+for it or its back-off has run out, so ``mshr_line_event`` lets it go from the
+next cycle and does not reach the entry round-robin directly. The round-robin moves
 past the named PARTID in every cycle in which the entry level was free to
 pick, whether or not it picked.
 
@@ -821,27 +833,39 @@ first, the retry of 2 follows in the next cycle, and the PARTID level names
 cycle waits there and goes in the cycle after.
 
 A request from the table reaches the tagpipe later than before. The cycles
-are counted from the answer in cycle c, or from the allocation in cycle a:
+are counted from the answer in cycle c, from the allocation in cycle a, or,
+for a read parked on ``NACK_MSHR`` that waits for credit, from the cycle m in
+which ``mshr_alloc_avail`` first gives an MSHR that its PARTID has not
+already used:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 46 18 18 18
 
    * - Step
      - Retry
      - Ready entry
+     - Retry on credit
    * - Answer registered, entry parked at the end of the cycle
      - c + 1
      -
+     -
+   * - Credit register set, dormant spell ended
+     -
+     -
+     - m + 1
    * - Counts show the entry, PARTID may be named
      - c + 2
      - a + 1
+     - m + 1
    * - Entry picked
      - c + 3
      - a + 2
+     - m + 2
    * - ``ig_req_valid``, at the earliest
      - c + 5
      - a + 4
+     - m + 4
 
 The answer register opens a window of one cycle, and the pick register
 holds one request more, so some requests are picked on state that does not
@@ -887,6 +911,21 @@ PARTID its requests in flight as above. A retry after ``NACK_MSHR``, or a new
 request of a held PARTID, is picked only while that count is below the
 available count. With this, a miss costs two tagpipe slots also when the
 tenant is MSHR-bound.
+
+The credit is held in a register, because ``mshr_alloc_avail`` comes late in
+the cycle and its compare in front of the PARTID round-robin did not fit in
+one. In each cycle the register takes, for every PARTID, ``mshr_alloc_ok``
+and the compare of ``mshr_alloc_avail`` with the in-flight count that the
+picks, the direct path and the answers of the cycle leave. The in-flight side
+of the credit is therefore exact and the MSHR side is one cycle old. A credit
+that stays set for one cycle after another PARTID took the last shared MSHR
+can let one request through that T4 refuses with ``NACK_MSHR``, and that
+request is parked and retried as usual. A credit that returns one cycle late
+costs one cycle. The dormant spell ends on the register's input, so the spell
+and the missing credit end in the same cycle and a PARTID that waited only
+for credit is named in the next one (the last column of the table above).
+An empty naming in the cycle before the rise loses to the wake-up as any
+other, so a return of credit is never missed.
 
 Ingress holder at T0
 ~~~~~~~~~~~~~~~~~~~~
