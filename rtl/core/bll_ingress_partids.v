@@ -19,10 +19,12 @@ module bll_ingress_partids #(
     input wire                park_valid,
     input wire [PARTID_W-1:0] park_partid,
     input wire [         5:0] park_class,
-    input wire                pick_valid,
-    input wire [         5:0] pick_class,
+    input wire                picked_valid,
+    input wire [PARTID_W-1:0] picked_partid,
+    input wire [         5:0] picked_class,
 
     // requests between their pick and their registered answer
+    input wire                pick_valid,
     input wire                fast_valid,
     input wire [PARTID_W-1:0] fast_partid,
     input wire                answer_valid,
@@ -64,6 +66,8 @@ module bll_ingress_partids #(
   localparam integer NumClasses = 6;
   localparam integer CountW = 8;
   localparam integer FlightW = 5;
+  localparam [FlightW:0] WideOne = 1;
+  localparam [FlightW:0] WideTwo = 2;
 
   integer part;
   integer class_index;
@@ -72,13 +76,14 @@ module bll_ingress_partids #(
   reg [CountW-1:0] count_reg[0:NumClasses*NUM_PARTIDS-1];
   reg [FlightW-1:0] flight_reg[0:NUM_PARTIDS-1];
   reg [NUM_PARTIDS-1:0] dormant_reg;
-  reg [NUM_PARTIDS-1:0] credit_old_reg;
   reg fq_ok_old_reg;
   reg wbb_ok_old_reg;
   reg named_valid_reg;
   reg [PARTID_W-1:0] named_partid_reg;
 
-  // Counts
+  // Counts. A pick leaves its count one cycle late, from the pick register,
+  // because the class of the picked entry is known only at the end of the
+  // entry round-robin. A count is therefore never below its entries.
   always @(posedge clk) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
       for (class_index = 0; class_index < NumClasses; class_index = class_index + 1) begin
@@ -95,18 +100,24 @@ module bll_ingress_partids #(
               {{(CountW - 1) {1'b0}},
                park_valid && park_class[class_index] && (park_partid == part[PARTID_W-1:0])} -
               {{(CountW - 1) {1'b0}},
-               pick_valid && pick_class[class_index] && (named_partid_reg == part[PARTID_W-1:0])};
+               picked_valid && picked_class[class_index] &&
+               (picked_partid == part[PARTID_W-1:0])};
         end
       end
     end
   end
 
-  // Requests in flight and MSHR credit
-  reg [NUM_PARTIDS-1:0] credit;
+  // Requests in flight
+  reg [NUM_PARTIDS-1:0] flight_up_one;
+  reg [NUM_PARTIDS-1:0] flight_up_two;
+  reg [NUM_PARTIDS-1:0] flight_down;
   always @(*) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
-      credit[part] = mshr_alloc_ok[part] &&
-          (flight_reg[part] < {{(FlightW - 3) {1'b0}}, mshr_alloc_avail[part*3+:3]});
+      flight_up_one[part] = (pick_valid && (named_partid_reg == part[PARTID_W-1:0])) !=
+          (fast_valid && (fast_partid == part[PARTID_W-1:0]));
+      flight_up_two[part] = pick_valid && (named_partid_reg == part[PARTID_W-1:0]) &&
+          fast_valid && (fast_partid == part[PARTID_W-1:0]);
+      flight_down[part] = answer_valid && (answer_partid == part[PARTID_W-1:0]);
     end
   end
 
@@ -115,11 +126,49 @@ module bll_ingress_partids #(
       if (!rst_n) begin
         flight_reg[part] <= {FlightW{1'b0}};
       end else begin
-        flight_reg[part] <= flight_reg[part] +
-            {{(FlightW - 1) {1'b0}}, pick_valid && (named_partid_reg == part[PARTID_W-1:0])} +
-            {{(FlightW - 1) {1'b0}}, fast_valid && (fast_partid == part[PARTID_W-1:0])} -
-            {{(FlightW - 1) {1'b0}}, answer_valid && (answer_partid == part[PARTID_W-1:0])};
+        flight_reg[part] <= flight_reg[part] + {{(FlightW - 1) {1'b0}}, flight_up_one[part]} +
+            {{(FlightW - 2) {1'b0}}, flight_up_two[part], 1'b0} -
+            {{(FlightW - 1) {1'b0}}, flight_down[part]};
       end
+    end
+  end
+
+  // MSHR credit, registered. The four compares are made against this cycle's
+  // count plus each possible change, and the picks and answers, which come
+  // late, only choose among them.
+  reg [NUM_PARTIDS-1:0] credit_reg;
+  reg [NUM_PARTIDS-1:0] credit_next;
+  reg [FlightW:0] flight_wide;
+  reg [FlightW:0] avail_wide;
+  reg below_less;
+  reg below_same;
+  reg below_one;
+  reg below_two;
+  always @(*) begin
+    for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
+      flight_wide = {1'b0, flight_reg[part]};
+      avail_wide  = {{(FlightW - 2) {1'b0}}, mshr_alloc_avail[part*3+:3]};
+      below_less  = (flight_wide < avail_wide + WideOne);
+      below_same  = (flight_wide < avail_wide);
+      below_one   = (flight_wide + WideOne < avail_wide);
+      below_two   = (flight_wide + WideTwo < avail_wide);
+      case ({
+        flight_up_two[part], flight_up_one[part], flight_down[part]
+      })
+        3'b001:  credit_next[part] = mshr_alloc_ok[part] && below_less;
+        3'b010:  credit_next[part] = mshr_alloc_ok[part] && below_one;
+        3'b101:  credit_next[part] = mshr_alloc_ok[part] && below_one;
+        3'b100:  credit_next[part] = mshr_alloc_ok[part] && below_two;
+        default: credit_next[part] = mshr_alloc_ok[part] && below_same;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= {NUM_PARTIDS{1'b0}};
+    end else begin
+      credit_reg <= credit_next;
     end
   end
 
@@ -142,20 +191,21 @@ module bll_ingress_partids #(
       waits_wbb[part] = (count_reg[ClassWbb*NUM_PARTIDS+part] != {CountW{1'b0}});
       waits_line[part] = (count_reg[ClassLine*NUM_PARTIDS+part] != {CountW{1'b0}});
       waits_order[part] = (count_reg[ClassOrder*NUM_PARTIDS+part] != {CountW{1'b0}});
-      held[part] = waits_mshr[part] && !credit[part];
+      held[part] = waits_mshr[part] && !credit_reg[part];
       quiet[part] = !(waits_ready[part] || waits_mshr[part] || waits_fill[part] ||
                       waits_wbb[part] || waits_line[part] || waits_order[part]);
       eligible[part] = !dormant_reg[part] && ((waits_ready[part] && !held[part]) ||
-          (waits_mshr[part] && credit[part]) || (waits_fill[part] && mshr_fq_ok) ||
+          (waits_mshr[part] && credit_reg[part]) || (waits_fill[part] && mshr_fq_ok) ||
           (waits_wbb[part] && mshr_wbb_ok) || waits_line[part] || waits_order[part]);
     end
   end
 
   // Dormant PARTIDs. A wake in the cycle of the empty naming wins, so no
-  // change is ever missed.
+  // change is ever missed. A credit rise wakes from the register's input, so
+  // the spell ends in the cycle the credit shows.
   reg [NUM_PARTIDS-1:0] woken;
   always @(*) begin
-    woken = credit & ~credit_old_reg;
+    woken = credit_next & ~credit_reg;
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
       for (wake = 0; wake < NUM_WAKES; wake = wake + 1) begin
         if (wake_valid[wake] && (wake_partid[wake*PARTID_W+:PARTID_W] == part[PARTID_W-1:0])) begin
@@ -184,11 +234,9 @@ module bll_ingress_partids #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_old_reg <= {NUM_PARTIDS{1'b0}};
       fq_ok_old_reg  <= 1'b0;
       wbb_ok_old_reg <= 1'b0;
     end else begin
-      credit_old_reg <= credit;
       fq_ok_old_reg  <= mshr_fq_ok;
       wbb_ok_old_reg <= mshr_wbb_ok;
     end
@@ -225,7 +273,7 @@ module bll_ingress_partids #(
 
   assign named_valid  = named_valid_reg;
   assign named_partid = named_partid_reg;
-  assign named_credit = credit[named_partid_reg];
+  assign named_credit = credit_reg[named_partid_reg];
   assign named_held   = held[named_partid_reg];
   assign head_held    = held[head_partid];
   assign head_quiet   = quiet[head_partid];
