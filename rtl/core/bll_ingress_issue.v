@@ -209,6 +209,13 @@ module bll_ingress_issue #(
     end
   end
 
+  // Pick register
+  reg pick_valid_reg;
+  reg pick_first_reg;
+  reg [EntryW-1:0] pick_entry_reg;
+  reg [PARTID_W-1:0] pick_partid_reg;
+  reg [5:0] pick_class_reg;
+
   // PARTID level
   wire named_valid;
   wire [PARTID_W-1:0] named_partid;
@@ -240,8 +247,10 @@ module bll_ingress_issue #(
       .park_valid        (rsp_park),
       .park_partid       (rsp_partid),
       .park_class        (rsp_class),
+      .picked_valid      (pick_first_reg),
+      .picked_partid     (pick_partid_reg),
+      .picked_class      (pick_class_reg),
       .pick_valid        (pick_fire),
-      .pick_class        (pick_class),
       .fast_valid        (fast_fire),
       .fast_partid       (rd_alloc_partid),
       .answer_valid      (rsp_in_flight),
@@ -266,10 +275,6 @@ module bll_ingress_issue #(
   );
 
   // Pick register
-  reg pick_valid_reg;
-  reg pick_first_reg;
-  reg [EntryW-1:0] pick_entry_reg;
-  reg [PARTID_W-1:0] pick_partid_reg;
   wire pick_move;
   wire pick_write = pick_entry_reg[EntryW-1];
   wire [KeyW-1:0] pick_key = key_flat[pick_entry_reg*KeyW+:KeyW];
@@ -376,13 +381,14 @@ module bll_ingress_issue #(
       end
 
       // Wake-up levels. MSHR credit is that of the named PARTID, which is the
-      // only one whose entries can be candidates.
+      // only one whose entries can be candidates. A line event wakes from
+      // event_reg in the next cycle, which keeps the port out of the entry
+      // round-robin.
       reg awake;
       always @(*) begin
         case (reason_reg)
           `BLL_RSP_NACK_MSHR: awake = IsWrite ? mshr_fq_ok : named_credit;
-          `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE:
-          awake = event_reg || mshr_line_event || (ticks_reg == BackoffTicks);
+          `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: awake = event_reg || (ticks_reg == BackoffTicks);
           `BLL_RSP_NACK_WBB: awake = mshr_wbb_ok;
           default: awake = 1'b1;
         endcase
@@ -481,6 +487,7 @@ module bll_ingress_issue #(
     if (pick_fire) begin
       pick_entry_reg  <= pick_index;
       pick_partid_reg <= named_partid;
+      pick_class_reg  <= pick_class;
     end
   end
 

@@ -13,10 +13,13 @@ module bll_ingress_issue_sva #(
     input wire [                                      2:0] rsp_state,
     input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] at_ptr,
     input wire [                    2*`BLL_NUM_IDSLOT-1:0] ptr_valid,
-    input wire [                                      7:0] ptr_entry  [0:2*`BLL_NUM_IDSLOT-1],
+    input wire [                                      7:0] ptr_entry    [0:2*`BLL_NUM_IDSLOT-1],
     input wire [       (`BLL_NUM_ROB+`BLL_NUM_WBUF)*6-1:0] entry_class,
     input wire [(`BLL_NUM_ROB+`BLL_NUM_WBUF)*PARTID_W-1:0] partid_flat,
-    input wire [                                      7:0] count      [    0:6*NUM_PARTIDS-1],
+    input wire [                                      7:0] count        [    0:6*NUM_PARTIDS-1],
+    input wire                                             picked_valid,
+    input wire [                             PARTID_W-1:0] picked_partid,
+    input wire [                                      5:0] picked_class,
     input wire                                             pick_fire,
     input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] pick_grant,
     input wire [           `BLL_NUM_ROB+`BLL_NUM_WBUF-1:0] candidates,
@@ -45,7 +48,8 @@ module bll_ingress_issue_sva #(
     end
   end
 
-  // The counts equal the entries that wait in each class
+  // The counts equal the entries that wait in each class, with last cycle's
+  // pick still in its count
   integer recount[0:6*NUM_PARTIDS-1];
   reg counts_ok;
   integer entry;
@@ -61,6 +65,12 @@ module bll_ingress_issue_sva #(
           recount[class_index*NUM_PARTIDS+32'(partid_flat[entry*PARTID_W+:PARTID_W])] =
               recount[class_index*NUM_PARTIDS+32'(partid_flat[entry*PARTID_W+:PARTID_W])] + 1;
         end
+      end
+    end
+    for (class_index = 0; class_index < 6; class_index = class_index + 1) begin
+      if (picked_valid && picked_class[class_index]) begin
+        recount[class_index*NUM_PARTIDS+32'(picked_partid)] =
+            recount[class_index*NUM_PARTIDS+32'(picked_partid)] + 1;
       end
     end
     counts_ok = 1'b1;
@@ -95,22 +105,25 @@ bind bll_ingress_issue bll_ingress_issue_sva #(
     .PARTID_W   (PARTID_W),
     .NUM_PARTIDS(NUM_PARTIDS)
 ) u_bll_ingress_issue_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rsp_valid  (rsp_valid_reg),
-    .rsp_code   (rsp_code_reg),
-    .rsp_state  (rsp_state),
-    .at_ptr     (at_ptr),
-    .ptr_valid  (ptr_valid_reg),
-    .ptr_entry  (ptr_entry_reg),
-    .entry_class(entry_class),
-    .partid_flat(partid_flat),
-    .count      (u_partids.count_reg),
-    .pick_fire  (pick_fire),
-    .pick_grant (pick_grant),
-    .candidates (retry_candidate | new_candidate),
-    .fast_fire  (fast_fire),
-    .pick_valid (pick_valid_reg),
-    .pick_key   (pick_key),
-    .fast_key   (rd_alloc_key)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rsp_valid    (rsp_valid_reg),
+    .rsp_code     (rsp_code_reg),
+    .rsp_state    (rsp_state),
+    .at_ptr       (at_ptr),
+    .ptr_valid    (ptr_valid_reg),
+    .ptr_entry    (ptr_entry_reg),
+    .entry_class  (entry_class),
+    .partid_flat  (partid_flat),
+    .count        (u_partids.count_reg),
+    .picked_valid (pick_first_reg),
+    .picked_partid(pick_partid_reg),
+    .picked_class (pick_class_reg),
+    .pick_fire    (pick_fire),
+    .pick_grant   (pick_grant),
+    .candidates   (retry_candidate | new_candidate),
+    .fast_fire    (fast_fire),
+    .pick_valid   (pick_valid_reg),
+    .pick_key     (pick_key),
+    .fast_key     (rd_alloc_key)
 );
