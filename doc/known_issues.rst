@@ -106,7 +106,17 @@ Targets missed
        through the MSHR credit and the PARTID round-robin into the named
        PARTID register (-493 ps register to register, 168,767 cells). The
        same target run again with this release's fill-pass and maintenance
-       fixes gives the same figures. The bank queues take
+       fixes gives the same figures, and with the R channel's PARTID turns
+       -1,074 ps on the same path (-414 ps register to register). With the
+       MSHR credit taken from a register, a pick taken off its count from
+       the pick register and no MSHR port in the entry round-robin, the
+       PARTID level meets with +201 ps and the unit gives -209 ps (TNS
+       -67,290 ps over 26,846 endpoints, 188,921 cells). Its worst path is
+       ``dt_rd_valid`` into the read side (-209 ps), and the worst register
+       to register path (-172 ps) starts at a ROB valid flag and spends
+       about 2,070 ps in the read side's free-entry search, which is mapped
+       as a chain of about 60 AO21 cells, before ``rd_alloc_index`` enters the
+       issue side. The R channel has -6 ps register to register. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
        with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
        ``SYNTH_EXTRA_SDC`` setting that input delay). The slice run after
@@ -996,7 +1006,13 @@ Verification and implementation not done
        (a cycle model of the section gave 2,901 refusals for 5,806
        allocations). A read parked on ``NACK_ORDER`` behind a read parked on
        ``NACK_MSHR`` is retried without a credit check, so it can take a
-       third tag pipeline slot per miss.
+       third tag pipeline slot per miss. The MSHR credit is now a register
+       whose MSHR side is one cycle old, so it overstates a PARTID's credit
+       by one in the second cycle after each of its allocations and for a
+       cycle after another PARTID takes a shared MSHR. In srv
+       ``test_writeback_bandwidth`` 26 of 282 read issues were refused
+       ``NACK_MSHR``, all in bursts at the start of the four waves, and the
+       share that the register causes was not measured.
      - A slice-wide count of picks in flight that draw on the shared pool,
        and a credit check for those retries, not built
    * - No formal proof covers the per-ID order of the ingress.
