@@ -534,28 +534,6 @@ Failing tests
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
-   * - ``test_writeback_bandwidth`` (srv)
-     - The srv slice writes back 0.316 lines a cycle against the 0.32 of
-       the requirements (``make test VARIANT=srv
-       TESTS=test_writeback_bandwidth``), where the design before the
-       registered ingress issue measured 0.326. With that change reverted on
-       a scratch copy the test gives 0.326, so the registered issue costs
-       the cycles. The other two changes of that release (the writeback
-       buffer's take at the grant and the shared-read interlock) were not
-       tried alone. A trace of memory AR, R, AW and B per line shows four
-       waves of 64 writebacks, each write record reused about 218 cycles
-       later (202 from AW to B). With the registered issue the time from a
-       fill to the next miss's memory AR grows from 17 to 29 to 32 cycles in
-       the second and third waves, and the last wave, bound by write
-       records, carries the delay (last AW at cycle 1031 against 1008). Two
-       changes together gave 0.328 on a scratch copy: a fill's writeback
-       credit taking the record that this cycle's B frees, and a PARTID
-       named in the cycle its MSHR credit rises although dormant. The second
-       alone gives 0.316. The design review of the first found that under a
-       stream of dirty victims every freed record would go to a waiting
-       fill, so a maintenance clean, a parked write-through or a forced
-       reclaim that needs a free record could wait for as long as the stream
-       lasts. Neither change was taken.
 
 Tests run only in make regress
 ------------------------------
@@ -1011,8 +989,9 @@ Verification and implementation not done
        by one in the second cycle after each of its allocations and for a
        cycle after another PARTID takes a shared MSHR. In srv
        ``test_writeback_bandwidth`` 26 of 282 read issues were refused
-       ``NACK_MSHR``, all in bursts at the start of the four waves, and the
-       share that the register causes was not measured.
+       ``NACK_MSHR``, in bursts of 8 or 9 right after the 64th allocation
+       of each of the first three waves of misses, and the share that the
+       register causes was not measured.
      - A slice-wide count of picks in flight that draw on the shared pool,
        and a credit check for those retries, not built
    * - No formal proof covers the per-ID order of the ingress.
