@@ -762,11 +762,12 @@ credit, parked whole-line writes and ``mshr_fq_ok``, ``NACK_WBB`` entries and
 past the named PARTID in every cycle in which the entry level was free to
 pick, whether or not it picked.
 
-No port reaches the entry round-robin. An entry parked on ``NACK_TGT`` or
-``NACK_LINE`` may go once a line event has been registered for it or its
-back-off has run out, so ``mshr_line_event`` lets it go from the next cycle.
-The entry level takes ``mshr_fq_ok`` and ``mshr_wbb_ok`` registered, which are
-the values that the PARTID level saw when it named the PARTID.
+No port of ``bll_mshr`` reaches the entry round-robin. An entry parked on
+``NACK_TGT`` or ``NACK_LINE`` may go once a line event has been registered
+for it or its back-off has run out, so ``mshr_line_event`` lets it go from
+the next cycle. The entry level takes ``mshr_fq_ok`` and ``mshr_wbb_ok``
+registered, which are the values that the PARTID level saw when it named the
+PARTID.
 
 The counts also hold entries that wait behind an older entry of their slot
 and parked entries whose back-off has not run out, so the named PARTID can
@@ -917,7 +918,7 @@ tenant is MSHR-bound.
 
 The credit is held in a register, because ``mshr_alloc_avail`` comes late in
 the cycle and its compare in front of the PARTID round-robin did not fit in
-one. In each cycle the register takes, for every PARTID, ``mshr_alloc_ok``
+one cycle. In each cycle the register takes, for every PARTID, ``mshr_alloc_ok``
 and the compare of ``mshr_alloc_avail`` with the in-flight count that the
 picks, the direct path and the answers of the cycle leave. The in-flight side
 of the credit is therefore exact and the MSHR side is one cycle old. The
@@ -927,11 +928,11 @@ so the register overstates the credit by one in c + 2. The same happens for
 one cycle after another PARTID takes a shared MSHR. A request let through in
 such a cycle is refused with ``NACK_MSHR`` at T4 unless an MSHR has freed by
 then, and it is parked and retried as usual. A credit that returns one cycle
-late costs one cycle. The dormant spell ends on the register's input, so the spell
-and the missing credit end in the same cycle and a PARTID that waited only
-for credit is named in the next one (the last column of the table above).
-An empty naming in the cycle before the rise loses to the wake-up as any
-other, so a return of credit is never missed.
+late costs one cycle. The dormant spell ends on the register's input, so the
+spell and the missing credit end in the same cycle, and a PARTID that waited
+only for credit is named in the next one (the last column of the table
+above). An empty naming in the cycle before the rise loses to the wake-up
+like any other, so a return of credit is never missed.
 
 Ingress holder at T0
 ~~~~~~~~~~~~~~~~~~~~
