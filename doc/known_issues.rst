@@ -109,7 +109,17 @@ Targets missed
        through the MSHR credit and the PARTID round-robin into the named
        PARTID register (-493 ps register to register, 168,767 cells). The
        same target run again with this release's fill-pass and maintenance
-       fixes gives the same figures. The bank queues take
+       fixes gives the same figures, and with the R channel's PARTID turns
+       -1,074 ps on the same path (-414 ps register to register). With the
+       MSHR credit taken from a register, a pick taken off its count from
+       the pick register and no MSHR port in the entry round-robin, the
+       PARTID level meets with +201 ps and the unit gives -209 ps (TNS
+       -67,290 ps over 26,846 endpoints, 188,921 cells). Its worst path is
+       ``dt_rd_valid`` into the read side (-209 ps), and the worst register
+       to register path (-172 ps) starts at a ROB valid flag and spends
+       about 2,070 ps in the read side's free-entry search, which is mapped
+       as a chain of about 60 AO21 cells, before ``rd_alloc_index`` enters the
+       issue side. The R channel has -6 ps register to register. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
        with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
        ``SYNTH_EXTRA_SDC`` setting that input delay). The slice run after
@@ -556,28 +566,6 @@ Failing tests
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
-   * - ``test_writeback_bandwidth`` (srv)
-     - The srv slice writes back 0.316 lines a cycle against the 0.32 of
-       the requirements (``make test VARIANT=srv
-       TESTS=test_writeback_bandwidth``), where the design before the
-       registered ingress issue measured 0.326. With that change reverted on
-       a scratch copy the test gives 0.326, so the registered issue costs
-       the cycles. The other two changes of that release (the writeback
-       buffer's take at the grant and the shared-read interlock) were not
-       tried alone. A trace of memory AR, R, AW and B per line shows four
-       waves of 64 writebacks, each write record reused about 218 cycles
-       later (202 from AW to B). With the registered issue the time from a
-       fill to the next miss's memory AR grows from 17 to 29 to 32 cycles in
-       the second and third waves, and the last wave, bound by write
-       records, carries the delay (last AW at cycle 1031 against 1008). Two
-       changes together gave 0.328 on a scratch copy: a fill's writeback
-       credit taking the record that this cycle's B frees, and a PARTID
-       named in the cycle its MSHR credit rises although dormant. The second
-       alone gives 0.316. The design review of the first found that under a
-       stream of dirty victims every freed record would go to a waiting
-       fill, so a maintenance clean, a parked write-through or a forced
-       reclaim that needs a free record could wait for as long as the stream
-       lasts. Neither change was taken.
    * - ``test_r_stall_last_beat`` (srv and edge)
      - Design review B1. PARTID 3 streams read hits with RREADY high, and
        RREADY falls in the cycle in which R shows the last beat of one of
@@ -1040,7 +1028,14 @@ Verification and implementation not done
        (a cycle model of the section gave 2,901 refusals for 5,806
        allocations). A read parked on ``NACK_ORDER`` behind a read parked on
        ``NACK_MSHR`` is retried without a credit check, so it can take a
-       third tag pipeline slot per miss.
+       third tag pipeline slot per miss. The MSHR credit is now a register
+       whose MSHR side is one cycle old, so it overstates a PARTID's credit
+       by one in the second cycle after each of its allocations and for a
+       cycle after another PARTID takes a shared MSHR. In srv
+       ``test_writeback_bandwidth`` 26 of 282 read issues were refused
+       ``NACK_MSHR``, in bursts of 8 or 9 right after the 64th allocation
+       of each of the first three waves of misses, and the share that the
+       register causes was not measured.
      - A slice-wide count of picks in flight that draw on the shared pool,
        and a credit check for those retries, not built
    * - No formal proof covers the per-ID order of the ingress.

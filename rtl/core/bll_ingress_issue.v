@@ -185,11 +185,13 @@ module bll_ingress_issue #(
     endcase
   end
 
-  // Line events and the back-off timer. An event up to one cycle before the
-  // answer counts for it, because it can fall between the T4 decision and the
-  // registered answer.
+  // Line events, the back-off timer and the MSHR levels. An event up to one
+  // cycle before the answer counts for it, because it can fall between the T4
+  // decision and the registered answer.
   reg line_event_reg;
   reg line_event_old_reg;
+  reg fq_ok_reg;
+  reg wbb_ok_reg;
   reg [3:0] timer_reg;
   reg throttle_old_reg;
   wire tick = (timer_reg == 4'hf);
@@ -199,15 +201,26 @@ module bll_ingress_issue #(
     if (!rst_n) begin
       line_event_reg <= 1'b0;
       line_event_old_reg <= 1'b0;
+      fq_ok_reg <= 1'b0;
+      wbb_ok_reg <= 1'b0;
       timer_reg <= 4'd0;
       throttle_old_reg <= 1'b0;
     end else begin
       line_event_reg <= mshr_line_event;
       line_event_old_reg <= line_event_reg;
+      fq_ok_reg <= mshr_fq_ok;
+      wbb_ok_reg <= mshr_wbb_ok;
       timer_reg <= timer_reg + 4'd1;
       throttle_old_reg <= rd_throttle;
     end
   end
+
+  // Pick register
+  reg pick_valid_reg;
+  reg pick_first_reg;
+  reg [EntryW-1:0] pick_entry_reg;
+  reg [PARTID_W-1:0] pick_partid_reg;
+  reg [5:0] pick_class_reg;
 
   // PARTID level
   wire named_valid;
@@ -240,8 +253,10 @@ module bll_ingress_issue #(
       .park_valid        (rsp_park),
       .park_partid       (rsp_partid),
       .park_class        (rsp_class),
+      .picked_valid      (pick_first_reg),
+      .picked_partid     (pick_partid_reg),
+      .picked_class      (pick_class_reg),
       .pick_valid        (pick_fire),
-      .pick_class        (pick_class),
       .fast_valid        (fast_fire),
       .fast_partid       (rd_alloc_partid),
       .answer_valid      (rsp_in_flight),
@@ -266,10 +281,6 @@ module bll_ingress_issue #(
   );
 
   // Pick register
-  reg pick_valid_reg;
-  reg pick_first_reg;
-  reg [EntryW-1:0] pick_entry_reg;
-  reg [PARTID_W-1:0] pick_partid_reg;
   wire pick_move;
   wire pick_write = pick_entry_reg[EntryW-1];
   wire [KeyW-1:0] pick_key = key_flat[pick_entry_reg*KeyW+:KeyW];
@@ -376,14 +387,16 @@ module bll_ingress_issue #(
       end
 
       // Wake-up levels. MSHR credit is that of the named PARTID, which is the
-      // only one whose entries can be candidates.
+      // only one whose entries can be candidates. A line event wakes from
+      // event_reg in the next cycle, and the MSHR levels are taken a cycle
+      // late, as the PARTID level saw them when it named the PARTID. This
+      // keeps the ports out of the entry round-robin.
       reg awake;
       always @(*) begin
         case (reason_reg)
-          `BLL_RSP_NACK_MSHR: awake = IsWrite ? mshr_fq_ok : named_credit;
-          `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE:
-          awake = event_reg || mshr_line_event || (ticks_reg == BackoffTicks);
-          `BLL_RSP_NACK_WBB: awake = mshr_wbb_ok;
+          `BLL_RSP_NACK_MSHR: awake = IsWrite ? fq_ok_reg : named_credit;
+          `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: awake = event_reg || (ticks_reg == BackoffTicks);
+          `BLL_RSP_NACK_WBB: awake = wbb_ok_reg;
           default: awake = 1'b1;
         endcase
       end
@@ -481,6 +494,7 @@ module bll_ingress_issue #(
     if (pick_fire) begin
       pick_entry_reg  <= pick_index;
       pick_partid_reg <= named_partid;
+      pick_class_reg  <= pick_class;
     end
   end
 
