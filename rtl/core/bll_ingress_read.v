@@ -81,7 +81,6 @@ module bll_ingress_read #(
   localparam [RobW:0] RobLimit = NumRob[RobW:0];
   localparam [`BLL_USER_PARTID_W-1:0] PartidLimit = NUM_PARTIDS[`BLL_USER_PARTID_W-1:0];
 
-  integer entry;
   integer cleared;
   integer slot;
 
@@ -171,19 +170,41 @@ module bll_ingress_read #(
   reg  [         RobW:0] unsent_reg                                  [0:NumSlots-1];
   wire [NUM_PARTIDS-1:0] at_cap;
 
-  // Free entry
-  reg  [       RobW-1:0] free_index;
-  reg                    free_found;
-  always @(*) begin
-    free_index = {RobW{1'b0}};
-    free_found = 1'b0;
-    for (entry = NumRob - 1; entry >= 0; entry = entry - 1) begin
-      if (!valid_reg[entry]) begin
-        free_index = entry[RobW-1:0];
-        free_found = 1'b1;
+  // Free entry, lowest first
+  // The scan and the encode are written as log-depth OR trees, because a
+  // priority loop was mapped as a chain of about 60 cells.
+  function automatic [NumRob-1:0] index_mask;
+    input integer bit_index;
+    integer position;
+    begin
+      for (position = 0; position < NumRob; position = position + 1) begin
+        index_mask[position] = ((position >> bit_index) & 1) == 1;
       end
     end
-  end
+  endfunction
+
+  localparam integer FreeLevels = (NumRob > 1) ? $clog2(NumRob) : 1;
+  wire [NumRob-1:0] free_scan[0:FreeLevels];
+  assign free_scan[0] = ~valid_reg;
+
+  genvar free_level;
+  generate
+    for (free_level = 0; free_level < FreeLevels; free_level = free_level + 1) begin : g_free_scan
+      assign free_scan[free_level+1] = free_scan[free_level] |
+          (free_scan[free_level] << (1 << free_level));
+    end
+  endgenerate
+
+  wire [NumRob-1:0] free_grant = ~valid_reg & ~(free_scan[FreeLevels] << 1);
+  wire              free_found = free_scan[FreeLevels][NumRob-1];
+  wire [  RobW-1:0] free_index;
+
+  genvar free_bit;
+  generate
+    for (free_bit = 0; free_bit < RobW; free_bit = free_bit + 1) begin : g_free_index
+      assign free_index[free_bit] = |(free_grant & index_mask(free_bit));
+    end
+  endgenerate
 
   // ID slot
   wire                    lookup_hit;
@@ -225,13 +246,13 @@ module bll_ingress_read #(
   // Incoming line beats, the data unit first. A fill row that the burst
   // does not read takes no ROB write cycle, so it is taken beside a data
   // unit beat.
-  wire             fill_valid;
-  wire [FillW-1:0] fill_beat;
-  wire [ RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
+  wire              fill_valid;
+  wire [ FillW-1:0] fill_beat;
+  wire [  RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
   wire [BEAT_W-1:0] fill_row = fill_beat[DATA_W+1+:BEAT_W];
-  wire             fill_needed;
-  wire             fill_aside = fill_valid && !fill_needed;
-  wire             fill_take = fill_valid && (!dt_rd_valid || !fill_needed);
+  wire              fill_needed;
+  wire              fill_aside = fill_valid && !fill_needed;
+  wire              fill_take = fill_valid && (!dt_rd_valid || !fill_needed);
 
   bll_skid #(
       .WIDTH(FillW)
@@ -405,7 +426,7 @@ module bll_ingress_read #(
     aside_present = present_reg[fill_index];
     aside_present[fill_row] = 1'b1;
     if (dt_rd_valid && fill_aside && (in_index == fill_index)) begin
-      in_present[fill_row] = 1'b1;
+      in_present[fill_row]   = 1'b1;
       aside_present[in_beat] = 1'b1;
     end
   end
