@@ -3,7 +3,9 @@
 // R channel of the ingress. The burst in progress and the next one, picked a
 // cycle ahead among ROB heads whose first row is present, send their beats
 // from the ROB RAM, or straight from an incoming beat when the R path waits
-// for it, through a beat stage into the R queue.
+// for it, through a beat stage into the R queue. The next burst is picked
+// again every cycle until the room rule lets it start, and only then do the
+// PARTID turn and the entry pointer move on.
 module bll_ingress_rchan #(
     parameter integer DATA_W = 256,
     parameter integer PARTID_W = 5,
@@ -108,6 +110,7 @@ module bll_ingress_rchan #(
   end
 
   // R burst in progress and the one picked to follow it
+  reg rready_reg;
   reg cur_valid_reg;
   reg [RobW-1:0] cur_index_reg;
   reg [OffsetW-1:0] cur_offset_reg;
@@ -125,10 +128,14 @@ module bll_ingress_rchan #(
   reg [1:0] nxt_burst_reg;
   reg nxt_error_reg;
   reg [SlotW-1:0] nxt_slot_reg;
+  reg [NumRob-1:0] nxt_grant_reg;
+  reg [NumRob-1:0] nxt_mask_reg;
+  reg nxt_turn_valid_reg;
+  reg [NUM_PARTIDS-1:0] nxt_turn_mask_reg;
   reg pick_clash_reg;
 
-  // The pick reaches the entry state a cycle late, so the entry it named is
-  // held out here for that cycle
+  // A burst taken on from the next-burst slot reaches the entry state a cycle
+  // late, so its entry is held out here for that cycle
   reg taken_valid_reg;
   reg [NumRob-1:0] taken_grant_reg;
   reg [RobW-1:0] taken_index_reg;
@@ -150,12 +157,15 @@ module bll_ingress_rchan #(
   wire in_first = (in_beat == first_rows[in_index*BEAT_W+:BEAT_W]);
   wire in_start = in_valid && in_ready[in_index] && in_first && start_room;
 
+  // The waiting next burst is taken on only under the room rule. Until then
+  // it is not started and can still be replaced by a later pick.
   wire nxt_live = nxt_valid_reg && !pick_clash_reg;
   wire use_cur = cur_valid_reg;
   wire use_nxt = !cur_valid_reg && nxt_live;
   wire use_reg = cur_valid_reg || nxt_live;
+  wire take = use_nxt && start_room;
   assign use_in = !use_reg && in_start;
-  wire active_valid = use_reg || use_in;
+  wire active_valid = use_cur || take || use_in;
 
   // Burst from the registers, the one in progress first
   wire [RobW-1:0] reg_index = use_cur ? cur_index_reg : nxt_index_reg;
@@ -225,7 +235,8 @@ module bll_ingress_rchan #(
   // The R queue takes a beat only if it has room for every beat in flight
   wire active_data_error = entry_data_error[active_index] ||
       (active_bypass && !active_present && in_error);
-  assign beat_fire = r_room && (use_reg ? (reg_error || reg_present || reg_bypass) : in_start);
+  assign beat_fire = r_room && (use_reg ? ((reg_error || reg_present || reg_bypass) && (use_cur || start_room)) :
+      in_start);
   assign burst_done = beat_fire && active_last;
 
   assign rob_read = beat_fire && !reg_error && active_present;
@@ -299,30 +310,38 @@ module bll_ingress_rchan #(
   assign release_fire = r_out_valid && s_axi_rready && s_axi_rlast;
   assign release_entry = r_out[RW-1-:RobW];
 
-  // Next burst, picked one cycle ahead among heads whose first row is here
+  // Next burst, picked every cycle among heads whose first row is here. The
+  // take of the waiting burst depends on RREADY, which comes too late to steer
+  // the pick, so the pick guesses it from registered state. A guess of a take
+  // leaves out the waiting entry and searches from the pointers that its take
+  // will set. A wrong guess costs a cycle of the slot, never a wrong burst.
+  wire guess_take = use_nxt && ((r_waiting < StartLimit) || ((r_waiting == StartLimit) && rready_reg));
+  wire nxt_load = (take == guess_take);
   reg [NumRob-1:0] startable;
-  wire pick_open = (!nxt_live || use_nxt) && start_room;
+  reg [NumRob-1:0] pick_mask_reg;
+  reg [NUM_PARTIDS-1:0] turn_mask_reg;
+  wire [NumRob-1:0] held_out = taken_mask | (guess_take ? nxt_grant_reg : {NumRob{1'b0}});
+  wire [NumRob-1:0] entry_mask = guess_take ? nxt_mask_reg : pick_mask_reg;
+  wire [NUM_PARTIDS-1:0] partid_mask = guess_take ? nxt_turn_mask_reg : turn_mask_reg;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
       startable[candidate] = entry_valid[candidate] && entry_head[candidate] &&
-          !entry_started[candidate] && !taken_mask[candidate] && (entry_burst_error[candidate] ||
+          !entry_started[candidate] && !held_out[candidate] && (entry_burst_error[candidate] ||
           entry_present[{candidate[RobW-1:0], first_rows[candidate*BEAT_W+:BEAT_W]}]);
     end
   end
 
   // PARTID turn. A registered bit per PARTID says that it had a startable
   // head in the last cycle, and a round-robin over those bits names the
-  // PARTID whose heads are picked from. The turn moves on with every pick.
+  // PARTID whose heads are picked from. The turn moves past the named PARTID
+  // whenever a picked burst is taken on.
   reg [NUM_PARTIDS-1:0] partid_waiting_reg;
   wire [NUM_PARTIDS-1:0] partid_waiting;
+  wire partid_any;
   wire [NUM_PARTIDS-1:0] partid_turn;
-  // The entries compare with the one-hot turn, so the index stays unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [((NUM_PARTIDS > 1) ? $clog2(NUM_PARTIDS) : 1)-1:0] partid_turn_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_PARTIDS-1:0] partid_mask_next;
   wire [NumRob-1:0] turn_request;
-  wire pick_fire;
 
   // One decode of each head's PARTID serves both the waiting bits and the
   // turn. Each PARTID's bit is its own OR over the heads that carry it, so the
@@ -357,15 +376,14 @@ module bll_ingress_rchan #(
     end
   end
 
-  bll_rr_arb #(
+  bll_ingress_pick #(
       .N(NUM_PARTIDS)
   ) u_partid_turn (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (partid_waiting_reg),
-      .advance    (pick_fire),
-      .grant      (partid_turn),
-      .grant_index(partid_turn_index)
+      .request  (partid_waiting_reg),
+      .mask     (partid_mask),
+      .any      (partid_any),
+      .grant    (partid_turn),
+      .mask_next(partid_mask_next)
   );
 
   // Round-robin over entries, among the named PARTID's heads and among all
@@ -373,7 +391,6 @@ module bll_ingress_rchan #(
   // PARTID has no head left, because its bit is a cycle old. Both are
   // prefix-OR scans, since a 128-entry subtracting arbiter was about three
   // times too slow here.
-  reg [NumRob-1:0] pick_mask_reg;
   wire turn_any;
   wire [NumRob-1:0] turn_grant;
   wire [NumRob-1:0] turn_mask_next;
@@ -385,7 +402,7 @@ module bll_ingress_rchan #(
       .N(NumRob)
   ) u_turn_pick (
       .request  (turn_request),
-      .mask     (pick_mask_reg),
+      .mask     (entry_mask),
       .any      (turn_any),
       .grant    (turn_grant),
       .mask_next(turn_mask_next)
@@ -395,7 +412,7 @@ module bll_ingress_rchan #(
       .N(NumRob)
   ) u_any_pick (
       .request  (startable),
-      .mask     (pick_mask_reg),
+      .mask     (entry_mask),
       .any      (startable_any),
       .grant    (any_grant),
       .mask_next(any_mask_next)
@@ -403,7 +420,6 @@ module bll_ingress_rchan #(
 
   wire [NumRob-1:0] pick_grant = turn_any ? turn_grant : any_grant;
   wire [NumRob-1:0] pick_mask_next = turn_any ? turn_mask_next : any_mask_next;
-  assign pick_fire = pick_open && startable_any;
 
   // Grant index and the picked entry's fields
   reg [RobW-1:0] pick_index_value;
@@ -443,25 +459,34 @@ module bll_ingress_rchan #(
   // drops the slot again before it can be used.
   always @(posedge clk) begin
     if (!rst_n) begin
+      rready_reg      <= 1'b0;
       pick_mask_reg   <= {NumRob{1'b1}};
+      turn_mask_reg   <= {NUM_PARTIDS{1'b1}};
       pick_clash_reg  <= 1'b0;
       taken_valid_reg <= 1'b0;
     end else begin
-      if (pick_fire) begin
-        pick_mask_reg <= pick_mask_next;
+      rready_reg <= s_axi_rready;
+      if (take) begin
+        pick_mask_reg <= nxt_mask_reg;
+        if (nxt_turn_valid_reg) begin
+          turn_mask_reg <= nxt_turn_mask_reg;
+        end
       end
-      pick_clash_reg  <= pick_fire && use_in && pick_grant[in_index];
-      taken_valid_reg <= pick_fire;
+      pick_clash_reg  <= nxt_load && startable_any && use_in && pick_grant[in_index];
+      taken_valid_reg <= take;
     end
   end
 
   always @(posedge clk) begin
-    if (pick_fire) begin
-      taken_grant_reg <= pick_grant;
-      taken_index_reg <= pick_index_value;
+    if (take) begin
+      taken_grant_reg <= nxt_grant_reg;
+      taken_index_reg <= nxt_index_reg;
     end
   end
 
+  // Slot update. A right guess loads the new pick. A take that was not
+  // guessed leaves the slot empty for a cycle, because its pick may name the
+  // entry just taken. A guessed take that RREADY then refused keeps the slot.
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_valid_reg <= 1'b0;
@@ -472,9 +497,9 @@ module bll_ingress_rchan #(
       end else if (active_valid) begin
         cur_valid_reg <= 1'b1;
       end
-      if (pick_fire) begin
-        nxt_valid_reg <= 1'b1;
-      end else if (use_nxt || pick_clash_reg) begin
+      if (nxt_load) begin
+        nxt_valid_reg <= startable_any;
+      end else if (take) begin
         nxt_valid_reg <= 1'b0;
       end
     end
@@ -496,7 +521,7 @@ module bll_ingress_rchan #(
         cur_left_reg   <= active_left;
       end
     end
-    if (pick_fire) begin
+    if (nxt_load) begin
       nxt_index_reg <= pick_index_value;
       nxt_offset_reg <= pick_offset;
       nxt_len_reg <= pick_len;
@@ -504,6 +529,10 @@ module bll_ingress_rchan #(
       nxt_burst_reg <= pick_burst;
       nxt_error_reg <= pick_error;
       nxt_slot_reg <= pick_slot;
+      nxt_grant_reg <= pick_grant;
+      nxt_mask_reg <= pick_mask_next;
+      nxt_turn_valid_reg <= partid_any;
+      nxt_turn_mask_reg <= partid_mask_next;
     end
   end
 
