@@ -262,3 +262,222 @@ async def test_read_side_partid_turns(dut):
         assert not (settled[k] == 1 and settled[k - 1] == 1), \
             "PARTID 1 sent two bursts in a row while PARTID 2 had one ready: %s" % order
     dut._log.info("R order by PARTID %s", order)
+
+
+# PARTID turns on R under RREADY patterns. A quiet PARTID's read is the head
+# of its ID when its first row arrives, and from that cycle it may see at most
+# one further burst of another PARTID presented on R before its own. A burst
+# already presented in the arrival cycle is not counted.
+
+STREAM_PARTID = 3
+QUIET_PARTID = 1
+STREAM_IDS = 16
+STREAM_DEPTH = 2
+QUIET_ID = 20
+WARMUP = 12
+
+
+async def send_read(dut, arid, addr, partid, bus_bytes, handles):
+    dut.s_axi_arvalid.value = 1
+    dut.s_axi_arid.value = arid
+    dut.s_axi_araddr.value = addr
+    dut.s_axi_arlen.value = 64 // bus_bytes - 1
+    dut.s_axi_arsize.value = bus_bytes.bit_length() - 1
+    dut.s_axi_arburst.value = INCR
+    dut.ar_user_partid.value = partid
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+        if int(dut.alloc_valid.value):
+            handles.append(int(dut.alloc_index.value))
+        if int(dut.s_axi_arready.value):
+            break
+    else:
+        assert False, f"AR of ID {arid} not accepted within 100 cycles"
+    dut.s_axi_arvalid.value = 0
+
+
+def drive_row(dut, handle, beat):
+    dut.dt_rd_valid.value = 1
+    dut.dt_rd_handle.value = handle
+    dut.dt_rd_beat.value = beat
+    dut.dt_rd_data.value = (handle << 8) | beat
+    dut.dt_rd_err.value = 0
+
+
+class ReadyPattern:
+    """RREADY for one trial. A drop is placed at the first beat of the chosen
+    kind presented at or after the trigger cycle, and lasts `length` cycles."""
+
+    def __init__(self, kind, trigger=0, length=1, period=None):
+        self.kind = kind
+        self.trigger = trigger
+        self.length = length
+        self.period = period
+        self.drop_start = None
+
+    def ready(self, cycle, first, last):
+        if self.period is not None:
+            return self.period[cycle % len(self.period)]
+        if self.kind == "high":
+            return 1
+        if self.drop_start is None and cycle >= self.trigger:
+            if (self.kind == "last" and last) or (self.kind == "first" and first):
+                self.drop_start = cycle
+        if self.drop_start is not None and cycle < self.drop_start + self.length:
+            return 0
+        return 1
+
+
+async def turn_trial(dut, pattern, arrival):
+    """Stream heads ready with R held, then the pattern, and the quiet head's
+    first row at `arrival`. Returns the stream bursts first presented after
+    the arrival and before the quiet burst, and the R record."""
+    bus_bytes = int(dut.DATA_W.value) // 8
+    beats = 64 // bus_bytes
+    partids = 1 << int(dut.PARTID_W.value)
+    for name in ("s_axi_arvalid", "s_axi_rready", "dt_rd_valid", "fq_rd_valid", "fetch_valid", "fetch_new",
+                 "fresh_hold"):
+        getattr(dut, name).value = 0
+    dut.ar_user_partid.value = 0
+    dut.cfg_read_cap.value = sum(128 << (8 * part) for part in range(partids))
+    await reset(dut)
+
+    stream_handles = []
+    for depth in range(STREAM_DEPTH):
+        for arid in range(STREAM_IDS):
+            await send_read(dut, arid, 0x1000 * (STREAM_IDS * depth + arid), STREAM_PARTID, bus_bytes,
+                            stream_handles)
+    quiet_handles = []
+    await send_read(dut, QUIET_ID, 0x80000, QUIET_PARTID, bus_bytes, quiet_handles)
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        if int(dut.alloc_valid.value):
+            quiet_handles.append(int(dut.alloc_index.value))
+    stream_handles += quiet_handles[:-1]
+    quiet_handle = quiet_handles[-1]
+    assert len(stream_handles) == STREAM_IDS * STREAM_DEPTH, stream_handles
+
+    for handle in stream_handles:
+        for beat in range(beats):
+            drive_row(dut, handle, beat)
+            await FallingEdge(dut.clk)
+    dut.dt_rd_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+
+    # Cycle n is the rising edge after the n-th falling edge, so what is seen
+    # at a falling edge is what that edge presents
+    presented = []
+    sent = 0
+    shown = False
+    quiet_first = None
+    quiet_done = False
+    cycle = 0
+    while not quiet_done:
+        assert cycle < 2000, "quiet burst not sent within 2000 cycles"
+        rvalid = int(dut.s_axi_rvalid.value)
+        first = rvalid and sent == 0
+        last = rvalid and int(dut.s_axi_rlast.value)
+        ready = pattern.ready(cycle, first, last)
+        dut.s_axi_rready.value = ready
+        if arrival <= cycle < arrival + beats:
+            drive_row(dut, quiet_handle, cycle - arrival)
+        else:
+            dut.dt_rd_valid.value = 0
+        if first and not shown:
+            arid = int(dut.s_axi_rid.value)
+            presented.append((cycle, arid))
+            shown = True
+            if arid == QUIET_ID:
+                quiet_first = cycle
+        if rvalid and ready:
+            sent = 0 if last else sent + 1
+            shown = not last
+            if last and int(dut.s_axi_rid.value) == QUIET_ID:
+                quiet_done = True
+        await FallingEdge(dut.clk)
+        cycle += 1
+    dut.s_axi_rready.value = 0
+    dut.dt_rd_valid.value = 0
+
+    further = [(c, arid) for c, arid in presented if arid != QUIET_ID and arrival < c < quiet_first]
+    return further, presented, quiet_first
+
+
+async def turn_sweep(dut, name, trials):
+    """Runs (pattern, arrival) trials and checks the bound on each."""
+    worst = 0
+    failures = []
+    counts = []
+    for pattern, arrival in trials:
+        further, presented, quiet_first = await turn_trial(dut, pattern, arrival)
+        counts.append(len(further))
+        worst = max(worst, len(further))
+        if len(further) > 1:
+            failures.append("arrival %d, drop at %s: stream bursts %s before the quiet burst at %d"
+                            % (arrival, pattern.drop_start, further, quiet_first))
+    dut._log.info("%s: further stream bursts per trial %s, worst %d", name, counts, worst)
+    assert not failures, "%s: a quiet head waited for more than one further burst\n%s" % (
+        name, "\n".join(failures))
+
+
+def burst_beats_of(dut):
+    return 64 // (int(dut.DATA_W.value) // 8)
+
+
+@cocotb.test()
+async def test_r_turn_last_beat_drop(dut):
+    """RREADY low for one cycle on the last beat of a stream burst, with the
+    quiet head arriving from a few cycles before the drop to after it."""
+    beats = burst_beats_of(dut)
+    trials = [(ReadyPattern("last", trigger=WARMUP + phase + lead), WARMUP + phase)
+              for phase in range(beats) for lead in range(-4, 3)]
+    await turn_sweep(dut, "last beat drop", trials)
+
+
+@cocotb.test()
+async def test_r_turn_first_beat_drop(dut):
+    """RREADY low for one cycle on the first beat of a stream burst."""
+    beats = burst_beats_of(dut)
+    trials = [(ReadyPattern("first", trigger=WARMUP + phase + lead), WARMUP + phase)
+              for phase in range(beats) for lead in range(-4, 3)]
+    await turn_sweep(dut, "first beat drop", trials)
+
+
+@cocotb.test()
+async def test_r_turn_long_stall(dut):
+    """RREADY low for 24 cycles from a last beat, the quiet head arriving
+    before, early in, late in and at the end of the stall."""
+    beats = burst_beats_of(dut)
+    trials = []
+    for phase in range(beats):
+        for lead in (-3, -1, -12, -23, -24):
+            trials.append((ReadyPattern("last", trigger=WARMUP + phase + lead, length=24), WARMUP + phase))
+        trials.append((ReadyPattern("first", trigger=WARMUP + phase - 10, length=24), WARMUP + phase))
+    await turn_sweep(dut, "long stall", trials)
+
+
+@cocotb.test()
+async def test_r_turn_alternating(dut):
+    """RREADY high and low in turn, the quiet head arriving in every phase of
+    a burst and of the pattern."""
+    beats = burst_beats_of(dut)
+    trials = [(ReadyPattern("periodic", period=(1, 0)), WARMUP + phase) for phase in range(4 * beats)]
+    await turn_sweep(dut, "alternating", trials)
+
+
+@cocotb.test()
+async def test_r_turn_high_high_low(dut):
+    """RREADY high, high, low repeating."""
+    beats = burst_beats_of(dut)
+    trials = [(ReadyPattern("periodic", period=(1, 1, 0)), WARMUP + phase) for phase in range(3 * beats)]
+    await turn_sweep(dut, "high, high, low", trials)
+
+
+@cocotb.test()
+async def test_r_turn_ready_high(dut):
+    """RREADY high throughout, the quiet head arriving in every phase of a
+    stream burst."""
+    beats = burst_beats_of(dut)
+    trials = [(ReadyPattern("high"), WARMUP + phase) for phase in range(2 * beats)]
+    await turn_sweep(dut, "RREADY high", trials)
