@@ -317,20 +317,23 @@ module bll_ingress_rchan #(
   // will set. A wrong guess costs a cycle of the slot, never a wrong burst.
   wire guess_take = use_nxt && ((r_waiting < StartLimit) || ((r_waiting == StartLimit) && rready_reg));
   wire nxt_load = (take == guess_take);
-  reg [NumRob-1:0] startable;
+  reg [NumRob-1:0] ready_head;
   reg [NumRob-1:0] pick_mask_reg;
   reg [NUM_PARTIDS-1:0] turn_mask_reg;
-  wire [NumRob-1:0] held_out = taken_mask | (guess_take ? nxt_grant_reg : {NumRob{1'b0}});
   wire [NumRob-1:0] entry_mask = guess_take ? nxt_mask_reg : pick_mask_reg;
   wire [NUM_PARTIDS-1:0] partid_mask = guess_take ? nxt_turn_mask_reg : turn_mask_reg;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      startable[candidate] = entry_valid[candidate] && entry_head[candidate] &&
-          !entry_started[candidate] && !held_out[candidate] && (entry_burst_error[candidate] ||
+      ready_head[candidate] = entry_valid[candidate] && entry_head[candidate] &&
+          !entry_started[candidate] && !taken_mask[candidate] && (entry_burst_error[candidate] ||
           entry_present[{candidate[RobW-1:0], first_rows[candidate*BEAT_W+:BEAT_W]}]);
     end
   end
+
+  // The waiting bits keep the entry of a guessed take, so that its PARTID
+  // does not lose the turn when RREADY refuses the take
+  wire [NumRob-1:0] startable = ready_head & ~(guess_take ? nxt_grant_reg : {NumRob{1'b0}});
 
   // PARTID turn. A registered bit per PARTID says that it had a startable
   // head in the last cycle, and a round-robin over those bits names the
@@ -364,7 +367,7 @@ module bll_ingress_rchan #(
       for (head = 0; head < NumRob; head = head + 1) begin : g_head
         assign carries[head] = owner[head*NUM_PARTIDS+part];
       end
-      assign partid_waiting[part] = |(carries & startable);
+      assign partid_waiting[part] = |(carries & ready_head);
     end
   endgenerate
 
