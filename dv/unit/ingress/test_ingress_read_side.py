@@ -331,7 +331,9 @@ class ReadyPattern:
 async def turn_trial(dut, pattern, arrival):
     """Stream heads ready with R held, then the pattern, and the quiet head's
     first row at `arrival`. Returns the stream bursts first presented after
-    the arrival and before the quiet burst, and the R record."""
+    the arrival and before the quiet burst, the quiet burst's first cycle,
+    and the cycles with RREADY high and with no beat among them while stream
+    bursts wait."""
     bus_bytes = int(dut.DATA_W.value) // 8
     beats = 64 // bus_bytes
     partids = 1 << int(dut.PARTID_W.value)
@@ -368,6 +370,8 @@ async def turn_trial(dut, pattern, arrival):
     # Cycle n is the rising edge after the n-th falling edge, so what is seen
     # at a falling edge is what that edge presents
     presented = []
+    ready_cycles = 0
+    empty_cycles = 0
     sent = 0
     shown = False
     quiet_first = None
@@ -380,6 +384,9 @@ async def turn_trial(dut, pattern, arrival):
         last = rvalid and int(dut.s_axi_rlast.value)
         ready = pattern.ready(cycle, first, last)
         dut.s_axi_rready.value = ready
+        if ready and cycle >= WARMUP and quiet_first is None:
+            ready_cycles += 1
+            empty_cycles += int(not rvalid)
         if arrival <= cycle < arrival + beats:
             drive_row(dut, quiet_handle, cycle - arrival)
         else:
@@ -401,7 +408,7 @@ async def turn_trial(dut, pattern, arrival):
     dut.dt_rd_valid.value = 0
 
     further = [(c, arid) for c, arid in presented if arid != QUIET_ID and arrival < c < quiet_first]
-    return further, presented, quiet_first
+    return further, quiet_first, (empty_cycles, ready_cycles)
 
 
 async def turn_sweep(dut, name, trials):
@@ -409,14 +416,20 @@ async def turn_sweep(dut, name, trials):
     worst = 0
     failures = []
     counts = []
+    empty = 0
+    ready = 0
     for pattern, arrival in trials:
-        further, presented, quiet_first = await turn_trial(dut, pattern, arrival)
+        further, quiet_first, (empty_cycles, ready_cycles) = await turn_trial(dut, pattern, arrival)
+        empty += empty_cycles
+        ready += ready_cycles
         counts.append(len(further))
         worst = max(worst, len(further))
         if len(further) > 1:
             failures.append("arrival %d, drop at %s: stream bursts %s before the quiet burst at %d"
                             % (arrival, pattern.drop_start, further, quiet_first))
     dut._log.info("%s: further stream bursts per trial %s, worst %d", name, counts, worst)
+    dut._log.info("%s: no beat in %d of %d cycles with RREADY high (%.1f%%)", name, empty, ready,
+                  100.0 * empty / max(1, ready))
     assert not failures, "%s: a quiet head waited for more than one further burst\n%s" % (
         name, "\n".join(failures))
 
