@@ -985,16 +985,34 @@ line-buffer read port.
 R channel
 ~~~~~~~~~
 
-The next burst is picked one cycle ahead among ROB heads whose first row has
-arrived. Each PARTID has a registered bit that is set when it had such a head
-in the previous cycle. A round-robin over those bits names the PARTID whose
-turn it is, and the entry round-robin picks among that PARTID's heads. The
-turn moves past the named PARTID with every pick. Because the bits are a
-cycle old, the named PARTID can have no head left (its last one was picked in
-the previous cycle), and the pick then goes to the entry round-robin over all
+The next burst is picked among ROB heads whose first row has arrived and
+waits in the next-burst register. Each PARTID has a registered bit that is
+set when it had such a head in the previous cycle. A round-robin over those
+bits names the PARTID whose turn it is, and the entry round-robin picks among
+that PARTID's heads. Because the bits are a cycle old, the named PARTID can
+have no head left, and the pick then goes to the entry round-robin over all
 heads, so that no cycle is lost. One entry pointer is shared by both picks. A
 beat that arrives for the head of an idle R channel still goes straight to
 the R queue, which keeps the hit latency.
+
+A picked burst is not committed. It is taken on only when it leaves the
+next-burst register for the beat path, under the room rule below, and until
+then the pick is made again in every cycle. A head whose PARTID gets the turn
+in the meantime therefore replaces it. The PARTID turn moves past the named
+PARTID, and the entry pointer past the picked entry, only when a burst is
+taken on. The entry is marked started in the next cycle and is held out of
+the pick until then.
+
+RREADY arrives too late in the cycle to steer the pick, so the pick guesses
+the take from registered state. It assumes a take when the burst in progress
+has ended and the beat stage and R queue hold fewer than two beats, or two
+beats with RREADY high in the previous cycle. For an assumed take the pick
+leaves out the waiting entry and searches from the pointers that the take
+will set. A wrong guess never sends a wrong burst. If RREADY refuses an
+assumed take, the register keeps its burst for that cycle. If a take was not
+assumed, the register is empty for a cycle, because its pick may have named
+the entry just taken. That gap costs R cycles only between bursts of a
+single beat.
 
 With two PARTIDs that both have heads waiting, the bursts therefore
 alternate between them, whatever the number of heads each one has. A
@@ -1003,19 +1021,31 @@ burst each in turn, and the quiet tenant's read waits for at most one burst
 of the other.
 
 Beats leave through a beat stage and a four-beat R queue. A burst is taken on,
-by the pick or by an incoming beat, only while the beat stage and the R queue
-hold at most one beat besides the one that RREADY takes in that cycle. With
-RREADY high the queue never holds more than one beat, so the rule costs
-nothing there. While the master holds RREADY low, the queue fills with the
-bursts already taken on and nothing more is picked, so a read that becomes
-ready during the stall gets its PARTID's turn at the first pick after RREADY
-rises. For example, if RREADY is held low while a streaming tenant's reads
-return in srv, the queue holds at most two of its two-beat bursts, the one on
-the channel and one more, and a quiet tenant's hit that arrives during the
-stall is sent right after them. In edge the queue holds one four-beat burst,
-and at most one more waits in the burst register. When RREADY rises after a
-stall, RVALID can drop for a cycle, because the queue drains to one beat
-before the next burst is read from the ROB.
+from the next-burst register or by an incoming beat, only while the beat
+stage and the R queue hold at most one beat besides the one that RREADY takes
+in that cycle. With RREADY high the queue never holds more than one beat, so
+the rule costs nothing there. While the master holds RREADY low, the queue
+fills with the bursts already taken on, and the waiting burst stays in its
+register, where a later pick can still replace it.
+
+The bound is counted on R. From the cycle in which a head's first row
+arrives, at most one burst of another PARTID may be presented on R for the
+first time before the head's own burst. A burst whose first beat is already
+on R in that cycle is not counted. Take the case where PARTID 3 streams
+two-beat bursts in srv and RREADY falls while R shows the last beat of burst
+A, with burst B behind it and burst C picked in the cycle before. The queue
+then holds three beats, so C is not taken on and stays in the register. A
+hit of PARTID 1 that arrives during the stall reaches the register three
+cycles after its row and replaces C. When RREADY rises, A and B leave and the hit goes next, after
+one further burst (B). When the stall is shorter than the three cycles from
+the row to the pick, C can be taken on first. In edge this still gives at
+most one further burst in every pattern of the unit tests. In srv, where a
+two-beat burst is taken on every second cycle, a head can wait for two
+whenever RREADY is high in the cycles after its row arrives (the known
+issues list this).
+
+When RREADY rises after a stall, RVALID can drop for a cycle, because the
+queue drains to two beats before the next burst is read from the ROB.
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. Both send every row of a line, also rows that

@@ -898,29 +898,39 @@ that assumed path, so each row says what was measured against it.
        for two further bursts in srv (half of the stall phases) and in edge
        (one phase in four), against one.
      - bound wrong (isolation)
-     - Not fixed. A picked burst would count as taken on only when it
-       leaves the pick register, and would be picked again each cycle while
-       it waits. The known issues list it.
-     - not yet written (RREADY dropped in the cycle of the last beat of a
-       burst, both variants)
+     - Fixed. A picked burst is taken on only when it leaves the next-burst
+       register under the room rule, and it is picked again in every cycle
+       until then, so the stalled hit replaces it. The PARTID turn and the
+       entry pointer move at the take. A stall shorter than the three
+       cycles from a row to its pick still gives two further bursts in srv,
+       as in B2.
+     - ``dv/unit/ingress/test_ingress_read_side.py::test_r_turn_long_stall``
+       (passes in srv and edge), and ``test_r_stall_last_beat`` at the top
+       level (not yet written)
    * - B2
      - RREADY high. The hit's PARTID bit is registered a cycle after its
        row arrives, and a pick reaches R four cycles later, so in the cycle
        model the hit waits for two further bursts in srv and in two of four
        phases in edge.
      - bound wrong
-     - Not fixed. ``test_r_partid_round_robin`` measures no further burst
-       in any of its rounds in either variant, and ``test_sharing`` passes,
-       but no test places the hit in every cycle of a burst with RREADY
-       high. The known issues list it.
-     - not yet written
+     - Not fixed in srv. With the pick repeated until the take, edge sees
+       at most one further burst in every RREADY pattern of the unit tests.
+       In srv a two-beat burst is taken on every second cycle, so a burst
+       taken on while the hit's row makes its way to the pick goes ahead of
+       it, and with RREADY high the hit waits for two further bursts in
+       every phase. The known issues list it.
+     - ``test_r_turn_ready_high``, ``test_r_turn_last_beat_drop``,
+       ``test_r_turn_first_beat_drop``, ``test_r_turn_alternating`` and
+       ``test_r_turn_high_high_low`` in
+       ``dv/unit/ingress/test_ingress_read_side.py`` (pass in edge, known
+       failures in srv)
    * - B3
      - RREADY high, high, low repeating. The queue drains to empty before
        the next burst's first beat arrives, so in the cycle model 17% of the
        cycles with RREADY high carry no beat in srv and 11% in edge, against
        almost none before. After a long stall RVALID is low for two cycles.
      - performance
-     - No target uses R backpressure. The cost is listed in the known
-       issues, and the fix of B1 would remove most of it.
+     - Not fixed. No target uses R backpressure, and the fix of B1 does not
+       change the room rule. The cost is listed in the known issues.
      - ``test_random_one_slice`` and ``test_random_several_slices`` (RREADY
        low 20% of the time) pass, but measure no rate

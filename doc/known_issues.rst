@@ -977,17 +977,18 @@ Verification and implementation not done
        simulation only its settled form runs (``a_reserved_progress``).
      - Memory latency, and so the MSHR lifetime, has no fixed bound in
        simulation.
-   * - The R channel's burst room rule still lets a hit wait for two
-       further bursts of another PARTID in two cases found by design review
-       (B1 and B2): RREADY falling on the last beat of a burst, after a
-       burst was picked in the cycle before, and, in the review's cycle
-       model, a hit arriving with RREADY high. No test places the hit in
-       those cycles, and ``test_r_partid_round_robin`` measures none. Under
-       a RREADY pattern of high, high, low, R carries no beat in about 17%
-       (srv) and 11% (edge) of the cycles with RREADY high in the same model
-       (B3). The rule was not synthesized.
-     - Fix of B1 (re-pick until the burst leaves the pick register) and its
-       test not built
+   * - In srv a read hit can still wait for two further bursts of another
+       PARTID on R, against one (design review B2, and B1 for stalls of
+       fewer than three cycles). A burst taken on while the hit's row makes
+       its way to the pick goes ahead of it, and srv takes on a two-beat
+       burst every second cycle with RREADY high. ``test_r_turn_ready_high``,
+       ``test_r_turn_last_beat_drop``, ``test_r_turn_first_beat_drop``,
+       ``test_r_turn_alternating`` and ``test_r_turn_high_high_low`` fail
+       in srv for this reason and pass in edge. Under a RREADY pattern of
+       high, high, low, the review's cycle model has R carrying no beat in
+       about 17% (srv) and 11% (edge) of the cycles with RREADY high (B3),
+       which no test measures.
+     - A shorter path from a row to the pick, not built
    * - Two costs of the ingress PARTID level, found by a design review and
        not measured in the RTL. PARTIDs without reserved MSHRs all count the
        same freed MSHR of the shared pool as credit, so with eight such
