@@ -1044,9 +1044,6 @@ two-beat burst is taken on every second cycle, a head can wait for two
 whenever RREADY is high in the cycles after its row arrives (the known
 issues list this).
 
-When RREADY rises after a stall, RVALID can drop for a cycle, because the
-queue drains to two beats before the next burst is read from the ROB.
-
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. Both send every row of a line, also rows that
 the burst does not read. A fill row that the burst does not read is only

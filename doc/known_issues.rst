@@ -986,8 +986,9 @@ Verification and implementation not done
        ``test_r_turn_alternating`` and ``test_r_turn_high_high_low`` fail
        in srv for this reason and pass in edge. Under a RREADY pattern of
        high, high, low, the review's cycle model has R carrying no beat in
-       about 17% (srv) and 11% (edge) of the cycles with RREADY high (B3),
-       which no test measures.
+       about 17% (srv) and 11% (edge) of the cycles with RREADY high (B3).
+       The unit tests log no such cycle in srv, but only over the few
+       cycles before each quiet burst.
      - A shorter path from a row to the pick, not built
    * - Two costs of the ingress PARTID level, found by a design review and
        not measured in the RTL. PARTIDs without reserved MSHRs all count the
