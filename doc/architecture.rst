@@ -987,7 +987,8 @@ R channel
 
 The next burst is picked among ROB heads whose first row has arrived and
 waits in the next-burst register. Each PARTID has a registered bit that is
-set when it had such a head in the previous cycle. A round-robin over those
+set when it had such a head in the previous cycle, or when the first row of
+one of its heads arrived in that cycle. A round-robin over those
 bits names the PARTID whose turn it is, and the entry round-robin picks among
 that PARTID's heads. Because the bits are a cycle old, the named PARTID can
 have no head left, and the pick then goes to the entry round-robin over all
@@ -1003,6 +1004,14 @@ PARTID, and the entry pointer past the picked entry, only when a burst is
 taken on. The entry is marked started in the next cycle and is held out of
 the pick until then.
 
+When the first row of a head arrives for a PARTID that had no head waiting,
+the burst in the next-burst register is not taken on in the following cycle.
+That burst was picked before the new head could be seen, and the pick in the
+held cycle already has the new PARTID bit, so it replaces the burst if the
+new PARTID has the turn. The hold costs one R cycle for each such arrival
+while another PARTID streams. A PARTID that reads alone loses no cycle to
+it, because a burst waiting in the register already sets its PARTID's bit.
+
 RREADY arrives too late in the cycle to steer the pick, so the pick guesses
 the take from registered state. It assumes a take when the burst in progress
 has ended and the beat stage and R queue hold fewer than two beats, or two
@@ -1012,7 +1021,8 @@ will set. A wrong guess never sends a wrong burst. If RREADY refuses an
 assumed take, the register keeps its burst for that cycle. If a take was not
 assumed, the register is empty for a cycle, because its pick may have named
 the entry just taken. That gap costs R cycles only between bursts of a
-single beat.
+single beat. The hold above is registered, so the guess takes it into
+account.
 
 With two PARTIDs that both have heads waiting, the bursts therefore
 alternate between them, whatever the number of heads each one has. A

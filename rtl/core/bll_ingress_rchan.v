@@ -5,7 +5,9 @@
 // from the ROB RAM, or straight from an incoming beat when the R path waits
 // for it, through a beat stage into the R queue. The next burst is picked
 // again every cycle until the room rule lets it start, and only then do the
-// PARTID turn and the entry pointer move on.
+// PARTID turn and the entry pointer move on. When a quiet PARTID's head gets
+// its first row, its turn bit is set at once and the waiting burst is held
+// for a cycle, so the new head can replace it.
 module bll_ingress_rchan #(
     parameter integer DATA_W = 256,
     parameter integer PARTID_W = 5,
@@ -155,15 +157,18 @@ module bll_ingress_rchan #(
   wire [NumRob-1:0] in_ready = entry_valid & entry_head & ~entry_started & ~entry_burst_error &
       ~taken_mask;
   wire in_first = (in_beat == first_rows[in_index*BEAT_W+:BEAT_W]);
-  wire in_start = in_valid && in_ready[in_index] && in_first && start_room;
+  wire in_head = in_valid && in_ready[in_index] && in_first;
+  wire in_start = in_head && start_room;
 
   // The waiting next burst is taken on only under the room rule. Until then
   // it is not started and can still be replaced by a later pick.
+  reg turn_hold_reg;
   wire nxt_live = nxt_valid_reg && !pick_clash_reg;
   wire use_cur = cur_valid_reg;
   wire use_nxt = !cur_valid_reg && nxt_live;
   wire use_reg = cur_valid_reg || nxt_live;
-  wire take = use_nxt && start_room;
+  wire nxt_room = start_room && !turn_hold_reg;
+  wire take = use_nxt && nxt_room;
   assign use_in = !use_reg && in_start;
   wire active_valid = use_cur || take || use_in;
 
@@ -235,7 +240,7 @@ module bll_ingress_rchan #(
   // The R queue takes a beat only if it has room for every beat in flight
   wire active_data_error = entry_data_error[active_index] ||
       (active_bypass && !active_present && in_error);
-  assign beat_fire = r_room && (use_reg ? ((reg_error || reg_present || reg_bypass) && (use_cur || start_room)) :
+  assign beat_fire = r_room && (use_reg ? ((reg_error || reg_present || reg_bypass) && (use_cur || nxt_room)) :
       in_start);
   assign burst_done = beat_fire && active_last;
 
@@ -315,7 +320,8 @@ module bll_ingress_rchan #(
   // the pick, so the pick guesses it from registered state. A guess of a take
   // leaves out the waiting entry and searches from the pointers that its take
   // will set. A wrong guess costs a cycle of the slot, never a wrong burst.
-  wire guess_take = use_nxt && ((r_waiting < StartLimit) || ((r_waiting == StartLimit) && rready_reg));
+  wire guess_take = use_nxt && !turn_hold_reg &&
+      ((r_waiting < StartLimit) || ((r_waiting == StartLimit) && rready_reg));
   wire nxt_load = (take == guess_take);
   reg [NumRob-1:0] ready_head;
   reg [NumRob-1:0] pick_mask_reg;
@@ -336,9 +342,10 @@ module bll_ingress_rchan #(
   wire [NumRob-1:0] startable = ready_head & ~(guess_take ? nxt_grant_reg : {NumRob{1'b0}});
 
   // PARTID turn. A registered bit per PARTID says that it had a startable
-  // head in the last cycle, and a round-robin over those bits names the
-  // PARTID whose heads are picked from. The turn moves past the named PARTID
-  // whenever a picked burst is taken on.
+  // head in the last cycle, or a head whose first row arrived then, and a
+  // round-robin over those bits names the PARTID whose heads are picked
+  // from. The turn moves past the named PARTID whenever a picked burst is
+  // taken on.
   reg [NUM_PARTIDS-1:0] partid_waiting_reg;
   wire [NUM_PARTIDS-1:0] partid_waiting;
   wire partid_any;
@@ -371,11 +378,22 @@ module bll_ingress_rchan #(
     end
   endgenerate
 
+  // A head whose first row arrives now sets its PARTID's bit in the same
+  // update. If that PARTID had no head waiting, the waiting burst is not
+  // taken on in the next cycle, because it was picked without the new head
+  // and with RREADY high srv takes on a burst every second cycle. That pick
+  // is then made again with the new bit, at the cost of one R cycle.
+  wire [PARTID_W-1:0] in_partid = entry_partid[in_index*PARTID_W+:PARTID_W];
+  wire [NUM_PARTIDS-1:0] in_owner = in_head ? ({{(NUM_PARTIDS - 1) {1'b0}}, 1'b1} << in_partid) :
+      {NUM_PARTIDS{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       partid_waiting_reg <= {NUM_PARTIDS{1'b0}};
+      turn_hold_reg <= 1'b0;
     end else begin
-      partid_waiting_reg <= partid_waiting;
+      partid_waiting_reg <= partid_waiting | in_owner;
+      turn_hold_reg <= |(in_owner & ~partid_waiting);
     end
   end
 
