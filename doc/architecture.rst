@@ -1041,18 +1041,25 @@ register, where a later pick can still replace it.
 The bound is counted on R. From the cycle in which a head's first row
 arrives, at most one burst of another PARTID may be presented on R for the
 first time before the head's own burst. A burst whose first beat is already
-on R in that cycle is not counted. Take the case where PARTID 3 streams
-two-beat bursts in srv and RREADY falls while R shows the last beat of burst
-A, with burst B behind it and burst C picked in the cycle before. The queue
-then holds three beats, so C is not taken on and stays in the register. A
-hit of PARTID 1 that arrives during the stall reaches the register three
-cycles after its row and replaces C. When RREADY rises, A and B leave and the hit goes next, after
-one further burst (B). When the stall is shorter than the three cycles from
-the row to the pick, C can be taken on first. In edge this still gives at
-most one further burst in every pattern of the unit tests. In srv, where a
-two-beat burst is taken on every second cycle, a head can wait for two
-whenever RREADY is high in the cycles after its row arrives (the known
-issues list this).
+on R in that cycle is not counted. A burst taken on from the next-burst
+register in cycle c reaches R in c+2.
+
+Take the case where PARTID 3 streams two-beat bursts in srv with RREADY
+high, so that one is taken on every second cycle. The first row of a PARTID
+1 head arrives in cycle c, and a PARTID 3 burst was taken on in c-1, which
+reaches R in c+1 and counts. The next PARTID 3 burst, picked in c, would be
+taken on in c+1. The hold keeps it back, the pick in c+1 sees the PARTID 1
+bit and replaces it, and the head's burst is taken on in c+2, after one
+further burst. When the PARTID 3 bursts are taken on in c and c+2 instead,
+the hold has no effect, because the second beat of the burst taken in c
+fills c+1. The pick in c+1 again replaces the burst waiting for c+2.
+
+Now let RREADY fall while R shows the last beat of burst A, with burst B
+behind it and burst C picked in the cycle before. The queue then holds three
+beats, so C is not taken on and stays in the register. A hit of PARTID 1 that
+arrives during the stall reaches the register two cycles after its row and
+replaces C. When RREADY rises, A and B leave and the hit goes next, after
+one further burst (B).
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. Both send every row of a line, also rows that

@@ -901,36 +901,39 @@ that assumed path, so each row says what was measured against it.
      - Fixed. A picked burst is taken on only when it leaves the next-burst
        register under the room rule, and it is picked again in every cycle
        until then, so the stalled hit replaces it. The PARTID turn and the
-       entry pointer move at the take. A stall shorter than the three
-       cycles from a row to its pick still gives two further bursts in srv,
-       as in B2.
-     - ``dv/unit/ingress/test_ingress_read_side.py::test_r_turn_long_stall``
-       (passes in srv and edge), and ``test_r_stall_last_beat`` at the top
-       level (not yet written)
+       entry pointer move at the take. Stalls shorter than the path from a
+       row to its pick are covered by the fix of B2.
+     - ``test_r_turn_long_stall`` and ``test_r_turn_last_beat_drop`` in
+       ``dv/unit/ingress/test_ingress_read_side.py`` (pass in srv and edge),
+       and ``test_r_stall_last_beat`` at the top level (edge fails in 2 of
+       12 rounds, see the known issues, srv not run)
    * - B2
      - RREADY high. The hit's PARTID bit is registered a cycle after its
        row arrives, and a pick reaches R four cycles later, so in the cycle
        model the hit waits for two further bursts in srv and in two of four
        phases in edge.
      - bound wrong
-     - Not fixed in srv. With the pick repeated until the take, edge sees
-       at most one further burst in every RREADY pattern of the unit tests.
-       In srv a two-beat burst is taken on every second cycle, so a burst
-       taken on while the hit's row makes its way to the pick goes ahead of
-       it, and with RREADY high the hit waits for two further bursts in
-       every phase. The known issues list it.
+     - Fixed. The first row of a head sets its PARTID's bit in the same
+       update as the other bits, so the pick in the next cycle can name it.
+       If that PARTID had no head waiting, the burst in the next-burst
+       register is also held for that cycle, because srv takes on a
+       two-beat burst every second cycle and would otherwise start it ahead
+       of the new head. The hold costs one R cycle for each such arrival.
+       Before the fix the srv unit tests measured two further bursts in most
+       trials of every pattern except the long stall.
      - ``test_r_turn_ready_high``, ``test_r_turn_last_beat_drop``,
        ``test_r_turn_first_beat_drop``, ``test_r_turn_alternating`` and
        ``test_r_turn_high_high_low`` in
-       ``dv/unit/ingress/test_ingress_read_side.py`` (pass in edge, known
-       failures in srv)
+       ``dv/unit/ingress/test_ingress_read_side.py`` (pass in srv and edge,
+       at most one further burst in every trial)
    * - B3
      - RREADY high, high, low repeating. The queue drains to empty before
        the next burst's first beat arrives, so in the cycle model 17% of the
        cycles with RREADY high carry no beat in srv and 11% in edge, against
        almost none before. After a long stall RVALID is low for two cycles.
      - performance
-     - Not fixed. No target uses R backpressure, and the fix of B1 does not
-       change the room rule. The cost is listed in the known issues.
+     - Not fixed. No target uses R backpressure, and the fixes of B1 and B2
+       do not change the room rule. The cost is listed in the known issues.
      - ``test_random_one_slice`` and ``test_random_several_slices`` (RREADY
-       low 20% of the time) pass, but measure no rate
+       low 20% of the time) pass, but measure no rate. The R turn unit tests
+       log the cycles with RREADY high and no beat before each quiet burst.

@@ -105,6 +105,14 @@ Targets missed
        SYNTH_TOPS=bll_ingress``) it goes from -5,473 ps to -1,145 ps, now
        through the MSHR credit and the PARTID round-robin into the named
        PARTID register (-493 ps register to register, 168,767 cells). The
+       R channel's own worst path, -60 ps from ``dt_rd_valid`` before, is
+       now -510 ps from ``cur_valid_reg`` through the take guess, both
+       round-robins of the pick and the picked entry's fields into the
+       next-burst register. The guess came with the fix of design review B1
+       (-486 ps on that commit, 46,629 cells in the R channel), and the turn
+       hold of B2 adds one input to it (47,487 cells). Both runs gave WNS
+       -1,020 and -1,088 ps over about 27,170 endpoints, from
+       ``mshr_alloc_avail`` into the PARTID level. The
        same target run again with this release's fill-pass and maintenance
        fixes gives the same figures. The bank queues take
        the late queue choice into a push flag, and ``bll_data`` alone meets
@@ -549,13 +557,17 @@ Failing tests
    * - ``test_r_stall_last_beat`` (edge)
      - Design review B1. PARTID 3 streams read hits with RREADY high, and
        RREADY falls in the cycle in which R shows the last beat of one of
-       its bursts. A read hit of PARTID 1 accepted during the stall then
-       waits for two further PARTID 3 bursts after RREADY rises, where the
-       architecture document (R channel) allows one. This holds in all ten
-       such rounds (``make test VARIANT=edge
-       TESTS=test_r_stall_last_beat``), with stalls of 16 to 64 cycles and
-       the hit accepted during the stall or a few cycles before it. With
-       RREADY falling on the first or a middle beat the hit waits for one.
+       its bursts. A read hit of PARTID 1 accepted during the stall must
+       then follow at most one further PARTID 3 burst after RREADY rises
+       (architecture document, R channel). With the re-pick and the turn
+       hold, 10 of the 12 rounds pass (``make test VARIANT=edge
+       TESTS=test_r_stall_last_beat``), against none of the ten last-beat
+       rounds before. Rounds 3 and 5 (18 and 22 cycles low, hit accepted 3
+       and 7 cycles after the drop) still see two, and in both RREADY rises
+       15 cycles after the hit's AR. The ports do not show whether the
+       hit's first row had reached the ingress by then, so it is not known
+       whether the R channel or the test's assumption of the unloaded hit
+       latency is at fault. The srv run was not made.
 
 Tests run only in make regress
 ------------------------------
@@ -987,19 +999,19 @@ Verification and implementation not done
        simulation only its settled form runs (``a_reserved_progress``).
      - Memory latency, and so the MSHR lifetime, has no fixed bound in
        simulation.
-   * - In srv a read hit can still wait for two further bursts of another
-       PARTID on R, against one (design review B2, and B1 for stalls of
-       fewer than three cycles). A burst taken on while the hit's row makes
-       its way to the pick goes ahead of it, and srv takes on a two-beat
-       burst every second cycle with RREADY high. ``test_r_turn_ready_high``,
-       ``test_r_turn_last_beat_drop``, ``test_r_turn_first_beat_drop``,
-       ``test_r_turn_alternating`` and ``test_r_turn_high_high_low`` fail
-       in srv for this reason and pass in edge. Under a RREADY pattern of
+   * - The turn hold of the R channel (design review B2) costs one R cycle
+       each time a PARTID with no head waiting gets a head's first row while
+       another PARTID streams. Before each quiet burst the srv unit tests
+       log R without a beat in 2 of 26 cycles with RREADY high under RREADY
+       high, 4 of 73 with a drop on a last beat and 6 of 70 with a drop on a
+       first beat, against none before the hold. Under a RREADY pattern of
        high, high, low, the review's cycle model has R carrying no beat in
        about 17% (srv) and 11% (edge) of the cycles with RREADY high (B3).
-       The unit tests log no such cycle in srv, but only over the few
-       cycles before each quiet burst.
-     - A shorter path from a row to the pick, not built
+       The unit tests log none there, but only over the few cycles before
+       each quiet burst. The srv top-level tests (``test_hit_latency``,
+       ``test_r_busy_all_hits``, ``test_r_partid_round_robin``,
+       ``test_r_stall_last_beat``) have not been run with the hold.
+     - A rate measurement under RREADY patterns with several PARTIDs
    * - Two costs of the ingress PARTID level, found by a design review and
        not measured in the RTL. PARTIDs without reserved MSHRs all count the
        same freed MSHR of the shared pool as credit, so with eight such
