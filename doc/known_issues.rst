@@ -1004,7 +1004,8 @@ Verification and implementation not done
        another PARTID streams. Before each quiet burst the srv unit tests
        log R without a beat in 2 of 26 cycles with RREADY high under RREADY
        high, 4 of 73 with a drop on a last beat and 6 of 70 with a drop on a
-       first beat, against none before the hold. Under a RREADY pattern of
+       first beat, against none before the hold. In edge the same tests log
+       2 of 74, 2 of 200 and 6 of 185. Under a RREADY pattern of
        high, high, low, the review's cycle model has R carrying no beat in
        about 17% (srv) and 11% (edge) of the cycles with RREADY high (B3).
        The unit tests log none there, but only over the few cycles before
