@@ -132,7 +132,8 @@ What passes between the units
    * - ingress to tagpipe
      - One request a cycle: read or write, line address, PARTID, ID slot and
        per-ID sequence number, a handle that names the ROB or write-buffer
-       entry, byte mask and stash hint for writes
+       entry, byte mask and stash hint for writes, the rows that a read's
+       burst reads
    * - tagpipe to ingress
      - The T4 answer for the handle: ``ACCEPT``, ``ACCEPT_LATE`` (partial-word
        write whose B waits for the ECC check), a NACK with its reason
@@ -150,6 +151,9 @@ What passes between the units
    * - data to ingress
      - Corrected read beats with their handle, and the ECC result of a
        partial-word write
+   * - mshr to ingress
+     - The rows of a line buffer that each read target reads, with the
+       target's handle and the buffer's error flag
    * - data and mshr
      - Line-buffer data for fills and merged writes, victim data into the
        writeback buffer
@@ -184,9 +188,9 @@ An MSHR only tracks the memory read. At the last R beat it frees, and its line
 buffer and targets move to the fill queue. The fill-queue entry asks the
 tagpipe for a fill pass, which re-reads the set, picks the victim, writes the
 new tag, has the data unit read out a dirty victim into the writeback buffer
-and write the new line, and then serves the read targets from the line buffer.
-Freeing the MSHR at the last R beat is what lets 64 of them cover the miss
-bandwidth.
+and write the new line, and then sends each read target the rows of the line
+buffer that its burst reads. Freeing the MSHR at the last R beat is what lets
+64 of them cover the miss bandwidth.
 
 A write gathers its W beats in a write-buffer entry and is issued once the
 burst is complete. A hit writes the data bank and sets the dirty bit, with a
@@ -650,18 +654,23 @@ beside data-unit beats (R channel, below) raises the aggressor to 0.177 and
 0.175, and the tenant, which now shares the data banks with more fills,
 stays within 12% of its solo mean.
 
-The edge aggressor is still short of 0.22, and the limit is the fill queue's
-target service. It reads every 128-bit row of a line through one line-buffer
-port, so a 16-byte read costs four port cycles, and the row that the burst
-reads waits for a ROB write cycle behind the tenant's hit beats. With the
-port saturated at about 0.17 lines a cycle, the fill queue stays full and a
-finished MSHR waits a median of 78 cycles for an entry, most of the 94
-cycles from an aggressor line's last memory R beat to its first fill beat at
-the ingress. The fill pass takes about 7 cycles of it without waiting at T0,
-and the bank fill write runs beside the target service. The known issues
-document gives the full split.
-We now serve the closed entries round-robin, because the lowest-entry pick
-we had left some entries unserved for thousands of cycles.
+The edge aggressor was then still short of 0.22, and the limit was the fill
+queue's target service. It read every 128-bit row of a line through one
+line-buffer port, so a 16-byte read cost four port cycles, and the row that
+the burst reads waited for a ROB write cycle behind the tenant's hit beats.
+With the port saturated at about 0.17 lines a cycle, the fill queue stayed
+full and a finished MSHR waited a median of 78 cycles for an entry, most of
+the 94 cycles from an aggressor line's last memory R beat to its first fill
+beat at the ingress. The fill pass took about 7 cycles of it without waiting
+at T0, and the bank fill write runs beside the target service. The known
+issues document gives the full split. We now serve the closed entries
+round-robin, because the lowest-entry pick we had left some entries unserved
+for thousands of cycles.
+
+The service now reads only the rows that each target's burst reads (Target
+service, below), so the aggressor's 16-byte reads take one port cycle each
+instead of four. The isolation figures in this section were all taken before
+that change.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
@@ -1018,14 +1027,139 @@ stall, RVALID can drop for a cycle, because the queue drains to one beat
 before the next burst is read from the ROB.
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
-and the data unit goes first. Both send every row of a line, also rows that
-the burst does not read. A fill row that the burst does not read is only
-marked present and takes no write cycle, so it is taken in the same cycle as
-a data-unit beat. The rows a burst reads are worked out when its ROB entry is
-allocated, from the start offset, length, size and burst type. Without this,
-a streaming tenant's 16-byte reads in edge spent four write cycles per line,
-one for each 128-bit row, and at 0.15 lines a cycle the write port was busy in
-every cycle.
+and the data unit goes first. A row here is one R beat wide (256 bits in srv,
+128 in edge), so a line is two rows in srv and four in edge. The rows a burst
+reads are worked out when its ROB entry is allocated, from the start offset,
+length, size and burst type, and are kept with the entry. The data unit sends
+every row of a hit line, and each takes a write cycle. The fill queue sends
+only the rows that the burst reads (Target service, below), and each of them
+takes a write cycle. When such a fill row is written, the rows that the burst
+does not read are marked present in the same cycle. They thus cost neither a
+ROB write cycle nor a line-buffer port cycle.
+
+We mark those rows on a fill beat and not at allocation, because a ROB entry
+is released only once every row is present. An entry served by a hit still
+receives its unread rows from the data unit, and marking them early would let
+such a row land in a reused entry. An entry has exactly one source, the data
+unit or the fill queue, as the target service describes. For example, a
+16-byte edge read at offset 0x20 reads row 2. Its one fill beat writes row 2
+and marks rows 0, 1 and 3 present. Before this rule a streaming tenant's
+16-byte reads in edge spent four write cycles per line, and at 0.15 lines a
+cycle the write port was busy in every cycle.
+
+Target service
+~~~~~~~~~~~~~~
+
+A closed fill-queue entry sends each of its read targets the rows that the
+target's burst reads, and nothing more. The rows travel with the read. The
+ingress keeps them beside the ROB entry's line address and sends them as
+``rows`` with every issue of the read, the tagpipe carries them to T4, and
+ALLOC_READ or ADD_READ hands them to ``bll_mshr_lb``, which stores them next
+to the target's handle. They belong to the read and not to the line, so every
+target keeps its own rows, whenever it joined. We did not look them up in the
+ROB at service time, because that would put a 128-way mux in the ingress in
+front of the line-buffer read address, and a lookup at T4 would lengthen the
+T4 paths into the MSHR unit, which already fail timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - State
+     - Unit
+     - Content
+   * - Row field of the line RAM
+     - ``bll_ingress_read``
+     - The ROB entry's rows beside its line address (128 x 2 bits in srv,
+       128 x 4 in edge), read with it for every issue
+   * - ``rows`` in the request holder and T1 to T4
+     - ``bll_tagpipe``
+     - The issuing read's rows, zero for every other request
+   * - ``target_rows``
+     - ``bll_mshr_lb``
+     - Rows of each target slot, written with its handle (72 x 8 x 2 flops in
+       srv, 72 x 8 x 4 in edge). It is kept apart from the handles, because
+       the two together would pass the 4,096 bits above which an array goes
+       behind a RAM wrapper.
+   * - Service register
+     - ``bll_mshr_lb``
+     - Valid bit, line buffer, handle and the target's rows not yet read
+
+The service holds one target at a time. A target is loaded in a cycle in
+which the service register is empty or its target reads its last row. The
+round-robin over closed entries with a non-empty target list picks an entry,
+the top target of its list (slot ``count`` - 1) is loaded with its handle and
+rows, and ``count`` drops by one in the same cycle. In every later cycle in
+which no write-through copy holds the port and the read FIFO has room (FIFO
+entries plus the read stage below 4, as before), the port reads the lowest
+row still set in the register and clears it. The read of the last set row
+empties the register. The row's data leaves the RAM a cycle later and is
+picked byte by byte from the merge and fill copies by the buffer's mask, and
+it goes into the FIFO with the handle, the row number and the buffer's error
+flag. ``lb_tgt_empty`` is set for a buffer only when its count is zero and
+the service register holds none of its targets, so an entry cannot retire
+while its last rows are still being read.
+
+The load takes a cycle of its own, so that the 576-way target mux ends in a
+register, as the handle mux did before, and stays off the RAM read address.
+It costs one cycle when the service starts from idle and none between
+targets, because the next target is loaded in the cycle of the last row.
+
+For example, an edge entry holds target A (row 1) in slot 0 and target B
+(rows 2 and 3) in slot 1, and its FILL_DONE is at T4 in cycle c. In c+1 the
+entry is closed and picked, and B is loaded (count 1). The port reads row 2
+for B in c+2, and row 3 in c+3, when A is loaded (count 0). It reads row 1
+for A in c+4. From c+5 the register is empty and the buffer shows
+``lb_tgt_empty``, and the entry retires once its bank fill write has also
+ended. The old service took eight port cycles for the two targets, and this
+one takes three. In general an entry costs as many port cycles as its targets
+have rows together, and a row that two targets read is read once for each.
+
+Rows are read in ascending order, not in burst order. The R channel checks
+the row of every beat, so a burst whose first beat is in a later row starts
+when that row arrives and reads the earlier ones from the ROB. These are the
+cases that the rule has to keep right:
+
+* *WRAP from mid-line.* The rows are those of the wrap container. A 32-byte
+  WRAP of 16-byte beats at 0x30 in edge covers 0x20 to 0x3F, so rows 2 and 3
+  are sent, in that order, and the burst starts from row 3 one cycle after
+  row 2 arrived. A 64-byte WRAP reads every row.
+* *FIXED and narrow bursts.* A FIXED burst reads one row, the row of its
+  start address aligned to its size, whatever its length. A narrow INCR
+  burst reads the rows from its aligned start to its last byte, so eight
+  4-byte beats from 0x1C read rows 1 to 3 in edge and rows 0 and 1 in srv.
+  A burst with a decode error is never issued and becomes no target.
+* *Late targets.* A target cannot join after the service of its entry began.
+  The service starts only on a closed entry, the entry closes when its fill
+  pass passes T4, and from then on a lookup of the line either hits the
+  installed line or gets ``NACK_LINE``. A target that joined while the MSHR waited for
+  memory, or while the entry waited for its fill pass, brought its own rows
+  with ADD_READ. An ADD_READ to the buffer of a closed entry is an assertion
+  failure.
+* *Memory errors and poison.* The error flag sent with each row is the line
+  buffer's (read error or poison anywhere in the line), not the row's. Every
+  target has at least one row, so it still gets SLVERR on every beat when the
+  bad word is in a row it does not read. The bank fill write reads every row
+  through the data unit's port, and a write-through copy reads every row on
+  the service port, so neither sees a skipped row.
+* *ECC refetch.* A hit on a clean line with an uncorrectable word returns no
+  beat, and the retried read misses and becomes a target with its entry's
+  rows. A hit on a dirty line sends every row with the error. Neither case
+  gives one ROB entry beats from both sources. A line installed by a fill
+  whose targets skipped rows holds every row in the bank, so a later
+  uncorrectable word there is the bank's own and is handled as for any hit.
+* *Several targets of one line.* They are served one after another, the
+  latest first, each with its own handle and rows, and their beats are not
+  interleaved. Each ROB entry marks only its own unread rows.
+* *Writes.* A write never becomes a target. MERGE_WRITE puts its bytes into
+  the line buffer and ALLOC_LINE starts with an empty list, so a whole-line
+  write miss with no read joined takes no service cycle at all. A read target
+  that reads a row with merged bytes gets them through the byte pick above.
+
+On the ingress side every fill beat names a row that its entry reads, which
+is asserted. A fill beat therefore always takes a ROB write cycle and waits
+for a cycle without a data-unit beat. The fill-stall throttle works on it as
+before.
 
 Cases for review
 ~~~~~~~~~~~~~~~~

@@ -31,6 +31,8 @@ seq            per-slot sequence number, counted in AR or AW order. A retry
                carries the sequence number of the original request
 handle         ROB index of a read, write-buffer index of a write
 mask           byte mask of a write, zero for a read
+rows           rows of the line that a read's burst reads, bit r for row r
+               (one bit per R beat of the line), zero for a write
 wdata          write data, line aligned
 ============== ============================================================
 
@@ -299,13 +301,14 @@ MSHR operations
 op           effect
 ============ ==============================================================
 ALLOC_READ   New MSHR and line buffer for ``line`` and ``partid`` with read
-             target ``handle``. With ``copy`` the line is copied from
-             writeback-buffer entry ``copy_wbb`` and no memory read is sent.
+             target ``handle`` and its ``rows``. With ``copy`` the line is
+             copied from writeback-buffer entry ``copy_wbb`` and no memory
+             read is sent.
              Otherwise the memory read is sent once no write record of the
              line is valid.
 ALLOC_LINE   Full-line write miss. A line buffer takes ``wdata`` and goes
              straight to the fill queue, dirty and full.
-ADD_READ     Add read target ``handle`` to entry ``lb``.
+ADD_READ     Add read target ``handle`` with its ``rows`` to entry ``lb``.
 MERGE_WRITE  Merge ``wdata`` under ``mask`` into entry ``lb``. Merged bytes
              take precedence over memory data arriving later.
 WRITE_THRU   Partial write miss. A writeback-buffer entry and a write record
@@ -320,9 +323,33 @@ FILL_DONE    The fill pass of entry ``lb`` is decided and the entry closes.
 EVICT        Maintenance eviction of dirty ``victim_line`` into ``wbb``.
 ============ ==============================================================
 
-The fill-queue entry serves its read targets from the line buffer after
-FILL_DONE and retires when the targets are served and, if the line was
-installed, ``dt_fill_done`` has arrived.
+``mop_rows`` is the request's ``rows`` and is looked at only with
+ALLOC_READ and ADD_READ. The fill-queue entry serves its read targets from
+the line buffer after FILL_DONE and retires when the targets are served and,
+if the line was installed, ``dt_fill_done`` has arrived. A target is served
+when its last row has been read from the line buffer.
+
+Fill queue to ingress
+~~~~~~~~~~~~~~~~~~~~~
+
+``fq_rd_*`` is a valid/ready channel that carries the rows of the read
+targets to the ROB, one row a cycle. The ingress takes a row into a skid
+buffer and writes it in a cycle without a data-unit beat.
+
+============== ============================================================
+field          meaning
+============== ============================================================
+handle         ROB index of the target
+beat           row of the line. Only rows set in the target's ``rows`` are
+               sent, each once, in ascending order
+data           the row, with merged bytes over memory data
+err            the line buffer had a memory error or poison in any row
+============== ============================================================
+
+The rows of one target come one after another with no other target's rows
+between them. With every row it writes, the ingress also marks the rows that
+the entry does not read as present, so the entry is complete once its last
+row is written.
 
 Data operations
 ~~~~~~~~~~~~~~~
