@@ -1134,8 +1134,8 @@ cases that the rule has to keep right:
   pass passes T4, and from then on a lookup of the line either hits the
   installed line or gets ``NACK_LINE``. A target that joined while the MSHR
   waited for memory, or while the entry waited for its fill pass, brought its
-  own rows with ADD_READ. An ADD_READ to the buffer of a closed entry is an assertion
-  failure.
+  own rows with ADD_READ. An ADD_READ to the buffer of a closed entry is an
+  assertion failure.
 * *Memory errors and poison.* The error flag sent with each row is the line
   buffer's (read error or poison anywhere in the line), not the row's. Every
   target has at least one row, so it still gets SLVERR on every beat when the
