@@ -1047,6 +1047,21 @@ and marks rows 0, 1 and 3 present. Before this rule a streaming tenant's
 16-byte reads in edge spent four write cycles per line, and at 0.15 lines a
 cycle the write port was busy in every cycle.
 
+A fill row waits in a one-entry skid buffer in front of the write port
+until a cycle without a data-unit beat. Hits alone can keep the port busy,
+for example two edge tenants that each hit at 0.25 reads a cycle write four
+rows per read. The ingress therefore counts the cycles in which the fill row
+at the skid head waits. After 15 such cycles it throttles the read side
+until the row is written. While throttled, the issue side picks no new read,
+neither a fresh read at the AR skid head nor a ready read from the entry
+table. Parked reads may still retry and writes are issued as usual. The
+data-unit beats then stop once the reads already sent to the tagpipe and the
+retried ones have returned their rows. Every ROB entry receives its rows
+from the data unit at most once, so a fill row is written at most
+16 + 128 x 4 = 528 cycles (edge) or 16 + 128 x 2 = 272 cycles (srv) after it
+reached the skid head. With few reads in flight, as under the hit streams
+above, the wait is a few tens of cycles.
+
 Target service
 ~~~~~~~~~~~~~~
 
@@ -1100,6 +1115,23 @@ flag. ``lb_tgt_empty`` is set for a buffer only when its count is zero and
 the service register holds none of its targets, so an entry cannot retire
 while its last rows are still being read.
 
+A closed entry retires in the first cycle in which three things hold: its
+targets are served (``lb_tgt_empty``), ``dt_fill_done`` has arrived if its
+fill installed the line, and its write-through copy has ended if it has one.
+Its line buffer is then free for the next allocation. An entry has a copy
+when its fill did not install the line and its buffer holds merged bytes (a
+bypassed whole-line write, a bypassed fill with merged writes, or the merged
+bytes of a failed fill). The copy engine takes one entry at a time, the
+lowest closed entry with a copy still to start, at the earliest in the cycle
+after FILL_DONE. From the next cycle it reads every row of the buffer on the
+service port, one a cycle, and the service waits while it does, also in the
+middle of a target. The copy ends when the assembled line has been written
+into the entry's writeback-buffer entry. Without the copy condition a
+bypassed whole-line write, which has no target and shows ``lb_tgt_empty``
+at once, could retire before its copy read the buffer, and an ALLOC_LINE
+that took the buffer would send part of its own line to memory as the
+first one's.
+
 The load takes a cycle of its own, so that the 576-way target mux ends in a
 register, as the handle mux did before, and stays off the RAM read address.
 It costs one cycle when the service starts from idle and none between
@@ -1124,8 +1156,9 @@ cases that the rule has to keep right:
   WRAP of 16-byte beats at 0x30 in edge covers 0x20 to 0x3F, so rows 2 and 3
   are sent, in that order, and the burst starts from row 3 one cycle after
   row 2 arrived. A 64-byte WRAP reads every row.
-* *FIXED and narrow bursts.* A FIXED burst reads one row, the row of its
-  start address aligned to its size, whatever its length. A narrow INCR
+* *FIXED and narrow bursts.* A FIXED burst has one beat, because a longer
+  one is an error burst (interface document, Bursts and sizes), and it
+  reads the row of its start address. A narrow INCR
   burst reads the rows from its aligned start to its last byte, so eight
   4-byte beats from 0x1C read rows 1 to 3 in edge and rows 0 and 1 in srv.
   A burst with a decode error is never issued and becomes no target.
@@ -1135,7 +1168,12 @@ cases that the rule has to keep right:
   installed line or gets ``NACK_LINE``. A target that joined while the MSHR
   waited for memory, or while the entry waited for its fill pass, brought its
   own rows with ADD_READ. An ADD_READ to the buffer of a closed entry is an
-  assertion failure.
+  assertion failure. If the installed line leaves the tags while the entry
+  still serves its targets, because ``ECC_INVAL`` removed it after an
+  uncorrectable word or a later fill evicted it, a lookup of the line misses
+  the tags, matches the closed entry and gets ``NACK_LINE`` (Lines in
+  flight). It is retried after the entry has retired, misses again and
+  allocates a new MSHR, so the line never has two entries.
 * *Memory errors and poison.* The error flag sent with each row is the line
   buffer's (read error or poison anywhere in the line), not the row's. Every
   target has at least one row, so it still gets SLVERR on every beat when the
@@ -1144,7 +1182,7 @@ cases that the rule has to keep right:
   the service port, so neither sees a skipped row.
 * *ECC refetch.* A hit on a clean line with an uncorrectable word returns no
   beat, and the retried read misses and becomes a target with its entry's
-  rows. A hit on a dirty line sends every row with the error. Neither case
+  rows, once any closed entry of the line has retired. A hit on a dirty line sends every row with the error. Neither case
   gives one ROB entry beats from both sources. A line installed by a fill
   whose targets skipped rows holds every row in the bank, so a later
   uncorrectable word there is the bank's own and is handled as for any hit.
@@ -1158,8 +1196,8 @@ cases that the rule has to keep right:
 
 On the ingress side every fill beat names a row that its entry reads, which
 is asserted. A fill beat therefore always takes a ROB write cycle and waits
-for a cycle without a data-unit beat. The fill-stall throttle works on it as
-before.
+for a cycle without a data-unit beat, under the fill-stall throttle that the
+R channel section describes.
 
 Cases for review
 ~~~~~~~~~~~~~~~~
@@ -1352,9 +1390,13 @@ names the case that goes wrong without the rule.
        pass and invalidates only if the way still holds that line clean.
      - A write that hit the line meanwhile is dropped.
      - ``bll_tagpipe``
-   * - A closed fill-queue entry whose fill installed the line matches no
-       lookup, and the tags decide from then on.
-     - Lookups are refused for a line that is in the cache.
+   * - A closed fill-queue entry matches lookups of its line until it
+       retires. The tags answer first, so only a lookup that misses them gets
+       ``NACK_LINE``.
+     - Lookups are refused for a line that is in the cache, if the entry
+       answers first. If the entry of an installed line answers nothing, a
+       read retried after an ``ECC_INVAL`` of the line allocates a second
+       entry for it.
      - ``bll_mshr``
    * - While any maintenance command runs, allocations within its scope
        bypass, for a clean command as for an invalidating one. A bypassed
@@ -1478,11 +1520,15 @@ There is at most one MSHR or fill-queue entry per line. A lookup that misses
 the tags but matches one joins it, and read targets are served from the line
 buffer, which by then holds all writes merged before the fill.
 
-A fill-queue entry is closed to merging when its fill pass passes T4. If the
-fill installed the line, later lookups hit it. If it did not (bypass or memory
-error), later lookups of the line get ``NACK_LINE`` until the entry has
-retired, and are then retried. Without this rule a write could merge into a
-bypassed entry after its data had already gone, get OKAY and be lost.
+A fill-queue entry is closed to merging when its fill pass passes T4. It
+still matches lookups of its line until it retires, whether or not its fill
+installed the line. A lookup that hits the tags is a hit as usual. One that
+misses them (bypass, memory error, or an installed line that was invalidated
+or evicted while its targets were served) gets ``NACK_LINE`` until the entry
+has retired, and is then retried. Without this rule a write could merge into
+a bypassed entry after its data had already gone, get OKAY and be lost, and a
+read that missed an installed line lost after its fill would allocate a
+second entry for the line beside the closed one.
 
 Write records and the writeback buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

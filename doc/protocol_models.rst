@@ -511,11 +511,16 @@ write of one ID (``NUM_IDS`` 1, ``NUM_SEQ`` 2 is enough).
        is its own tagpipe pass, and it invalidates only if the way still holds
        that line clean.
      - ``FIX_INVAL_CHECK``
-   * - A closed fill-queue entry whose fill installed the line matches no
-       lookup, because the tags decide from then on. Only a closed entry that
-       did not install (bypass, or a memory error without a whole line of
-       merged writes) NACKs lookups with reason LINE.
-     -
+   * - A closed fill-queue entry matches lookups of its line until it
+       retires. A lookup that hits the tags is a hit, and one that misses
+       them gets NACK reason LINE, whether or not the fill installed the
+       line. The models NACK only for a closed entry that did not install
+       (bypass, or a memory error without a whole line of merged writes).
+       Their installed fill matches no lookup, which is the same as long as
+       the line stays in the tags. A line invalidated or evicted while its
+       entry still serves targets is not in the models, and the RTL rule for
+       it is the architecture document's (Lines in flight).
+     - ``FIX_FILL_CLOSE`` covers the bypass half
    * - Read targets of a fill-queue entry are served at retirement from the
        line buffer, which cannot change after the fill pass.
      -

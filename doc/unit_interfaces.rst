@@ -324,10 +324,15 @@ EVICT        Maintenance eviction of dirty ``victim_line`` into ``wbb``.
 ============ ==============================================================
 
 ``mop_rows`` is the request's ``rows`` and is looked at only with
-ALLOC_READ and ADD_READ. The fill-queue entry serves its read targets from
-the line buffer after FILL_DONE and retires when the targets are served and,
-if the line was installed, ``dt_fill_done`` has arrived. A target is served
-when its last row has been read from the line buffer.
+ALLOC_READ and ADD_READ. It is never zero there, because every burst that is
+issued reads at least one row. A FIXED burst has one beat and reads the row
+of its start address. The fill-queue entry serves its read targets from the
+line buffer after FILL_DONE. A target is served when its last row has been
+read from the line buffer. The entry retires when its targets are served,
+``dt_fill_done`` has arrived if the line was installed, and its write-through
+copy has been written into the writeback buffer if it has one. Until it
+retires, a lookup of its line that misses the tags gets ``NACK_LINE``, also
+when its fill installed the line.
 
 Fill queue to ingress
 ~~~~~~~~~~~~~~~~~~~~~
