@@ -73,6 +73,7 @@ module bll_ingress #(
     output wire [  `BLL_HANDLE_W-1:0] ig_req_handle,
     output wire [`BLL_LINE_BYTES-1:0] ig_req_mask,
     output wire [ `BLL_LINE_BITS-1:0] ig_req_wdata,
+    output wire [          BEATS-1:0] ig_req_rows,
 
     // T4 responses
     input wire                     tp_rsp_valid,
@@ -146,6 +147,7 @@ module bll_ingress #(
   wire rd_fetch_new;
   wire rd_fresh_hold;
   wire [`BLL_LINE_W-1:0] rd_fetch_line;
+  wire [BEATS-1:0] rd_fetch_rows;
   wire rd_throttle;
   wire rd_partid_error;
   wire wr_alloc_valid;
@@ -219,6 +221,7 @@ module bll_ingress #(
       .fetch_new     (rd_fetch_new),
       .fresh_hold    (rd_fresh_hold),
       .fetch_line    (rd_fetch_line),
+      .fetch_rows    (rd_fetch_rows),
       .fill_throttle (rd_throttle)
   );
 
@@ -335,6 +338,7 @@ module bll_ingress #(
   assign ig_req_mask  = ig_req_write ? wr_fetch_mask : {`BLL_LINE_BYTES{1'b0}};
   assign ig_req_stash = ig_req_write && wr_fetch_stash;
   assign ig_req_wdata = wr_fetch_wdata;
+  assign ig_req_rows  = ig_req_write ? {BEATS{1'b0}} : rd_fetch_rows;
 
   // PARTID errors. An AR and an AW error in one cycle give two pulses.
   reg [3:0] partid_pending_reg;

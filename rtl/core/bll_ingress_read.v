@@ -2,7 +2,8 @@
 
 // Read side of the ingress: AR skid, reorder buffer entries and their data.
 // Every accepted burst takes one ROB entry and is linked behind the other
-// reads of its ID. Line beats from the data unit or the fill queue are written
+// reads of its ID, and the rows of the line that it reads are kept with its
+// line address. Line beats from the data unit or the fill queue are written
 // into the ROB RAM, and the R channel sends the head read of each ID.
 module bll_ingress_read #(
     parameter integer DATA_W      = 256,
@@ -63,6 +64,7 @@ module bll_ingress_read #(
     input  wire                                   fetch_new,
     input  wire                                   fresh_hold,
     output wire [                `BLL_LINE_W-1:0] fetch_line,
+    output wire [                      BEATS-1:0] fetch_rows,
     output wire                                   fill_throttle
 );
 
@@ -222,16 +224,13 @@ module bll_ingress_read #(
   );
 
 
-  // Incoming line beats, the data unit first. A fill row that the burst
-  // does not read takes no ROB write cycle, so it is taken beside a data
-  // unit beat.
+  // Incoming line beats, the data unit first. The fill queue sends only the
+  // rows that the burst reads, so every fill row takes a write cycle.
   wire             fill_valid;
   wire [FillW-1:0] fill_beat;
   wire [ RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
   wire [BEAT_W-1:0] fill_row = fill_beat[DATA_W+1+:BEAT_W];
-  wire             fill_needed;
-  wire             fill_aside = fill_valid && !fill_needed;
-  wire             fill_take = fill_valid && (!dt_rd_valid || !fill_needed);
+  wire             fill_take = fill_valid && !dt_rd_valid;
 
   bll_skid #(
       .WIDTH(FillW)
@@ -246,7 +245,7 @@ module bll_ingress_read #(
       .m_data (fill_beat)
   );
 
-  wire in_valid = dt_rd_valid || (fill_valid && fill_needed);
+  wire in_valid = dt_rd_valid || fill_valid;
   wire [RobW-1:0] in_index = dt_rd_valid ? dt_rd_handle[RobW-1:0] : fill_index;
   wire [BEAT_W-1:0] in_beat = dt_rd_valid ? dt_rd_beat : fill_row;
   wire in_error = dt_rd_valid ? dt_rd_err : fill_beat[DATA_W];
@@ -285,22 +284,25 @@ module bll_ingress_read #(
       .rdata(rob_rdata)
   );
 
-  // Line addresses for issue and retry
+  // Line addresses and rows for issue and retry
   reg fetch_ram_reg;
   reg [LineW-1:0] fetch_line_reg;
+  reg [BEATS-1:0] fetch_rows_reg;
   wire [LineW-1:0] line_rdata;
+  wire [BEATS-1:0] rows_rdata;
+  wire [BEATS-1:0] head_rows;
 
   bll_ram_1r1w #(
       .DEPTH(NumRob),
-      .WIDTH(LineW)
+      .WIDTH(BEATS + LineW)
   ) u_line_ram (
       .clk  (clk),
       .we   (ar_accept),
       .waddr(free_index),
-      .wdata(head_line),
+      .wdata({head_rows, head_line}),
       .re   (fetch_valid),
       .raddr(fetch_index),
-      .rdata(line_rdata)
+      .rdata({rows_rdata, line_rdata})
   );
 
   always @(posedge clk) begin
@@ -316,10 +318,12 @@ module bll_ingress_read #(
   always @(posedge clk) begin
     if (fetch_new) begin
       fetch_line_reg <= head_line;
+      fetch_rows_reg <= head_rows;
     end
   end
 
   assign fetch_line = fetch_ram_reg ? line_rdata : fetch_line_reg;
+  assign fetch_rows = fetch_ram_reg ? rows_rdata : fetch_rows_reg;
 
   // R channel
   wire use_in;
@@ -392,28 +396,24 @@ module bll_ingress_read #(
   assign release_valid = release_fire;
   assign release_index = release_entry;
 
-  // The data unit and the fill queue send every row of the line, also rows
-  // that the burst does not read. An entry whose R burst has ended is kept
-  // until its last row has arrived, so that a late row never lands in a
-  // reused entry.
+  // The data unit sends every row of a hit line, also rows that the burst
+  // does not read. A fill row marks the rows that the burst does not read as
+  // present with it. An entry whose R burst has ended is kept until its last
+  // row has arrived, so that a late row never lands in a reused entry.
   reg [NumRob-1:0] draining_reg;
   reg [ BEATS-1:0] in_present;
-  reg [ BEATS-1:0] aside_present;
+  reg [ BEATS-1:0] in_row;
   always @(*) begin
-    in_present = present_reg[in_index];
-    in_present[in_beat] = 1'b1;
-    aside_present = present_reg[fill_index];
-    aside_present[fill_row] = 1'b1;
-    if (dt_rd_valid && fill_aside && (in_index == fill_index)) begin
-      in_present[fill_row] = 1'b1;
-      aside_present[in_beat] = 1'b1;
+    in_row = {BEATS{1'b0}};
+    in_row[in_beat] = 1'b1;
+    if (!dt_rd_valid) begin
+      in_row = in_row | ~needed_reg[in_index];
     end
+    in_present = present_reg[in_index] | in_row;
   end
   wire drain_done = in_valid && draining_reg[in_index] && (&in_present);
-  wire aside_done = fill_aside && draining_reg[fill_index] && (&aside_present);
   wire release_complete = burst_error_reg[release_entry] || (&present_reg[release_entry]) ||
-      (in_valid && (in_index == release_entry) && (&in_present)) ||
-      (fill_aside && (fill_index == release_entry) && (&aside_present));
+      (in_valid && (in_index == release_entry) && (&in_present));
 
   // List links. A new read becomes the head of its ID when no older read of
   // that ID still has beats to send.
@@ -437,15 +437,9 @@ module bll_ingress_read #(
       end
     end else begin
       if (in_valid) begin
-        present_reg[in_index][in_beat] <= 1'b1;
+        present_reg[in_index] <= in_present;
         if (in_error) begin
           data_error_reg[in_index] <= 1'b1;
-        end
-      end
-      if (fill_aside) begin
-        present_reg[fill_index][fill_row] <= 1'b1;
-        if (fill_beat[DATA_W]) begin
-          data_error_reg[fill_index] <= 1'b1;
         end
       end
       if (use_in) begin
@@ -470,10 +464,6 @@ module bll_ingress_read #(
       if (drain_done) begin
         valid_reg[in_index] <= 1'b0;
         draining_reg[in_index] <= 1'b0;
-      end
-      if (aside_done) begin
-        valid_reg[fill_index] <= 1'b0;
-        draining_reg[fill_index] <= 1'b0;
       end
       if (ar_accept) begin
         valid_reg[free_index] <= 1'b1;
@@ -501,17 +491,18 @@ module bll_ingress_read #(
       (head_start & ~(head_span - 16'd1));
   wire [15:0] head_end = head_first + ((head_burst == BurstFixed) ? head_size_bytes : head_span) -
       16'd1;
+  wire [15:0] head_first_row = head_first >> RowLsb;
+  wire [15:0] head_last_row = head_end >> RowLsb;
   reg [BEATS-1:0] head_needed;
 
   always @(*) begin : b_head_needed
     integer row;
     for (row = 0; row < BEATS; row = row + 1) begin
-      head_needed[row] = head_error ||
-          ((head_first >> RowLsb) <= row[15:0] && row[15:0] <= (head_end >> RowLsb));
+      head_needed[row] = (head_first_row <= row[15:0]) && (row[15:0] <= head_last_row);
     end
   end
 
-  assign fill_needed = needed_reg[fill_index][fill_row];
+  assign head_rows = head_needed;
 
   always @(posedge clk) begin
     if (ar_accept) begin

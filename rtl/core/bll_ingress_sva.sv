@@ -79,6 +79,7 @@ module bll_ingress_sva #(
     input wire [ `BLL_ROB_IDX_W-1:0] rd_release_index,
     input wire [ `BLL_ROB_IDX_W-1:0] rd_r_entry,
     input wire [   `BLL_NUM_ROB-1:0] rd_valid,
+    input wire [          BEATS-1:0] rd_needed       [0:`BLL_NUM_ROB-1],
     input wire                       wr_alloc_valid,
     input wire [`BLL_WBUF_IDX_W-1:0] wr_alloc_index,
     input wire [  `BLL_IDSLOT_W-1:0] wr_alloc_slot,
@@ -323,6 +324,11 @@ module bll_ingress_sva #(
   a_r_entry_live :
   assert property (@(posedge clk) disable iff (!armed) s_axi_rvalid |-> rd_valid[rd_r_entry]);
 
+  // The fill queue sends only rows that the burst reads
+  a_fill_row_needed :
+  assert property (@(posedge clk) disable iff (!armed) fq_rd_valid && fq_rd_ready |->
+      rd_needed[fq_rd_handle[`BLL_ROB_IDX_W-1:0]][fq_rd_beat]);
+
   // B only after ACCEPT, dt_wdone or a local answer
   reg [NumWbuf-1:0] answered_reg;
   always @(posedge clk) begin
@@ -425,6 +431,7 @@ bind bll_ingress bll_ingress_sva #(
     .rd_release_index(rd_release_index),
     .rd_r_entry(u_read.release_entry),
     .rd_valid(u_read.valid_reg),
+    .rd_needed(u_read.needed_reg),
     .wr_alloc_valid(wr_alloc_valid),
     .wr_alloc_index(wr_alloc_index),
     .wr_alloc_slot(wr_alloc_slot),
