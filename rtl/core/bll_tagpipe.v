@@ -11,7 +11,8 @@
 module bll_tagpipe #(
     parameter integer SET_W       = 11,
     parameter integer PARTID_W    = 5,
-    parameter integer NUM_PARTIDS = 1 << PARTID_W
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer ROWS_W      = 2
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -29,6 +30,7 @@ module bll_tagpipe #(
     input  wire [  `BLL_HANDLE_W-1:0] ig_req_handle,
     input  wire [`BLL_LINE_BYTES-1:0] ig_req_mask,
     input  wire [ `BLL_LINE_BITS-1:0] ig_req_wdata,
+    input  wire [         ROWS_W-1:0] ig_req_rows,
 
     // T4 responses to the ingress
     output wire                     tp_rsp_valid,
@@ -113,6 +115,7 @@ module bll_tagpipe #(
     output wire [       PARTID_W-1:0] mop_partid,
     output wire [  `BLL_LB_IDX_W-1:0] mop_lb,
     output wire [  `BLL_HANDLE_W-1:0] mop_handle,
+    output wire [         ROWS_W-1:0] mop_rows,
     output wire [`BLL_LINE_BYTES-1:0] mop_mask,
     output wire [ `BLL_LINE_BITS-1:0] mop_wdata,
     output wire                       mop_copy,
@@ -213,6 +216,7 @@ module bll_tagpipe #(
   localparam integer P_LINE = `BLL_TP_LINE;
   localparam integer P_SRC = `BLL_TP_SRC;
   localparam integer P_STASH = `BLL_TP_STASH;
+  localparam integer P_ROWS = `BLL_TP_ROWS;
   localparam integer PAYLOAD_W = `BLL_TP_PAYLOAD_W;
 
   // Pipeline registers
@@ -297,7 +301,8 @@ module bll_tagpipe #(
 
   bll_tagpipe_admit #(
       .SET_W(SET_W),
-      .PARTID_W(PARTID_W)
+      .PARTID_W(PARTID_W),
+      .ROWS_W(ROWS_W)
   ) u_admit (
       .clk(clk),
       .rst_n(rst_n),
@@ -313,6 +318,7 @@ module bll_tagpipe #(
       .ig_req_handle(ig_req_handle),
       .ig_req_mask(ig_req_mask),
       .ig_req_wdata(ig_req_wdata),
+      .ig_req_rows(ig_req_rows),
       .fq_req_valid(fq_req_valid),
       .fq_req_ready(fq_req_ready),
       .fq_req_lb(fq_req_lb),
@@ -699,6 +705,7 @@ module bll_tagpipe #(
   assign mop_line = t4_payload_reg[P_LINE+:LINE_W];
   assign mop_partid = t4_payload_reg[P_PARTID+:PARTID_W];
   assign mop_handle = t4_payload_reg[P_HANDLE+:`BLL_HANDLE_W];
+  assign mop_rows = t4_payload_reg[P_ROWS+:ROWS_W];
   assign mop_mask = t4_payload_reg[P_MASK+:`BLL_LINE_BYTES];
   assign mop_wdata = t4_payload_reg[P_WDATA+:`BLL_LINE_BITS];
   assign mop_copy_wbb = t4_cam_wrec_wbb_reg;

@@ -10,7 +10,8 @@
 // aging rules between the ingress and the fills.
 module bll_tagpipe_admit #(
     parameter integer SET_W    = 11,
-    parameter integer PARTID_W = 5
+    parameter integer PARTID_W = 5,
+    parameter integer ROWS_W   = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,7 @@ module bll_tagpipe_admit #(
     input  wire [  `BLL_HANDLE_W-1:0] ig_req_handle,
     input  wire [`BLL_LINE_BYTES-1:0] ig_req_mask,
     input  wire [ `BLL_LINE_BITS-1:0] ig_req_wdata,
+    input  wire [         ROWS_W-1:0] ig_req_rows,
 
     // fill passes from the fill queue
     input  wire                      fq_req_valid,
@@ -147,9 +149,11 @@ module bll_tagpipe_admit #(
   wire ig_hold_valid;
   wire [IG_HOLD_W-1:0] ig_hold;
   wire ig_stash;
+  wire [ROWS_W-1:0] ig_rows;
   wire ig_young_valid;
   wire [IG_HOLD_W-1:0] ig_young;
   wire ig_young_stash;
+  wire [ROWS_W-1:0] ig_young_rows;
   wire ig_old_grant;
   wire ig_young_grant;
   wire fill_hold_ready;
@@ -174,13 +178,14 @@ module bll_tagpipe_admit #(
   assign mt_iop_ready = mt_hold_ready && init_done;
 
   bll_tagpipe_hold #(
-      .WIDTH(IG_HOLD_W + 1)
+      .WIDTH(ROWS_W + IG_HOLD_W + 1)
   ) u_ig_hold (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(ig_req_valid && init_done),
       .s_ready(ig_hold_ready),
       .s_data({
+        ig_req_rows,
         ig_req_stash,
         ig_req_line,
         ig_req_partid,
@@ -192,10 +197,10 @@ module bll_tagpipe_admit #(
         ig_req_wdata
       }),
       .old_valid(ig_hold_valid),
-      .old_data({ig_stash, ig_hold}),
+      .old_data({ig_rows, ig_stash, ig_hold}),
       .old_take(ig_old_grant),
       .young_valid(ig_young_valid),
-      .young_data({ig_young_stash, ig_young}),
+      .young_data({ig_young_rows, ig_young_stash, ig_young}),
       .young_take(ig_young_grant)
   );
 
@@ -377,6 +382,7 @@ module bll_tagpipe_admit #(
   };
 
   assign candidate[SRC_RMW*PAYLOAD_W+:PAYLOAD_W] = {
+    {ROWS_W{1'b0}},
     1'b0,
     3'd0,
     lock_ready_line,
@@ -396,6 +402,7 @@ module bll_tagpipe_admit #(
     lock_ready_way
   };
   assign candidate[SRC_FILL*PAYLOAD_W+:PAYLOAD_W] = {
+    {ROWS_W{1'b0}},
     fill_stash,
     3'd1,
     fill_hold[FILL_HOLD_W-`BLL_LB_IDX_W-1-:LINE_W],
@@ -415,6 +422,7 @@ module bll_tagpipe_admit #(
     {WAY_W{1'b0}}
   };
   assign candidate[SRC_DT*PAYLOAD_W+:PAYLOAD_W] = {
+    {ROWS_W{1'b0}},
     1'b0,
     3'd2,
     dt_hold[DT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
@@ -433,6 +441,7 @@ module bll_tagpipe_admit #(
     dt_hold[1+`BLL_HANDLE_W+:WAY_W]
   };
   assign candidate[SRC_MT*PAYLOAD_W+:PAYLOAD_W] = {
+    {ROWS_W{1'b0}},
     1'b0,
     3'd3,
     mt_hold[MT_HOLD_W-`BLL_IOP_W-1-:LINE_W],
@@ -451,6 +460,7 @@ module bll_tagpipe_admit #(
     mt_hold[WAY_W-1:0]
   };
   assign candidate[SRC_IG*PAYLOAD_W+:PAYLOAD_W] = {
+    ig_rows,
     ig_stash,
     3'd4,
     ig_hold,
@@ -463,6 +473,7 @@ module bll_tagpipe_admit #(
     {WAY_W{1'b0}}
   };
   assign candidate[SRC_SC*PAYLOAD_W+:PAYLOAD_W] = {
+    {ROWS_W{1'b0}},
     1'b0,
     3'd5,
     sc_hold[WAY_W+:LINE_W],
@@ -481,6 +492,7 @@ module bll_tagpipe_admit #(
     sc_hold[WAY_W-1:0]
   };
   assign candidate[IG_YOUNG*PAYLOAD_W+:PAYLOAD_W] = {
+    ig_young_rows,
     ig_young_stash,
     3'd4,
     ig_young,

@@ -20,12 +20,13 @@
 `define BLL_TP_WRITE     (`BLL_TP_SLOT + `BLL_IDSLOT_W)
 `define BLL_TP_PARTID    (`BLL_TP_WRITE + 1)
 
-// The rest follow the owner field, so they use the PARTID_W parameter of the
-// module that includes this file
+// The rest follow the owner field, so they use the PARTID_W and ROWS_W
+// parameters of the module that includes this file
 `define BLL_TP_LINE      (`BLL_TP_PARTID + PARTID_W)
 `define BLL_TP_SRC       (`BLL_TP_LINE + `BLL_LINE_W)
 `define BLL_TP_STASH     (`BLL_TP_SRC + 3)
-`define BLL_TP_PAYLOAD_W (`BLL_TP_STASH + 1)
+`define BLL_TP_ROWS      (`BLL_TP_STASH + 1)
+`define BLL_TP_PAYLOAD_W (`BLL_TP_ROWS + ROWS_W)
 
 // Source codes in the payload
 `define BLL_TP_SRC_RMW   0
