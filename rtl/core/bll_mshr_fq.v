@@ -381,8 +381,10 @@ module bll_mshr_fq #(
   assign mshr_fq_ok = fq_ok_reg;
   assign mshr_fq_force = fq_force_reg;
 
-  // CAM over open or bypassed entries. A closed entry whose fill installed
-  // matches nothing, the tags answer for it.
+  // CAM over every entry that has not retired. A closed entry matches too,
+  // also when its fill installed the line. A hit on that line is answered by
+  // the tags first, but a miss after an ECC invalidation or an eviction of the
+  // line must not allocate a second entry beside it.
   always @(*) begin : b_cam
     integer index;
 
@@ -390,8 +392,7 @@ module bll_mshr_fq #(
     fq_cam_closed = 1'b0;
     fq_cam_lb = {LbW{1'b0}};
     for (index = 0; index < NumFq; index = index + 1) begin
-      if (fq_busy_reg[index] && !fq_retire_vec[index] && (fq_line_reg[index] == cam_line)
-          && !(fq_closed_vec[index] && fq_installed_reg[index])) begin
+      if (fq_busy_reg[index] && !fq_retire_vec[index] && (fq_line_reg[index] == cam_line)) begin
         fq_cam_hit = 1'b1;
         fq_cam_closed = fq_cam_closed | fq_closed_vec[index];
         fq_cam_lb = fq_cam_lb | fq_lb_reg[index];

@@ -4,7 +4,8 @@
 // copy data go to a fill RAM by beat, merged writes to a line-wide merge RAM,
 // and every read picks each byte from one of them by the mask. The merge RAM is
 // kept three times so that the merge read-modify-write, the data unit port and
-// the target and write-through port each own a read port.
+// the target and write-through port each own a read port. Each target keeps
+// the rows its burst reads, and the target service sends only those rows.
 module bll_mshr_lb #(
     parameter integer DATA_W     = 256,
     parameter integer PARTID_W   = 5,
@@ -23,6 +24,7 @@ module bll_mshr_lb #(
     input wire                       merge_valid,
     input wire [  `BLL_LB_IDX_W-1:0] mop_lb,
     input wire [  `BLL_HANDLE_W-1:0] mop_handle,
+    input wire [          BEATS-1:0] mop_rows,
     input wire [       PARTID_W-1:0] mop_partid,
     input wire [`BLL_LINE_BYTES-1:0] mop_mask,
     input wire [ `BLL_LINE_BITS-1:0] mop_wdata,
@@ -114,6 +116,7 @@ module bll_mshr_lb #(
   // Per line buffer state
   reg [LineBytes-1:0] mask_reg[0:NumLb-1];
   reg [HandleW-1:0] target_reg[0:NumLb*NumTargets-1];
+  reg [BEATS-1:0] target_rows_reg[0:NumLb*NumTargets-1];
   reg [CountW-1:0] count_reg[0:NumLb-1];
   reg [NumLb-1:0] read_err_reg;
   reg [NumLb-1:0] poison_reg;
@@ -148,12 +151,17 @@ module bll_mshr_lb #(
     end
   endfunction
 
-  // Flags
+  // Flags. A buffer whose target sits in the service register is not empty
+  // until that target has read its last row.
+  reg service_valid_reg;
+  reg [LbW-1:0] service_lb_reg;
+
   genvar lb_index;
   generate
     for (lb_index = 0; lb_index < NumLb; lb_index = lb_index + 1) begin : g_flags
-      assign lb_tgt_full[lb_index]  = (count_reg[lb_index] == FullCount);
-      assign lb_tgt_empty[lb_index] = (count_reg[lb_index] == {CountW{1'b0}});
+      assign lb_tgt_full[lb_index] = (count_reg[lb_index] == FullCount);
+      assign lb_tgt_empty[lb_index] = (count_reg[lb_index] == {CountW{1'b0}}) &&
+          !(service_valid_reg && (service_lb_reg == lb_index[LbW-1:0]));
     end
   endgenerate
 
@@ -229,9 +237,9 @@ module bll_mshr_lb #(
 
   // Line buffer state updates
   wire copy_write = rst_n && copy_wr_valid && !mem_r_valid;
-  wire serve_target_done;
-  wire [CountW-1:0] serve_count;
-  wire [LbW-1:0] serve_lb;
+  wire service_load;
+  wire [CountW-1:0] pick_count;
+  wire [LbW-1:0] serve_pick_lb;
 
   always @(posedge clk) begin : b_counts
     integer index;
@@ -250,8 +258,8 @@ module bll_mshr_lb #(
       if (add_read_valid) begin
         count_reg[mop_lb] <= count_reg[mop_lb] + 1'b1;
       end
-      if (serve_target_done) begin
-        count_reg[serve_lb] <= serve_count - 1'b1;
+      if (service_load) begin
+        count_reg[serve_pick_lb] <= pick_count - 1'b1;
       end
     end
   end
@@ -263,6 +271,7 @@ module bll_mshr_lb #(
   always @(posedge clk) begin
     if (alloc_read_valid) begin
       target_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_handle;
+      target_rows_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_rows;
       mask_reg[alloc_lb] <= {LineBytes{1'b0}};
       dirty_reg[alloc_lb] <= 1'b0;
       full_reg[alloc_lb] <= 1'b0;
@@ -277,6 +286,7 @@ module bll_mshr_lb #(
     end
     if (add_read_valid) begin
       target_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_handle;
+      target_rows_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_rows;
     end
     if (merge_s1_reg) begin
       mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}} : merge_s1_new_mask;
@@ -361,9 +371,8 @@ module bll_mshr_lb #(
   reg [LineBits-1:0] wt_line_reg;
   reg wt_done_reg;
 
-  reg serve_active_reg;
-  reg [LbW-1:0] serve_lb_reg;
-  reg [BEAT_W-1:0] serve_beat_reg;
+  reg [HandleW-1:0] service_handle_reg;
+  reg [BEATS-1:0] service_rows_reg;
 
   reg q_valid_reg;
   reg q_serve_reg;
@@ -389,8 +398,7 @@ module bll_mshr_lb #(
   // of cycles under a miss stream, and their lines held the fill queue.
   reg [NumFq-1:0] serve_request;
   wire [NumFq-1:0] serve_grant;
-  reg [LbW-1:0] serve_pick_lb;
-  wire serve_start;
+  reg [LbW-1:0] pick_lb;
 
   // The buffer is taken from the one-hot grant, so the index stays unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -400,13 +408,15 @@ module bll_mshr_lb #(
   always @(*) begin : b_serve_request
     integer index;
 
-    serve_pick_lb = {LbW{1'b0}};
+    pick_lb = {LbW{1'b0}};
     for (index = 0; index < NumFq; index = index + 1) begin
       serve_request[index] = fq_serve[index]
           && (count_reg[fq_lb_flat[index*LbW+:LbW]] != {CountW{1'b0}});
-      serve_pick_lb = serve_pick_lb | ({LbW{serve_grant[index]}} & fq_lb_flat[index*LbW+:LbW]);
+      pick_lb = pick_lb | ({LbW{serve_grant[index]}} & fq_lb_flat[index*LbW+:LbW]);
     end
   end
+
+  assign serve_pick_lb = pick_lb;
 
   bll_rr_arb #(
       .N(NumFq)
@@ -414,55 +424,75 @@ module bll_mshr_lb #(
       .clk(clk),
       .rst_n(rst_n),
       .request(serve_request),
-      .advance(serve_start),
+      .advance(service_load),
       .grant(serve_grant),
       .grant_index(serve_grant_index)
   );
 
-  wire serve_pick_valid = |serve_request;
-
+  // Service register. It reads the lowest row still set, one a cycle, and
+  // takes the next target in the cycle of its last row.
   wire wt_read = wt_busy_reg && !wt_read_done_reg;
-  wire serve_has_work = serve_active_reg || serve_pick_valid;
-  assign serve_lb = serve_active_reg ? serve_lb_reg : serve_pick_lb;
-  wire serve_read = !wt_read && serve_has_work && fifo_room;
-  assign serve_count = count_reg[serve_lb];
-  assign serve_start = serve_read && !serve_active_reg;
-  assign serve_target_done = serve_read && (serve_beat_reg == LastBeat);
-  wire [LineBytes-1:0] serve_mask = mask_reg[serve_lb];
-  wire [LineBytes-1:0] wt_mask = mask_reg[wt_lb_reg];
-  wire [LbW-1:0] port_q_lb = wt_read ? wt_lb_reg : serve_lb;
-  wire [BEAT_W-1:0] port_q_beat = wt_read ? wt_beat_reg : serve_beat_reg;
-  wire port_q_read = rst_n && (wt_read || serve_read);
-  wire [LineBytes-1:0] port_q_mask = wt_read ? wt_mask : serve_mask;
-  wire [`BLL_TARGET_IDX_W-1:0] serve_slot = serve_count[`BLL_TARGET_IDX_W-1:0] - 1'b1;
+  wire serve_read = service_valid_reg && !wt_read && fifo_room;
+  wire [BEATS-1:0] service_rows_left = service_rows_reg & (service_rows_reg - 1'b1);
+  wire [BEATS-1:0] service_row_bit = service_rows_reg & ~service_rows_left;
+  wire service_last = serve_read && (service_rows_left == {BEATS{1'b0}});
+  reg [BEAT_W-1:0] service_row;
+
+  always @(*) begin : b_service_row
+    integer row;
+
+    service_row = {BEAT_W{1'b0}};
+    for (row = 0; row < BEATS; row = row + 1) begin
+      service_row = service_row | ({BEAT_W{service_row_bit[row]}} & row[BEAT_W-1:0]);
+    end
+  end
+
+  assign pick_count = count_reg[serve_pick_lb];
+  assign service_load = (|serve_request) && (!service_valid_reg || service_last);
+  wire [`BLL_TARGET_IDX_W-1:0] pick_slot = pick_count[`BLL_TARGET_IDX_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      serve_active_reg <= 1'b0;
-      serve_beat_reg <= {BEAT_W{1'b0}};
-      q_valid_reg <= 1'b0;
-    end else begin
-      q_valid_reg <= port_q_read;
-      if (serve_read) begin
-        serve_beat_reg   <= serve_beat_reg + 1'b1;
-        serve_active_reg <= !serve_target_done;
-        if (serve_target_done) begin
-          serve_beat_reg <= {BEAT_W{1'b0}};
-        end
-      end
+      service_valid_reg <= 1'b0;
+    end else if (service_load) begin
+      service_valid_reg <= 1'b1;
+    end else if (service_last) begin
+      service_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (serve_start) begin
-      serve_lb_reg <= serve_pick_lb;
+    if (service_load) begin
+      service_lb_reg <= serve_pick_lb;
+      service_handle_reg <= target_reg[{serve_pick_lb, pick_slot}];
+      service_rows_reg <= target_rows_reg[{serve_pick_lb, pick_slot}];
+    end else if (serve_read) begin
+      service_rows_reg <= service_rows_left;
     end
+  end
+
+  wire [LineBytes-1:0] serve_mask = mask_reg[service_lb_reg];
+  wire [LineBytes-1:0] wt_mask = mask_reg[wt_lb_reg];
+  wire [LbW-1:0] port_q_lb = wt_read ? wt_lb_reg : service_lb_reg;
+  wire [BEAT_W-1:0] port_q_beat = wt_read ? wt_beat_reg : service_row;
+  wire port_q_read = rst_n && (wt_read || serve_read);
+  wire [LineBytes-1:0] port_q_mask = wt_read ? wt_mask : serve_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_valid_reg <= 1'b0;
+    end else begin
+      q_valid_reg <= port_q_read;
+    end
+  end
+
+  always @(posedge clk) begin
     if (port_q_read) begin
       q_serve_reg <= !wt_read;
       q_beat_reg <= port_q_beat;
       q_last_reg <= (port_q_beat == LastBeat);
-      q_handle_reg <= target_reg[{serve_lb, serve_slot}];
-      q_err_reg <= read_err_reg[serve_lb] || poison_reg[serve_lb];
+      q_handle_reg <= service_handle_reg;
+      q_err_reg <= read_err_reg[service_lb_reg] || poison_reg[service_lb_reg];
       q_mask_reg <= port_q_mask[port_q_beat*BeatBytes+:BeatBytes];
     end
   end
@@ -516,7 +546,7 @@ module bll_mshr_lb #(
   assign fq_rd_beat = fifo_out[DATA_W+1+:BEAT_W];
   assign fq_rd_err = fifo_out[DATA_W];
   assign fq_rd_data = fifo_out[DATA_W-1:0];
-  assign target_event = serve_target_done;
+  assign target_event = service_last;
 
   // Write-through copy
   wire wt_capture = q_valid_reg && !q_serve_reg;

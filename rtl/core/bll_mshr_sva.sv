@@ -20,6 +20,7 @@ module bll_mshr_sva #(
     input wire [   `BLL_LINE_W-1:0] mop_line,
     input wire [      PARTID_W-1:0] mop_partid,
     input wire [ `BLL_LB_IDX_W-1:0] mop_lb,
+    input wire [         BEATS-1:0] mop_rows,
     input wire                      mop_installed,
     input wire [`BLL_WBB_IDX_W-1:0] mop_wbb,
     input wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
@@ -62,7 +63,6 @@ module bll_mshr_sva #(
     input wire [              `BLL_LINE_W-1:0] mshr_line          [0:`BLL_NUM_MSHR-1],
     input wire [              `BLL_NUM_FQ-1:0] fq_busy,
     input wire [              `BLL_NUM_FQ-1:0] fq_closed,
-    input wire [              `BLL_NUM_FQ-1:0] fq_installed,
     input wire [              `BLL_NUM_FQ-1:0] fq_retire,
     input wire [              `BLL_NUM_FQ-1:0] fq_fill_done_hit,
     input wire [              `BLL_LINE_W-1:0] fq_line            [  0:`BLL_NUM_FQ-1],
@@ -85,7 +85,9 @@ module bll_mshr_sva #(
     input wire [           `BLL_WBB_IDX_W-1:0] credit_wbb,
     input wire                                 new_record_from_mop,
     input wire [           `BLL_WBB_IDX_W-1:0] new_wbb,
-    input wire [          `BLL_MSHR_IDX_W-1:0] alloc_mshr
+    input wire [          `BLL_MSHR_IDX_W-1:0] alloc_mshr,
+    input wire                                 service_valid,
+    input wire [                    BEATS-1:0] service_rows
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -119,8 +121,7 @@ module bll_mshr_sva #(
     end
     for (index = 0; index < NumFq; index = index + 1) begin
       fq_lb[index] = fq_lb_flat[index*`BLL_LB_IDX_W+:`BLL_LB_IDX_W];
-      fq_has_line[index] = fq_busy[index] && !(fq_closed[index] && fq_installed[index])
-          && (fq_line[index] == mop_line);
+      fq_has_line[index] = fq_busy[index] && (fq_line[index] == mop_line);
     end
     for (index = 0; index < NumWrec; index = index + 1) begin
       rec_has_mr_line[index] = rec_state[index][1] && (rec_line[index] == mr_line);
@@ -138,7 +139,7 @@ module bll_mshr_sva #(
   wire [6:0] cap_of_mop = (scanning || cfg_apply) ? prior_cap[mop_partid*7+:7] :
       cfg_mshr_cap[mop_partid*7+:7];
 
-  // One MSHR or open fill-queue entry per line
+  // One MSHR or fill-queue entry per line, closed entries included
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (alloc_read || alloc_line) |-> (mshr_has_line == '0) && (fq_has_line == '0));
@@ -151,6 +152,26 @@ module bll_mshr_sva #(
   ));
   a_retire_busy :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fq_retire & ~(fq_busy & fq_closed)) == '0);
+
+  // Target rows. Every target reads at least one row, and no target joins
+  // an entry whose service may have begun.
+  reg [NumFq-1:0] fq_closed_lb;
+
+  always @(*) begin
+    for (index = 0; index < NumFq; index = index + 1) begin
+      fq_closed_lb[index] = fq_busy[index] && fq_closed[index] && (fq_lb[index] == mop_lb);
+    end
+  end
+
+  a_target_has_rows :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (alloc_read || add_read) |-> (mop_rows != '0));
+  a_add_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      add_read |-> (fq_closed_lb == '0));
+  a_service_rows :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      service_valid |-> (service_rows != '0));
 
   // A busy fill-queue entry leaves only by retiring, and a line buffer
   // retires once, after the FILL_DONE of its fill
@@ -326,6 +347,7 @@ bind bll_mshr bll_mshr_sva #(
     .mop_line(mop_line),
     .mop_partid(mop_partid),
     .mop_lb(mop_lb),
+    .mop_rows(mop_rows),
     .mop_installed(mop_installed),
     .mop_wbb(mop_wbb),
     .mshr_alloc_ok(mshr_alloc_ok),
@@ -363,7 +385,6 @@ bind bll_mshr bll_mshr_sva #(
     .mshr_line(u_table.mshr_line_reg),
     .fq_busy(u_table.u_fq.fq_busy_reg),
     .fq_closed(u_table.u_fq.fq_closed_vec),
-    .fq_installed(u_table.u_fq.fq_installed_reg),
     .fq_retire(u_table.u_fq.fq_retire_vec),
     .fq_fill_done_hit(u_table.u_fq.fq_fill_done_hit),
     .fq_line(u_table.u_fq.fq_line_reg),
@@ -386,5 +407,7 @@ bind bll_mshr bll_mshr_sva #(
     .credit_wbb(credit_wbb),
     .new_record_from_mop(u_wbb.new_record_from_mop),
     .new_wbb(u_wbb.new_wbb),
-    .alloc_mshr(alloc_mshr)
+    .alloc_mshr(alloc_mshr),
+    .service_valid(u_lb.service_valid_reg),
+    .service_rows(u_lb.service_rows_reg)
 );
