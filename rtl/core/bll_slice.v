@@ -251,6 +251,7 @@ module bll_slice #(
   wire                             ig_req_stash;
   wire                             ig_req_valid;
   wire [       `BLL_LINE_BITS-1:0] ig_req_wdata;
+  wire [                BEATS-1:0] ig_req_rows;
   wire                             ig_req_write;
   wire [               BEAT_W-1:0] lb_rd_beat;
   wire [               DATA_W-1:0] lb_rd_data;
@@ -269,6 +270,7 @@ module bll_slice #(
   wire                             mop_copy;
   wire [       `BLL_WBB_IDX_W-1:0] mop_copy_wbb;
   wire [        `BLL_HANDLE_W-1:0] mop_handle;
+  wire [                BEATS-1:0] mop_rows;
   wire                             mop_installed;
   wire                             mop_stash;
   wire [        `BLL_LB_IDX_W-1:0] mop_lb;
@@ -635,6 +637,7 @@ module bll_slice #(
       .ig_req_handle(ig_req_handle),
       .ig_req_mask(ig_req_mask),
       .ig_req_wdata(ig_req_wdata),
+      .ig_req_rows(ig_req_rows),
       .tp_rsp_valid(tp_rsp_valid),
       .tp_rsp_write(tp_rsp_write),
       .tp_rsp_handle(tp_rsp_handle),
@@ -676,7 +679,8 @@ module bll_slice #(
 
   bll_tagpipe #(
       .SET_W(SET_W),
-      .PARTID_W(PARTID_W)
+      .PARTID_W(PARTID_W),
+      .ROWS_W(BEATS)
   ) u_tagpipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -692,6 +696,7 @@ module bll_slice #(
       .ig_req_handle(ig_req_handle),
       .ig_req_mask(ig_req_mask),
       .ig_req_wdata(ig_req_wdata),
+      .ig_req_rows(ig_req_rows),
       .tp_rsp_valid(tp_rsp_valid),
       .tp_rsp_write(tp_rsp_write),
       .tp_rsp_handle(tp_rsp_handle),
@@ -756,6 +761,7 @@ module bll_slice #(
       .mop_partid(mop_partid),
       .mop_lb(mop_lb),
       .mop_handle(mop_handle),
+      .mop_rows(mop_rows),
       .mop_mask(mop_mask),
       .mop_wdata(mop_wdata),
       .mop_copy(mop_copy),
@@ -838,6 +844,7 @@ module bll_slice #(
       .mop_partid(mop_partid),
       .mop_lb(mop_lb),
       .mop_handle(mop_handle),
+      .mop_rows(mop_rows),
       .mop_mask(mop_mask),
       .mop_wdata(mop_wdata),
       .mop_copy(mop_copy),
