@@ -175,6 +175,9 @@ class MshrEnv:
         self.handles_free = list(range(128))
         self.handle_entry = {}
         self.beats_seen = {}
+        self.handle_rows = {}
+        self.serving = None
+        self.row_log = []
         self.p_rd_ready = 0.8
         self.served = 0
 
@@ -196,6 +199,7 @@ class MshrEnv:
         self.flags = {}
         self.mop_log = []
         self.last_installed = {}
+        self.retire_log = []
         self.nack_reasons = {}
         self.copies = 0
         self.urgent_takes = 0
@@ -245,9 +249,13 @@ class MshrEnv:
             return None
         return self.handles_free.pop(self.rng.randrange(len(self.handles_free)))
 
-    def read(self, line, partid, not_before=0):
+    def read(self, line, partid, not_before=0, rows=None):
+        """A read of line. rows is the mask of R beats its burst reads, random when not given."""
         self.line_of(line)
-        op = {"kind": "read", "line": line, "partid": partid, "handle": None, "not_before": not_before}
+        if rows is None:
+            rows = self.rng.randrange(1, 1 << self.beats)
+        op = {"kind": "read", "line": line, "partid": partid, "handle": None, "not_before": not_before,
+              "rows": rows}
         self.pending.append(op)
         return op
 
@@ -285,7 +293,7 @@ class MshrEnv:
         for name in zero_inputs:
             getattr(dut, name).value = 0
         for name in [
-            "cam_line", "mop_op", "mop_line", "mop_partid", "mop_lb", "mop_handle", "mop_mask",
+            "cam_line", "mop_op", "mop_line", "mop_partid", "mop_lb", "mop_handle", "mop_rows", "mop_mask",
             "mop_wdata", "mop_copy", "mop_copy_wbb", "mop_installed", "mop_way", "mop_wbb",
             "mop_victim_dirty", "mop_victim_line", "mop_victim_partid", "lb_rd_lb", "lb_rd_beat",
             "dt_fill_done_lb", "wbb_wr_idx", "wbb_wr_beat", "wbb_wr_data", "wbb_wr_poison",
@@ -537,7 +545,7 @@ class MshrEnv:
         self.drive["mop_valid"] = 1
         self.drive["mop_op"] = op
         for name in [
-            "line", "partid", "lb", "handle", "mask", "wdata", "copy", "copy_wbb",
+            "line", "partid", "lb", "handle", "rows", "mask", "wdata", "copy", "copy_wbb",
             "installed", "way", "wbb", "victim_dirty", "victim_line", "victim_partid",
         ]:
             self.drive["mop_" + name] = fields.get(name, 0)
@@ -571,8 +579,13 @@ class MshrEnv:
                 self.fail("CAM target-full %d with %d targets" % (cam["tgt_full"], len(entry.handles)))
         elif entry is not None and not entry.closed and not cam["hit"]:
             self.fail("CAM misses open entry for line 0x%x" % line)
-        if cam["hit"] and cam["closed"] and self.last_installed.get(line, False):
-            self.fail("CAM reports a closed entry for line 0x%x whose fill installed" % line)
+        # A closed entry answers the CAM until it retires, also when its fill
+        # installed the line. The model retires an entry when its last row
+        # reaches the ingress and does not follow the write-through copy, so a
+        # closed hit only needs an entry of the line closed in the model lately.
+        if cam["hit"] and cam["closed"] and not any(e.line == line for e in self.closed_entries.values()) \
+                and not any(c >= op["t2_cycle"] - 2000 and l == line for c, l in self.retire_log):
+            self.fail("CAM reports a closed entry for line 0x%x that the model has not had lately" % line)
         if self.live_records(line) and not any(r.sent for r in self.live_records(line)) and not cam["wrec_hit"]:
             self.fail("CAM misses the write record of line 0x%x" % line)
         if not self.live_records(line) and cam["wrec_hit"] and not self.recent_b(line, op["t2_cycle"]):
@@ -627,7 +640,8 @@ class MshrEnv:
                 op["handle"] = handle
                 entry.handles.append(handle)
                 self.handle_entry[handle] = entry
-                self.mop(ADD_READ, line=line, partid=partid, lb=cam["lb"], handle=handle)
+                self.handle_rows[handle] = op["rows"]
+                self.mop(ADD_READ, line=line, partid=partid, lb=cam["lb"], handle=handle, rows=op["rows"])
                 return
             if not (self.flags["alloc_ok"] >> partid) & 1:
                 self.nack(op, "mshr")
@@ -642,6 +656,7 @@ class MshrEnv:
             entry.handles.append(handle)
             self.entries[line] = entry
             self.handle_entry[handle] = entry
+            self.handle_rows[handle] = op["rows"]
             self.alloc_cycles.append(self.cycle)
             if copy:
                 recs = op.get("t2_records", [])
@@ -657,7 +672,8 @@ class MshrEnv:
                 if youngest.wbb != cam["wrec_wbb"]:
                     self.fail("copy from entry %d, youngest record is in %d" % (cam["wrec_wbb"], youngest.wbb))
             self.copies += copy
-            self.mop(ALLOC_READ, line=line, partid=partid, handle=handle, copy=copy, copy_wbb=cam["wrec_wbb"])
+            self.mop(ALLOC_READ, line=line, partid=partid, handle=handle, rows=op["rows"], copy=copy,
+                     copy_wbb=cam["wrec_wbb"])
             return
         # write
         if cam["hit"]:
@@ -757,17 +773,28 @@ class MshrEnv:
         entry = self.handle_entry.get(handle)
         if entry is None or not entry.closed:
             self.fail("beat for handle %d that has no closed entry" % handle)
+        rows = self.handle_rows.get(handle, 0)
+        if not (rows >> beat) & 1:
+            self.fail("row %d sent to handle %d, whose burst reads rows 0x%x" % (beat, handle, rows))
+        if self.serving is not None and self.serving != handle:
+            self.fail("row for handle %d before handle %d had all its rows" % (handle, self.serving))
         seen = self.beats_seen.setdefault(handle, set())
         if beat in seen:
             self.fail("beat %d of handle %d sent twice" % (beat, handle))
+        if seen and beat < max(seen):
+            self.fail("row %d of handle %d after row %d" % (beat, handle, max(seen)))
         seen.add(beat)
+        self.serving = handle
+        self.row_log.append((self.cycle, handle, beat))
         if err != int(entry.slverr):
             self.fail("handle %d beat %d err %d, model %d" % (handle, beat, err, entry.slverr))
         if not entry.slverr and data != self.beat_of(entry.expected, beat):
             self.fail("handle %d beat %d data mismatch (line 0x%x)" % (handle, beat, entry.line))
-        if len(seen) == self.beats:
+        if sum(1 << b for b in seen) == rows:
+            self.serving = None
             del self.beats_seen[handle]
             del self.handle_entry[handle]
+            del self.handle_rows[handle]
             entry.handles.remove(handle)
             self.handles_free.append(handle)
             self.served += 1
@@ -775,7 +802,8 @@ class MshrEnv:
 
     def retire_if_done(self, entry):
         if entry.closed and not entry.handles and not getattr(entry, "waiting_data", False):
-            self.closed_entries.pop(entry.lb, None)
+            if self.closed_entries.pop(entry.lb, None) is not None:
+                self.retire_log.append((self.cycle, entry.line))
 
     # ------------------------------------------------------------------
     # Data unit stand-in
