@@ -9,7 +9,7 @@ BUILDS = [
         "only": "srv",
         "toplevel": "bll_tagpipe",
         "sources": ["dv/unit/tagpipe/tagpipe.f"],
-        "parameters": {"SET_W": 11, "PARTID_W": 5},
+        "parameters": {"SET_W": 11, "PARTID_W": 5, "ROWS_W": 2},
         "tests": TESTS,
     },
     {
@@ -17,7 +17,7 @@ BUILDS = [
         "only": "edge",
         "toplevel": "bll_tagpipe",
         "sources": ["dv/unit/tagpipe/tagpipe.f"],
-        "parameters": {"SET_W": 10, "PARTID_W": 4},
+        "parameters": {"SET_W": 10, "PARTID_W": 4, "ROWS_W": 4},
         "tests": TESTS,
     },
 ]

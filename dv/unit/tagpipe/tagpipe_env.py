@@ -25,8 +25,9 @@ NUM_TARGETS = tm.DEFS["NUM_TARGETS"]
 class Request:
     order = 0
 
-    def __init__(self, write, line, partid, slot, seq, handle, mask=0, wdata=0, stash=0):
+    def __init__(self, write, line, partid, slot, seq, handle, mask=0, wdata=0, stash=0, rows=0):
         self.write = write
+        self.rows = rows
         self.stash = stash
         self.line = line
         self.partid = partid
@@ -89,6 +90,7 @@ class TagpipeEnv:
         self.dut = dut
         self.random = random.Random(seed)
         self.geometry = Geometry(int(dut.SET_W.value), int(dut.PARTID_W.value))
+        self.rows_w = int(dut.ROWS_W.value)
         self.model = TagModel(self.geometry)
         partids = self.geometry.partids
         self.cycle = 0
@@ -195,7 +197,8 @@ class TagpipeEnv:
                      "cam_lb_hit", "cam_lb_closed", "cam_tgt_full", "cam_wrec_hit", "cam_wrec_full"):
             getattr(dut, name).value = 0
         for name in ("ig_req_write", "ig_req_line", "ig_req_partid", "ig_req_stash", "ig_req_slot",
-                     "ig_req_seq", "ig_req_handle", "ig_req_mask", "ig_req_wdata", "fq_req_lb", "fq_req_line",
+                     "ig_req_seq", "ig_req_handle", "ig_req_mask", "ig_req_wdata", "ig_req_rows", "fq_req_lb",
+                     "fq_req_line",
                      "fq_req_partid", "fq_req_wbb", "fq_req_dirty", "fq_req_full", "fq_req_err", "fq_req_stash",
                      "dt_iop_op", "dt_iop_line", "dt_iop_way", "dt_iop_handle", "dt_iop_write", "mt_iop_op",
                      "mt_iop_line", "mt_iop_way", "dt_rmw_set", "dt_rmw_way", "dt_rmw_bad", "cam_lb_idx",
@@ -261,12 +264,14 @@ class TagpipeEnv:
         key = (write, slot)
         seq = self.seq.get(key, 0)
         self.seq[key] = (seq + 1) & ((1 << tm.DEFS["SEQ_W"]) - 1)
+        rows = 0
         if write:
             mask = tm.FULL_MASK if mask is None else mask
             wdata = self.random.getrandbits(512) if wdata is None else wdata
         else:
             mask, wdata = 0, 0
-        request = Request(write, line, partid, slot, seq, None, mask, wdata, stash)
+            rows = self.random.randrange(1, 1 << self.rows_w)
+        request = Request(write, line, partid, slot, seq, None, mask, wdata, stash, rows)
         self.to_issue.append(request)
         self.requests.append(request)
         return request
@@ -521,6 +526,7 @@ class TagpipeEnv:
             dut.ig_req_handle.value = request.handle
             dut.ig_req_mask.value = request.mask
             dut.ig_req_wdata.value = request.wdata
+            dut.ig_req_rows.value = request.rows
 
         # fill channel
         if self.fq_current is None:
@@ -685,8 +691,8 @@ class TagpipeEnv:
             outputs["rsp"] = (value("tp_rsp_write"), value("tp_rsp_handle"), value("tp_rsp_code"))
         if int(dut.mop_valid.value):
             outputs["mop"] = {name: value("mop_" + name) for name in (
-                "op", "line", "partid", "lb", "handle", "mask", "wdata", "copy", "copy_wbb", "installed", "way",
-                "wbb", "victim_dirty", "victim_line", "victim_partid", "stash")}
+                "op", "line", "partid", "lb", "handle", "rows", "mask", "wdata", "copy", "copy_wbb", "installed",
+                "way", "wbb", "victim_dirty", "victim_line", "victim_partid", "stash")}
         if int(dut.dop_valid.value):
             outputs["dop"] = {name: value("dop_" + name) for name in (
                 "op", "set", "way", "line", "partid", "handle", "mask", "wdata", "clean", "lb", "wbb",

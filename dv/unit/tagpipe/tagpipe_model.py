@@ -314,7 +314,7 @@ class TagModel:
         if cam["lb_hit"] and cam["lb_closed"]:
             self.nack(decision, request, "NACK_LINE")
             return decision
-        mop = {"line": request.line, "partid": request.partid, "handle": request.handle}
+        mop = {"line": request.line, "partid": request.partid, "handle": request.handle, "rows": request.rows}
         if not request.write:
             if cam["lb_hit"]:
                 if cam["tgt_full"]:
@@ -405,7 +405,8 @@ class TagModel:
         self.check_row(set_index, decision, fill.line, fill.partid)
         entries, rrpv = self.row(set_index)
         assert self.lookup(fill.line) is None, "fill pass for a line already held"
-        mop = {"op": MOP["FILL_DONE"], "lb": fill.lb, "wbb": fill.wbb, "installed": 0, "victim_dirty": 0}
+        mop = {"op": MOP["FILL_DONE"], "lb": fill.lb, "wbb": fill.wbb, "installed": 0, "victim_dirty": 0,
+               "rows": 0}
         decision.mop = mop
         dirty = fill.dirty or fill.merged
         full = fill.full or fill.merged_full
