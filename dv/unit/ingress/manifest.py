@@ -7,7 +7,7 @@ BUILDS = [
         "toplevel": "bll_ingress",
         "sources": ["dv/unit/ingress/ingress.f"],
         "parameters": {"DATA_W": 256, "PARTID_W": 5},
-        "tests": ["test_ingress"],
+        "tests": ["test_ingress", "test_rob"],
     },
     {
         "name": "ingress_edge",
@@ -15,7 +15,7 @@ BUILDS = [
         "toplevel": "bll_ingress",
         "sources": ["dv/unit/ingress/ingress.f"],
         "parameters": {"DATA_W": 128, "PARTID_W": 4},
-        "tests": ["test_ingress"],
+        "tests": ["test_ingress", "test_rob"],
     },
     {
         "name": "ingress_read_srv",
