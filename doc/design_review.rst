@@ -18,7 +18,9 @@ configuration, counter and ring state was reviewed before its RTL, listed as
 Z1 to Z7. The registered ingress issue, rebuilt for the clock, was reviewed
 before its RTL, listed as I1 to I6, with two later findings as I7 and I8.
 The refusal lists that replaced the one-number blocked bit at T4 were
-reviewed before their RTL, listed as L1 onwards.
+reviewed before their RTL, listed as L1 onwards. The target service that
+sends each fill target only the rows its burst reads was reviewed before its
+RTL, listed as F1 to F4.
 
 The registered maintenance broadcast was reviewed before its RTL and had no
 finding.
@@ -924,3 +926,81 @@ that assumed path, so each row says what was measured against it.
        issues, and the fix of B1 would remove most of it.
      - ``test_random_one_slice`` and ``test_random_several_slices`` (RREADY
        low 20% of the time) pass, but measure no rate
+
+Fill target rows
+----------------
+
+The review worked the target service (architecture document, Target
+service) with the cycle of each step, against the R channel, the retirement
+of fill-queue entries, the MSHR CAM and the burst rules of the interface
+document. All four findings were gaps in the specification, and the
+documents were fixed before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - An edge whole-line write miss with no read joined is bypassed at T4
+       in cycle c. Its copy reads the four rows on the service port from
+       c+2 at the earliest, but the entry has no target and shows
+       ``lb_tgt_empty`` from c+1. Under the retire rule as then written it
+       could retire in c+1, an ALLOC_LINE of another line could take the
+       buffer in c+2 or c+3, and the copy would send part of that line to
+       memory. A bypassed fill with merges and one single-row target gets
+       there when its row is read before the copy starts.
+     - data corruption
+     - The write-through copy is part of the retire rule in both documents:
+       an entry retires once its targets are served, ``dt_fill_done`` has
+       arrived if the line was installed, and its copy has ended. The
+       architecture document says when a copy starts and that it takes the
+       service port ahead of the service.
+     - ``dv/unit/mshr/test_service.py::test_copy_before_retire``, a
+       bypassed whole-line write and a bypassed fill with merges and a
+       one-row target, each followed by whole-line writes that could take
+       the buffer
+   * - F2
+     - Two edge tenants hit at 0.25 reads a cycle, so every cycle of the ROB
+       write port carries a data-unit row, and the one row of a third
+       tenant's miss waits in the ingress skid buffer. No document said
+       when the fill-stall throttle starts, what it holds back or how long
+       the row can wait, so a test could only check that the read ended
+       within its time limit.
+     - bound missing
+     - The R channel section gives the trigger (15 cycles of waiting), the
+       action (no new read issued, parked reads may retry) and the bound
+       (16 + 128 x 4 cycles in edge, 16 + 128 x 2 in srv).
+     - ``test_fill_under_hit_streams`` with the bound checked on every fill
+       row, and
+       ``dv/unit/ingress/test_rob.py::test_fill_row_under_data_beats``
+   * - F3
+     - Entry E installs line X at T4 in cycle c and still serves its
+       targets. A hit on X finds an uncorrectable word, ``ECC_INVAL``
+       removes X and the read is retried while E is closed. The MSHR CAM
+       section answers ``NACK_LINE``, but the protocol models document, and
+       the RTL, let a closed entry that installed its line match nothing,
+       so the read allocated a second MSHR for X beside E.
+     - invariant broken
+     - Every closed entry matches lookups of its line until it retires,
+       and a lookup that misses the tags gets ``NACK_LINE``. The protocol
+       models document was corrected, and the late-target case gives the
+       outcome.
+     - ``test_ecc_refetch_during_target_service`` (not yet written), and
+       the one-entry-per-line assertion of ``bll_mshr_sva``, which now
+       includes closed entries. The proof in ``make formal`` does not
+       include the fill queue's CAM yet.
+   * - F4
+     - A FIXED read of 4 beats of 4 bytes at 0x14 in edge. The target
+       service section read one row whatever the length, while the
+       interface document makes every FIXED burst of more than one beat an
+       error burst that never reaches the cache.
+     - documents disagree
+     - A FIXED burst has one beat and reads the row of its start address.
+     - ``test_fixed_full_width`` (two-beat FIXED reads get SLVERR), and
+       ``dv/unit/ingress/test_rob.py::test_read_rows_decode`` over every
+       legal burst of both variants
