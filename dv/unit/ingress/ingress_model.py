@@ -361,6 +361,7 @@ class Bench:
                 handle=int(dut.ig_req_handle.value),
                 mask=int(dut.ig_req_mask.value),
                 wdata=int(dut.ig_req_wdata.value) if write else 0,
+                rows=0 if write else int(dut.ig_req_rows.value),
             )
         return out
 
@@ -572,6 +573,9 @@ class Bench:
             when = max(self.cycle + self.hit_delay, self.dt_queue[-1][0] + 1 if self.dt_queue else 0)
             queue = self.dt_queue
         for beat in range(self.beats):
+            # the fill queue sends only the rows that the request names
+            if how == "miss" and not (req["rows"] >> beat) & 1:
+                continue
             data = int.from_bytes(line[beat * self.bus_bytes : (beat + 1) * self.bus_bytes], "little")
             queue.append((when + beat, req["handle"], beat, data, err))
         return ACCEPT
