@@ -669,8 +669,17 @@ for thousands of cycles.
 
 The service now reads only the rows that each target's burst reads (Target
 service, below), so the aggressor's 16-byte reads take one port cycle each
-instead of four. The isolation figures in this section were all taken before
-that change.
+instead of four. The isolation figures above were taken before that change.
+With it, the edge aggressor reaches 0.250 line reads a cycle in both tests,
+which is close to what its 64 outstanding reads allow at this memory
+latency, but the tenant's mean read latency goes from 17.0 cycles solo to
+21.8 (+28.4%) with the aggressor in its sets and to 21.1 (+23.8%) with it in
+other sets (``make test VARIANT=edge
+TESTS=test_isolation_stream,test_isolation_other_sets``). Almost all of the
+added time is between T4 and the first data beat, 10.2 cycles against 6.0
+solo, where the tenant's hits now wait in the data banks behind the fill
+writes of an aggressor that runs 47% faster. The srv figures were not
+taken again with this change.
 
 Arbitration points
 ~~~~~~~~~~~~~~~~~~
