@@ -963,7 +963,7 @@ documents were fixed before the RTL.
      - ``dv/unit/mshr/test_service.py::test_copy_before_retire``, a
        bypassed whole-line write and a bypassed fill with merges and a
        one-row target, each followed by whole-line writes that could take
-       the buffer
+       the buffer (passes in srv and edge)
    * - F2
      - Two edge tenants hit at 0.25 reads a cycle, so every cycle of the ROB
        write port carries a data-unit row, and the one row of a third
@@ -976,8 +976,9 @@ documents were fixed before the RTL.
        action (no new read issued, parked reads may retry) and the bound
        (16 + 128 x 4 cycles in edge, 16 + 128 x 2 in srv).
      - ``test_fill_under_hit_streams`` with the bound checked on every fill
-       row, and
+       row (passes in edge, the bound check not yet written), and
        ``dv/unit/ingress/test_rob.py::test_fill_row_under_data_beats``
+       (passes in srv and edge)
    * - F3
      - Entry E installs line X at T4 in cycle c and still serves its
        targets. A hit on X finds an uncorrectable word, ``ECC_INVAL``
@@ -992,8 +993,9 @@ documents were fixed before the RTL.
        outcome.
      - ``test_ecc_refetch_during_target_service`` (not yet written), and
        the one-entry-per-line assertion of ``bll_mshr_sva``, which now
-       includes closed entries. The proof in ``make formal`` does not
-       include the fill queue's CAM yet.
+       includes closed entries. The one-line property of ``make formal``
+       still leaves out closed entries that installed their line (see the
+       known issues).
    * - F4
      - A FIXED read of 4 beats of 4 bytes at 0x14 in edge. The target
        service section read one row whatever the length, while the
@@ -1001,6 +1003,7 @@ documents were fixed before the RTL.
        error burst that never reaches the cache.
      - documents disagree
      - A FIXED burst has one beat and reads the row of its start address.
-     - ``test_fixed_full_width`` (two-beat FIXED reads get SLVERR), and
-       ``dv/unit/ingress/test_rob.py::test_read_rows_decode`` over every
-       legal burst of both variants
+     - ``test_fixed_full_width`` (two-beat FIXED reads get SLVERR, not yet
+       written), and ``dv/unit/ingress/test_rob.py::test_read_rows_decode``
+       over every legal burst (passes, 5,090 bursts in srv and 4,928 in
+       edge)

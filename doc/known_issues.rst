@@ -1038,6 +1038,19 @@ Verification and implementation not done
        PARTID are gone keeps walking its sets, one operation per set, until
        the ring brings the view down.
      - The view is the only stop condition the interface document gives.
+   * - The checks that the design review names for the target service
+       rows (F2 to F4) are only partly in place.
+       ``test_ecc_refetch_during_target_service`` and
+       ``test_fixed_full_width`` do not exist yet, and
+       ``test_fill_under_hit_streams`` does not yet check the wait bound of
+       the R channel section on every fill row. The one-line property of
+       ``make formal`` (``bll_mshr_table_formal``) still leaves out closed
+       fill-queue entries whose fill installed the line, and the protocol
+       models still let such an entry match nothing.
+     - The top-level tests are written from the specification separately.
+       The formal harness and the models were not changed with the RTL. The
+       ``mshr_table`` proof with closed entries included was run once by
+       hand on the new RTL and passed, but the harness was not changed.
 
 Points settled by the specification
 -----------------------------------
