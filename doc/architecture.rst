@@ -1191,10 +1191,11 @@ cases that the rule has to keep right:
   the service port, so neither sees a skipped row.
 * *ECC refetch.* A hit on a clean line with an uncorrectable word returns no
   beat, and the retried read misses and becomes a target with its entry's
-  rows, once any closed entry of the line has retired. A hit on a dirty line sends every row with the error. Neither case
-  gives one ROB entry beats from both sources. A line installed by a fill
-  whose targets skipped rows holds every row in the bank, so a later
-  uncorrectable word there is the bank's own and is handled as for any hit.
+  rows, once any closed entry of the line has retired. A hit on a dirty
+  line sends every row with the error. Neither case gives one ROB entry
+  beats from both sources. A line installed by a fill whose targets skipped
+  rows holds every row in the bank, so a later uncorrectable word there is
+  the bank's own and is handled as for any hit.
 * *Several targets of one line.* They are served one after another, the
   latest first, each with its own handle and rows, and their beats are not
   interleaved. Each ROB entry marks only its own unread rows.
