@@ -18,19 +18,19 @@ Targets missed
      - Reason
    * - Isolation, with the hypervisor set-up of the test plan (tenant with a
        2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
-       64 reads, testbench interconnect holding it at its limits). In srv the
-       tenant's mean read latency goes from 13.0 cycles solo to 15.2 (+17.1%)
-       beside the aggressor in its sets, against 15%, and to 14.4 (+11.0%)
-       with the aggressor in other sets. In edge it goes from 17.0 to 18.1
-       (+6.5%) and 18.1 (+6.1%). The hit rate stays at 100%. In neither
-       variant does the aggressor reach full miss bandwidth: 0.278 line
-       reads a cycle in both srv runs against 0.29, and 0.170 in both edge
-       runs against 0.22 (``make test VARIANT=srv
-       TESTS=test_isolation_stream,test_isolation_other_sets`` in the last
-       ``bash .ci/run``, and ``make test VARIANT=edge
-       TESTS=test_isolation_stream,test_isolation_other_sets`` with the
-       round-robin target service below). The srv breakdown was taken with
-       one change at a time.
+       64 reads, testbench interconnect holding it at its limits). With the
+       target service that sends only the rows a burst reads (``make test
+       VARIANT=srv`` and ``VARIANT=edge``,
+       ``TESTS=test_isolation_stream,test_isolation_other_sets``), the srv
+       tenant's mean read latency goes from 13.0 cycles solo to 15.5
+       (+19.3%) beside the aggressor in its sets, against 15%, and to 14.5
+       (+11.7%) with the aggressor in other sets. The srv aggressor reaches
+       0.276 and 0.278 line reads a cycle against 0.29. In edge the
+       aggressor now reaches 0.250 in both runs against 0.22 (0.170 before
+       the change), but the tenant goes from 17.0 to 21.8 (+28.4%) and 21.1
+       (+23.8%), where it was at 18.1 in both. The hit rate stays at 100%.
+       The srv breakdown below was taken before the change, with one change
+       at a time.
      - In srv the added 2.5 cycles in the tenant's sets are spread over the
        data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
        arbitration (0.3). The shared-read interlock took the interlock from
@@ -67,9 +67,18 @@ Targets missed
        every wait but leaves the rate at 0.170, because the port stays
        saturated. The median gap grows to 162 cycles (118 for a fill-queue
        entry, 34 for the service), since all eight entries now queue for
-       it. Reaching 0.22 needs the target service to send only the rows
-       that the burst reads, which changes the fill-row rule of the
-       architecture and waits for a design review.
+       it. The paragraphs above describe the design before the target
+       service sent only the rows that the burst reads.
+
+       With that change the edge aggressor reaches 0.250 lines a cycle,
+       near what 64 outstanding reads allow at the test's memory latency,
+       and the edge tenant misses its latency target instead. Its added
+       time is between T4 and the first data beat (10.2 cycles mixed
+       against 6.0 solo with the aggressor in its sets, 10.1 in other
+       sets), where its hits wait in the data banks behind the fill writes
+       of the faster aggressor. The wait was not split further, and the
+       srv aggressor, which is held by the MSHR lifetime, moved from 0.278
+       and 0.283 to 0.276 and 0.278.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
