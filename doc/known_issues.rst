@@ -76,9 +76,9 @@ Targets missed
        time is between T4 and the first data beat (10.2 cycles mixed
        against 6.0 solo with the aggressor in its sets, 10.1 in other
        sets), where its hits wait in the data banks behind the fill writes
-       of the faster aggressor. The wait was not split further, and the
-       srv aggressor, which is held by the MSHR lifetime, moved from 0.278
-       and 0.283 to 0.276 and 0.278.
+       of the faster aggressor. The wait was not split further. The srv
+       aggressor, which is held by the MSHR lifetime, stays near 0.28
+       (0.276 and 0.278).
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
