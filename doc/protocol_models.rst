@@ -517,9 +517,10 @@ write of one ID (``NUM_IDS`` 1, ``NUM_SEQ`` 2 is enough).
        line. The models NACK only for a closed entry that did not install
        (bypass, or a memory error without a whole line of merged writes).
        Their installed fill matches no lookup, which is the same as long as
-       the line stays in the tags. A line invalidated or evicted while its
-       entry still serves targets is not in the models, and the RTL rule for
-       it is the architecture document's (Lines in flight).
+       the line stays in the tags. The models were not changed for a line
+       that is invalidated or evicted while its entry still serves targets,
+       and whether they reach that case was not checked. The RTL follows the
+       architecture document (Lines in flight).
      - ``FIX_FILL_CLOSE`` covers the bypass half
    * - Read targets of a fill-queue entry are served at retirement from the
        line buffer, which cannot change after the fill pass.
