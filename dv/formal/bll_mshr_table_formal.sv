@@ -332,7 +332,7 @@ module bll_mshr_table_formal #(
     if (dt_fill_done_valid) assume (dt_fill_done_lb < NUM_LB && data_owed_reg[dt_fill_done_lb]);
   end
 
-  // One MSHR or open fill-queue entry per line: an allocation finds none
+  // One MSHR or fill-queue entry per line: an allocation finds none
   reg line_taken;
   always @(*) begin
     line_taken = 1'b0;
@@ -340,8 +340,7 @@ module bll_mshr_table_formal #(
       if (dut.mshr_state_reg[index] != MshrFree && dut.mshr_line_reg[index] == mop_line) line_taken = 1'b1;
     end
     for (index = 0; index < NUM_FQ; index = index + 1) begin
-      if (dut.u_fq.fq_busy_reg[index] && !(dut.u_fq.fq_closed_vec[index] && dut.u_fq.fq_installed_reg[index])
-          && dut.u_fq.fq_line_reg[index] == mop_line) begin
+      if (dut.u_fq.fq_busy_reg[index] && dut.u_fq.fq_line_reg[index] == mop_line) begin
         line_taken = 1'b1;
       end
     end
