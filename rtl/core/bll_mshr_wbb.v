@@ -183,6 +183,61 @@ module bll_mshr_wbb #(
     end
   endfunction
 
+  localparam [NumWbb-1:0] OneWbb = {{(NumWbb - 1) {1'b0}}, 1'b1};
+  localparam [NumWrec-1:0] OneWrec = {{(NumWrec - 1) {1'b0}}, 1'b1};
+
+  // First two set bits, {second, first}, each {valid, index}
+  function automatic [2*WbbW+1:0] first_two_wbb;
+    input [NumWbb-1:0] vector;
+    reg [WbbW:0] first;
+    begin
+      first = first_wbb(vector);
+      first_two_wbb = {first_wbb(vector & ~(OneWbb << first[WbbW-1:0])), first};
+    end
+  endfunction
+
+  function automatic [2*WrecW+1:0] first_two_wrec;
+    input [NumWrec-1:0] vector;
+    reg [WrecW:0] first;
+    begin
+      first = first_wrec(vector);
+      first_two_wrec = {first_wrec(vector & ~(OneWrec << first[WrecW-1:0])), first};
+    end
+  endfunction
+
+  // First two after one more bit is set
+  function automatic [2*WbbW+1:0] add_wbb;
+    input [2*WbbW+1:0] picks;
+    input add_valid;
+    input [WbbW-1:0] add_index;
+    begin
+      add_wbb = picks;
+      if (add_valid) begin
+        if (!picks[WbbW] || (add_index < picks[WbbW-1:0])) begin
+          add_wbb = {picks[WbbW:0], 1'b1, add_index};
+        end else if (!picks[2*WbbW+1] || (add_index < picks[2*WbbW:WbbW+1])) begin
+          add_wbb = {1'b1, add_index, picks[WbbW:0]};
+        end
+      end
+    end
+  endfunction
+
+  function automatic [2*WrecW+1:0] add_wrec;
+    input [2*WrecW+1:0] picks;
+    input add_valid;
+    input [WrecW-1:0] add_index;
+    begin
+      add_wrec = picks;
+      if (add_valid) begin
+        if (!picks[WrecW] || (add_index < picks[WrecW-1:0])) begin
+          add_wrec = {picks[WrecW:0], 1'b1, add_index};
+        end else if (!picks[2*WrecW+1] || (add_index < picks[2*WrecW:WrecW+1])) begin
+          add_wrec = {1'b1, add_index, picks[WrecW:0]};
+        end
+      end
+    end
+  endfunction
+
   // Record and entry vectors
   reg [NumWrec-1:0] rec_free_vec;
   reg [NumWrec-1:0] rec_live_vec;
@@ -199,7 +254,6 @@ module bll_mshr_wbb #(
   reg [NumWbb-1:0] pinned_vec;
   reg [NumWbb-1:0] wbb_free_now_vec;
   reg [NumWbb-1:0] wbb_busy_next;
-  reg [NumWrec-1:0] rec_free_next;
 
   reg pin_t4_valid_reg;
   reg [WbbW-1:0] pin_t4_wbb_reg;
@@ -391,35 +445,55 @@ module bll_mshr_wbb #(
   wire [WbbW-1:0] new_wbb = evict_valid ? mop_wbb : wbb_first_reg;
   wire [WrecW-1:0] new_rec = new_record_from_mop ? rec_first_reg : conv_wrec;
   wire new_record = new_record_from_mop || new_record_from_conv;
+  wire credit_return = conv_valid && (conv_kind == ConvReturn);
 
   // The new record waits for the youngest live record of its line
   wire [WrecW:0] op_young = first_wrec(op_match_vec & ~rec_superseded_reg);
 
   always @(*) begin
     wbb_busy_next = (wbb_busy_reg & ~wbb_free_now_vec);
-    rec_free_next = rec_free_vec | rec_b_vec;
     if (new_record_from_mop) begin
       wbb_busy_next[new_wbb] = 1'b1;
-      rec_free_next[rec_first_reg] = 1'b0;
     end
     if (credit_grant) begin
-      wbb_busy_next[credit_wbb]  = 1'b1;
-      rec_free_next[credit_wrec] = 1'b0;
+      wbb_busy_next[credit_wbb] = 1'b1;
     end
-    if (conv_valid && (conv_kind == ConvReturn)) begin
-      wbb_busy_next[conv_wbb]  = 1'b0;
-      rec_free_next[conv_wrec] = 1'b1;
+    if (credit_return) begin
+      wbb_busy_next[conv_wbb] = 1'b0;
     end
   end
 
-  wire [WbbW:0] wbb_first_next = first_wbb(~wbb_busy_next);
-  wire [WbbW:0] wbb_second_next = first_wbb(
-      ~wbb_busy_next & ~({{(NumWbb - 1) {1'b0}}, 1'b1} << wbb_first_next[WbbW-1:0])
-  );
-  wire [WrecW:0] rec_first_next = first_wrec(rec_free_next);
-  wire [WrecW:0] rec_second_next = first_wrec(
-      rec_free_next & ~({{(NumWrec - 1) {1'b0}}, 1'b1} << rec_first_next[WrecW-1:0])
-  );
+  // Free picks for the next cycle
+  // The T4 operation and the fill conversion come too late for a priority
+  // pick, so we pick from the state at the start of the cycle for none, one
+  // or two allocations and let them select. Allocations always take the
+  // registered first and second picks (EVICT uses mshr_wbb_free), and a
+  // returned credit is merged in by comparing its index with the picks.
+  wire [NumWbb-1:0] wbb_open = ~wbb_busy_reg | wbb_free_now_vec;
+  wire [NumWbb-1:0] wbb_open_less_one = wbb_open & ~(OneWbb << wbb_first_reg);
+  wire [NumWbb-1:0] wbb_open_less_two = wbb_open_less_one & ~(OneWbb << wbb_second_reg);
+  wire [NumWrec-1:0] rec_open = rec_free_vec | rec_b_vec;
+  wire [NumWrec-1:0] rec_open_less_one = rec_open & ~(OneWrec << rec_first_reg);
+  wire [NumWrec-1:0] rec_open_less_two = rec_open_less_one & ~(OneWrec << rec_second_reg);
+
+  wire [2*WbbW+1:0] wbb_picks_none = first_two_wbb(wbb_open);
+  wire [2*WbbW+1:0] wbb_picks_one = first_two_wbb(wbb_open_less_one);
+  wire [2*WbbW+1:0] wbb_picks_two = first_two_wbb(wbb_open_less_two);
+  wire [2*WrecW+1:0] rec_picks_none = first_two_wrec(rec_open);
+  wire [2*WrecW+1:0] rec_picks_one = first_two_wrec(rec_open_less_one);
+  wire [2*WrecW+1:0] rec_picks_two = first_two_wrec(rec_open_less_two);
+
+  wire take_two = new_record_from_mop && credit_grant;
+  wire take_one = new_record_from_mop || credit_grant;
+  wire [2*WbbW+1:0] wbb_picks = take_two ? wbb_picks_two : (take_one ? wbb_picks_one : wbb_picks_none);
+  wire [2*WrecW+1:0] rec_picks = take_two ? rec_picks_two : (take_one ? rec_picks_one : rec_picks_none);
+
+  wire [2*WbbW+1:0] wbb_picks_next = add_wbb(wbb_picks, credit_return, conv_wbb);
+  wire [2*WrecW+1:0] rec_picks_next = add_wrec(rec_picks, credit_return, conv_wrec);
+  wire [WbbW:0] wbb_first_next = wbb_picks_next[WbbW:0];
+  wire [WbbW:0] wbb_second_next = wbb_picks_next[2*WbbW+1:WbbW+1];
+  wire [WrecW:0] rec_first_next = rec_picks_next[WrecW:0];
+  wire [WrecW:0] rec_second_next = rec_picks_next[2*WrecW+1:WrecW+1];
 
   // A fill waiting for a credit keeps the last entry for itself
   wire enough_for_op = wbb_first_next[WbbW] && rec_first_next[WrecW]
@@ -490,7 +564,7 @@ module bll_mshr_wbb #(
         rec_superseded_reg[credit_wrec] <= 1'b0;
         rec_has_data_reg[credit_wrec] <= 1'b0;
       end
-      if (conv_valid && (conv_kind == ConvReturn)) begin
+      if (credit_return) begin
         rec_state_reg[conv_wrec] <= RecFree;
       end
       if (new_record) begin

@@ -1,9 +1,21 @@
 `include "bll_defs.vh"
 
-// Write take and blocked-vector checks for bll_mshr_wbb
+// Write take, blocked-vector and free-pick checks for bll_mshr_wbb
 module bll_mshr_wbb_sva (
     input wire                       clk,
     input wire                       rst_n,
+    input wire                       evict_valid,
+    input wire [ `BLL_WBB_IDX_W-1:0] mop_wbb,
+    input wire                       credit_return,
+    input wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
+    input wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
+    input wire [   `BLL_NUM_WBB-1:0] wbb_busy,
+    input wire [   `BLL_NUM_WBB-1:0] wbb_free_now,
+    input wire [  `BLL_NUM_WREC-1:0] rec_free,
+    input wire [   `BLL_WBB_IDX_W:0] wbb_first,
+    input wire [   `BLL_WBB_IDX_W:0] wbb_second,
+    input wire [  `BLL_WREC_IDX_W:0] rec_first,
+    input wire [  `BLL_WREC_IDX_W:0] rec_second,
     input wire                       mw_take,
     input wire                       take_any_valid,
     input wire [  `BLL_NUM_WREC-1:0] send_now,
@@ -39,11 +51,66 @@ module bll_mshr_wbb_sva (
   a_take_still_sendable :
   assert property (@(posedge clk) disable iff (!checking) mw_take |-> send_now[take_index]);
 
+  // The free picks assume that EVICT takes the first free entry and that a
+  // returned credit is neither free nor about to be freed.
+  a_evict_takes_first :
+  assert property (@(posedge clk) disable iff (!checking)
+      evict_valid |-> (wbb_first[`BLL_WBB_IDX_W] && (mop_wbb == wbb_first[`BLL_WBB_IDX_W-1:0])));
+
+  a_return_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      credit_return |-> (rec_state[conv_wrec] == 2'd1) && wbb_busy[conv_wbb] && !wbb_free_now[conv_wbb]);
+
+  // Registered picks are the two lowest free entries and records
+  logic [ `BLL_WBB_IDX_W:0] wbb_low[0:1];
+  logic [`BLL_WREC_IDX_W:0] rec_low[0:1];
+
+  always_comb begin
+    wbb_low[0] = '0;
+    wbb_low[1] = '0;
+    for (int index = `BLL_NUM_WBB - 1; index >= 0; index--) begin
+      if (!wbb_busy[index]) begin
+        wbb_low[1] = wbb_low[0];
+        wbb_low[0] = {1'b1, index[`BLL_WBB_IDX_W-1:0]};
+      end
+    end
+    rec_low[0] = '0;
+    rec_low[1] = '0;
+    for (int index = `BLL_NUM_WREC - 1; index >= 0; index--) begin
+      if (rec_free[index]) begin
+        rec_low[1] = rec_low[0];
+        rec_low[0] = {1'b1, index[`BLL_WREC_IDX_W-1:0]};
+      end
+    end
+  end
+
+  // The valid bits come up a cycle after reset
+  logic reset_past;
+
+  always_ff @(posedge clk) reset_past <= !rst_n;
+
+  a_picks_current :
+  assert property (@(posedge clk) disable iff (!checking || reset_past)
+      (wbb_first == wbb_low[0]) && (wbb_second == wbb_low[1])
+      && (rec_first == rec_low[0]) && (rec_second == rec_low[1]));
+
 endmodule
 
 bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .evict_valid(evict_valid),
+    .mop_wbb(mop_wbb),
+    .credit_return(credit_return),
+    .conv_wbb(conv_wbb),
+    .conv_wrec(conv_wrec),
+    .wbb_busy(wbb_busy_reg),
+    .wbb_free_now(wbb_free_now_vec),
+    .rec_free(rec_free_vec),
+    .wbb_first({wbb_first_valid_reg, wbb_first_reg}),
+    .wbb_second({wbb_second_valid_reg, wbb_second_reg}),
+    .rec_first({rec_first_valid_reg, rec_first_reg}),
+    .rec_second({rec_second_valid_reg, rec_second_reg}),
     .mw_take(mw_take),
     .take_any_valid(take_any[`BLL_WREC_IDX_W]),
     .send_now(send_vec),
