@@ -1368,6 +1368,15 @@ tokens. One tenant's regulator then cannot hold up another tenant's miss. A
 fill enters the tagpipe only with a writeback-buffer credit in hand, which it
 returns if the victim is clean, and a fill is therefore never refused.
 
+The buffer and the records each keep their two lowest free indices in
+registers. A WRITE_THRU or EVICT takes the first, and a fill credit takes the
+first or, when an operation takes that one in the same cycle, the second. The
+T4 operation arrives late in the cycle, so the next pair is picked from the
+state at the start of the cycle for no, one and two allocations, and the
+operation only selects one of the three. A credit returned at FILL_DONE is
+merged in by comparing its index with the selected pair. This relies on EVICT
+using ``mshr_wbb_free``, which the unit's checker asserts.
+
 Data banks
 ~~~~~~~~~~
 
