@@ -448,7 +448,21 @@ module bll_mshr_wbb #(
   wire credit_return = conv_valid && (conv_kind == ConvReturn);
 
   // The new record waits for the youngest live record of its line
-  wire [WrecW:0] op_young = first_wrec(op_match_vec & ~rec_superseded_reg);
+  // Every record but the youngest of a line is superseded, so at most one bit
+  // of the vector is set and its index is an OR of the set positions. A
+  // priority pick here would sit behind the late operation key.
+  wire [NumWrec-1:0] op_young_vec = op_match_vec & ~rec_superseded_reg;
+  wire op_young_valid = |op_young_vec;
+  reg [WrecW-1:0] op_young_index;
+
+  always @(*) begin : b_op_young
+    integer index;
+
+    op_young_index = {WrecW{1'b0}};
+    for (index = 0; index < NumWrec; index = index + 1) begin
+      op_young_index = op_young_index | ({WrecW{op_young_vec[index]}} & index[WrecW-1:0]);
+    end
+  end
 
   always @(*) begin
     wbb_busy_next = (wbb_busy_reg & ~wbb_free_now_vec);
@@ -543,9 +557,9 @@ module bll_mshr_wbb #(
         if (link_read && op_match_vec[index]) begin
           rec_link_reg[index] <= 1'b1;
         end
-      end
-      if (new_record && op_young[WrecW]) begin
-        rec_superseded_reg[op_young[WrecW-1:0]] <= 1'b1;
+        if (new_record && op_young_vec[index]) begin
+          rec_superseded_reg[index] <= 1'b1;
+        end
       end
       if (take_valid) begin
         rec_state_reg[take_index] <= RecSent;
@@ -571,7 +585,7 @@ module bll_mshr_wbb #(
         rec_state_reg[new_rec] <= RecLive;
         rec_link_reg[new_rec] <= 1'b0;
         rec_exempt_reg[new_rec] <= evict_valid;
-        rec_waits_reg[new_rec] <= op_young[WrecW];
+        rec_waits_reg[new_rec] <= op_young_valid;
         rec_superseded_reg[new_rec] <= 1'b0;
         rec_has_data_reg[new_rec] <= 1'b1;
       end
@@ -590,7 +604,7 @@ module bll_mshr_wbb #(
       rec_line_reg[new_rec] <= op_key;
       rec_partid_reg[new_rec] <= new_record_from_mop ?
           (evict_valid ? mop_victim_partid : mop_partid) : conv_partid;
-      rec_older_reg[new_rec] <= op_young[WrecW-1:0];
+      rec_older_reg[new_rec] <= op_young_index;
     end
     if (new_record_from_mop) begin
       rec_wbb_reg[new_rec] <= new_wbb;

@@ -16,6 +16,7 @@ module bll_mshr_wbb_sva (
     input wire [   `BLL_WBB_IDX_W:0] wbb_second,
     input wire [  `BLL_WREC_IDX_W:0] rec_first,
     input wire [  `BLL_WREC_IDX_W:0] rec_second,
+    input wire [  `BLL_NUM_WREC-1:0] op_young,
     input wire                       mw_take,
     input wire                       take_any_valid,
     input wire [  `BLL_NUM_WREC-1:0] send_now,
@@ -94,6 +95,10 @@ module bll_mshr_wbb_sva (
       (wbb_first == wbb_low[0]) && (wbb_second == wbb_low[1])
       && (rec_first == rec_low[0]) && (rec_second == rec_low[1]));
 
+  // The youngest record of the operation's line is found without priority
+  a_one_young :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(op_young));
+
 endmodule
 
 bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
@@ -111,6 +116,7 @@ bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
     .wbb_second({wbb_second_valid_reg, wbb_second_reg}),
     .rec_first({rec_first_valid_reg, rec_first_reg}),
     .rec_second({rec_second_valid_reg, rec_second_reg}),
+    .op_young(op_young_vec),
     .mw_take(mw_take),
     .take_any_valid(take_any[`BLL_WREC_IDX_W]),
     .send_now(send_vec),
