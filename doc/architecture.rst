@@ -1375,7 +1375,10 @@ T4 operation arrives late in the cycle, so the next pair is picked from the
 state at the start of the cycle for no, one and two allocations, and the
 operation only selects one of the three. A credit returned at FILL_DONE is
 merged in by comparing its index with the selected pair. This relies on EVICT
-using ``mshr_wbb_free``, which the unit's checker asserts.
+using ``mshr_wbb_free``, which the unit's checker asserts. A new record marks
+the youngest record of its line superseded, so at most one live record of a
+line is not superseded, and the new record finds the one it waits for by
+matching the line alone, with no priority pick.
 
 Data banks
 ~~~~~~~~~~
