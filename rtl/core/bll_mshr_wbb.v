@@ -210,15 +210,15 @@ module bll_mshr_wbb #(
     input [2*WbbW+1:0] picks;
     input add_valid;
     input [WbbW-1:0] add_index;
+    reg below_first;
+    reg below_second;
     begin
-      add_wbb = picks;
-      if (add_valid) begin
-        if (!picks[WbbW] || (add_index < picks[WbbW-1:0])) begin
-          add_wbb = {picks[WbbW:0], 1'b1, add_index};
-        end else if (!picks[2*WbbW+1] || (add_index < picks[2*WbbW:WbbW+1])) begin
-          add_wbb = {1'b1, add_index, picks[WbbW:0]};
-        end
-      end
+      below_first = add_valid && (!picks[WbbW] || (add_index < picks[WbbW-1:0]));
+      below_second = add_valid && !below_first
+          && (!picks[2*WbbW+1] || (add_index < picks[2*WbbW:WbbW+1]));
+      add_wbb = ({(2 * WbbW + 2) {below_first}} & {picks[WbbW:0], 1'b1, add_index})
+          | ({(2 * WbbW + 2) {below_second}} & {1'b1, add_index, picks[WbbW:0]})
+          | ({(2 * WbbW + 2) {!below_first && !below_second}} & picks);
     end
   endfunction
 
@@ -226,15 +226,15 @@ module bll_mshr_wbb #(
     input [2*WrecW+1:0] picks;
     input add_valid;
     input [WrecW-1:0] add_index;
+    reg below_first;
+    reg below_second;
     begin
-      add_wrec = picks;
-      if (add_valid) begin
-        if (!picks[WrecW] || (add_index < picks[WrecW-1:0])) begin
-          add_wrec = {picks[WrecW:0], 1'b1, add_index};
-        end else if (!picks[2*WrecW+1] || (add_index < picks[2*WrecW:WrecW+1])) begin
-          add_wrec = {1'b1, add_index, picks[WrecW:0]};
-        end
-      end
+      below_first = add_valid && (!picks[WrecW] || (add_index < picks[WrecW-1:0]));
+      below_second = add_valid && !below_first
+          && (!picks[2*WrecW+1] || (add_index < picks[2*WrecW:WrecW+1]));
+      add_wrec = ({(2 * WrecW + 2) {below_first}} & {picks[WrecW:0], 1'b1, add_index})
+          | ({(2 * WrecW + 2) {below_second}} & {1'b1, add_index, picks[WrecW:0]})
+          | ({(2 * WrecW + 2) {!below_first && !below_second}} & picks);
     end
   endfunction
 
@@ -497,10 +497,18 @@ module bll_mshr_wbb #(
   wire [2*WrecW+1:0] rec_picks_one = first_two_wrec(rec_open_less_one);
   wire [2*WrecW+1:0] rec_picks_two = first_two_wrec(rec_open_less_two);
 
+  // The selects are written as AND-OR rather than as muxes. Yosys shares the
+  // logic of mux inputs behind the select (opt_share), which would put the
+  // late select in front of a single priority pick again.
   wire take_two = new_record_from_mop && credit_grant;
-  wire take_one = new_record_from_mop || credit_grant;
-  wire [2*WbbW+1:0] wbb_picks = take_two ? wbb_picks_two : (take_one ? wbb_picks_one : wbb_picks_none);
-  wire [2*WrecW+1:0] rec_picks = take_two ? rec_picks_two : (take_one ? rec_picks_one : rec_picks_none);
+  wire take_one = (new_record_from_mop || credit_grant) && !take_two;
+  wire take_none = !new_record_from_mop && !credit_grant;
+  wire [2*WbbW+1:0] wbb_picks = ({(2 * WbbW + 2) {take_two}} & wbb_picks_two)
+      | ({(2 * WbbW + 2) {take_one}} & wbb_picks_one)
+      | ({(2 * WbbW + 2) {take_none}} & wbb_picks_none);
+  wire [2*WrecW+1:0] rec_picks = ({(2 * WrecW + 2) {take_two}} & rec_picks_two)
+      | ({(2 * WrecW + 2) {take_one}} & rec_picks_one)
+      | ({(2 * WrecW + 2) {take_none}} & rec_picks_none);
 
   wire [2*WbbW+1:0] wbb_picks_next = add_wbb(wbb_picks, credit_return, conv_wbb);
   wire [2*WrecW+1:0] rec_picks_next = add_wrec(rec_picks, credit_return, conv_wrec);
