@@ -88,14 +88,16 @@ order and issues no new request of a slot that has parked requests. Requests
 of the slot that were picked before the answer was registered still reach
 T4, where the refusal list refuses them, and at most two of them reach
 ``ig_req`` after the refusal. A PARTID has MSHR credit while
-``mshr_alloc_ok`` of that PARTID is set and the ingress has fewer of its
-requests between their pick and their registered answer than
-``mshr_alloc_avail`` gives for it. A read parked on NACK_MSHR is retried only
-with credit. From the second cycle after the answer that parked such a read,
-the ingress picks no new request of the PARTID while the PARTID has no
-credit, so at most three new requests of the PARTID reach ``ig_req`` after
-that answer. Wake-up is by level: a parked request whose resource is
-available may be retried in any cycle once its park is registered.
+``mshr_alloc_ok`` of that PARTID was set in the previous cycle and the
+ingress has fewer of its requests between their pick and their registered
+answer than ``mshr_alloc_avail`` gave for it in the previous cycle. A read
+parked on NACK_MSHR is retried only with credit. From the second cycle after
+the answer that parked such a read, the ingress picks no new request of the
+PARTID while the PARTID has no credit, so at most three new requests of the
+PARTID reach ``ig_req`` after that answer. Wake-up is by level: a parked
+request whose resource is available may be retried in any cycle once its
+park is registered. A line event, ``mshr_fq_ok`` and ``mshr_wbb_ok`` take
+effect in the cycle after the one in which they are seen.
 
 Fill passes
 ~~~~~~~~~~~
