@@ -236,6 +236,13 @@ SYNTH_PCTL_PARAMS = $(filter NUM_SLICES=% PARTID_W=%,$(TOP_PARAMS))
 SYNTH_HAS_PCTL := $(filter HAS_PCTL=1,$(TOP_PARAMS))
 SYNTH_TOPS ?= bll_slice bll_regs $(if $(SYNTH_HAS_PCTL),bll_pctl)
 
+# SYNTH_TOPS=bll_top builds the smallest top that the RTL takes, whatever
+# VARIANT says, as one flat netlist for the netlist checks. That is one edge
+# slice. The 31-bit tag entry holds the tag and the owner PARTID exactly, so
+# SET_W must be PARTID_W + 6, and the monitors' sampled sets need SET_W of at
+# least 10.
+GATE_TOP_PARAMS := NUM_SLICES=1 SET_W=10 DATA_W=128 PARTID_W=4 HAS_PCTL=0
+
 synth:
 	@set -e; \
 	for lib in $(SYNTH_SEQ_LIB) $(SYNTH_CELL_LIBS); do \
@@ -251,13 +258,14 @@ synth:
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)"; \
 	pids=""; outputs=""; \
 	for top in $(SYNTH_TOPS); do \
-	  params="$(TOP_PARAMS)"; \
+	  params="$(TOP_PARAMS)"; size=$(VARIANT); flatten=0; \
 	  if [ $$top = bll_slice ]; then params="$(SYNTH_SLICE_PARAMS)"; fi; \
 	  if [ $$top = bll_pctl ]; then params="$(SYNTH_PCTL_PARAMS)"; fi; \
-	  out=$(SYNTH_DIR)/$${top}_$(VARIANT); outputs="$$outputs $$out"; \
+	  if [ $$top = bll_top ]; then params="$(GATE_TOP_PARAMS)"; size=min; flatten=1; fi; \
+	  out=$(SYNTH_DIR)/$${top}_$$size; outputs="$$outputs $$out"; \
 	  rm -f $$out.*; mkdir -p $$scratch/$$top; \
-	  echo "synth $$top ($(VARIANT))"; \
-	  ( SYNTH_TOP=$$top SYNTH_PARAMS="$$params" SYNTH_OUT=$$out TMPDIR=$$scratch/$$top \
+	  echo "synth $$top ($$size)"; \
+	  ( SYNTH_TOP=$$top SYNTH_PARAMS="$$params" SYNTH_OUT=$$out SYNTH_FLATTEN=$$flatten TMPDIR=$$scratch/$$top \
 	      yosys -q -l $$out.yosys.log -c syn/synth.tcl > /dev/null && \
 	    SYNTH_TOP=$$top SYNTH_OUT=$$out sta -no_init -exit syn/sta.tcl > $$out.sta.log 2>&1 ) & \
 	  pids="$$pids $$!"; \
@@ -305,22 +313,55 @@ pnr_grt:
 
 # Reset from X of a synthesized netlist in Icarus with the platform's cell
 # models, outside CI. The netlist comes from make synth, and dv/gate holds the
-# macro models and the testbench (make gate VARIANT=srv GATE_TOP=bll_pctl).
+# macro models and the testbenches (make gate VARIANT=srv GATE_TOP=bll_pctl).
+# GATE_TOP=bll_top takes the netlist of make synth SYNTH_TOPS=bll_top and runs
+# its testbench a second time without reset, which must fail.
 GATE_TOP ?= bll_pctl
 GATE_DIR = $(BUILD_DIR)/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_NETLIST = $(SYNTH_DIR)/$(GATE_TOP)_$(VARIANT).v
+GATE_IS_TOP = $(filter bll_top,$(GATE_TOP))
+GATE_NETLIST = $(SYNTH_DIR)/$(GATE_TOP)_$(if $(GATE_IS_TOP),min,$(VARIANT)).v
+GATE_TB_PARAMS = $(if $(GATE_IS_TOP),$(addprefix -P$(GATE_TOP)_reset_tb.,$(GATE_TOP_PARAMS)))
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v)
 
 .PHONY: gate
 gate:
 	@set -e; \
 	test -f $(GATE_NETLIST) || { echo "ERROR: $(GATE_NETLIST) not found, run make synth SYNTH_TOPS=$(GATE_TOP) first"; exit 1; }; \
 	test -f dv/gate/$(GATE_TOP)_reset_tb.v || { echo "ERROR: no reset testbench for $(GATE_TOP) in dv/gate"; exit 1; }; \
-	cells="$(wildcard $(GATE_CELL_DIR)/*RVT*.v)"; \
-	test -n "$$cells" -a -f $(GATE_CELL_DIR)/empty.v || { echo "ERROR: no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }; \
-	mkdir -p $(GATE_DIR); \
-	echo "gate $(GATE_TOP) ($(VARIANT))"; \
-	iverilog -g2005 -o $(GATE_DIR)/$(GATE_TOP).vvp -s $(GATE_TOP)_reset_tb dv/gate/$(GATE_TOP)_reset_tb.v \
-	  dv/gate/bll_macro_models.v $(GATE_NETLIST) $$cells $(GATE_CELL_DIR)/empty.v > $(GATE_DIR)/$(GATE_TOP).build.log 2>&1; \
-	vvp -n $(GATE_DIR)/$(GATE_TOP).vvp > $(GATE_DIR)/$(GATE_TOP).log 2>&1 || { cat $(GATE_DIR)/$(GATE_TOP).log; exit 1; }; \
-	grep '^PASS' $(GATE_DIR)/$(GATE_TOP).log || { cat $(GATE_DIR)/$(GATE_TOP).log; exit 1; }
+	test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "ERROR: no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }; \
+	mkdir -p $(GATE_DIR); log=$(GATE_DIR)/$(GATE_TOP); \
+	echo "gate $(GATE_TOP) ($(notdir $(GATE_NETLIST)))"; \
+	start=$$(date +%s); \
+	iverilog -g2005 -o $$log.vvp -s $(GATE_TOP)_reset_tb $(GATE_TB_PARAMS) dv/gate/$(GATE_TOP)_reset_tb.v \
+	  dv/gate/bll_macro_models.v $(GATE_NETLIST) $(GATE_CELLS) $(GATE_CELL_DIR)/empty.v > $$log.build.log 2>&1 \
+	  || { cat $$log.build.log; exit 1; }; \
+	echo "build $$(( $$(date +%s) - start )) s"; start=$$(date +%s); \
+	vvp -n $$log.vvp > $$log.log 2>&1 || { cat $$log.log; exit 1; }; \
+	grep '^PASS' $$log.log || { cat $$log.log; exit 1; }; \
+	echo "run $$(( $$(date +%s) - start )) s"; \
+	if [ -n "$(GATE_IS_TOP)" ]; then \
+	  vvp -n $$log.vvp +skip_reset > $$log.no_reset.log 2>&1 && { cat $$log.no_reset.log; echo "ERROR: the check passed without reset"; exit 1; }; \
+	  grep '^FAIL' $$log.no_reset.log || { cat $$log.no_reset.log; echo "ERROR: the run without reset did not fail on X"; exit 1; }; \
+	fi
+
+# Top-level test on the bll_top netlist in Icarus with cocotb, outside CI.
+# GATE_RTL=1 runs the same test on the RTL at the netlist size.
+GATE_RTL ?=
+
+.PHONY: gate_test
+gate_test:
+	@set -e; \
+	if [ -n "$(GATE_RTL)" ]; then \
+	  echo "gate_test bll_top RTL ($(GATE_TOP_PARAMS))"; \
+	  $(PYTHON) dv/gate/run_netlist_test.py --params "$(GATE_TOP_PARAMS)" --seed $(SEED) \
+	    --build-dir $(GATE_DIR)/test_rtl; \
+	else \
+	  netlist=$(SYNTH_DIR)/bll_top_min.v; \
+	  test -f $$netlist || { echo "ERROR: $$netlist not found, run make synth SYNTH_TOPS=bll_top first"; exit 1; }; \
+	  test -n "$(GATE_CELLS)" -a -f $(GATE_CELL_DIR)/empty.v || { echo "ERROR: no ASAP7 cell models in $(GATE_CELL_DIR)"; exit 1; }; \
+	  echo "gate_test bll_top netlist ($(GATE_TOP_PARAMS))"; \
+	  $(PYTHON) dv/gate/run_netlist_test.py --params "$(GATE_TOP_PARAMS)" --seed $(SEED) \
+	    --build-dir $(GATE_DIR)/test --netlist $$netlist \
+	    --cells dv/gate/bll_macro_models.v $(GATE_CELLS) $(GATE_CELL_DIR)/empty.v; \
+	fi
