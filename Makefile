@@ -265,8 +265,12 @@ synth:
 	  out=$(SYNTH_DIR)/$${top}_$$size; outputs="$$outputs $$out"; \
 	  rm -f $$out.*; mkdir -p $$scratch/$$top; \
 	  echo "synth $$top ($$size)"; \
-	  ( SYNTH_TOP=$$top SYNTH_PARAMS="$$params" SYNTH_OUT=$$out SYNTH_FLATTEN=$$flatten TMPDIR=$$scratch/$$top \
+	  ( SYNTH_TOP=$$top SYNTH_PARAMS="$$params" SYNTH_OUT=$$out TMPDIR=$$scratch/$$top \
 	      yosys -q -l $$out.yosys.log -c syn/synth.tcl > /dev/null && \
+	    if [ $$flatten = 1 ]; then \
+	      mv $$out.v $$out.hier.v && \
+	      SYNTH_TOP=$$top SYNTH_OUT=$$out yosys -q -l $$out.flatten.log -c syn/flatten.tcl > /dev/null; \
+	    fi && \
 	    SYNTH_TOP=$$top SYNTH_OUT=$$out sta -no_init -exit syn/sta.tcl > $$out.sta.log 2>&1 ) & \
 	  pids="$$pids $$!"; \
 	done; \

@@ -46,13 +46,6 @@ yosys setundef -zero
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
 
-# A netlist for simulation is flattened only after mapping, so that ABC still
-# sees one unit at a time
-if {[info exists ::env(SYNTH_FLATTEN)] && $::env(SYNTH_FLATTEN)} {
-    yosys flatten
-    yosys opt_clean -purge
-}
-
 # Results
 # Any internal cell left here would reach OpenSTA as an unknown cell
 yosys check
