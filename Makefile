@@ -269,7 +269,7 @@ synth:
 	      yosys -q -l $$out.yosys.log -c syn/synth.tcl > /dev/null && \
 	    if [ $$flatten = 1 ]; then \
 	      mv $$out.v $$out.hier.v && \
-	      SYNTH_TOP=$$top SYNTH_OUT=$$out yosys -q -l $$out.flatten.log -c syn/flatten.tcl > /dev/null; \
+	      SYNTH_TOP=$$top SYNTH_OUT=$$out yosys -q -l $$out.flatten.log -c dv/gate/flatten.tcl > /dev/null; \
 	    fi && \
 	    SYNTH_TOP=$$top SYNTH_OUT=$$out sta -no_init -exit syn/sta.tcl > $$out.sta.log 2>&1 ) & \
 	  pids="$$pids $$!"; \
