@@ -858,12 +858,26 @@ Verification and implementation not done
        difference between the two corners' insertion delays.
      - An SDC delay has one value for every corner. The balanced-tree
        assumption holds the top together at each corner.
-   * - The netlist check (``make gate``) runs only on the ``bll_pctl``
-       netlist. The synthesized ``bll_top`` at its smallest parameters has
-       not been simulated, and no top-level test has run on a netlist.
-     - The smallest top still holds at least one full slice (about a
-       million cells in synthesis, an hour of Yosys), which did not fit
-       beside the layout runs.
+   * - The netlist checks (``make gate GATE_TOP=bll_top`` and ``make
+       gate_test``) run on one top size only, one edge slice
+       (``GATE_TOP_PARAMS`` in the Makefile), and with one top-level test,
+       ``test_netlist_hit_miss``. No srv netlist, no ring between slices and
+       no maintenance, error or regulation path has been simulated at gate
+       level, and the idle reset run never raises a VALID, so it does not
+       see the responses. The RTL does not check its parameters. With
+       ``PARTID_W`` other than ``SET_W`` - 6 it elaborates and the tag entry
+       loses its valid bit (Verilator ``-Wall`` reports WIDTHEXPAND in
+       ``bll_tagpipe_decide``, and at ``PARTID_W`` 1 a read hit went to
+       memory in ``make gate_test GATE_RTL=1``). ``DATA_W`` 64 elaborates as
+       well, but the first read miss of the same test returned wrong data on
+       the RTL, which was not traced. ``make lint`` at the netlist size fails
+       in slang on the one-input error log arbiter of ``bll_regs``
+       (``bll_rr_arb`` with ``N`` 1, shift-count-overflow), while Verilator
+       is clean.
+     - Memory and time. A gate-level run of the netlist top takes about
+       3.4 GB and runs at 5 to 10 cycles a second, while flattening it took
+       10.5 GB and its Icarus build over 9 GB, so the checks stay outside
+       CI. A second slice would double all of these.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run (``make synth
        VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register

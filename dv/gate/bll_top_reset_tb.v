@@ -7,7 +7,7 @@ module bll_top_reset_tb;
   parameter integer NUM_SLICES = 1;
   parameter integer SET_W = 10;
   parameter integer DATA_W = 128;
-  parameter integer PARTID_W = 1;
+  parameter integer PARTID_W = 4;
   parameter integer HAS_PCTL = 0;
 
   localparam integer N = NUM_SLICES;

@@ -444,13 +444,114 @@ route guides. The known issues list the stopped runs with these figures.
 
 ## Netlist check
 
-`make gate VARIANT=srv GATE_TOP=bll_pctl` simulates the netlist of `make
-synth VARIANT=srv SYNTH_TOPS=bll_pctl` in Icarus Verilog with the ASAP7
-cell models of the flow's platform and behavioral models of the RAM macros
-(`dv/gate/bll_macro_models.v`). Every flop and macro word starts at X, reset
-is held for four cycles, and the control outputs (`pctl_reg_err`,
-`umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`,
-`pctl_done`) must be known in each of the 200 cycles after reset. The
-controller netlist passes. The same check with reset never asserted fails
-in the first cycle, as it should. The netlist of `bll_top` and a top-level
-test on it have not been run.
+The netlist checks simulate synthesized netlists in Icarus Verilog 13 with
+the ASAP7 cell models of the flow's platform
+(`platforms/asap7/verilog/stdcell` under `FLOW_HOME`) and behavioral models
+of the fakeram7 and fakeregfile macros (`dv/gate/bll_macro_models.v`). Every
+flop and macro word starts at X. They run outside CI, one after the other,
+because each one needs several GB.
+
+```
+make synth SYNTH_TOPS=bll_top FLOW_HOME=/opt/orfs/flow          # flat netlist of the smallest top
+make gate GATE_TOP=bll_top FLOW_HOME=/opt/orfs/flow             # reset from X
+make gate_test FLOW_HOME=/opt/orfs/flow PYTHON=/work/venv/bin/python3            # top-level test on the netlist
+make gate_test GATE_RTL=1 PYTHON=/work/venv/bin/python3         # the same test on the RTL
+make gate VARIANT=srv GATE_TOP=bll_pctl FLOW_HOME=/opt/orfs/flow  # after make synth VARIANT=srv SYNTH_TOPS=bll_pctl
+```
+
+### The netlist top
+
+Neither variant's top can be simulated at gate level (four edge slices are
+over three million cells), so `SYNTH_TOPS=bll_top` builds the smallest
+top that the RTL takes, whatever `VARIANT` says. It is one edge slice:
+
+| Parameter | Value | Why |
+|---|---|---|
+| `NUM_SLICES` | 1 | the fewest slices |
+| `SET_W` | 10 | The monitors sample the sets whose five low bits equal their five high bits, which needs 10 set bits. The init walk still takes 256 cycles below that, because of the 256 monitor rows. |
+| `PARTID_W` | 4 | The 31-bit tag entry holds the valid, dirty and stashed bits, the owner and the tag exactly, so `PARTID_W` must be `SET_W` - 6. |
+| `DATA_W` | 128 | the edge width |
+| `HAS_PCTL` | 0 | no partition controller |
+
+The Makefile holds this set as `GATE_TOP_PARAMS`. Synthesis keeps the
+hierarchy for ABC as in every other run and writes
+`build/synth/bll_top_min.hier.v`. `dv/gate/flatten.tcl` then flattens it in
+a Yosys run of its own into `build/synth/bll_top_min.v`, which both checks
+simulate.
+
+| Netlist | Cells | Flops | Macros | Area (um2) | Run |
+|---|---|---|---|---|---|
+| `bll_top` at the netlist size | 892,368 | 137,148 | 290 | 598,255 | Yosys 1,187 s (673 s CPU, 2.7 GB), flattening 186 s (10.5 GB) |
+
+The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
+fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
+fakeregfile_32x46. The flat netlist has the same 892,658 instances.
+
+### Reset from X
+
+`dv/gate/bll_top_reset_tb.v` holds `rst_n` low for four cycles with every
+input idle, the memory side ready and upstream BREADY and RREADY high. It
+then checks the outputs between clock edges in each of the 640 cycles after
+the release, and reads `STATUS` over APB once at cycle 400. These outputs
+must be known in every cycle:
+
+| Side | Outputs |
+|---|---|
+| upstream AXI | `s_axi_awready`, `s_axi_wready`, `s_axi_bvalid`, `s_axi_arready`, `s_axi_rvalid` |
+| memory AXI | `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready` |
+| APB and interrupt | `s_apb_pready`, `s_apb_pslverr`, `irq` |
+
+The responses and LAST bits (`s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`,
+`m_axi_wlast`) are payload. The RTL leaves them X while their VALID is low,
+in Icarus as well, so each is checked in the cycles in which its VALID is
+high. In the idle run that is none, and the top-level test below covers
+them. After the check passes, `make gate` runs the same testbench again with
+`+skip_reset`, which never asserts `rst_n`, and the target fails unless that
+run fails on X.
+
+### Top-level test
+
+`make gate_test` runs `test_netlist_hit_miss` of `dv/gate/test_netlist.py`
+in cocotb 2.1 on Icarus (`dv/gate/run_netlist_test.py` builds and runs it).
+The test uses the top-level environment of `dv/env` as the tests in
+`dv/top` do: cocotbext-axi upstream and memory ports, the APB agent, the bus
+monitor and the scoreboard against the reference model in `dv/model`. The
+netlist size is not a shipped variant, so the test adds it to the model's
+variant table as `min`, from the parameters that the Makefile passes. The
+test
+
+1. holds reset for eight cycles and checks that every READY and VALID
+   output, `s_apb_pready`, `s_apb_pslverr` and `irq` stays low in reset, that
+   upstream READY rises 256 to 266 cycles after the release and that
+   `STATUS.INIT_DONE` is set, as in every top-level test,
+2. reads `ID` and `CONFIG` and the reset values of all eight `PART_CFG`
+   registers of PARTIDs 0, 1 and 15 in the shadow and active copies (48
+   reads),
+3. reads a line that misses and then hits, with one memory read between
+   them,
+4. writes a whole line that misses, which allocates without a memory read,
+   and reads it back,
+5. writes 7 bytes across two words of the first line (a hit) and reads the
+   merged line,
+6. writes 5 bytes of a line that is not in the cache, which must reach
+   memory once as a partial write, and reads that line back through a miss.
+
+Every read's data and response and every write response are compared with
+the model, and the test checks that every read it issued was compared. An X
+on any output that the monitor or the AXI agents read in a handshake fails
+the test.
+
+### Results
+
+| Check | Result | Cycles | Wall time | Speed | Measured by |
+|---|---|---|---|---|---|
+| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 129 s, run 127 s of which 65 s loading (3.4 GB) | about 10 cycles a second | `make gate GATE_TOP=bll_top` |
+| The same without reset | FAIL in the first cycle, as required | | 65 s | | `make gate GATE_TOP=bll_top` |
+| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 772 (3,088 ns at 4 ns) | build 103 s, test 217 s of which 158 s simulating | 4.9 cycles a second | `make gate_test` |
+| `test_netlist_hit_miss`, RTL | PASS, the same 3,088 ns | 772 | build 6 s, test 9 s | | `make gate_test GATE_RTL=1` |
+| Reset from X, `bll_pctl` netlist (srv) | PASS, control outputs (`pctl_reg_err`, `umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`, `pctl_done`) known in the 200 cycles after reset, 76,139 cells | 204 | build 6 s, run 4 s | | `make gate VARIANT=srv GATE_TOP=bll_pctl` |
+
+The netlist and the RTL leave reset and run the test in the same number of
+cycles. The machine was shared with synthesis and test builds of other
+work, so the times are only a guide. What the checks do not cover is listed
+in [doc/known_issues.rst](doc/known_issues.rst).
