@@ -345,8 +345,10 @@ gate:
 	grep '^PASS' $$log.log || { cat $$log.log; exit 1; }; \
 	echo "run $$(( $$(date +%s) - start )) s"; \
 	if [ -n "$(GATE_IS_TOP)" ]; then \
+	  start=$$(date +%s); \
 	  vvp -n $$log.vvp +skip_reset > $$log.no_reset.log 2>&1 && { cat $$log.no_reset.log; echo "ERROR: the check passed without reset"; exit 1; }; \
 	  grep '^FAIL' $$log.no_reset.log || { cat $$log.no_reset.log; echo "ERROR: the run without reset did not fail on X"; exit 1; }; \
+	  echo "run without reset $$(( $$(date +%s) - start )) s"; \
 	fi
 
 # Top-level test on the bll_top netlist in Icarus with cocotb, outside CI.

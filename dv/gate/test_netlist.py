@@ -26,21 +26,19 @@ def netlist_variant():
 variants.VARIANTS[NETLIST_VARIANT] = netlist_variant()
 os.environ["BLL_VARIANT"] = NETLIST_VARIANT
 
-# Reset values of every PART_CFG register, shadow and active
-PART_RESET = {
-    "GUARANTEE": 0,
-    "MSHR": 0x00004000,
-    "FILL_BW": 0x80100000,
-    "WB_BW": 0x80100000,
-    "STASH_QUOTA": 0,
-    "WEIGHT": 0x00000001,
-    "OUTSTANDING": 0x00200080,
-}
-
-
 async def check_reset_configuration(bench):
+    r = bench.regs
     v = bench.variant
-    expected = dict(PART_RESET, CEILING=v.total_lines)
+    expected = {
+        "GUARANTEE": 0,
+        "CEILING": v.total_lines,
+        "MSHR": r.PART_MSHR_RESET,
+        "FILL_BW": r.PART_BW_RESET,
+        "WB_BW": r.PART_BW_RESET,
+        "STASH_QUOTA": 0,
+        "WEIGHT": r.PART_WEIGHT_RESET,
+        "OUTSTANDING": r.PART_OUTSTANDING_RESET,
+    }
 
     # The PARTIDs of the test and the last one, because every APB read costs
     # several cycles of the netlist

@@ -461,8 +461,8 @@ make gate VARIANT=srv GATE_TOP=bll_pctl FLOW_HOME=/opt/orfs/flow  # after make s
 
 ### The netlist top
 
-Neither variant's top can be simulated at gate level (four edge slices are
-over three million cells), so `SYNTH_TOPS=bll_top` builds the smallest
+Neither variant's top fits a gate-level run on the build machine (four edge
+slices are over three million cells), so `SYNTH_TOPS=bll_top` builds the smallest
 top that the RTL takes, whatever `VARIANT` says. It is one edge slice:
 
 | Parameter | Value | Why |
@@ -502,9 +502,9 @@ must be known in every cycle:
 | APB and interrupt | `s_apb_pready`, `s_apb_pslverr`, `irq` |
 
 The responses and LAST bits (`s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast`,
-`m_axi_wlast`) are payload. The RTL leaves them X while their VALID is low,
-in Icarus as well, so each is checked in the cycles in which its VALID is
-high. In the idle run that is none, and the top-level test below covers
+`m_axi_wlast`) are payload. In a four-state simulation of the RTL they are
+X while their VALID is low, so each is checked in the cycles in which its
+VALID is high. In the idle run that is none, and the top-level test below covers
 them. After the check passes, `make gate` runs the same testbench again with
 `+skip_reset`, which never asserts `rst_n`, and the target fails unless that
 run fails on X.
