@@ -865,17 +865,18 @@ Verification and implementation not done
        no maintenance, error or regulation path has been simulated at gate
        level, and the idle reset run never raises a VALID, so it does not
        see the responses. The RTL does not check its parameters. With
-       ``PARTID_W`` other than ``SET_W`` - 6 it elaborates and the tag entry
-       loses its valid bit (Verilator ``-Wall`` reports WIDTHEXPAND in
-       ``bll_tagpipe_decide``, and at ``PARTID_W`` 1 a read hit went to
-       memory in ``make gate_test GATE_RTL=1``). ``DATA_W`` 64 elaborates as
-       well, but the first read miss of the same test returned wrong data on
-       the RTL, which was not traced. ``make lint`` at the netlist size fails
-       in slang on the one-input error log arbiter of ``bll_regs``
-       (``bll_rr_arb`` with ``N`` 1, shift-count-overflow), while Verilator
-       is clean.
+       ``PARTID_W`` other than ``SET_W`` - 6 it elaborates, but the fields of
+       a new tag entry land on the wrong bits (Verilator ``-Wall`` reports
+       WIDTHEXPAND in ``bll_tagpipe_decide``), and with ``PARTID_W`` 1 a
+       read hit went to memory in ``make gate_test GATE_RTL=1`` with
+       ``GATE_TOP_PARAMS`` changed. ``DATA_W`` 64 elaborates as well, but
+       the first read miss of the same test returned wrong data on the RTL,
+       which was not traced. ``make lint`` with ``TOP_PARAMS`` at the netlist
+       size fails in slang on the one-input error log arbiter of
+       ``bll_regs`` (``bll_rr_arb`` with ``N`` 1, shift-count-overflow),
+       while Verilator is clean.
      - Memory and time. A gate-level run of the netlist top takes about
-       3.4 GB and runs at 5 to 10 cycles a second, while flattening it took
+       3.4 GB and runs at 5 to 8 cycles a second, while flattening it took
        10.5 GB and its Icarus build over 9 GB, so the checks stay outside
        CI. A second slice would double all of these.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64

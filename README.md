@@ -479,13 +479,20 @@ hierarchy for ABC as in every other run and writes
 a Yosys run of its own into `build/synth/bll_top_min.v`, which both checks
 simulate.
 
-| Netlist | Cells | Flops | Macros | Area (um2) | Run |
-|---|---|---|---|---|---|
-| `bll_top` at the netlist size | 892,368 | 137,148 | 290 | 598,255 | Yosys 1,187 s (673 s CPU, 2.7 GB), flattening 186 s (10.5 GB) |
+| Netlist | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Run |
+|---|---|---|---|---|---|---|
+| `bll_top` at the netlist size | 892,368 | 137,148 | 290 | 598,255 | -855 (TNS -1,224,100 over 154,687 endpoints) | Yosys 1,187 s (673 s CPU, 2.7 GB), flattening 186 s (10.5 GB), OpenSTA 126 s (4.0 GB) |
 
 The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
 fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
-fakeregfile_32x46. The flat netlist has the same 892,658 instances.
+fakeregfile_32x46. The flat netlist has the same 892,658 instances. The
+worst path runs from the fill queue in `bll_mshr_table` into the PARTID
+level of the ingress issue, which is the path that `bll_ingress` alone
+shows from its `mshr_alloc_avail` port (-1,074 ps under Synthesis and
+timing). In the `make synth` run OpenSTA was
+stopped to leave memory for the simulations, and it was run again on its
+own with `syn/sta.tcl` on the same netlist, after which `syn/summary.py`
+gave the row above.
 
 ### Reset from X
 
@@ -545,13 +552,14 @@ the test.
 
 | Check | Result | Cycles | Wall time | Speed | Measured by |
 |---|---|---|---|---|---|
-| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 129 s, run 127 s of which 65 s loading (3.4 GB) | about 10 cycles a second | `make gate GATE_TOP=bll_top` |
-| The same without reset | FAIL in the first cycle, as required | | 65 s | | `make gate GATE_TOP=bll_top` |
-| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 772 (3,088 ns at 4 ns) | build 103 s, test 217 s of which 158 s simulating | 4.9 cycles a second | `make gate_test` |
-| `test_netlist_hit_miss`, RTL | PASS, the same 3,088 ns | 772 | build 6 s, test 9 s | | `make gate_test GATE_RTL=1` |
+| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 95 s, run 132 s | about 8 cycles a second after 51 s of loading | `make gate GATE_TOP=bll_top` |
+| The same without reset | FAIL in the first cycle, as required | 1 | 51 s, nearly all of it loading | | `make gate GATE_TOP=bll_top` |
+| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 772 (3,088 ns at 4 ns) | build 100 s, test 198 s of which 144 s simulating | 5.4 cycles a second | `make gate_test` |
+| `test_netlist_hit_miss`, RTL | PASS, the same 3,088 ns | 772 | build 2 s, test 3 s | | `make gate_test GATE_RTL=1` |
 | Reset from X, `bll_pctl` netlist (srv) | PASS, control outputs (`pctl_reg_err`, `umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`, `pctl_done`) known in the 200 cycles after reset, 76,139 cells | 204 | build 6 s, run 4 s | | `make gate VARIANT=srv GATE_TOP=bll_pctl` |
 
 The netlist and the RTL leave reset and run the test in the same number of
-cycles. The machine was shared with synthesis and test builds of other
-work, so the times are only a guide. What the checks do not cover is listed
-in [doc/known_issues.rst](doc/known_issues.rst).
+cycles. A simulation of the netlist top holds about 3.4 GB in `vvp` and its
+Icarus build over 9 GB. The machine was shared with synthesis and test
+builds of other work, so the times are only a guide. What the checks do not
+cover is listed in [doc/known_issues.rst](doc/known_issues.rst).
