@@ -1132,6 +1132,43 @@ the slot is in flight, as the ingress may.
        The model's list must reach nine entries, and the ten writes must be
        accepted in sequence order.
 
+Unit tests of the target service
+--------------------------------
+
+The MSHR and ingress unit testbenches check the target service of the fill
+queue (architecture document, Target service) and the rows that the ingress
+works out for each burst. The findings of the design review of that change
+(Fill target rows) are covered here and by the top-level tests named in the
+review table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_one_target_each_rows`` (``dv/unit/mshr/test_service.py``)
+     - One read target per fill with every legal row set of the variant.
+       The ingress stand-in must see exactly the target's rows, once each,
+       in ascending order.
+   * - ``test_several_targets``
+     - Several targets of one line with different rows. Targets are served
+       one after another, latest first, with no gap and no interleaving of
+       their rows.
+   * - ``test_copy_before_retire`` (review F1)
+     - A bypassed whole-line write miss and a bypassed fill with merges and
+       a one-row target, each followed by whole-line writes that could take
+       the line buffer. The memory must receive the first line whole.
+   * - ``test_read_rows_decode`` (``dv/unit/ingress/test_rob.py``, review F4)
+     - Every legal burst of the variant (start, length, size, WRAP, INCR and
+       one-beat FIXED) is issued, and its R data is built from the fill rows
+       that the request names alone. The rows sent with the request must be
+       the rows that the burst reads.
+   * - ``test_fill_row_under_data_beats`` (review F2)
+     - Data-unit beats on the ROB write port in every cycle while a fill row
+       waits. The row must be written within the bound of the fill-stall
+       throttle worked out for the bench.
+
 Partition controller unit testbench
 -----------------------------------
 
