@@ -1125,6 +1125,13 @@ arrives during the stall reaches the register two cycles after its row and
 replaces C. When RREADY rises, A and B leave and the hit goes next, after
 one further burst (B).
 
+The guess does not steer the pick logic itself. We make the whole pick
+twice in every cycle, once with the current pointers and every ready head and
+once as for an assumed take, and the guess only selects which result is
+loaded into the next-burst register. Both picks need only the registered
+pointers and the entry state, so the guess and its fanout to every mask and
+request bit stay off the path through the two round-robins.
+
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. A row here is one R beat wide (256 bits in srv,
 128 in edge), so a line is two rows in srv and four in edge. The rows a burst

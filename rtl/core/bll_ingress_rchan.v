@@ -326,8 +326,6 @@ module bll_ingress_rchan #(
   reg [NumRob-1:0] ready_head;
   reg [NumRob-1:0] pick_mask_reg;
   reg [NUM_PARTIDS-1:0] turn_mask_reg;
-  wire [NumRob-1:0] entry_mask = guess_take ? nxt_mask_reg : pick_mask_reg;
-  wire [NUM_PARTIDS-1:0] partid_mask = guess_take ? nxt_turn_mask_reg : turn_mask_reg;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
@@ -337,10 +335,6 @@ module bll_ingress_rchan #(
     end
   end
 
-  // The waiting bits keep the entry of a guessed take, so that its PARTID
-  // does not lose the turn when RREADY refuses the take
-  wire [NumRob-1:0] startable = ready_head & ~(guess_take ? nxt_grant_reg : {NumRob{1'b0}});
-
   // PARTID turn. A registered bit per PARTID says that it had a startable
   // head in the last cycle, or a head whose first row arrived then, and a
   // round-robin over those bits names the PARTID whose heads are picked
@@ -348,10 +342,6 @@ module bll_ingress_rchan #(
   // taken on.
   reg [NUM_PARTIDS-1:0] partid_waiting_reg;
   wire [NUM_PARTIDS-1:0] partid_waiting;
-  wire partid_any;
-  wire [NUM_PARTIDS-1:0] partid_turn;
-  wire [NUM_PARTIDS-1:0] partid_mask_next;
-  wire [NumRob-1:0] turn_request;
 
   // One decode of each head's PARTID serves both the waiting bits and the
   // turn. Each PARTID's bit is its own OR over the heads that carry it, so the
@@ -365,8 +355,6 @@ module bll_ingress_rchan #(
         localparam [PARTID_W-1:0] PartId = part;
         assign owner[head*NUM_PARTIDS+part] = entry_partid[head*PARTID_W+:PARTID_W] == PartId;
       end
-      assign turn_request[head] = startable[head] &&
-          |(owner[head*NUM_PARTIDS+:NUM_PARTIDS] & partid_turn);
     end
 
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_partid_waiting
@@ -397,50 +385,93 @@ module bll_ingress_rchan #(
     end
   end
 
-  bll_ingress_pick #(
-      .N(NUM_PARTIDS)
-  ) u_partid_turn (
-      .request  (partid_waiting_reg),
-      .mask     (partid_mask),
-      .any      (partid_any),
-      .grant    (partid_turn),
-      .mask_next(partid_mask_next)
-  );
+  // We make the picks for both outcomes of the guess (1 for a take) and let
+  // the guess select the result. Steering the masks with it put the guess
+  // logic and its fanout to every mask and request bit in front of both
+  // picks on the slowest path of the R channel.
+  wire [1:0] startable_any_both;
+  wire [2*NumRob-1:0] grant_both;
+  wire [2*NumRob-1:0] mask_next_both;
+  wire [1:0] partid_any_both;
+  wire [2*NUM_PARTIDS-1:0] partid_mask_next_both;
 
-  // Round-robin over entries, among the named PARTID's heads and among all
-  // heads, with one shared pointer. The second pick is used when the named
-  // PARTID has no head left, because its bit is a cycle old. Both are
-  // prefix-OR scans, since a 128-entry subtracting arbiter was about three
-  // times too slow here.
-  wire turn_any;
-  wire [NumRob-1:0] turn_grant;
-  wire [NumRob-1:0] turn_mask_next;
-  wire startable_any;
-  wire [NumRob-1:0] any_grant;
-  wire [NumRob-1:0] any_mask_next;
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < 2; outcome = outcome + 1) begin : g_outcome
+      wire [NumRob-1:0] entry_mask = (outcome == 1) ? nxt_mask_reg : pick_mask_reg;
+      wire [NUM_PARTIDS-1:0] partid_mask = (outcome == 1) ? nxt_turn_mask_reg : turn_mask_reg;
 
-  bll_ingress_pick #(
-      .N(NumRob)
-  ) u_turn_pick (
-      .request  (turn_request),
-      .mask     (entry_mask),
-      .any      (turn_any),
-      .grant    (turn_grant),
-      .mask_next(turn_mask_next)
-  );
+      // The waiting bits keep the entry of a guessed take, so that its
+      // PARTID does not lose the turn when RREADY refuses the take
+      wire [NumRob-1:0] startable = (outcome == 1) ? (ready_head & ~nxt_grant_reg) : ready_head;
 
-  bll_ingress_pick #(
-      .N(NumRob)
-  ) u_any_pick (
-      .request  (startable),
-      .mask     (entry_mask),
-      .any      (startable_any),
-      .grant    (any_grant),
-      .mask_next(any_mask_next)
-  );
+      wire partid_any;
+      wire [NUM_PARTIDS-1:0] partid_turn;
+      wire [NUM_PARTIDS-1:0] partid_mask_next;
 
-  wire [NumRob-1:0] pick_grant = turn_any ? turn_grant : any_grant;
-  wire [NumRob-1:0] pick_mask_next = turn_any ? turn_mask_next : any_mask_next;
+      bll_ingress_pick #(
+          .N(NUM_PARTIDS)
+      ) u_partid_turn (
+          .request  (partid_waiting_reg),
+          .mask     (partid_mask),
+          .any      (partid_any),
+          .grant    (partid_turn),
+          .mask_next(partid_mask_next)
+      );
+
+      wire [NumRob-1:0] turn_request;
+      for (head = 0; head < NumRob; head = head + 1) begin : g_turn_request
+        assign turn_request[head] = startable[head] &&
+            |(owner[head*NUM_PARTIDS+:NUM_PARTIDS] & partid_turn);
+      end
+
+      // Round-robin over entries, among the named PARTID's heads and among
+      // all heads, with one shared pointer. The second pick is used when the
+      // named PARTID has no head left, because its bit is a cycle old. Both
+      // are prefix-OR scans, since a 128-entry subtracting arbiter was about
+      // three times too slow here.
+      wire turn_any;
+      wire [NumRob-1:0] turn_grant;
+      wire [NumRob-1:0] turn_mask_next;
+      wire startable_any;
+      wire [NumRob-1:0] any_grant;
+      wire [NumRob-1:0] any_mask_next;
+
+      bll_ingress_pick #(
+          .N(NumRob)
+      ) u_turn_pick (
+          .request  (turn_request),
+          .mask     (entry_mask),
+          .any      (turn_any),
+          .grant    (turn_grant),
+          .mask_next(turn_mask_next)
+      );
+
+      bll_ingress_pick #(
+          .N(NumRob)
+      ) u_any_pick (
+          .request  (startable),
+          .mask     (entry_mask),
+          .any      (startable_any),
+          .grant    (any_grant),
+          .mask_next(any_mask_next)
+      );
+
+      assign startable_any_both[outcome] = startable_any;
+      assign grant_both[outcome*NumRob+:NumRob] = turn_any ? turn_grant : any_grant;
+      assign mask_next_both[outcome*NumRob+:NumRob] = turn_any ? turn_mask_next : any_mask_next;
+      assign partid_any_both[outcome] = partid_any;
+      assign partid_mask_next_both[outcome*NUM_PARTIDS+:NUM_PARTIDS] = partid_mask_next;
+    end
+  endgenerate
+
+  wire startable_any = guess_take ? startable_any_both[1] : startable_any_both[0];
+  wire [NumRob-1:0] pick_grant = guess_take ? grant_both[NumRob+:NumRob] : grant_both[0+:NumRob];
+  wire [NumRob-1:0] pick_mask_next = guess_take ? mask_next_both[NumRob+:NumRob] :
+      mask_next_both[0+:NumRob];
+  wire partid_any = guess_take ? partid_any_both[1] : partid_any_both[0];
+  wire [NUM_PARTIDS-1:0] partid_mask_next = guess_take ?
+      partid_mask_next_both[NUM_PARTIDS+:NUM_PARTIDS] : partid_mask_next_both[0+:NUM_PARTIDS];
 
   // Grant index and the picked entry's fields
   reg [RobW-1:0] pick_index_value;
