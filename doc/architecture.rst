@@ -1130,7 +1130,13 @@ twice in every cycle, once with the current pointers and every ready head and
 once as for an assumed take, and the guess only selects which result is
 loaded into the next-burst register. Both picks need only the registered
 pointers and the entry state, so the guess and its fanout to every mask and
-request bit stay off the path through the two round-robins.
+request bit stay off the path through the two round-robins. For the same
+reason the picked entry's fields are looked up for all four grants (the
+PARTID's heads and all heads, for each outcome), and the turn and the guess
+then select among those few bits rather than among 128 grant bits. This
+doubles the picks and makes four field lookups out of one. In the srv
+synthesis of ``bll_ingress`` the R channel grows from 47,487 to 56,473 cells,
+and its worst path goes from -510 ps to +36 ps.
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. A row here is one R beat wide (256 bits in srv,

@@ -389,7 +389,25 @@ module bll_ingress_rchan #(
   // the guess select the result. Steering the masks with it put the guess
   // logic and its fanout to every mask and request bit in front of both
   // picks on the slowest path of the R channel.
+  localparam integer FieldW = RobW + OffsetW + 8 + 3 + 2 + SlotW + 1;
+  reg [NumRob*FieldW-1:0] entry_fields;
+
+  always @(*) begin
+    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
+      entry_fields[candidate*FieldW+:FieldW] = {
+        candidate[RobW-1:0],
+        offset_reg[candidate],
+        len_reg[candidate],
+        size_reg[candidate],
+        burst_reg[candidate],
+        entry_slot[candidate*SlotW+:SlotW],
+        entry_burst_error[candidate]
+      };
+    end
+  end
+
   wire [1:0] startable_any_both;
+  wire [2*FieldW-1:0] fields_both;
   wire [2*NumRob-1:0] grant_both;
   wire [2*NumRob-1:0] mask_next_both;
   wire [1:0] partid_any_both;
@@ -457,6 +475,26 @@ module bll_ingress_rchan #(
           .mask_next(any_mask_next)
       );
 
+      // Fields of both grants, so that the late turn_any selects a few bits
+      // and not every grant bit in front of the field mux
+      reg [FieldW-1:0] turn_fields;
+      reg [FieldW-1:0] any_fields;
+      integer entry;
+
+      always @(*) begin
+        turn_fields = {FieldW{1'b0}};
+        any_fields  = {FieldW{1'b0}};
+        for (entry = 0; entry < NumRob; entry = entry + 1) begin
+          if (turn_grant[entry]) begin
+            turn_fields = turn_fields | entry_fields[entry*FieldW+:FieldW];
+          end
+          if (any_grant[entry]) begin
+            any_fields = any_fields | entry_fields[entry*FieldW+:FieldW];
+          end
+        end
+      end
+
+      assign fields_both[outcome*FieldW+:FieldW] = turn_any ? turn_fields : any_fields;
       assign startable_any_both[outcome] = startable_any;
       assign grant_both[outcome*NumRob+:NumRob] = turn_any ? turn_grant : any_grant;
       assign mask_next_both[outcome*NumRob+:NumRob] = turn_any ? turn_mask_next : any_mask_next;
@@ -474,34 +512,15 @@ module bll_ingress_rchan #(
       partid_mask_next_both[NUM_PARTIDS+:NUM_PARTIDS] : partid_mask_next_both[0+:NUM_PARTIDS];
 
   // Grant index and the picked entry's fields
-  reg [RobW-1:0] pick_index_value;
-  reg [OffsetW-1:0] pick_offset;
-  reg [7:0] pick_len;
-  reg [2:0] pick_size;
-  reg [1:0] pick_burst;
-  reg [SlotW-1:0] pick_slot;
-  reg pick_error;
-
-  always @(*) begin
-    pick_index_value = {RobW{1'b0}};
-    pick_offset = {OffsetW{1'b0}};
-    pick_len = 8'd0;
-    pick_size = 3'd0;
-    pick_burst = 2'd0;
-    pick_slot = {SlotW{1'b0}};
-    pick_error = 1'b0;
-    for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      if (pick_grant[candidate]) begin
-        pick_index_value = pick_index_value | candidate[RobW-1:0];
-        pick_offset = pick_offset | offset_reg[candidate];
-        pick_len = pick_len | len_reg[candidate];
-        pick_size = pick_size | size_reg[candidate];
-        pick_burst = pick_burst | burst_reg[candidate];
-        pick_slot = pick_slot | entry_slot[candidate*SlotW+:SlotW];
-        pick_error = pick_error | entry_burst_error[candidate];
-      end
-    end
-  end
+  wire [RobW-1:0] pick_index_value;
+  wire [OffsetW-1:0] pick_offset;
+  wire [7:0] pick_len;
+  wire [2:0] pick_size;
+  wire [1:0] pick_burst;
+  wire [SlotW-1:0] pick_slot;
+  wire pick_error;
+  assign {pick_index_value, pick_offset, pick_len, pick_size, pick_burst, pick_slot, pick_error} =
+      guess_take ? fields_both[FieldW+:FieldW] : fields_both[0+:FieldW];
   assign pick_valid = taken_valid_reg;
   assign pick_index = taken_index_reg;
 
