@@ -1135,8 +1135,8 @@ reason the picked entry's fields are looked up for all four grants (the
 PARTID's heads and all heads, for each outcome), and the turn and the guess
 then select among those few bits rather than among 128 grant bits. This
 doubles the picks and makes four field lookups out of one. In the srv
-synthesis of ``bll_ingress`` the R channel grows from 47,487 to 56,473 cells,
-and its worst path goes from -510 ps to +36 ps.
+synthesis of ``bll_ingress`` the R channel grows from 47,782 to 56,473 cells,
+and its worst path goes from -550 ps to +36 ps.
 
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. A row here is one R beat wide (256 bits in srv,
