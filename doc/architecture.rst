@@ -1125,6 +1125,19 @@ arrives during the stall reaches the register two cycles after its row and
 replaces C. When RREADY rises, A and B leave and the hit goes next, after
 one further burst (B).
 
+The guess does not steer the pick logic itself. We make the whole pick
+twice in every cycle, once with the current pointers and every ready head and
+once as for an assumed take, and the guess only selects which result is
+loaded into the next-burst register. Both picks need only the registered
+pointers and the entry state, so the guess and its fanout to every mask and
+request bit stay off the path through the two round-robins. For the same
+reason the picked entry's fields are looked up for all four grants (the
+PARTID's heads and all heads, for each outcome), and the turn and the guess
+then select among those few bits rather than among 128 grant bits. This
+doubles the picks and makes four field lookups out of one. In the srv
+synthesis of ``bll_ingress`` the R channel grows from 47,782 to 56,473 cells,
+and its worst path goes from -550 ps to +36 ps.
+
 The ROB RAM has one write port, shared by the data unit and the fill queue,
 and the data unit goes first. A row here is one R beat wide (256 bits in srv,
 128 in edge), so a line is two rows in srv and four in edge. The rows a burst

@@ -326,8 +326,6 @@ module bll_ingress_rchan #(
   reg [NumRob-1:0] ready_head;
   reg [NumRob-1:0] pick_mask_reg;
   reg [NUM_PARTIDS-1:0] turn_mask_reg;
-  wire [NumRob-1:0] entry_mask = guess_take ? nxt_mask_reg : pick_mask_reg;
-  wire [NUM_PARTIDS-1:0] partid_mask = guess_take ? nxt_turn_mask_reg : turn_mask_reg;
 
   always @(*) begin
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
@@ -337,10 +335,6 @@ module bll_ingress_rchan #(
     end
   end
 
-  // The waiting bits keep the entry of a guessed take, so that its PARTID
-  // does not lose the turn when RREADY refuses the take
-  wire [NumRob-1:0] startable = ready_head & ~(guess_take ? nxt_grant_reg : {NumRob{1'b0}});
-
   // PARTID turn. A registered bit per PARTID says that it had a startable
   // head in the last cycle, or a head whose first row arrived then, and a
   // round-robin over those bits names the PARTID whose heads are picked
@@ -348,10 +342,6 @@ module bll_ingress_rchan #(
   // taken on.
   reg [NUM_PARTIDS-1:0] partid_waiting_reg;
   wire [NUM_PARTIDS-1:0] partid_waiting;
-  wire partid_any;
-  wire [NUM_PARTIDS-1:0] partid_turn;
-  wire [NUM_PARTIDS-1:0] partid_mask_next;
-  wire [NumRob-1:0] turn_request;
 
   // One decode of each head's PARTID serves both the waiting bits and the
   // turn. Each PARTID's bit is its own OR over the heads that carry it, so the
@@ -365,8 +355,6 @@ module bll_ingress_rchan #(
         localparam [PARTID_W-1:0] PartId = part;
         assign owner[head*NUM_PARTIDS+part] = entry_partid[head*PARTID_W+:PARTID_W] == PartId;
       end
-      assign turn_request[head] = startable[head] &&
-          |(owner[head*NUM_PARTIDS+:NUM_PARTIDS] & partid_turn);
     end
 
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin : g_partid_waiting
@@ -397,80 +385,142 @@ module bll_ingress_rchan #(
     end
   end
 
-  bll_ingress_pick #(
-      .N(NUM_PARTIDS)
-  ) u_partid_turn (
-      .request  (partid_waiting_reg),
-      .mask     (partid_mask),
-      .any      (partid_any),
-      .grant    (partid_turn),
-      .mask_next(partid_mask_next)
-  );
-
-  // Round-robin over entries, among the named PARTID's heads and among all
-  // heads, with one shared pointer. The second pick is used when the named
-  // PARTID has no head left, because its bit is a cycle old. Both are
-  // prefix-OR scans, since a 128-entry subtracting arbiter was about three
-  // times too slow here.
-  wire turn_any;
-  wire [NumRob-1:0] turn_grant;
-  wire [NumRob-1:0] turn_mask_next;
-  wire startable_any;
-  wire [NumRob-1:0] any_grant;
-  wire [NumRob-1:0] any_mask_next;
-
-  bll_ingress_pick #(
-      .N(NumRob)
-  ) u_turn_pick (
-      .request  (turn_request),
-      .mask     (entry_mask),
-      .any      (turn_any),
-      .grant    (turn_grant),
-      .mask_next(turn_mask_next)
-  );
-
-  bll_ingress_pick #(
-      .N(NumRob)
-  ) u_any_pick (
-      .request  (startable),
-      .mask     (entry_mask),
-      .any      (startable_any),
-      .grant    (any_grant),
-      .mask_next(any_mask_next)
-  );
-
-  wire [NumRob-1:0] pick_grant = turn_any ? turn_grant : any_grant;
-  wire [NumRob-1:0] pick_mask_next = turn_any ? turn_mask_next : any_mask_next;
-
-  // Grant index and the picked entry's fields
-  reg [RobW-1:0] pick_index_value;
-  reg [OffsetW-1:0] pick_offset;
-  reg [7:0] pick_len;
-  reg [2:0] pick_size;
-  reg [1:0] pick_burst;
-  reg [SlotW-1:0] pick_slot;
-  reg pick_error;
+  // We make the picks for both outcomes of the guess (1 for a take) and let
+  // the guess select the result. Steering the masks with it put the guess
+  // logic and its fanout to every mask and request bit in front of both
+  // picks on the slowest path of the R channel.
+  localparam integer FieldW = RobW + OffsetW + 8 + 3 + 2 + SlotW + 1;
+  reg [NumRob*FieldW-1:0] entry_fields;
 
   always @(*) begin
-    pick_index_value = {RobW{1'b0}};
-    pick_offset = {OffsetW{1'b0}};
-    pick_len = 8'd0;
-    pick_size = 3'd0;
-    pick_burst = 2'd0;
-    pick_slot = {SlotW{1'b0}};
-    pick_error = 1'b0;
     for (candidate = 0; candidate < NumRob; candidate = candidate + 1) begin
-      if (pick_grant[candidate]) begin
-        pick_index_value = pick_index_value | candidate[RobW-1:0];
-        pick_offset = pick_offset | offset_reg[candidate];
-        pick_len = pick_len | len_reg[candidate];
-        pick_size = pick_size | size_reg[candidate];
-        pick_burst = pick_burst | burst_reg[candidate];
-        pick_slot = pick_slot | entry_slot[candidate*SlotW+:SlotW];
-        pick_error = pick_error | entry_burst_error[candidate];
-      end
+      entry_fields[candidate*FieldW+:FieldW] = {
+        candidate[RobW-1:0],
+        offset_reg[candidate],
+        len_reg[candidate],
+        size_reg[candidate],
+        burst_reg[candidate],
+        entry_slot[candidate*SlotW+:SlotW],
+        entry_burst_error[candidate]
+      };
     end
   end
+
+  wire [1:0] startable_any_both;
+  wire [2*FieldW-1:0] fields_both;
+  wire [2*NumRob-1:0] grant_both;
+  wire [2*NumRob-1:0] mask_next_both;
+  wire [1:0] partid_any_both;
+  wire [2*NUM_PARTIDS-1:0] partid_mask_next_both;
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < 2; outcome = outcome + 1) begin : g_outcome
+      wire [NumRob-1:0] entry_mask = (outcome == 1) ? nxt_mask_reg : pick_mask_reg;
+      wire [NUM_PARTIDS-1:0] partid_mask = (outcome == 1) ? nxt_turn_mask_reg : turn_mask_reg;
+
+      // The waiting bits keep the entry of a guessed take, so that its
+      // PARTID does not lose the turn when RREADY refuses the take
+      wire [NumRob-1:0] startable = (outcome == 1) ? (ready_head & ~nxt_grant_reg) : ready_head;
+
+      wire partid_any;
+      wire [NUM_PARTIDS-1:0] partid_turn;
+      wire [NUM_PARTIDS-1:0] partid_mask_next;
+
+      bll_ingress_pick #(
+          .N(NUM_PARTIDS)
+      ) u_partid_turn (
+          .request  (partid_waiting_reg),
+          .mask     (partid_mask),
+          .any      (partid_any),
+          .grant    (partid_turn),
+          .mask_next(partid_mask_next)
+      );
+
+      wire [NumRob-1:0] turn_request;
+      for (head = 0; head < NumRob; head = head + 1) begin : g_turn_request
+        assign turn_request[head] = startable[head] &&
+            |(owner[head*NUM_PARTIDS+:NUM_PARTIDS] & partid_turn);
+      end
+
+      // Round-robin over entries, among the named PARTID's heads and among
+      // all heads, with one shared pointer. The second pick is used when the
+      // named PARTID has no head left, because its bit is a cycle old. Both
+      // are prefix-OR scans, since a 128-entry subtracting arbiter was about
+      // three times too slow here.
+      wire turn_any;
+      wire [NumRob-1:0] turn_grant;
+      wire [NumRob-1:0] turn_mask_next;
+      wire startable_any;
+      wire [NumRob-1:0] any_grant;
+      wire [NumRob-1:0] any_mask_next;
+
+      bll_ingress_pick #(
+          .N(NumRob)
+      ) u_turn_pick (
+          .request  (turn_request),
+          .mask     (entry_mask),
+          .any      (turn_any),
+          .grant    (turn_grant),
+          .mask_next(turn_mask_next)
+      );
+
+      bll_ingress_pick #(
+          .N(NumRob)
+      ) u_any_pick (
+          .request  (startable),
+          .mask     (entry_mask),
+          .any      (startable_any),
+          .grant    (any_grant),
+          .mask_next(any_mask_next)
+      );
+
+      // Fields of both grants, so that the late turn_any selects a few bits
+      // and not every grant bit in front of the field mux
+      reg [FieldW-1:0] turn_fields;
+      reg [FieldW-1:0] any_fields;
+      integer entry;
+
+      always @(*) begin
+        turn_fields = {FieldW{1'b0}};
+        any_fields  = {FieldW{1'b0}};
+        for (entry = 0; entry < NumRob; entry = entry + 1) begin
+          if (turn_grant[entry]) begin
+            turn_fields = turn_fields | entry_fields[entry*FieldW+:FieldW];
+          end
+          if (any_grant[entry]) begin
+            any_fields = any_fields | entry_fields[entry*FieldW+:FieldW];
+          end
+        end
+      end
+
+      assign fields_both[outcome*FieldW+:FieldW] = turn_any ? turn_fields : any_fields;
+      assign startable_any_both[outcome] = startable_any;
+      assign grant_both[outcome*NumRob+:NumRob] = turn_any ? turn_grant : any_grant;
+      assign mask_next_both[outcome*NumRob+:NumRob] = turn_any ? turn_mask_next : any_mask_next;
+      assign partid_any_both[outcome] = partid_any;
+      assign partid_mask_next_both[outcome*NUM_PARTIDS+:NUM_PARTIDS] = partid_mask_next;
+    end
+  endgenerate
+
+  wire startable_any = guess_take ? startable_any_both[1] : startable_any_both[0];
+  wire [NumRob-1:0] pick_grant = guess_take ? grant_both[NumRob+:NumRob] : grant_both[0+:NumRob];
+  wire [NumRob-1:0] pick_mask_next = guess_take ? mask_next_both[NumRob+:NumRob] :
+      mask_next_both[0+:NumRob];
+  wire partid_any = guess_take ? partid_any_both[1] : partid_any_both[0];
+  wire [NUM_PARTIDS-1:0] partid_mask_next = guess_take ?
+      partid_mask_next_both[NUM_PARTIDS+:NUM_PARTIDS] : partid_mask_next_both[0+:NUM_PARTIDS];
+
+  // Grant index and the picked entry's fields
+  wire [RobW-1:0] pick_index_value;
+  wire [OffsetW-1:0] pick_offset;
+  wire [7:0] pick_len;
+  wire [2:0] pick_size;
+  wire [1:0] pick_burst;
+  wire [SlotW-1:0] pick_slot;
+  wire pick_error;
+  assign {pick_index_value, pick_offset, pick_len, pick_size, pick_burst, pick_slot, pick_error} =
+      guess_take ? fields_both[FieldW+:FieldW] : fields_both[0+:FieldW];
   assign pick_valid = taken_valid_reg;
   assign pick_index = taken_index_reg;
 
