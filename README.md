@@ -454,8 +454,8 @@ because each one needs several GB.
 ```
 make synth SYNTH_TOPS=bll_top FLOW_HOME=/opt/orfs/flow          # flat netlist of the smallest top
 make gate GATE_TOP=bll_top FLOW_HOME=/opt/orfs/flow             # reset from X
-make gate_test FLOW_HOME=/opt/orfs/flow PYTHON=/work/venv/bin/python3            # top-level test on the netlist
-make gate_test GATE_RTL=1 PYTHON=/work/venv/bin/python3         # the same test on the RTL
+make gate_test FLOW_HOME=/opt/orfs/flow                         # top-level test on the netlist
+make gate_test GATE_RTL=1                                       # the same test on the RTL
 make gate VARIANT=srv GATE_TOP=bll_pctl FLOW_HOME=/opt/orfs/flow  # after make synth VARIANT=srv SYNTH_TOPS=bll_pctl
 ```
 
