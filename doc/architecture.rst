@@ -1660,6 +1660,12 @@ the youngest record of its line superseded, so at most one live record of a
 line is not superseded, and the new record finds the one it waits for by
 matching the line alone, with no priority pick.
 
+The records are compared with two lines side by side. One is the operation's
+own line (the victim line for an EVICT), and the other is the line of a fill
+conversion, which leaves the fill queue late. The fill queue's decode then
+only selects between the two results at the end. A read link only uses the
+first, because an ALLOC_READ is never an EVICT or a FILL_DONE.
+
 Data banks
 ~~~~~~~~~~
 

@@ -243,7 +243,8 @@ module bll_mshr_wbb #(
   reg [NumWrec-1:0] rec_live_vec;
   reg [NumWrec-1:0] rec_b_vec;
   reg [NumWrec-1:0] cam_match_vec;
-  reg [NumWrec-1:0] op_match_vec;
+  reg [NumWrec-1:0] mop_match_vec;
+  reg [NumWrec-1:0] conv_match_vec;
   reg [NumWrec-1:0] send_vec;
   reg [NumWrec-1:0] urgent_vec;
   reg [NumWrec-1:0] take_vec;
@@ -264,10 +265,17 @@ module bll_mshr_wbb #(
   wire wbb_full = &wbb_busy_reg;
   wire release_now = wbb_release_valid;
 
-  // Operation key for the T4 record CAM. One operation a cycle uses it.
+  // Operation keys for the T4 record CAM
+  // The fill conversion's line comes out of the fill queue late, so we
+  // compare the records against it and against the early operation line side
+  // by side and let the conversion pick at the end. A read link only ever
+  // uses the operation line, because ALLOC_READ is neither an EVICT nor a
+  // FILL_DONE.
   wire new_record_from_mop = write_thru_valid || evict_valid;
   wire new_record_from_conv = conv_valid && (conv_kind != ConvReturn);
-  wire [LineW-1:0] op_key = evict_valid ? mop_victim_line : (conv_valid ? conv_line : mop_line);
+  wire [LineW-1:0] mop_key = evict_valid ? mop_victim_line : mop_line;
+  wire use_conv_key = conv_valid && !evict_valid;
+  wire [LineW-1:0] op_key = use_conv_key ? conv_line : mop_key;
   wire link_read = alloc_read_valid && !alloc_read_copy;
 
   always @(*) begin : b_vectors
@@ -279,8 +287,10 @@ module bll_mshr_wbb #(
       rec_b_vec[index] = mem_b_valid && (mem_b_wrec == index[WrecW-1:0]);
       cam_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == cam_line);
-      op_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
-          && (rec_line_reg[index] == op_key);
+      mop_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == mop_key);
+      conv_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == conv_line);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
           && wbb_ready_reg[rec_wbb_reg[index]];
       urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full ||
@@ -335,11 +345,11 @@ module bll_mshr_wbb #(
     blocked_vec = {NumMshr{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
       if (rec_live_vec[index] && !rec_b_vec[index] && rec_link_reg[index]
-          && !(link_read && op_match_vec[index])) begin
+          && !(link_read && mop_match_vec[index])) begin
         blocked_vec[rec_link_mshr_reg[index]] = 1'b1;
       end
     end
-    if (link_read && (|op_match_vec)) begin
+    if (link_read && (|mop_match_vec)) begin
       blocked_vec[alloc_mshr] = 1'b1;
     end
   end
@@ -449,20 +459,31 @@ module bll_mshr_wbb #(
 
   // The new record waits for the youngest live record of its line
   // Every record but the youngest of a line is superseded, so at most one bit
-  // of the vector is set and its index is an OR of the set positions. A
+  // of each vector is set and its index is an OR of the set positions. A
   // priority pick here would sit behind the late operation key.
-  wire [NumWrec-1:0] op_young_vec = op_match_vec & ~rec_superseded_reg;
-  wire op_young_valid = |op_young_vec;
-  reg [WrecW-1:0] op_young_index;
+  wire [NumWrec-1:0] mop_young_vec = mop_match_vec & ~rec_superseded_reg;
+  wire [NumWrec-1:0] conv_young_vec = conv_match_vec & ~rec_superseded_reg;
+  reg [WrecW-1:0] mop_young_index;
+  reg [WrecW-1:0] conv_young_index;
 
   always @(*) begin : b_op_young
     integer index;
 
-    op_young_index = {WrecW{1'b0}};
+    mop_young_index  = {WrecW{1'b0}};
+    conv_young_index = {WrecW{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
-      op_young_index = op_young_index | ({WrecW{op_young_vec[index]}} & index[WrecW-1:0]);
+      mop_young_index  = mop_young_index | ({WrecW{mop_young_vec[index]}} & index[WrecW-1:0]);
+      conv_young_index = conv_young_index | ({WrecW{conv_young_vec[index]}} & index[WrecW-1:0]);
     end
   end
+
+  // AND-OR again, so that opt_share does not move the late select in front
+  // of the OR trees
+  wire [NumWrec-1:0] op_young_vec = ({NumWrec{use_conv_key}} & conv_young_vec)
+      | ({NumWrec{!use_conv_key}} & mop_young_vec);
+  wire op_young_valid = (use_conv_key && (|conv_young_vec)) || (!use_conv_key && (|mop_young_vec));
+  wire [WrecW-1:0] op_young_index = ({WrecW{use_conv_key}} & conv_young_index)
+      | ({WrecW{!use_conv_key}} & mop_young_index);
 
   always @(*) begin
     wbb_busy_next = (wbb_busy_reg & ~wbb_free_now_vec);
@@ -562,7 +583,7 @@ module bll_mshr_wbb #(
         if (rec_waits_reg[index] && mem_b_valid && (rec_older_reg[index] == mem_b_wrec)) begin
           rec_waits_reg[index] <= 1'b0;
         end
-        if (link_read && op_match_vec[index]) begin
+        if (link_read && mop_match_vec[index]) begin
           rec_link_reg[index] <= 1'b1;
         end
         if (new_record && op_young_vec[index]) begin
@@ -604,7 +625,7 @@ module bll_mshr_wbb #(
     integer index;
 
     for (index = 0; index < NumWrec; index = index + 1) begin
-      if (link_read && op_match_vec[index]) begin
+      if (link_read && mop_match_vec[index]) begin
         rec_link_mshr_reg[index] <= alloc_mshr;
       end
     end

@@ -5,6 +5,8 @@ module bll_mshr_wbb_sva (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       evict_valid,
+    input wire                       conv_valid,
+    input wire                       link_read,
     input wire [ `BLL_WBB_IDX_W-1:0] mop_wbb,
     input wire                       credit_return,
     input wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
@@ -99,12 +101,19 @@ module bll_mshr_wbb_sva (
   a_one_young :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(op_young));
 
+  // A read link matches on the operation line alone
+  a_link_mop_key :
+  assert property (@(posedge clk) disable iff (!checking)
+      link_read |-> !evict_valid && !conv_valid);
+
 endmodule
 
 bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
     .clk(clk),
     .rst_n(rst_n),
     .evict_valid(evict_valid),
+    .conv_valid(conv_valid),
+    .link_read(link_read),
     .mop_wbb(mop_wbb),
     .credit_return(credit_return),
     .conv_wbb(conv_wbb),
