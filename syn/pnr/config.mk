@@ -59,3 +59,12 @@ endif
 ifeq ($(PNR_BLOCK),bll_slice)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 DATA_W 256 PARTID_W 5
 endif
+
+# Units of that slice, laid out one by one with the parameters the slice
+# gives them
+ifneq ($(filter $(PNR_BLOCK),bll_maint bll_umon bll_tagpipe),)
+export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
+endif
+ifeq ($(PNR_BLOCK),bll_cfgstop)
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 5
+endif
