@@ -55,6 +55,15 @@ ifeq ($(PNR_BLOCK),bll_occring)
 export VERILOG_TOP_PARAMS = NUM_SLICES 4 PARTID_W 4
 endif
 
+# bll_pctl_curve aims hold repair at zero. With ideal clocks about 4,100 of
+# its endpoints have less than 20 ps of hold slack at the fast corner, most of
+# them 0 to 2 ps, because a flop's clock to output there only just covers the
+# 50 ps clock uncertainty. A 20 ps margin needs more hold buffers than repair
+# may insert (RSZ-0060 at 20% of the instances).
+ifeq ($(PNR_BLOCK),bll_pctl_curve)
+export HOLD_SLACK_MARGIN = 0
+endif
+
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)
 ifeq ($(PNR_BLOCK),bll_slice)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 DATA_W 256 PARTID_W 5
