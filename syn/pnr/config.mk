@@ -74,6 +74,10 @@ endif
 ifneq ($(filter $(PNR_BLOCK),bll_maint bll_umon bll_tagpipe),)
 export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
 endif
+
+# bll_cfgstop keeps its counts per PARTID and has no units of its own to run
+# apart. At 32 PARTIDs the flow's synthesis gives 67,931 cells, so it is run
+# with the 16 PARTIDs of edge.
 ifeq ($(PNR_BLOCK),bll_cfgstop)
-export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 5
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 4
 endif
