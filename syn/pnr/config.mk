@@ -75,6 +75,14 @@ ifneq ($(filter $(PNR_BLOCK),bll_maint bll_umon bll_tagpipe),)
 export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
 endif
 
+# bll_tagpipe comes to 155,639 cells, so its units are run one by one
+ifneq ($(filter $(PNR_BLOCK),bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_scope bll_tagpipe_decide),)
+export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
+endif
+ifeq ($(PNR_BLOCK),bll_tagpipe_rows)
+export VERILOG_TOP_PARAMS = SET_W 8
+endif
+
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
 # apart. At 32 PARTIDs the flow's synthesis gives 67,931 cells, so it is run
 # with the 16 PARTIDs of edge.
