@@ -83,9 +83,16 @@ ifeq ($(PNR_BLOCK),bll_tagpipe_rows)
 export VERILOG_TOP_PARAMS = SET_W 8
 endif
 
+# bll_tagpipe_rows comes to 59,772 cells, most of them in its four bank write
+# queues, so one write queue is run for all four
+ifeq ($(PNR_BLOCK),bll_tagpipe_wq)
+export VERILOG_TOP_PARAMS = SET_W 8
+endif
+
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
-# apart. At 32 PARTIDs the flow's synthesis gives 67,931 cells, so it is run
-# with the 16 PARTIDs of edge.
+# apart. The flow's synthesis gives 67,931 cells at 32 PARTIDs and still
+# 66,260 at 16, where the count rows drop below the 4,096 bits at which the RAM
+# wrapper takes a macro and move into flops. At 8 PARTIDs it gives 35,818.
 ifeq ($(PNR_BLOCK),bll_cfgstop)
-export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 4
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 3
 endif
