@@ -303,6 +303,22 @@ pnr_grt:
 	  test $$(grep -c '^grt ' $(PNR_DIR)/$$block/grt.log) -eq 6 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/grt.log"; exit 1; }; \
 	done
 
+# Endpoints per corner below 0, 2 and 20 ps of hold slack on the flow's
+# synthesized netlist with ideal clocks, from the folders of make pnr
+.PHONY: pnr_hold
+pnr_hold:
+	@set -e; \
+	for block in $(PNR_BLOCKS); do \
+	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/1_synth.odb || { echo "ERROR: $$block has no synthesized netlist in $(PNR_DIR)"; exit 1; }; \
+	  echo "pnr_hold $$block"; \
+	  TMPDIR=/tmp env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/hold_census.tcl RUN_LOG_NAME_STEM=hold_census run > $(PNR_DIR)/$$block/hold.log 2>&1 \
+	    || { echo "ERROR: see $(PNR_DIR)/$$block/hold.log"; exit 1; }; \
+	  grep '^hold ' $(PNR_DIR)/$$block/hold.log | sed "s/^hold /$$block /"; \
+	  test $$(grep -c '^hold ' $(PNR_DIR)/$$block/hold.log) -eq 6 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/hold.log"; exit 1; }; \
+	done
+
 # Reset from X of a synthesized netlist in Icarus with the platform's cell
 # models, outside CI. The netlist comes from make synth, and dv/gate holds the
 # macro models and the testbench (make gate VARIANT=srv GATE_TOP=bll_pctl).
