@@ -55,12 +55,14 @@ ifeq ($(PNR_BLOCK),bll_occring)
 export VERILOG_TOP_PARAMS = NUM_SLICES 4 PARTID_W 4
 endif
 
-# bll_pctl_curve aims hold repair at zero. With ideal clocks about 4,100 of
-# its endpoints have less than 20 ps of hold slack at the fast corner, most of
-# them 0 to 2 ps, because a flop's clock to output there only just covers the
-# 50 ps clock uncertainty. A 20 ps margin needs more hold buffers than repair
-# may insert (RSZ-0060 at 20% of the instances).
-ifeq ($(PNR_BLOCK),bll_pctl_curve)
+# These blocks aim hold repair at zero. Most of their flop-to-flop paths
+# without logic sit just above zero hold slack at the fast corner, because a
+# flop's clock to output there only just covers the 50 ps clock uncertainty
+# (make pnr_hold counts 4,093 endpoints below 20 ps in bll_pctl_curve, 3,414
+# in bll_tagpipe_wq and 2,843 in bll_tagpipe_admit). With the 20 ps margin,
+# repair after clock tree synthesis runs out of hold buffers on each of them
+# (RSZ-0060 at 20% of the instances).
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit),)
 export HOLD_SLACK_MARGIN = 0
 endif
 
