@@ -93,8 +93,8 @@ endif
 
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
 # apart. The flow's synthesis gives 67,931 cells at 32 PARTIDs and still
-# 66,260 at 16, where the count rows drop below the 4,096 bits at which the RAM
-# wrapper takes a macro and move into flops. At 8 PARTIDs it gives 35,818.
+# 66,260 at 16, because its count rows then come to 4,096 bits, which it keeps
+# in flops instead of a RAM. At 8 PARTIDs it gives 35,818.
 ifeq ($(PNR_BLOCK),bll_cfgstop)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 3
 endif

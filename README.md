@@ -63,8 +63,9 @@ make model                        # Murphi protocol models (rumur), outside CI
 make formal                       # SymbiYosys proofs on bll_mshr and the T4 refusal lists at small sizes
 make mutants VARIANT=srv          # planted faults against their tests (IDS=3,7 for some rows)
 make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outside CI
-make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units and bll_occring, outside CI
+make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units, bll_occring and the slice units, outside CI
 make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
+make pnr_hold FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_curve  # endpoints near zero hold slack in the flow's synthesized netlist
 make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
 bash .ci/run                      # what CI runs: lint, test with coverage, elab and formal for both variants, and the CI mutant rows
 ```
