@@ -762,20 +762,23 @@ Verification and implementation not done
        side, but the slice has not been synthesized with these budgets.
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
-   * - ``make pnr`` has routed only the units of ``bll_pctl`` named in the
-       README's layout table. Every other run was stopped before the end or
-       not started, so none of them has a routed and checked layout. The
-       table gives the figures of ``make pnr_grt`` after global routing of
-       the stopped runs, with parasitics estimated from the route guides.
-       ``bll_pctl_score`` has since been routed to the end twice: first at
-       -2 ps of hold at the fast corner with every net routed and no DRC
-       violation, then clean with hold repair aiming at 20 ps (the README's
-       layout table). ``bll_pctl_regs`` has since been routed clean as well. ``bll_pctl_plan`` misses setup at the slow corner by 148 ps on
-       a path from port to port, ``mul_product[1]`` through 1,140 ps of
-       logic to ``div_dividend[47]``, which leaves 992 ps between the two
-       external delays of 30% and the clock uncertainty. In ``bll_pctl``
-       that path runs from the multiplier into the divider, and it is timed
-       properly only when the controller is laid out whole.
+   * - Of the blocks that ``make pnr`` has routed to the end,
+       ``bll_occring``, ``bll_tagpipe_scope``, ``bll_tagpipe_compare`` and
+       five units of ``bll_pctl`` meet every figure (the README's layout
+       tables). ``bll_pctl_curve`` misses hold at the fast corner by 9 ps on
+       33 endpoints, the write inputs of the curve RAM macro, whose clock
+       pin is reached late on a long wire and which asks for 50 ps of hold
+       in its one timing view. Repair after global routing had left no hold
+       violation, and the extracted wires after detailed routing took the
+       9 ps. ``bll_maint`` misses setup on paths from port to port (next
+       row). The first runs of ``bll_tagpipe_wq`` and ``bll_tagpipe_admit``,
+       with the 20 ps hold margin, stopped in clock tree synthesis on
+       RSZ-0060 (after 3,056 and 3,727 hold buffers), and their runs with
+       zero margin had not finished when these figures were taken.
+       ``bll_tagpipe_decide`` was stopped in global placement to free the
+       machine for ``bll_occring``. The table gives the figures of ``make
+       pnr_grt`` after global routing of the other stopped run, with
+       parasitics estimated from the route guides.
 
        .. list-table::
           :header-rows: 1
@@ -788,22 +791,6 @@ Verification and implementation not done
             - Setup BC (ps)
             - Hold WC (ps)
             - Hold BC (ps)
-          * - ``bll_pctl_score``
-            - detailed routing, first pass at 70% with 486 open violations
-            - 6,901
-            - 849
-            - 135
-            - 582
-            - 53
-            - 2
-          * - ``bll_pctl_regs``
-            - detailed routing, first pass at 80% with 1,233 open violations
-            - 9,476
-            - 1,101
-            - 47
-            - 253
-            - 54
-            - 2
           * - ``bll_pctl_plan``
             - detailed routing, at its start (stopped after 20 minutes for
               lack of machine time)
@@ -814,45 +801,91 @@ Verification and implementation not done
             - 56
             - 1
 
-       ``bll_pctl_curve`` and ``bll_occring`` (at edge sizes) were only
-       synthesized by the flow, and ``bll_occring`` comes
-       to 32,209 cells there, past the 30,000 that a run is kept under.
-       The first run of ``bll_pctl_curve`` stopped in
-       clock tree synthesis when hold repair ran out of buffers (worst hold
-       slack -139 ps after 5,025 buffers, on inputs registered straight
-       from the ports), which led to the present minimum input delay. The
-       second run met setup (+131 ps) with no hold violation after clock
-       tree synthesis and was stopped in global routing after 35 minutes.
-       Two more runs were made with hold repair aiming at 20 ps
-       (``HOLD_SLACK_MARGIN``, ``make pnr PNR_BLOCKS=bll_pctl_curve`` with
-       ``NUM_CORES`` 2). In both, hold repair stopped improving on one
-       endpoint of a register chain and kept adding buffers with the worst
-       slack and the total unchanged: in the first at -4.3 ps on
-       ``level_tag_reg[3][6]`` after clock tree synthesis (3,927 endpoints
-       below the margin at the start, worst -56 ps, on the write inputs of
-       the curve RAM macros), where the flow stopped on its buffer limit
-       (RSZ-0060, 5,014 hold buffers), and in the second, with the repair
-       after clock tree synthesis skipped, at -6.2 ps on ``tag_reg[13]``
-       in global routing, where the run was stopped at 3,880 buffers. The
-       slow and fast corner libraries of the platform come from different
-       releases (the flow warns of timing arcs missing between them), which
-       may be why the repair cannot move that endpoint. This was not
-       traced further.
-     - Time. The build machine was shared and loaded three to five times
-       over (load average 20 to 41 on 8 cores), so each OpenROAD step got
-       about one core. Pin access alone took 438 s in global routing of
-       ``bll_pctl_score`` and runs again in detailed routing. The runs went
-       smallest first to give finished figures.
+     - The build machine was shared with two slice syntheses, a top-level
+       synthesis and the test builds (load average 8 to 35 on 8 cores, and
+       at times less than 1 GB of memory free). Small units ran beside the
+       one run that was below 30,000 cells, and the larger runs went one at
+       a time.
+   * - ``bll_maint`` laid out alone misses setup only on paths that run
+       straight from its ``mt_*`` inputs to its ``mt_cmd_*`` outputs, worst
+       ``mt_lo_line[21]`` to ``mt_cmd_busy`` at -551 ps at the slow corner
+       and -281 ps at the fast corner. Its flop-to-flop paths have 1,588 ps
+       to spare at the slow corner in the flow's final report. In the slice
+       these ports are nets, not slice ports. The slice registers ``mt_*``
+       before ``bll_maint``, and ``mt_cmd_*`` go into the tag pipeline, so
+       the path is timed properly only in a slice run.
+     - The shared-port rule of the SDC matches ports by name, and a unit
+       laid out alone cannot tell a slice port from a slice net. Both ends
+       of the path then get half a cycle, which leaves nothing for the
+       logic in between. The port budgets are not relaxed for a unit run.
+   * - ``bll_pctl_plan`` misses setup at the slow corner by 148 ps on a path
+       from port to port, ``mul_product[1]`` through 1,140 ps of logic to
+       ``div_dividend[47]``, which leaves 992 ps between the two external
+       delays of 30% and the clock uncertainty (the run stopped at the start
+       of detailed routing, in the table above). In ``bll_pctl`` the path
+       runs from the product register of ``bll_pctl_mul`` through the plan
+       logic and the operand select into the start check of
+       ``bll_pctl_div``. A correct run holds ``bll_pctl_plan`` with
+       ``bll_pctl_mul`` and ``bll_pctl_div`` as ``bll_pctl`` connects them,
+       and no module of the design holds just these three, so it was not
+       run again.
+     - The whole controller (76,139 cells in ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_pctl``, where its worst slack is 357 ps) is past the
+       size of one run. A layout wrapper around the three units, or a
+       hierarchical run of ``bll_pctl`` with its units as hard blocks, would
+       time the path.
+   * - The SDC's clock uncertainty of 50 ps applies to hold as well as to
+       setup. At the fast corner a flop's clock to output (about 47 ps)
+       only just covers it, so nearly every flop-to-flop path without logic
+       sits just above zero hold slack. ``make pnr_hold`` counts, at the
+       fast corner with ideal clocks, 4,093 endpoints below 20 ps in
+       ``bll_pctl_curve`` (3,689 of them below 2 ps), 3,414 in
+       ``bll_tagpipe_wq`` and 2,843 in ``bll_tagpipe_admit``. With hold
+       repair aiming at 20 ps, each of these ran out of hold buffers after
+       clock tree synthesis (RSZ-0060 at 20% of the instances, after 5,014
+       buffers in the first of the earlier runs of ``bll_pctl_curve``, 3,056
+       in ``bll_tagpipe_wq`` and 3,727 in ``bll_tagpipe_admit``), so the
+       three now repair to zero. The earlier runs read the stop as repair stuck
+       on one endpoint (``level_tag_reg[3][6]``), but the progress table
+       names the worst endpoint, which only changes when a pass comes back
+       to it, and the pass ran out of buffers on the other endpoints first.
+     - A separate, smaller hold uncertainty would change the hold check of
+       every block and of synthesis, so it was not brought in. With the
+       margin at zero, repair after clock tree synthesis of
+       ``bll_pctl_curve`` inserted 297 buffers for 203 endpoints, and the
+       routed block misses by 9 ps (above).
+   * - The fast-corner library of the simple cells
+       (``asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120``) is a link to a later
+       release (250407) in the platform, and OpenSTA warns that timing
+       groups of the XOR2, XNOR2 and half-adder cells do not match those of
+       the slow corner's library. The earlier runs named this as a possible
+       cause of the hold repair stop, which the row above traces to the
+       buffer limit.
+     - The platform is used as installed.
+   * - ``bll_umon`` is not laid out. The flow's synthesis gives 67,701 cells
+       at 256 KiB. It has no units to run apart, and its eight monitors are
+       fixed in the RTL rather than set by a parameter, so no run of it
+       stays below the size of one run.
+     - A monitor-count parameter, or the counters in a module of their own,
+       would let it run in parts.
+   * - ``bll_cfgstop`` is set up with 8 PARTIDs (35,818 cells in the flow's
+       synthesis) but not run. At 16 PARTIDs it still has 66,260 cells,
+       because its count rows then come to 4,096 bits, which it keeps in
+       flops instead of a RAM.
+     - Machine time. The run is past 30,000 cells, so it can share the
+       machine with no other run.
+   * - ``bll_ingress``, ``bll_mshr``, ``bll_data``, ``bll_egress`` and
+       ``bll_stash`` are not laid out, and neither is the logic of
+       ``bll_tagpipe`` and ``bll_tagpipe_rows`` outside the units that are
+       run.
+     - The first five wait for the timing work on the slice (see Targets
+       missed). Unit by unit, only the submodules are laid out.
    * - The logic in ``bll_pctl`` itself, outside its units (the decision
        sequencer, input capture and tenant selection, about 20,600 cells in
        ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl``), is in no layout run.
      - Unit by unit, only the submodules are laid out, and the whole
        controller is past the memory of one run. A hierarchical run with
        the units as hard blocks would cover it.
-   * - The 256 KiB srv slice of ``make pnr PNR_BLOCKS=bll_slice`` is set up
-       but not run.
-     - The slice does not meet 384 MHz in synthesis yet (see Targets
-       missed), and it is far past 30,000 cells even at 256 KiB.
    * - At the fast corner the minimum input delay is the slow corner's
        clock tree insertion delay, so input hold there is optimistic by the
        difference between the two corners' insertion delays.

@@ -66,6 +66,7 @@ make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outs
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units, bll_occring and the slice units, outside CI
 make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
 make pnr_hold FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_curve  # endpoints near zero hold slack in the flow's synthesized netlist
+make pnr_hold FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_curve  # endpoints near zero hold slack in the flow's synthesized netlist
 make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
 bash .ci/run                      # what CI runs: lint, test with coverage, elab and formal for both variants, and the CI mutant rows
 ```
@@ -395,38 +396,98 @@ the flow, `syn/pnr_report.py` prints one row per block and fails when a
 report is missing, a line is not understood, a slack is negative, a net is
 left unrouted or the router leaves a DRC violation.
 
-A block past 40,000 cells is run at reduced size or unit by unit, which keeps
-each run below about 30,000 cells:
+A block past 40,000 cells is run at reduced size or unit by unit, so that a
+run stays below about 50,000 cells in the flow's synthesis, and below 30,000
+when two runs share the machine. The configuration gives each reduced block
+its parameters (`VERILOG_TOP_PARAMS`) and the reason for them.
 
 | Block | Cells in synthesis (srv) | How it is run |
 |---|---|---|
 | `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
 | `bll_occring` | 60,436 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
-| `bll_slice` | 946,094 at 2 MiB | reduced to 256 KiB (`SET_W` 8) with the other srv parameters. Not run yet, because the slice does not meet 384 MHz in synthesis. |
+| `bll_slice` | 946,094 at 2 MiB | unit by unit at 256 KiB (`SET_W` 8), each unit with the other parameters that the srv slice gives it. `bll_maint` is run whole and `bll_cfgstop` with 8 PARTIDs. `bll_tagpipe` is run as `bll_tagpipe_admit`, `bll_tagpipe_compare`, `bll_tagpipe_scope` and `bll_tagpipe_decide`, and `bll_tagpipe_rows` as one of its four bank write queues (`bll_tagpipe_wq`). The logic of `bll_tagpipe` and `bll_tagpipe_rows` outside these units is not laid out. |
 
 A unit laid out alone has 30% of the cycle on each port that is not in the
-shared-port rule, as in synthesis. The flow's own synthesis gives these
-sizes (cells before placement, from `make pnr PNR_BLOCKS=...`):
+shared-port rule, as in synthesis. The rule matches ports by name, so a
+unit's `mt_*` ports get half a cycle on each side even where they are nets
+inside the slice, and a path that runs straight from such an input to such
+an output has no time left for its logic.
 
-| Block | Cells |
-|---|---|
-| `bll_pctl_score` | 6,384 |
-| `bll_pctl_regs` | 8,898 |
-| `bll_pctl_plan` | 15,123 |
-| `bll_pctl_curve` | 23,976 |
-| `bll_occring` at edge sizes | 32,209 |
+The flow's own synthesis gives these sizes (cells before placement). They
+come from the flow's first step, within `make pnr PNR_BLOCKS=...` or run
+alone as the flow's `synth` target in the same build folder.
+
+| Block | Parameters | Cells |
+|---|---|---|
+| `bll_maint` | `SET_W` 8 | 1,495 |
+| `bll_tagpipe_scope` | `SET_W` 8 | 3,327 |
+| `bll_pctl_score` | srv | 6,384 |
+| `bll_tagpipe_compare` | `SET_W` 8 | 7,325 |
+| `bll_pctl_regs` | srv | 8,898 |
+| `bll_tagpipe_wq` | `SET_W` 8 | 13,634 |
+| `bll_pctl_plan` | srv | 15,123 |
+| `bll_tagpipe_admit` | `SET_W` 8 | 17,330 |
+| `bll_pctl_curve` | srv | 23,976 |
+| `bll_tagpipe_decide` | `SET_W` 8 | 24,598 |
+| `bll_occring` | `NUM_SLICES` 4, `PARTID_W` 4 | 32,209 |
+| `bll_cfgstop` | `SET_W` 8, `PARTID_W` 3 | 35,818 |
+| `bll_tagpipe_rows` | `SET_W` 8 | 59,772 |
+| `bll_cfgstop` | `SET_W` 8, `PARTID_W` 4 | 66,260 |
+| `bll_umon` | `SET_W` 8 | 67,701 |
+| `bll_cfgstop` | `SET_W` 8, `PARTID_W` 5 | 67,931 |
+| `bll_tagpipe` | `SET_W` 8 | 155,639 |
+
+Hold repair aims at 20 ps above zero (`HOLD_SLACK_MARGIN`), because the fast
+corner is only timed after detailed routing and a routed block once came out
+at -2 ps without the margin. `bll_pctl_curve`, `bll_tagpipe_wq` and
+`bll_tagpipe_admit` aim at zero. The SDC's 50 ps clock uncertainty holds for
+hold checks as well, and at the fast corner a flop's clock to output (about
+47 ps) only just covers it, so most flop-to-flop paths without logic sit
+just above zero. `make pnr_hold PNR_BLOCKS=bll_pctl_curve` counts 4,093
+endpoints of that unit below 20 ps at the fast corner with ideal clocks,
+3,689 of them below 2 ps, and the same target counts 3,414 in
+`bll_tagpipe_wq` and 2,843 in `bll_tagpipe_admit`. Repairing all of them to
+20 ps needs more hold buffers than repair may insert (RSZ-0060 at 20% of the
+instances). With the margin at zero, repair after clock tree synthesis of
+`bll_pctl_curve` found 203 endpoints and inserted 297 buffers.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of `make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`,
-`bll_pctl_score` and `bll_pctl_regs` (five runs, with
-`FLOW_HOME=/opt/orfs/flow`), one row per block. The first three ran before the configuration asked hold repair
-for a margin of 20 ps (`HOLD_SLACK_MARGIN`), which came in after a run of
-`bll_pctl_score` without it ended at -2 ps of hold at the fast corner, with
-every net routed and no DRC violation. The `bll_pctl_score` and
-`bll_pctl_regs` rows are from runs with the margin. Cells leave out fill, tap and decap cells, and slacks are the
-worst over all paths at each corner after routing and extraction. Run time
-is the sum of the flow's steps on the shared 8-core build machine with
-`NUM_CORES` 3.
+of this release's finished runs of `make pnr PNR_BLOCKS=...` (with
+`FLOW_HOME=/opt/orfs/flow`), one row per block, and the script ends on a
+miss for `bll_maint` and `bll_pctl_curve`. Cells leave out fill, tap and decap cells, and
+slacks are the worst over all paths at each corner after routing and
+extraction. Run time is the sum of the flow's steps on the shared 8-core
+build machine, with `NUM_CORES` 3 for `bll_pctl_curve` and `bll_occring`
+and 2 for the units that ran beside `bll_pctl_curve`. The detailed routing
+of `bll_occring` was killed once when the machine ran out of memory, and the
+run was resumed from its global route, so its time leaves out the 25 minutes
+of the first attempt.
+
+| Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bll_maint` | 2,168 | 0 | 277 | -551 | -281 | 90 | 18 | 0 | 0 | 27 | 1.4 |
+| `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
+| `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
+| `bll_pctl_curve` | 24,166 | 5 | 3,954 | 138 | 312 | 50 | -9 | 0 | 0 | 75 | 7.8 |
+| `bll_occring` | 32,268 | 0 | 4,292 | 186 | 321 | 84 | 16 | 0 | 0 | 53 | 10.0 |
+
+`bll_pctl_curve` misses hold at the fast corner by 9 ps on 33 endpoints,
+the worst of them a write data input of the curve RAM macro, reached from
+`running_reg[19]`. The macro's clock pin sits at the end of a long wire from
+its clock buffer, and the macro asks for 50 ps of hold in its one timing
+view, so a path that repair had brought to zero lost 9 ps to the extracted
+wires after routing. `bll_maint` misses setup only on paths that run
+straight from its `mt_*` inputs to its `mt_cmd_*` outputs, worst
+`mt_lo_line[21]` to `mt_cmd_busy`. These ports are nets inside the slice
+(see above), and its flop-to-flop paths have 1,588 ps to spare at the slow
+corner. The known issues give these misses in full.
+
+The five units of `bll_pctl` below were routed earlier in this release.
+Their table was printed by `syn/pnr_report.py` over the build folders of
+`make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`,
+`bll_pctl_score` and `bll_pctl_regs`. The first three ran before hold repair
+aimed at 20 ps, and the `bll_pctl_score` run took 67 minutes because it
+shared the machine with a CI run.
 
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -436,9 +497,16 @@ is the sum of the flow's steps on the shared 8-core build machine with
 | `bll_pctl_score` | 7,946 | 0 | 925 | 167 | 610 | 92 | 17 | 0 | 0 | 67 | 3.0 |
 | `bll_pctl_regs` | 10,655 | 0 | 1,187 | 66 | 273 | 89 | 19 | 0 | 0 | 36 | 3.9 |
 
-The other units of `bll_pctl` and `bll_occring` have not been laid out to
-the end. The `bll_pctl_score` run with the margin took 67 minutes because
-it shared the machine with a CI run. A run is stopped after 35 minutes or at 12 GB, and
+The first runs of `bll_tagpipe_wq` and `bll_tagpipe_admit`,
+with the 20 ps margin, stopped in clock tree synthesis on RSZ-0060, which
+led to their zero margin. Their second runs, at zero margin, were
+still going when this table was printed. `bll_tagpipe_decide` was stopped in
+placement to free the machine for `bll_occring`, and `bll_cfgstop` (35,818
+cells at 8 PARTIDs) was not started for lack of machine time. `bll_umon` is
+not run, because no parameter brings it below the size of one run.
+`bll_pctl_plan` is not run again, because its miss is a path between units
+that only a run holding all of them can time. `bll_ingress`, `bll_mshr`,
+`bll_data`, `bll_egress` and `bll_stash` wait for the slice's timing work.
 `make pnr_grt PNR_BLOCKS=...` prints the cells, area and slack per corner
 of a stopped run from its global route, with parasitics estimated from the
 route guides. The known issues list the stopped runs with these figures.
