@@ -763,9 +763,9 @@ Verification and implementation not done
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
    * - Of the blocks that ``make pnr`` has routed to the end,
-       ``bll_occring``, ``bll_tagpipe_scope``, ``bll_tagpipe_compare`` and
-       five units of ``bll_pctl`` meet every figure (the README's layout
-       tables). ``bll_pctl_curve`` misses hold at the fast corner by 9 ps on
+       ``bll_occring``, ``bll_tagpipe_scope``, ``bll_tagpipe_compare``,
+       ``bll_tagpipe_wq`` and five units of ``bll_pctl`` meet every figure
+       (the README's layout tables). ``bll_pctl_curve`` misses hold at the fast corner by 9 ps on
        33 endpoints, the write inputs of the curve RAM macro, whose clock
        pin is reached late on a long wire and which asks for 50 ps of hold
        in its one timing view. Repair after global routing had left no hold
@@ -773,8 +773,9 @@ Verification and implementation not done
        9 ps. ``bll_maint`` misses setup on paths from port to port (next
        row). The first runs of ``bll_tagpipe_wq`` and ``bll_tagpipe_admit``,
        with the 20 ps hold margin, stopped in clock tree synthesis on
-       RSZ-0060 (after 3,056 and 3,727 hold buffers), and their runs with
-       zero margin had not finished when these figures were taken.
+       RSZ-0060 (after 3,056 and 3,727 hold buffers). With zero margin
+       ``bll_tagpipe_wq`` is clean, and the run of ``bll_tagpipe_admit`` had
+       not finished when these figures were taken.
        ``bll_tagpipe_decide`` was stopped in global placement to free the
        machine for ``bll_occring``. The table gives the figures of ``make
        pnr_grt`` after global routing of the other stopped run, with
@@ -813,7 +814,10 @@ Verification and implementation not done
        to spare at the slow corner in the flow's final report. In the slice
        these ports are nets, not slice ports. The slice registers ``mt_*``
        before ``bll_maint``, and ``mt_cmd_*`` go into the tag pipeline, so
-       the path is timed properly only in a slice run.
+       the path is timed properly only in a slice run. After clock tree
+       synthesis ``bll_tagpipe_admit`` had -136 ps in the same way, from
+       ``init_done`` straight to ``mt_iop_ready``, which in the slice goes
+       to ``bll_maint``.
      - The shared-port rule of the SDC matches ports by name, and a unit
        laid out alone cannot tell a slice port from a slice net. Both ends
        of the path then get half a cycle, which leaves nothing for the

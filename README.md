@@ -457,8 +457,8 @@ of this release's finished runs of `make pnr PNR_BLOCKS=...` (with
 miss for `bll_maint` and `bll_pctl_curve`. Cells leave out fill, tap and decap cells, and
 slacks are the worst over all paths at each corner after routing and
 extraction. Run time is the sum of the flow's steps on the shared 8-core
-build machine, with `NUM_CORES` 3 for `bll_pctl_curve` and `bll_occring`
-and 2 for the units that ran beside `bll_pctl_curve`. The detailed routing
+build machine, with `NUM_CORES` 2 for the units that ran beside
+`bll_pctl_curve` and 3 for the other runs. The detailed routing
 of `bll_occring` was killed once when the machine ran out of memory, and the
 run was resumed from its global route, so its time leaves out the 25 minutes
 of the first attempt.
@@ -468,6 +468,7 @@ of the first attempt.
 | `bll_maint` | 2,168 | 0 | 277 | -551 | -281 | 90 | 18 | 0 | 0 | 27 | 1.4 |
 | `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
 | `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
+| `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
 | `bll_pctl_curve` | 24,166 | 5 | 3,954 | 138 | 312 | 50 | -9 | 0 | 0 | 75 | 7.8 |
 | `bll_occring` | 32,268 | 0 | 4,292 | 186 | 321 | 84 | 16 | 0 | 0 | 53 | 10.0 |
 
@@ -497,10 +498,12 @@ shared the machine with a CI run.
 | `bll_pctl_score` | 7,946 | 0 | 925 | 167 | 610 | 92 | 17 | 0 | 0 | 67 | 3.0 |
 | `bll_pctl_regs` | 10,655 | 0 | 1,187 | 66 | 273 | 89 | 19 | 0 | 0 | 36 | 3.9 |
 
-The first runs of `bll_tagpipe_wq` and `bll_tagpipe_admit`,
-with the 20 ps margin, stopped in clock tree synthesis on RSZ-0060, which
-led to their zero margin. Their second runs, at zero margin, were
-still going when this table was printed. `bll_tagpipe_decide` was stopped in
+The first runs of `bll_tagpipe_wq` and `bll_tagpipe_admit`, with the 20 ps
+margin, stopped in clock tree synthesis on RSZ-0060, which led to their zero
+margin. The second run of `bll_tagpipe_admit` had not finished when the
+table was printed. After clock tree synthesis it had -136 ps of setup at
+the slow corner on a path from `init_done` straight to `mt_iop_ready`, the
+same kind of path as in `bll_maint`. `bll_tagpipe_decide` was stopped in
 placement to free the machine for `bll_occring`, and `bll_cfgstop` (35,818
 cells at 8 PARTIDs) was not started for lack of machine time. `bll_umon` is
 not run, because no parameter brings it below the size of one run.
