@@ -770,12 +770,11 @@ Verification and implementation not done
        pin is reached late on a long wire and which asks for 50 ps of hold
        in its one timing view. Repair after global routing had left no hold
        violation, and the extracted wires after detailed routing took the
-       9 ps. ``bll_maint`` misses setup on paths from port to port (next
-       row). The first runs of ``bll_tagpipe_wq`` and ``bll_tagpipe_admit``,
+       9 ps. ``bll_maint`` and ``bll_tagpipe_admit`` miss setup on paths
+       from port to port (next row). The first runs of ``bll_tagpipe_wq`` and ``bll_tagpipe_admit``,
        with the 20 ps hold margin, stopped in clock tree synthesis on
-       RSZ-0060 (after 3,056 and 3,727 hold buffers). With zero margin
-       ``bll_tagpipe_wq`` is clean, and the run of ``bll_tagpipe_admit`` had
-       not finished when these figures were taken.
+       RSZ-0060 (after 3,056 and 3,727 hold buffers), and both were routed
+       to the end with zero margin.
        ``bll_tagpipe_decide`` was stopped in global placement to free the
        machine for ``bll_occring``. The table gives the figures of ``make
        pnr_grt`` after global routing of the other stopped run, with
@@ -814,10 +813,11 @@ Verification and implementation not done
        to spare at the slow corner in the flow's final report. In the slice
        these ports are nets, not slice ports. The slice registers ``mt_*``
        before ``bll_maint``, and ``mt_cmd_*`` go into the tag pipeline, so
-       the path is timed properly only in a slice run. After clock tree
-       synthesis ``bll_tagpipe_admit`` had -136 ps in the same way, from
-       ``init_done`` straight to ``mt_iop_ready``, which in the slice goes
-       to ``bll_maint``.
+       the path is timed properly only in a slice run.
+       ``bll_tagpipe_admit`` misses in the same way by 135 ps at the slow
+       corner and 90 ps at the fast corner, from ``init_done`` straight to
+       ``mt_iop_ready``, which in the slice goes to ``bll_maint``. Its
+       flop-to-flop paths have 740 ps to spare.
      - The shared-port rule of the SDC matches ports by name, and a unit
        laid out alone cannot tell a slice port from a slice net. Both ends
        of the path then get half a cycle, which leaves nothing for the

@@ -454,7 +454,7 @@ instances). With the margin at zero, repair after clock tree synthesis of
 The table below was printed by `syn/pnr_report.py` over the build folders
 of this release's finished runs of `make pnr PNR_BLOCKS=...` (with
 `FLOW_HOME=/opt/orfs/flow`), one row per block, and the script ends on a
-miss for `bll_maint` and `bll_pctl_curve`. Cells leave out fill, tap and decap cells, and
+miss for `bll_maint`, `bll_tagpipe_admit` and `bll_pctl_curve`. Cells leave out fill, tap and decap cells, and
 slacks are the worst over all paths at each corner after routing and
 extraction. Run time is the sum of the flow's steps on the shared 8-core
 build machine, with `NUM_CORES` 2 for the units that ran beside
@@ -469,6 +469,7 @@ of the first attempt.
 | `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
 | `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
 | `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
+| `bll_tagpipe_admit` | 17,641 | 0 | 2,524 | -135 | -90 | 54 | 2 | 0 | 0 | 34 | 6.4 |
 | `bll_pctl_curve` | 24,166 | 5 | 3,954 | 138 | 312 | 50 | -9 | 0 | 0 | 75 | 7.8 |
 | `bll_occring` | 32,268 | 0 | 4,292 | 186 | 321 | 84 | 16 | 0 | 0 | 53 | 10.0 |
 
@@ -481,7 +482,8 @@ wires after routing. `bll_maint` misses setup only on paths that run
 straight from its `mt_*` inputs to its `mt_cmd_*` outputs, worst
 `mt_lo_line[21]` to `mt_cmd_busy`. These ports are nets inside the slice
 (see above), and its flop-to-flop paths have 1,588 ps to spare at the slow
-corner. The known issues give these misses in full.
+corner. `bll_tagpipe_admit` misses in the same way, from `init_done`
+straight to `mt_iop_ready`, a net that goes to `bll_maint` in the slice. The known issues give these misses in full.
 
 The five units of `bll_pctl` below were routed earlier in this release.
 Their table was printed by `syn/pnr_report.py` over the build folders of
@@ -500,10 +502,7 @@ shared the machine with a CI run.
 
 The first runs of `bll_tagpipe_wq` and `bll_tagpipe_admit`, with the 20 ps
 margin, stopped in clock tree synthesis on RSZ-0060, which led to their zero
-margin. The second run of `bll_tagpipe_admit` had not finished when the
-table was printed. After clock tree synthesis it had -136 ps of setup at
-the slow corner on a path from `init_done` straight to `mt_iop_ready`, the
-same kind of path as in `bll_maint`. `bll_tagpipe_decide` was stopped in
+margin. `bll_tagpipe_decide` was stopped in
 placement to free the machine for `bll_occring`, and `bll_cfgstop` (35,818
 cells at 8 PARTIDs) was not started for lack of machine time. `bll_umon` is
 not run, because no parameter brings it below the size of one run.
