@@ -55,7 +55,46 @@ ifeq ($(PNR_BLOCK),bll_occring)
 export VERILOG_TOP_PARAMS = NUM_SLICES 4 PARTID_W 4
 endif
 
+# These blocks aim hold repair at zero. Most of their flop-to-flop paths
+# without logic sit just above zero hold slack at the fast corner, because a
+# flop's clock to output there only just covers the 50 ps clock uncertainty
+# (make pnr_hold counts 4,093 endpoints below 20 ps in bll_pctl_curve, 3,414
+# in bll_tagpipe_wq and 2,843 in bll_tagpipe_admit). With the 20 ps margin,
+# repair after clock tree synthesis runs out of hold buffers on each of them
+# (RSZ-0060 at 20% of the instances).
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit),)
+export HOLD_SLACK_MARGIN = 0
+endif
+
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)
 ifeq ($(PNR_BLOCK),bll_slice)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 DATA_W 256 PARTID_W 5
+endif
+
+# Units of that slice, laid out one by one with the parameters the slice
+# gives them
+ifneq ($(filter $(PNR_BLOCK),bll_maint bll_umon bll_tagpipe),)
+export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
+endif
+
+# bll_tagpipe comes to 155,639 cells, so its units are run one by one
+ifneq ($(filter $(PNR_BLOCK),bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_scope bll_tagpipe_decide),)
+export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
+endif
+ifeq ($(PNR_BLOCK),bll_tagpipe_rows)
+export VERILOG_TOP_PARAMS = SET_W 8
+endif
+
+# bll_tagpipe_rows comes to 59,772 cells, most of them in its four bank write
+# queues, so one write queue is run for all four
+ifeq ($(PNR_BLOCK),bll_tagpipe_wq)
+export VERILOG_TOP_PARAMS = SET_W 8
+endif
+
+# bll_cfgstop keeps its counts per PARTID and has no units of its own to run
+# apart. The flow's synthesis gives 67,931 cells at 32 PARTIDs and still
+# 66,260 at 16, because its count rows then come to 4,096 bits, which it keeps
+# in flops instead of a RAM. At 8 PARTIDs it gives 35,818.
+ifeq ($(PNR_BLOCK),bll_cfgstop)
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 3
 endif
