@@ -255,133 +255,53 @@ stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
 line is not understood.
 
-Two slice runs were made on this release. The first (`make synth
-VARIANT=srv` and `VARIANT=edge`) is of the design with the size cuts below,
-before the ingress issue rebuild, the PARTID turns on R, the shared-read
-interlock and the maintenance timing fix. The second (`make synth
-VARIANT=srv SYNTH_TOPS=bll_slice`) is of the design with them, except that
-the R channel's per-PARTID ready bits were then rewritten from a chain of
-indexed updates, one per ROB head, into one OR per PARTID, which is the same
-function. That chain is the -33,928 ps path of the second run, and the
-rewritten unit's figure is in the ingress table further down.
+The slices of the released tree were synthesized with `make synth
+VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
+SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
+VARIANT=srv` and `VARIANT=edge` of the tree before the last R channel and
+writeback buffer changes, which do not touch them. Both slices miss 384 MHz
+by a few tens of picoseconds on a few paths, which the known issues list.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice`, first run | 919,883 | 133,029 | 512 | 1,060,042 | -5,017 over 161,684 endpoints | a tagpipe T4 flop through the T4 answer into the ingress issue |
-| edge `bll_slice`, first run | 818,532 | 123,673 | 290 | 587,839 | -4,573 over 140,879 endpoints | the same path |
-| srv `bll_slice`, second run | 946,094 | 135,448 | 512 | 1,063,144 | -33,928 over 164,268 endpoints | the R channel's PARTID bits, since rewritten |
-| srv `bll_regs`, first run | 87,005 | 16,813 | none | 13,205 | 40 | `slice_partid_err` into the PARTID error count |
-| edge `bll_regs`, first run | 47,199 | 9,149 | none | 7,182 | 9 | an APB address bit into the epoch pulse |
-| `bll_pctl` (`SYNTH_TOPS=bll_pctl`) | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop through the multiplier's operand select into `bll_pctl_mul` |
+| srv `bll_slice` | 970,554 | 139,595 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,778 | -25 (TNS -160 over 168,392 endpoints) | a T3 compare flop through the T4 decision and the fill queue's conversion line into a write record of `bll_mshr_wbb` |
+| edge `bll_slice` | 868,008 | 130,812 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,459 | -70 (TNS -3,441 over 148,087 endpoints) | a data bank's return slot through `dt_rd_valid` into the ROB's read side |
+| srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
+| edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
+| `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
 
-The units of the srv slice in the second run:
+The units of the two slices, from the same runs:
 
-| Unit | Cells | Flops | Worst slack (ps) | Worst path |
-|---|---|---|---|---|
-| `u_ingress` | 200,233 | 24,322 | -33,928 | R channel as above. The issue side's worst is -949, from the fill queue's MSHR availability through the credit into the PARTID level |
-| `u_mshr` | 214,623 | 24,904 | -1,114 | `mt_go` into a writeback buffer record, and -313 from a T4 flop into `bll_mshr_alloc` |
-| `u_data` | 207,260 | 35,986 | -603 | `mt_go` into a bank update queue |
-| `u_stash` | 8,197 | 672 | -298 | `mt_go` into the stash counts |
-| `u_egress` | 30,223 | 3,916 | -223 | a `bll_mshr_table` flop into an egress register |
-| `u_occring` | 60,663 | 6,567 | -64 | `mt_go` into a count register |
-| `u_tagpipe` | 101,838 | 17,898 | 164 | `mt_go` into a row-update register |
-| `u_cfgstop` | 50,399 | 10,729 | 497 | `mt_go` into the configuration stop |
-| `u_umon` | 70,811 | 10,167 | 569 | a configuration read address into the monitors |
-| `u_maint` | 1,488 | 244 | 604 | `scrub_interval` into the scrubber |
+| Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
+|---|---|---|---|---|---|
+| `u_mshr` | 223,027 | 26,078 | -25 | -21 | into a write record of `bll_mshr_wbb`, as above |
+| `u_ingress` | 200,321 | 24,630 | -18 | -70 | a data bank's return slot into the ROB's read side |
+| `u_data` | 207,339 | 35,986 | -7 | 59 | a T3 compare flop into a bank read queue |
+| `u_tagpipe` | 119,029 | 20,480 | 402 | 396 | a line lock into a tag write queue |
+| `u_umon` | 69,251 | 10,167 | 535 | 677 | a configuration read address into the monitors |
+| `u_occring` | 60,551 | 6,567 | 372 | 346 | a T3 compare flop into a count |
+| `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
+| `u_egress` | 30,244 | 3,916 | 58 | 256 | a `bll_mshr_table` flop into the read arbiter |
+| `u_stash` | 8,197 | 672 | 286 | 350 | a T3 compare flop into the stash counts |
+| `u_maint` | 1,488 | 244 | 605 | 782 | `scrub_interval` into the scrubber |
 
-The `mt_go` paths are new. The port arrives at half the cycle, as a shared
-port, and since the maintenance timing fix (design review, I8) it reaches the
-tag pipeline's scope compare and the units that stop on a command in its own
-cycle. Before this release the srv slice had 993,630 cells, 148,976 flops and
--4,876 ps, and the edge slice 829,330 cells, 126,141 flops and -4,822 ps, so
-the slice is 5% smaller, not the half that was aimed at. Yosys took 68
-minutes (3,920 CPU seconds) for the first srv run of the slice and
-`bll_regs`, 54 minutes for the edge one and 75 minutes (2,554 CPU seconds)
-for the second srv run, on a machine shared with test runs.
+The worst slack of the slices moved as follows over this release's runs of
+the same targets:
 
-The configuration stop and the ring stop were then cut down, and each was
-synthesized alone before and after with `make synth VARIANT=srv
-SYNTH_TOPS=bll_cfgstop` and `SYNTH_TOPS=bll_occring`. The register file
-macros are counted as cells.
+| Tree | srv | edge |
+|---|---|---|
+| Before the changes of this release | not finished | -795, from the fill queue through `mshr_fq_ok` into the ingress PARTID level |
+| MSHR credit from a register, MSHR budget with the free held a cycle, free ROB entry from a scan, R turns under stalls, fill rows | -492, in the R channel's pick | -312, the same |
+| R channel picks made for both outcomes of the take guess | -274, into a write record | -246, the same |
+| Free write records picked ahead of the T4 operation, records compared with the operation line and the conversion line side by side (released) | -25 | -70 |
 
-| Unit and change | Cells before | Cells after | Flops before | Flops after | Macros after | Worst slack after (ps) |
-|---|---|---|---|---|---|---|
-| `bll_cfgstop`: the shadow moved to `bll_regs` and broadcast, and the eight requester counter kinds in two RAM copies of 32 x 256 bits | 111,154 | 50,198 | 22,644 | 10,729 | 12 x fakeregfile_32x46 | 652 |
-| `bll_occring`: ring messages carry a base, so the table of the other slices' counts is gone, and the ring's view sums are formed once a cycle | 84,165 | 60,436 | 10,647 | 6,567 | none | 275 |
-
-The two changes in `bll_cfgstop` were synthesized together. By flop count
-the shadow accounts for 4,976 of the 11,915 flops removed and the counters
-for the rest. `bll_regs` gains no state, only the 4,976 broadcast nets,
-which come straight from its shadow registers, and meets the clock in the
-first run above.
-
-
-The ingress issue side was then rebuilt on a registered T4 answer, a PARTID
-level and a pick register (architecture document, Ingress issue). The slice
-has not been synthesized again since. `make synth VARIANT=srv
-SYNTH_TOPS=bll_ingress` on the unit alone, with 30% of the cycle on every
-port, gives these figures before and after the rebuild. Both runs shared the
-build machine at a load average between 15 and 40, so CPU time is the
-better guide to tool effort.
-
-| `bll_ingress` alone | Wall time | CPU time | ABC | Cells | Flops | Worst slack (ps) | Worst register to register (ps) |
-|---|---|---|---|---|---|---|---|
-| Before | 62 min 45 s | 1,712 s | 1,066 s | 180,233 (`u_issue` 88,888) | 22,035 (`u_issue` 6,307) | -5,473, `tp_rsp_handle` into the issue arbiters | -4,629 |
-| After | 75 min 23 s | 647 s | 267 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145, `mshr_alloc_avail` through the MSHR credit and the PARTID round-robin into the named PARTID | -493, in the same path from the in-flight counts |
-| After, again with the fill-pass and maintenance fixes | 56 min 3 s | 371 s | 307 s | 168,767 (`u_issue` 77,492) | 24,002 (`u_issue` 8,274) | -1,145 (TNS -1,888,207 over 26,547 endpoints), same path | -493, same path |
-| After, with the R channel's PARTID turns and the fill-row rule, the turns' ready bits as one OR per PARTID | 11 min 56 s | 679 s | | 183,812 (`u_issue` 77,381, `u_read` 72,820 of which `u_rchan` 41,349) | 24,322 | -1,074 (TNS -1,847,910 over 26,879 endpoints), `mshr_alloc_avail` into the PARTID level as before. The R channel's worst is -60 ps and the read side's -347 ps, both from the `dt_rd_valid` port | -414, in the PARTID level |
-
-The answer no longer reaches the read and write sides (-3,686 and -4,217 ps
-before, -309 ps on `dt_rd_valid` and +399 ps after) or the RAM read ports.
-The fixes for the fill-pass flags and the maintenance busy flag are in
-`bll_mshr` and `bll_maint`, outside the unit, so the second run of the same
-target gives the same netlist figures.
-
-The srv top build for the top-level tests took 224 s of CPU time in
-Verilator (1,651 s wall at that load), against 108 s in the CI time of the
-known issues, and the edge top 86 s against 51 s, so part of the rise is the
-load. The srv C++ compile was stopped after 20 of 239 files to leave the
-machine to synthesis, lint and elaboration, so it was not measured.
-
-The bank queues of `bll_data` now take the late queue choice of a T4
-operation into a push flag and move the tail from it a cycle later, while
-the head and the count already include the pushed entry. With the T4 fields
-arriving at 1,600 ps (`SYNTH_EXTRA_SDC` naming an SDC with that input delay
-on the `dop_*` ports), `make synth VARIANT=srv SYNTH_TOPS=bll_data` goes from
--148 ps to +166 ps.
-
-The maintenance broadcast is now registered where it enters the slice, and
-the register block shows `BUSY` from the cycle in which the slices take it
-(architecture document, Command walk). The slice's `mt_*` ports therefore end
-at that register, and `bll_maint` and the tagpipe get the command from flops.
-The slice has not been timed again. The two units on the old paths were
-timed alone from one netlist each (`make synth VARIANT=srv
-SYNTH_TOPS="bll_tagpipe bll_maint"`), first with `syn/bll.sdc` alone, which
-gives their `mt_*` ports half a cycle as before the change, and then with
-`SYNTH_EXTRA_SDC` naming an SDC that sets the maximum input delay of the
-ports now fed from flops to the unit budget of 30% (`mt_cmd_*` of
-`bll_tagpipe`, and `mt_go`, `mt_busy` and the command fields of
-`bll_maint`). The slack of the paths from each port was read with OpenSTA
-from the netlists of that run. Neither unit is changed, so the difference
-is the arrival alone.
-
-| Unit | Paths from | Half a cycle (ps) | Fed from flops (ps) | Worst endpoint |
-|---|---|---|---|---|
-| `bll_tagpipe` | `mt_cmd_way` | -269 | +251 | `stash_dec_partid`, through the T4 decision |
-| `bll_tagpipe` | `mt_cmd_lo_line`, `mt_cmd_hi_line` | +594 | +1,115 | the T3 scope flags |
-| `bll_tagpipe` | whole unit | -269 | +107 | |
-| `bll_maint` | `mt_go` | -250 | +271 | `mt_cmd_hi_line`, through the pass-through of the GO cycle |
-| `bll_maint` | whole unit | -653 | -132 | `mt_hi_line` through the empty-range check of the GO cycle into `mt_cmd_busy`, port to port |
-
-The slack of the `bll_maint` outputs is only indicative, because its
-`mt_cmd_*` outputs keep half a cycle of output delay under the shared-port
-rule while in the slice they feed the tagpipe directly.
-
-The path from T4 into the MSHR counts is not cut yet. With
-`alloc_valid`, `alloc_partid`, `free_valid` and `free_partid` arriving at
-1,600 ps, `make synth VARIANT=srv SYNTH_TOPS=bll_mshr_alloc` gives -202 ps
-(14,734 cells, 856 flops), from `free_partid` into an unused-reservation
-count.
+Units timed alone show the same changes with their ports at the unit
+budget. `make synth VARIANT=srv SYNTH_TOPS=bll_ingress` goes from -1,074 ps
+(the MSHR credit into the PARTID level) to +201 ps in the PARTID level, and
+the R channel from -550 to +36 ps. `make synth VARIANT=srv
+SYNTH_TOPS=bll_mshr_alloc` with the T4 fields at 1,600 ps (`SYNTH_EXTRA_SDC`)
+goes from -202 to +38 ps. The unit runs' remaining negative slack is on port
+paths, which the slice runs time against their real sources.
 
 ## Layout
 
@@ -558,9 +478,9 @@ The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
 fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
 fakeregfile_32x46. The flat netlist has the same 892,658 instances. The
 worst path runs from the fill queue in `bll_mshr_table` into the PARTID
-level of the ingress issue, which is the path that `bll_ingress` alone
-shows from its `mshr_alloc_avail` port (-1,074 ps under Synthesis and
-timing). In the `make synth` run OpenSTA was
+level of the ingress issue. The netlist was made from the tree before this
+release's timing changes, which cut that path (Synthesis and timing), and
+the checks were not run again on a later netlist. In the `make synth` run OpenSTA was
 stopped to leave memory for the simulations, and it was run again on its
 own with `syn/sta.tcl` on the same netlist, after which `syn/summary.py`
 gave the row above.
