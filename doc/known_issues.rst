@@ -101,107 +101,27 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The slice misses 384 MHz. The last whole-slice runs were made on the
-       design before the changes of this release: ``make synth
-       VARIANT=srv`` gave -4,876 ps over 176,922 endpoints and ``make synth
-       VARIANT=edge`` -4,822 ps over 143,350 (829,330 cells, 126,141 flops).
-       In both the failing paths were the T4 answer into the ingress issue
-       (-4,876 and -4,822 ps through both issue arbiters, and about -3,000 ps
-       into the write side and the write-buffer and ROB RAM read ports), and
-       the T4 operation into a ``bll_mshr_wbb`` record register (-639 ps srv,
-       -744 ps edge), into ``bll_mshr_alloc`` (-481, -338) and into the bank
-       queues (-89, -521). ``bll_regs`` (+40 ps srv, +15 ps edge) and
-       ``bll_pctl`` (+357 ps, ``SYNTH_TOPS=bll_pctl``) meet the clock.
-       Since then the ingress issue side has been rebuilt on a registered
-       answer, and synthesized alone (``make synth VARIANT=srv
-       SYNTH_TOPS=bll_ingress``) it goes from -5,473 ps to -1,145 ps, now
-       through the MSHR credit and the PARTID round-robin into the named
-       PARTID register (-493 ps register to register, 168,767 cells). The
-       R channel's own worst path, -60 ps from ``dt_rd_valid`` before, is
-       now -510 ps from ``cur_valid_reg`` through the take guess, both
-       round-robins of the pick and the picked entry's fields into the
-       next-burst register. The guess came with the fix of design review B1
-       (-486 ps on that commit, 46,629 cells in the R channel), and the turn
-       hold of B2 adds one input to it (47,487 cells). Both runs gave WNS
-       -1,020 and -1,088 ps over about 27,170 endpoints, from
-       ``mshr_alloc_avail`` into the PARTID level. The
-       same target run again with this release's fill-pass and maintenance
-       fixes gives the same figures, and with the R channel's PARTID turns
-       -1,074 ps on the same path (-414 ps register to register). With the
-       MSHR credit taken from a register, a pick taken off its count from
-       the pick register and no MSHR port in the entry round-robin, the
-       PARTID level meets with +201 ps and the unit gives -209 ps (TNS
-       -67,290 ps over 26,846 endpoints, 188,921 cells). Its worst path is
-       ``dt_rd_valid`` into the read side (-209 ps), and the worst register
-       to register path (-172 ps) starts at a ROB valid flag and spends
-       about 2,070 ps in the read side's free-entry search, which is mapped
-       as a chain of about 60 AO21 cells, before ``rd_alloc_index`` enters the
-       issue side. The R channel has -6 ps register to register. The bank queues take
-       the late queue choice into a push flag, and ``bll_data`` alone meets
-       with the T4 fields arriving at 1,600 ps (+166 ps, was -148 ps, with
-       ``SYNTH_EXTRA_SDC`` setting that input delay). The slice run after
-       the ingress rebuild (``make synth VARIANT=srv SYNTH_TOPS=bll_slice``)
-       started its worst paths at ``mt_go``, into a writeback-buffer record
-       (-1,114 ps), the bank queues (-603), the stash (-298) and a ring stop
-       count (-64), and had -313 ps from a T4 flop into ``bll_mshr_alloc``.
-       The maintenance broadcast is now registered where it enters the
-       slice. Timed alone from one netlist (``make synth VARIANT=srv
-       SYNTH_TOPS="bll_tagpipe bll_maint"``), ``bll_tagpipe`` goes from -269
-       ps with its ``mt_cmd_*`` ports at half a cycle to +107 ps with them
-       fed from flops at the unit budget (``SYNTH_EXTRA_SDC``), and its paths
-       from ``mt_cmd_way`` from -269 to +251 ps. The slice has not been
-       timed again with these changes. The MSHR budget now holds a free for
-       a cycle before it counts (architecture document, MSHR reservations).
-       With the operation's fields (``alloc_valid``, ``alloc_partid``,
-       ``free_valid``, ``free_partid``) arriving at 1,600 ps, ``make synth
-       VARIANT=srv SYNTH_TOPS=bll_mshr_alloc`` now gives +38 ps, from
-       ``alloc_partid`` into a flag, where it gave -202 ps from
-       ``free_partid`` into the unused-reservation count of the previous
-       configuration. The fields are timed with ``SYNTH_EXTRA_SDC`` naming
-       an SDC that sets that input delay, and the configuration ports keep
-       half a cycle. The ingress and the T4 decision still read the flags
-       straight from registers. The netlists of ``make synth VARIANT=srv
-       SYNTH_TOPS=bll_mshr`` before and after the change, timed again in
-       OpenSTA with ``mop_valid``, ``mop_op`` and ``mop_partid`` at 1,600 ps,
-       give -831 ps and +42 ps on the paths into ``bll_mshr_alloc``.
-       ``bll_mshr`` no longer has an ``mt_go`` port. Its walk-end snapshot
-       ports come from ``bll_maint`` registers and have +597 ps at half a
-       cycle in the same netlist, so the old -1,114 ps path is gone.
-
-       The slice run's -223 ps from a ``bll_mshr_table`` flop into an egress
-       register and -141 ps in the MSHR table are both the read take. It is
-       a loop from the table's pending PARTIDs through the egress read
-       arbiter back to the table's pick of the MSHR and its line, and it
-       ends in the AR register and the MSHR state. Each unit sees the loop
-       only up to its own ports, so it is not reproduced when the units are
-       synthesized without the slice. ``make synth VARIANT=srv
-       SYNTH_TOPS="bll_mshr bll_egress"`` gives a worst register-to-register
-       path of +350 ps in ``bll_mshr`` (+399 ps before the MSHR budget
-       change) and +1,274 ps in ``bll_egress``, whose RTL is unchanged. The
-       whole-unit figures are port paths, -506 ps from ``mop_lb`` into a
-       writeback-buffer record and +196 ps in the egress. No change was kept
-       for the read take. Two rewrites of the table's pick (the line selected
-       by the one-hot lowest request instead of its index, and then the
-       search written out as a prefix OR) were slower, because synthesis
-       mapped the search as a chain of ANDs. With ``mr_take`` and
-       ``mr_take_partid`` at 1,300 ps and 100 ps of output delay on
-       ``mr_line`` and ``mr_mshr`` (``SYNTH_EXTRA_SDC``), ``make synth
-       VARIANT=srv SYNTH_TOPS=bll_mshr_table`` gave -387 ps and -463 ps
-       against -98 ps for the kept RTL. Cutting the loop with a register
-       would add a cycle to every miss.
-     - Earlier attempts fixed the flow, the register block's error path, the
-       MSHR move arbiter, the data macro controls, the memory write grant,
-       the tag bank controls, the R-channel pick and the ring stop's count
-       changes, which all meet in the slice. A first pipelined ingress cut
-       did not finish in Verilator or Yosys and was taken out of main. The
-       rebuilt one goes through Yosys in 647 CPU seconds. On the MSHR side a
-       record stage one cycle after T4 and an allocation counted a cycle
-       later were built and passed the MSHR unit tests, but with the T4
-       fields at 1,600 ps ``bll_mshr`` alone went from -1,244 ps to -1,445
-       ps (``bll_mshr_alloc`` from -846 to -1,445, ``bll_mshr_wbb`` from
-       -1,244 to -1,064), because the late free of a moving MSHR then fed
-       the new candidates. That change was not kept, and its specification
-       text was not taken either.
+   * - The slice misses 384 MHz by a few tens of picoseconds. ``make synth
+       VARIANT=srv SYNTH_TOPS=bll_slice`` gives -25 ps (TNS -160 ps over
+       168,392 endpoints) and ``make synth VARIANT=edge SYNTH_TOPS=bll_slice``
+       -70 ps (TNS -3,441 ps over 148,087 endpoints). The failing paths are
+       the T4 operation through the fill queue's conversion line into the
+       64 line compares of the write records (-25 ps srv, -21 ps edge), a
+       data bank's return slot through ``dt_rd_valid`` into the ROB's read
+       side (-18 ps srv, -70 ps edge) and a T3 compare flop into a bank read
+       or update queue (-7 ps srv). ``bll_regs`` (+40 ps srv, +9 ps edge) and
+       ``bll_pctl`` (+357 ps) meet the clock.
+     - This is the result of two attempts at the clock in this release, with
+       the figures of each run in the README (Synthesis and timing). The
+       write-record path needs a conversion line that does not wait for the
+       fill queue's hit, which is outside the writeback buffer. The read
+       side's path starts at the data unit's return arbiter and crosses the
+       R channel's bypass for an idle channel. Neither was changed further.
+       Units timed alone still show negative slack on port paths at the
+       unit budget (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``: -152
+       ps from ``dt_rd_valid``, ``SYNTH_TOPS=bll_mshr`` with the ``mop_*``
+       ports at 1,600 ps: -561 ps into the write records), which the slice
+       runs time against their real sources.
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
        took 67 minutes after set-up on the released tree (README, CI
        time), inside the 100 minutes that a two-core CI machine allows.
