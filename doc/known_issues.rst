@@ -887,6 +887,15 @@ Verification and implementation not done
        3.4 GB and runs at 5 to 8 cycles a second, while flattening it took
        10.5 GB and its Icarus build over 9 GB, so the checks stay outside
        CI. A second slice would double all of these.
+   * - The 256 KiB slice of ``make pnr`` (``SET_W`` 8 with the srv
+       ``PARTID_W`` 5) is outside the rule above, because its tag is three
+       bits longer than at 2 MiB and the 31-bit tag entry has no room for
+       them. Its units elaborate and lay out, but their tag entry fields
+       land on the wrong bits, so the runs show the size and timing of that
+       logic and not a working 256 KiB slice.
+     - The tag entry width is a constant of both shipped variants. A slice
+       reduced for layout needs the entry and the tag RAM tiles sized from
+       ``SET_W`` and ``PARTID_W``, which was not done.
    * - The MSHR line buffers keep five 72-line RAM copies and 72 x 64
        merge-mask bits in flops. In the slice run (``make synth
        VARIANT=srv``) ``bll_mshr_lb`` is 23,752 um2 with its 48 register
