@@ -776,16 +776,19 @@ nothing left, which costs one empty naming. A PARTID may be named
 when one of its counts is non-zero and the level that count waits for is
 present: ready entries and the PARTID is not held, parked reads and MSHR
 credit, parked whole-line writes and ``mshr_fq_ok``, ``NACK_WBB`` entries and
-``mshr_wbb_ok``. The last two counts need no level. The round-robin moves
+``mshr_wbb_ok``. The last two counts need no level. An entry parked on
+``NACK_TGT`` or ``NACK_LINE`` may go once a line event has been registered
+for it or its back-off has run out, so ``mshr_line_event`` lets it go from the
+next cycle and does not reach the entry round-robin directly. The round-robin moves
 past the named PARTID in every cycle in which the entry level was free to
 pick, whether or not it picked.
 
-No port of ``bll_mshr`` reaches the entry round-robin. An entry parked on
-``NACK_TGT`` or ``NACK_LINE`` may go once a line event has been registered
-for it or its back-off has run out, so ``mshr_line_event`` lets it go from
-the next cycle. The entry level takes ``mshr_fq_ok`` and ``mshr_wbb_ok``
-registered, which are the values that the PARTID level saw when it named the
-PARTID.
+Of the ports of ``bll_mshr`` only ``mshr_fq_ok`` and ``mshr_wbb_ok`` reach
+the entry round-robin, in the cycle they arrive. Taking them registered cut
+that path, but entries then went on levels a cycle old, and three saturating
+PARTIDs under their read regulators lost enough issue cycles that a read
+bucket filled (``test_regulator_three_rates``), so the levels are used as
+they arrive.
 
 The counts also hold entries that wait behind an older entry of their slot
 and parked entries whose back-off has not run out, so the named PARTID can

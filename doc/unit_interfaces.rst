@@ -96,8 +96,8 @@ the answer that parked such a read, the ingress picks no new request of the
 PARTID while the PARTID has no credit, so at most three new requests of the
 PARTID reach ``ig_req`` after that answer. Wake-up is by level: a parked
 request whose resource is available may be retried in any cycle once its
-park is registered. A line event, ``mshr_fq_ok`` and ``mshr_wbb_ok`` take
-effect in the cycle after the one in which they are seen.
+park is registered. A line event takes effect in the cycle after the one in
+which it is seen.
 
 Fill passes
 ~~~~~~~~~~~

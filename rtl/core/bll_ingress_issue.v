@@ -185,13 +185,11 @@ module bll_ingress_issue #(
     endcase
   end
 
-  // Line events, the back-off timer and the MSHR levels. An event up to one
-  // cycle before the answer counts for it, because it can fall between the T4
-  // decision and the registered answer.
+  // Line events and the back-off timer. An event up to one cycle before the
+  // answer counts for it, because it can fall between the T4 decision and the
+  // registered answer.
   reg line_event_reg;
   reg line_event_old_reg;
-  reg fq_ok_reg;
-  reg wbb_ok_reg;
   reg [3:0] timer_reg;
   reg throttle_old_reg;
   wire tick = (timer_reg == 4'hf);
@@ -201,15 +199,11 @@ module bll_ingress_issue #(
     if (!rst_n) begin
       line_event_reg <= 1'b0;
       line_event_old_reg <= 1'b0;
-      fq_ok_reg <= 1'b0;
-      wbb_ok_reg <= 1'b0;
       timer_reg <= 4'd0;
       throttle_old_reg <= 1'b0;
     end else begin
       line_event_reg <= mshr_line_event;
       line_event_old_reg <= line_event_reg;
-      fq_ok_reg <= mshr_fq_ok;
-      wbb_ok_reg <= mshr_wbb_ok;
       timer_reg <= timer_reg + 4'd1;
       throttle_old_reg <= rd_throttle;
     end
@@ -388,15 +382,14 @@ module bll_ingress_issue #(
 
       // Wake-up levels. MSHR credit is that of the named PARTID, which is the
       // only one whose entries can be candidates. A line event wakes from
-      // event_reg in the next cycle, and the MSHR levels are taken a cycle
-      // late, as the PARTID level saw them when it named the PARTID. This
-      // keeps the ports out of the entry round-robin.
+      // event_reg in the next cycle, which keeps the port out of the entry
+      // round-robin.
       reg awake;
       always @(*) begin
         case (reason_reg)
-          `BLL_RSP_NACK_MSHR: awake = IsWrite ? fq_ok_reg : named_credit;
+          `BLL_RSP_NACK_MSHR: awake = IsWrite ? mshr_fq_ok : named_credit;
           `BLL_RSP_NACK_TGT, `BLL_RSP_NACK_LINE: awake = event_reg || (ticks_reg == BackoffTicks);
-          `BLL_RSP_NACK_WBB: awake = wbb_ok_reg;
+          `BLL_RSP_NACK_WBB: awake = mshr_wbb_ok;
           default: awake = 1'b1;
         endcase
       end
