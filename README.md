@@ -184,8 +184,8 @@ formal was not recorded.
 
 ## Measured results
 
-Seed 1, from the two-core run of `bash .ci/run` on the merged design given
-under CI time, both variants unless noted. Each figure names the test that
+Seed 1, from the eight-core run of `bash .ci/run` on the released design
+given under CI time, both variants unless noted. Each figure names the test that
 measured it (`make test VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
@@ -193,30 +193,28 @@ measured it (`make test VARIANT=... TESTS=...`).
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
 | R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds (`make test`, not in the CI share) | 0 in each of 4 rounds | `test_r_partid_round_robin` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.329 | 0.249 | `test_miss_bandwidth` |
-| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.311 at 200 cycles | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.316 (missed) | 0.250 | `test_writeback_bandwidth` |
+| R turns with RREADY dropped on a burst's last beat, 12 rounds | at most one | worst 1 | worst 2, in rounds 3 and 5 (missed) | `test_r_stall_last_beat` |
+| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.326 | 0.250 | `test_miss_bandwidth` |
+| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.310 at 200 cycles (missed) | | `test_miss_bandwidth_unit` |
+| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.327 | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate, hypervisor set-up | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.4, +18.3% (missed) | 17.0 to 18.1, +6.5% | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.8, +13.4% | 17.0 to 18.1, +6.1% | `test_isolation_other_sets` |
-| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.277 and 0.278 (missed) | 0.170 and 0.170 (missed) | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 20.7 and 18.8 | 17.1 to 18.7 and 18.6 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
-| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 4 lines | 1 line | `test_quota_even` |
-| Quotas: the same, skewed addresses | as above | 3 lines | none | `test_quota_skewed` |
-| Quotas: the same, one slice | as above | none (34 under) | none (1 under) | `test_quota_one_slice` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.5, +18.8% (missed) | 17.0 to 21.8, +28.4% (missed) | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.4, +10.5% | 17.0 to 21.1, +23.8% (missed) | `test_isolation_other_sets` |
+| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.277 and 0.278 (missed) | 0.250 and 0.250 | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 18.3 | 17.1 to 26.2 and 25.8 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
+| Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | 1 line | `test_quota_even` |
+| Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
+| Quotas: the same, one slice | as above | none (21 under) | none (1 under) | `test_quota_one_slice` |
 | Controller fair speedup against the reference search, 40 mixes | at least 95% on every mix | worst 0.956, median 0.997, 40 of 40 mixes at 95% | no controller | `test_mix_quality` |
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
-| Formal proofs on `bll_mshr` (one entry per line, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
+| Formal proofs on `bll_mshr` (one entry per line with closed fill-queue entries, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the two-core `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
-| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.5% of 5,018 lines, 97.8% of 20,867 branches, 74 of 74 cover bins, from the 307 runs of the CI suite (199 srv, 108 edge) in the two-core `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
+| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
+| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.6% of lines, 98.2% of branches, 74 of 74 cover bins, from the test runs of the CI suite in the `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
 
-The last two rows come from the two-core run under CI time. The branch count
-is lower than in the run before it, which merged both variants' whole suites,
-because Verilator counts the branches of each build apart and the edge unit
-builds are no longer in CI. The missed targets and the failing tests are
+The last two rows come from the same run. The missed targets and the failing tests are
 listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Synthesis and timing
