@@ -503,7 +503,7 @@ Failing tests
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
-   * - ``test_r_stall_last_beat`` (srv and edge)
+   * - ``test_r_stall_last_beat`` (edge)
      - Design review B1. PARTID 3 streams read hits with RREADY high, and
        RREADY falls in the cycle in which R shows the last beat of one of
        its bursts. A read hit of PARTID 1 accepted during the stall must
@@ -516,7 +516,8 @@ Failing tests
        15 cycles after the hit's AR. The ports do not show whether the
        hit's first row had reached the ingress by then, so it is not known
        whether the R channel or the test's assumption of the unloaded hit
-       latency is at fault. The srv run was not made.
+       latency is at fault. The srv run passes, with at most one further burst
+       in every round (``make test VARIANT=srv TESTS=test_r_stall_last_beat``).
 
 Tests run only in make regress
 ------------------------------
