@@ -23,9 +23,10 @@ Targets missed
        VARIANT=srv`` and ``VARIANT=edge``,
        ``TESTS=test_isolation_stream,test_isolation_other_sets``), the srv
        tenant's mean read latency goes from 13.0 cycles solo to 15.5
-       (+19.3%) beside the aggressor in its sets, against 15%, and to 14.5
-       (+11.7%) with the aggressor in other sets. The srv aggressor reaches
-       0.276 and 0.278 line reads a cycle against 0.29. In edge the
+       (+18.8%) beside the aggressor in its sets, against 15%, and to 14.4
+       (+10.5%) with the aggressor in other sets. The srv aggressor reaches
+       0.277 and 0.278 line reads a cycle against 0.29 (figures of the last
+       ``bash .ci/run``). In edge the
        aggressor now reaches 0.250 in both runs against 0.22 (0.170 before
        the change), but the tenant goes from 17.0 to 21.8 (+28.4%) and 21.1
        (+23.8%), where it was at 18.1 in both. The hit rate stays at 100%.
