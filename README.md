@@ -113,42 +113,32 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite | two cores of the shared 8-core build machine (`taskset -c 0,1`, `JOBS=2`), with `make regress` on the other six cores for its first 32 minutes | 350 passed, 0 failed: 302 tests with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,030 s (67 min) | `bash .ci/run` |
-| CI suite, first cut of the share, before this release's last RTL changes | the same two cores, beside other builds | 339 passed, 0 failed | 3,843 s (64 min) | `bash .ci/run` |
-| CI suite | the eight cores of the build machine (`JOBS=8`), with nothing else running | 350 passed, 0 failed, the same tree and results as the first row. Stages finished after formal 169 s, lint and elab edge 172 s, elab srv 514 s, lint srv 899 s, tests 1,112 s, coverage 1,117 s and mutant rows 1,933 s, which run one at a time | 1,933 s (32 min) | `bash .ci/run` |
-| Every test of both variants, plain builds | six cores of the shared 8-core build machine (`taskset -c 2-7`, `JOBS=6`), beside the two-core CI run | 531 passed, 0 failed, 5 known failures (both isolation tests in both variants, srv writeback bandwidth), 6,945 CPU seconds, of which the srv `test_epoch_apply_wait` 1,540 s | 1,908 s (32 min) | `make regress` |
+| CI suite of this release, on the tree before the ingress entry level went back to the MSHR levels as they arrive | the eight cores of the build machine (`JOBS=8`), shared with two slice synthesis runs and two layout runs | 369 passed, 1 failed: 327 test runs with 5 known failures and `test_regulator_three_rates` failing in edge (which led to that change), 42 mutant rows, lint and elab of both variants, coverage and formal | 2,544 s (42 min) | `bash .ci/run` |
+| CI suite of the previous release | two cores of the build machine (`taskset -c 0,1`, `JOBS=2`) | 350 passed, 0 failed | 4,030 s (67 min) | `bash .ci/run` |
 
-The first row and `make regress` ran on the same tree, and the stage times
-below are from the first row. The stages overlap, so each has its own wall
-time and the time after the start of CI at which it finished.
+After the change to the entry level, the five regulator tests, the two
+reservation tests, the random tests, the bandwidth and latency tests and the
+ingress unit tests were run again in edge, and the bandwidth tests, the
+ingress unit tests and `test_regulator_three_rates` in srv (`make test`
+with those `TESTS`). `make regress` was not run on this release's tree, and
+the CI suite was not timed on two cores. The CI share now holds 327 test
+runs against 302 in the previous release, among them the R stall test in
+both variants, the fill target tests in edge and the unit tests of the
+target service.
+
+The stages of the eight-core run overlap, so each has its own wall time and
+the time after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make elab VARIANT=edge` | 476 s | 476 s |
-| `make lint VARIANT=edge` | 497 s | 497 s |
-| `make formal` (seven tasks) | 582 s | 582 s |
-| `make elab VARIANT=srv` | 1,120 s | 1,120 s |
-| `make lint VARIANT=srv` | 1,628 s | 1,628 s |
-| tests of both variants on coverage builds | 3,359 s | 3,359 s |
-| coverage merge | 5 s | 3,364 s |
-| mutant rows | 4,030 s | 4,030 s |
-
-The largest steps in CPU seconds, from the `TIME` lines of the same run:
-
-| Step | CPU time |
-|---|---|
-| srv top build with coverage (Verilator 317 s, C++ 1,004 s) | 1,321 s |
-| edge top build with coverage (Verilator 66 s, C++ 423 s) | 489 s |
-| edge top-level tests, 108 runs | 1,819 s, of which `test_epoch_apply_wait` 722 s |
-| srv top-level tests, 19 runs | 880 s, of which `test_partition_control` 276 s, `test_random_every_partid` 153 s and `test_random_one_slice` 121 s |
-| unit harness builds, 21 at srv sizes | 562 s |
-| unit tests, 180 runs | 336 s |
-| mutant rows, 39 run, each on one unit test but row 8 | 1,509 s, of which row 8 (a plain edge top build and its test) 465 s |
-
-The Verilator run and the compile of the srv top took more CPU time than in
-the first cut (148 s and 960 s), partly because the build machine ran `make
-regress` on its other cores at the same time. The CPU time of lint, elab and
-formal was not recorded.
+| `make elab VARIANT=edge` | 667 s | 667 s |
+| `make lint VARIANT=edge` | 724 s | 724 s |
+| `make formal` (seven tasks) | 915 s | 915 s |
+| `make elab VARIANT=srv` | 1,379 s | 1,379 s |
+| `make lint VARIANT=srv` | 1,701 s | 1,701 s |
+| tests of both variants on coverage builds | 1,818 s | 1,818 s |
+| coverage merge | 4 s | 1,822 s |
+| mutant rows | 2,544 s | 2,544 s |
 
 ## What works on main
 
