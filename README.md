@@ -313,7 +313,7 @@ its parameters (`VERILOG_TOP_PARAMS`) and the reason for them.
 |---|---|---|
 | `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
 | `bll_occring` | 60,436 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
-| `bll_slice` | 946,094 at 2 MiB | unit by unit at 256 KiB (`SET_W` 8), each unit with the other parameters that the srv slice gives it. `bll_maint` is run whole and `bll_cfgstop` with 8 PARTIDs. `bll_tagpipe` is run as `bll_tagpipe_admit`, `bll_tagpipe_compare`, `bll_tagpipe_scope` and `bll_tagpipe_decide`, and `bll_tagpipe_rows` as one of its four bank write queues (`bll_tagpipe_wq`). The logic of `bll_tagpipe` and `bll_tagpipe_rows` outside these units is not laid out. |
+| `bll_slice` | 970,554 at 2 MiB | unit by unit at 256 KiB (`SET_W` 8), each unit with the other parameters that the srv slice gives it. At that size the tag is three bits longer than the tag entry holds (known issues). `bll_maint` is run whole and `bll_cfgstop` with 8 PARTIDs. `bll_tagpipe` is run as `bll_tagpipe_admit`, `bll_tagpipe_compare`, `bll_tagpipe_scope` and `bll_tagpipe_decide`, and `bll_tagpipe_rows` as one of its four bank write queues (`bll_tagpipe_wq`). The logic of `bll_tagpipe` and `bll_tagpipe_rows` outside these units is not laid out. |
 
 A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis. The rule matches ports by name, so a
