@@ -102,16 +102,19 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The slice misses 384 MHz by a few tens of picoseconds. ``make synth
-       VARIANT=srv SYNTH_TOPS=bll_slice`` gives -25 ps (TNS -160 ps over
-       168,392 endpoints) and ``make synth VARIANT=edge SYNTH_TOPS=bll_slice``
-       -70 ps (TNS -3,441 ps over 148,087 endpoints). The failing paths are
-       the T4 operation through the fill queue's conversion line into the
-       64 line compares of the write records (-25 ps srv, -21 ps edge), a
-       data bank's return slot through ``dt_rd_valid`` into the ROB's read
-       side (-18 ps srv, -70 ps edge) and a T3 compare flop into a bank read
-       or update queue (-7 ps srv). ``bll_regs`` (+40 ps srv, +9 ps edge) and
-       ``bll_pctl`` (+357 ps) meet the clock.
+   * - The slice misses 384 MHz by a few picoseconds. ``make synth
+       VARIANT=srv SYNTH_TOPS=bll_slice`` gives -7 ps (TNS -17 ps over
+       168,390 endpoints) and ``make synth VARIANT=edge SYNTH_TOPS=bll_slice``
+       -32 ps (TNS -80 ps over 148,086 endpoints). The failing paths are a
+       T3 compare flop through the T4 decision into a bank read or update
+       queue (-7 and -2 ps srv), the T4 operation through the fill queue's
+       conversion line into the write records (-1 ps srv) and a data bank's
+       return slot through ``dt_rd_valid`` into the ROB's read side (-32 ps
+       edge). In the run before the last change to the ingress issue side
+       the write records were at -25 ps and the read side at -70 ps, so
+       these paths sit within the variation of the synthesis runs.
+       ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357 ps) meet
+       the clock.
      - This is the result of two attempts at the clock in this release, with
        the figures of each run in the README (Synthesis and timing). The
        write-record path needs a conversion line that does not wait for the

@@ -246,14 +246,14 @@ line is not understood.
 The slices of the released tree were synthesized with `make synth
 VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
 SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
-VARIANT=srv` and `VARIANT=edge` of the tree before the last R channel and
-writeback buffer changes, which do not touch them. Both slices miss 384 MHz
-by a few tens of picoseconds on a few paths, which the known issues list.
+VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
+later changes do not touch them. Both slices miss 384 MHz by a few
+picoseconds on a few paths, which the known issues list.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice` | 970,554 | 139,595 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,778 | -25 (TNS -160 over 168,392 endpoints) | a T3 compare flop through the T4 decision and the fill queue's conversion line into a write record of `bll_mshr_wbb` |
-| edge `bll_slice` | 868,008 | 130,812 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,459 | -70 (TNS -3,441 over 148,087 endpoints) | a data bank's return slot through `dt_rd_valid` into the ROB's read side |
+| srv `bll_slice` | 970,864 | 139,593 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,821 | -7 (TNS -17 over 168,390 endpoints) | a T3 compare flop through the T4 decision into a bank read queue |
+| edge `bll_slice` | 867,624 | 130,810 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,387 | -32 (TNS -80 over 148,086 endpoints) | a data bank's return slot through `dt_rd_valid` into the ROB's read side |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
 | `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
@@ -262,14 +262,14 @@ The units of the two slices, from the same runs:
 
 | Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
 |---|---|---|---|---|---|
-| `u_mshr` | 223,027 | 26,078 | -25 | -21 | into a write record of `bll_mshr_wbb`, as above |
-| `u_ingress` | 200,321 | 24,630 | -18 | -70 | a data bank's return slot into the ROB's read side |
+| `u_mshr` | 223,733 | 26,078 | -1 | 1 | a T3 compare flop through the T4 decision and the fill queue's conversion line into a write record |
 | `u_data` | 207,339 | 35,986 | -7 | 59 | a T3 compare flop into a bank read queue |
+| `u_ingress` | 199,925 | 24,628 | 4 | -32 | a data bank's return slot into the ROB's read side |
 | `u_tagpipe` | 119,029 | 20,480 | 402 | 396 | a line lock into a tag write queue |
 | `u_umon` | 69,251 | 10,167 | 535 | 677 | a configuration read address into the monitors |
 | `u_occring` | 60,551 | 6,567 | 372 | 346 | a T3 compare flop into a count |
 | `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
-| `u_egress` | 30,244 | 3,916 | 58 | 256 | a `bll_mshr_table` flop into the read arbiter |
+| `u_egress` | 30,244 | 3,916 | 58 | 339 | a `bll_mshr_table` flop into the read arbiter |
 | `u_stash` | 8,197 | 672 | 286 | 350 | a T3 compare flop into the stash counts |
 | `u_maint` | 1,488 | 244 | 605 | 782 | `scrub_interval` into the scrubber |
 
@@ -281,7 +281,11 @@ the same targets:
 | Before the changes of this release | not finished | -795, from the fill queue through `mshr_fq_ok` into the ingress PARTID level |
 | MSHR credit from a register, MSHR budget with the free held a cycle, free ROB entry from a scan, R turns under stalls, fill rows | -492, in the R channel's pick | -312, the same |
 | R channel picks made for both outcomes of the take guess | -274, into a write record | -246, the same |
-| Free write records picked ahead of the T4 operation, records compared with the operation line and the conversion line side by side (released) | -25 | -70 |
+| Free write records picked ahead of the T4 operation, records compared with the operation line and the conversion line side by side | -25, into a write record | -70, into the ROB's read side |
+| The ingress entry level back on `mshr_fq_ok` and `mshr_wbb_ok` as they arrive (released) | -7, into a bank read queue | -32, into the ROB's read side |
+
+The last step changed only the ingress issue side, so the smaller figures
+of the other units in that run are synthesis variation.
 
 Units timed alone show the same changes with their ports at the unit
 budget. `make synth VARIANT=srv SYNTH_TOPS=bll_ingress` goes from -1,074 ps
