@@ -126,10 +126,12 @@ Targets missed
        ps from ``dt_rd_valid``, ``SYNTH_TOPS=bll_mshr`` with the ``mop_*``
        ports at 1,600 ps: -561 ps into the write records), which the slice
        runs time against their real sources.
-   * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
-       took 67 minutes after set-up on the released tree (README, CI
-       time), inside the 100 minutes that a two-core CI machine allows.
-       On eight cores it took 32 minutes.
+   * - CI runs past its half-hour aim. On eight cores shared with two
+       slice synthesis runs ``bash .ci/run`` took 37 minutes after set-up
+       on the released tree (README, CI time). On two cores it took 67
+       minutes on the previous release's tree, inside the 100 minutes that
+       a two-core CI machine allows, and it was not timed on two cores
+       again with this release's 25 further test runs.
      - The two top builds alone take 1,810 CPU seconds, and the edge
        run of ``test_epoch_apply_wait`` 722. The srv run of that
        test and the other runs listed under `Tests run only in make

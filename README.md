@@ -113,32 +113,29 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite of this release, on the tree before the ingress entry level went back to the MSHR levels as they arrive | the eight cores of the build machine (`JOBS=8`), shared with two slice synthesis runs and two layout runs | 369 passed, 1 failed: 327 test runs with 5 known failures and `test_regulator_three_rates` failing in edge (which led to that change), 42 mutant rows, lint and elab of both variants, coverage and formal | 2,544 s (42 min) | `bash .ci/run` |
+| CI suite of this release | the eight cores of the build machine (`JOBS=8`), shared with two slice synthesis runs | 370 passed, 0 failed: 327 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 2,216 s (37 min) | `bash .ci/run` |
+| CI suite of this release, on the tree before the ingress entry level went back to the MSHR levels as they arrive | the same eight cores, shared with two slice synthesis runs and two layout runs | 369 passed, 1 failed: `test_regulator_three_rates` failed in edge, which led to that change | 2,544 s (42 min) | `bash .ci/run` |
 | CI suite of the previous release | two cores of the build machine (`taskset -c 0,1`, `JOBS=2`) | 350 passed, 0 failed | 4,030 s (67 min) | `bash .ci/run` |
 
-After the change to the entry level, the five regulator tests, the two
-reservation tests, the random tests, the bandwidth and latency tests and the
-ingress unit tests were run again in edge, and the bandwidth tests, the
-ingress unit tests and `test_regulator_three_rates` in srv (`make test`
-with those `TESTS`). `make regress` was not run on this release's tree, and
-the CI suite was not timed on two cores. The CI share now holds 327 test
+`make regress` was not run on this release's tree, and the CI suite was
+not timed on two cores. The CI share now holds 327 test
 runs against 302 in the previous release, among them the R stall test in
 both variants, the fill target tests in edge and the unit tests of the
 target service.
 
-The stages of the eight-core run overlap, so each has its own wall time and
+The stages of the first run overlap, so each has its own wall time and
 the time after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make elab VARIANT=edge` | 667 s | 667 s |
-| `make lint VARIANT=edge` | 724 s | 724 s |
-| `make formal` (seven tasks) | 915 s | 915 s |
-| `make elab VARIANT=srv` | 1,379 s | 1,379 s |
-| `make lint VARIANT=srv` | 1,701 s | 1,701 s |
-| tests of both variants on coverage builds | 1,818 s | 1,818 s |
-| coverage merge | 4 s | 1,822 s |
-| mutant rows | 2,544 s | 2,544 s |
+| `make elab VARIANT=edge` | 441 s | 441 s |
+| `make lint VARIANT=edge` | 457 s | 457 s |
+| `make formal` (seven tasks) | 595 s | 595 s |
+| `make elab VARIANT=srv` | 978 s | 978 s |
+| `make lint VARIANT=srv` | 1,386 s | 1,386 s |
+| tests of both variants on coverage builds | 1,513 s | 1,513 s |
+| coverage merge | 5 s | 1,519 s |
+| mutant rows | 2,216 s | 2,216 s |
 
 ## What works on main
 
