@@ -173,8 +173,9 @@ module bll_ingress_read #(
   wire [NUM_PARTIDS-1:0] at_cap;
 
   // Free entry, lowest first
-  // The scan and the encode are written as log-depth OR trees, because a
-  // priority loop was mapped as a chain of about 60 cells.
+  // The pick is the R channel's prefix-OR round-robin with no pointer, and the
+  // encode is an OR tree per bit, because a priority loop was mapped as a
+  // chain of about 60 cells.
   function automatic [NumRob-1:0] index_mask;
     input integer bit_index;
     integer position;
@@ -185,21 +186,23 @@ module bll_ingress_read #(
     end
   endfunction
 
-  localparam integer FreeLevels = (NumRob > 1) ? $clog2(NumRob) : 1;
-  wire [NumRob-1:0] free_scan[0:FreeLevels];
-  assign free_scan[0] = ~valid_reg;
+  wire [NumRob-1:0] free_grant;
+  wire              free_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NumRob-1:0] free_mask_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar free_level;
-  generate
-    for (free_level = 0; free_level < FreeLevels; free_level = free_level + 1) begin : g_free_scan
-      assign free_scan[free_level+1] = free_scan[free_level] |
-          (free_scan[free_level] << (1 << free_level));
-    end
-  endgenerate
+  bll_ingress_pick #(
+      .N(NumRob)
+  ) u_free_pick (
+      .request  (~valid_reg),
+      .mask     ({NumRob{1'b0}}),
+      .any      (free_found),
+      .grant    (free_grant),
+      .mask_next(free_mask_unused)
+  );
 
-  wire [NumRob-1:0] free_grant = ~valid_reg & ~(free_scan[FreeLevels] << 1);
-  wire              free_found = free_scan[FreeLevels][NumRob-1];
-  wire [  RobW-1:0] free_index;
+  wire [RobW-1:0] free_index;
 
   genvar free_bit;
   generate
@@ -247,11 +250,11 @@ module bll_ingress_read #(
 
   // Incoming line beats, the data unit first. The fill queue sends only the
   // rows that the burst reads, so every fill row takes a write cycle.
-  wire             fill_valid;
-  wire [FillW-1:0] fill_beat;
-  wire [ RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
+  wire              fill_valid;
+  wire [ FillW-1:0] fill_beat;
+  wire [  RobW-1:0] fill_index = fill_beat[FillW-1-:RobW];
   wire [BEAT_W-1:0] fill_row = fill_beat[DATA_W+1+:BEAT_W];
-  wire             fill_take = fill_valid && !dt_rd_valid;
+  wire              fill_take = fill_valid && !dt_rd_valid;
 
   bll_skid #(
       .WIDTH(FillW)
