@@ -705,6 +705,36 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        at the AR of ID 5. The sweep must have rounds in the window and after
        it
 
+.. list-table:: ``test_fill_giveway``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_fill_aged_under_hits``
+     - Six one-row misses of PARTID 3 to a set whose bank PARTID 1 keeps busy
+       with hits from 64 reads in flight must return the memory bytes within
+       their solo latency plus the waits that the T0 and bank rules allow,
+       while every PARTID 1 read hits
+   * - ``test_hit_and_fill_same_line``
+     - A PARTID at its ceiling with one line in the set misses on a new line,
+       so its fill evicts the old one, and a read of the new line (from 8
+       cycles before the memory data to 22 after) and eight reads of the old
+       line are placed around the fill. Each must return its own line's bytes,
+       with reads of the new line on both sides of the install and a hit of
+       the old line whose data leaves after it
+   * - ``test_fill_queue_full_under_hits``
+     - 48 one-row misses in one bank (memory at 240 cycles) beside hits of
+       that bank must each return the memory bytes from one fetch, more than
+       13 lines must wait for their fill at once, and the misses must complete
+       at no less than the rate of the slowest step of the fill path
+   * - ``test_refetch_under_giveway``
+     - Correctable, clean uncorrectable and dirty uncorrectable words on nine
+       lines of a bank that takes hits and fresh misses. The reads must return
+       corrected data, memory data from one refetch, or SLVERR on every beat
+       with the line kept, and log ``DATA_CORR``, ``DATA_CLEAN`` or
+       ``DATA_DIRTY`` with the reader's PARTID and way
+
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as
 ``test_fill_under_hit_streams``, C4 being in ``test_maintenance``) and the

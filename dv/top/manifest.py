@@ -28,6 +28,7 @@ BUILDS = [
             "test_sharing",
             "test_r_stall",
             "test_fill_targets",
+            "test_fill_giveway",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
