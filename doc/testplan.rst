@@ -712,10 +712,10 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - Test
      - Stimulus and specific checks
    * - ``test_fill_aged_under_hits``
-     - Six one-row misses of PARTID 3 to a set whose bank PARTID 1 keeps busy
-       with hits from 64 reads in flight must return the memory bytes within
-       their solo latency plus the waits that the T0 and bank rules allow,
-       while every PARTID 1 read hits
+     - Six one-row misses of PARTID 3 to a set in which PARTID 1 hits from 64
+       reads in flight, as fast as its bank serves them. Each must return the
+       memory bytes within its solo latency plus the waits that the T0 and
+       bank rules allow, and every PARTID 1 read must hit
    * - ``test_hit_and_fill_same_line``
      - A PARTID at its ceiling with one line in the set misses on a new line,
        so its fill evicts the old one, and a read of the new line (from 8
@@ -730,9 +730,10 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        at no less than the rate of the slowest step of the fill path
    * - ``test_refetch_under_giveway``
      - Correctable, clean uncorrectable and dirty uncorrectable words on nine
-       lines of a bank that takes hits and fresh misses. The reads must return
-       corrected data, memory data from one refetch, or SLVERR on every beat
-       with the line kept, and log ``DATA_CORR``, ``DATA_CLEAN`` or
+       lines of a bank that takes hits and fresh misses, each read sent 0 to
+       16 cycles after the memory data of a fill in that bank. The reads must
+       return corrected data, memory data from one refetch, or SLVERR on every
+       beat with the line kept, and log ``DATA_CORR``, ``DATA_CLEAN`` or
        ``DATA_DIRTY`` with the reader's PARTID and way
 
 ``test_review`` holds the design review tests under the names of the review

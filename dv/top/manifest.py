@@ -51,6 +51,7 @@ BUILDS = [
             "test_r_stall_last_beat": 20,
             "test_ecc_refetch_during_target_service": 60,
             "test_first_cycle_after_power_on": 10,
+            "test_hit_and_fill_same_line": 15,
         },
     },
 ]

@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from dv.env import coverage  # noqa: E402
-from dv.env.bench import TestFailure, run  # noqa: E402
+from dv.env.bench import run  # noqa: E402
 from dv.model import axi  # noqa: E402
 from dv.model.variant import BANKS, LINE_BYTES  # noqa: E402
 
@@ -185,13 +185,13 @@ async def fill_aged_under_hits(bench):
     latency, for the two-cycle ingress wait of a quiet PARTID, 18 cycles at T0 (four lost
     cycles of source arbitration, four of grace, six of drain and four queued rows), 12
     line reads of rows cycles at the bank (four reads before an update, four give-ways,
-    three other banks' fills on the port, its own write), a fill-row wait of 16 cycles
+    three other banks' fills on the port, its own write) and two for the port request and
+    register stage, a fill-row wait of 16 cycles
     plus every row of the hits in flight, and one other burst on R."""
     v = bench.variant
     port = bench.ports[0]
     home = 300
-    sets = [home + BANKS * k for k in range(4)]
-    hits = HitStream(bench, 1, [bench.address(0, s, k) for s in sets for k in range(8)], workers=16, depth=4)
+    hits = HitStream(bench, 1, [bench.address(0, home, k) for k in range(8)], workers=16, depth=4)
     await hits.warm()
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
     before = await counts(bench, 1)
@@ -437,13 +437,19 @@ async def refetch_under_giveway(bench):
 
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
     bench.model.disturb(0, "ECC errors beside fills")
-    misses = MissStream(bench, 3, [home + 128 + b + BANKS * k for b in range(BANKS) for k in range(8)], workers=8)
+    miss_sets = [home + 128 + b + BANKS * k for b in range(BANKS) for k in range(8)]
+    misses = MissStream(bench, 3, miss_sets, workers=24)
     hits.start()
     misses.start()
     await bench.cycles(200)
 
+    def bank_fill_since(first):
+        return [r for r in bench.memory_read_log[first:]
+                if "last_r_cycle" in r and v.set_of(r["addr"]) % BANKS == 0 and r["user"] & 0x1F == 3]
+
     for index, (kind, line) in enumerate(zip(kinds, lines)):
-        where = f"{kind} round {index}"
+        delay = 2 * index
+        where = f"{kind} round {index}, {delay} cycles after a fill's data"
         word = index % 8
         expected = image(bench, line)
         original = bench.backdoor.data_codeword(line, word)
@@ -454,6 +460,11 @@ async def refetch_under_giveway(bench):
         if kind == "data_uncorrectable_dirty":
             bench.model.expect_read_error(line)
 
+        # the read reaches T4 about when a fill of the same bank is queued there
+        first_fill = len(bench.memory_read_log)
+        await bench.until(lambda: bank_fill_since(first_fill), limit=2000, what="memory data of a fill in bank 0")
+        fill = bank_fill_since(first_fill)[0]
+        await bench.until(lambda: bench.cycle() >= fill["last_r_cycle"] + delay, limit=delay + 2, what="read point")
         first = len(bench.read_log)
         event = port.start_read(line, LINE_BYTES, arid=2, partid=partid)
         txn = await accepted_since(bench, 2, line, first)
@@ -485,7 +496,8 @@ async def refetch_under_giveway(bench):
             bench.expect(written.resp == axi.OKAY, f"{where}: repairing write got {written.resp}")
             result = await port.read(line, LINE_BYTES, arid=2, partid=partid)
             bench.expect(result.resp == axi.OKAY, f"{where}: read after the repairing write got {result.resp}")
-        report(bench, f"{where}: read AR {txn.ar_cycle} done {txn.done_cycle}, refetches {refetches}")
+        report(bench, f"{where}: fill data at {fill['last_r_cycle']}, read AR {txn.ar_cycle} done "
+                      f"{txn.done_cycle}, refetches {refetches}")
 
     await misses.finish()
     rate = await hits.finish()
