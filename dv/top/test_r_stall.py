@@ -77,7 +77,7 @@ class ReadyDriver:
             cycle = self.bench.cycle()
             valid, ready, last = self.bit("s_axi_rvalid"), self.bit("s_axi_rready"), self.bit("s_axi_rlast")
             rid = (int(dut.s_axi_rid.value) >> (self.slice_index * self.width)) & ((1 << self.width) - 1)
-            self.samples[cycle] = (valid, ready, rid if valid else None, self.beat)
+            self.samples[cycle] = (valid, ready, rid if valid else None, self.beat, last)
             if valid and ready:
                 self.beat = 0 if last else self.beat + 1
             self.vector.set(self.slice_index, int(self.next_ready(cycle, valid, ready, last)))
@@ -116,6 +116,60 @@ class ReadyDriver:
         return True
 
 
+class RowWatch:
+    """Read requests and data-unit rows at the ingress of one slice."""
+
+    def __init__(self, bench, slice_index):
+        self.bench = bench
+        self.ingress = bench.dut.g_slice[slice_index].u_slice.u_ingress
+        self.requests = []
+        self.rows = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        ingress = self.ingress
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            cycle = self.bench.cycle()
+            if int(ingress.ig_req_valid.value) and int(ingress.ig_req_ready.value) and \
+                    not int(ingress.ig_req_write.value):
+                self.requests.append((cycle, int(ingress.ig_req_line.value), int(ingress.ig_req_partid.value),
+                                      int(ingress.ig_req_handle.value)))
+            if int(ingress.dt_rd_valid.value):
+                self.rows.append((cycle, int(ingress.dt_rd_handle.value), int(ingress.dt_rd_beat.value)))
+
+    def rows_since(self, start):
+        return len([row for row in self.rows if row[0] >= start])
+
+    def first_row(self, addr, partid, since):
+        """Cycle in which row 0 of the read of addr by partid reached the ingress."""
+        line = (addr >> 6) & ((1 << 34) - 1)
+        handles = [(cycle, handle) for cycle, req_line, req_partid, handle in self.requests
+                   if cycle >= since and req_line == line and req_partid == partid]
+        if not handles:
+            return None
+        asked, handle = handles[0]
+        arrived = [cycle for cycle, row_handle, beat in self.rows
+                   if cycle > asked and row_handle == handle and beat == 0]
+        return arrived[0] if arrived else None
+
+
+def presented(samples, start, end):
+    """(cycle, RID) of every burst whose first beat is on R for the first time in start..end."""
+    shown = False
+    bursts = []
+    for cycle in range(start, end + 1):
+        if cycle not in samples:
+            continue
+        valid, ready, rid, beat, last = samples[cycle]
+        if valid and beat == 0 and not shown:
+            bursts.append((cycle, rid))
+            shown = True
+        if valid and ready:
+            shown = not last
+    return bursts
+
+
 async def wait_ar(bench, arid, addr, since):
     await bench.until(lambda: any(t.arid == arid and t.addr == addr and t.ar_cycle >= since
                                   for t in bench.read_log[-40:]), limit=400, what=f"AR of ID {arid}")
@@ -133,14 +187,16 @@ async def r_stall_last_beat(bench):
     last = v.beats - 1
     bench.memory[0].set_latency(read=(20, 20))
     driver = ReadyDriver(bench, 0)
+    watch = RowWatch(bench, 0)
 
     # (kind, phase, bursts before the drop, stall length, tenant offset)
     # kind "stall": the tenant's AR comes this many cycles after the drop.
     # kind "waiting": RREADY drops at the first wanted beat this many cycles
     # after the tenant's AR.
-    # Every stall outlasts the tenant's hit latency, so its data is in the
-    # slice when RREADY rises. A hit accepted while R streams can take longer
-    # than the unloaded figure, and the ports do not show when it is ready.
+    # Every stall outlasts the tenant's hit latency, and R opens only once
+    # every stream row is in the ROB, so the tenant's first row arrives
+    # during the stall. The bound is counted from that arrival, which the
+    # ingress ports show.
     middle = last // 2
     rounds = [
         ("stall", last, 1, 24, 0),
@@ -168,13 +224,17 @@ async def r_stall_last_beat(bench):
 
     results = []
     for index, (kind, phase, skip, length, offset) in enumerate(rounds):
-        # every stream read has its data before RREADY rises
+        # Every stream read has its data before RREADY rises. The ROB takes
+        # one row a cycle, so in edge the 128 rows of the stream outlast a
+        # fixed wait after the last AR.
         driver.hold = True
         start = bench.cycle()
         events = [port.start_read(addr, 64, arid=k % 16, partid=STREAM) for k, addr in enumerate(stream_lines)]
         await bench.until(lambda: len([t for t in bench.read_log if t.ar_cycle >= start]) >= len(events),
                           limit=800, what="every stream AR")
-        await bench.cycles(80)
+        await bench.until(lambda: watch.rows_since(start) >= len(stream_lines) * v.beats, limit=800,
+                          what="every stream row in the ROB")
+        await bench.cycles(8)
         driver.hold = False
         opened = bench.cycle()
         await bench.until(lambda: len(bursts_after(bench, opened)) >= skip, limit=400,
@@ -214,24 +274,33 @@ async def r_stall_last_beat(bench):
         if release - max(drop, tenant.ar_cycle) < HIT_LATENCY:
             raise TestFailure(f"round {index}: RREADY rose {release - max(drop, tenant.ar_cycle)} cycles "
                               f"after the tenant's AR and the drop, short of the hit latency")
+        arrival = watch.first_row(tenant_addr, TENANT, tenant.ar_cycle)
+        if arrival is None:
+            raise TestFailure(f"round {index}: no data-unit row 0 seen at the ingress for the tenant's read")
+        if kind == "stall" and not drop <= arrival < release:
+            raise TestFailure(f"round {index}: the tenant's first row arrived in {arrival}, outside the "
+                              f"stall {drop} to {release}, so the round shows nothing")
 
-        # The tenant can be sent from the release. The stream burst on R in
-        # that cycle is not counted.
-        first = tenant.beats[0][0]
-        later = [(c, ident) for c, p, ident in bursts_after(bench, opened) if p == STREAM]
-        counted = [(c, ident) for c, ident in later if release < c < first]
-        behind = [c for c, _ in later if c > first]
-        if not behind:
+        # Counted from the cycle in which the tenant's first row arrives. A
+        # burst already on R in that cycle is not counted.
+        shown = presented(driver.samples, opened, bench.cycle())
+        tenant_shown = [c for c, ident in shown if ident == arid]
+        if not tenant_shown:
+            raise TestFailure(f"round {index}: the tenant's burst was not seen on R")
+        first = tenant_shown[0]
+        counted = [(c, ident) for c, ident in shown if ident != arid and arrival < c < first]
+        later = [c for c, p, _ in bursts_after(bench, opened) if p == STREAM]
+        if not [c for c in later if c > first]:
             raise TestFailure(f"round {index}: the stream ran dry before the tenant's read, so "
                               f"the round shows nothing")
         results.append(len(counted))
         report(bench, f"round {index} ({kind}, beat {phase}, {length} cycles low): drop {drop}, "
-                      f"release {release}, tenant AR {tenant.ar_cycle}, "
+                      f"release {release}, tenant AR {tenant.ar_cycle}, first row {arrival}, "
                       f"first beat {first}, stream bursts between {len(counted)} {counted}")
         bench.expect(len(counted) <= 1,
                      f"round {index}: RREADY low for {length} cycles from beat {phase} of a burst, the "
-                     f"tenant's read hit waited for {len(counted)} stream bursts after it could be "
-                     f"sent, at most one is allowed")
+                     f"tenant's read hit waited for {len(counted)} stream bursts after its first row "
+                     f"arrived, at most one is allowed")
         await bench.wait_quiet()
 
     if driver.misses:
