@@ -1108,8 +1108,10 @@ register, where a later pick can still replace it.
 The bound is counted on R. From the cycle in which a head's first row
 arrives, at most one burst of another PARTID may be presented on R for the
 first time before the head's own burst. A burst whose first beat is already
-on R in that cycle is not counted. A burst taken on from the next-burst
-register in cycle c reaches R in c+2.
+on R in that cycle is not counted. A row arrives in the cycle in which it is
+written into the ROB, which for a data-unit row is its ``dt_rd`` cycle and
+for a fill row the cycle in which it leaves the skid buffer. A burst taken
+on from the next-burst register in cycle c reaches R in c+2.
 
 Take the case where PARTID 3 streams two-beat bursts in srv with RREADY
 high, so that one is taken on every second cycle. The first row of a PARTID

@@ -907,8 +907,8 @@ that assumed path, so each row says what was measured against it.
        row to its pick are covered by the fix of B2.
      - ``test_r_turn_long_stall`` and ``test_r_turn_last_beat_drop`` in
        ``dv/unit/ingress/test_ingress_read_side.py`` (pass in srv and edge),
-       and ``test_r_stall_last_beat`` at the top level (edge fails in 2 of
-       12 rounds, see the known issues, srv not run)
+       and ``test_r_stall_last_beat`` at the top level (pass in srv and
+       edge)
    * - B2
      - RREADY high. The hit's PARTID bit is registered a cycle after its
        row arrives, and a pick reaches R four cycles later, so in the cycle

@@ -616,20 +616,22 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
      - Stimulus and specific checks
    * - ``test_r_stall_last_beat``
      - Design review B1. Slice 0, 32 resident lines of PARTID 3 read from 16
-       IDs with RREADY low until every read has its data, then streamed with
-       RREADY high. The test drives RREADY itself and drops it in a cycle in
-       which R shows a chosen beat of a PARTID 3 burst, checked at the port,
-       for 16 to 64 cycles. In eight rounds a read hit of PARTID 1 is
-       accepted during the stall, and in four more it is accepted a few
-       cycles before the drop and is still waiting. The drop is on the last
-       beat in ten rounds, with 1 to 4 bursts sent before it, and on an
-       earlier beat in the other two (the first and a middle one in edge,
-       the first in srv). RREADY stays low for at
-       least the hit latency target (14 cycles) after both the hit's AR and
-       the drop, so the hit can be sent when RREADY rises. At most one
-       PARTID 3 burst may start after that cycle and before the hit,
-       besides the one on R then (architecture document, R channel).
-       Each round must leave PARTID 3 bursts behind the hit
+       IDs with RREADY low until every row of those reads has reached the
+       ingress (``dt_rd``, seen through a probe), then streamed with RREADY
+       high. The test drives RREADY itself and drops it in a cycle in which
+       R shows a chosen beat of a PARTID 3 burst, checked at the port, for
+       16 to 64 cycles. In eight rounds a read hit of PARTID 1 is accepted
+       during the stall, and in four more it is accepted a few cycles before
+       the drop and is still waiting. The drop is on the last beat in ten
+       rounds, with 1 to 4 bursts sent before it, and on an earlier beat in
+       the other two (the first and a middle one in edge, the first in srv).
+       RREADY stays low for at least the hit latency target (14 cycles)
+       after both the hit's AR and the drop, and in the first eight rounds
+       the hit's first row must reach the ingress during the stall. From the
+       cycle of that row, at most one PARTID 3 burst may be presented on R
+       for the first time before the hit, and a burst already on R in that
+       cycle is not counted (architecture document, R channel). Each round
+       must leave PARTID 3 bursts behind the hit
 
 .. list-table:: ``test_fill_targets``
    :header-rows: 1
