@@ -60,7 +60,30 @@ module bll_tagpipe_probe_sva #(
     input wire [`BLL_HANDLE_W-1:0] dt_rd_handle,
     input wire fq_rd_valid,
     input wire fq_rd_ready,
-    input wire [`BLL_HANDLE_W-1:0] fq_rd_handle
+    input wire [`BLL_HANDLE_W-1:0] fq_rd_handle,
+
+    // miss side
+    input wire mop_valid,
+    input wire [`BLL_MOP_W-1:0] mop_op,
+    input wire [`BLL_HANDLE_W-1:0] mop_handle,
+    input wire [PARTID_W-1:0] mop_partid,
+    input wire [`BLL_LB_IDX_W-1:0] mop_lb,
+    input wire [`BLL_MSHR_IDX_W-1:0] alloc_mshr,
+    input wire [`BLL_LB_IDX_W-1:0] alloc_lb,
+    input wire mr_take,
+    input wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
+    input wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [`BLL_MEM_ID_W-1:0] m_axi_arid,
+    input wire mem_r_valid,
+    input wire [`BLL_MSHR_IDX_W-1:0] mem_r_mshr,
+    input wire mem_r_last,
+    input wire mshr_free,
+    input wire mshr_free_waited,
+    input wire [`BLL_MSHR_IDX_W-1:0] mshr_free_index,
+    input wire fq_req_valid,
+    input wire fq_req_ready,
+    input wire [`BLL_LB_IDX_W-1:0] fq_req_lb
 );
 
   localparam integer PollCycles = 64;
@@ -160,6 +183,31 @@ module bll_tagpipe_probe_sva #(
       if (s_axi_rvalid && s_axi_rready) begin
         $fwrite(trace_file, "%0d %0d R %0d %0d\n", phase, cycle, r_index, s_axi_rlast);
       end
+      if (mop_valid && mop_op == `BLL_MOP_ALLOC_READ) begin
+        $fwrite(trace_file, "%0d %0d M %0d %0d %0d %0d\n", phase, cycle, mop_handle, alloc_mshr,
+                alloc_lb, mop_partid);
+      end
+      if (mop_valid && mop_op == `BLL_MOP_FILL_DONE) begin
+        $fwrite(trace_file, "%0d %0d Z %0d\n", phase, cycle, mop_lb);
+      end
+      if (mr_take) begin
+        $fwrite(trace_file, "%0d %0d E %0d\n", phase, cycle, mr_mshr);
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        $fwrite(trace_file, "%0d %0d H %0d\n", phase, cycle, m_axi_arid);
+      end
+      if (mem_r_valid) begin
+        $fwrite(trace_file, "%0d %0d V %0d %0d\n", phase, cycle, mem_r_mshr, mem_r_last);
+      end
+      if (mshr_free) begin
+        $fwrite(trace_file, "%0d %0d X %0d %0d\n", phase, cycle, mshr_free_index, mshr_free_waited);
+      end
+      if (fq_req_valid && fq_req_ready) begin
+        $fwrite(trace_file, "%0d %0d L %0d\n", phase, cycle, fq_req_lb);
+      end
+      if (t0_fill_valid && t0_fill_grant) begin
+        $fwrite(trace_file, "%0d %0d P 0\n", phase, cycle);
+      end
       $fflush(trace_file);
     end
   end
@@ -217,5 +265,26 @@ bind bll_slice bll_tagpipe_probe_sva #(
     .dt_rd_handle(dt_rd_handle),
     .fq_rd_valid(fq_rd_valid),
     .fq_rd_ready(fq_rd_ready),
-    .fq_rd_handle(fq_rd_handle)
+    .fq_rd_handle(fq_rd_handle),
+    .mop_valid(mop_valid),
+    .mop_op(mop_op),
+    .mop_handle(mop_handle),
+    .mop_partid(mop_partid),
+    .mop_lb(mop_lb),
+    .alloc_mshr(u_mshr.u_table.alloc_mshr),
+    .alloc_lb(u_mshr.u_table.alloc_lb),
+    .mr_take(mr_take),
+    .mr_mshr(mr_mshr),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .mem_r_valid(mem_r_valid),
+    .mem_r_mshr(mem_r_mshr),
+    .mem_r_last(mem_r_last),
+    .mshr_free(u_mshr.u_table.move_valid),
+    .mshr_free_waited(u_mshr.u_table.move_from_data),
+    .mshr_free_index(u_mshr.u_table.move_mshr),
+    .fq_req_valid(fq_req_valid),
+    .fq_req_ready(fq_req_ready),
+    .fq_req_lb(fq_req_lb)
 );
