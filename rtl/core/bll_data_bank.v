@@ -143,6 +143,9 @@ module bll_data_bank #(
   wire queue_read_room;
   wire queue_hit_room;
   wire start_op;
+  wire read_ready;
+  wire give_way;
+  wire fill_started;
 
   bll_data_queues #(
       .SET_W(SET_W),
@@ -171,6 +174,8 @@ module bll_data_bank #(
       .hit_room(queue_hit_room),
       .start(start_op),
       .pop(head_pop),
+      .give_way(give_way),
+      .read_ready(read_ready),
       .read_empty(read_empty),
       .head_from_read(head_from_read),
       .head_valid(head_valid),
@@ -300,13 +305,14 @@ module bll_data_bank #(
   wire head_write = (head_op == `BLL_DOP_WRITE);
   wire head_fill = (head_op == `BLL_DOP_FILL);
   wire head_evict = (head_op == `BLL_DOP_EVICT);
-  wire head_needs_victim = head_evict || (head_fill && head_victim_dirty);
+  wire head_needs_victim = head_evict || (head_fill && head_victim_dirty && !fill_started);
 
   wire idle_victim = (state_reg == S_IDLE) && head_valid && head_needs_victim;
   wire fill_row_last;
 
   assign victim_request = idle_victim && quiet && err_room && !victim_busy_any;
-  assign lb_request = (state_reg == S_LB_WAIT) && quiet && fill_done_room && !lb_busy_any;
+  assign lb_request = (state_reg == S_LB_WAIT) && !give_way && quiet && fill_done_room &&
+      !lb_busy_any;
   assign victim_busy = (state_reg == S_VICTIM);
   assign lb_busy = (state_reg == S_FILL) && !fill_row_last;
 
@@ -342,6 +348,7 @@ module bll_data_bank #(
       .rows_merged(rows_merged),
       .rows_written(rows_written),
       .spec_ready(spec_reg && head_from_read),
+      .read_ready(read_ready),
       .drain(drain),
       .quiet(quiet),
       .line_busy(line_busy),
@@ -369,6 +376,8 @@ module bll_data_bank #(
       .abort_clear(abort_clear),
       .state_reg(state_reg),
       .op_slot(op_slot),
+      .give_way(give_way),
+      .fill_started(fill_started),
       .fill_row_last(fill_row_last),
       .write_row(write_row)
   );

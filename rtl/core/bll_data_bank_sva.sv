@@ -40,6 +40,10 @@ module bll_data_bank_sva #(
     input wire ram_we,
     input wire spec_reg,
     input wire spec_take,
+    input wire start_op,
+    input wire give_way,
+    input wire fill_started,
+    input wire [2:0] yields_reg,
     input wire [BEAT_W-1:0] seq_row,
     input wire [BEAT_W-1:0] write_row
 );
@@ -50,6 +54,7 @@ module bll_data_bank_sva #(
 
   localparam [2:0] S_WRITE = 3'd3;
   localparam [2:0] S_VICTIM = 3'd4;
+  localparam [2:0] S_LB_WAIT = 3'd5;
   localparam [2:0] S_FILL = 3'd6;
 
   // Queues never overflow
@@ -107,7 +112,30 @@ module bll_data_bank_sva #(
   assert property (@(posedge clk) disable iff (!checking) spec_reg |-> ram_en && !ram_we);
 
   a_early_read_taken_idle :
-  assert property (@(posedge clk) disable iff (!checking) spec_take |-> spec_reg && state_reg == 3'd0);
+  assert property (@(posedge clk) disable iff (!checking)
+      spec_take |-> spec_reg && (state_reg == 3'd0 || state_reg == S_LB_WAIT));
+
+  // A waiting fill gives way to a read at the head, without the port, its
+  // victim read-out done once, and never past four reads
+  a_give_way_read_head :
+  assert property (@(posedge clk) disable iff (!checking) give_way |-> head_valid && from_read);
+
+  a_fill_keeps_head :
+  assert property (@(posedge clk) disable iff (!checking)
+      (state_reg == S_LB_WAIT && !give_way) || state_reg == S_FILL |-> !from_read);
+
+  a_give_way_no_request :
+  assert property (@(posedge clk) disable iff (!checking) give_way |-> !lb_request);
+
+  a_victim_before_start :
+  assert property (@(posedge clk) disable iff (!checking) state_reg == S_VICTIM |-> !fill_started);
+
+  a_yields_bound :
+  assert property (@(posedge clk) disable iff (!checking) yields_reg <= 3'd4);
+
+  a_fill_holds_after_yields :
+  assert property (@(posedge clk) disable iff (!checking)
+      fill_started && yields_reg == 3'd4 |-> !start_op);
 
   // Locked phases run one row a cycle
   a_victim_streams :
@@ -179,6 +207,10 @@ bind bll_data_bank bll_data_bank_sva #(
     .ram_we(ram_we),
     .spec_reg(spec_reg),
     .spec_take(spec_take),
+    .start_op(start_op),
+    .give_way(give_way),
+    .fill_started(fill_started),
+    .yields_reg(u_seq.yields_reg),
     .seq_row(seq_row),
     .write_row(write_row)
 );

@@ -4,7 +4,8 @@
 // read queue unless an update of their set and way is queued or running, and
 // the sequencer takes the read head first. The update head goes when no read
 // can start or after four reads in a row, but never while a read of its set
-// and way is queued, so every set and way keeps its arrival order.
+// and way is queued, so every set and way keeps its arrival order. A fill
+// that gives way to a read hands the head to the read queue for that cycle.
 module bll_data_queues #(
     parameter integer SET_W    = 11,
     parameter integer PARTID_W = 5
@@ -36,6 +37,8 @@ module bll_data_queues #(
     input  wire hit_room,
     input  wire start,
     input  wire pop,
+    input  wire give_way,
+    output wire read_ready,
     output wire read_empty,
     output wire head_from_read,
 
@@ -216,7 +219,18 @@ module bll_data_queues #(
   wire update_turn = (read_turns_reg == READ_TURNS[2:0]);
   wire idle_pick_update = update_may_start && (!read_can_start || update_turn);
   wire idle_pick_read = read_head_valid && !idle_pick_update;
-  wire from_read = idle ? idle_pick_read : from_read_reg;
+  wire from_read = idle ? idle_pick_read : (from_read_reg || give_way);
+
+  // Read head for a waiting fill, one cycle ahead. A read that arrives now
+  // counts, because it is at the head in the next cycle. After a give-way
+  // whose read did not start, the head goes back to the fill, which asks
+  // for the port once before it gives way again.
+  reg read_ready_reg;
+  wire read_next = read_push || (read_head_valid && !read_pop);
+  wire give_way_missed = give_way && !start;
+  wire read_ready_next = read_next && read_room && hit_room && !give_way_missed;
+
+  assign read_ready = read_ready_reg;
 
   assign head_valid = from_read ? read_head_valid :
       (update_head_valid && (!idle || idle_pick_update));
@@ -249,8 +263,10 @@ module bll_data_queues #(
     if (!rst_n) begin
       from_read_reg  <= 1'b0;
       read_turns_reg <= 3'd0;
+      read_ready_reg <= 1'b0;
     end else begin
-      from_read_reg <= from_read;
+      from_read_reg  <= from_read && !give_way_missed;
+      read_ready_reg <= read_ready_next;
       if (!update_head_valid || update_pop) begin
         read_turns_reg <= 3'd0;
       end else if (start && from_read && (read_turns_reg != READ_TURNS[2:0])) begin
