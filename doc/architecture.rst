@@ -1020,12 +1020,34 @@ updates (writes, fills and victim read-outs). The rules are:
    next, subject to rule 2.
 #. A fill whose line-buffer data has not arrived is not started, and reads go
    on meanwhile.
+#. A fill that has been started but still waits for the line-buffer port
+   gives way to a read. In a cycle in which the head of the read queue could
+   start, the read starts instead and the fill goes back to waiting at the
+   head of the update queue. The fill stays started, so a victim read-out it
+   has done is not repeated, and rule 1 still sends every new operation of
+   its set and way to the update queue. The fill does not ask for the port in
+   a cycle in which it gives way.
+#. A fill gives way to at most four reads, counted from when it first
+   started. After that it holds the bank until the port grants it. Rule 3 is
+   unchanged.
 
 A hit read queued before a fill that evicts its way is either in the update
 queue ahead of the fill or in the read queue, where rule 2 makes the fill
 wait, so it still reads the old data. A read that matches only an earlier
 read of its way stays in the read queue, which keeps their order by itself,
 so repeated reads of one line do not wait behind fills of other ways.
+
+Rules 5 and 6 keep hits from waiting for the other banks' use of the port.
+Take edge, where a line is four port cycles. A fill reaches the head of
+bank 1 while bank 0 writes a line from the port and bank 2 also waits for it,
+and a hit read arrives at bank 1 in the next cycle. The read starts at once,
+with the first row it read from the bank inputs, and the fill asks for the
+port again once the read has left the sequencer. Without rule 5 the read
+would wait for the rest of bank 0's line, all of bank 2's and the fill's own
+four rows, up to 12 cycles. A hit now waits only for a fill that is writing
+its rows (4 cycles in edge, 2 in srv) or for one that has used up its four
+reads. The port stays as busy as before, because another bank's waiting fill
+takes the grant that this bank does not ask for.
 
 Each queue has the depth of the old single queue. The almost-full flag that
 stops T0 for the bank is set when either queue has fewer free entries than
@@ -1048,6 +1070,18 @@ check stage waits until they are checked, so a corrected row is written back
 before its line is read again. A fill asks for its line buffer one cycle after
 it reaches the head, from a wait state, which keeps the queue choice off the
 line-buffer read port.
+
+For the same reason the waiting fill decides to give way from a register. It
+is set when, in the cycle before, a read was at the head of the read queue or
+arriving there and the bank had room to start a hit read (no fix pending, room
+for a log entry and an invalidation, and a free return slot). The port request
+thus sees only flops. When the read cannot start after all, for instance
+because its line is still in the check stage, the head goes back to the fill
+for the next cycle, in which it asks for the port. Such a cycle does not count
+towards the four reads of rule 6. The fill keeps a started bit and a count of
+the reads that started after it, both cleared when it writes its last row.
+The count needs no check of its own in the idle state, because the rule 3
+count has also reached four by then and the fill goes next.
 
 R channel
 ~~~~~~~~~

@@ -47,6 +47,7 @@ class Bench:
         self.last_activity = 0
         self.sent = []
         self.expect = []
+        self.watch_bank = None
         self.clear_outputs()
 
     def clear_outputs(self):
@@ -58,6 +59,7 @@ class Bench:
         self.wbb_rows = []
         self.fill_done = []
         self.lb_reads = []
+        self.ram_log = []
 
     # RAM backdoor
     def ram(self, bank):
@@ -191,6 +193,10 @@ class Bench:
         dut = self.dut
         cycle = self.cycle
         active = False
+        if self.watch_bank is not None:
+            ram = dut.g_bank[self.watch_bank].u_ram
+            if int(ram.en.value):
+                self.ram_log.append((cycle, int(ram.we.value), int(ram.addr.value)))
         if int(dut.dt_rd_valid.value):
             self.rd_beats.append((cycle, int(dut.dt_rd_handle.value), int(dut.dt_rd_beat.value),
                                   int(dut.dt_rd_data.value), int(dut.dt_rd_err.value)))
@@ -655,3 +661,134 @@ async def test_random_mix(dut):
     dut._log.info("random mix covered %s", dict(seen))
     for name in (3, 4, 5, 6, "iop", "rmw_bad", "wdone_err"):
         assert seen[name] > 0, "random mix never produced %s" % name
+
+
+# Fills that wait for the line-buffer port
+def port_load(bench, bank, count, first_lb):
+    """Fills of fresh lines in every bank but one, so that a fill there waits
+    for the line-buffer port."""
+    for index in range(count):
+        for other in range(BANKS):
+            if other == bank:
+                continue
+            lb = first_lb + index * BANKS + other
+            bench.line_buffers[lb] = random_words()
+            key = (4 * (100 + index) + other, (index + other) % WAYS)
+            bench.install(*key)
+            bench.queue(DOP_FILL, *key, lb=lb, wbb=0)
+
+
+def first_access(bench, set_index, way, beat, write, after=0):
+    row = bench.row_index(set_index, way, beat)
+    return min((cycle for cycle, we, addr in bench.ram_log
+                if addr == row and we == write and cycle > after), default=None)
+
+
+def reads_ahead(bench, fill, reads):
+    """Reads whose last row left the RAM before the fill wrote its first row."""
+    fill_write = first_access(bench, fill["set"], fill["way"], 0, 1)
+    assert fill_write is not None, "the fill wrote no row"
+    ahead = []
+    for read in reads:
+        done = first_access(bench, read["set"], read["way"], bench.beats - 1, 0, after=read["cycle"] - 1)
+        assert done is not None, "read %d read no row" % read["handle"]
+        if done < fill_write:
+            ahead.append(read["handle"])
+    return ahead, fill_write
+
+
+async def wait_sent(bench, op):
+    while "cycle" not in op:
+        await FallingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_fill_gives_way(dut):
+    """Two reads of other ways arrive while a fill waits for the line-buffer port. Both start
+    ahead of it (rule 5), the fill then writes its line, and a read of its way queued after it
+    returns the new line (rule 1)."""
+    bench = await setup(dut)
+    bank = 1
+    bench.watch_bank = bank
+    key = (4 * 70 + bank, 6)
+    others = [(4 * 71 + bank, 2), (4 * 72 + bank, 9)]
+    for line in [key] + others:
+        bench.install(*line)
+    port_load(bench, bank, 3, 0)
+    bench.line_buffers[90] = random_words()
+    fill = bench.queue(DOP_FILL, *key, lb=90, wbb=0)
+    reads = [bench.queue(DOP_READ, *line, handle=40 + index) for index, line in enumerate(others)]
+    after = bench.queue(DOP_READ, *key, handle=45)
+    await bench.drain()
+
+    ahead, fill_write = reads_ahead(bench, fill, reads)
+    dut._log.info("fill wrote its first row in cycle %d, reads ahead of it %s", fill_write, ahead)
+    assert ahead == [40, 41], "reads that went ahead of the waiting fill: %s" % ahead
+    behind, _ = reads_ahead(bench, fill, [after])
+    assert not behind, "the read of the fill's way went ahead of it"
+    bench.check()
+
+
+@cocotb.test()
+async def test_fill_holds_after_four(dut):
+    """Eight reads of other ways stream into a bank behind a fill that waits for the port.
+    The fill gives way to four reads counted from its start (rule 6) and then holds the bank,
+    so the other four read after its rows are written."""
+    bench = await setup(dut)
+    bank = 2
+    bench.watch_bank = bank
+    key = (4 * 80 + bank, 3)
+    others = [(4 * (81 + index) + bank, (5 + index) % WAYS) for index in range(8)]
+    for line in [key] + others:
+        bench.install(*line)
+    port_load(bench, bank, 4, 0)
+    bench.line_buffers[95] = random_words()
+    fill = bench.queue(DOP_FILL, *key, lb=95, wbb=0)
+    reads = [bench.queue(DOP_READ, *line, handle=50 + index, clean=index % 2)
+             for index, line in enumerate(others)]
+    await bench.drain()
+
+    ahead, fill_write = reads_ahead(bench, fill, reads)
+    grant = min(cycle for cycle, lb, beat in bench.lb_reads if lb == 95 and beat == 0)
+    dut._log.info("fill arrived in cycle %d, port granted in cycle %d, first row written in "
+                  "cycle %d, reads ahead %s", fill["cycle"], grant, fill_write, ahead)
+    assert ahead == [50, 51, 52, 53], "reads that went ahead of the waiting fill: %s" % ahead
+    bench.check()
+
+
+@cocotb.test()
+async def test_fill_victim_gives_way(dut):
+    """A fill over a dirty victim reads the victim out, then waits for the port and gives way to
+    two reads. The victim rows are read from the RAM and sent to the writeback buffer exactly
+    once, with the old line, and the fill's line is stored afterwards."""
+    bench = await setup(dut)
+    bank = 3
+    bench.watch_bank = bank
+    key = (4 * 90 + bank, 12)
+    others = [(4 * 91 + bank, 1), (4 * 92 + bank, 14)]
+    for line in [key] + others:
+        bench.install(*line)
+    bench.flip(*key, 2, [7])
+    port_load(bench, bank, 3, 0)
+    bench.line_buffers[99] = random_words()
+    fill = bench.queue(DOP_FILL, *key, lb=99, wbb=21, victim_dirty=1)
+    await wait_sent(bench, fill)
+    reads = [bench.queue(DOP_READ, *line, handle=60 + index) for index, line in enumerate(others)]
+    await bench.drain()
+
+    ahead, fill_write = reads_ahead(bench, fill, reads)
+    dut._log.info("fill wrote its first row in cycle %d, reads ahead of it %s", fill_write, ahead)
+    assert ahead == [60, 61], "reads that went ahead of the waiting fill: %s" % ahead
+    for beat in range(bench.beats):
+        row = bench.row_index(fill["set"], fill["way"], beat)
+        victim_reads = [cycle for cycle, we, addr in bench.ram_log
+                        if addr == row and not we and fill["cycle"] <= cycle < fill_write]
+        assert len(victim_reads) == 1, "victim row %d read in cycles %s" % (beat, victim_reads)
+    rows = [row for row in bench.wbb_rows if row[1] == 21]
+    assert len(rows) == bench.beats, "%d victim rows sent for %d beats" % (len(rows), bench.beats)
+    bench.check()
+
+    # the new line is read back
+    bench.queue(DOP_READ, *key, handle=65)
+    await bench.drain()
+    bench.check()
