@@ -21,17 +21,17 @@ Targets missed
        64 reads, testbench interconnect holding it at its limits). With the
        target service that sends only the rows a burst reads (``make test
        VARIANT=srv`` and ``VARIANT=edge``,
-       ``TESTS=test_isolation_stream,test_isolation_other_sets``), the srv
-       tenant's mean read latency goes from 13.0 cycles solo to 15.5
-       (+18.8%) beside the aggressor in its sets, against 15%, and to 14.4
-       (+10.5%) with the aggressor in other sets. The srv aggressor reaches
-       0.277 and 0.278 line reads a cycle against 0.29 (figures of the last
-       ``bash .ci/run``). In edge the
-       aggressor now reaches 0.250 in both runs against 0.22 (0.170 before
-       the change), but the tenant goes from 17.0 to 21.8 (+28.4%) and 21.1
-       (+23.8%), where it was at 18.1 in both. The hit rate stays at 100%.
-       The srv breakdown below was taken before the change, with one change
-       at a time.
+       ``TESTS=test_isolation_stream,test_isolation_other_sets``, seed 1),
+       the srv tenant's mean read latency goes from 13.0 cycles solo to 15.2
+       (+16.6%) beside the aggressor in its sets, against 15%, and to 14.2
+       (+8.8%) with the aggressor in other sets. The srv aggressor reaches
+       0.273 and 0.276 line reads a cycle against 0.29. In edge both targets
+       are met since a fill that waits for the line-buffer port gives way to
+       hit reads (rules 5 and 6 of the data banks). The aggressor reaches
+       0.249 and 0.250 against 0.22, and the tenant goes from 17.0 to 19.5
+       (+14.5%) and 19.1 (+12.1%), where it was at 21.8 and 21.1 before the
+       rules. The hit rate stays at 100%. The srv breakdown below was taken
+       before the target service change, with one change at a time.
      - In srv the added 2.5 cycles in the tenant's sets are spread over the
        data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
        arbitration (0.3). The shared-read interlock took the interlock from
@@ -501,11 +501,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv and
-       edge)
-     - The missed target above. Both isolation tests fail in both variants
-       on the aggressor's miss rate (edge 0.170 and 0.170, srv 0.278 and
-       0.283), and ``test_isolation_stream`` in srv on latency as well.
+   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv)
+     - The missed target above. Both isolation tests fail in srv on the
+       aggressor's miss rate (0.273 and 0.276), and ``test_isolation_stream``
+       on latency as well. Both pass in edge.
        ``test_isolation_stress_same_sets`` and
        ``test_isolation_stress_other_sets`` pass in edge after the change
        and passed in srv before it.
