@@ -260,7 +260,10 @@ RUNNING_LOCK = threading.Lock()
 
 
 def is_known(known, label, name):
-    return name in known or "%s.%s" % (label.split("/")[-1], name) in known
+    # A line may name the variant, as in srv:test_isolation_stream
+    variant = label.split("/")[0]
+    return (name in known or "%s.%s" % (label.split("/")[-1], name) in known or
+            "%s:%s" % (variant, name) in known)
 
 
 def stop_children():
