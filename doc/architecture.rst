@@ -1020,16 +1020,18 @@ updates (writes, fills and victim read-outs). The rules are:
    next, subject to rule 2.
 #. A fill whose line-buffer data has not arrived is not started, and reads go
    on meanwhile.
-#. A fill that has been started but still waits for the line-buffer port
-   gives way to a read. In a cycle in which the head of the read queue could
-   start, the read starts instead and the fill goes back to waiting at the
-   head of the update queue. The fill stays started, so a victim read-out it
-   has done is not repeated, and rule 1 still sends every new operation of
-   its set and way to the update queue. The fill does not ask for the port in
-   a cycle in which it gives way.
+#. A fill that has been started but whose port request has not yet been
+   granted gives way to a read (a hit read or a scrub). In a cycle in which
+   the head of the read queue could start, the read starts instead and the
+   fill goes back to waiting at the head of the update queue. The fill stays
+   started and keeps its update-queue entry, so a victim read-out it has done
+   is not repeated, and rule 1 still sends every new operation of its set and
+   way to the update queue. The fill does not ask for the port in a cycle in
+   which it gives way. From the grant until its last row is written it holds
+   the bank.
 #. A fill gives way to at most four reads, counted from when it first
    started. After that it holds the bank until the port grants it. Rule 3 is
-   unchanged.
+   unchanged, and its count restarts when the update leaves the queue.
 
 A hit read queued before a fill that evicts its way is either in the update
 queue ahead of the fill or in the read queue, where rule 2 makes the fill
@@ -1045,9 +1047,25 @@ with the first row it read from the bank inputs, and the fill asks for the
 port again once the read has left the sequencer. Without rule 5 the read
 would wait for the rest of bank 0's line, all of bank 2's and the fill's own
 four rows, up to 12 cycles. A hit now waits only for a fill that is writing
-its rows (4 cycles in edge, 2 in srv) or for one that has used up its four
-reads. The port stays as busy as before, because another bank's waiting fill
-takes the grant that this bank does not ask for.
+its rows (from the grant to its last row write, 5 cycles in edge and 3 in
+srv) or for one that has used up its four reads.
+
+The port is idle in a cycle in which a fill gives way only when no other
+bank's fill asks in that cycle. A fill that gives way can also lose its
+round-robin turn at the port, up to once for each of its four reads, so a
+fill's wait at the bank grows from about 26 cycles to about 74 in edge, and
+from 18 to 42 in srv, when hits arrive on each of its port turns. The port
+loss did not show in measurement: the edge miss rate stays at 0.250 lines a
+cycle (``make test VARIANT=edge TESTS=test_miss_bandwidth``), and the edge
+aggressor of the isolation tests at 0.249 and 0.250. Giving way only while
+the port serves another bank's line would remove both costs, but it was not
+measured against the tenant's latency, which has little margin in edge.
+
+A fill asks for the port only while the bank is quiet, that is with no
+corrected row pending and no read that may correct a row in the register or
+check stage. A read that the fill gave way to therefore has its corrected
+rows written before the fill's first row write is decided, and the two never
+meet at the bank.
 
 Each queue has the depth of the old single queue. The almost-full flag that
 stops T0 for the bank is set when either queue has fewer free entries than
