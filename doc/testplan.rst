@@ -735,6 +735,36 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        return corrected data, memory data from one refetch, or SLVERR on every
        beat with the line kept, and log ``DATA_CORR``, ``DATA_CLEAN`` or
        ``DATA_DIRTY`` with the reader's PARTID and way
+   * - ``test_fill_bound_port_turns``
+     - Fills of banks 1 to 3 keep the line-buffer port busy while a bank-0
+       fill waits and four bank-0 hits arrive 0 to 3 x rows + 8 cycles after
+       its memory data. The fill must end within 9 x rows + 3 cycles of its
+       install, and a partial write of the line queued behind it must get
+       OKAY within 14 + rows cycles more
+   * - ``test_fill_grant_cycle_hits``
+     - One bank-0 hit per round reaches the empty read queue 2 to 4 x rows +
+       13 cycles after the memory data of a waiting bank-0 fill, with six
+       whole-line writes queued behind the fill. The filled line, the hit and
+       the written lines must read back equal to the model, and the fill must
+       end within 9 x rows + 3 cycles of its install
+   * - ``test_giveway_corrected_row``
+     - A read of a line with a correctable word reaches bank 0 0 to 14 cycles
+       after the memory data of a fill in that bank, and in a last round the
+       scrubber's first step checks such a line beside the fill. The word
+       must be clean in the array with one ``DATA_CORR`` entry, a second read
+       must log nothing, and the filled line must read back equal to the
+       model
+   * - ``test_fill_beside_scrubber``
+     - The scrubber at an interval of 1 checks bank-0 sets of four valid
+       lines while twelve bank-0 fills wait for a busy port. Each fill must
+       end within 9 x rows + 3 cycles of its install and the log stays empty
+   * - ``test_fill_grace_stash_clears``
+     - Four stashed lines of a set are hit in consecutive cycles, from 8
+       cycles before to 7 after the memory data of a miss of that set, the
+       only fill in flight. The fill pass must reach T4 within 52 cycles of
+       the last R beat (grace, drain, queued rows, source aging and four
+       stash clears of 7 cycles), and ``STASH_HIT`` must rise by four and
+       ``STASH_OCC`` fall by four
 
 ``test_review`` holds the design review tests under the names of the review
 table (R2, R4, R6 to R11, C1 to C3, C5, C6, and S2 as

@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from dv.env import coverage  # noqa: E402
+from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import run  # noqa: E402
 from dv.model import axi  # noqa: E402
 from dv.model.variant import BANKS, LINE_BYTES  # noqa: E402
@@ -507,3 +508,428 @@ async def refetch_under_giveway(bench):
 @cocotb.test()
 async def test_refetch_under_giveway(dut):
     await run(dut, refetch_under_giveway, budget=60000)
+
+
+# Shared pieces of the give-way finding tests
+class BankFillWatch:
+    """Install cycle of a line and the first cycle in which every data row of its way
+    differs from what the way held before the miss. A tag row that reaches the RAM late
+    only delays the row check, so the measured fill can only come out longer."""
+
+    def __init__(self, bench, line):
+        v = bench.variant
+        self.bench = bench
+        self.line = line
+        self.set_index = v.set_of(line)
+        self.ram = bench.backdoor.data_ram(v.slice_of(line), self.set_index % BANKS)
+        self.rows = {way: [self.row(way, beat) for beat in range(v.beats)] for way in range(16)}
+        self.install = None
+        self.written = None
+        self.way = None
+        self.task = cocotb.start_soon(self.run())
+
+    def row(self, way, beat):
+        return int(self.ram[self.bench.backdoor.data_row_index(self.set_index, way, beat)].value)
+
+    async def run(self):
+        beats = self.bench.variant.beats
+        while self.written is None:
+            await RisingEdge(self.bench.dut.clk)
+            if self.way is None:
+                entry = self.bench.backdoor.find(self.line)
+                if entry is None:
+                    continue
+                self.way = entry.way
+                self.install = self.bench.cycle()
+            if all(self.row(self.way, beat) != self.rows[self.way][beat] for beat in range(beats)):
+                self.written = self.bench.cycle()
+
+    @property
+    def took(self):
+        return self.written - self.install
+
+
+def bank_fill_bound(v):
+    """Cycles from a fill's install to its last row in the array, today's rules."""
+    rows = v.beats
+    return rows + 4 * rows + 1 + (BANKS - 1) * rows + rows + 2
+
+
+def rmw_allowance(v):
+    return 2 + 5 + v.beats + 4 + 3
+
+
+def port_load(bench):
+    """Fresh misses in banks 1 to 3, so their fills keep the line-buffer port busy."""
+    return MissStream(bench, 3, [700 + b + BANKS * k for b in range(1, BANKS) for k in range(8)], workers=32)
+
+
+async def warm_lines(bench, lines, partid):
+    port = bench.ports[0]
+    for k in range(0, len(lines), 16):
+        events = [port.start_read(addr, LINE_BYTES, arid=j, partid=partid)
+                  for j, addr in enumerate(lines[k:k + 16])]
+        for event in events:
+            await event.wait()
+    await bench.wait_quiet()
+
+
+async def start_fill(bench, line, arid, partid=4):
+    """Miss on line; returns its watch, the read event, and the cycle its memory data completes."""
+    v = bench.variant
+    watch = BankFillWatch(bench, line)
+    first_memory = len(bench.memory_read_log)
+    event = bench.ports[0].start_read(line, 16, arid=arid, partid=partid)
+    await bench.until(lambda: [r for r in bench.memory_read_log[first_memory:] if r["addr"] == line],
+                      limit=600, what=f"memory AR of {line:#x}")
+    request = [r for r in bench.memory_read_log[first_memory:] if r["addr"] == line][0]
+    return watch, event, request["cycle"] + MEMORY_LATENCY + v.beats
+
+
+async def at_cycle(bench, cycle):
+    await bench.until(lambda: bench.cycle() >= cycle, limit=max(2, cycle - bench.cycle() + 2), what="send point")
+
+
+def write_of(bench, awid, addr, first):
+    found = [t for t in bench.monitor.aw_log[first:] if t.awid == awid and t.addr == addr]
+    return found[0] if found else None
+
+
+async def finish_watch(bench, watch, what):
+    await bench.until(lambda: watch.written is not None, limit=2000, what=f"{what}: last row of the fill")
+
+
+# A2: a fill's port turn against hits timed to land on it
+async def fill_bound_port_turns(bench):
+    """Fills of banks 1 to 3 keep the line-buffer port busy while a bank-0 fill waits
+    and four bank-0 hits arrive at a swept offset from its memory data. From its install
+    the fill ends within one read in progress, four reads in a row, the port request from
+    the wait state, three other lines on the round-robin port, its own rows and the
+    register and write stages, 9 x rows + 3 cycles. A partial write of the line queued
+    behind it gets B within that plus 14 + rows (ingress, T0 to T4, its row read, check
+    and write, and B)."""
+    v = bench.variant
+    port = bench.ports[0]
+    hit_lines = [bench.address(0, 200 + BANKS * s, 0) for s in range(4)]
+    await warm_lines(bench, hit_lines, 2)
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    load = port_load(bench)
+    load.start()
+    await bench.cycles(200)
+
+    bound = bank_fill_bound(v)
+    results = []
+    for index, offset in enumerate(range(0, 3 * v.beats + 10, 2)):
+        where = f"round {index} offset {offset}"
+        line = bench.address(0, 300 + BANKS * index, 40)
+        expected = image(bench, line)
+        first = len(bench.read_log)
+        watch, event, data_at = await start_fill(bench, line, arid=1)
+        await at_cycle(bench, data_at + offset)
+        hits = [port.start_read(addr, 16, arid=2 + k, partid=2) for k, addr in enumerate(hit_lines)]
+        await bench.until(lambda: watch.install is not None, limit=400, what=f"{where}: install")
+        first_write = len(bench.monitor.aw_log)
+        written = port.start_write(line + 8, bench.random_bytes(8), awid=6, partid=4)
+        await event.wait()
+        for hit in hits:
+            await hit.wait()
+        await written.wait()
+        await finish_watch(bench, watch, where)
+        write = write_of(bench, 6, line + 8, first_write)
+        miss = await accepted_since(bench, 1, line, first)
+        check_data(bench, miss, expected, f"{where}: miss")
+        b_wait = write.b_cycle - watch.install
+        results.append((offset, watch.took, b_wait))
+        bench.expect(watch.took <= bound, f"{where}: fill took {watch.took} cycles from its install, bound {bound}")
+        bench.expect(write.bresp == axi.OKAY and b_wait <= bound + rmw_allowance(v),
+                     f"{where}: partial write behind the fill got {axi.RESP_NAMES[write.bresp]} "
+                     f"{b_wait} cycles after the install, bound {bound + rmw_allowance(v)}")
+        await port.read(line, LINE_BYTES, arid=7, partid=2)
+        await bench.cycles(30)
+    await load.finish()
+    report(bench, f"fill bound on port turns: bound {bound}, partial write bound {bound + rmw_allowance(v)}, "
+                  f"(offset, fill, B) {results}")
+
+
+@cocotb.test()
+async def test_fill_bound_port_turns(dut):
+    await run(dut, fill_bound_port_turns, budget=60000)
+
+
+# A4: hits in the grant cycle of a fill and between its rows
+async def fill_grant_cycle_hits(bench):
+    """One bank-0 hit per round reaches the bank's empty read queue at a swept offset
+    from the fill's memory data, covering its grant cycle and each gap between its
+    rows, while whole-line writes of other bank-0 lines queue behind the fill. The
+    filled line must read back from the array equal to the model, every write must
+    get OKAY and read back, and the fill must end within 9 x rows + 3 cycles of its
+    install (today's bound, as for the port-turn test)."""
+    v = bench.variant
+    port = bench.ports[0]
+    hit_line = bench.address(0, 204, 0)
+    written_lines = [bench.address(0, 208 + BANKS * s, 0) for s in range(6)]
+    await warm_lines(bench, [hit_line] + written_lines, 2)
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    load = port_load(bench)
+    load.start()
+    await bench.cycles(200)
+
+    # The writes go in once the fill is queued, so none of them is ahead of it
+    async def writes_after_install(watch):
+        await bench.until(lambda: watch.install is not None, limit=400, what="install")
+        events = [port.start_write(addr, bench.random_bytes(LINE_BYTES), awid=8 + k, partid=2)
+                  for k, addr in enumerate(written_lines)]
+        for write in events:
+            await write.wait()
+
+    bound = bank_fill_bound(v)
+    took = []
+    for index, offset in enumerate(range(2, 4 * v.beats + 14)):
+        where = f"round {index} offset {offset}"
+        line = bench.address(0, 400 + BANKS * index, 40)
+        expected = image(bench, line)
+        first = len(bench.read_log)
+        watch, event, data_at = await start_fill(bench, line, arid=1)
+        writer = cocotb.start_soon(writes_after_install(watch))
+        await at_cycle(bench, data_at + offset)
+        hit = port.start_read(hit_line, LINE_BYTES, arid=2, partid=2)
+        await event.wait()
+        await hit.wait()
+        await writer
+        await finish_watch(bench, watch, where)
+        took.append(watch.took)
+        check_data(bench, await accepted_since(bench, 1, line, first), expected, f"{where}: miss")
+        check_data(bench, await accepted_since(bench, 2, hit_line, first), image(bench, hit_line), f"{where}: hit")
+        bench.expect(watch.took <= bound, f"{where}: fill took {watch.took} cycles from its install, bound {bound}")
+        first = len(bench.read_log)
+        await port.read(line, LINE_BYTES, arid=3, partid=2)
+        check_data(bench, await accepted_since(bench, 3, line, first), expected, f"{where}: read of the filled line")
+        for addr in written_lines:
+            await port.read(addr, LINE_BYTES, arid=4, partid=2)
+        await bench.cycles(20)
+    await load.finish()
+    late = [w for w in bench.monitor.aw_log if w.bresp != axi.OKAY]
+    bench.expect(not late, f"{len(late)} writes got an error response")
+    report(bench, f"grant-cycle hits: fill bound {bound}, fills took {took}")
+
+
+@cocotb.test()
+async def test_fill_grant_cycle_hits(dut):
+    await run(dut, fill_grant_cycle_hits, budget=60000)
+
+
+# A5: a corrected row beside a fill that gives way
+async def giveway_corrected_row(bench):
+    """A read of line A with a correctable word reaches bank 0 at a swept offset from
+    the memory data of a fill of line B in that bank, whose port is kept busy. A's word
+    must be clean in the array afterwards, so a second read of A logs nothing more, and B
+    must read back equal to the model. The last round puts the scrubber's first step
+    (set 0, which holds A's twin) beside B's fill instead of a demand read."""
+    v = bench.variant
+    port = bench.ports[0]
+    partid = 9
+    lines = [bench.address(0, 520 + BANKS * k, 0) for k in range(8)]
+    scrubbed = bench.address(0, 0, 0)
+    await warm_lines(bench, lines + [scrubbed], partid)
+    await bench.expect_log_empty()
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    load = port_load(bench)
+    load.start()
+    await bench.cycles(200)
+
+    async def round_checks(where, line, word, original, fill_line, expected, first):
+        bench.expect(bench.backdoor.data_codeword(line, word) == original,
+                     f"{where}: word {word} of A not clean in the array")
+        second = len(bench.read_log)
+        await port.read(line, LINE_BYTES, arid=5, partid=partid)
+        check_data(bench, await accepted_since(bench, 5, line, second), image(bench, line), f"{where}: second read of A")
+        await bench.cycles(20)
+        await bench.expect_log_empty()
+        check_data(bench, await accepted_since(bench, 1, fill_line, first), expected, f"{where}: miss of B")
+        again = len(bench.read_log)
+        await port.read(fill_line, LINE_BYTES, arid=6, partid=partid)
+        check_data(bench, await accepted_since(bench, 6, fill_line, again), expected, f"{where}: B read back")
+
+    for index, line in enumerate(lines):
+        offset = 2 * index
+        where = f"demand round {index} offset {offset}"
+        word = index % 8
+        original = bench.backdoor.data_codeword(line, word)
+        entry = bench.backdoor.flip_data(line, [(5 * index + 3) % 64], word=word)
+        coverage.sample_ecc("data_correctable")
+        fill_line = bench.address(0, 560 + BANKS * index, 40)
+        expected = image(bench, fill_line)
+        first = len(bench.read_log)
+        watch, event, data_at = await start_fill(bench, fill_line, arid=1)
+        await at_cycle(bench, data_at + offset)
+        read = port.start_read(line, LINE_BYTES, arid=2, partid=partid)
+        await event.wait()
+        await read.wait()
+        await finish_watch(bench, watch, where)
+        check_data(bench, await accepted_since(bench, 2, line, first), image(bench, line), f"{where}: read of A")
+        await bench.expect_log(bench.regs.ERR_DATA_CORR, slice_index=0, addr=line, partid=partid, way=entry.way)
+        await round_checks(where, line, word, original, fill_line, expected, first)
+        report(bench, f"{where}: fill took {watch.took} cycles from its install")
+
+    # The scrubber starts at set 0 one interval after it is turned on. The APB write
+    # lands a few cycles after it is started, so the step is placed only roughly.
+    where = "scrub round"
+    word = 3
+    original = bench.backdoor.data_codeword(scrubbed, word)
+    entry = bench.backdoor.flip_data(scrubbed, [17], word=word)
+    coverage.sample_ecc("data_correctable")
+    fill_line = bench.address(0, 600, 40)
+    expected = image(bench, fill_line)
+    first = len(bench.read_log)
+    watch, event, data_at = await start_fill(bench, fill_line, arid=1)
+    await at_cycle(bench, data_at - 6)
+    await mt.set_scrub_interval(bench, 1)
+    scrub_on = bench.cycle()
+    hit = port.start_read(lines[0], LINE_BYTES, arid=3, partid=partid)
+    await bench.cycles(16)
+    await mt.set_scrub_interval(bench, 0)
+    await event.wait()
+    await hit.wait()
+    await finish_watch(bench, watch, where)
+    await bench.expect_log(bench.regs.ERR_DATA_CORR, slice_index=0, addr=scrubbed, partid=partid, way=entry.way)
+    await bench.expect_log_empty()
+    await round_checks(where, scrubbed, word, original, fill_line, expected, first)
+    report(bench, f"{where}: scrubber on at {scrub_on}, fill data at {data_at}, install {watch.install}, "
+                  f"fill took {watch.took}")
+    await load.finish()
+
+
+@cocotb.test()
+async def test_giveway_corrected_row(dut):
+    await run(dut, giveway_corrected_row, budget=60000)
+
+
+# A6: fills beside the scrubber at its shortest interval
+async def fill_beside_scrubber(bench):
+    """The scrubber runs at an interval of 1 over sets whose bank-0 sets hold four
+    valid lines each, so its reads keep reaching bank 0, while fills of bank 0 wait for a
+    busy port. Scrubs are reads under rule 3, so each fill must still end within
+    9 x rows + 3 cycles of its install, today's bound."""
+    v = bench.variant
+    partid = 10
+    scrubbed = [bench.address(0, BANKS * s, k) for s in range(64) for k in range(4)]
+    await warm_lines(bench, scrubbed, partid)
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    load = port_load(bench)
+    load.start()
+    await bench.cycles(100)
+    await mt.set_scrub_interval(bench, 1)
+
+    bound = bank_fill_bound(v)
+    took = []
+    for index in range(12):
+        where = f"round {index}"
+        line = bench.address(0, 800 + BANKS * index, 40)
+        expected = image(bench, line)
+        first = len(bench.read_log)
+        watch, event, _ = await start_fill(bench, line, arid=1)
+        await event.wait()
+        await finish_watch(bench, watch, where)
+        took.append(watch.took)
+        check_data(bench, await accepted_since(bench, 1, line, first), expected, f"{where}: miss")
+        bench.expect(watch.took <= bound, f"{where}: fill took {watch.took} cycles from its install, bound {bound}")
+        await bench.cycles(20)
+    await mt.set_scrub_interval(bench, 0)
+    await load.finish()
+    await bench.wait_quiet()
+    await bench.expect_log_empty()
+    report(bench, f"fills beside the scrubber: bound {bound}, fills took {took}")
+
+
+@cocotb.test()
+async def test_fill_beside_scrubber(dut):
+    await run(dut, fill_beside_scrubber, budget=60000)
+
+
+# B1: stash clears started by reads in a fill's grace
+class FillAtT4:
+    """Cycles in which a fill pass is at T4."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.tagpipe = bench.dut.g_slice[0].u_slice.u_tagpipe
+        self.cycles = []
+        self.stop = False
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while not self.stop:
+            await RisingEdge(self.bench.dut.clk)
+            if int(self.tagpipe.t4_valid_reg.value) and int(self.tagpipe.t4_src.value) == 1:
+                self.cycles.append(self.bench.cycle())
+
+
+def grace_bound():
+    """Cycles from a fill's last memory R beat to its pass at T4."""
+    to_head = 2
+    grace, drain, queued_rows, aging = 4, 6, 4, 4
+    clears = 4 * 7
+    t0_to_t4 = 4
+    return to_head + grace + drain + queued_rows + aging + clears + t0_to_t4
+
+
+async def fill_grace_stash_clears(bench):
+    """Four stashed lines of a set are hit in consecutive cycles around the memory data of
+    the only fill in flight, a miss of the same set, so reads granted in its grace start
+    up to four stash clears. The fill waits at T0 at most the four cycles of grace, the
+    drain of six cycles and four queued rows, four lost cycles of source arbitration
+    and about 7 cycles for each clear, 46 cycles. With 2 cycles to the head of the fill
+    holder and 4 from T0 to T4 its pass reaches T4 within 52 cycles of its last R beat.
+    STASH_HIT must count every clear."""
+    v = bench.variant
+    port = bench.ports[0]
+    owner, reader = 3, 5
+    bench.stash_used = True
+    await set_config(bench, p3=dict(stash_quota=64))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
+    at_t4 = FillAtT4(bench)
+    bound = grace_bound()
+    waits = []
+    for index, offset in enumerate(range(-8, 8)):
+        where = f"round {index} offset {offset}"
+        set_index = 900 + index * 3
+        stashed = [bench.address(0, set_index, k) for k in range(4)]
+        for k, addr in enumerate(stashed):
+            await port.write(addr, bench.random_bytes(LINE_BYTES), awid=1, partid=owner, stash=True)
+        await bench.wait_quiet()
+        bench.expect(all(bench.backdoor.find(a) is not None and bench.backdoor.find(a).stashed for a in stashed),
+                     f"{where}: stash writes did not leave four marked lines")
+        before = await bench.apb.counter(0, owner, "STASH_HIT")
+        occupancy = await bench.apb.counter(0, owner, "STASH_OCC")
+
+        line = bench.address(0, set_index, 40)
+        expected = image(bench, line)
+        first = len(bench.read_log)
+        first_memory = len(bench.memory_read_log)
+        _, event, data_at = await start_fill(bench, line, arid=2, partid=4)
+        await at_cycle(bench, data_at + offset)
+        reads = [port.start_read(addr, 16, arid=8 + k, partid=reader) for k, addr in enumerate(stashed)]
+        await event.wait()
+        for read in reads:
+            await read.wait()
+        await bench.wait_quiet()
+        request = [r for r in bench.memory_read_log[first_memory:] if r["addr"] == line][0]
+        passes = [c for c in at_t4.cycles if c > request["last_r_cycle"]]
+        wait = passes[0] - request["last_r_cycle"] if passes else None
+        waits.append(wait)
+        check_data(bench, await accepted_since(bench, 2, line, first), expected, f"{where}: miss")
+        bench.expect(wait is not None and wait <= bound,
+                     f"{where}: fill pass at T4 {wait} cycles after its last R beat, bound {bound}")
+        hits = await bench.apb.counter(0, owner, "STASH_HIT") - before
+        left = await bench.apb.counter(0, owner, "STASH_OCC")
+        bench.expect(hits == 4 and left == occupancy - 4,
+                     f"{where}: STASH_HIT went up {hits} and STASH_OCC from {occupancy} to {left}, "
+                     f"expected 4 and {occupancy - 4}")
+        bench.expect(not any(bench.backdoor.find(a).stashed for a in stashed), f"{where}: a mark was left")
+    at_t4.stop = True
+    report(bench, f"grace stash clears: bound {bound}, fill waits {waits}")
+
+
+@cocotb.test()
+async def test_fill_grace_stash_clears(dut):
+    await run(dut, fill_grace_stash_clears, budget=60000)
