@@ -52,6 +52,7 @@ BUILDS = [
             "test_ecc_refetch_during_target_service": 60,
             "test_first_cycle_after_power_on": 10,
             "test_hit_and_fill_same_line": 15,
+            "test_fill_grant_cycle_hits": 17,
         },
     },
 ]

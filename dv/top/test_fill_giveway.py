@@ -723,8 +723,10 @@ async def giveway_corrected_row(bench):
     """A read of line A with a correctable word reaches bank 0 at a swept offset from
     the memory data of a fill of line B in that bank, whose port is kept busy. A's word
     must be clean in the array afterwards, so a second read of A logs nothing more, and B
-    must read back equal to the model. The last round puts the scrubber's first step
-    (set 0, which holds A's twin) beside B's fill instead of a demand read."""
+    must read back equal to the model. In the last round the bad word is in set 0 and the
+    scrubber's first step, which checks set 0, is started two cycles after B's memory
+    data, with a hit of bank 0 behind it. The bench sees neither the read queue nor the
+    step, so the scrub is placed near the fill rather than exactly at the queue head."""
     v = bench.variant
     port = bench.ports[0]
     partid = 9
@@ -782,7 +784,7 @@ async def giveway_corrected_row(bench):
     expected = image(bench, fill_line)
     first = len(bench.read_log)
     watch, event, data_at = await start_fill(bench, fill_line, arid=1)
-    await at_cycle(bench, data_at - 6)
+    await at_cycle(bench, data_at + 2)
     await mt.set_scrub_interval(bench, 1)
     scrub_on = bench.cycle()
     hit = port.start_read(lines[0], LINE_BYTES, arid=3, partid=partid)
