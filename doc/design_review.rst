@@ -1020,3 +1020,107 @@ documents were fixed before the RTL.
        written), and ``dv/unit/ingress/test_rob.py::test_read_rows_decode``
        over every legal burst (passes, 5,090 bursts in srv and 4,928 in
        edge)
+
+Fills giving way at the data banks
+----------------------------------
+
+A started fill that waits for the line-buffer port lets up to four reads of
+its bank start ahead of it (architecture document, Data banks, rules 5 and
+6). The proposal also let the head of the fill holder reserve its set at T0
+only after four cycles of waiting. The review worked both from the
+documents alone, cycle by cycle, against the port round-robin, victim
+read-outs, corrected rows, scrubs, full queues, ECC invalidations, stash
+clears and maintenance. The bank part was built with the fixes below. The T0
+part was not built, so B1 and B2 stand as findings on a proposal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - In edge the port carries four rows a line and is busy in nearly every
+       cycle. Bank 1's line ends at t-1 and its next fill first asks at
+       t+1, while bank 0's waiting fill gives way to a hit at t. Nobody asks
+       at t and the port is idle for a cycle, which costs fill bandwidth
+       when it happens often.
+     - bandwidth
+     - None in the RTL. The Data banks section states the cost and that it
+       did not show in measurement. Giving way only while the port serves
+       another bank's line would remove it, and is left as an option.
+     - ``test_miss_bandwidth`` (edge 0.250, needs 0.24),
+       ``test_isolation_stream`` and ``test_isolation_other_sets`` (edge
+       aggressor 0.249 and 0.250, needs 0.22)
+   * - A2
+     - With all four banks' fills asking, a hit reaches bank 0 on each of
+       its fill's port turns, so the fill gives its turn away four times.
+       The fill then waits about 74 cycles in edge and 42 in srv, against
+       about 26 and 18, and the updates behind it wait as long.
+     - bound
+     - The Data banks section states the longer bound. The fix of A1 would
+       also restore the old one.
+     - ``test_fill_bound_port_turns``: hits swept over the port turns of a
+       bank-0 fill with banks 1 to 3 streaming fills, fill and a partial
+       write behind it within the bound (passes in srv and edge)
+   * - A3
+     - The give-way decided from the read queue's start condition would put
+       the queue choice back in front of the line-buffer port, which the
+       wait state keeps off it.
+     - timing
+     - The give-way is decided from a register set in the cycle before, so
+       the port request sees only flops.
+     - Read in the RTL. The slice was not synthesized again.
+   * - A4
+     - If a fill could give way after its grant, the line-buffer row that
+       arrives a cycle later, with no back-pressure, would be lost. If a
+       started fill left the update queue, going back to its head could
+       overflow the queue.
+     - data corruption
+     - Rule 5 says that a fill gives way only before its grant, holds the
+       bank from the grant to its last row write and keeps its entry.
+     - ``test_fill_grant_cycle_hits``: hits swept over the grant cycle and
+       the row gaps of a fill, with whole-line writes queued behind it
+       (passes in srv and edge), and the unit tests
+       ``test_fill_gives_way`` and ``test_fill_holds_after_four``
+   * - A5
+     - A hit with a correctable word starts at t in place of the fill. If
+       the fill asked at t+1, its row writes could meet the read's
+       corrected row write at t+3.
+     - data corruption
+     - None needed. A fill asks for the port only while the bank is quiet,
+       with no corrected row pending and no read that may correct one in
+       the register or check stage, which the Data banks section now says.
+     - ``test_giveway_corrected_row``: the word is clean in the array after
+       one ``DATA_CORR`` and the filled line matches the model, with a
+       read and with a scrub (passes in srv and edge)
+   * - A6
+     - A scrub at the head of the read queue takes one of the fill's four
+       give-ways without gaining any hit latency.
+     - clarity
+     - Rule 5 names scrubs as reads that a fill gives way to. Scrubs come
+       at most one per scrub interval.
+     - ``test_fill_beside_scrubber``: the scrubber at interval 1 beside
+       fills of bank 0, fills within the bound (passes in srv and edge)
+   * - B1
+     - Four reads of set S granted in a fill's grace hit stash-marked
+       lines and push four stash clears of S. The clears are internal
+       operations that go before fills, about 7 cycles each, so the fill
+       waits about 42 cycles at T0 rather than the 14 claimed.
+     - bound
+     - Not built. A grace at T0 must either count these operations in its
+       bound or end when a read in it starts one.
+     - ``test_fill_grace_stash_clears``: four stash hits of one set just
+       before a fill of it, the fill pass at T4 within 52 cycles of the
+       last memory beat and ``STASH_HIT`` counted (passes in srv and edge
+       without the grace)
+   * - B2
+     - "Waited four cycles" does not say when the count starts or whether
+       a read in the fourth cycle is still granted.
+     - clarity
+     - Not built. The count would be a register started when the fill
+       reaches the head of the fill holder.
+     - None, since the grace was not built

@@ -16,70 +16,62 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation, with the hypervisor set-up of the test plan (tenant with a
-       2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs and
-       64 reads, testbench interconnect holding it at its limits). With the
-       target service that sends only the rows a burst reads (``make test
-       VARIANT=srv`` and ``VARIANT=edge``,
-       ``TESTS=test_isolation_stream,test_isolation_other_sets``, seed 1),
-       the srv tenant's mean read latency goes from 13.0 cycles solo to 15.2
+   * - Isolation in srv, with the hypervisor set-up of the test plan
+       (tenant with a 2 MiB guarantee and 4 reserved MSHRs, aggressor capped
+       at 60 MSHRs and 64 reads, testbench interconnect holding it at its
+       limits). ``make test VARIANT=srv
+       TESTS=test_isolation_stream,test_isolation_other_sets`` (seed 1): the
+       tenant's mean read latency goes from 13.0 cycles solo to 15.2
        (+16.6%) beside the aggressor in its sets, against 15%, and to 14.2
-       (+8.8%) with the aggressor in other sets. The srv aggressor reaches
-       0.273 and 0.276 line reads a cycle against 0.29. In edge both targets
-       are met since a fill that waits for the line-buffer port gives way to
-       hit reads (rules 5 and 6 of the data banks). The aggressor reaches
-       0.249 and 0.250 against 0.22, and the tenant goes from 17.0 to 19.5
-       (+14.5%) and 19.1 (+12.1%), where it was at 21.8 and 21.1 before the
-       rules. The hit rate stays at 100%. The srv breakdown below was taken
-       before the target service change, with one change at a time.
-     - In srv the added 2.5 cycles in the tenant's sets are spread over the
-       data banks (1.0), the T0 interlock (0.7), the issue (0.4) and T0
-       arbitration (0.3). The shared-read interlock took the interlock from
-       0.9 to 0.7 cycles, and what is left waits for the aggressor's fill
-       passes in the tenant's sets. The srv aggressor is held by the MSHR
-       lifetime of about 212 cycles (design review, R10), which gives 60
-       MSHRs 0.283 lines a cycle.
+       (+8.8%) in other sets. The aggressor reaches 0.273 and 0.276 line
+       reads a cycle against 0.29. In edge both tests pass (aggressor 0.249
+       and 0.250 against 0.22, tenant 17.0 to 19.5, +14.5%, and to 19.1,
+       +12.1%), and the hit rate is 100% in all four runs. These are the
+       best figures of two attempts at the isolation targets in this
+       release.
+     - The srv aggressor is held by the testbench's 64 outstanding reads,
+       not by the MSHRs. A trace of slice 0 with the isolation probe
+       (``scripts/probe_miss_split.py`` on the probe trace of the same
+       command) splits an aggressor read, AR handshake to last R beat, into
+       226 cycles solo and 227.4 mixed. Of these, 199 are the testbench's
+       memory (197 cycles set, the first beat and one more), about 11 come
+       before the MSHR is allocated and about 13 after it is freed (fill
+       request, fill pass, target service, ROB and R). The slice holds
+       63.4 of the 64 reads, and 63.4 / 226 matches the measured rate. An
+       MSHR is held only for 201 cycles, so 60 MSHRs would allow 0.298.
+       The fastest aggressor read seen solo took 221 cycles, and 64 / 221
+       = 0.2896, so 0.29 cannot be reached with this set-up at this memory
+       latency, tenant or not. The tenant adds 1.5 cycles a read (issue
+       round-robin 1.1, fill passes losing to the ingress at T0 0.7, ROB
+       write port 0.4, less 1.3 of fewer refusals). Serving a read target
+       from the line buffer at the last memory beat, before the fill pass,
+       would save about 9 cycles (about 0.295 lines a cycle), but it changes
+       the request flow and was not built.
 
-       In edge the aggressor is held by the fill queue's target service. A
-       fill-queue entry sends every 128-bit row of its line to the ROB
-       through one line-buffer read port at one row a cycle, so each 16-byte
-       aggressor read takes four port cycles. In the mixed phase the port
-       reads in 70% of the cycles and waits in the other 30%, because the
-       one row that the burst reads must wait for a ROB write cycle while the
-       tenant's hit beats (38% of the cycles) go first. That caps the
-       aggressor near 0.17 lines a cycle. The fill queue is then full (8
-       entries in 79% of the cycles), and every MSHR waits for a free entry
-       after its last R beat.
+       In the tenant's sets the srv tenant's added 2.3 cycles (before the
+       data bank give-way) were at the issue (0.5), the T0 interlock (0.7)
+       and T0 arbitration (0.2), and the data banks (0.9). The interlock
+       wait is for the aggressor's fill passes of the tenant's sets. Letting
+       reads of a set pass a fill of it that waits at T0 for a four-cycle
+       grace was reviewed (design review, Fills giving way at the data
+       banks, B1 and B2) and not built. Reverting each of the R burst-room
+       rule, the registered maintenance broadcast and the round-robin target
+       service alone leaves the srv figures unchanged to the last digit, so
+       none of them costs the tenant here. Between landings the figure
+       moves by about 0.3 cycles with arbitration timing.
 
-       A cycle trace of slice 0 in ``test_isolation_other_sets`` (743
-       aggressor lines) splits the median 98 cycles (mean 94) from a line's
-       last memory R beat to its first fill beat taken by the ingress into 78
-       waiting for a fill-queue entry, 7 for the writeback credit, the fill
-       holder and the fill pass to FILL_DONE (no wait at T0), 7 waiting for
-       the target service and 3 in the service. The bank fill write (8
-       cycles from FILL_DONE) runs beside the service and delays only the
-       entry's retirement. The tenant's hits at T0, the interlock, the data
-       banks and R turns take no measurable share. Of the 98 cycles, 10% of
-       the lines took under 45 and 10% over 117.
-
-       The target service also picked the lowest closed entry, which left
-       three of the eight entries unserved for the whole mixed phase (one
-       read waited 3,850 cycles). It now picks round-robin, which bounds
-       every wait but leaves the rate at 0.170, because the port stays
-       saturated. The median gap grows to 162 cycles (118 for a fill-queue
-       entry, 34 for the service), since all eight entries now queue for
-       it. The paragraphs above describe the design before the target
-       service sent only the rows that the burst reads.
-
-       With that change the edge aggressor reaches 0.250 lines a cycle,
-       near what 64 outstanding reads allow at the test's memory latency,
-       and the edge tenant misses its latency target instead. Its added
-       time is between T4 and the first data beat (10.2 cycles mixed
-       against 6.0 solo with the aggressor in its sets, 10.1 in other
-       sets), where its hits wait in the data banks behind the fill writes
-       of the faster aggressor. The wait was not split further. The srv
-       aggressor, which is held by the MSHR lifetime, stays near 0.28
-       (0.276 and 0.278).
+       In edge the tenant's hits waited at the data banks for fills that
+       waited for the one line-buffer port, which carries four rows a line
+       and is busy in nearly every cycle at the aggressor's 0.25 lines a
+       cycle (10.8 cycles from T4 to the first data beat mixed, against
+       6.0 solo). A fill that waits for the port now gives way to up to four
+       reads (architecture document, Data banks, rules 5 and 6), which took
+       the tenant from 21.8 and 21.1 cycles to 19.5 and 19.1. The edge
+       margin is small (14.5% against 15% in the tenant's sets). Of the
+       added 2.5 cycles, 1.4 are still between T4 and the first data beat
+       (fills already writing rows) and 1.1 between the issue and the T0
+       grant, where reads now lose to fill passes more often. The fill
+       queue's occupancy was not probed, so that cause is not confirmed.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -504,10 +496,8 @@ Failing tests
    * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv)
      - The missed target above. Both isolation tests fail in srv on the
        aggressor's miss rate (0.273 and 0.276), and ``test_isolation_stream``
-       on latency as well. Both pass in edge.
-       ``test_isolation_stress_same_sets`` and
-       ``test_isolation_stress_other_sets`` pass in edge after the change
-       and passed in srv before it.
+       on latency as well. Both pass in edge, and the known-failures file
+       lists them for srv only.
 
 Tests run only in make regress
 ------------------------------
