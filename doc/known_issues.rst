@@ -16,19 +16,21 @@ Targets missed
 
    * - Item
      - Reason
-   * - Isolation in srv, with the hypervisor set-up of the test plan
-       (tenant with a 2 MiB guarantee and 4 reserved MSHRs, aggressor capped
-       at 60 MSHRs and 64 reads, testbench interconnect holding it at its
-       limits). ``make test VARIANT=srv
+   * - Isolation, with the hypervisor set-up of the test plan (tenant with
+       a 2 MiB guarantee and 4 reserved MSHRs, aggressor capped at 60 MSHRs
+       and 64 reads, testbench interconnect holding it at its limits).
+       ``make test VARIANT=srv
        TESTS=test_isolation_stream,test_isolation_other_sets`` (seed 1): the
-       tenant's mean read latency goes from 13.0 cycles solo to 15.2
-       (+16.6%) beside the aggressor in its sets, against 15%, and to 14.2
-       (+8.8%) in other sets. The aggressor reaches 0.273 and 0.276 line
-       reads a cycle against 0.29. In edge both tests pass (aggressor 0.249
-       and 0.250 against 0.22, tenant 17.0 to 19.5, +14.5%, and to 19.1,
-       +12.1%), and the hit rate is 100% in all four runs. These are the
-       best figures of two attempts at the isolation targets in this
-       release.
+       tenant's mean read latency goes from 13.0 cycles solo to 14.9
+       (+14.7%) beside the aggressor in its sets and to 14.2 (+8.8%) in
+       other sets, within 15%, but the aggressor reaches only 0.274 and
+       0.276 line reads a cycle against 0.29. ``VARIANT=edge``: the
+       aggressor reaches 0.249 in both against 0.22, and the tenant goes
+       from 17.0 to 19.6 (+15.3%) in its sets, against 15%, and to 19.3
+       (+13.3%) in other sets. The hit rate is 100% in all four runs. So
+       ``test_isolation_other_sets`` passes in edge and the other three
+       runs fail. These are the best figures of two attempts at the
+       isolation targets in this release.
      - The srv aggressor is held by the testbench's 64 outstanding reads,
        not by the MSHRs. A trace of slice 0 with the isolation probe
        (``scripts/probe_miss_split.py`` on the probe trace of the same
@@ -72,6 +74,10 @@ Targets missed
        (fills already writing rows) and 1.1 between the issue and the T0
        grant, where reads now lose to fill passes more often. The fill
        queue's occupancy was not probed, so that cause is not confirmed.
+       These split figures are from the branch that built the give-way,
+       which measured +14.5% in the tenant's sets. The same RTL on the
+       merged tree, whose later changes add probes only, measures +15.3%,
+       which shows how close the figure sits to the limit.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -493,11 +499,13 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv)
-     - The missed target above. Both isolation tests fail in srv on the
-       aggressor's miss rate (0.273 and 0.276), and ``test_isolation_stream``
-       on latency as well. Both pass in edge, and the known-failures file
-       lists them for srv only.
+   * - ``test_isolation_stream`` (srv and edge),
+       ``test_isolation_other_sets`` (srv)
+     - The missed target above. In srv both fail on the aggressor's miss
+       rate (0.274 and 0.276), and in edge ``test_isolation_stream`` fails on
+       the tenant's latency (+15.3%). The known-failures file lists
+       ``test_isolation_other_sets`` for srv only, so an edge failure of it
+       fails the run.
 
 Tests run only in make regress
 ------------------------------

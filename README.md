@@ -185,9 +185,9 @@ measured it (`make test VARIANT=... TESTS=...`).
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.310 at 200 cycles (missed) | | `test_miss_bandwidth_unit` |
 | Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.327 | 0.250 | `test_writeback_bandwidth` |
 | Isolation: hit rate, hypervisor set-up | within 2 points of solo | 100% and 100% | 100% and 100% | `test_isolation_stream`, `test_isolation_other_sets` |
-| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.5, +18.8% (missed) | 17.0 to 21.8, +28.4% (missed) | `test_isolation_stream` |
-| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.4, +10.5% | 17.0 to 21.1, +23.8% (missed) | `test_isolation_other_sets` |
-| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.277 and 0.278 (missed) | 0.250 and 0.250 | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation: mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 14.9, +14.7% | 17.0 to 19.6, +15.3% (missed) | `test_isolation_stream` |
+| Isolation: mean read latency, aggressor in other sets | within 15% of solo | 13.0 to 14.2, +8.8% | 17.0 to 19.3, +13.3% | `test_isolation_other_sets` |
+| Isolation: aggressor line reads a cycle over the tenant's reads, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.274 and 0.276 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
 | Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 18.3 | 17.1 to 26.2 and 25.8 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
 | Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | 1 line | `test_quota_even` |
 | Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
