@@ -482,6 +482,15 @@ async def refetch_under_giveway(bench):
             logged = regs.ERR_DATA_DIRTY
         else:
             check_data(bench, txn, expected, where)
+            if kind == "data_uncorrectable_clean":
+                # The read is served from the refetch's line buffer, and the
+                # bank write of the refetched line may wait as long as the
+                # Data banks section allows a fill with give-ways
+                fill_wait = 74 if bench.variant.name == "edge" else 42
+                for _ in range(fill_wait + bench.variant.beats):
+                    if bench.backdoor.data_codeword(line, word) == original:
+                        break
+                    await RisingEdge(bench.dut.clk)
             bench.expect(bench.backdoor.data_codeword(line, word) == original,
                          f"{where}: word {word} not clean after the read")
             wanted = 1 if kind == "data_uncorrectable_clean" else 0
