@@ -736,7 +736,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        16 cycles after the memory data of a fill in that bank. The reads must
        return corrected data, memory data from one refetch, or SLVERR on every
        beat with the line kept, and log ``DATA_CORR``, ``DATA_CLEAN`` or
-       ``DATA_DIRTY`` with the reader's PARTID and way
+       ``DATA_DIRTY`` with the reader's PARTID and way. A refetched line must
+       hold the clean word in the array within the fill wait of the Data
+       banks section (74 cycles edge, 42 srv) plus its rows after the read
    * - ``test_fill_bound_port_turns``
      - Fills of banks 1 to 3 keep the line-buffer port busy while a bank-0
        fill waits and four bank-0 hits arrive 0 to 3 x rows + 8 cycles after
