@@ -123,7 +123,11 @@ Targets missed
        unit budget (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``: -152
        ps from ``dt_rd_valid``, ``SYNTH_TOPS=bll_mshr`` with the ``mop_*``
        ports at 1,600 ps: -561 ps into the write records), which the slice
-       runs time against their real sources.
+       runs time against their real sources. The slice was not synthesized
+       again after the data banks' fills began to give way to reads. That
+       logic adds a registered read-ready bit per bank and one OR of flop
+       outputs on the queue choice, and the port request gains only a
+       flop-driven term, but its timing was not measured.
    * - CI runs past its half-hour aim. On eight cores shared with two
        slice synthesis runs ``bash .ci/run`` took 37 minutes after set-up
        on the released tree (README, CI time). On two cores it took 67
