@@ -240,9 +240,10 @@ stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
 line is not understood.
 
-The slices of the released tree were synthesized with `make synth
-VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
-SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
+The slices were synthesized with `make synth VARIANT=srv
+SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge SYNTH_TOPS=bll_slice` on
+the tree before the data banks' fills gave way to reads, and that change has
+not been timed. `bll_regs` and `bll_pctl` come from `make synth
 VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
 later changes do not touch them. Both slices miss 384 MHz by a few
 picoseconds on a few paths, which the known issues list.
