@@ -562,6 +562,24 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The data banks' give-way (architecture document, Data banks, rules 5
+       and 6) has unit tests, top-level tests of the review's cases and
+       bound assertions, but the tag pipeline's protocol model does not
+       model the data banks' give-way and was not run again for it. The
+       fill's started bit and give-way count are cleared only when it
+       writes its last row. A fill leaves the update queue only there, so
+       no stale bit was found by reading, but no assertion checks that a
+       new fill at the head starts with both clear.
+     - The model covers the tag pipeline's stalls and bypasses and the
+       bank queues' order rules, which the give-way does not change.
+       The top-level tests cannot place a hit exactly on a fill's port turn
+       or grant cycle, and sweep offsets instead.
+   * - A T0 grace for fill passes (reads of a set may pass a fill of it
+       that has waited fewer than four cycles) was reviewed and not built
+       (design review, Fills giving way at the data banks, B1 and B2).
+     - Its prototype was not finished in time, and the review showed that
+       its bound must also count the stash clears and invalidations that
+       reads in the grace can start.
    * - The refusal lists (architecture document, Per-ID order) add 2,752
        flops per slice and an insert and shift of one write slot's list
        beside the T4 decision. Neither has been through ``make synth``, so
