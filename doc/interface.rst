@@ -464,7 +464,8 @@ Data and strobes
 A read beat carries the bytes it addresses in their AXI byte lanes. Other
 lanes are unspecified. A write stores the bytes whose WSTRB bit is set and no
 others. A master must set WSTRB only for the bytes that the beat addresses, as
-AXI requires. A write burst with no strobe set gets OKAY and changes nothing.
+AXI requires. A write burst with no strobe set gets OKAY and changes nothing. It is not
+counted or sampled and sends nothing to memory.
 
 The slice may hold WREADY low until the AW of the burst has been accepted. A
 master must therefore not wait for WREADY before presenting AW. Read data of
@@ -1073,7 +1074,8 @@ Reset and initialization
 ------------------------
 
 The block has one clock domain (``clk``) and one synchronous active-low reset
-(``rst_n``). A reset resets the whole block.
+(``rst_n``). A reset resets the whole block, and ``rst_n`` low for one cycle
+is a full reset.
 
 While ``rst_n`` is low no port accepts a transfer. All READY and VALID outputs
 are low, as are ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
@@ -1117,9 +1119,11 @@ active copy. Software writes the shadow copies of ``PART_CFG`` and
 and is read-only.
 
 The epoch counter counts cycles. An epoch boundary occurs every ``EPOCH_LEN``
-cycles (a value of 0 acts as 1), counted from the first cycle after reset or
-from the cycle in which a write to ``EPOCH_LEN`` completes. Writing
-``EPOCH_LEN`` restarts the epoch without a boundary. ``EPOCH_COUNT`` counts
+cycles (a value of 0 acts as 1). The first boundary is the ``EPOCH_LEN``-th
+cycle, counting the first cycle after reset, or the PREADY cycle of the
+``EPOCH_LEN`` write, as the first. For example, with ``EPOCH_LEN`` 100
+written in cycle P, the boundaries fall in cycles P + 99, P + 199 and so on.
+Writing ``EPOCH_LEN`` restarts the epoch without a boundary. ``EPOCH_COUNT`` counts
 boundaries.
 
 A GO write clears ``REJECTED``, ``APPLIED`` and the reason fields of
@@ -1156,7 +1160,8 @@ A rejected COMMIT clears ``PENDING`` and sets ``REJECTED``, all reason bits
 that apply anywhere in the shadow, and ``ERR_PARTID``. The checks run over
 PARTIDs 0 upward, with the sums accumulated in that order, and ``ERR_PARTID``
 is the first PARTID at which any check fails. ``IRQ_STATUS.COMMIT_REJ`` is set
-and nothing is applied. For example, reservations of 40 on PARTID 2 and 30 on
+and nothing is applied. While the check runs, the reason fields and
+``ERR_PARTID`` may already show the failures found so far. For example, reservations of 40 on PARTID 2 and 30 on
 PARTID 5 reject with ``ERR_RES_SUM`` and ``ERR_PARTID`` = 5.
 
 An accepted COMMIT keeps ``PENDING`` set (also seen as
@@ -1330,6 +1335,7 @@ is not in the map gets PSLVERR, reads return 0, and writes have no effect. In
 edge the controller registers, PARTIDs 16 to 31 and slices 4 to 7 are not in
 the map. ``s_apb_pprot`` is ignored.
 
+A write holds its new value from the cycle in which its PREADY is high.
 Once the init walks are over, any access completes within 64 cycles of PSEL.
 
 Map
@@ -1622,7 +1628,7 @@ with ``GO`` clear only stores the fields.
    * - 1 range
      - Lines whose address bits [39:6] lie between those of ``MAINT_ADDR``
        and ``MAINT_END``, both included. An end below the start covers no
-       line.
+       line, and the command walks no set.
    * - 2 PARTID
      - Lines owned by ``PARTID``. In edge a PARTID of 16 or more covers no
        line.
@@ -2238,7 +2244,7 @@ consecutive cycles, and count lines at their AR or AW handshake.
   the port needs per line.
 
 The second bound holds because the round-robin lets each other PARTID issue
-at most once between two lines of ``p``. For example, take three PARTIDs that
+at most once between two lines of ``p``. For example, in srv, take three PARTIDs that
 saturate the read side with ``RATE`` 0x0CCD, 0x199A and 0x3333 (about 0.05,
 0.1 and 0.2 lines a cycle) and ``BURST`` 4. Over any 10,000 cycles the third
 gets at least 1998 and at most 2004 reads.
@@ -2929,7 +2935,15 @@ These are the block's targets. They are fixed, and the tests measure them.
    * - Isolation
      - hit rate within 2 percentage points, mean read latency within 15%
      - A PARTID with a 2 MiB guarantee running a reuse-heavy stream next to a
-       streaming aggressor at full miss bandwidth, against its solo run
+       streaming aggressor at full miss bandwidth, against its solo run. The
+       tenant (``GUARANTEE`` 32768 lines, MSHR ``RESERVE`` 4,
+       ``OUTSTANDING.READ`` 32) warms and then reads, in random order, a
+       reuse set of 16,384 lines spread over every slice, with two reads
+       outstanding per slice. The aggressor (MSHR ``CAP`` 60, 64 reads per
+       slice held open by the interconnect, no regulation) streams read
+       misses to distinct lines at no less than 0.29 line reads a cycle per
+       srv slice and 0.22 per edge slice. Memory answers 197 cycles after the
+       AR handshake. The set-up is the same in both variants
    * - Quotas
      - ceiling exceeded by at most 8 lines per slice
      - Whole-cache occupancy of each PARTID (sum of ``OCCUPANCY``) at each
