@@ -2943,7 +2943,7 @@ These are the block's targets. They are fixed, and the tests measure them.
        slice held open by the interconnect, no regulation) streams read
        misses to distinct lines at no less than 0.29 line reads a cycle per
        srv slice and 0.22 per edge slice. Memory answers 197 cycles after the
-       AR handshake. The set-up is the same in both variants
+       AR handshake
    * - Quotas
      - ceiling exceeded by at most 8 lines per slice
      - Whole-cache occupancy of each PARTID (sum of ``OCCUPANCY``) at each
