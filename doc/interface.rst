@@ -946,9 +946,9 @@ R beat. PARTID ``p`` may take one when ``used(p)`` < ``CAP(p)`` and either
 ``used(p)`` < ``RESERVE(p)`` or the shared pool is not empty. The shared pool
 is the number of free MSHRs less the sum over all PARTIDs ``q`` of max(0,
 ``RESERVE(q)`` - ``used(q)``). A PARTID with a reservation therefore always
-gets an MSHR within one MSHR lifetime. Note that while the reservations add up
-to 64 the shared pool is never positive, so the read misses of a PARTID without
-a reservation wait until a later COMMIT changes that.
+gets an MSHR within one MSHR lifetime. A COMMIT whose reservations add up to 64
+or more is rejected, so the shared pool holds at least one MSHR whenever every
+MSHR is free.
 
 An allocation counts against every decision from the next cycle on. A free
 counts one cycle later, because ``used(p)`` and the free MSHRs include an MSHR
@@ -1138,7 +1138,7 @@ following holds:
    * - Reason bit
      - Condition
    * - ``ERR_RES_SUM``
-     - The MSHR reservations of all PARTIDs add up to more than 64
+     - The MSHR reservations of all PARTIDs add up to 64 or more
    * - ``ERR_RES_CAP``
      - A PARTID's MSHR reservation exceeds its MSHR cap
    * - ``ERR_CAP_RANGE``
