@@ -4,8 +4,9 @@ Banihal-LLC known issues
 The items below are targets missed, failing tests,
 checks not run, and points that the specification had to settle. Figures are
 from seed 1 and name the make target that measured them. The failing tests
-below are also listed in ``dv/known_failures.txt``, so ``make test`` reports
-them as known and does not fail on them.
+below are also listed in ``dv/known_failures.txt`` with the targets they miss.
+``make test`` reports such a run as known only when those targets are all it
+missed, and fails it on any other failure.
 
 Targets missed
 --------------
@@ -507,9 +508,9 @@ Failing tests
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
        rate (0.274 and 0.276), and in edge ``test_isolation_stream`` fails on
-       the tenant's latency (+15.3%). The known-failures file lists
-       ``test_isolation_other_sets`` for srv only, so an edge failure of it
-       fails the run.
+       the tenant's latency (+15.3%). The known-failures file lists each
+       test for these variants and targets only, so an edge failure of
+       ``test_isolation_other_sets`` or any other failure fails the run.
 
 Tests run only in make regress
 ------------------------------

@@ -18,6 +18,10 @@ ROOT = Path(__file__).resolve().parent.parent
 DEFS = ROOT / "rtl" / "include" / "bll_defs.vh"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 CI_TESTS = ROOT / "dv" / "ci_tests.txt"
+TARGET_NAME = re.compile(r"^[a-z][a-z0-9_]*$")
+# The message of TargetMissed in dv/env/targets.py, the only failure that a
+# line of the known failures can waive
+TARGETS_MISSED = re.compile(r"^targets ([a-z0-9_,]+) missed: ")
 VARIANT_KEYS = ("NUM_SLICES", "SET_W", "DATA_W", "PARTID_W", "HAS_PCTL")
 
 BUILD_ARGS = [
@@ -114,13 +118,20 @@ def load_areas():
 
 
 def read_known_failures():
+    """Lines of dv/known_failures.txt by test name, each as (targets, reason)."""
     known = {}
-    if KNOWN_FAILURES.exists():
-        for line in KNOWN_FAILURES.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not KNOWN_FAILURES.exists():
+        return known
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, rest = line.partition(" ")
+        field, _, reason = rest.strip().partition(" ")
+        targets = set(field[len("target="):].split(",")) if field.startswith("target=") else set()
+        if not targets or not all(TARGET_NAME.match(target) for target in targets) or not reason.strip():
+            raise ValueError("%s:%d is not: name target=name[,name] reason" % (KNOWN_FAILURES.name, number))
+        known.setdefault(name, []).append((targets, reason.strip()))
     return known
 
 
@@ -259,11 +270,58 @@ RUNNING = set()
 RUNNING_LOCK = threading.Lock()
 
 
-def is_known(known, label, name):
+def known_lines(known, label, name):
     # A line may name the variant, as in srv:test_isolation_stream
     variant = label.split("/")[0]
-    return (name in known or "%s.%s" % (label.split("/")[-1], name) in known or
-            "%s:%s" % (variant, name) in known)
+    keys = (name, "%s.%s" % (label.split("/")[-1], name), "%s:%s" % (variant, name))
+    return [entry for key in keys for entry in known.get(key, [])]
+
+
+def simulator_errors(log_path):
+    """Lines in which the simulator reported an error, such as a bound checker's assertion."""
+    try:
+        text = Path(log_path).read_text(errors="replace")
+    except OSError:
+        return ["no log at %s" % log_path]
+    return [line.strip() for line in text.splitlines() if line.lstrip().startswith("%Error")]
+
+
+def waiver(known, label, name, failure, log_path):
+    """What waives a failed test, or None when it failed on more than listed targets.
+
+    Only a TargetMissed, which the bench raises after every other check has
+    passed, that names nothing but listed targets is waived. A failure of any
+    other kind, a test without a result, a simulator error in the log or an
+    unlisted target fails.
+    """
+    lines = known_lines(known, label, name)
+    if not lines or failure is None:
+        return None
+    kind, message = failure
+    match = TARGETS_MISSED.match(message)
+    if kind != "TargetMissed" or not match:
+        return None
+    missed = set(match.group(1).split(","))
+    if not missed <= set().union(*(targets for targets, _ in lines)):
+        return None
+    if simulator_errors(log_path):
+        return None
+    return "missed %s, which dv/known_failures.txt lists" % ",".join(sorted(missed))
+
+
+def unwaived(known, label, name, failure, log_path):
+    """Why a listed test's failure is not waived."""
+    targets = sorted(set().union(*(targets for targets, _ in known_lines(known, label, name))))
+    errors = simulator_errors(log_path)
+    if failure is None:
+        seen = "no result"
+    elif errors:
+        seen = errors[0]
+    else:
+        seen = "%s: %s" % failure
+    if len(seen) > 300:
+        seen = seen[:300] + "..."
+    return "listed for target %s only, failed on %s" % (",".join(targets), seen)
 
 
 def stop_children():
@@ -310,7 +368,9 @@ def run_test(request, timeout, stop_on_fail, known):
     if not outcomes and code != 0 and not message:
         failed = [request["testcase"] or request["module"]]
     label = request["label"].rsplit("/", 1)[0]
-    if stop_on_fail and any(not is_known(known, label, name) for name in failed):
+    failures = parse_failures(Path(request["results"]))
+    if stop_on_fail and any(waiver(known, label, name, failures.get(name), request["log"]) is None
+                            for name in failed):
         STOP.set()
         stop_children()
     return code, message
@@ -386,6 +446,24 @@ def parse_results(results_path):
         skipped = case.find("skipped") is not None
         outcomes[case.get("name")] = not (failed or skipped)
     return outcomes
+
+
+def parse_failures(results_path):
+    """Exception type and message of each failed test case in a results file."""
+    failures = {}
+    if not results_path.exists():
+        return failures
+    try:
+        tree = ElementTree.parse(results_path)
+    except ElementTree.ParseError:
+        return failures
+    for case in tree.iter("testcase"):
+        for tag in ("failure", "error"):
+            problem = case.find(tag)
+            if problem is not None:
+                failures[case.get("name")] = (problem.get("type", tag), problem.get("message", ""))
+                break
+    return failures
 
 
 def select_builds(variant, selected, build_root, matched, results, coverage, suite, listed):
@@ -602,7 +680,12 @@ def main():
         print("0 passed, %d failed" % len(missing))
         return 1
 
-    known = read_known_failures()
+    try:
+        known = read_known_failures()
+    except ValueError as error:
+        print("ERROR: %s" % error)
+        print("0 passed, 1 failed")
+        return 1
     scheduler = Scheduler(max(1, args.jobs))
     test_runs = []
 
@@ -676,9 +759,11 @@ def main():
         scheduler.add(Task(build, 1, guess + longest, verilated))
     scheduler.run(work)
 
+    failure_of = {}
     for label, chosen, request in test_runs:
         code, message = request["outcome"]
         outcomes = parse_results(Path(request["results"]))
+        failures = parse_failures(Path(request["results"]))
         expected = list(chosen)
         if request["testcase"] is None:
             expected += [name for name in outcomes if name not in expected]
@@ -690,6 +775,7 @@ def main():
             elif name in outcomes:
                 reason = "" if outcomes[name] else "see " + request["log"]
                 results.append((label, name, outcomes[name], reason))
+                failure_of[label, name] = (failures.get(name), request["log"])
             else:
                 reason = message or "did not finish (exit %d), see %s" % (code, request["log"])
                 results.append((label, name, False, reason))
@@ -712,7 +798,9 @@ def main():
     not_run = 0
     known_failed = []
     for label, name, ok, reason in sorted(results):
-        listed = is_known(known, label, name)
+        listed = bool(known_lines(known, label, name))
+        failure, log_path = failure_of.get((label, name), (None, ""))
+        waived = None if ok or not listed else waiver(known, label, name, failure, log_path)
         if reason == NOT_RUN:
             not_run += 1
             print("NOTRUN %s::%s" % (label, name))
@@ -720,11 +808,13 @@ def main():
             passed += 1
             note = "  (listed as a known failure but passed)" if listed else ""
             print("PASS   %s::%s%s" % (label, name, note))
-        elif listed:
+        elif waived:
             known_failed.append(name)
-            print("KNOWN  %s::%s  %s" % (label, name, reason))
+            print("KNOWN  %s::%s  %s, %s" % (label, name, reason, waived))
         else:
             failed += 1
+            if listed:
+                reason = "%s, %s" % (reason, unwaived(known, label, name, failure, log_path))
             print("FAIL   %s::%s  %s" % (label, name, reason))
     if known_failed:
         print("%d known failures: %s" % (len(known_failed), ", ".join(known_failed)))

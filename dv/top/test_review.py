@@ -520,21 +520,27 @@ async def isolation(bench, aggressor_sets, hypervisor):
                   f"aggressor {miss_rate:.3f} line reads a cycle over the tenant's "
                   f"{mixed['end'] - mixed['start']} cycles, NACKs per miss {nacks / max(1, misses):.2f}{held}")
     await bench.cycles(200)
-    bench.expect(PROBE_TRACE.exists(), "the probe wrote no trace")
-    if PROBE_TRACE.exists():
-        breakdown(bench, victim, {"solo": 1, "mixed": 3})
-    bench.expect(mixed["reads"] == 400 and solo["reads"] == 400,
-                 f"tenant reads seen {solo['reads']} solo and {mixed['reads']} mixed, 400 issued")
+    assert mixed["reads"] == 400 and solo["reads"] == 400, \
+        f"tenant reads seen {solo['reads']} solo and {mixed['reads']} mixed, 400 issued"
+    assert PROBE_TRACE.exists(), "the probe wrote no trace"
+    breakdown(bench, victim, {"solo": 1, "mixed": 3})
     if not hypervisor:
         bench.expect(mixed["worst"] <= STRESS_READ_BOUND,
                      f"a tenant read took {mixed['worst']} cycles beside the aggressor, "
                      f"bound {STRESS_READ_BOUND}")
         return
+
+    # Target figures
     target = AGGRESSOR_MISS_TARGET[bench.variant.name]
-    bench.expect(miss_rate >= target, f"aggressor missed {miss_rate:.3f} lines a cycle, below the "
-                                      f"{target} of full miss bandwidth")
-    bench.expect(abs(solo["rate"] - mixed["rate"]) <= 0.02, "hit rate moved by more than 2 points")
-    bench.expect(mixed["latency"] <= 1.15 * solo["latency"], "mean read latency grew by more than 15%")
+    bench.check_target("isolation_aggressor_rate", miss_rate >= target,
+                       f"aggressor missed {miss_rate:.3f} lines a cycle, below the {target} of full "
+                       f"miss bandwidth")
+    bench.check_target("isolation_hit_rate", abs(solo["rate"] - mixed["rate"]) <= 0.02,
+                       f"hit rate moved from {100 * solo['rate']:.1f}% to {100 * mixed['rate']:.1f}%, "
+                       f"more than 2 points")
+    bench.check_target("isolation_latency", mixed["latency"] <= 1.15 * solo["latency"],
+                       f"mean read latency grew from {solo['latency']:.1f} to {mixed['latency']:.1f}, "
+                       f"more than 15%")
 
 
 async def isolation_stream(bench):
