@@ -92,11 +92,21 @@ Targets missed
    * - ``bll_mshr`` alone reaches 0.3095 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. It reached 0.311
        before the MSHR budget took a free a cycle late. The whole srv slice
-       reached 0.332 (``TESTS=test_miss_bandwidth``) before that change and
-       has not been measured since.
+       is in the next row.
      - The unit adds 2.6 cycles to each MSHR round trip (2.0 before the
        change), and its unit test drives the fill passes and the R channel
        harder than the slice does.
+   * - The srv slice sustains 0.302 lines a cycle of read misses (``make
+       test VARIANT=srv TESTS=test_miss_bandwidth``) and 0.294 of
+       writebacks (``TESTS=test_writeback_bandwidth``), against 0.32. Both
+       tests keep 120 single-beat reads of distinct lines open over 32
+       ARIDs with memory at 197 cycles, and take the rate from the 129th
+       fill (writeback) to the 120th from last, over about 3,000 cycles.
+       Edge keeps its port busy at 0.250 in both (``VARIANT=edge``),
+       against 0.24.
+     - With all 64 MSHRs busy, 0.302 lines a cycle means that each is held
+       for 212 cycles on average, where 0.32 needs 200 at most. The MSHR
+       occupancy was not probed in these runs, so that split is inferred.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -511,6 +521,9 @@ Failing tests
        the tenant's latency (+15.3%). The known-failures file lists each
        test for these variants and targets only, so an edge failure of
        ``test_isolation_other_sets`` or any other failure fails the run.
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
+     - The srv bandwidth above. They are listed for srv and for their
+       bandwidth targets only.
 
 Tests run only in make regress
 ------------------------------

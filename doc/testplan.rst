@@ -786,8 +786,17 @@ uncorrectable error on a dirty victim is ``test_dirty_victim_uncorrectable``
    * - Test
      - Stimulus and specific checks
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth``
-     - Checked against 0.32 lines a cycle in srv and against 0.24 in edge,
-       where the memory port carries at most 0.25
+     - Slice 0 takes 1,152 single-beat reads of distinct lines, with 120
+       held open over 32 ARIDs, RREADY high and memory answering 197 cycles
+       after the AR handshake. For ``test_writeback_bandwidth``, whole-line
+       writes first make every way of 72 sets dirty, and each read then
+       fills over one of them, with B also 197 cycles after the write. The figure is the rate of line fills (of
+       writebacks) from the 129th to the 120th from last, which leaves out
+       the start-up and the drain and spans at least 1,800 cycles. It is
+       checked against 0.32 lines a cycle in srv and 0.24 in edge, where the
+       memory port carries at most 0.25. Every read must return with the
+       model's data, and each line must be fetched once (each read must
+       write back one dirty line)
    * - ``test_quota_cut_under_misses``
      - Slice 0, eight IDs of PARTID 1 miss on new lines, and its ceiling is cut
        to half its occupancy. While above the ceiling its occupancy must stay
@@ -1565,10 +1574,12 @@ Each is printed with its figure and fails below its target.
      - ``test_r_busy_all_hits``
    * - Miss bandwidth
      - 0.32 lines a cycle
-     - ``test_miss_bandwidth``, 320 single-beat misses, memory at 197 cycles
+     - ``test_miss_bandwidth``, 1,152 single-beat misses with 120 open,
+       memory at 197 cycles, fills after the first 128
    * - Writeback bandwidth
      - 0.32 lines a cycle
-     - ``test_writeback_bandwidth``, 256 dirty victims, memory B at 197 cycles
+     - ``test_writeback_bandwidth``, 1,152 dirty victims with 120 reads
+       open, memory R and B at 197 cycles, writebacks after the first 128
    * - Isolation
      - 2 points, 15%
      - ``test_isolation_stream`` with the aggressor in the tenant's sets,

@@ -42,6 +42,8 @@ BUILDS = [
             "test_random_every_partid": 500,
             "test_quota_one_slice": 50,
             "test_regulator_three_rates": 50,
+            "test_miss_bandwidth": 20,
+            "test_writeback_bandwidth": 35,
             "test_isolation_stream": 70,
             "test_isolation_other_sets": 70,
             "test_isolation_stress_same_sets": 70,

@@ -642,23 +642,70 @@ async def test_fill_under_hit_streams(dut):
     await run(dut, fill_under_hit_streams, budget=60000)
 
 
-async def miss_bandwidth(bench):
+# Bandwidth streams. The testbench keeps STREAM_OPEN reads open over
+# STREAM_IDS ARIDs for the whole run, and the figure is taken from event
+# RAMP_EVENTS on, because the first misses all start together and complete
+# faster than the steady state allows. 1152 reads leave a window of at least
+# 1,800 cycles even at the srv port's 0.5 lines a cycle.
+STREAM_READS = 1152
+STREAM_OPEN = 120
+STREAM_IDS = 32
+RAMP_EVENTS = 128
+MIN_WINDOW = 1800
+
+
+async def stream_reads(bench, addresses):
+    """Single-beat reads of PARTID 1, each issued as an older one returns."""
     port = bench.ports[0]
+    pending = iter(enumerate(addresses))
+
+    async def reader():
+        for k, addr in pending:
+            await port.read(addr, 16, arid=k % STREAM_IDS, partid=1)
+
+    readers = [cocotb.start_soon(reader()) for _ in range(STREAM_OPEN)]
+    for task in readers:
+        await task
+
+
+def steady_rate(cycles, what):
+    """Events a cycle between the end of the ramp and the last event before the stream drains.
+    The last STREAM_OPEN events come after the final issue, so they are left out."""
+    cycles = sorted(cycles)
+    first, last = RAMP_EVENTS, len(cycles) - STREAM_OPEN
+    assert last > first, f"{len(cycles)} {what}, too few for a steady window"
+    window = cycles[last] - cycles[first]
+    assert window >= MIN_WINDOW, f"steady window of {what} is {window} cycles, shorter than {MIN_WINDOW}"
+    return (last - first) / window, window, last - first
+
+
+async def miss_bandwidth(bench):
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
-    count = 320
-    first = len(bench.memory_reads)
-    events = [port.start_read(bench.address(0, (k * 37) % bench.variant.sets, 1 + k // 512), 16,
-                              arid=k % 32, partid=1) for k in range(count)]
-    for event in events:
-        await event.wait()
-    done = sorted(t.done_cycle for t in bench.read_log[-count:])
-    issued = [cycle for _, _, _, cycle in bench.memory_reads[first:]]
-    window = done[-1] - done[0]
-    rate = (count - 1) / max(1, window)
+    sets = bench.variant.sets
+    addresses = [bench.address(0, (k * 37) % sets, 1 + k // sets) for k in range(STREAM_READS)]
+    first_read = len(bench.read_log)
+    first_fill = len(bench.memory_read_log)
+    start = bench.cycle()
+
+    await stream_reads(bench, addresses)
+    await bench.wait_quiet()
+
+    # Every read returned, each line fetched once
+    reads = bench.read_log[first_read:]
+    returned = [t for t in reads if getattr(t, "done_cycle", None) is not None]
+    assert len(reads) == STREAM_READS and len(returned) == STREAM_READS, \
+        f"{len(returned)} of {STREAM_READS} reads returned ({len(reads)} accepted)"
+    fills = [q for q in bench.memory_read_log[first_fill:] if q.get("last_r_cycle") is not None]
+    assert sorted(q["addr"] // 64 for q in fills) == sorted(addr // 64 for addr in addresses), \
+        f"{len(fills)} lines fetched for {STREAM_READS} distinct lines"
+
+    rate, window, count = steady_rate([q["last_r_cycle"] for q in fills], "line fills")
     target = MISS_BANDWIDTH_TARGET[bench.variant.name]
-    report(bench, f"miss bandwidth {rate:.3f} lines a cycle with {MEMORY_LATENCY}-cycle memory "
-                  f"({len(issued)} line reads, {bench.variant.name} needs at least {target})")
-    bench.expect(rate >= target, f"miss bandwidth {rate:.3f} below {target}")
+    report(bench, f"miss bandwidth {rate:.3f} lines a cycle with {MEMORY_LATENCY}-cycle memory, "
+                  f"{count} fills over {window} cycles after the first {RAMP_EVENTS} "
+                  f"({STREAM_READS} misses, {STREAM_OPEN} open, {bench.cycle() - start} cycles in all, "
+                  f"{bench.variant.name} needs at least {target})")
+    bench.check_target("miss_bandwidth", rate >= target, f"miss bandwidth {rate:.3f} below {target}")
 
 
 @cocotb.test()
@@ -669,9 +716,10 @@ async def test_miss_bandwidth(dut):
 # R11
 async def writeback_bandwidth(bench):
     port = bench.ports[0]
-    sets = list(range(900, 932))
+    set_count = STREAM_READS // 16
+    sets = list(range(900, 900 + set_count))
 
-    # dirty lines fill 32 sets by whole-line write misses
+    # whole-line write misses leave every way of the sets dirty
     for k in range(16):
         events = [port.start_write(bench.address(0, s, k), bench.random_bytes(64), awid=j % 16, partid=1)
                   for j, s in enumerate(sets)]
@@ -680,21 +728,32 @@ async def writeback_bandwidth(bench):
     await bench.wait_quiet()
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(MEMORY_LATENCY, MEMORY_LATENCY))
 
-    # misses into the same sets evict one dirty line each
-    first = len(bench.memory_writes)
-    count = 256
-    events = [port.start_read(bench.address(0, sets[k % 32], 16 + k // 32), 16, arid=k % 32, partid=1)
-              for k in range(count)]
-    for event in events:
-        await event.wait()
+    # Each set takes 16 new lines, each filling over one of its dirty lines.
+    # A fill inserts at RRPV 2 while the aged dirty lines sit at 3, so even the
+    # last fill of a set finds a dirty victim.
+    addresses = [bench.address(0, sets[k % set_count], 16 + k // set_count) for k in range(STREAM_READS)]
+    first_read = len(bench.read_log)
+    first_write = len(bench.memory_writes)
+    start = bench.cycle()
+
+    await stream_reads(bench, addresses)
     await bench.wait_quiet()
-    writebacks = sorted(w["cycle"] for w in bench.memory_writes[first:] if w["full"])
-    rate = (len(writebacks) - 1) / max(1, writebacks[-1] - writebacks[0]) if len(writebacks) > 1 else 0.0
+
+    # Every read returned, one writeback each
+    reads = bench.read_log[first_read:]
+    returned = [t for t in reads if getattr(t, "done_cycle", None) is not None]
+    assert len(reads) == STREAM_READS and len(returned) == STREAM_READS, \
+        f"{len(returned)} of {STREAM_READS} reads returned ({len(reads)} accepted)"
+    writebacks = [w for w in bench.memory_writes[first_write:] if w["full"]]
+    assert len(writebacks) == STREAM_READS, f"{len(writebacks)} writebacks for {STREAM_READS} dirty victims"
+
+    rate, window, count = steady_rate([w["cycle"] for w in writebacks], "writebacks")
     target = WRITEBACK_BANDWIDTH_TARGET[bench.variant.name]
-    report(bench, f"writeback bandwidth {rate:.3f} lines a cycle ({len(writebacks)} dirty victims, "
-                  f"{bench.variant.name} needs at least {target})")
-    bench.expect(len(writebacks) == count, f"{len(writebacks)} writebacks for {count} dirty victims")
-    bench.expect(rate >= target, f"writeback bandwidth {rate:.3f} below {target}")
+    report(bench, f"writeback bandwidth {rate:.3f} lines a cycle with {MEMORY_LATENCY}-cycle memory, "
+                  f"{count} writebacks over {window} cycles after the first {RAMP_EVENTS} "
+                  f"({STREAM_READS} dirty victims, {STREAM_OPEN} reads open, {bench.cycle() - start} "
+                  f"cycles in all, {bench.variant.name} needs at least {target})")
+    bench.check_target("writeback_bandwidth", rate >= target, f"writeback bandwidth {rate:.3f} below {target}")
 
 
 @cocotb.test()
