@@ -31,7 +31,13 @@ Targets missed
        (+13.3%) in other sets. The hit rate is 100% in all four runs. So
        ``test_isolation_other_sets`` passes in edge and the other three
        runs fail. These are the best figures of two attempts at the
-       isolation targets in this release.
+       isolation targets in this release. They are from the coverage build
+       that CI runs. A plain ``make test`` build of the same RTL and seed
+       gives different cycles in the tenant's sets, 0.273 and 15.2 (+16.6%)
+       in srv, which misses the latency too, and 19.5 (+14.5%) in edge,
+       which passes. In srv, other sets give the same figures in both
+       builds. Why line coverage changes the design's timing was not looked
+       into.
      - The srv aggressor is held by the testbench's 64 outstanding reads,
        not by the MSHRs. A trace of slice 0 with the isolation probe
        (``scripts/probe_miss_split.py`` on the probe trace of the same
@@ -102,7 +108,7 @@ Targets missed
        tests keep 120 single-beat reads of distinct lines open over 32
        ARIDs with memory at 197 cycles, and take the rate from the 129th
        fill (writeback) to the 120th from last, over about 3,000 cycles.
-       Edge keeps its port busy at 0.250 in both (``VARIANT=edge``),
+       Edge keeps its port busy at 0.250 and 0.249 (``VARIANT=edge``),
        against 0.24.
      - With all 64 MSHRs busy, 0.302 lines a cycle means that each is held
        for 212 cycles on average, where 0.32 needs 200 at most. The MSHR
@@ -517,8 +523,10 @@ Failing tests
    * - ``test_isolation_stream`` (srv and edge),
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
-       rate (0.274 and 0.276), and in edge ``test_isolation_stream`` fails on
-       the tenant's latency (+15.3%). The known-failures file lists each
+       rate (0.274 and 0.276), and ``test_isolation_stream`` on a plain
+       build also on the tenant's latency (+16.6%). In edge
+       ``test_isolation_stream`` fails on the tenant's latency (+15.3%) on
+       the coverage build. The known-failures file lists each
        test for these variants and targets only, so an edge failure of
        ``test_isolation_other_sets`` or any other failure fails the run.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
