@@ -790,9 +790,10 @@ uncorrectable error on a dirty victim is ``test_dirty_victim_uncorrectable``
        held open over 32 ARIDs, RREADY high and memory answering 197 cycles
        after the AR handshake. For ``test_writeback_bandwidth``, whole-line
        writes first make every way of 72 sets dirty, and each read then
-       fills over one of them, with B also 197 cycles after the write. The figure is the rate of line fills (of
-       writebacks) from the 129th to the 120th from last, which leaves out
-       the start-up and the drain and spans at least 1,800 cycles. It is
+       fills over one of them, with B also 197 cycles after the write. The
+       figure is the rate of line fills (of writebacks) from the 129th to
+       the 120th from last, which leaves out the start-up and the drain and
+       spans at least 1,800 cycles. It is
        checked against 0.32 lines a cycle in srv and 0.24 in edge, where the
        memory port carries at most 0.25. Every read must return with the
        model's data, and each line must be fetched once (each read must
