@@ -4,8 +4,9 @@ Banihal-LLC known issues
 The items below are targets missed, failing tests,
 checks not run, and points that the specification had to settle. Figures are
 from seed 1 and name the make target that measured them. The failing tests
-below are also listed in ``dv/known_failures.txt``, so ``make test`` reports
-them as known and does not fail on them.
+below are also listed in ``dv/known_failures.txt`` with the targets they miss.
+``make test`` reports such a run as known only when those targets are all it
+missed, and fails it on any other failure.
 
 Targets missed
 --------------
@@ -30,7 +31,13 @@ Targets missed
        (+13.3%) in other sets. The hit rate is 100% in all four runs. So
        ``test_isolation_other_sets`` passes in edge and the other three
        runs fail. These are the best figures of two attempts at the
-       isolation targets in this release.
+       isolation targets in this release. They are from the coverage build
+       that CI runs. A plain ``make test`` build of the same RTL and seed
+       gives different cycles in the tenant's sets, 0.273 and 15.2 (+16.6%)
+       in srv, which misses the latency too, and 19.5 (+14.5%) in edge,
+       which passes. In srv, other sets give the same figures in both
+       builds. Why line coverage changes the design's timing was not looked
+       into.
      - The srv aggressor is held by the testbench's 64 outstanding reads,
        not by the MSHRs. A trace of slice 0 with the isolation probe
        (``scripts/probe_miss_split.py`` on the probe trace of the same
@@ -91,11 +98,21 @@ Targets missed
    * - ``bll_mshr`` alone reaches 0.3095 lines a cycle at a 200-cycle memory
        (``TESTS=test_miss_bandwidth_unit``), short of 0.32. It reached 0.311
        before the MSHR budget took a free a cycle late. The whole srv slice
-       reached 0.332 (``TESTS=test_miss_bandwidth``) before that change and
-       has not been measured since.
+       is in the next row.
      - The unit adds 2.6 cycles to each MSHR round trip (2.0 before the
        change), and its unit test drives the fill passes and the R channel
        harder than the slice does.
+   * - The srv slice sustains 0.302 lines a cycle of read misses (``make
+       test VARIANT=srv TESTS=test_miss_bandwidth``) and 0.294 of
+       writebacks (``TESTS=test_writeback_bandwidth``), against 0.32. Both
+       tests keep 120 single-beat reads of distinct lines open over 32
+       ARIDs with memory at 197 cycles, and take the rate from the 129th
+       fill (writeback) to the 120th from last, over about 3,000 cycles.
+       Edge keeps its port busy at 0.250 and 0.249 (``VARIANT=edge``),
+       against 0.24.
+     - With all 64 MSHRs busy, 0.302 lines a cycle means that each is held
+       for 212 cycles on average, where 0.32 needs 200 at most. The MSHR
+       occupancy was not probed in these runs, so that split is inferred.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -506,10 +523,15 @@ Failing tests
    * - ``test_isolation_stream`` (srv and edge),
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
-       rate (0.274 and 0.276), and in edge ``test_isolation_stream`` fails on
-       the tenant's latency (+15.3%). The known-failures file lists
-       ``test_isolation_other_sets`` for srv only, so an edge failure of it
-       fails the run.
+       rate (0.274 and 0.276), and ``test_isolation_stream`` on a plain
+       build also on the tenant's latency (+16.6%). In edge
+       ``test_isolation_stream`` fails on the tenant's latency (+15.3%) on
+       the coverage build. The known-failures file lists each
+       test for these variants and targets only, so an edge failure of
+       ``test_isolation_other_sets`` or any other failure fails the run.
+   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
+     - The srv bandwidth above. They are listed for srv and for their
+       bandwidth targets only.
 
 Tests run only in make regress
 ------------------------------
