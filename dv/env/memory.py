@@ -125,8 +125,9 @@ class MemoryPort:
         """Keep AWREADY low (True) or let writes in again (False)."""
         self.aw.pause = hold
 
-    def inject_read_error(self, addr, resp=axi.SLVERR, count=1):
-        self.read_errors.setdefault(addr // LINE_BYTES, []).extend([resp] * count)
+    def inject_read_error(self, addr, resp=axi.SLVERR, count=1, beat=None):
+        """The next count reads of the line answer resp, on every beat or on one."""
+        self.read_errors.setdefault(addr // LINE_BYTES, []).extend([(resp, beat)] * count)
 
     def inject_write_error(self, addr, resp=axi.SLVERR, count=1):
         self.write_errors.setdefault(addr // LINE_BYTES, []).extend([resp] * count)
@@ -156,19 +157,20 @@ class MemoryPort:
             addr = int(ar.araddr)
             line = addr // LINE_BYTES
             errors = self.read_errors.get(line)
-            resp = errors.pop(0) if errors else axi.OKAY
+            resp, error_beat = errors.pop(0) if errors else (axi.OKAY, None)
             beats = []
             for k in range(int(ar.arlen) + 1):
                 beat_addr = (addr & ~(v.beat_bytes - 1)) + k * v.beat_bytes
                 data, poison = self.store.read_beat(beat_addr, v.beat_bytes)
-                beats.append((data, poison))
+                beat_resp = resp if error_beat is None or error_beat == k else axi.OKAY
+                beats.append((data, poison, beat_resp))
             latency = self.line_latency.get(line) or self.rng.randint(*self.read_latency)
-            self._spawn(self._read_reply(int(ar.arid), beats, resp, latency))
+            self._spawn(self._read_reply(int(ar.arid), beats, latency))
             self.reads_served += 1
 
-    async def _read_reply(self, arid, beats, resp, latency):
+    async def _read_reply(self, arid, beats, latency):
         await Timer(max(1, latency - 1) * self.period_ps, "ps")
-        for k, (data, poison) in enumerate(beats):
+        for k, (data, poison, resp) in enumerate(beats):
             r = self.r._transaction_obj()
             r.rid = arid
             r.rdata = data

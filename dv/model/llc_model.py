@@ -539,7 +539,7 @@ class ConfigModel:
             cap = (cfg["MSHR"] >> 8) & 0x7F
             reserve_sum += reserve
             guarantee_sum += cfg["GUARANTEE"]
-            if reserve_sum > 64:
+            if reserve_sum >= 64:
                 failed |= r.COMMIT_ERR_RES_SUM
             if reserve > cap:
                 failed |= r.COMMIT_ERR_RES_CAP

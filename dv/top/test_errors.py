@@ -269,3 +269,66 @@ async def error_log_and_interrupts(bench):
 @cocotb.test()
 async def test_error_log_and_interrupts(dut):
     await run(dut, error_log_and_interrupts, budget=40000)
+
+
+async def failed_fill_write_through_partid(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    r = bench.regs
+    missed, writer = 4, 5
+    x = bench.address(0, 113, 0)
+    bench.memory[0].set_latency(read=(60, 60), write=(60, 60))
+    bench.memory[0].inject_read_error(x, axi.SLVERR, beat=v.beats - 1)
+    coverage.sample_memory_error("rresp")
+    bench.model.disturb(0, "failed fill with a merged write")
+    bench.model.expect_read_error(x)
+
+    # the write of another PARTID merges while the miss waits for memory
+    reader = cocotb.start_soon(port.read(x, 64, arid=1, partid=missed))
+    await bench.cycles(20)
+    data = bench.random_bytes(16)
+    written = await port.write(x + 8, data, awid=2, partid=writer, size=3)
+    bench.expect(written.resp == axi.OKAY, f"write merged into the pending fill got {written.resp}")
+    result = await reader
+    bench.expect(result.resp == axi.SLVERR, f"read target of the failed fill got {result.resp}")
+    await bench.wait_quiet()
+    bench.model.clear_expectation(x)
+
+    # one write-through of the merged bytes, charged to the PARTID that missed
+    fetches = [m for m in bench.memory_reads if m[1] == x]
+    bench.expect(len(fetches) == 1, f"line fetched {len(fetches)} times, expected once")
+    through = [w for w in bench.memory_writes if w["addr"] == x]
+    strobes = [0] * v.beats
+    beats = [0] * v.beats
+    for offset in range(8, 24):
+        strobes[offset // v.beat_bytes] |= 1 << (offset % v.beat_bytes)
+        beats[offset // v.beat_bytes] |= data[offset - 8] << (8 * (offset % v.beat_bytes))
+    bench.expect(len(through) == 1, f"{len(through)} memory writes of the line, expected one write-through")
+    if through:
+        w = through[0]
+        bench.expect(w["partid"] == missed, f"write-through AWUSER PARTID {w['partid']}, expected {missed}, "
+                                            f"the PARTID that missed, not the writer {writer}")
+        bench.expect(w["strobes"] == strobes, f"write-through strobes {[hex(s) for s in w['strobes']]}, "
+                                              f"expected {[hex(s) for s in strobes]}")
+        masked = [d & sum(0xFF << (8 * k) for k in range(v.beat_bytes) if (s >> k) & 1)
+                  for d, s in zip(w["data"], strobes)]
+        bench.expect(masked == beats, "write-through data differs from the merged bytes")
+        bench.expect(w["wuser"] == [0] * v.beats, f"write-through WUSER {w['wuser']}, expected zero")
+    await bench.expect_log(r.ERR_MEM_READ, slice_index=0, addr=x, partid=missed, way=0)
+    await bench.expect_log_empty()
+
+    # WRITEBACK follows AWUSER, and the write went without an exemption
+    expected = {(missed, "WRITEBACK"): 1, (writer, "WRITEBACK"): 0,
+                (missed, "UNREGULATED"): 0, (writer, "UNREGULATED"): 0}
+    for (partid, name), wanted in expected.items():
+        value = await bench.apb.counter(0, partid, name)
+        bench.expect(value == wanted, f"PARTID {partid}: {name} reads {value}, expected {wanted}")
+
+    result = await port.read(x, 64, arid=3, partid=missed)
+    bench.expect(result.resp == axi.OKAY and result.data[8:24] == data,
+                 "read after the failed fill does not return the merged bytes")
+
+
+@cocotb.test()
+async def test_failed_fill_write_through_partid(dut):
+    await run(dut, failed_fill_write_through_partid, budget=20000)

@@ -4,10 +4,11 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from dv.env.bench import run  # noqa: E402
+from dv.env.bench import TestFailure, run  # noqa: E402
 
 MSHRS = 64
 MEMORY_LATENCY = 300
@@ -198,3 +199,55 @@ async def mshr_caps(bench):
 @cocotb.test()
 async def test_mshr_caps(dut):
     await run(dut, mshr_caps, budget=60000)
+
+
+async def reservations_sum_64(bench):
+    r = bench.regs
+    v = bench.variant
+    latency = 60
+    await bench.set_epoch(64)
+    await bench.apb.write(r.IRQ_STATUS, r.IRQ_COMMIT_REJ)
+
+    # 32 + 32 leaves no shared pool and must be rejected at PARTID 2
+    await bench.configure(1, mshr=mshr_field(32, 64))
+    await bench.configure(2, mshr=mshr_field(32, 64))
+    wanted = r.COMMIT_REJECTED | r.COMMIT_ERR_RES_SUM | (2 << r.COMMIT_ERR_PARTID_LSB)
+    status = await bench.commit()
+    bench.expect(status == wanted, f"reservations of 32 and 32: COMMIT reads {status:#x}, expected {wanted:#x}")
+    pending = await bench.apb.read(r.IRQ_STATUS)
+    bench.expect(pending & r.IRQ_COMMIT_REJ, f"IRQ_STATUS {pending:#x} lacks COMMIT_REJ")
+    for partid in (1, 2):
+        active = await bench.apb.part_cfg(partid, "MSHR", active=True)
+        bench.expect(active == r.PART_MSHR_RESET, f"PARTID {partid}: PART_ACTIVE MSHR {active:#x} after "
+                                                  f"the rejected COMMIT, expected {r.PART_MSHR_RESET:#x}")
+
+    # 32 + 31 leaves a pool of one MSHR, which PARTID 3 uses read by read
+    await bench.configure(2, mshr=mshr_field(31, 64))
+    status = await bench.commit()
+    bench.expect(status == r.COMMIT_APPLIED, f"reservations of 32 and 31: COMMIT reads {status:#x}")
+    await bench.cycles(v.num_partids + 2)
+    bench.memory[0].set_latency(read=(latency, latency), write=(20, 20))
+
+    # The reads run one after another on the single pooled MSHR. A refused miss
+    # is retried in a time that the specification leaves open, so each read is
+    # allowed twice an MSHR lifetime.
+    start = bench.cycle()
+    events = [bench.ports[0].start_read(bench.address(0, 200 + k, 1), 64, arid=k, partid=3) for k in range(8)]
+    lifetime = latency + v.beats + 3
+    bound = 8 * 2 * lifetime + 100
+    most = 0
+    while not all(event.is_set() for event in events):
+        if bench.cycle() - start > bound:
+            raise TestFailure(f"{sum(e.is_set() for e in events)} of 8 reads of PARTID 3 done {bound} cycles "
+                              f"after they started, with reservations of 32 and 31")
+        most = max(most, memory_reads_of(bench, 0, 3))
+        await RisingEdge(bench.dut.clk)
+    took = bench.cycle() - start
+    report(bench, f"reservations 32 + 31: 8 reads of PARTID 3 took {took} cycles (bound {bound}), "
+                  f"at most {most} at memory at once")
+    bench.expect(most == 1, f"PARTID 3 had {most} line reads at memory at once, the shared pool holds one MSHR")
+
+
+@cocotb.test()
+async def test_reservations_sum_64(dut):
+    await run(dut, reservations_sum_64, budget=20000)

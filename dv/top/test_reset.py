@@ -81,6 +81,98 @@ async def test_reset_mid_traffic(dut):
     await run(dut, reset_mid_traffic, budget=30000)
 
 
+def present(source):
+    """What a cocotbext-axi source does at a clock edge with its channel idle."""
+    if source.queue.empty():
+        return
+    source.bus.drive(source.queue.get_nowait())
+    source.dequeue_event.set()
+    source.valid.value = 1
+    source.active = True
+
+
+async def reset_one_cycle_mid_traffic(bench):
+    v = bench.variant
+    rng = bench.rng
+    for s in bench.slices:
+        bench.memory[s].set_latency(read=(20, 120), write=(10, 80))
+
+    for round_index in range(3):
+        stop = []
+        workers = []
+        for s in bench.slices:
+            workers += await random_traffic(bench, s, stop)
+        await bench.cycles(rng.randint(200, 700))
+        outstanding = bench.monitor.outstanding_reads() + bench.monitor.outstanding_writes()
+        bench.expect(outstanding > 0, f"round {round_index}: no traffic in flight at the reset")
+        coverage.sample_reset("mid_traffic")
+
+        # rst_n is low at exactly one rising edge
+        stop.append(True)
+        for worker in workers:
+            worker.cancel()
+        bench.dut.rst_n.value = 0
+        await RisingEdge(bench.dut.clk)
+        bench.dut.rst_n.value = 1
+        bench.log.info("round %d: rst_n low at the edge of cycle %d", round_index, bench.cycle())
+
+        # The sources of cocotbext-axi first drive at the edge after their reset
+        # ends, a cycle late, so the queued AR, AW and first W beat are driven
+        # here by hand. The sources then hold them until the handshake.
+        coverage.sample_reset("first_access")
+        port = bench.ports[round_index % len(bench.ports)]
+        first_read = bench.address(port.index, 7, round_index)
+        first_write = bench.address(port.index, 8, round_index)
+        data = bench.random_bytes(64)
+        read = cocotb.start_soon(port.read(first_read, 64, arid=3, partid=1))
+        write = cocotb.start_soon(port.write(first_write, data, awid=4, partid=2))
+        await Timer(1, "ps")
+        master = port.master
+        sources = {"AR": master.read_if.ar_channel, "AW": master.write_if.aw_channel,
+                   "W": master.write_if.w_channel}
+        for name, source in sources.items():
+            bench.expect(not source.queue.empty(), f"round {round_index}: {name} not queued in the first "
+                                                   f"cycle after the reset")
+            present(source)
+        await RisingEdge(bench.dut.clk)
+        release = bench.cycle()
+        for name in ("arvalid", "awvalid", "wvalid"):
+            bench.expect((int(getattr(bench.dut, "s_axi_" + name).value) >> port.index) & 1,
+                         f"round {round_index}: {name} low in the first cycle after the reset")
+        result = await read
+        written = await write
+        bench.expect(result.resp == axi.OKAY, f"round {round_index}: first read after the reset got {result.resp}")
+        bench.expect(written.resp == axi.OKAY, f"round {round_index}: first write after the reset got {written.resp}")
+        accepted = [t.ar_cycle - release for t in bench.read_log if t.addr == first_read and t.ar_cycle >= release]
+        bench.expect(accepted and v.init_cycles <= accepted[0] <= v.init_cycles + 8 + 2,
+                     f"round {round_index}: first AR accepted {accepted[:1]} cycles after the reset, "
+                     f"the walk takes {v.init_cycles} + 8")
+        status = await bench.apb.read(bench.regs.STATUS)
+        bench.expect(bool(status & bench.regs.STATUS_INIT_DONE), f"round {round_index}: STATUS {status:#x} "
+                                                                   f"lacks INIT_DONE after the first access")
+        back = await port.read(first_write, 64, arid=5, partid=1)
+        bench.expect(back.data == data, f"round {round_index}: write accepted right after the walk was lost")
+
+    # a last stretch of traffic, then every line read back
+    stop = []
+    workers = []
+    for s in bench.slices:
+        workers += await random_traffic(bench, s, stop)
+    await bench.cycles(400)
+    stop.append(True)
+    for worker in workers:
+        await worker
+    for s in bench.slices:
+        for line in sorted(bench.model.ownership.lines[s]):
+            await bench.ports[s].read(line * 64, 64, arid=6, partid=0)
+
+
+@cocotb.test()
+async def test_reset_one_cycle_mid_traffic(dut):
+    slices = tuple(range(len(dut.s_axi_arvalid)))
+    await run(dut, reset_one_cycle_mid_traffic, budget=40000, slices=slices)
+
+
 async def apb_during_init(bench):
     r = bench.regs
     v = bench.variant
