@@ -510,6 +510,26 @@ Failing tests
        the tenant's latency (+15.3%). The known-failures file lists
        ``test_isolation_other_sets`` for srv only, so an edge failure of it
        fails the run.
+   * - ``test_failed_fill_write_through_partid``
+     - The write-through of a failed fill goes to memory with the merged
+       writer's PARTID in AWUSER and counts ``WRITEBACK`` for it. The
+       specification charges the PARTID that missed.
+   * - ``test_reset_one_cycle_mid_traffic`` (srv and edge)
+     - In the first cycle after a one-cycle reset the bound checker
+       ``bll_data_bank_sva`` ``a_ram_write`` fires in both variants, and
+       ``bll_egress_sva`` ``a_record_from_take`` in edge. With the
+       checkers' stop lifted (``+verilator+error+limit``) every other check
+       of the test passes.
+   * - ``test_scrub_beside_bank_traffic``,
+       ``test_maint_beside_bank_traffic``
+     - ``bll_tagpipe_sva`` ``a_data_bank_room`` fires, beside the scrubber
+       with ``SCRUB_INTERVAL`` 1 and during a clean of the whole cache, on
+       seeds 1 to 3 in edge. With the checkers' stop lifted every other
+       check of both tests passes.
+   * - ``test_reservations_sum_64``
+     - A COMMIT whose reservations add up to 64 is applied rather than
+       rejected with ``ERR_RES_SUM``. The rest of the test, a pool of one
+       MSHR under reservations of 32 and 31, passes.
 
 Tests run only in make regress
 ------------------------------

@@ -421,6 +421,13 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        ``MEM_READ`` and ``MEM_POISON``. A whole-line write clears the poison
    * - ``test_memory_write_error``
      - BRESP SLVERR on a write-through. Upstream keeps OKAY, ``MEM_WRITE``
+   * - ``test_failed_fill_write_through_partid``
+     - A read miss of PARTID 4 with 60-cycle memory, and 20 cycles later a
+       16-byte write of PARTID 5 in two 8-byte beats that merges into it.
+       Memory answers one beat with SLVERR. The read gets SLVERR and the
+       write OKAY, and one write-through reaches memory with exactly the
+       written strobes and bytes and AWUSER 4. ``WRITEBACK`` is 1 for
+       PARTID 4 and 0 for PARTID 5, ``UNREGULATED`` 0 for both
    * - ``test_error_log_and_interrupts``
      - 17 events overflow the 16-entry log. Order, fields, ``OVERFLOW``,
        ``LOG_OVF``, ``CLEAR_OVF``, W1C, ``irq`` against ``IRQ_ENABLE``
@@ -450,6 +457,13 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_reset_mid_traffic``
      - Reset with reads, writes and memory requests in flight. Registers back
        at reset values, then traffic against the memory image
+   * - ``test_reset_one_cycle_mid_traffic``
+     - Reads and writes on every slice, three times cut by ``rst_n`` low at
+       exactly one clock edge. In the first cycle after it a read and a
+       whole-line write are presented, which must be accepted within 8 + 2
+       cycles after the walk and answer OKAY. Traffic then runs against a
+       model rebuilt from the memory image, and every line is read back at
+       the end. A bound checker that fires fails the run
    * - ``test_apb_during_init``
      - Global registers answer during the walk, slice-local reads wait for it,
        every access then within 64 cycles
@@ -467,8 +481,9 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        In each half a legal ``PART_CFG`` is drawn for every PARTID
        (guarantee, ceiling, reservation, cap, read and write rate) and
        committed in mid-traffic with 256-cycle epochs. The reservations add
-       up to at most 48, so PARTIDs without one still find MSHRs in the
-       shared pool. Whole-cache quotas are watched throughout
+       up to at most 63 or 64, drawn evenly. A COMMIT the model rejects must
+       read as it predicts, set ``COMMIT_REJ`` and leave ``PART_ACTIVE`` as
+       it was. Whole-cache quotas are watched throughout
    * - ``test_random_write_order``
      - Slice 0, PARTID 0, 24 rounds. Each round reads in four fresh lines,
        one per tag bank, gives each an uncorrectable word while it is clean,
@@ -549,6 +564,14 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        from MSHRs allocated before the apply. Those are the reads at memory
        when the apply is seen and at most as many later ones as the old cap
        left room for
+   * - ``test_reservations_sum_64``
+     - Reservations of 32 on PARTIDs 1 and 2 with caps of 64 must be
+       rejected with ``ERR_RES_SUM`` and ``ERR_PARTID`` 2, set
+       ``COMMIT_REJ`` and leave ``PART_ACTIVE`` at reset. With 32 and 31
+       applied, PARTID 3 sends 8 read misses on ARIDs 0 to 7 at 60-cycle
+       memory. They share the one pooled MSHR, so never more than one of
+       them may be at memory, and all must finish within 8 times twice the
+       MSHR lifetime plus 100 cycles
 
 .. list-table:: ``test_regulation``
    :header-rows: 1
@@ -1014,6 +1037,15 @@ through the cache. Each case notes the model and the rule it checks.
        after the invalidate return memory's old data. A clean must leave
        owners and tags as they were. The clean and invalidate also runs a
        range whose end is below its start, which must change nothing
+   * - ``test_maint_beside_bank_traffic``
+     - Slices 0 and 1. PARTIDs 1 and 2 keep 12 lines in each of sets 0 and 1
+       and hit them from six IDs each, with one miss in ten. A dirty line
+       sits in every other set of the first 256 in the same two data banks.
+       A clean of a range and of all, and a clean and invalidate of PARTID 2
+       and of way 3, each run beside that traffic for its first 2000 cycles.
+       Reads are checked against the model, ``MAINT_DONE`` must come within
+       the walk bound plus those 2000 cycles and 500 more for the drain, and
+       the state at ``MAINT_DONE`` is checked as in the random tests
    * - ``test_maint_registers``
      - Field masks of the maintenance registers, ``GO`` reading 0, PSLVERR and
        no change for ``OP`` 0 and for a GO while ``BUSY``,
@@ -1122,6 +1154,11 @@ through the cache. Each case notes the model and the rule it checks.
        with poison and ``VICTIM``, and memory then answers with poison. A
        clean and invalidate of another dirty line with a bad word sends it
        with poison and ``VICTIM`` as well
+   * - ``test_scrub_beside_bank_traffic``
+     - The traffic of ``test_maint_beside_bank_traffic`` with a dirty line in
+       every set of the two data banks, for 1500 cycles at each
+       ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Reads are checked against the
+       model, and with no error planted the log must stay empty
 
 In the random tests every drawn ``PART_CFG`` has a stash quota, 30% of the
 writes carry the stash hint, the scrubber runs with an interval of 1 to 48

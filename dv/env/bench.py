@@ -170,8 +170,12 @@ class BllScoreboard(uvm_component):
         coverage.sample_write(txn)
         record = getattr(txn, "record", None)
         if record is not None:
-            self.model.scoreboard.complete_write(record, txn.b_cycle, txn.bresp == axi.OKAY,
-                                                 self.bench.monitor.oldest_live_ar())
+            # A maintenance check asks what memory may hold as of its GO, so the
+            # history is kept from there until the check is done.
+            oldest = self.bench.monitor.oldest_live_ar()
+            if self.bench.history_from is not None:
+                oldest = min(oldest, self.bench.history_from)
+            self.model.scoreboard.complete_write(record, txn.b_cycle, txn.bresp == axi.OKAY, oldest)
 
     def on_memory_read(self, slice_index, request):
         self.bench.touch(slice_index, request["addr"])
@@ -292,6 +296,7 @@ class Bench:
         self.watch_ceilings = True
         self.watch_seconds = 0.0
         self.stash_used = False
+        self.history_from = None
 
         v = self.variant
         self.check_parameters()

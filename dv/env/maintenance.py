@@ -102,6 +102,7 @@ async def start(bench, command, exact=True, loss_lines=None):
         dirty = [entry_line(bench, e) for e in run.in_scope_at_go if e.dirty]
         run.discarded = sorted({line // 64 for line in dirty + list(loss_lines or ())})
         bench.model.scoreboard.open_loss_window(run.discarded, bench.cycle())
+    bench.history_from = bench.cycle()
     await bench.apb.write(r.MAINT_CMD, command.cmd_word(r) | r.MAINT_GO)
     run.go_cycle = bench.cycle()
     # A fill decided in the cycle of the GO write or the next two may still
@@ -183,8 +184,14 @@ def check_done(bench, run, quiet=True):
     if command.cleans:
         for problem in memory_problems(bench, dirty_go, run.go_cycle)[:4]:
             bench.expect(False, f"{command}: {problem}")
+        # Traffic beside the walk can evict a line and install it again for
+        # another PARTID, so only the first line write after the GO must carry
+        # the owner seen at the GO.
         owners = {entry_line(bench, e): e.owner for e in scope_go if e.dirty}
+        first = {}
         for w in written:
+            first.setdefault(w["addr"], w)
+        for w in first.values():
             if w["addr"] in owners and w["partid"] != owners[w["addr"]]:
                 bench.expect(False, f"{command}: writeback of {w['addr']:#x} carries PARTID "
                                     f"{w['partid']}, the owner is {owners[w['addr']]}")
@@ -200,6 +207,7 @@ def check_done(bench, run, quiet=True):
     if run.discarded:
         bench.model.scoreboard.close_loss_window(run.discarded, bench.cycle(),
                                                  {line: bench.store.line(line) for line in run.discarded})
+    bench.history_from = None
     return dirty_go
 
 
@@ -262,3 +270,70 @@ async def wait_log_entries(bench, count, bound):
 
 def scrub_bound(bench, interval):
     return scrub_pass_bound(bench.variant, interval) + APB_SLACK
+
+
+# Hits at full rate on two sets a slice
+HOT_SETS = (0, 1)
+HOT_TAGS = 12
+
+
+async def populate_bank_sets(bench, partids):
+    """Twelve lines in each hot set of every slice, half for each PARTID."""
+    events = []
+    for s in bench.slices:
+        port = bench.ports[s]
+        for set_index in HOT_SETS:
+            for tag in range(HOT_TAGS):
+                partid = partids[tag * len(partids) // HOT_TAGS]
+                addr = bench.address(s, set_index, tag)
+                if tag % 3 == 0:
+                    events.append(port.start_write(addr, bench.random_bytes(64), awid=tag % 8, partid=partid))
+                else:
+                    events.append(port.start_read(addr, 64, arid=tag % 8, partid=partid))
+    for event in events:
+        await event.wait()
+    await write_band(bench, partids)
+
+
+async def write_band(bench, partids, sets=None):
+    """A dirty line in every other set of the hot sets' data banks, so that the
+    scrubber and a walk find work in those banks wherever they are."""
+    events = []
+    banks = {h % 4 for h in HOT_SETS}
+    for s in bench.slices:
+        for set_index in range(4, sets or bench.variant.sets):
+            if set_index % 4 in banks:
+                events.append(bench.ports[s].start_write(bench.address(s, set_index, 0), bench.random_bytes(64),
+                                                         awid=set_index % 8, partid=partids[set_index % len(partids)]))
+    for event in events:
+        await event.wait()
+    await bench.wait_quiet()
+
+
+def start_bank_traffic(bench, partids, stop, ids=6):
+    """Back-to-back requests of every PARTID on the hot sets until stop is set,
+    about one in ten a miss to a tag beyond the resident twelve."""
+    rng = bench.rng
+    v = bench.variant
+
+    async def worker(slice_index, partid, ident):
+        port = bench.ports[slice_index]
+        while not stop:
+            set_index = rng.choice(HOT_SETS)
+            tag = rng.randrange(HOT_TAGS, HOT_TAGS + 6) if rng.random() < 0.1 else rng.randrange(HOT_TAGS)
+            line = bench.address(slice_index, set_index, tag)
+            kind = rng.random()
+            if kind < 0.4:
+                await port.read(line, 64, arid=ident, partid=partid)
+            elif kind < 0.55:
+                offset = rng.randrange(0, 64, 8)
+                await port.read(line + offset, 8, arid=ident, partid=partid, size=3)
+            elif kind < 0.7:
+                await port.write(line, bench.random_bytes(64), awid=ident, partid=partid)
+            else:
+                offset = rng.randrange(60)
+                length = rng.randint(1, min(v.beat_bytes, 64 - offset))
+                await port.write(line + offset, bench.random_bytes(length), awid=ident, partid=partid)
+
+    return [cocotb.start_soon(worker(s, partid, 8 * k + j))
+            for s in bench.slices for k, partid in enumerate(partids) for j in range(ids)]

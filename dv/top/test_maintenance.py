@@ -717,3 +717,47 @@ async def test_walk_then_idle(dut):
     """SLICE_STATUS.IDLE waits for a maintenance walk over clean lines, so OCCUPANCY is final once it is set."""
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
     await run(dut, walk_then_idle, budget=2 * 16 * sets + 80000)
+
+
+async def maint_beside_bank_traffic(bench):
+    v = bench.variant
+    partids = (1, 2)
+    for s in bench.slices:
+        bench.memory[s].set_latency(read=(20, 60), write=(10, 40))
+    await mt.populate_bank_sets(bench, partids)
+    commands = [MaintCommand(OP_CLEAN, SCOPE_RANGE, lo=bench.address(0, 0, 4), hi=bench.address(1, 1, 9)),
+                MaintCommand(OP_CLEAN, SCOPE_ALL),
+                MaintCommand(OP_CLEAN_INVAL, SCOPE_PARTID, partid=partids[1]),
+                MaintCommand(OP_CLEAN_INVAL, SCOPE_WAY, way=3)]
+
+    # Traffic runs for up to 2000 cycles after the GO. The walk bound holds for
+    # an idle cache, so that window and 500 cycles for the requests left in
+    # flight to drain are added to it.
+    window = 2000
+    for command in commands:
+        await mt.write_band(bench, partids, sets=256)
+        stop = []
+        workers = mt.start_bank_traffic(bench, partids, stop)
+        await bench.cycles(200)
+        maint_run = await mt.start(bench, command, exact=False)
+        bound = command.walk_bound(v, mt.most_acted(maint_run)) + mt.APB_SLACK + window + 500
+        done = cocotb.start_soon(mt.wait_done(bench, maint_run, bound))
+        await bench.until(lambda: done.done() or bench.cycle() - maint_run.go_cycle >= window, limit=window + 10)
+        stop.append(True)
+        for worker in workers:
+            await worker
+        await done
+        mt.check_done(bench, maint_run, quiet=False)
+        report(bench, f"{command} beside traffic: MAINT_DONE {maint_run.done_cycle - maint_run.go_cycle} "
+                      f"cycles after the GO, bound {bound}, {len(maint_run.in_scope_at_go)} lines in scope")
+        await bench.wait_quiet()
+
+    for s in bench.slices:
+        for line in sorted(bench.model.ownership.lines[s]):
+            await bench.ports[s].read(line * 64, 64, arid=20, partid=0)
+
+
+@cocotb.test()
+async def test_maint_beside_bank_traffic(dut):
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, maint_beside_bank_traffic, budget=4 * (16 * sets + 16 * 64 + 3000) + 20000, slices=(0, 1))

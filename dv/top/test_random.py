@@ -69,9 +69,9 @@ def random_partition(rng, variant, partids):
     within smaller ones."""
     fields = {}
 
-    # A PARTID without a reservation takes MSHRs only from the shared pool, which
-    # stays empty while the reservations add up to 64, so we keep 16 unreserved.
-    reserve_left = 48
+    # Reservations that add up to 64 get the COMMIT rejected, and 63 leaves a
+    # shared pool of one MSHR, so we draw both.
+    reserve_left = rng.choice([63, 64])
     for partid in partids:
         guarantee = rng.choice([0, 0, rng.randint(1, 48), rng.randint(48, 400)])
         ceiling = rng.choice([variant.total_lines, rng.randint(max(guarantee, 24), guarantee + 600)])
@@ -93,9 +93,22 @@ async def commit_partition(bench, partids):
     valid = [p for p in partids if p < bench.variant.num_partids]
     for partid, cfg in random_partition(bench.rng, bench.variant, valid).items():
         await bench.configure(partid, **cfg)
-    expected, accepted = bench.model.config.expected_commit_status()
-    bench.expect(accepted, f"drawn configuration rejected by the model, COMMIT {expected:#x}")
-    await bench.commit()
+    _, accepted = bench.model.config.expected_commit_status()
+    status = await bench.commit()
+
+    # a rejected draw leaves the active copy as it was, and traffic runs on under it
+    if not accepted:
+        r = bench.regs
+        pending = await bench.apb.read(r.IRQ_STATUS)
+        bench.expect(pending & r.IRQ_COMMIT_REJ, f"COMMIT {status:#x} rejected and IRQ_STATUS {pending:#x} "
+                                                 f"lacks COMMIT_REJ")
+        await bench.apb.write(r.IRQ_STATUS, r.IRQ_COMMIT_REJ)
+        for partid in valid:
+            active = await bench.apb.part_cfg(partid, "MSHR", active=True)
+            wanted = bench.model.config.active[partid]["MSHR"]
+            bench.expect(active == wanted, f"PARTID {partid}: PART_ACTIVE MSHR {active:#x} after a rejected "
+                                           f"COMMIT, expected {wanted:#x}")
+        bench.log.info("random partition rejected, COMMIT %#x", status)
 
 
 def random_command(bench, rng, slice_index, hot_set, partids):

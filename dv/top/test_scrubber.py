@@ -209,3 +209,34 @@ async def test_scrub_uncorrectable(dut):
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
     await run(dut, scrub_uncorrectable, budget=sets * 128 + 40000)
 
+
+
+async def scrub_beside_bank_traffic(bench):
+    partids = (1, 2)
+    for s in bench.slices:
+        bench.memory[s].set_latency(read=(20, 60), write=(10, 40))
+    await mt.populate_bank_sets(bench, partids)
+
+    # the scrubber resumes where it stopped, so each interval meets later sets of the band
+    for interval in (1, 7, 30, 64):
+        stop = []
+        workers = mt.start_bank_traffic(bench, partids, stop)
+        await mt.set_scrub_interval(bench, interval)
+        await bench.cycles(1500)
+        stop.append(True)
+        for worker in workers:
+            await worker
+        await mt.set_scrub_interval(bench, 0)
+        await bench.wait_quiet()
+        report(bench, f"scrub interval {interval}: {bench.model.scoreboard.reads_checked} reads checked so far")
+
+    # nothing was planted, so the scrubber must log nothing
+    await bench.expect_log_empty()
+    for s in bench.slices:
+        for line in sorted(bench.model.ownership.lines[s]):
+            await bench.ports[s].read(line * 64, 64, arid=20, partid=0)
+
+
+@cocotb.test()
+async def test_scrub_beside_bank_traffic(dut):
+    await run(dut, scrub_beside_bank_traffic, budget=40000, slices=(0, 1))
