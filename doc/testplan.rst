@@ -1041,8 +1041,8 @@ through the cache. Each case notes the model and the rule it checks.
      - Slices 0 and 1. PARTIDs 1 and 2 keep 12 lines in each of sets 0 and 1
        and hit them from six IDs each, with one miss in ten. A dirty line
        sits in every other set of the first 256 in the same two data banks.
-       A clean of a range and of all, and a clean and invalidate of PARTID 2
-       and of way 3, each run beside that traffic for its first 2000 cycles.
+       A clean of a range and of all, and a clean and invalidate of PARTID
+       2, each run beside that traffic for its first 2000 cycles.
        Reads are checked against the model, ``MAINT_DONE`` must come within
        the walk bound plus those 2000 cycles and 500 more for the drain, and
        the state at ``MAINT_DONE`` is checked as in the random tests

@@ -337,3 +337,13 @@ def start_bank_traffic(bench, partids, stop, ids=6):
 
     return [cocotb.start_soon(worker(s, partid, 8 * k + j))
             for s in bench.slices for k, partid in enumerate(partids) for j in range(ids)]
+
+
+async def read_back(bench):
+    """Every line the model has seen, read from eight IDs a slice at once."""
+    events = []
+    for s in bench.slices:
+        for k, line in enumerate(sorted(bench.model.ownership.lines[s])):
+            events.append(bench.ports[s].start_read(line * 64, 64, arid=20 + k % 8, partid=0))
+    for event in events:
+        await event.wait()

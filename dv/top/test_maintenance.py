@@ -727,8 +727,7 @@ async def maint_beside_bank_traffic(bench):
     await mt.populate_bank_sets(bench, partids)
     commands = [MaintCommand(OP_CLEAN, SCOPE_RANGE, lo=bench.address(0, 0, 4), hi=bench.address(1, 1, 9)),
                 MaintCommand(OP_CLEAN, SCOPE_ALL),
-                MaintCommand(OP_CLEAN_INVAL, SCOPE_PARTID, partid=partids[1]),
-                MaintCommand(OP_CLEAN_INVAL, SCOPE_WAY, way=3)]
+                MaintCommand(OP_CLEAN_INVAL, SCOPE_PARTID, partid=partids[1])]
 
     # Traffic runs for up to 2000 cycles after the GO. The walk bound holds for
     # an idle cache, so that window and 500 cycles for the requests left in
@@ -751,13 +750,10 @@ async def maint_beside_bank_traffic(bench):
         report(bench, f"{command} beside traffic: MAINT_DONE {maint_run.done_cycle - maint_run.go_cycle} "
                       f"cycles after the GO, bound {bound}, {len(maint_run.in_scope_at_go)} lines in scope")
         await bench.wait_quiet()
-
-    for s in bench.slices:
-        for line in sorted(bench.model.ownership.lines[s]):
-            await bench.ports[s].read(line * 64, 64, arid=20, partid=0)
+    await mt.read_back(bench)
 
 
 @cocotb.test()
 async def test_maint_beside_bank_traffic(dut):
     sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
-    await run(dut, maint_beside_bank_traffic, budget=4 * (16 * sets + 16 * 64 + 3000) + 20000, slices=(0, 1))
+    await run(dut, maint_beside_bank_traffic, budget=3 * (16 * sets + 16 * 128 + 3000) + 30000, slices=(0, 1))

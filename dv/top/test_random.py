@@ -106,8 +106,10 @@ async def commit_partition(bench, partids):
         for partid in valid:
             active = await bench.apb.part_cfg(partid, "MSHR", active=True)
             wanted = bench.model.config.active[partid]["MSHR"]
-            bench.expect(active == wanted, f"PARTID {partid}: PART_ACTIVE MSHR {active:#x} after a rejected "
-                                           f"COMMIT, expected {wanted:#x}")
+            if active != wanted:
+                bench.expect(False, f"PARTID {partid}: PART_ACTIVE MSHR {active:#x} after a rejected COMMIT, "
+                                    f"expected {wanted:#x}")
+                break
         bench.log.info("random partition rejected, COMMIT %#x", status)
 
 

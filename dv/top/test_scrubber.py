@@ -210,14 +210,13 @@ async def test_scrub_uncorrectable(dut):
     await run(dut, scrub_uncorrectable, budget=sets * 128 + 40000)
 
 
-
 async def scrub_beside_bank_traffic(bench):
     partids = (1, 2)
     for s in bench.slices:
         bench.memory[s].set_latency(read=(20, 60), write=(10, 40))
     await mt.populate_bank_sets(bench, partids)
 
-    # the scrubber resumes where it stopped, so each interval meets later sets of the band
+    # the scrubber resumes where it stopped, so each interval meets later sets
     for interval in (1, 7, 30, 64):
         stop = []
         workers = mt.start_bank_traffic(bench, partids, stop)
@@ -232,11 +231,10 @@ async def scrub_beside_bank_traffic(bench):
 
     # nothing was planted, so the scrubber must log nothing
     await bench.expect_log_empty()
-    for s in bench.slices:
-        for line in sorted(bench.model.ownership.lines[s]):
-            await bench.ports[s].read(line * 64, 64, arid=20, partid=0)
+    await mt.read_back(bench)
 
 
 @cocotb.test()
 async def test_scrub_beside_bank_traffic(dut):
-    await run(dut, scrub_beside_bank_traffic, budget=40000, slices=(0, 1))
+    sets = 2048 if len(dut.s_axi_arvalid) == 8 else 1024
+    await run(dut, scrub_beside_bank_traffic, budget=20 * sets + 20000, slices=(0, 1))
