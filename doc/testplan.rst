@@ -247,14 +247,17 @@ Maintenance
   and the tag arrays are read in that cycle. After an invalidating command no
   line in its scope may be valid. After a clean every byte of each line that
   was dirty and in scope at the GO must be in the memory model, checked
-  against the values a read at the GO could return (or newer), and without
-  other traffic exactly those lines are written, each with its owner's PARTID.
-  An invalidate writes none of them. Nothing in scope may be valid at ``MAINT_DONE`` that was
+  against the values a read at the GO could return (or newer). The
+  scoreboard keeps every write from the GO until this check, so those values
+  are still known under heavy traffic. The first line write of each such line
+  after the GO must carry its owner's PARTID, and without other traffic
+  exactly those lines are written. An invalidate writes none of them. Nothing in scope may be valid at ``MAINT_DONE`` that was
   not valid at the GO, because allocations in scope bypass while any command
   runs. ``MAINT_DONE`` must come within the specification's bound of 16 x
   ``SETS`` cycles plus 16 per line written back or invalidated in the slice
   that acts on most lines, measured from the GO, when nothing else runs. Beside traffic the tests allow
-  four times that or more and print the time taken.
+  four times that or more, or that plus the cycles in which traffic shares the
+  tag pipeline, and print the time taken.
 
 Stash and scrubber
   Stash marks are read from the tag entries. Whenever the exact model is on,
@@ -1039,10 +1042,11 @@ through the cache. Each case notes the model and the rule it checks.
        range whose end is below its start, which must change nothing
    * - ``test_maint_beside_bank_traffic``
      - Slices 0 and 1. PARTIDs 1 and 2 keep 12 lines in each of sets 0 and 1
-       and hit them from six IDs each, with one miss in ten. A dirty line
-       sits in every other set of the first 256 in the same two data banks.
-       A clean of a range and of all, and a clean and invalidate of PARTID
-       2, each run beside that traffic for its first 2000 cycles.
+       and hit them from six IDs each, with one miss in ten. Each set from 4
+       to 255 in the same two data banks (sets 4, 5, 8, 9 and so on) holds
+       a dirty line, written again before each command. A clean of a range
+       and of all, and a clean and invalidate of PARTID 2, each run beside
+       that traffic for its first 2000 cycles.
        Reads are checked against the model, ``MAINT_DONE`` must come within
        the walk bound plus those 2000 cycles and 500 more for the drain, and
        the state at ``MAINT_DONE`` is checked as in the random tests
@@ -1156,7 +1160,7 @@ through the cache. Each case notes the model and the rule it checks.
        with poison and ``VICTIM`` as well
    * - ``test_scrub_beside_bank_traffic``
      - The traffic of ``test_maint_beside_bank_traffic`` with a dirty line in
-       every set of the two data banks, for 1500 cycles at each
+       every other set of its two data banks, for 1500 cycles at each
        ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Reads are checked against the
        model, and with no error planted the log must stay empty
 
