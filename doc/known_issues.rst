@@ -530,6 +530,11 @@ Failing tests
      - A COMMIT whose reservations add up to 64 is applied rather than
        rejected with ``ERR_RES_SUM``. The rest of the test, a pool of one
        MSHR under reservations of 32 and 31, passes.
+   * - ``test_random_every_partid`` (srv)
+     - Its second drawn partition has reservations that add up to 64, which
+       is applied rather than rejected. The run then stops on its budget of
+       400,000 cycles with nothing logged after cycle 47,814, as a PARTID
+       without a reservation finds no MSHR. The edge run passes.
 
 Tests run only in make regress
 ------------------------------
