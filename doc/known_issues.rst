@@ -592,7 +592,7 @@ Verification and implementation not done
        configurations can reach that sum. The top-level model rejects it,
        as the specification does.
      - A design that rejects the sum will fail those unit draws until the
-       unit model and its draw follow the rule. Not changed yet.
+       unit model and its draw follow the rule.
    * - The data banks' give-way (architecture document, Data banks, rules 5
        and 6) has unit tests, top-level tests of the review's cases and
        bound assertions, but the tag pipeline's protocol model does not
