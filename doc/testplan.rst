@@ -1497,11 +1497,13 @@ Environment rules of the table harness:
 Environment rules of the budget harness:
 
 * The reset configuration (no reservation, the reset cap) holds until the
-  first apply. An applied configuration passes the COMMIT checks with the
-  MSHR count in place of 64 (reservations add up to at most that count, a
-  cap from 1 to that count, a reservation no larger than its cap). The active values change only in the
-  cycle of an apply, and two applies are at least ``NUM_PARTIDS`` + 2 cycles
-  apart, since the COMMIT check alone takes one cycle per PARTID.
+  first apply. An applied configuration has caps from 1 to the MSHR count
+  and no reservation above its cap, and its reservations add up to at most
+  the MSHR count. A COMMIT accepts sums only below that count (64 in the
+  RTL), so the proof also covers a configuration that leaves the shared pool
+  empty. The active values change only in the cycle of an apply, and two
+  applies are at least ``NUM_PARTIDS`` + 2 cycles apart, since the COMMIT
+  check alone takes one cycle per PARTID.
 * ALLOC_READ comes only with ``mshr_alloc_ok`` of its PARTID. A free names an
   MSHR in use, at most one a cycle, and every MSHR frees within its lifetime
   (2 or 3 cycles) of its allocation.

@@ -160,7 +160,7 @@ module bll_regs_part #(
     (check_guarantee[18:0] > check_ceiling[18:0]),
     (check_mshr[14:8] == 7'd0) || (check_mshr[14:8] > 7'd64),
     (check_mshr[6:0] > check_mshr[14:8]),
-    (reserve_sum_next > 11'd64)
+    (reserve_sum_next >= 11'd64)
   };
   wire last_check = (check_index_reg == NumParts - 6'd1);
 

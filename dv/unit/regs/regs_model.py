@@ -419,7 +419,7 @@ class RegsModel:
             failed = 0
             reserve_sum += f["reserve"]
             guarantee_sum += f["guarantee"]
-            if reserve_sum > MSHRS:
+            if reserve_sum >= MSHRS:
                 failed |= h.COMMIT_ERR_RES_SUM
             if f["reserve"] > f["cap"]:
                 failed |= h.COMMIT_ERR_RES_CAP

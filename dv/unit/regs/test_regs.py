@@ -42,7 +42,7 @@ def random_valid_config(bench):
     """A shadow configuration that passes every COMMIT check, with junk in reserved bits."""
     rng, h, v = bench.random, bench.h, bench.variant
     configs = []
-    reserve_left = 64
+    reserve_left = 63
     guarantee_left = v.total_lines
     for _ in range(bench.np):
         reserve = rng.randint(0, min(4, reserve_left))
@@ -401,6 +401,7 @@ def reject_cases(bench):
     return [
         ("reservations 40 + 30", {2: {"MSHR": mshr(40, 64)}, 5: {"MSHR": mshr(30, 64)}}),
         ("reservations 32 + 32", {1: {"MSHR": mshr(32, 40)}, np - 1: {"MSHR": mshr(32, 32)}}),
+        ("reservations 31 + 32", {1: {"MSHR": mshr(31, 40)}, np - 1: {"MSHR": mshr(32, 32)}}),
         ("reservation over cap", {p: {"MSHR": mshr(10, 5)}}),
         ("reservation equal to cap", {p: {"MSHR": mshr(6, 6)}}),
         ("cap 0", {p: {"MSHR": mshr(0, 0)}}),
