@@ -187,7 +187,6 @@ module bll_mshr #(
   wire fd_full;
   wire fd_err;
   wire [`BLL_LINE_BYTES-1:0] fd_mask;
-  wire [PARTID_W-1:0] fd_writer;
   wire [LbW-1:0] r_lb;
   wire [LineW-1:0] r_line;
   wire [PARTID_W-1:0] r_partid;
@@ -292,7 +291,6 @@ module bll_mshr #(
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
-      .fd_writer(fd_writer),
       .free_valid(free_valid),
       .free_partid(free_partid),
       .mshr_blocked(mshr_blocked),
@@ -355,7 +353,6 @@ module bll_mshr #(
 
   bll_mshr_lb #(
       .DATA_W(DATA_W),
-      .PARTID_W(PARTID_W),
       .BEATS(BEATS),
       .BEAT_W(BEAT_W),
       .WORDS_BEAT(WORDS_BEAT)
@@ -370,7 +367,6 @@ module bll_mshr #(
       .mop_lb(mop_lb),
       .mop_handle(mop_handle),
       .mop_rows(mop_rows),
-      .mop_partid(mop_partid),
       .mop_mask(mop_mask),
       .mop_wdata(mop_wdata),
       .req_lb(fq_req_lb),
@@ -381,7 +377,6 @@ module bll_mshr #(
       .fd_full(fd_full),
       .fd_err(fd_err),
       .fd_mask(fd_mask),
-      .fd_writer(fd_writer),
       .lb_tgt_full(lb_tgt_full),
       .lb_tgt_empty(lb_tgt_empty),
       .poison_lb(copy_done_lb),

@@ -44,7 +44,6 @@ module bll_mshr_fq #(
     input wire                fd_dirty,
     input wire                fd_full,
     input wire                fd_err,
-    input wire [PARTID_W-1:0] fd_writer,
 
     // writeback credits
     output wire                       credit_req,
@@ -229,8 +228,7 @@ module bll_mshr_fq #(
   assign conv_wbb = done_wbb;
   assign conv_wrec = done_wrec;
   assign conv_line = (conv_kind_comb == ConvVictim) ? mop_victim_line : done_line;
-  assign conv_partid = (conv_kind_comb == ConvVictim) ? mop_victim_partid :
-      (conv_kind_comb == ConvMerged) ? fd_writer : done_partid;
+  assign conv_partid = (conv_kind_comb == ConvVictim) ? mop_victim_partid : done_partid;
   wire conv_write_through = conv_kind_comb[1];
 
   // Write-through copies

@@ -8,7 +8,6 @@
 // the rows its burst reads, and the target service sends only those rows.
 module bll_mshr_lb #(
     parameter integer DATA_W     = 256,
-    parameter integer PARTID_W   = 5,
     parameter integer BEATS      = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W     = (BEATS > 2) ? 2 : 1,
     parameter integer WORDS_BEAT = DATA_W / 64
@@ -25,7 +24,6 @@ module bll_mshr_lb #(
     input wire [  `BLL_LB_IDX_W-1:0] mop_lb,
     input wire [  `BLL_HANDLE_W-1:0] mop_handle,
     input wire [          BEATS-1:0] mop_rows,
-    input wire [       PARTID_W-1:0] mop_partid,
     input wire [`BLL_LINE_BYTES-1:0] mop_mask,
     input wire [ `BLL_LINE_BITS-1:0] mop_wdata,
 
@@ -38,7 +36,6 @@ module bll_mshr_lb #(
     output wire                       fd_full,
     output wire                       fd_err,
     output wire [`BLL_LINE_BYTES-1:0] fd_mask,
-    output wire [       PARTID_W-1:0] fd_writer,
     output wire [    `BLL_NUM_LB-1:0] lb_tgt_full,
     output wire [    `BLL_NUM_LB-1:0] lb_tgt_empty,
     input  wire [  `BLL_LB_IDX_W-1:0] poison_lb,
@@ -120,7 +117,6 @@ module bll_mshr_lb #(
   reg [CountW-1:0] count_reg[0:NumLb-1];
   reg [NumLb-1:0] read_err_reg;
   reg [NumLb-1:0] poison_reg;
-  reg [PARTID_W-1:0] writer_reg[0:NumLb-1];
   reg [NumLb-1:0] dirty_reg;
   reg [NumLb-1:0] full_reg;
 
@@ -173,7 +169,6 @@ module bll_mshr_lb #(
   assign fd_dirty = dirty_reg[mop_lb];
   assign fd_full = full_reg[mop_lb];
   assign fd_err = read_err_reg[mop_lb] || poison_reg[mop_lb];
-  assign fd_writer = writer_reg[mop_lb];
   assign poison_seen = poison_reg[poison_lb];
 
   assign r_read_err = read_err_reg[r_lb] || mem_r_err;
@@ -187,7 +182,6 @@ module bll_mshr_lb #(
   reg [LbW-1:0] merge_s1_lb_reg;
   reg [LineBytes-1:0] merge_s1_mask_reg;
   reg [LineBits-1:0] merge_s1_data_reg;
-  reg [PARTID_W-1:0] merge_s1_partid_reg;
   reg last_valid_reg;
   reg [LbW-1:0] last_lb_reg;
   reg [LineBits-1:0] last_line_reg;
@@ -217,7 +211,6 @@ module bll_mshr_lb #(
     merge_s1_lb_reg <= alloc_line_valid ? alloc_lb : mop_lb;
     merge_s1_mask_reg <= mop_mask;
     merge_s1_data_reg <= mop_wdata;
-    merge_s1_partid_reg <= mop_partid;
     last_lb_reg <= merge_s1_lb_reg;
     last_line_reg <= merge_result;
   end
@@ -275,12 +268,10 @@ module bll_mshr_lb #(
       mask_reg[alloc_lb] <= {LineBytes{1'b0}};
       dirty_reg[alloc_lb] <= 1'b0;
       full_reg[alloc_lb] <= 1'b0;
-      writer_reg[alloc_lb] <= mop_partid;
       read_err_reg[alloc_lb] <= 1'b0;
       poison_reg[alloc_lb] <= 1'b0;
     end
     if (alloc_line_valid) begin
-      writer_reg[alloc_lb]   <= mop_partid;
       read_err_reg[alloc_lb] <= 1'b0;
       poison_reg[alloc_lb]   <= 1'b0;
     end
@@ -292,7 +283,6 @@ module bll_mshr_lb #(
       mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}} : merge_s1_new_mask;
       dirty_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (|merge_s1_new_mask);
       full_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (&merge_s1_new_mask);
-      writer_reg[merge_s1_lb_reg] <= merge_s1_partid_reg;
     end
     if (mem_r_valid) begin
       read_err_reg[r_lb] <= r_read_err;

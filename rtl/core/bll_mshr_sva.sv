@@ -72,6 +72,7 @@ module bll_mshr_sva #(
     input wire [            `BLL_LB_IDX_W-1:0] alloc_lb,
     input wire                                 fd_err,
     input wire                                 fd_full,
+    input wire [                 PARTID_W-1:0] conv_partid,
     input wire [            NUM_PARTIDS*7-1:0] used,
     input wire [                         11:0] unused_total,
     input wire                                 scanning,
@@ -269,6 +270,12 @@ module bll_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) add_read |-> !lb_tgt_full[mop_lb] && lb_busy[mop_lb]);
   a_fill_done_good :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (fill_done && mop_installed) |-> !(fd_err && !fd_full));
+
+  // A fill that installs nothing writes its line or its merged bytes under
+  // the PARTID that missed, whoever merged the bytes
+  a_fill_write_partid :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (fill_done && !mop_installed) |-> (conv_partid == mop_partid));
   a_alloc_mshr_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> !mshr_busy[alloc_mshr]);
   a_new_lb_free :
@@ -394,6 +401,7 @@ bind bll_mshr bll_mshr_sva #(
     .alloc_lb(alloc_lb),
     .fd_err(fd_err),
     .fd_full(fd_full),
+    .conv_partid(conv_partid),
     .used(u_alloc.used_reg),
     .unused_total(u_alloc.unused_reg),
     .scanning(u_alloc.scan_reg),

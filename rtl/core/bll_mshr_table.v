@@ -46,10 +46,9 @@ module bll_mshr_table #(
     output wire                      mshr_fq_force,
 
     // line buffer state of mop_lb at FILL_DONE
-    input wire                fd_dirty,
-    input wire                fd_full,
-    input wire                fd_err,
-    input wire [PARTID_W-1:0] fd_writer,
+    input wire fd_dirty,
+    input wire fd_full,
+    input wire fd_err,
 
     // MSHR frees for the counters
     output wire                free_valid,
@@ -474,7 +473,6 @@ module bll_mshr_table #(
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
-      .fd_writer(fd_writer),
       .credit_req(credit_req),
       .credit_grant(credit_grant),
       .credit_wbb(credit_wbb),

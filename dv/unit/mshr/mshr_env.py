@@ -81,7 +81,6 @@ class Entry:
         self.handles = []
         self.merged = FULL_MASK if kind == "line" else 0
         self.last_merge_cycle = -100
-        self.writer = partid
         self.err = False
         self.poison = False
         self.issued = False
@@ -684,7 +683,6 @@ class MshrEnv:
             self.golden[line] = merge(self.golden[line], op["data"], op["mask"])
             entry.merged |= op["mask"]
             entry.last_merge_cycle = self.cycle
-            entry.writer = partid
             self.mop(MERGE_WRITE, line=line, partid=partid, lb=cam["lb"], mask=op["mask"], wdata=op["data"])
             return
         if op["mask"] == FULL_MASK:
@@ -747,10 +745,10 @@ class MshrEnv:
                 job["poison"] = state.get("poison", 0)
             self.data_jobs.append(job)
         elif entry.merged:
-            # A failed fill writes only the merged bytes, under the last
-            # writer's PARTID. A bypass writes the whole line for its requester.
+            # A failed fill writes only the merged bytes and a bypass the
+            # whole line, both under the PARTID that missed
             if bad:
-                rec = self.add_record(line, entry.writer, entry.merged, self.golden[line], "wt")
+                rec = self.add_record(line, entry.partid, entry.merged, self.golden[line], "wt")
             else:
                 rec = self.add_record(line, entry.partid, FULL_MASK, self.golden[line], "wt")
             rec.wbb = fill["wbb"]
