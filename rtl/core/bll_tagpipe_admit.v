@@ -554,6 +554,11 @@ module bll_tagpipe_admit #(
   wire [SET_W-1:0] ig_old_set = candidate[SRC_IG*PAYLOAD_W+P_LINE+:SET_W];
   wire ig_old_reserves = ig_hold_valid && ig_write;
 
+  // Of the maintenance operations only an invalidate never reaches the data
+  // unit. Any other may become a data SCRUB or EVICT at T4, so it waits for
+  // room in its bank as fills and ingress requests do.
+  wire mt_inval = (mt_hold[MT_HOLD_W-1-:`BLL_IOP_W] == `BLL_IOP_INVAL);
+
   wire [2:0] reads_inflight = {2'd0, t1_valid && !t1_writer} + {2'd0, t2_valid && !t2_writer} +
       {2'd0, t3_valid && !t3_writer} + {2'd0, t4_valid && !t4_writer};
   assign sc_room = ({1'b0, sc_count} + {2'b00, reads_inflight}) < {1'b0, SC_LIMIT};
@@ -626,6 +631,9 @@ module bll_tagpipe_admit #(
     end
     if (dt_bank_afull[candidate[SRC_FILL*PAYLOAD_W+P_LINE+:2]]) begin
       eligible[SRC_FILL] = 1'b0;
+    end
+    if (dt_bank_afull[candidate[SRC_MT*PAYLOAD_W+P_LINE+:2]] && !mt_inval) begin
+      eligible[SRC_MT] = 1'b0;
     end
     if (dt_bank_afull[candidate[SRC_IG*PAYLOAD_W+P_LINE+:2]] ||
         (ig_partial && (locks_claimed >= LOCK_LIMIT)) ||

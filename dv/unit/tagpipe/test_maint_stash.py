@@ -208,6 +208,44 @@ async def test_scrub(dut):
 
 
 @cocotb.test()
+async def test_walk_bank_full(dut):
+    """SCRUB and CLEAN walks while their data bank sits at the almost-full level."""
+    env = await setup(dut, 26)
+    owners = [1 + way % 3 for way in range(WAYS)]
+    dirty = set(range(0, WAYS, 2))
+    sets = [0x54, 0x58]
+    bank = sets[0] & 3
+    for set_index in sets:
+        env.preload(set_index, make_set(owners, dirty), [0] * WAYS)
+    await env.cycles(4)
+
+    # The bank starts at its afull level and drains slowly, so most
+    # operations of the walk arrive at T0 while the flag is up
+    env.drain_period = 12
+    env.bank_queue[bank] = tm.DEFS["DATA_Q_DEPTH"] - 4
+    flagged = {"cycles": 0}
+
+    def watch(phase):
+        if phase == "sample" and env.afull_now[bank] and env.mt_pending:
+            flagged["cycles"] += 1
+
+    env.hooks.append(watch)
+
+    answers = await walk_set(env, "SCRUB", sets[0])
+    assert sum(answer[0] for answer in answers) == WAYS, answers
+    env.set_command(SCOPE_ALL, op=1)
+    answers = await walk_set(env, "CLEAN", sets[1])
+    assert sum(answer[0] for answer in answers) == len(dirty), answers
+    env.set_command(None)
+
+    await env.drain()
+    env.check_image(sets)
+    env.log.info("cycles with the flag up and an operation in flight %d, %s", flagged["cycles"], env.summary())
+    assert flagged["cycles"] > 100, flagged
+    env.check_errors()
+
+
+@cocotb.test()
 async def test_fill_bypass_in_scope(dut):
     """While a command is busy, fills of lines in scope bypass and others install."""
     env = await setup(dut, 25)
