@@ -276,6 +276,7 @@ module bll_mshr_sva #(
   a_fill_write_partid :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (fill_done && !mop_installed) |-> (conv_partid == mop_partid));
+
   a_alloc_mshr_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> !mshr_busy[alloc_mshr]);
   a_new_lb_free :
