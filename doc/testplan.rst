@@ -279,6 +279,11 @@ Reset
   than ``2^SET_W`` + 10 cycles after the release. After a reset the memory
   image becomes the reference, since the cache loses its contents.
 
+  The bound checkers stay on through a reset of one clock edge. A check that
+  looks back (``$past``, ``$stable``) or keeps its own history takes nothing
+  from a cycle with ``rst_n`` low, because outputs there still come from the
+  state before the reset.
+
 Cover points
 ------------
 
@@ -450,6 +455,11 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_reset_mid_traffic``
      - Reset with reads, writes and memory requests in flight. Registers back
        at reset values, then traffic against the memory image
+   * - ``test_one_cycle_reset_checkers``
+     - Four resets of exactly one clock edge, each at a different point of
+       traffic on every slice, with the bound checkers on. After each one
+       ``STATUS.INIT_DONE`` is clear, ``PART_CFG`` is back at its reset value
+       and the walk ends, then traffic runs against the memory image
    * - ``test_apb_during_init``
      - Global registers answer during the walk, slice-local reads wait for it,
        every access then within 64 cycles

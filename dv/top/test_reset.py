@@ -214,3 +214,59 @@ async def test_first_cycle_after_power_on(dut):
     bench.start = lambda: power_on_start(bench)
     ConfigDB().set(None, "*", "BENCH", bench)
     await uvm_root().run_test(BllTest, keep_singletons=False, keep_set={ConfigDB})
+
+
+async def one_cycle_resets(bench):
+    r = bench.regs
+    dut = bench.dut
+    rng = bench.rng
+    slices = bench.slices
+
+    # Each round resets at a different point of the traffic. More tags than ways in
+    # eight sets keep fills, evictions and writebacks going on every slice.
+    for settle in (700, 433, 518, 611):
+        await bench.configure(3, weight=7, ceiling=4096)
+        for index in slices:
+            bench.memory[index].set_latency(read=(20, 120), write=(10, 80))
+        stop = []
+        workers = []
+        for index in slices:
+            workers += await random_traffic(bench, index, stop, lines=128)
+        await bench.cycles(settle + rng.randrange(16))
+
+        outstanding = bench.monitor.outstanding_reads() + bench.monitor.outstanding_writes()
+        bench.expect(outstanding > 0, "no traffic in flight at the reset")
+        coverage.sample_reset("mid_traffic")
+        stop.append(True)
+        for index in slices:
+            bench.model.disturb(index, "reset")
+
+        # rst_n is sampled low at exactly one clock edge
+        await bench.reset(1)
+        for worker in workers:
+            worker.cancel()
+        low = bench.monitor.reset_cycles
+        bench.expect(low == 1, f"rst_n was low at {low} clock edges, not one")
+        status = await bench.apb.read(r.STATUS)
+        bench.expect(not status & r.STATUS_INIT_DONE, "STATUS.INIT_DONE set right after a one-cycle reset")
+        value = await bench.apb.part_cfg(3, "WEIGHT")
+        bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} after a one-cycle reset")
+        await bench.wait_init()
+        bench.model.config.reset()
+
+    # Traffic on every slice after the last reset, run to completion
+    stop = []
+    workers = []
+    for index in slices:
+        workers += await random_traffic(bench, index, stop, lines=128)
+    await bench.cycles(800)
+    stop.append(True)
+    for worker in workers:
+        await worker
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_one_cycle_reset_checkers(dut):
+    slices = tuple(range(len(dut.s_axi_arvalid)))
+    await run(dut, one_cycle_resets, budget=60000, slices=slices)

@@ -20,10 +20,13 @@ module bll_cfgstop_sva #(
   wire own_read = cfg_rd_valid && (cfg_rd_slice == slice_id) &&
       (cfg_rd_addr[19:12] == {5'h02, slice_id});
 
-  // a read of this slice is answered two cycles later, and only then
+  // a read of this slice is answered two cycles later, and only then. A
+  // reset in between drops the read.
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) own_read |=> ##1 cfg_rd_ack);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_rd_ack |-> $past(
-      own_read, 2
+      rst_n
+  ) && $past(
+      rst_n && own_read, 2
   ));
 
   // The requester kinds of one cycle name one PARTID, because they share a row update

@@ -102,8 +102,12 @@ module bll_data_bank_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       (drain || seq_read || seq_write) |=> ram_en);
 
+  // The reset edge clears the write enable, so a write decided in a reset
+  // cycle from the state before the reset never reaches the RAM.
   a_ram_write :
-  assert property (@(posedge clk) disable iff (!checking) ram_we == $past(drain || seq_write));
+  assert property (@(posedge clk) disable iff (!checking) ram_we == $past(
+      rst_n && (drain || seq_write)
+  ));
 
   a_write_row :
   assert property (@(posedge clk) disable iff (!checking) seq_write |-> write_row == seq_row);

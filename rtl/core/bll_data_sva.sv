@@ -135,7 +135,7 @@ module bll_data_sva #(
 
   a_rd_starts_at_zero :
   assert property (@(posedge clk) disable iff (!checking) dt_rd_valid && dt_rd_beat != '0 |-> $past(
-      dt_rd_valid
+      rst_n && dt_rd_valid
   ) && $past(
       dt_rd_beat
   ) == dt_rd_beat - 1'b1);
@@ -165,7 +165,7 @@ module bll_data_sva #(
 
   a_lb_starts_at_zero :
   assert property (@(posedge clk) disable iff (!checking) lb_rd_valid && lb_rd_beat != '0 |-> $past(
-      lb_rd_valid
+      rst_n && lb_rd_valid
   ));
 
   // ECC_INVAL channel

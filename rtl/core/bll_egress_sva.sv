@@ -164,7 +164,7 @@ module bll_egress_sva #(
   )));
 
   a_take_only_granted :
-  assert property (@(posedge clk) disable iff (!checking) mw_take |-> $past(write_take));
+  assert property (@(posedge clk) disable iff (!checking) mw_take |-> $past(rst_n && write_take));
 
   a_urgent_set :
   assert property (@(posedge clk) disable iff (!checking)
@@ -232,9 +232,12 @@ module bll_egress_sva #(
       mr_take_partid
   )));
 
-  // The record follows the take by a cycle
+  // The record follows the take by a cycle. A take shown in a reset cycle
+  // comes from the state before the reset and leaves no record.
   a_record_from_take :
-  assert property (@(posedge clk) disable iff (!checking) record_valid_reg == $past(mw_take));
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg == $past(
+      rst_n && mw_take
+  ));
 
   logic [COUNT_W-1:0] ar_owed_reg;
   logic [COUNT_W-1:0] aw_owed_reg;
@@ -261,8 +264,9 @@ module bll_egress_sva #(
 
   // A record with nothing queued ahead of it goes straight to AW
   a_aw_from_record :
-  assert property (@(posedge clk) disable iff (!checking)
-      record_valid_reg && aw_owed_reg == 1 |-> m_axi_awvalid && m_axi_awid == mw_wrec &&
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg && $past(
+      rst_n
+  ) && aw_owed_reg == 1 |-> m_axi_awvalid && m_axi_awid == mw_wrec &&
       m_axi_awaddr == {mw_line, 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
       mw_take_partid
   )));
@@ -300,7 +304,7 @@ module bll_egress_sva #(
 
   a_writeback_per_aw :
   assert property (@(posedge clk) disable iff (!checking) ev_writeback_valid |-> $past(
-      aw_handshake
+      rst_n && aw_handshake
   ));
 
   // Internal queues never overflow

@@ -279,11 +279,11 @@ module bll_ingress_sva #(
         end
       end
     end
-    if (rd_alloc_valid) begin
+    if (rst_n && rd_alloc_valid) begin
       rd_ticket_reg[rd_alloc_index] <= rd_issued_reg[rd_alloc_slot];
       rd_slot_reg[rd_alloc_index]   <= rd_alloc_slot;
     end
-    if (wr_alloc_valid) begin
+    if (rst_n && wr_alloc_valid) begin
       wr_ticket_reg[wr_alloc_index] <= wr_issued_reg[wr_alloc_slot];
       wr_slot_reg[wr_alloc_index]   <= wr_alloc_slot;
     end

@@ -74,7 +74,7 @@ module bll_maint_sva #(
 
   // The scope holds still while the command runs
   assert property (@(posedge clk) disable iff (!rst_n) mt_cmd_busy && $past(
-      mt_cmd_busy
+      rst_n && mt_cmd_busy
   ) |-> $stable(
       mt_cmd_op
   ) && $stable(

@@ -33,12 +33,22 @@ module bll_occring_sva #(
   localparam integer Slack = `BLL_RING_SLACK;
   localparam integer WaivedSlack = 32;
 
-  // Waiver holders of the last three cycles
+  // Waiver holders of the last three cycles. The history starts afresh at
+  // reset, because a holder from before the reset waives nothing after it.
   reg [PARTID_W-1:0] holder_one_reg;
   reg [PARTID_W-1:0] holder_two_reg;
+  reg holder_one_valid_reg;
+  reg holder_two_valid_reg;
   always @(posedge clk) begin
     holder_one_reg <= holder;
     holder_two_reg <= holder_one_reg;
+    if (!rst_n) begin
+      holder_one_valid_reg <= 1'b0;
+      holder_two_valid_reg <= 1'b0;
+    end else begin
+      holder_one_valid_reg <= 1'b1;
+      holder_two_valid_reg <= holder_one_valid_reg;
+    end
   end
 
   wire own_return = ring_in_valid && (ring_in_origin == slice_id);
@@ -125,7 +135,8 @@ module bll_occring_sva #(
           !(occ_inc_valid && (occ_inc_partid == index));
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0) down |-> count != 16'd0);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0) up |-> count != 16'hFFFF);
-      wire held = (holder == index) || (holder_one_reg == index) || (holder_two_reg == index);
+      wire held = (holder == index) || (holder_one_valid_reg && holder_one_reg == index) ||
+          (holder_two_valid_reg && holder_two_reg == index);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           {16'd0, count} <= {16'd0, low} + WaivedSlack);
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)

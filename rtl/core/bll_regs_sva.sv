@@ -27,13 +27,15 @@ module bll_regs_sva #(
   // one apply pulse, and a shadow broadcast that holds still from the check to the apply
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_apply |=> !cfg_apply);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) commit_busy && $past(
-      commit_busy
+      rst_n && commit_busy
   ) |-> $stable(
       cfg_shadow
   ) && $stable(
       cfg_shadow_bind
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_apply |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_apply |-> $past(
+      rst_n
+  ) && $stable(
       cfg_shadow
   ) && $stable(
       cfg_shadow_bind

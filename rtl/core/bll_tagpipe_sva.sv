@@ -71,13 +71,9 @@ module bll_tagpipe_sva #(
   localparam [2:0] CODE_FILL = 3'd1;
   localparam [2:0] CODE_IG = 3'd4;
 
-  // Checks run outside reset. A registered copy of rst_n also keeps them off
-  // in the first cycle after reset, when the state before reset still shows.
-  reg reset_seen_reg;
-  always @(posedge clk) begin
-    reset_seen_reg <= rst_n;
-  end
-  wire checking = rst_n && reset_seen_reg && ($time != 0);
+  // Checks start after time zero. The simulator's random start state can
+  // show a clock edge there with rst_n high, before any reset was applied.
+  wire checking = rst_n && ($time != 0);
 
   // Nothing is taken before the init walk ends
   a_no_take_before_init :
@@ -221,22 +217,25 @@ module bll_tagpipe_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       !t4_valid_reg |-> !tp_rsp_valid && !mop_valid && !dop_valid && !occ_inc_valid && !occ_dec_valid);
 
-  // A data operation passed T0 four cycles ago while its bank had room
+  // A data operation passed T0 four cycles ago while its bank had room. A
+  // reset in those cycles empties the pipeline, so an operation behind one
+  // is an error too, and the bank flags sampled before it are never used.
   reg [`BLL_BANKS-1:0] afull_history[0:3];
+  reg [3:0] checked_history_reg;
   integer age;
   always @(posedge clk) begin
     afull_history[0] <= dt_bank_afull;
     for (age = 1; age < 4; age = age + 1) begin
       afull_history[age] <= afull_history[age-1];
     end
+    checked_history_reg <= {checked_history_reg[2:0], checking};
   end
 
   wire [`BLL_BANKS-1:0] afull_at_t0 = afull_history[3];
 
   a_data_bank_room :
-  assert property (@(posedge clk) disable iff (!checking) dop_valid && $past(
-      checking, 4
-  ) |-> !afull_at_t0[dop_set[1:0]]);
+  assert property (@(posedge clk) disable iff (!checking)
+      dop_valid |-> checked_history_reg == 4'hf && !afull_at_t0[dop_set[1:0]]);
 
   a_data_set_from_t4 :
   assert property (@(posedge clk) disable iff (!checking) dop_valid |-> dop_set == t4_set);
