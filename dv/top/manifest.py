@@ -38,6 +38,7 @@ BUILDS = [
             "test_monitor_curves": 90,
             "test_random_several_slices": 60,
             "test_random_one_slice": 50,
+            "test_one_cycle_reset_checkers": 50,
             "test_random_write_order": 150,
             "test_random_every_partid": 500,
             "test_quota_one_slice": 50,
