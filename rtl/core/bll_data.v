@@ -140,7 +140,15 @@ module bll_data #(
       wire [ROW_W-1:0] ram_addr;
       wire [CODE_W-1:0] ram_wdata;
       wire [CODE_W-1:0] ram_rdata;
-      wire op_valid = dop_valid && (dop_set[`BLL_BANK_W-1:0] == bank);
+      wire op_in_bank = (dop_set[`BLL_BANK_W-1:0] == bank);
+      wire op_valid = dop_valid && op_in_bank;
+
+      // The way and op come late from the T4 victim choice and steer every
+      // bank's queue choice. Each bank gets its own copy, gated by the bank
+      // bits from the T4 register, so one driver does not carry all four
+      // banks' loads. The bank reads them only under op_valid.
+      wire [`BLL_DOP_W-1:0] op_op = dop_op & {`BLL_DOP_W{op_in_bank}};
+      wire [`BLL_WAY_W-1:0] op_way = dop_way & {`BLL_WAY_W{op_in_bank}};
 
       bll_ram_sp #(
           .DEPTH(ROWS),
@@ -166,9 +174,9 @@ module bll_data #(
           .rst_n(rst_n),
           .afull(dt_bank_afull[bank]),
           .op_valid(op_valid),
-          .op_op(dop_op),
+          .op_op(op_op),
           .op_set(dop_set),
-          .op_way(dop_way),
+          .op_way(op_way),
           .op_line(dop_line),
           .op_partid(dop_partid),
           .op_handle(dop_handle),
