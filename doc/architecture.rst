@@ -1101,6 +1101,13 @@ the reads that started after it, both cleared when it writes its last row.
 The count needs no check of its own in the idle state, because the rule 3
 count has also reached four by then and the fill goes next.
 
+The way and op of a fill come from the T4 victim choice late in the cycle,
+and each bank's queue choice compares the way with every queued key. The
+data unit therefore gives each bank its own copy of ``dop_way`` and
+``dop_op``, ANDed with the bank's select from ``dop_set``, so the decision's
+output drives four gates instead of every bank's loads. In the srv slice
+synthesis that one net had cost about 500 ps.
+
 R channel
 ~~~~~~~~~
 

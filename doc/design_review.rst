@@ -1073,7 +1073,8 @@ part was not built, so B1 and B2 stand as findings on a proposal.
      - timing
      - The give-way is decided from a register set in the cycle before, so
        the port request sees only flops.
-     - Read in the RTL. The slice was not synthesized again.
+     - Read in the RTL. In ``make synth VARIANT=srv SYNTH_TOPS=bll_slice``
+       the bank queues have +387 ps.
    * - A4
      - If a fill could give way after its grant, the line-buffer row that
        arrives a cycle later, with no back-pressure, would be lost. If a

@@ -100,34 +100,26 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The slice misses 384 MHz by a few picoseconds. ``make synth
-       VARIANT=srv SYNTH_TOPS=bll_slice`` gives -7 ps (TNS -17 ps over
-       168,390 endpoints) and ``make synth VARIANT=edge SYNTH_TOPS=bll_slice``
-       -32 ps (TNS -80 ps over 148,086 endpoints). The failing paths are a
-       T3 compare flop through the T4 decision into a bank read or update
-       queue (-7 and -2 ps srv), the T4 operation through the fill queue's
-       conversion line into the write records (-1 ps srv) and a data bank's
-       return slot through ``dt_rd_valid`` into the ROB's read side (-32 ps
-       edge). In the run before the last change to the ingress issue side
-       the write records were at -25 ps and the read side at -70 ps, so
-       these paths sit within the variation of the synthesis runs.
-       ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357 ps) meet
-       the clock.
-     - This is the result of two attempts at the clock in this release, with
-       the figures of each run in the README (Synthesis and timing). The
-       write-record path needs a conversion line that does not wait for the
-       fill queue's hit, which is outside the writeback buffer. The read
-       side's path starts at the data unit's return arbiter and crosses the
-       R channel's bypass for an idle channel. Neither was changed further.
-       Units timed alone still show negative slack on port paths at the
-       unit budget (``make synth VARIANT=srv SYNTH_TOPS=bll_ingress``: -152
-       ps from ``dt_rd_valid``, ``SYNTH_TOPS=bll_mshr`` with the ``mop_*``
-       ports at 1,600 ps: -561 ps into the write records), which the slice
-       runs time against their real sources. The slice was not synthesized
-       again after the data banks' fills began to give way to reads. That
-       logic adds a registered read-ready bit per bank and one OR of flop
-       outputs on the queue choice, and the port request gains only a
-       flop-driven term, but its timing was not measured.
+   * - The srv slice misses 384 MHz by 1 ps. ``make synth VARIANT=srv
+       SYNTH_TOPS=bll_slice`` gives -1 ps (TNS -1 ps over 168,734
+       endpoints), all of it on one path: a T3 compare flop through the T4
+       victim choice and the victim line into the write records of the
+       writeback buffer. ``make synth VARIANT=edge SYNTH_TOPS=bll_slice`` gave
+       +1 ps, also into the write records, on the tree before each data bank
+       got its own copy of ``dop_way`` and ``dop_op``, and edge was not run
+       after that change. ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357
+       ps) meet the clock.
+     - The write-record path needs a conversion line that does not wait for
+       the fill queue's hit, which is outside the writeback buffer. It was
+       not changed, and it sat at -1 ps in the runs before as well. The data
+       banks' queue choice, which was at -47 ps after the fills began to give
+       way to reads, is at +387 ps. Units timed alone still show negative
+       slack on port paths at the unit budget (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_ingress``: -152 ps from ``dt_rd_valid``,
+       ``SYNTH_TOPS=bll_mshr`` with the ``mop_*`` ports at 1,600 ps: -561 ps
+       into the write records), which the slice runs time against their real
+       sources. The figures of each run are in the README (Synthesis and
+       timing).
    * - CI runs past its half-hour aim. On eight cores shared with two
        slice synthesis runs ``bash .ci/run`` took 37 minutes after set-up
        on the released tree (README, CI time). On two cores it took 67

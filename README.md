@@ -240,18 +240,19 @@ stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
 line is not understood.
 
-The slices were synthesized with `make synth VARIANT=srv
-SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge SYNTH_TOPS=bll_slice` on
-the tree before the data banks' fills gave way to reads, and that change has
-not been timed. `bll_regs` and `bll_pctl` come from `make synth
+The srv slice was synthesized with `make synth VARIANT=srv
+SYNTH_TOPS=bll_slice` on the current tree. The edge figures come from `make
+synth VARIANT=edge SYNTH_TOPS=bll_slice` on the tree just before each data
+bank got its own copy of `dop_way` and `dop_op`, and edge was not run again
+after that change. `bll_regs` and `bll_pctl` come from `make synth
 VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
-later changes do not touch them. Both slices miss 384 MHz by a few
-picoseconds on a few paths, which the known issues list.
+later changes do not touch them. The srv slice misses 384 MHz by 1 ps on one
+path, which the known issues list.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice` | 970,864 | 139,593 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,821 | -7 (TNS -17 over 168,390 endpoints) | a T3 compare flop through the T4 decision into a bank read queue |
-| edge `bll_slice` | 867,624 | 130,810 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,387 | -32 (TNS -80 over 148,086 endpoints) | a data bank's return slot through `dt_rd_valid` into the ROB's read side |
+| srv `bll_slice` | 971,377 | 139,613 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,912 | -1 (TNS -1 over 168,734 endpoints) | a T3 compare flop through the T4 victim choice and the victim line into a write record |
+| edge `bll_slice` | 867,777 | 130,830 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,436 | 1 (TNS 0 over 148,429 endpoints) | a T3 compare flop through the T4 decision into a write record |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
 | `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
@@ -260,14 +261,14 @@ The units of the two slices, from the same runs:
 
 | Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
 |---|---|---|---|---|---|
-| `u_mshr` | 223,733 | 26,078 | -1 | 1 | a T3 compare flop through the T4 decision and the fill queue's conversion line into a write record |
-| `u_data` | 207,339 | 35,986 | -7 | 59 | a T3 compare flop into a bank read queue |
-| `u_ingress` | 199,925 | 24,628 | 4 | -32 | a data bank's return slot into the ROB's read side |
+| `u_mshr` | 223,876 | 26,078 | -1 | 1 | a T3 compare flop through the T4 victim choice and the victim line into a write record |
+| `u_data` | 207,601 | 36,006 | 344 | 33 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
+| `u_ingress` | 200,234 | 24,628 | 66 | 37 | a `bll_ingress_partids` flop into the issue side |
 | `u_tagpipe` | 119,029 | 20,480 | 402 | 396 | a line lock into a tag write queue |
 | `u_umon` | 69,251 | 10,167 | 535 | 677 | a configuration read address into the monitors |
-| `u_occring` | 60,551 | 6,567 | 372 | 346 | a T3 compare flop into a count |
+| `u_occring` | 60,350 | 6,567 | 322 | 413 | `ring_in_count` into the ring stop |
 | `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
-| `u_egress` | 30,244 | 3,916 | 58 | 339 | a `bll_mshr_table` flop into the read arbiter |
+| `u_egress` | 30,244 | 3,916 | 58 | 242 | a `bll_mshr_table` flop into the read arbiter |
 | `u_stash` | 8,197 | 672 | 286 | 350 | a T3 compare flop into the stash counts |
 | `u_maint` | 1,488 | 244 | 605 | 782 | `scrub_interval` into the scrubber |
 
@@ -281,17 +282,26 @@ the same targets:
 | R channel picks made for both outcomes of the take guess | -274, into a write record | -246, the same |
 | Free write records picked ahead of the T4 operation, records compared with the operation line and the conversion line side by side | -25, into a write record | -70, into the ROB's read side |
 | The ingress entry level back on `mshr_fq_ok` and `mshr_wbb_ok` as they arrive (released) | -7, into a bank read queue | -32, into the ROB's read side |
+| Fills give way to reads in the data banks | -47, from the T4 victim choice through `dop_way` into a bank's key compare | 1, into a write record |
+| Each data bank's own copy of `dop_way` and `dop_op` | -1, into a write record | not run |
 
-The last step changed only the ingress issue side, so the smaller figures
-of the other units in that run are synthesis variation.
+The step that put the ingress entry level back on the MSHR levels changed
+only the ingress issue side, so the smaller figures of the other units in
+that run are synthesis variation. The step after the give-way changed only
+`bll_data`. Its worst path, into a write record, has the same start, end and
+slack as in the run before it.
 
 Units timed alone show the same changes with their ports at the unit
 budget. `make synth VARIANT=srv SYNTH_TOPS=bll_ingress` goes from -1,074 ps
 (the MSHR credit into the PARTID level) to +201 ps in the PARTID level, and
 the R channel from -550 to +36 ps. `make synth VARIANT=srv
 SYNTH_TOPS=bll_mshr_alloc` with the T4 fields at 1,600 ps (`SYNTH_EXTRA_SDC`)
-goes from -202 to +38 ps. The unit runs' remaining negative slack is on port
-paths, which the slice runs time against their real sources.
+goes from -202 to +38 ps. `make synth VARIANT=srv SYNTH_TOPS=bll_data`
+with `dop_way`, `dop_op` and `dop_valid` driven by an AO221x1 at 1,457 ps
+(`SYNTH_EXTRA_SDC`), as the T4 decision drives them in the slice, goes from
+-27 to +381 ps on the paths from those ports. The unit runs' remaining
+negative slack is on port paths, which the slice runs time against their
+real sources.
 
 ## Layout
 
