@@ -1571,9 +1571,8 @@ Each is printed with its figure and fails below its target.
      - ``test_writeback_bandwidth``, 256 dirty victims, memory B at 197 cycles
    * - Isolation
      - 2 points, 15%
-     - ``test_isolation_stream`` with the aggressor in the tenant's sets,
-       ``test_isolation_other_sets`` with the aggressor in 16 other sets, each
-       a short run on one slice with the set-up described below
+     - ``test_isolation_target``, the whole-cache set-up described below,
+       in ``make regress`` only
    * - Quotas
      - 8 lines per slice over the ceiling
      - ``test_quota_even``, ``test_quota_skewed``, ``test_quota_one_slice``,
@@ -1585,11 +1584,23 @@ Each is printed with its figure and fails below its target.
      - at most 20,000 cycles
      - ``test_mix_decisions``, unit level, and ``test_partition_control``
 
-The isolation tests run 400 reads of the protected tenant (PARTID 1) on 16
-sets of one slice, solo and then beside a streaming aggressor (PARTID 2),
-with memory at 197 cycles. They are far shorter than a statistical run, and
-are a regression check rather than a measurement of the target. The set-up is
-the one a hypervisor would program:
+Isolation
+~~~~~~~~~
+
+``test_isolation_target`` measures the isolation target with the set-up that
+the interface specification gives under Targets, on every slice. The tenant
+(PARTID 1) warms a reuse set of 16,384 lines, which is 2,048 lines per srv
+slice (one in every set) and 4,096 per edge slice (four in every set). It
+then reads the whole set once in a random order with two whole-line reads
+outstanding per slice, which is the solo run. Next the aggressor (PARTID 2)
+streams 16-byte reads to distinct lines on every slice, walking the sets in
+turn. The tenant keeps reading at random until the aggressor has fetched, on
+every slice, as many lines as the tenant left free. Only then are all sets
+full, so only then must the aggressor's fills find victims. The tenant then
+reads the set again in the same order as in the solo run, drawn from the same
+seed, which is the mixed run. Memory answers 197 cycles after the AR
+handshake throughout. The PARTIDs are set up as a hypervisor would program
+them:
 
 .. list-table::
    :header-rows: 1
@@ -1612,14 +1623,47 @@ the one a hypervisor would program:
      - ``UNLIMITED``, ``BURST`` 16
 
 The interconnect limits of the testbench are on, so the aggressor never has
-more than 64 reads in the slice. Its 24 masters keep 96 reads ready, so the
-interconnect always has one to hand over. The tenant reads whole lines with
-two masters. Four would take 0.79 R beats a cycle in edge, which leaves less
-than the aggressor's share on the port's one R channel. Besides the hit rate
-and the latency, each test asserts that the aggressor runs at full miss
-bandwidth over the tenant's reads: at least 0.29 line reads a cycle at the
-memory port in srv and 0.22 in edge, the miss budget of 0.32 (0.24 for the
-edge port) less the 4 of 64 MSHRs held for the tenant.
+more than 64 reads in a slice. Its 24 masters per slice keep 96 reads ready,
+so the interconnect always has one to hand over. The tenant reads whole lines
+with two masters per slice. Four would take 0.79 R beats a cycle in edge,
+which leaves less than the aggressor's share on the port's one R channel. The
+aggressor's target rate is the miss budget of 0.32 lines a cycle (0.24 for
+the edge port) less the 4 of 64 MSHRs held for the tenant, rounded down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Measured as
+   * - Hit rate
+     - Tenant reads of the run, less the tenant's line reads at the memory
+       ports in the same cycles, over the tenant reads. The rate from the
+       ``READ_HIT`` and ``READ_MISS`` counters is printed beside it
+   * - Mean read latency
+     - AR handshake to last R beat, over the tenant reads of the run
+   * - Aggressor rate
+     - The aggressor's line reads at each memory port over the cycles of the
+       mixed run, per slice. The slowest slice is checked
+
+The test fails on a scoreboard mismatch, on a tenant read that did not
+complete, or when it runs past its budget of 300,000 cycles in edge and
+400,000 in srv. After these checks it checks three targets, each on its own:
+the aggressor rate (at least 0.29 in srv and 0.22 in edge, else the set-up
+was not met), the hit rate (within 2 points of solo) and the mean read
+latency (within 15% of solo). It also prints how many guaranteed lines the
+occupancy watch saw taken by another PARTID. An edge run simulates about
+160,000 cycles, which is too long for CI (known issues, Tests run only in
+make regress).
+
+``test_isolation_stream`` and ``test_isolation_other_sets`` are short
+regression checks with the same set-up on slice 0, and they run in CI. They
+run 400 reads of the tenant on 128 lines (16 sets of 8 lines), solo and then
+beside the aggressor in the tenant's 16 sets or in 16 other sets. The
+guarantee of 32,768 lines protects all 128 lines, so their hit rate stays at
+100% unless the guarantee rule breaks outright, and their figures are not a
+measurement of the target. They check the same three targets on their short
+window.
 
 ``test_isolation_stress_same_sets`` and ``test_isolation_stress_other_sets``
 keep the older set-up as a stress case. The aggressor has no configuration,
@@ -1629,13 +1673,13 @@ specification, so the latency target is not asserted. The tests check that
 all 400 tenant reads complete with correct data, none taking more than
 5 x 197 cycles, and print the latencies.
 
-A bound probe (``bll_tagpipe_probe_sva``) traces slice 0 while the test keeps
-a phase number in ``bll_probe.phase`` in the run folder, and the test prints
-the tenant's mean and 95th-percentile cycles per step, solo and with the
-aggressor. It fails if the probe traced fewer than 100 hits in a phase. It
-also prints, from the port monitors, the aggressor's mean and worst time from
-AR to the memory AR, in memory, and from its data (or the older reads of its
-ID) to its last R beat.
+In the short tests a bound probe (``bll_tagpipe_probe_sva``) traces slice 0
+while the test keeps a phase number in ``bll_probe.phase`` in the run folder,
+and the test prints the tenant's mean and 95th-percentile cycles per step,
+solo and with the aggressor. It fails if the probe traced fewer than 100 hits
+in a phase. It also prints, from the port monitors, the aggressor's mean and
+worst time from AR to the memory AR, in memory, and from its data (or the
+older reads of its ID) to its last R beat.
 
 Not covered
 -----------

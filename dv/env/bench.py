@@ -24,6 +24,7 @@ from .memory import MemoryPort, MemoryStore
 from .monitor import BusMonitor
 from .registers import RegisterAgent
 from .signals import PortVectors
+from .targets import Targets
 
 PERIOD_PS = 4000
 
@@ -277,6 +278,7 @@ class Bench:
         self.reset_cycles = reset_cycles
         self.log = logging.getLogger(f"cocotb.bench.{name}")
         self.extra_errors = []
+        self.targets = Targets(self.log)
         self.memory_reads = []
         self.memory_writes = []
         self.read_log = []
@@ -424,6 +426,10 @@ class Bench:
             self.log.error(text)
             self.extra_errors.append(text)
 
+    def check_target(self, name, ok, text):
+        """A figure against its target. A miss fails the test at the verdict, after every other check."""
+        self.targets.check(name, ok, text)
+
     def fail_now_if_errors(self):
         errors = self.all_errors()
         if errors:
@@ -435,6 +441,7 @@ class Bench:
                       sb.bytes_checked)
         coverage.report(self.log, self.name)
         self.fail_now_if_errors()
+        self.targets.raise_missed()
 
     # Whole-cache occupancy
     def touch(self, slice_index, addr, install=False):

@@ -1,6 +1,9 @@
 """Tests named in the design review table and the requirement corner cases."""
 
+import itertools
+import random
 import sys
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -574,6 +577,189 @@ async def test_isolation_stress_same_sets(dut):
 @cocotb.test()
 async def test_isolation_stress_other_sets(dut):
     await run(dut, isolation_stress_other_sets, budget=60000)
+
+
+# Isolation target, whole-cache set-up
+TARGET_REUSE_LINES = 16384
+TARGET_PASSES = 1
+TARGET_WARM_READERS = 32
+AGGRESSOR_MASTERS = 24
+AGGRESSOR_FIRST_TAG = 16
+
+
+def isolation_target_budget(dut):
+    return 400000 if len(dut.s_axi_arvalid) == 8 else 300000
+
+
+async def isolation_target(bench):
+    v = bench.variant
+    tenant, aggressor = 1, 2
+    await hypervisor_config(bench, tenant, aggressor)
+    for memory in bench.memory.values():
+        memory.set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(MEMORY_LATENCY, MEMORY_LATENCY))
+    per_slice = TARGET_REUSE_LINES // v.num_slices
+    reuse = {s: [bench.address(s, k % v.sets, k // v.sets) for k in range(per_slice)] for s in bench.slices}
+    issued = {"warm": 0, "solo": 0, "ramp": 0, "mixed": 0}
+
+    async def reader(slice_index, queue, arid, phase):
+        port = bench.ports[slice_index]
+        while queue:
+            addr = queue.popleft()
+            issued[phase] += 1
+            await port.read(addr, 64, arid=arid, partid=tenant)
+
+    # warm every line once
+    warmers = []
+    for s in bench.slices:
+        queue = deque(reuse[s])
+        warmers += [cocotb.start_soon(reader(s, queue, 32 + k, "warm")) for k in range(TARGET_WARM_READERS)]
+    for task in warmers:
+        await task
+    await bench.wait_quiet()
+    report(bench, f"isolation target: {issued['warm']} lines warmed by cycle {bench.cycle()}")
+
+    async def counters():
+        hits = misses = 0
+        for s in bench.slices:
+            hits += await bench.apb.counter(s, tenant, "READ_HIT")
+            misses += await bench.apb.counter(s, tenant, "READ_MISS")
+        return hits, misses
+
+    # Both runs draw the same order from the seed, so they read the same lines in turn
+    async def tenant_run(phase):
+        rng = random.Random(bench.seed)
+        queues = {}
+        for s in bench.slices:
+            order = []
+            for _ in range(TARGET_PASSES):
+                order += rng.sample(reuse[s], len(reuse[s]))
+            queues[s] = deque(order)
+        hits, misses = await counters()
+        first = len(bench.read_log)
+        start = bench.cycle()
+        tasks = [cocotb.start_soon(reader(s, queues[s], 40 + k, phase))
+                 for s in bench.slices for k in range(HYPERVISOR_READERS)]
+        for task in tasks:
+            await task
+        end = bench.cycle()
+        after_hits, after_misses = await counters()
+        mine = [t for t in bench.read_log[first:] if t.user & 0x1F == tenant]
+        done = [t for t in mine if getattr(t, "done_cycle", None) is not None]
+        latencies = [t.done_cycle - t.ar_cycle for t in done]
+        fetched = sum(1 for _, _, partid, cycle in bench.memory_reads if partid == tenant and start <= cycle <= end)
+        counted = (after_hits - hits) + (after_misses - misses)
+        return dict(start=start, end=end, reads=len(mine), done=len(done),
+                    rate=1 - fetched / max(1, len(done)), fetched=fetched,
+                    counter_rate=(after_hits - hits) / max(1, counted),
+                    latency=sum(latencies) / max(1, len(latencies)), worst=max(latencies, default=0))
+
+    solo = await tenant_run("solo")
+    report(bench, f"isolation target: solo run ended at cycle {solo['end']}")
+
+    # aggressor, distinct lines with the set index turning fastest
+    stop = []
+    next_line = {s: itertools.count() for s in bench.slices}
+
+    async def stream(slice_index, arid):
+        port = bench.ports[slice_index]
+        lines = next_line[slice_index]
+        while not stop:
+            events = []
+            for _ in range(4):
+                n = next(lines)
+                addr = bench.address(slice_index, n % v.sets, AGGRESSOR_FIRST_TAG + n // v.sets)
+                events.append(port.start_read(addr, 16, arid=arid, partid=aggressor))
+            for event in events:
+                await event.wait()
+
+    streams = [cocotb.start_soon(stream(s, k)) for s in bench.slices for k in range(AGGRESSOR_MASTERS)]
+
+    # The tenant keeps reading while the aggressor fills every free way. Sets come
+    # under pressure only once they are full, so the mixed run starts after that.
+    ramp_start = bench.cycle()
+    free = v.lines_per_slice - per_slice
+    filled = {s: 0 for s in bench.slices}
+    seen = len(bench.memory_reads)
+    ramp_rng = random.Random(bench.seed + 1)
+    ramp_stop = []
+
+    async def ramp_reader(slice_index, arid):
+        while not ramp_stop:
+            issued["ramp"] += 1
+            await bench.ports[slice_index].read(ramp_rng.choice(reuse[slice_index]), 64, arid=arid,
+                                                partid=tenant)
+
+    ramp_readers = [cocotb.start_soon(ramp_reader(s, 40 + k))
+                    for s in bench.slices for k in range(HYPERVISOR_READERS)]
+    while min(filled.values()) < free:
+        await bench.cycles(200)
+        for slice_index, _, partid, _ in bench.memory_reads[seen:]:
+            if partid == aggressor:
+                filled[slice_index] += 1
+        seen = len(bench.memory_reads)
+    ramp_stop.append(True)
+    for task in ramp_readers:
+        await task
+    ramp_cycles = bench.cycle() - ramp_start
+    report(bench, f"isolation target: aggressor ramp ended at cycle {bench.cycle()}")
+
+    mixed = await tenant_run("mixed")
+    stop.append(True)
+    for task in streams:
+        await task
+
+    # aggressor line reads at each memory port over the tenant's mixed run
+    window = max(1, mixed["end"] - mixed["start"])
+    lines = {s: 0 for s in bench.slices}
+    for slice_index, _, partid, cycle in bench.memory_reads:
+        if partid == aggressor and mixed["start"] <= cycle < mixed["end"]:
+            lines[slice_index] += 1
+    rates = {s: lines[s] / window for s in bench.slices}
+    slowest = min(rates.values())
+    taken = bench.model.tracker.guarded_evictions
+    limiter_peak = max(bench.limiters[s].peak["read"][aggressor] for s in bench.slices)
+
+    report(bench, f"isolation target: {TARGET_REUSE_LINES} tenant lines ({per_slice} a slice), "
+                  f"{TARGET_PASSES} pass(es) of random reads, {HYPERVISOR_READERS} reads outstanding a slice")
+    report(bench, f"  solo: {solo['done']} reads in {solo['end'] - solo['start']} cycles, hit rate "
+                  f"{100 * solo['rate']:.2f}% ({solo['fetched']} lines fetched, counters "
+                  f"{100 * solo['counter_rate']:.2f}%), mean read latency {solo['latency']:.2f}, "
+                  f"worst {solo['worst']}")
+    report(bench, f"  aggressor ramp: {ramp_cycles} cycles until every slice had filled {free} lines")
+    report(bench, f"  mixed: {mixed['done']} reads in {window} cycles, hit rate "
+                  f"{100 * mixed['rate']:.2f}% ({mixed['fetched']} lines fetched, counters "
+                  f"{100 * mixed['counter_rate']:.2f}%), mean read latency {mixed['latency']:.2f} "
+                  f"({100 * (mixed['latency'] / solo['latency'] - 1):+.1f}%), worst {mixed['worst']}")
+    report(bench, "  aggressor line reads a cycle per slice: " +
+           ", ".join(f"{s}: {rates[s]:.3f}" for s in bench.slices) +
+           f"; at most {limiter_peak} reads outstanding a slice; {taken} guaranteed lines taken so far")
+
+    # data and completion
+    for run_data, phase in ((solo, "solo"), (mixed, "mixed")):
+        bench.expect(run_data["reads"] == issued[phase] and run_data["done"] == issued[phase],
+                     f"{phase}: {issued[phase]} tenant reads issued, {run_data['reads']} seen at AR and "
+                     f"{run_data['done']} completed")
+    total = sum(issued.values())
+    bench.expect(bench.model.scoreboard.reads_checked >= total,
+                 f"scoreboard checked {bench.model.scoreboard.reads_checked} reads, the tenant alone issued {total}")
+
+    # targets
+    target = AGGRESSOR_MISS_TARGET[v.name]
+    bench.check_target("isolation_aggressor_rate", slowest >= target,
+                       f"set-up not met, the aggressor reached {slowest:.3f} line reads a cycle on its "
+                       f"slowest slice, below {target}")
+    bench.check_target("isolation_hit_rate", abs(solo["rate"] - mixed["rate"]) <= 0.02,
+                       f"hit rate moved from {100 * solo['rate']:.2f}% to {100 * mixed['rate']:.2f}%, "
+                       f"more than 2 points")
+    bench.check_target("isolation_latency", mixed["latency"] <= 1.15 * solo["latency"],
+                       f"mean read latency grew from {solo['latency']:.2f} to {mixed['latency']:.2f}, "
+                       f"more than 15%")
+
+
+@cocotb.test()
+async def test_isolation_target(dut):
+    await run(dut, isolation_target, budget=isolation_target_budget(dut),
+              slices=tuple(range(len(dut.s_axi_arvalid))), interconnect=True)
 
 
 # R10
