@@ -503,6 +503,17 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``test_isolation_target`` (srv)
+     - Its set-up is not met. The aggressor reaches 0.282 to 0.283 line
+       reads a cycle per slice against 0.29 (``make test VARIANT=srv
+       TESTS=test_isolation_target``), with the interconnect holding it at
+       64 reads outstanding a slice as in the short tests above. In the
+       same run the tenant's hit rate is 100% solo and mixed, and its mean
+       read latency goes from 13.00 to 13.66 cycles (+5.1%), within both
+       targets at the rate reached. The known-failures file lists it for
+       srv and ``isolation_aggressor_rate`` only. Edge passes with the
+       aggressor at 0.249 to 0.250 against 0.22, a hit rate of 100% in both
+       runs and a latency of 17.00 to 19.20 cycles (+12.9%).
    * - ``test_isolation_stream`` (srv and edge),
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
@@ -517,9 +528,9 @@ Tests run only in make regress
 CI must finish within 100 minutes on a two-core machine, so it runs the
 share of the suite that ``dv/ci_tests.txt`` sets and leaves the rest to
 ``make regress``, which runs every test of both variants before each
-release. Every measurement of a target, every corner case of the
-requirements and the test of every design review finding stays in CI in at
-least one variant.
+release. Every measurement of a target except the whole-cache isolation
+run, every corner case of the requirements and the test of every design
+review finding stays in CI in at least one variant.
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +559,14 @@ least one variant.
        CI runs they hit no further line and no further cover bin, and 68
        further branches (97.8% to 98.1% of 20,740), 27 of them in
        ``bll_tagpipe_decide.v``. CI does without these branches.
+   * - ``test_isolation_target`` in both variants
+     - It drives the ports of every slice for about 163,000 cycles in edge
+       and 158,000 in srv. On a plain build beside other runs it took 739
+       and 990 CPU seconds in edge (two runs, the second on a busier machine)
+       and 2,623 in srv (``make test VARIANT=edge
+       TESTS=test_isolation_target``, and ``VARIANT=srv``). The short
+       isolation tests, with the same PARTID set-up on slice 0, stay in CI
+       in both variants.
    * - The edge runs of the unit tests (136 runs on 12 edge unit builds)
      - Each unit is built at srv sizes in CI, and the edge top-level suite
        reaches the edge parameter branches. Their CPU time and the coverage
@@ -1106,6 +1125,20 @@ Verification and implementation not done
        The formal harness and the models were not changed with the RTL. The
        ``mshr_table`` proof with closed entries included was run once by
        hand on the new RTL and passed, but the harness was not changed.
+   * - The isolation set-up of the interface document (Targets) does not
+       put the tenant's guarantee to work. With the tenant's ``GUARANTEE``
+       at 0 instead of 32768, an edge run of ``test_isolation_target`` gave
+       the same figures to the last digit (no tenant line fetched again,
+       17.00 to 19.20 cycles). With the guarantee in place the occupancy
+       watch saw no line of any PARTID taken by another.
+     - SRRIP alone keeps the reuse set. An aggressor line enters at RRPV 2
+       and is never read again, while every tenant read sets its line back
+       to 0. Between two reads of a tenant line its set takes in about ten
+       aggressor lines in edge, and in this run no tenant line ever reached
+       the highest RRPV of its set. So the ring lag, ``MARGIN``, the over
+       guarantee flag and the victim classes are not exercised by this
+       test. The run with the guarantee at 0 was a probe on a local edit of
+       the test and was not repeated in srv.
 
 Points settled by the specification
 -----------------------------------

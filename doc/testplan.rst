@@ -1652,9 +1652,9 @@ complete, or when it runs past its budget of 300,000 cycles in edge and
 the aggressor rate (at least 0.29 in srv and 0.22 in edge, else the set-up
 was not met), the hit rate (within 2 points of solo) and the mean read
 latency (within 15% of solo). It also prints how many guaranteed lines the
-occupancy watch saw taken by another PARTID. An edge run simulates about
-160,000 cycles, which is too long for CI (known issues, Tests run only in
-make regress).
+occupancy watch saw taken by another PARTID. A run simulates about 160,000
+cycles in either variant, which is too long for CI (known issues, Tests run
+only in make regress).
 
 ``test_isolation_stream`` and ``test_isolation_other_sets`` are short
 regression checks with the same set-up on slice 0, and they run in CI. They

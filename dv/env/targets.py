@@ -4,10 +4,6 @@ import re
 
 NAME = re.compile(r"^[a-z][a-z0-9_]*$")
 
-# scripts/run_tests.py reads the names back from this message, so the two
-# must change together
-MESSAGE = re.compile(r"^targets ([a-z0-9_,]+) missed: ")
-
 
 class TargetMissed(AssertionError):
     """Every check of the test passed except the named targets."""
@@ -15,6 +11,8 @@ class TargetMissed(AssertionError):
     def __init__(self, missed):
         self.targets = sorted(missed)
         details = " | ".join(missed[name] for name in self.targets)
+
+        # scripts/run_tests.py reads the names back from this message
         super().__init__("targets %s missed: %s" % (",".join(self.targets), details))
 
 

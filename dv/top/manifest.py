@@ -46,6 +46,7 @@ BUILDS = [
             "test_isolation_other_sets": 70,
             "test_isolation_stress_same_sets": 70,
             "test_isolation_stress_other_sets": 70,
+            "test_isolation_target": 2600,
             "test_regulator_urgent_order": 50,
             "test_r_partid_round_robin": 20,
             "test_r_stall_last_beat": 20,
