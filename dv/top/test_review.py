@@ -719,8 +719,8 @@ async def isolation_target(bench):
     taken = bench.model.tracker.guarded_evictions
     limiter_peak = max(bench.limiters[s].peak["read"][aggressor] for s in bench.slices)
 
-    report(bench, f"isolation target: {TARGET_REUSE_LINES} tenant lines ({per_slice} a slice), "
-                  f"{TARGET_PASSES} pass(es) of random reads, {HYPERVISOR_READERS} reads outstanding a slice")
+    report(bench, f"isolation target: {TARGET_REUSE_LINES} tenant lines ({per_slice} a slice) read in random "
+                  f"order, {HYPERVISOR_READERS} reads outstanding a slice")
     report(bench, f"  solo: {solo['done']} reads in {solo['end'] - solo['start']} cycles, hit rate "
                   f"{100 * solo['rate']:.2f}% ({solo['fetched']} lines fetched, counters "
                   f"{100 * solo['counter_rate']:.2f}%), mean read latency {solo['latency']:.2f}, "
