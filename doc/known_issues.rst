@@ -110,9 +110,30 @@ Targets missed
        fill (writeback) to the 120th from last, over about 3,000 cycles.
        Edge keeps its port busy at 0.250 and 0.249 (``VARIANT=edge``),
        against 0.24.
-     - With all 64 MSHRs busy, 0.302 lines a cycle means that each is held
-       for 212 cycles on average, where 0.32 needs 200 at most. The MSHR
-       occupancy was not probed in these runs, so that split is inferred.
+     - The 64 memory IDs are the limit. Each is busy for 198 cycles at
+       memory (197 to the first beat, one more for the second), so 0.32 needs
+       every MSHR to carry its next read within two cycles of its last R
+       beat. A probe of the steady state at this set-up shows an ID coming
+       back about 17 cycles after its last R beat (20 with dirty victims): 1
+       in the egress R register, 2 for the free that counts a cycle late and
+       the flag register (the N + 2 rule of the interface document, MSHR
+       reservations), about 9 for the refused miss's retry through the
+       ingress credit, pick and T0 to T4, 2 from allocation to the AR, and
+       the rest lost at T0 and in the ingress. With dirty victims an MSHR
+       also waits 2.4 cycles on average for a fill-queue entry. Changing the
+       N + 2 rule alone saves one cycle (64 / 211).
+
+       One attempt was made at the RTL in this release and not landed: an
+       eight-entry queue in ``bll_mshr`` where misses wait for an MSHR, and
+       a hand-over that sends the oldest waiting miss of the same PARTID on
+       an ID in the cycle after its last R beat. Its design review findings
+       (a foreign PARTID's miss held at the head, a write-record miss
+       refused forever, a reserved PARTID starved by hand-overs, target
+       handles over 4,096 bits, takes starved by hits) were all addressed.
+       It reached 0.319 read misses a cycle at this set-up, but writebacks
+       fell from 0.299 to 0.292 for a cause not found (a full fill queue
+       blocking hand-overs is suspected), and its queue proof only ran to a
+       depth of 10 cycles, so it was not taken.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
