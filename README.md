@@ -181,9 +181,9 @@ measured it (`make test VARIANT=... TESTS=...`).
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
 | R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds (`make test`, not in the CI share) | 0 in each of 4 rounds | `test_r_partid_round_robin` |
 | R turns with RREADY dropped on a burst's last beat, 12 rounds, counted from the hit's first row | at most one | worst 1 (`make test`, not yet in a CI run) | worst 1 (`make test`, not yet in a CI run) | `test_r_stall_last_beat` |
-| Miss bandwidth, 200-cycle memory | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.326 | 0.250 | `test_miss_bandwidth` |
+| Miss bandwidth, steady window after the first 128 fills, memory answering 197 cycles after AR | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.302 (missed) | 0.250 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.310 at 200 cycles (missed) | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.327 | 0.250 | `test_writeback_bandwidth` |
+| Writeback bandwidth, the same window | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.294 (missed) | 0.249 | `test_writeback_bandwidth` |
 | Isolation, the Targets table's set-up (16,384-line reuse set over every slice): hit rate solo and mixed | within 2 points of solo | 100% and 100%, set-up not met (aggressor 0.282 to 0.283 against 0.29) | 100% and 100% | `test_isolation_target` (`make regress` only) |
 | Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.66, +5.1% | 17.00 to 19.20, +12.9% | `test_isolation_target` (`make regress` only) |
 | Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.2, +16.6% (missed, plain build); 14.9, +14.7% on the coverage build | 17.0 to 19.5, +14.5% (plain build); 19.6, +15.3% on the coverage build (missed) | `test_isolation_stream` |
