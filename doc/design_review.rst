@@ -20,7 +20,9 @@ before its RTL, listed as I1 to I6, with two later findings as I7 and I8.
 The refusal lists that replaced the one-number blocked bit at T4 were
 reviewed before their RTL, listed as L1 onwards. The target service that
 sends each fill target only the rows its burst reads was reviewed before its
-RTL, listed as F1 to F4.
+RTL, listed as F1 to F4. A queue of misses waiting for an MSHR, with a
+hand-over of each MSHR at its last R beat, was reviewed before its RTL and
+not taken, listed as M1 to M5.
 
 The registered maintenance broadcast was reviewed before its RTL and had no
 finding.
@@ -1125,3 +1127,77 @@ part was not built, so B1 and B2 stand as findings on a proposal.
      - Not built. The count would be a register started when the fill
        reaches the head of the fill holder.
      - None, since the grace was not built
+
+MSHR hand-over to waiting misses
+--------------------------------
+
+To reach 0.32 line reads a cycle per srv slice, a proposal let read misses
+that find no MSHR wait in an eight-entry queue in ``bll_mshr``, and handed
+an MSHR whose last R beat arrives straight to the oldest waiting miss of its
+PARTID, with that miss's AR on the same ID in the next cycle. The review
+worked it from the documents alone. The fixes below were built on a branch
+that reached 0.319 read misses a cycle but lowered the writeback rate, so
+the change was not taken (known issues, Targets missed) and none of the
+tests below exists. The findings stand for the next attempt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - M1
+     - P1 holds all 64 MSHRs and a miss of P2 waits at the head of the
+       queue. The hand-over is armed for the head, and a take may not pop
+       an armed head, but P2 has no MSHR whose last beat could hand one
+       over. Once P1 stops, P2's miss waits with 64 MSHRs free, and a
+       FLUSH_PARTID of P2 never reaches ``MAINT_DONE``.
+     - hang
+     - Arm only while the head's PARTID has an MSHR at memory, let a take
+       pop the head in any cycle without a hand-over, and hand over to the
+       oldest entry of the MSHR's own PARTID.
+     - ``test_mshr_queue_foreign_head``, not written
+   * - M2
+     - A fill with merged bytes fails while its ID is handed over, so the
+       bytes become a write-through record waiting for a ``WB_BW`` token.
+       The master's re-read finds the record and no MSHR and may not wait,
+       so it is refused ``NACK_MSHR`` every ten cycles while every P1 MSHR
+       is handed over and none frees. The record never becomes urgent and
+       waits up to 65,536 cycles.
+     - rule broken at the ports
+     - A ``NACK_MSHR`` of a record miss stops its PARTID's hand-overs and
+       takes until its next direct allocation.
+     - ``test_mshr_queue_record_miss``, not written
+   * - M3
+     - P1 streams and keeps the queue full, and a COMMIT gives P7 a
+       reservation of 4. Every P1 last beat is handed over, so no MSHR ever
+       frees and P7, below its reservation and not allowed to wait, is
+       refused for as long as P1 streams, against the bound of one MSHR
+       lifetime.
+     - hang
+     - Arm a hand-over only when the allocation after the free passes the
+       whole reservation and cap rule.
+     - ``test_mshr_handover_reserve_commit``, not written
+   * - M4
+     - With 80 line buffers the target handles come to 4,480 bits, over the
+       4,096 bits above which an array goes behind a RAM wrapper, and the
+       target load becomes a 640-way select.
+     - minor
+     - Keep the handles of the eight new buffers in an array of their own.
+     - ``make synth VARIANT=srv``, not run
+   * - M5
+     - All MSHRs are free and P2's misses wait, but a take needs a cycle in
+       which T4 holds no ingress read, and P3's hits fill every cycle. P2
+       waits with free MSHRs for as long as the hits go on.
+     - hang
+     - Block a take only with a read miss at T4.
+     - ``test_mshr_queue_take_hit_stream``, not written
+
+The review also checked the budget. A handed-over round trip is 199 cycles
+(64 / 199 = 0.3216), which leaves one cycle in 199. A round trip that falls
+back to a take lasts at least 203 cycles, so no more than a quarter may fall
+back, and the proposal did not budget the fallbacks caused by a fill queue
+above half full or by a take that blocks the next hand-over.
