@@ -1,8 +1,9 @@
 # 384 MHz, times in ps
 set period 2604
+set uncertainty 50
 
 create_clock -name clk -period $period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $uncertainty [get_clocks clk]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set outputs [all_outputs]
@@ -10,13 +11,14 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
 
 # Minimum delays
-# An input may change 391 ps (15%) after the ideal edge, which is the sending
-# block's clock tree insertion delay and clock to output at the slow corner.
-# An output holds 52 ps after the ideal edge, since the receiving flops are
-# clocked late by their own tree. Both figures assume the blocks' clock trees
-# are balanced at the top.
-set_input_delay -min [expr {$period * 0.15}] -clock clk $inputs
-set_output_delay -min [expr {-$period * 0.02}] -clock clk $outputs
+# Every port hands over 102 ps after the ideal edge, because the blocks are
+# laid out and timed apart and each side must back what the other assumes. An
+# output's hold check adds the clock uncertainty to its 52 ps (2%), so every
+# output holds until the hand-over, and every input is timed as changing no
+# earlier.
+set output_hold [expr {$period * 0.02}]
+set_input_delay -min [expr {$output_hold + $uncertainty}] -clock clk $inputs
+set_output_delay -min [expr {-$output_hold}] -clock clk $outputs
 
 # AXI, APB and interrupt ports leave 70% of the cycle to the block
 set_input_delay -max [expr {$period * 0.3}] -clock clk $inputs
