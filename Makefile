@@ -315,6 +315,22 @@ pnr_grt:
 	  test $$(grep -c '^grt ' $(PNR_DIR)/$$block/grt.log) -eq 6 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/grt.log"; exit 1; }; \
 	done
 
+# Hold and setup of the ring path from one routed bll_occring stop to the
+# next, with the earliest and latest ring_out_* arrivals of each corner as the
+# ring_in_* delays
+.PHONY: pnr_ring
+pnr_ring:
+	@set -e; \
+	dir=$(PNR_DIR)/bll_occring; \
+	test -f $$dir/results/asap7/bll_occring/base/6_final.odb || { echo "ERROR: bll_occring has no routed layout in $(PNR_DIR)"; exit 1; }; \
+	status=0; \
+	TMPDIR=/tmp env -u MAKEFLAGS -u MAKELEVEL make -s -C $$dir -f $(FLOW_HOME)/Makefile \
+	  FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=bll_occring \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/ring_timing.tcl RUN_LOG_NAME_STEM=ring_timing run > $$dir/ring.log 2>&1 || status=1; \
+	grep '^ring' $$dir/ring.log || true; \
+	test $$status -eq 0 || { echo "ERROR: see $$dir/ring.log"; exit 1; }; \
+	test $$(grep -c '^ring ' $$dir/ring.log) -eq 2 || { echo "ERROR: figures missing in $$dir/ring.log"; exit 1; }
+
 # Endpoints per corner below 0, 2 and 20 ps of hold slack on the flow's
 # synthesized netlist with ideal clocks, from the folders of make pnr
 .PHONY: pnr_hold

@@ -66,6 +66,14 @@ ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit),)
 export HOLD_SLACK_MARGIN = 0
 endif
 
+# These blocks aim hold repair at 10 ps. At 20 ps, repair after clock tree
+# synthesis stalls on one endpoint fed from the inputs (busy_reg, -13 ps, and
+# an over_guarantee_limit_reg, -150 ps) and runs out of hold buffers
+# (RSZ-0060). At 10 ps it repairs every endpoint.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_regs bll_occring),)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)
 ifeq ($(PNR_BLOCK),bll_slice)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 DATA_W 256 PARTID_W 5
