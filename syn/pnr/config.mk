@@ -61,8 +61,10 @@ endif
 # (make pnr_hold counts 4,093 endpoints below 20 ps in bll_pctl_curve, 3,414
 # in bll_tagpipe_wq and 2,843 in bll_tagpipe_admit). With the 20 ps margin,
 # repair after clock tree synthesis runs out of hold buffers on each of them
-# (RSZ-0060 at 20% of the instances).
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit),)
+# (RSZ-0060 at 20% of the instances). bll_pctl_update ran out in the same way
+# on 517 endpoints fed straight from its inputs, which start at the 102 ps
+# hand-over.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_pctl_update),)
 export HOLD_SLACK_MARGIN = 0
 endif
 
