@@ -42,8 +42,9 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export NUM_CORES ?= 3
 # Hold repair aims 20 ps above zero, because the fast corner is only timed
-# after detailed routing and a routed block came out at -2 ps
-export HOLD_SLACK_MARGIN ?= 20
+# after detailed routing and a routed block came out at -2 ps. Some blocks
+# aim lower (below), and a value from the environment wins over all of them.
+HOLD_MARGIN = 20
 
 # Per-corner slack and open nets, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(BLL_ROOT)/syn/pnr/corners.tcl
@@ -65,7 +66,7 @@ endif
 # on 517 endpoints fed straight from its inputs, which start at the 102 ps
 # hand-over.
 ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_pctl_update),)
-export HOLD_SLACK_MARGIN = 0
+HOLD_MARGIN = 0
 endif
 
 # These blocks aim hold repair at 10 ps. At 20 ps, repair after clock tree
@@ -73,7 +74,15 @@ endif
 # an over_guarantee_limit_reg, -150 ps) and runs out of hold buffers
 # (RSZ-0060). At 10 ps it repairs every endpoint.
 ifneq ($(filter $(PNR_BLOCK),bll_pctl_regs bll_occring),)
-export HOLD_SLACK_MARGIN = 10
+HOLD_MARGIN = 10
+endif
+export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
+
+# bll_pctl_curve is placed at 50% utilization. At 40% its clock tree is long
+# enough that repair after clock tree synthesis runs out of hold buffers on
+# the slice words it takes straight from its inputs (RSZ-0060 at -52 ps).
+ifeq ($(PNR_BLOCK),bll_pctl_curve)
+export CORE_UTILIZATION = 50
 endif
 
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)
