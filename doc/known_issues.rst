@@ -744,23 +744,67 @@ Verification and implementation not done
        side, but the slice has not been synthesized with these budgets.
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
-   * - Of the blocks that ``make pnr`` has routed to the end,
-       ``bll_occring``, ``bll_tagpipe_scope``, ``bll_tagpipe_compare``,
-       ``bll_tagpipe_wq`` and five units of ``bll_pctl`` meet every figure
-       (the README's layout tables). ``bll_pctl_curve`` misses hold at the fast corner by 9 ps on
-       33 endpoints, the write inputs of the curve RAM macro, whose clock
-       pin is reached late on a long wire and which asks for 50 ps of hold
-       in its one timing view. Repair after global routing had left no hold
-       violation, and the extracted wires after detailed routing took the
-       9 ps. ``bll_maint`` and ``bll_tagpipe_admit`` miss setup on paths
-       from port to port (next row). The first runs of ``bll_tagpipe_wq`` and ``bll_tagpipe_admit``,
-       with the 20 ps hold margin, stopped in clock tree synthesis on
-       RSZ-0060 (after 3,056 and 3,727 hold buffers), and both were routed
-       to the end with zero margin.
-       ``bll_tagpipe_decide`` was stopped in global placement to free the
-       machine for ``bll_occring``. The table gives the figures of ``make
-       pnr_grt`` after global routing of the other stopped run, with
-       parasitics estimated from the route guides.
+   * - Hold between blocks is not met for ``bll_occring`` and
+       ``bll_pctl_update`` in this round, and ``bll_pctl_curve`` has no
+       finished run. Both runs of each of the first two, and the first run
+       of ``bll_pctl_curve``, stopped in clock tree synthesis on RSZ-0060,
+       when hold repair had inserted buffers for 20% of the instances
+       (``make pnr PNR_BLOCKS=...``). The slack below is the worst hold
+       slack left at that point, with parasitics estimated from placement.
+       ``bll_pctl_regs`` stopped in the same way at a margin of 20 ps and
+       was routed with every figure met at 10 ps.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Block
+            - Endpoints below the margin before repair, worst slack
+            - First run
+            - Second run
+          * - ``bll_occring``
+            - 2,401 at 20 ps, -220 ps
+            - margin 20 ps, -150 ps after 6,657 buffers
+            - margin 10 ps, -114 ps after 6,664 buffers (TNS -25.0 ns)
+          * - ``bll_pctl_update``
+            - 517 at 20 ps, -58 ps
+            - margin 20 ps, -48 ps after 879 buffers
+            - margin 0 ps, -41 ps after 877 buffers (TNS -2.0 ns)
+          * - ``bll_pctl_curve``
+            - 3,264 at 0 ps, -261 ps
+            - margin 0 ps, -52 ps after 5,015 buffers (TNS -103 ps)
+            - at 50% utilization, not finished in this round
+
+       Nearly every such endpoint is a flop fed from an input through one
+       or two gates: the limit registers of the quota flags in
+       ``bll_occring`` (``over_guarantee_limit_reg`` and its kind, from
+       ``act_guarantee`` and ``act_ceiling``), the slice words of
+       ``bll_pctl_curve`` and the allocation and PARTID registers of
+       ``bll_pctl_update``. Repair run again outside the flow, on the saved
+       clock tree of ``bll_occring`` and of ``bll_pctl_update`` in an
+       OpenROAD session of its own with one thread, repaired every
+       endpoint, which was not followed up. A third run of
+       ``bll_occring``, with hold repair after global routing instead
+       (``SKIP_CTS_REPAIR_TIMING=1``), stalled at -96 ps on the ring's
+       own receiving flop (``ring_out_origin[0]``, the origin bit of
+       ``out_origin_reg``) after 4,102 buffers and was stopped. It is not
+       counted as an attempt.
+     - An input path must be delayed by up to the block's own clock
+       insertion delay plus the flop's hold time less 52 ps, at the slow
+       corner as well (the row on the hand-over below), and these blocks
+       have hundreds or thousands of such paths. The flow has no setting for
+       the buffer limit. Registering the configuration inputs of
+       ``bll_occring``, or a hand-over tied to each block's own clock tree,
+       would remove most of these paths. The clock and the port budgets were
+       not relaxed.
+   * - The earlier runs of ``bll_tagpipe_scope``, ``bll_tagpipe_compare``,
+       ``bll_tagpipe_wq`` and ``bll_tagpipe_admit`` (the README's table of
+       earlier runs) were timed with an input minimum of 391 ps, which no
+       output check backs, and their hold figures do not hold under the
+       present constraints. ``bll_tagpipe_decide`` was stopped in global
+       placement to free the machine for ``bll_occring``. The table gives
+       the figures of ``make pnr_grt`` after global routing of another
+       stopped run of that time, with parasitics estimated from the route
+       guides.
 
        .. list-table::
           :header-rows: 1
@@ -790,10 +834,9 @@ Verification and implementation not done
        a time.
    * - ``bll_maint`` laid out alone misses setup only on paths that run
        straight from its ``mt_*`` inputs to its ``mt_cmd_*`` outputs, worst
-       ``mt_lo_line[21]`` to ``mt_cmd_busy`` at -551 ps at the slow corner
-       and -281 ps at the fast corner. Its flop-to-flop paths have 1,588 ps
-       to spare at the slow corner in the flow's final report. In the slice
-       these ports are nets, not slice ports. The slice registers ``mt_*``
+       ``mt_lo_line[21]`` to ``mt_cmd_busy`` at -549 ps at the slow corner
+       and -280 ps at the fast corner. In the slice these ports are nets,
+       not slice ports. The slice registers ``mt_*``
        before ``bll_maint``, and ``mt_cmd_*`` go into the tag pipeline, so
        the path is timed properly only in a slice run.
        ``bll_tagpipe_admit`` misses in the same way by 135 ps at the slow
@@ -872,11 +915,30 @@ Verification and implementation not done
      - Unit by unit, only the submodules are laid out, and the whole
        controller is past the memory of one run. A hierarchical run with
        the units as hard blocks would cover it.
-   * - At the fast corner the minimum input delay is the slow corner's
-       clock tree insertion delay, so input hold there is optimistic by the
-       difference between the two corners' insertion delays.
-     - An SDC delay has one value for every corner. The balanced-tree
-       assumption holds the top together at each corner.
+   * - The minimum delays hand every port over at 102 ps after the ideal
+       edge at the block's ``clk`` pin, one figure for both corners. A
+       receiving block must delay a path from an input by up to its own
+       clock insertion delay plus the flop's hold time less 52 ps, and
+       that is largest at the slow corner, where a sender's outputs in fact
+       change far later than 102 ps. The insertion delays after clock tree
+       synthesis were 122 ps (slow) and 64 ps (fast) in ``bll_maint``,
+       157 ps and 97 ps in ``bll_pctl_regs`` and 297 ps and 213 ps in
+       ``bll_occring``. The contract also needs the top to bring the clock
+       to every block's ``clk`` pin within the 50 ps uncertainty, which no
+       run checks, because the top is not laid out.
+     - An SDC delay has one value for every corner, and the flow times both
+       corners in one session from one SDC. OpenSTA's ``-reference_pin``,
+       which would tie an input's minimum to the block's own tree, is
+       ignored for propagated clocks by the platform's OpenSTA and left out
+       by ``write_sdc``.
+   * - ``bll_regs`` is not laid out, so no run checks that its outputs into
+       the slices (``cfg_apply`` from ``apply_reg`` and ``cfg_epoch`` from
+       ``epoch_reg`` among them) hold until 102 ps at either corner. The
+       units of the slice time these inputs from 102 ps, so only the
+       receiving half of each path is timed. ``make synth`` times
+       ``bll_regs`` for setup at the slow corner with ideal clocks only.
+     - The srv ``bll_regs`` has 86,997 cells in ``make synth VARIANT=srv``,
+       past the size of one layout run.
    * - The netlist checks (``make gate GATE_TOP=bll_top`` and ``make
        gate_test``) run on one top size only, one edge slice
        (``GATE_TOP_PARAMS`` in the Makefile), and with one top-level test,

@@ -66,7 +66,7 @@ make synth VARIANT=srv            # ASAP7 synthesis and slow-corner timing, outs
 make pnr FLOW_HOME=/opt/orfs/flow # ASAP7 layout of the controller units, bll_occring and the slice units, outside CI
 make pnr_grt FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_score  # figures of a stopped layout run after global routing
 make pnr_hold FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_curve  # endpoints near zero hold slack in the flow's synthesized netlist
-make pnr_hold FLOW_HOME=/opt/orfs/flow PNR_BLOCKS=bll_pctl_curve  # endpoints near zero hold slack in the flow's synthesized netlist
+make pnr_ring FLOW_HOME=/opt/orfs/flow                            # the ring path between two routed bll_occring stops
 make gate VARIANT=srv GATE_TOP=bll_pctl  # synthesized netlist from X through reset in Icarus, outside CI
 bash .ci/run                      # what CI runs: lint, test with coverage, elab and formal for both variants, and the CI mutant rows
 ```
@@ -221,15 +221,26 @@ interrupt ports get 30% of the cycle as maximum input or output delay. The
 ports that a slice, `bll_regs` and `bll_pctl` share, the maintenance ports
 (`mt_*`, `scrub_interval`) and the ring ports between neighbouring slices
 (`ring_in_*`, `ring_out_*`) get half a cycle on each side, so a path through
-two of these blocks still fits one cycle at the top. The minimum delays
-let an input change 391 ps (15% of the cycle) after the ideal clock edge,
-which is about the sending block's clock tree insertion delay and clock to
-output at the slow corner (as seen in `make pnr PNR_BLOCKS=bll_pctl_curve`),
-and make every output hold 52 ps (2%), because the
-receiving flops are clocked late by their own tree. Both assume that the
-blocks' clock trees are balanced at the top. A unit timed alone
-has 30% on each of its ports, so its port-to-port paths are only indicative
-until the slice is timed. The timing script stops when OpenSTA's
+two of these blocks still fits one cycle at the top.
+
+The minimum delays hand every port over 102 ps after the ideal clock edge.
+An output's hold check asks for an external hold of 52 ps (2% of the cycle),
+to which OpenSTA adds the 50 ps clock uncertainty, so every output must hold
+its old value until 102 ps. Every input is timed as changing no earlier than
+that. The sending block's run thus checks a path between two blocks up to the
+hand-over and the receiving block's run checks it from there, at both
+corners. The rule covers every port and not only the shared ones, because the
+units of a slice are laid out alone and most of their ports are nets between
+units. It takes the top's clock to reach every block's `clk` pin within the
+clock uncertainty. One figure serves both corners, so a receiving block pads
+its inputs for its own clock tree at the slow corner, where the tree is
+slowest. For example, an input that goes straight into a flop needs a delay
+of at least that flop's clock insertion delay plus its hold time, less 52 ps,
+in the block. `make pnr_ring` times the ring between two routed
+`bll_occring` stops at each corner directly (Layout).
+
+A unit timed alone has 30% on each of its ports, so its port-to-port paths
+are only indicative until the slice is timed. The timing script stops when OpenSTA's
 `check_setup` finds a port without delays or an endpoint without a clock.
 `rst_n` is the one timing exception in synthesis: it fans out to every
 control flop and gets its buffer tree only at placement, so it is left out
@@ -321,7 +332,10 @@ A unit laid out alone has 30% of the cycle on each port that is not in the
 shared-port rule, as in synthesis. The rule matches ports by name, so a
 unit's `mt_*` ports get half a cycle on each side even where they are nets
 inside the slice, and a path that runs straight from such an input to such
-an output has no time left for its logic.
+an output has no time left for its logic. Every input starts at the 102 ps
+hand-over (Synthesis and timing), so hold repair delays the paths from the
+inputs by up to the block's own clock insertion delay, and a block with
+many flops fed straight from its inputs needs many hold buffers.
 
 The flow's own synthesis gives these sizes (cells before placement). They
 come from the flow's first step, within `make pnr PNR_BLOCKS=...` or run
@@ -349,79 +363,86 @@ alone as the flow's `synth` target in the same build folder.
 
 Hold repair aims at 20 ps above zero (`HOLD_SLACK_MARGIN`), because the fast
 corner is only timed after detailed routing and a routed block once came out
-at -2 ps without the margin. `bll_pctl_curve`, `bll_tagpipe_wq` and
+at -2 ps without the margin. It may insert hold buffers up to 20% of the
+instances, and the flow stops on RSZ-0060 when it needs more.
+`bll_pctl_regs` and `bll_occring` aim at 10 ps, because at 20 ps repair
+after clock tree synthesis stalled on one endpoint and ran into that limit.
+`bll_pctl_curve`, `bll_pctl_update`, `bll_tagpipe_wq` and
 `bll_tagpipe_admit` aim at zero. The SDC's 50 ps clock uncertainty holds for
 hold checks as well, and at the fast corner a flop's clock to output (about
 47 ps) only just covers it, so most flop-to-flop paths without logic sit
-just above zero. `make pnr_hold PNR_BLOCKS=bll_pctl_curve` counts 4,093
-endpoints of that unit below 20 ps at the fast corner with ideal clocks,
-3,689 of them below 2 ps, and the same target counts 3,414 in
-`bll_tagpipe_wq` and 2,843 in `bll_tagpipe_admit`. Repairing all of them to
-20 ps needs more hold buffers than repair may insert (RSZ-0060 at 20% of the
-instances). With the margin at zero, repair after clock tree synthesis of
-`bll_pctl_curve` found 203 endpoints and inserted 297 buffers.
+just above zero. With the earlier input minimum of 391 ps, `make pnr_hold
+PNR_BLOCKS=bll_pctl_curve` counted 4,093 endpoints of that unit below 20 ps
+at the fast corner with ideal clocks, 3,689 of them below 2 ps, and the same
+target counted 3,414 in `bll_tagpipe_wq` and 2,843 in `bll_tagpipe_admit`.
+Repairing all of them to 20 ps needed more hold buffers than the limit.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of this release's finished runs of `make pnr PNR_BLOCKS=...` (with
-`FLOW_HOME=/opt/orfs/flow`), one row per block, and the script ends on a
-miss for `bll_maint`, `bll_tagpipe_admit` and `bll_pctl_curve`. Cells leave out fill, tap and decap cells, and
-slacks are the worst over all paths at each corner after routing and
-extraction. Run time is the sum of the flow's steps on the shared 8-core
-build machine, with `NUM_CORES` 2 for the units that ran beside
-`bll_pctl_curve` and 3 for the other runs. The detailed routing
-of `bll_occring` was killed once when the machine ran out of memory, and the
-run was resumed from its global route, so its time leaves out the 25 minutes
-of the first attempt.
+of this round's finished runs, one `make pnr PNR_BLOCKS=<block>
+FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block, on this branch from
+commit f51f00f on. The RTL and `syn/bll.sdc` are the same in every run, and
+the later commits change only the hold margin or the utilization of blocks
+that were run a second time, and the scripts. The script ends on a miss for
+`bll_maint`. Cells leave out fill, tap and decap cells, and slacks are the
+worst over all paths at each corner after routing and extraction. Run time
+is the sum of the flow's steps on the shared 8-core build machine, which ran
+two layouts at a time beside two slice syntheses and test builds.
 
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `bll_maint` | 2,168 | 0 | 277 | -551 | -281 | 90 | 18 | 0 | 0 | 27 | 1.4 |
+| `bll_maint` | 2,238 | 0 | 282 | -549 | -280 | 24 | 18 | 0 | 0 | 10 | 1.5 |
+| `bll_pctl_regs` | 11,002 | 0 | 1,212 | 63 | 271 | 25 | 8 | 0 | 0 | 38 | 3.4 |
+| `bll_pctl_score` | 8,118 | 0 | 934 | 162 | 608 | 30 | 16 | 0 | 0 | 44 | 2.6 |
+| `bll_pctl_mul` | 3,303 | 0 | 418 | 500 | 1202 | 51 | 12 | 0 | 0 | 11 | 3.1 |
+| `bll_pctl_div` | 1,641 | 0 | 197 | 1163 | 1492 | 25 | 16 | 0 | 0 | 6 | 1.3 |
+
+`bll_maint` misses setup only on paths that run straight from its `mt_*`
+inputs to its `mt_cmd_*` outputs, worst `mt_lo_line[21]` to `mt_cmd_busy`.
+These ports are nets inside the slice (see above).
+
+The other runs of this round stopped in clock tree synthesis, when hold
+repair reached its limit of buffers (RSZ-0060). Each block had at most two
+runs. The slack is the worst hold slack left when repair stopped, with
+parasitics estimated from placement.
+
+| Block | First run | Second run |
+|---|---|---|
+| `bll_occring` | margin 20 ps, stopped at -150 ps after 6,657 buffers | margin 10 ps, stopped at -114 ps after 6,664 buffers |
+| `bll_pctl_regs` | margin 20 ps, stopped at -13 ps on `busy_reg` after 2,009 buffers | margin 10 ps, routed (table above) |
+| `bll_pctl_update` | margin 20 ps, stopped at -48 ps after 879 buffers | margin 0, stopped at -41 ps after 877 buffers |
+| `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | 50% utilization, not finished in this round |
+
+`bll_occring` and `bll_pctl_update` are misses of this round, which the
+known issues give in full.
+
+The rows below come from runs of the earlier release, in which every input
+started at 391 ps after the edge, a minimum that no output check backs.
+They are kept for the units of the tag pipeline, which have no finished run
+in this round, and their hold figures do not hold under the present
+constraints. `bll_tagpipe_wq` and `bll_tagpipe_admit` repaired hold to zero,
+and `bll_tagpipe_admit` missed setup from `init_done` straight to
+`mt_iop_ready`, a net that goes to `bll_maint` in the slice.
+
+| Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 | `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
 | `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
 | `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
 | `bll_tagpipe_admit` | 17,641 | 0 | 2,524 | -135 | -90 | 54 | 2 | 0 | 0 | 34 | 6.4 |
-| `bll_pctl_curve` | 24,166 | 5 | 3,954 | 138 | 312 | 50 | -9 | 0 | 0 | 75 | 7.8 |
-| `bll_occring` | 32,268 | 0 | 4,292 | 186 | 321 | 84 | 16 | 0 | 0 | 53 | 10.0 |
 
-`bll_pctl_curve` misses hold at the fast corner by 9 ps on 33 endpoints,
-the worst of them a write data input of the curve RAM macro, reached from
-`running_reg[19]`. The macro's clock pin sits at the end of a long wire from
-its clock buffer, and the macro asks for 50 ps of hold in its one timing
-view, so a path that repair had brought to zero lost 9 ps to the extracted
-wires after routing. `bll_maint` misses setup only on paths that run
-straight from its `mt_*` inputs to its `mt_cmd_*` outputs, worst
-`mt_lo_line[21]` to `mt_cmd_busy`. These ports are nets inside the slice
-(see above), and its flop-to-flop paths have 1,588 ps to spare at the slow
-corner. `bll_tagpipe_admit` misses in the same way, from `init_done`
-straight to `mt_iop_ready`, a net that goes to `bll_maint` in the slice. The known issues give these misses in full.
+`bll_tagpipe_decide` was stopped in placement in the earlier release, and
+`bll_cfgstop` (35,818 cells at 8 PARTIDs) was not started for lack of
+machine time. `bll_umon` is not run, because no parameter brings it below
+the size of one run. `bll_pctl_plan` is not run again, because its miss is
+a path between units that only a run holding all of them can time.
+`bll_ingress`, `bll_mshr`, `bll_data`, `bll_egress` and `bll_stash` wait
+for the slice's timing work. `make pnr_grt PNR_BLOCKS=...` prints the
+cells, area and slack per corner of a stopped run from its global route,
+with parasitics estimated from the route guides.
 
-The five units of `bll_pctl` below were routed earlier in this release.
-Their table was printed by `syn/pnr_report.py` over the build folders of
-`make pnr PNR_BLOCKS=bll_pctl_div`, `bll_pctl_mul`, `bll_pctl_update`,
-`bll_pctl_score` and `bll_pctl_regs`. The first three ran before hold repair
-aimed at 20 ps, and the `bll_pctl_score` run took 67 minutes because it
-shared the machine with a CI run.
-
-| Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `bll_pctl_div` | 1,140 | 0 | 155 | 1241 | 1530 | 54 | 1 | 0 | 0 | 12 | 1.5 |
-| `bll_pctl_mul` | 3,203 | 0 | 411 | 496 | 1203 | 61 | 3 | 0 | 0 | 23 | 2.0 |
-| `bll_pctl_update` | 4,057 | 0 | 530 | 205 | 758 | 54 | 2 | 0 | 0 | 31 | 2.4 |
-| `bll_pctl_score` | 7,946 | 0 | 925 | 167 | 610 | 92 | 17 | 0 | 0 | 67 | 3.0 |
-| `bll_pctl_regs` | 10,655 | 0 | 1,187 | 66 | 273 | 89 | 19 | 0 | 0 | 36 | 3.9 |
-
-The first runs of `bll_tagpipe_wq` and `bll_tagpipe_admit`, with the 20 ps
-margin, stopped in clock tree synthesis on RSZ-0060, which led to their zero
-margin. `bll_tagpipe_decide` was stopped in
-placement to free the machine for `bll_occring`, and `bll_cfgstop` (35,818
-cells at 8 PARTIDs) was not started for lack of machine time. `bll_umon` is
-not run, because no parameter brings it below the size of one run.
-`bll_pctl_plan` is not run again, because its miss is a path between units
-that only a run holding all of them can time. `bll_ingress`, `bll_mshr`,
-`bll_data`, `bll_egress` and `bll_stash` wait for the slice's timing work.
-`make pnr_grt PNR_BLOCKS=...` prints the cells, area and slack per corner
-of a stopped run from its global route, with parasitics estimated from the
-route guides. The known issues list the stopped runs with these figures.
+The ring between two routed `bll_occring` stops is timed by `make
+pnr_ring` (Synthesis and timing). No `bll_occring` of this round reached
+routing with hold repaired, and the known issues give the ring's state.
 
 ## Netlist check
 
