@@ -745,7 +745,7 @@ Verification and implementation not done
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
    * - Hold between blocks is not met for ``bll_occring`` and
-       ``bll_pctl_update`` in this round, and ``bll_pctl_curve`` has no
+       ``bll_pctl_update``, and ``bll_pctl_curve`` has no
        finished run. Both runs of each of the first two, and the first run
        of ``bll_pctl_curve``, stopped in clock tree synthesis on RSZ-0060,
        when hold repair had inserted buffers for 20% of the instances
@@ -772,7 +772,7 @@ Verification and implementation not done
           * - ``bll_pctl_curve``
             - 3,264 at 0 ps, -261 ps
             - margin 0 ps, -52 ps after 5,015 buffers (TNS -103 ps)
-            - at 50% utilization, not finished in this round
+            - at 50% utilization, not finished
 
        Nearly every such endpoint is a flop fed from an input through one
        or two gates: the limit registers of the quota flags in

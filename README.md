@@ -378,7 +378,7 @@ target counted 3,414 in `bll_tagpipe_wq` and 2,843 in `bll_tagpipe_admit`.
 Repairing all of them to 20 ps needed more hold buffers than the limit.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
-of this round's finished runs, one `make pnr PNR_BLOCKS=<block>
+of the finished runs with the present constraints, one `make pnr PNR_BLOCKS=<block>
 FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block, on this branch from
 commit f51f00f on. The RTL and `syn/bll.sdc` are the same in every run, and
 the later commits change only the hold margin or the utilization of blocks
@@ -400,7 +400,7 @@ two layouts at a time beside two slice syntheses and test builds.
 inputs to its `mt_cmd_*` outputs, worst `mt_lo_line[21]` to `mt_cmd_busy`.
 These ports are nets inside the slice (see above).
 
-The other runs of this round stopped in clock tree synthesis, when hold
+The other runs stopped in clock tree synthesis, when hold
 repair reached its limit of buffers (RSZ-0060). Each block had at most two
 runs. The slack is the worst hold slack left when repair stopped, with
 parasitics estimated from placement.
@@ -410,15 +410,15 @@ parasitics estimated from placement.
 | `bll_occring` | margin 20 ps, stopped at -150 ps after 6,657 buffers | margin 10 ps, stopped at -114 ps after 6,664 buffers |
 | `bll_pctl_regs` | margin 20 ps, stopped at -13 ps on `busy_reg` after 2,009 buffers | margin 10 ps, routed (table above) |
 | `bll_pctl_update` | margin 20 ps, stopped at -48 ps after 879 buffers | margin 0, stopped at -41 ps after 877 buffers |
-| `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | 50% utilization, not finished in this round |
+| `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | 50% utilization, not finished |
 
-`bll_occring` and `bll_pctl_update` are misses of this round, which the
-known issues give in full.
+`bll_occring` and `bll_pctl_update` are misses, which the known issues
+give in full.
 
-The rows below come from runs of the earlier release, in which every input
+The rows below come from earlier runs of this release, in which every input
 started at 391 ps after the edge, a minimum that no output check backs.
 They are kept for the units of the tag pipeline, which have no finished run
-in this round, and their hold figures do not hold under the present
+with the present constraints, and their hold figures do not hold under the present
 constraints. `bll_tagpipe_wq` and `bll_tagpipe_admit` repaired hold to zero,
 and `bll_tagpipe_admit` missed setup from `init_done` straight to
 `mt_iop_ready`, a net that goes to `bll_maint` in the slice.
@@ -430,7 +430,7 @@ and `bll_tagpipe_admit` missed setup from `init_done` straight to
 | `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
 | `bll_tagpipe_admit` | 17,641 | 0 | 2,524 | -135 | -90 | 54 | 2 | 0 | 0 | 34 | 6.4 |
 
-`bll_tagpipe_decide` was stopped in placement in the earlier release, and
+`bll_tagpipe_decide` was stopped in placement in an earlier run, and
 `bll_cfgstop` (35,818 cells at 8 PARTIDs) was not started for lack of
 machine time. `bll_umon` is not run, because no parameter brings it below
 the size of one run. `bll_pctl_plan` is not run again, because its miss is
@@ -441,8 +441,8 @@ cells, area and slack per corner of a stopped run from its global route,
 with parasitics estimated from the route guides.
 
 The ring between two routed `bll_occring` stops is timed by `make
-pnr_ring` (Synthesis and timing). No `bll_occring` of this round reached
-routing with hold repaired, and the known issues give the ring's state.
+pnr_ring` (Synthesis and timing). No `bll_occring` with the present
+constraints reached routing with hold repaired, and the known issues give the ring's state.
 
 ## Netlist check
 
