@@ -59,12 +59,12 @@ endif
 # These blocks aim hold repair at zero. Most of their flop-to-flop paths
 # without logic sit just above zero hold slack at the fast corner, because a
 # flop's clock to output there only just covers the 50 ps clock uncertainty
-# (make pnr_hold counts 4,093 endpoints below 20 ps in bll_pctl_curve, 3,414
-# in bll_tagpipe_wq and 2,843 in bll_tagpipe_admit). With the 20 ps margin,
-# repair after clock tree synthesis runs out of hold buffers on each of them
-# (RSZ-0060 at 20% of the instances). bll_pctl_update ran out in the same way
-# on 517 endpoints fed straight from its inputs, which start at the 102 ps
-# hand-over.
+# (with the earlier 391 ps input minimum, make pnr_hold counted 4,093
+# endpoints below 20 ps in bll_pctl_curve, 3,414 in bll_tagpipe_wq and 2,843
+# in bll_tagpipe_admit). With the 20 ps margin, repair after clock tree
+# synthesis runs out of hold buffers on each of them (RSZ-0060 at 20% of the
+# instances). bll_pctl_update has 517 endpoints fed straight from its inputs,
+# which start at the 102 ps hand-over, and runs out at 20 ps and at zero.
 ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_pctl_update),)
 HOLD_MARGIN = 0
 endif
@@ -72,15 +72,16 @@ endif
 # These blocks aim hold repair at 10 ps. At 20 ps, repair after clock tree
 # synthesis stalls on one endpoint fed from the inputs (busy_reg, -13 ps, and
 # an over_guarantee_limit_reg, -150 ps) and runs out of hold buffers
-# (RSZ-0060). At 10 ps it repairs every endpoint.
+# (RSZ-0060). At 10 ps bll_pctl_regs is repaired, while bll_occring still
+# runs out.
 ifneq ($(filter $(PNR_BLOCK),bll_pctl_regs bll_occring),)
 HOLD_MARGIN = 10
 endif
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 
-# bll_pctl_curve is placed at 50% utilization. At 40% its clock tree is long
-# enough that repair after clock tree synthesis runs out of hold buffers on
-# the slice words it takes straight from its inputs (RSZ-0060 at -52 ps).
+# bll_pctl_curve is placed at 50% utilization for a shorter clock tree. At
+# 40% repair after clock tree synthesis ran out of hold buffers at -52 ps on
+# the slice words it takes straight from its inputs (RSZ-0060).
 ifeq ($(PNR_BLOCK),bll_pctl_curve)
 export CORE_UTILIZATION = 50
 endif
