@@ -745,9 +745,9 @@ Verification and implementation not done
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
    * - Hold between blocks is not met for ``bll_occring`` and
-       ``bll_pctl_update``, and ``bll_pctl_curve`` has no
-       finished run. Both runs of each of the first two, and the first run
-       of ``bll_pctl_curve``, stopped in clock tree synthesis on RSZ-0060,
+       ``bll_pctl_update``, and ``bll_pctl_curve`` and ``bll_tagpipe_admit``
+       have no finished run. Both runs of each of the first two, and the
+       first runs of the others, stopped in clock tree synthesis on RSZ-0060,
        when hold repair had inserted buffers for 20% of the instances
        (``make pnr PNR_BLOCKS=...``). The slack below is the worst hold
        slack left at that point, with parasitics estimated from placement.
@@ -773,13 +773,20 @@ Verification and implementation not done
             - 3,264 at 0 ps, -261 ps
             - margin 0 ps, -52 ps after 5,015 buffers (TNS -103 ps)
             - at 50% utilization, not finished
+          * - ``bll_tagpipe_admit``
+            - 2,430 at 0 ps, -133 ps
+            - margin 0 ps, -79 ps after 3,774 buffers (TNS -44.0 ns)
+            - not run
 
        Nearly every such endpoint is a flop fed from an input through one
        or two gates: the limit registers of the quota flags in
        ``bll_occring`` (``over_guarantee_limit_reg`` and its kind, from
        ``act_guarantee`` and ``act_ceiling``), the slice words of
-       ``bll_pctl_curve`` and the allocation and PARTID registers of
-       ``bll_pctl_update``. Repair run again outside the flow, on the saved
+       ``bll_pctl_curve``, the allocation and PARTID registers of
+       ``bll_pctl_update`` and the holding registers of
+       ``bll_tagpipe_admit`` (``u_fill_hold`` and ``u_ig_hold``).
+       ``bll_tagpipe_admit`` ran on the tree of commit 22752a6 with this
+       branch's SDC. Repair run again outside the flow, on the saved
        clock tree of ``bll_occring`` and of ``bll_pctl_update`` in an
        OpenROAD session of its own with one thread, repaired every
        endpoint, which was not followed up. A third run of
@@ -796,9 +803,8 @@ Verification and implementation not done
        ``bll_occring``, or a hand-over tied to each block's own clock tree,
        would remove most of these paths. The clock and the port budgets were
        not relaxed.
-   * - The earlier runs of ``bll_tagpipe_scope``, ``bll_tagpipe_compare``,
-       ``bll_tagpipe_wq`` and ``bll_tagpipe_admit`` (the README's table of
-       earlier runs) were timed with an input minimum of 391 ps, which no
+   * - The earlier runs of ``bll_tagpipe_scope``, ``bll_tagpipe_compare``
+       and ``bll_tagpipe_wq`` (the README's table of earlier runs) were timed with an input minimum of 391 ps, which no
        output check backs, and their hold figures do not hold under the
        present constraints. ``bll_tagpipe_decide`` was stopped in global
        placement to free the machine for ``bll_occring``. The table gives
@@ -839,10 +845,10 @@ Verification and implementation not done
        not slice ports. The slice registers ``mt_*``
        before ``bll_maint``, and ``mt_cmd_*`` go into the tag pipeline, so
        the path is timed properly only in a slice run.
-       ``bll_tagpipe_admit`` misses in the same way by 135 ps at the slow
-       corner and 90 ps at the fast corner, from ``init_done`` straight to
-       ``mt_iop_ready``, which in the slice goes to ``bll_maint``. Its
-       flop-to-flop paths have 740 ps to spare.
+       The earlier run of ``bll_tagpipe_admit`` missed in the same way by
+       135 ps at the slow corner and 90 ps at the fast corner, from
+       ``init_done`` straight to ``mt_iop_ready``, which in the slice goes
+       to ``bll_maint``, and its flop-to-flop paths had 740 ps to spare.
      - The shared-port rule of the SDC matches ports by name, and a unit
        laid out alone cannot tell a slice port from a slice net. Both ends
        of the path then get half a cycle, which leaves nothing for the

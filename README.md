@@ -411,24 +411,24 @@ parasitics estimated from placement.
 | `bll_pctl_regs` | margin 20 ps, stopped at -13 ps on `busy_reg` after 2,009 buffers | margin 10 ps, routed (table above) |
 | `bll_pctl_update` | margin 20 ps, stopped at -48 ps after 879 buffers | margin 0, stopped at -41 ps after 877 buffers |
 | `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | 50% utilization, not finished |
+| `bll_tagpipe_admit` | margin 0, stopped at -79 ps after 3,774 buffers | not run |
 
 `bll_occring` and `bll_pctl_update` are misses, which the known issues
-give in full.
+give in full. `bll_tagpipe_admit` ran on the tree of commit 22752a6
+(maintenance operations wait at T0 for room in their data bank) with this
+branch's `syn/bll.sdc`, in a copy of that tree outside this checkout.
 
 The rows below come from earlier runs of this release, in which every input
 started at 391 ps after the edge, a minimum that no output check backs.
-They are kept for the units of the tag pipeline, which have no finished run
-with the present constraints, and their hold figures do not hold under the present
-constraints. `bll_tagpipe_wq` and `bll_tagpipe_admit` repaired hold to zero,
-and `bll_tagpipe_admit` missed setup from `init_done` straight to
-`mt_iop_ready`, a net that goes to `bll_maint` in the slice.
+They are kept for three units of the tag pipeline, which have no finished
+run with the present constraints, and their hold figures do not hold under
+the present constraints. `bll_tagpipe_wq` repaired hold to zero.
 
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
 | `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
 | `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
-| `bll_tagpipe_admit` | 17,641 | 0 | 2,524 | -135 | -90 | 54 | 2 | 0 | 0 | 34 | 6.4 |
 
 `bll_tagpipe_decide` was stopped in placement in an earlier run, and
 `bll_cfgstop` (35,818 cells at 8 PARTIDs) was not started for lack of
