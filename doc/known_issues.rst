@@ -794,7 +794,9 @@ Verification and implementation not done
        (``SKIP_CTS_REPAIR_TIMING=1``), stalled at -96 ps on the ring's
        own receiving flop (``ring_out_origin[0]``, the origin bit of
        ``out_origin_reg``) after 4,102 buffers and was stopped. It is not
-       counted as an attempt.
+       counted as an attempt. ``make pnr_ring`` needs a routed
+       ``bll_occring``, so the ring between two stops has been timed on no
+       layout with hold repaired.
      - An input path must be delayed by up to the block's own clock
        insertion delay plus the flop's hold time less 52 ps, at the slow
        corner as well (the row on the hand-over below), and these blocks
