@@ -390,7 +390,7 @@ Repairing all of them to 20 ps needed more hold buffers than the limit.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
 of the finished runs with the present constraints, one `make pnr PNR_BLOCKS=<block>
-FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block, on this branch from
+FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block, on the tree from
 commit f51f00f on. The RTL and `syn/bll.sdc` are the same in every run, and
 the later commits change only the hold margin or the utilization of blocks
 that were run a second time, and the scripts. The script ends on a miss for
@@ -426,8 +426,8 @@ parasitics estimated from placement.
 
 `bll_occring` and `bll_pctl_update` are misses, which the known issues
 give in full. `bll_tagpipe_admit` ran on the tree of commit 22752a6
-(maintenance operations wait at T0 for room in their data bank) with this
-branch's `syn/bll.sdc`, in a copy of that tree outside this checkout.
+(maintenance operations wait at T0 for room in their data bank) with the
+`syn/bll.sdc` of commit f51f00f, in a copy of that tree outside this checkout.
 
 The rows below come from earlier runs of this release, in which every input
 started at 391 ps after the edge, a minimum that no output check backs.
