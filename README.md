@@ -113,29 +113,28 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite of this release | the eight cores of the build machine (`JOBS=8`), shared with two slice synthesis runs | 370 passed, 0 failed: 327 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 2,216 s (37 min) | `bash .ci/run` |
-| CI suite of this release, on the tree before the ingress entry level went back to the MSHR levels as they arrive | the same eight cores, shared with two slice synthesis runs and two layout runs | 369 passed, 1 failed: `test_regulator_three_rates` failed in edge, which led to that change | 2,544 s (42 min) | `bash .ci/run` |
+| CI suite of this release | the eight cores of the build machine (`JOBS=8`), shared with two layout runs in its last 15 minutes | 390 passed, 0 failed: 347 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 1,899 s (32 min) | `bash .ci/run` |
 | CI suite of the previous release | two cores of the build machine (`taskset -c 0,1`, `JOBS=2`) | 350 passed, 0 failed | 4,030 s (67 min) | `bash .ci/run` |
 
 `make regress` was not run on this release's tree, and the CI suite was
-not timed on two cores. The CI share now holds 327 test
-runs against 302 in the previous release, among them the R stall test in
-both variants, the fill target tests in edge and the unit tests of the
-target service.
+not timed on two cores. The CI share holds 347 test runs against 302 in the
+previous release. The run's compiler cache started empty (34% hits within
+the run), and the two top builds took 412 (edge) and 999 (srv) CPU seconds
+to compile.
 
 The stages of the first run overlap, so each has its own wall time and
 the time after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make elab VARIANT=edge` | 441 s | 441 s |
-| `make lint VARIANT=edge` | 457 s | 457 s |
-| `make formal` (seven tasks) | 595 s | 595 s |
-| `make elab VARIANT=srv` | 978 s | 978 s |
-| `make lint VARIANT=srv` | 1,386 s | 1,386 s |
-| tests of both variants on coverage builds | 1,513 s | 1,513 s |
-| coverage merge | 5 s | 1,519 s |
-| mutant rows | 2,216 s | 2,216 s |
+| `make lint VARIANT=edge` | 176 s | 176 s |
+| `make elab VARIANT=edge` | 183 s | 183 s |
+| `make formal` (seven tasks) | 270 s | 270 s |
+| `make elab VARIANT=srv` | 439 s | 439 s |
+| `make lint VARIANT=srv` | 717 s | 717 s |
+| tests of both variants on coverage builds | 1,097 s | 1,097 s |
+| coverage merge | 9 s | 1,106 s |
+| mutant rows | 1,899 s | 1,899 s |
 
 ## What works on main
 
@@ -171,9 +170,11 @@ the time after the start of CI at which it finished.
 
 ## Measured results
 
-Seed 1, from the eight-core run of `bash .ci/run` on the released design
-given under CI time, both variants unless noted. Each figure names the test that
-measured it (`make test VARIANT=... TESTS=...`).
+Seed 1, from the eight-core run of `bash .ci/run` given under CI time
+(coverage builds), both variants unless noted. Figures of tests that CI does
+not run, and those marked plain build, come from `make test` on this
+release's tree. Each figure names the test that measured it (`make test
+VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
 |---|---|---|---|---|
