@@ -841,9 +841,11 @@ MIN_WINDOW = 1800
 
 
 async def stream_reads(bench, addresses):
-    """Single-beat reads of PARTID 1, each issued as an older one returns."""
+    """Single-beat reads of PARTID 1, each issued as an older one returns, until
+    the slice is quiet and every read has returned."""
     port = bench.ports[0]
     pending = iter(enumerate(addresses))
+    first_read = len(bench.read_log)
 
     async def reader():
         for k, addr in pending:
@@ -852,6 +854,12 @@ async def stream_reads(bench, addresses):
     readers = [cocotb.start_soon(reader()) for _ in range(STREAM_OPEN)]
     for task in readers:
         await task
+    await bench.wait_quiet()
+
+    reads = bench.read_log[first_read:]
+    returned = [t for t in reads if getattr(t, "done_cycle", None) is not None]
+    assert len(reads) == len(addresses) and len(returned) == len(addresses), \
+        f"{len(returned)} of {len(addresses)} reads returned ({len(reads)} accepted)"
 
 
 def steady_rate(cycles, what):
@@ -869,18 +877,12 @@ async def miss_bandwidth(bench):
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY))
     sets = bench.variant.sets
     addresses = [bench.address(0, (k * 37) % sets, 1 + k // sets) for k in range(STREAM_READS)]
-    first_read = len(bench.read_log)
     first_fill = len(bench.memory_read_log)
     start = bench.cycle()
 
     await stream_reads(bench, addresses)
-    await bench.wait_quiet()
 
-    # Every read returned, each line fetched once
-    reads = bench.read_log[first_read:]
-    returned = [t for t in reads if getattr(t, "done_cycle", None) is not None]
-    assert len(reads) == STREAM_READS and len(returned) == STREAM_READS, \
-        f"{len(returned)} of {STREAM_READS} reads returned ({len(reads)} accepted)"
+    # Each line fetched once
     fills = [q for q in bench.memory_read_log[first_fill:] if q.get("last_r_cycle") is not None]
     assert sorted(q["addr"] // 64 for q in fills) == sorted(addr // 64 for addr in addresses), \
         f"{len(fills)} lines fetched for {STREAM_READS} distinct lines"
@@ -918,18 +920,12 @@ async def writeback_bandwidth(bench):
     # A fill inserts at RRPV 2 while the aged dirty lines sit at 3, so even the
     # last fill of a set finds a dirty victim.
     addresses = [bench.address(0, sets[k % set_count], 16 + k // set_count) for k in range(STREAM_READS)]
-    first_read = len(bench.read_log)
     first_write = len(bench.memory_writes)
     start = bench.cycle()
 
     await stream_reads(bench, addresses)
-    await bench.wait_quiet()
 
-    # Every read returned, one writeback each
-    reads = bench.read_log[first_read:]
-    returned = [t for t in reads if getattr(t, "done_cycle", None) is not None]
-    assert len(reads) == STREAM_READS and len(returned) == STREAM_READS, \
-        f"{len(returned)} of {STREAM_READS} reads returned ({len(reads)} accepted)"
+    # One writeback each
     writebacks = [w for w in bench.memory_writes[first_write:] if w["full"]]
     assert len(writebacks) == STREAM_READS, f"{len(writebacks)} writebacks for {STREAM_READS} dirty victims"
 
