@@ -360,7 +360,7 @@ def run_test(request, timeout, stop_on_fail, known):
     for points in Path(request["test_dir"]).glob("*.yml"):
         points.unlink()
     code, message = run_child(request, timeout)
-    outcomes = parse_results(Path(request["results"]))
+    outcomes, failures = parse_results(Path(request["results"]))
     if STOP.is_set() and code != 0 and not outcomes:
         return code, NOT_RUN
     # A time-out is not a failure that stops the run
@@ -368,7 +368,6 @@ def run_test(request, timeout, stop_on_fail, known):
     if not outcomes and code != 0 and not message:
         failed = [request["testcase"] or request["module"]]
     label = request["label"].rsplit("/", 1)[0]
-    failures = parse_failures(Path(request["results"]))
     if stop_on_fail and any(waiver(known, label, name, failures.get(name), request["log"]) is None
                             for name in failed):
         STOP.set()
@@ -434,36 +433,24 @@ def run_child(request, timeout):
 
 
 def parse_results(results_path):
+    """Pass or fail of each test case in a results file, and the exception type
+    and message of each failed one."""
     outcomes = {}
-    if not results_path.exists():
-        return outcomes
-    try:
-        tree = ElementTree.parse(results_path)
-    except ElementTree.ParseError:
-        return outcomes
-    for case in tree.iter("testcase"):
-        failed = case.find("failure") is not None or case.find("error") is not None
-        skipped = case.find("skipped") is not None
-        outcomes[case.get("name")] = not (failed or skipped)
-    return outcomes
-
-
-def parse_failures(results_path):
-    """Exception type and message of each failed test case in a results file."""
     failures = {}
     if not results_path.exists():
-        return failures
+        return outcomes, failures
     try:
         tree = ElementTree.parse(results_path)
     except ElementTree.ParseError:
-        return failures
+        return outcomes, failures
     for case in tree.iter("testcase"):
-        for tag in ("failure", "error"):
-            problem = case.find(tag)
-            if problem is not None:
-                failures[case.get("name")] = (problem.get("type", tag), problem.get("message", ""))
-                break
-    return failures
+        name = case.get("name")
+        problem = next((found for found in (case.find("failure"), case.find("error")) if found is not None), None)
+        skipped = case.find("skipped") is not None
+        outcomes[name] = problem is None and not skipped
+        if problem is not None:
+            failures[name] = (problem.get("type", problem.tag), problem.get("message", ""))
+    return outcomes, failures
 
 
 def select_builds(variant, selected, build_root, matched, results, coverage, suite, listed):
@@ -762,8 +749,7 @@ def main():
     failure_of = {}
     for label, chosen, request in test_runs:
         code, message = request["outcome"]
-        outcomes = parse_results(Path(request["results"]))
-        failures = parse_failures(Path(request["results"]))
+        outcomes, failures = parse_results(Path(request["results"]))
         expected = list(chosen)
         if request["testcase"] is None:
             expected += [name for name in outcomes if name not in expected]
