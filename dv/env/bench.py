@@ -1,7 +1,6 @@
 """pyuvm environment, scoreboard and scenario runner for bll_top."""
 
 import logging
-import os
 import random
 import time
 import warnings
@@ -271,8 +270,11 @@ class Bench:
         self.name = name
         self.variant = variants.current(dut)
         self.regs = RegisterMap()
+        # cocotb mixes the runner's --seed with the test name. The SEED that
+        # make exports is not read, because make exports it only when it is
+        # given on the command line, and CI runs the runner directly.
         if seed is None:
-            seed = int(os.environ.get("SEED", cocotb.RANDOM_SEED))
+            seed = int(cocotb.RANDOM_SEED)
         self.seed = seed
         self.rng = random.Random(self.seed)
         self.store = MemoryStore(self.seed)
