@@ -214,7 +214,7 @@ formal:
 
 mutants:
 	@test -f scripts/mutants.py || { echo "ERROR: scripts/mutants.py does not exist"; exit 1; }
-	VARIANT=$(VARIANT) SEED=$(SEED) $(PYTHON) scripts/mutants.py run --variant $(VARIANT) $(if $(IDS),--ids $(IDS))
+	VARIANT=$(VARIANT) $(PYTHON) scripts/mutants.py run --variant $(VARIANT) --seed $(SEED) $(if $(IDS),--ids $(IDS))
 
 # Synthesis to ASAP7 and slow-corner timing at 384 MHz, outside CI. A slice,
 # the register block and the partition controller are synthesized apart,

@@ -219,7 +219,7 @@ def check():
     return 1 if gone else 0
 
 
-def run_row(row, variant, slot):
+def run_row(row, variant, slot, seed):
     # The copy sits at the same path for every row of a slot, because
     # Verilator writes source paths into the C++ and the compiler cache
     # would miss on a new one
@@ -242,7 +242,7 @@ def run_row(row, variant, slot):
     with log.open("w") as stream:
         process = subprocess.Popen(
             [sys.executable, "scripts/run_tests.py", "--variant", variant, "--tests", row["tests"],
-             "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
+             "--seed", str(seed), "--build-dir", "build/mutant", "--jobs", "2", "--stop-on-fail"],
             cwd=copy, stdout=stream, stderr=subprocess.STDOUT,
         )
         # wait4 counts the CPU time of the row's builds and tests too
@@ -268,7 +268,7 @@ def run_row(row, variant, slot):
     return outcome
 
 
-def run(ids, ci_only, variant, jobs):
+def run(ids, ci_only, variant, jobs, seed):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
@@ -308,9 +308,9 @@ def run(ids, ci_only, variant, jobs):
     def run_row_again(row):
         slot = slots.get()
         try:
-            outcome = run_row(row, row["variant"] or variant, slot)
+            outcome = run_row(row, row["variant"] or variant, slot, seed)
             if outcome == "does not build":
-                outcome = run_row(row, row["variant"] or variant, slot)
+                outcome = run_row(row, row["variant"] or variant, slot, seed)
         finally:
             slots.put(slot)
         return outcome
@@ -346,6 +346,7 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--variant", default="srv")
+    run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     args = parser.parse_args()
     if args.command == "draw":
@@ -354,7 +355,7 @@ def main():
     if args.command == "check":
         return check()
     ids = [item for item in args.ids.split(",") if item]
-    return run(ids, args.ci, args.variant, args.jobs)
+    return run(ids, args.ci, args.variant, args.jobs, args.seed)
 
 
 if __name__ == "__main__":
