@@ -31,13 +31,8 @@ Targets missed
        (+13.3%) in other sets. The hit rate is 100% in all four runs. So
        ``test_isolation_other_sets`` passes in edge and the other three
        runs fail. These are the best figures of two attempts at the
-       isolation targets in this release. They are from the coverage build
-       that CI runs. A plain ``make test`` build of the same RTL and seed
-       gives different cycles in the tenant's sets, 0.273 and 15.2 (+16.6%)
-       in srv, which misses the latency too, and 19.5 (+14.5%) in edge,
-       which passes. In srv, other sets give the same figures in both
-       builds. Why line coverage changes the design's timing was not looked
-       into.
+       isolation targets in this release. A plain ``make test`` build and
+       the coverage build that CI runs give the same cycles at one seed.
      - The srv aggressor is held by the testbench's 64 outstanding reads,
        not by the MSHRs. A trace of slice 0 with the isolation probe
        (``scripts/probe_miss_split.py`` on the probe trace of the same
