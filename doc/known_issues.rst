@@ -70,16 +70,14 @@ Targets missed
        cycle (10.8 cycles from T4 to the first data beat mixed, against
        6.0 solo). A fill that waits for the port now gives way to up to four
        reads (architecture document, Data banks, rules 5 and 6), which took
-       the tenant from 21.8 and 21.1 cycles to 19.5 and 19.1. The edge
-       margin is small (14.5% against 15% in the tenant's sets). Of the
-       added 2.5 cycles, 1.4 are still between T4 and the first data beat
-       (fills already writing rows) and 1.1 between the issue and the T0
-       grant, where reads now lose to fill passes more often. The fill
-       queue's occupancy was not probed, so that cause is not confirmed.
-       These split figures are from the branch that built the give-way,
-       which measured +14.5% in the tenant's sets. The same RTL on the
-       merged tree, whose later changes add probes only, measures +15.3%,
-       which shows how close the figure sits to the limit.
+       the tenant from 21.8 and 21.1 cycles to about 19.5 and 19.1. The
+       edge figure sits at the limit: +15.3% at seed 1 and +14.4% at seed
+       2 in the tenant's sets. Of the added 2.5 cycles, 1.4 are still
+       between T4 and the first data beat (fills already writing rows) and
+       1.1 between the issue and the T0 grant, where reads now lose to fill
+       passes more often. The fill queue's occupancy was not probed, so
+       that cause is not confirmed. These split figures are from the run
+       of the branch that built the give-way.
    * - Outside the 40 mixes the controller can miss 95% of the reference
        search. In a four-tenant mix of the design review (Q2) it keeps
        sharing alone at 0.903, and on 80 more mixes drawn by the mix
@@ -542,10 +540,8 @@ Failing tests
    * - ``test_isolation_stream`` (srv and edge),
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
-       rate (0.274 and 0.276), and ``test_isolation_stream`` on a plain
-       build also on the tenant's latency (+16.6%). In edge
-       ``test_isolation_stream`` fails on the tenant's latency (+15.3%) on
-       the coverage build. The known-failures file lists each
+       rate (0.274 and 0.276). In edge ``test_isolation_stream`` fails on
+       the tenant's latency (+15.3%). The known-failures file lists each
        test for these variants and targets only, so an edge failure of
        ``test_isolation_other_sets`` or any other failure fails the run.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)

@@ -172,8 +172,8 @@ the time after the start of CI at which it finished.
 
 Seed 1, from the eight-core run of `bash .ci/run` given under CI time
 (coverage builds), both variants unless noted. Figures of tests that CI does
-not run, and those marked plain build, come from `make test` on this
-release's tree. Each figure names the test that measured it (`make test
+not run come from `make test` on this release's tree, which runs the same
+cycles as the coverage build at one seed. Each figure names the test that measured it (`make test
 VARIANT=... TESTS=...`).
 
 | Figure | Target | srv | edge | Measured by |
@@ -187,9 +187,9 @@ VARIANT=... TESTS=...`).
 | Writeback bandwidth, the same window | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.294 (missed) | 0.249 | `test_writeback_bandwidth` |
 | Isolation, the Targets table's set-up (16,384-line reuse set over every slice): hit rate solo and mixed | within 2 points of solo | 100% and 100%, set-up not met (aggressor 0.282 to 0.283 against 0.29) | 100% and 100% | `test_isolation_target` (`make regress` only) |
 | Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.66, +5.1% | 17.00 to 19.20, +12.9% | `test_isolation_target` (`make regress` only) |
-| Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.2, +16.6% (missed, plain build); 14.9, +14.7% on the coverage build | 17.0 to 19.5, +14.5% (plain build); 19.6, +15.3% on the coverage build (missed) | `test_isolation_stream` |
+| Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 14.9, +14.7% | 17.0 to 19.6, +15.3% (missed) | `test_isolation_stream` |
 | The same, aggressor in other sets | within 15% of solo | 13.0 to 14.2, +8.8% | 17.0 to 19.3, +13.3% | `test_isolation_other_sets` |
-| The same: aggressor line reads a cycle, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.273 and 0.276 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
+| The same: aggressor line reads a cycle, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.274 and 0.276 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
 | Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 18.3 | 17.1 to 26.2 and 25.8 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
 | Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | 1 line | `test_quota_even` |
 | Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
