@@ -585,6 +585,54 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        them may be at memory, and all must finish within 8 times twice the
        MSHR lifetime plus 100 cycles
 
+The interface specification gives no cycle count for the retry of a request
+that waited for an MSHR, nor for a miss's way from its AR to the memory port.
+The tests of ``test_mshr_progress`` therefore hold a waiting miss to one MSHR
+lifetime (197-cycle memory, plus ``BEATS`` plus 3), the figure the
+specification gives for a reserved PARTID, counted from the first free or
+from the AR.
+
+.. list-table:: ``test_mshr_progress``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_foreign_waiting_miss``
+     - Slice 0. PARTID 1 holds all 64 MSHRs with 64 read misses and sends
+       nothing more, and PARTID 2 (no reservation, reset cap) then misses.
+       Its memory read must come after the first of PARTID 1's last R beats
+       at the memory port and within one MSHR lifetime of it. A
+       FLUSH_PARTID of PARTID 2 started at once must reach ``MAINT_DONE``
+       within the walk bound plus one MSHR lifetime
+   * - ``test_reservation_under_stream``
+     - PARTID 1 streams 90 read misses at the reset cap and holds every
+       MSHR when a COMMIT gives PARTID 7 a reservation of 4. Its 4 misses,
+       sent after the apply, must each reach memory within one MSHR lifetime
+       of the later of the AR and the (``NUM_PARTIDS`` + 1)th cycle after
+       the apply. PARTID 1 must go on being served, with at most 60 reads at
+       memory once its MSHRs from before the apply have freed
+   * - ``test_miss_beside_hits``
+     - PARTID 3 streams one-beat read hits from 12 IDs. A miss of PARTID 2
+       with every MSHR free must reach memory within one MSHR lifetime of
+       its AR, and a second one, sent while PARTID 1 holds every MSHR, within
+       one MSHR lifetime of the first free. Hits must be accepted while each
+       miss waits
+   * - ``test_write_through_without_token``
+     - PARTID 1 has ``WB_BW`` at ``RATE`` 1 and ``BURST`` 1 and spends its
+       token, and its cap of 8 MSHRs is held by slow reads. A write merged
+       into a fill that gets SLVERR, and later a plain write-through, must
+       stay off the memory port until a miss of the line waits for them. A
+       second read of the first line (PARTID 1, at its cap) and a read of
+       the second by PARTID 2 must then see their writes reach memory before
+       PARTID 1 could hold a token again, return the written bytes, and reach
+       memory within one MSHR lifetime of the later of the write's B and the
+       first free. ``WRITEBACK`` and ``UNREGULATED`` must end at 3 and 2
+   * - ``test_no_mshr_needed``
+     - PARTID 1 holds all 64 MSHRs with 600-cycle reads. A read hit, a write
+       hit, a whole-line write miss and a partial write miss of PARTID 2 must
+       all get their response, and the write-through must reach memory,
+       before the first of those MSHRs frees, because none of them needs one
 .. list-table:: ``test_regulation``
    :header-rows: 1
    :widths: 32 68

@@ -29,6 +29,7 @@ BUILDS = [
             "test_r_stall",
             "test_fill_targets",
             "test_fill_giveway",
+            "test_mshr_progress",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
