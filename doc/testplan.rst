@@ -606,12 +606,18 @@ from the AR.
        FLUSH_PARTID of PARTID 2 started at once must reach ``MAINT_DONE``
        within the walk bound plus one MSHR lifetime
    * - ``test_reservation_under_stream``
-     - PARTID 1 streams 90 read misses at the reset cap and holds every
-       MSHR when a COMMIT gives PARTID 7 a reservation of 4. Its 4 misses,
+     - PARTID 1 keeps 90 read misses open at the reset cap, each reader
+       starting its next line in the next set as its last one returns, and
+       holds every MSHR when a COMMIT gives PARTID 7 a reservation of 4. Its 4 misses,
        sent after the apply, must each reach memory within one MSHR lifetime
        of the later of the AR and the (``NUM_PARTIDS`` + 1)th cycle after
        the apply. PARTID 1 must go on being served, with at most 60 reads at
        memory once its MSHRs from before the apply have freed
+   * - ``test_own_waiters_crowded_sets``
+     - PARTID 1 sends 90 read misses at once from 30 IDs, 30 lines in each of
+       three sets, so that 26 wait beyond the pool among fills of their own
+       sets. The first of them must reach memory within one MSHR lifetime of
+       the first free. The test prints how long after the 64th free it came
    * - ``test_miss_beside_hits``
      - PARTID 3 streams one-beat read hits from 12 IDs. A miss of PARTID 2
        with every MSHR free must reach memory within one MSHR lifetime of

@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import TestFailure, run  # noqa: E402
 from dv.model import axi  # noqa: E402
-from test_reservations import flood, mshr_field  # noqa: E402
+from test_reservations import mshr_field  # noqa: E402
 
 MSHRS = 64
 MEMORY_LATENCY = 197
@@ -141,13 +141,42 @@ async def test_foreign_waiting_miss(dut):
 
 
 # A reservation committed while another PARTID holds every MSHR
+def upstream_reads_of(bench, partid, slice_index=0):
+    return sum(1 for queue in bench.monitor.ports[slice_index].reads.values() for t in queue
+               if t.user & 0x1F == partid)
+
+
+async def steady_misses(bench, partid, ids, per_id, stop, first_tag=1000):
+    """len(ids) x per_id readers, each starting its next miss as its last one returns.
+
+    Consecutive lines go to consecutive sets. Readers that all start in the same
+    few sets pile up fills there, and in srv the waiting misses then stopped for
+    about 150 cycles after the first free, which would hide the apply."""
+    port = bench.ports[0]
+    sets = bench.variant.sets - 64
+    served = [0]
+    readers = len(ids) * per_id
+
+    async def reader(ident, lane):
+        count = 0
+        while not stop:
+            line = (count * per_id + lane) * len(ids) + ident - ids[0] + readers
+            addr = bench.address(0, line % sets, first_tag + line // sets)
+            await port.read(addr, 64, arid=ident, partid=partid)
+            served[0] += 1
+            count += 1
+
+    tasks = [cocotb.start_soon(reader(ident, lane)) for ident in ids for lane in range(per_id)]
+    return tasks, served
+
+
 async def reservation_under_stream(bench):
     reserve = 4
     v = bench.variant
     await set_config(bench, p1=dict(outstanding=(32 << 16) | 96))
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
     stop = []
-    tasks, served = await flood(bench, 0, HOLDER, range(30), 3, stop)
+    tasks, served = await steady_misses(bench, HOLDER, range(30), 3, stop)
     await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS, limit=2000,
                       what=f"PARTID {HOLDER} holding all {MSHRS} MSHRs")
     await bench.cycles(MEMORY_LATENCY)
@@ -158,6 +187,10 @@ async def reservation_under_stream(bench):
     applied = bench.cycle()
     governs = applied + v.num_partids + 1
     held_at_apply = len(reads_at_memory(bench, HOLDER))
+    wanted_at_apply = upstream_reads_of(bench, HOLDER)
+    if wanted_at_apply <= MSHRS:
+        raise TestFailure(f"PARTID {HOLDER} had only {wanted_at_apply} reads open at the apply, so it did not "
+                          f"want every MSHR")
 
     # four misses of the reserved PARTID, each against one MSHR lifetime
     start = bench.cycle()
@@ -167,14 +200,10 @@ async def reservation_under_stream(bench):
     for event in events:
         await event.wait()
     ready = max(start, governs)
-    waits = []
-    for addr in addresses:
-        issued = first_memory_read(bench, addr, RESERVED)
-        if issued is None:
-            bench.expect(False, f"read {addr:#x} of PARTID {RESERVED} never reached memory")
-            continue
-        waits.append(issued - ready)
-    last_reserved = max(first_memory_read(bench, addr, RESERVED) or 0 for addr in addresses)
+    issued = [first_memory_read(bench, addr, RESERVED) for addr in addresses]
+    for addr, cycle in zip(addresses, issued):
+        bench.expect(cycle is not None, f"read {addr:#x} of PARTID {RESERVED} never reached memory")
+    issued = [cycle for cycle in issued if cycle is not None]
 
     # the stream goes on, within the pool the reservation leaves
     served_then = served[0]
@@ -191,15 +220,17 @@ async def reservation_under_stream(bench):
     for task in tasks:
         await task
     bound = lifetime(bench)
-    report(bench, f"reservation under a stream ({v.name}): PARTID {HOLDER} held {held_at_apply} at the apply; "
-                  f"PARTID {RESERVED} waited {min(waits, default=None)} to {max(waits, default=None)} cycles "
-                  f"for its memory reads from the later of its requests and the reservation governing "
-                  f"(bound {bound}); PARTID {HOLDER} issued {len(after)} reads later, at most {most} "
+    report(bench, f"reservation under a stream ({v.name}): PARTID {HOLDER} had {wanted_at_apply} reads open and "
+                  f"{held_at_apply} at memory when the apply was seen; PARTID {RESERVED}'s reads reached memory "
+                  f"{min(issued, default=0) - start} to {max(issued, default=0) - start} cycles after it sent "
+                  f"them, the bound is {ready + bound - start} ({bound} after the later of that and the "
+                  f"reservation governing); PARTID {HOLDER} issued {len(after)} reads later, at most {most} "
                   f"outstanding, {served[0] - served_then} served after the reserved reads")
-    bench.expect(waits and max(waits) <= bound, f"a read of PARTID {RESERVED} waited {max(waits, default=None)} "
-                                                f"cycles for its MSHR, more than one MSHR lifetime ({bound})")
+    late = max(issued, default=ready) - ready
+    bench.expect(late <= bound, f"a read of PARTID {RESERVED} reached memory {late} cycles after the later of its "
+                                f"request and the reservation governing, more than one MSHR lifetime ({bound})")
     bench.expect(len(after) > 0 and served[0] > served_then,
-                 f"PARTID {HOLDER} made no progress after the reserved reads (last at {last_reserved})")
+                 f"PARTID {HOLDER} made no progress after the reserved reads")
     bench.expect(most <= MSHRS - reserve, f"PARTID {HOLDER} had {most} line reads outstanding once the "
                                           f"reservation of {reserve} governed, the pool holds "
                                           f"{MSHRS - reserve}")
@@ -208,6 +239,46 @@ async def reservation_under_stream(bench):
 @cocotb.test()
 async def test_reservation_under_stream(dut):
     await run(dut, reservation_under_stream, budget=60000)
+
+
+# Misses of the holder itself wait beyond the pool, in sets crowded with fills
+async def own_waiters_crowded_sets(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    ids, depth, sets = 30, 3, 3
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    await set_config(bench, p1=dict(outstanding=(32 << 16) | 96))
+
+    # ids x depth misses, a tenth of a set's lines per ID, all sent at once
+    start = bench.cycle()
+    events = [port.start_read(bench.address(0, 200 + k % sets, 40 + ident + ids * (k // sets)), 64,
+                              arid=ident, partid=HOLDER)
+              for ident in range(ids) for k in range(depth)]
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS, limit=2000,
+                      what=f"PARTID {HOLDER} holding all {MSHRS} MSHRs")
+    await bench.until(lambda: len(memory_reads_of(bench, HOLDER, start)) > MSHRS, limit=4 * lifetime(bench),
+                      what=f"a memory read of the misses of PARTID {HOLDER} beyond the pool")
+    freed = first_free(bench, start)
+    issued = sorted(q["cycle"] for q in memory_reads_of(bench, HOLDER, start))
+    waited = issued[MSHRS] - freed
+    for event in events:
+        await event.wait()
+    issued = sorted(q["cycle"] for q in memory_reads_of(bench, HOLDER, start))
+    last_free = sorted(q["last_r_cycle"] for q in memory_reads_of(bench, HOLDER, start))[MSHRS - 1]
+    refusals = await bench.apb.counter(0, HOLDER, "NACK")
+    bound = lifetime(bench)
+    report(bench, f"own waiters in crowded sets ({v.name}): the first read beyond the pool reached memory "
+                  f"{waited} cycles after the first free (bound {bound}) and {freed + waited - last_free} after "
+                  f"the 64th, the last of the {ids * depth} {issued[-1] - freed} cycles after the first free; "
+                  f"NACK of PARTID {HOLDER} reads {refusals}")
+    bench.expect(len(issued) == ids * depth, f"{len(issued)} memory reads for {ids * depth} distinct lines")
+    bench.expect(waited <= bound, f"PARTID {HOLDER}'s waiting misses reached memory {waited} cycles after an "
+                                  f"MSHR freed, more than one MSHR lifetime ({bound})")
+
+
+@cocotb.test()
+async def test_own_waiters_crowded_sets(dut):
+    await run(dut, own_waiters_crowded_sets, budget=20000)
 
 
 # A miss beside a stream of one-beat read hits
