@@ -619,6 +619,20 @@ Verification and implementation not done
        bank queues' order rules, which the give-way does not change.
        The top-level tests cannot place a hit exactly on a fill's port turn
        or grant cycle, and sweep offsets instead.
+   * - The specification gives no bound on how soon a miss refused for
+       want of an MSHR is retried once one is free, so the MSHR progress
+       tests (``test_mshr_progress``) bound it by one MSHR lifetime. In
+       srv, ``test_own_waiters_crowded_sets`` sees the first of 26 waiting
+       misses, all of one PARTID in three crowded sets, reach memory 159
+       cycles after the first MSHR freed, 33 cycles after the 64th free,
+       with 8 refusals counted (``make test VARIANT=srv
+       TESTS=test_own_waiters_crowded_sets``). Edge takes 21 cycles. Every
+       other wait that these tests measure is 20 cycles or less after the
+       first free.
+     - The cause was not investigated. The 90 lines of three sets are
+       more than their 48 ways, so the waiting misses may have waited for
+       ways of their sets rather than for MSHRs. A bound in the
+       specification would let a test fail on it.
    * - A T0 grace for fill passes (reads of a set may pass a fill of it
        that has waited fewer than four cycles) was reviewed and not built
        (design review, Fills giving way at the data banks, B1 and B2).
