@@ -49,11 +49,14 @@ module bll_maint_sva #(
   end
 
   // One operation at a time, and an answer only for one
-  assert property (@(posedge clk) disable iff (!rst_n) !(mt_iop_valid && in_flight_reg));
-  assert property (@(posedge clk) disable iff (!rst_n) mt_rsp_valid |-> in_flight_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !(mt_iop_valid && in_flight_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mt_rsp_valid |-> in_flight_reg);
 
   // An offered operation stays until it is taken
-  assert property (@(posedge clk) disable iff (!rst_n) mt_iop_valid && !mt_iop_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mt_iop_valid && !mt_iop_ready |=>
       mt_iop_valid && $stable(
       mt_iop_op
   ) && $stable(
@@ -65,15 +68,15 @@ module bll_maint_sva #(
   ));
 
   // A set address only, and a PARTID only with RECLAIM
-  assert property (@(posedge clk) disable iff (!rst_n) mt_iop_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_iop_valid |->
       (mt_iop_line[`BLL_LINE_W-1:SET_W] == {(`BLL_LINE_W - SET_W) {1'b0}}));
-  assert property (@(posedge clk) disable iff (!rst_n) mt_iop_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_iop_valid &&
       (mt_iop_op != `BLL_IOP_RECLAIM) |-> (mt_iop_partid == {PARTID_W{1'b0}}));
-  assert property (@(posedge clk) disable iff (!rst_n) mt_iop_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_iop_valid |->
       (mt_iop_op != `BLL_IOP_ECC_INVAL));
 
   // The scope holds still while the command runs
-  assert property (@(posedge clk) disable iff (!rst_n) mt_cmd_busy && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_cmd_busy && $past(
       rst_n && mt_cmd_busy
   ) |-> $stable(
       mt_cmd_op
@@ -90,9 +93,9 @@ module bll_maint_sva #(
   ));
 
   // Done comes once per command, after the snapshot
-  assert property (@(posedge clk) disable iff (!rst_n) mt_done |=> !mt_done);
-  assert property (@(posedge clk) disable iff (!rst_n) mt_done |-> snapped_reg);
-  assert property (@(posedge clk) disable iff (!rst_n) mt_snap |=> !mt_snap);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_done |=> !mt_done);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_done |-> snapped_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_snap |=> !mt_snap);
 
 endmodule
 

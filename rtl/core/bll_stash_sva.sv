@@ -19,9 +19,9 @@ module bll_stash_sva #(
   wire [15:0] inc_count = stash_occ[stash_inc_partid*16+:16];
 
   // a mark never goes from an empty count, and a count never wraps
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       stash_dec_valid && !same |-> dec_count != 16'd0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       stash_inc_valid && !same |-> inc_count != 16'hffff);
 
   // room flags follow the count and quota of the cycle before

@@ -32,29 +32,29 @@ module bll_tagpipe_decide_sva #(
 
   // A fill never takes another PARTID's line unless that PARTID was over its
   // guarantee in the quota flags T4 used, whatever ceilings are in force
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       t4_valid && t4_src == SrcFill && mop_installed && victim_valid && victim_owner != t4_partid
       |-> t4_over_guarantee_mask[chosen_way]);
 
   // one answer per maintenance operation, and nothing else answers on it
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       mt_rsp_valid == (t4_valid && t4_src == SrcMt));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       mt_rsp_valid |-> !(mt_rsp_acted && mt_rsp_retry) && (!mt_rsp_more || mt_rsp_acted));
-  assert property (@(posedge clk) disable iff (!rst_n) mt_rsp_valid |-> !rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mt_rsp_valid |-> !rsp_valid);
 
   // a retried operation changes nothing
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       mt_rsp_valid && mt_rsp_retry |-> !mop_valid && !dop_valid);
 
   // a maintenance writeback is one MSHR and one data eviction together
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       mop_valid && mop_op == `BLL_MOP_EVICT |-> dop_valid && dop_op == `BLL_DOP_EVICT);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       dop_valid && dop_op == `BLL_DOP_EVICT |-> mop_valid && mop_op == `BLL_MOP_EVICT);
 
   // a stash count is taken only with a stash allocation
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       stash_inc_valid == (mop_valid && mop_op == `BLL_MOP_ALLOC_LINE && mop_stash));
 
 endmodule

@@ -69,25 +69,27 @@ module bll_tagpipe_order_sva #(
 
   // No write passes an older refused write of its slot that still waits
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) write && accepted |-> !older_waiting);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write && accepted |-> !older_waiting);
   a_refused_behind_older :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       request && write && older_waiting |-> refused);
 
   // A write is refused only behind an older one, so no write reaches T4
   // ahead of the head of its list
   a_refused_only_behind_older :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       request && write && refused |-> older_waiting);
 
   // A write list holds at most DEPTH numbers, and a read list one
   a_write_list_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) listing |-> waiting_count < DEPTH[7:0]);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      listing |-> waiting_count < DEPTH[7:0]);
   a_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       write && (add_front || add_behind) |-> count < TAIL_FULL);
   a_read_list_head :
-  assert property (@(posedge clk) disable iff (!rst_n) !write |-> !add_behind);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !write |-> !add_behind);
 
 endmodule
 

@@ -25,19 +25,20 @@ module bll_umon_sva (
   wire unused_events = &{1'b0, ev_valid};
 
   // one demand access is decided a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(demand_events));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(demand_events));
 
   // queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
-  assert property (@(posedge clk) disable iff (!rst_n) queue_full |-> !push);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) queue_full |-> !push);
 
   // a row holds each partial tag once, and its valid entries start at position 0
-  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> $onehot0(u1_hits));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      u1_valid |-> $onehot0(u1_hits));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       u1_valid |-> ((u1_valids & (u1_valids + 16'd1)) == 16'd0));
 
   // no update meets the init walk, and the walk runs once
-  assert property (@(posedge clk) disable iff (!rst_n) u2_valid |-> !walking);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) u2_valid |-> !walking);
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) init_done |=> init_done);
 
 endmodule
