@@ -36,7 +36,7 @@ module bll_stash_sva #(
       reg [4:0] expected_reg;
       reg armed_reg;
 
-      // explicit history, because $past under disable iff samples only when enabled
+      // last cycle's expectation, checked only when that cycle was out of reset
       always @(posedge clk) begin
         expected_reg <= expected;
         armed_reg <= rst_n;
