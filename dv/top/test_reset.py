@@ -143,10 +143,12 @@ async def reset_one_cycle_mid_traffic(bench):
         written = await write
         bench.expect(result.resp == axi.OKAY, f"round {round_index}: first read after the reset got {result.resp}")
         bench.expect(written.resp == axi.OKAY, f"round {round_index}: first write after the reset got {written.resp}")
-        accepted = [t.ar_cycle - release for t in bench.read_log if t.addr == first_read and t.ar_cycle >= release]
-        bench.expect(accepted and v.init_cycles <= accepted[0] <= v.init_cycles + 8 + 2,
-                     f"round {round_index}: first AR accepted {accepted[:1]} cycles after the reset, "
-                     f"the walk takes {v.init_cycles} + 8")
+        for kind, log in (("AR", [t.ar_cycle for t in bench.read_log if t.addr == first_read]),
+                          ("AW", [t.aw_cycle for t in bench.monitor.aw_log if t.addr == first_write])):
+            accepted = [cycle - release for cycle in log if cycle >= release]
+            bench.expect(accepted and v.init_cycles <= accepted[0] <= v.init_cycles + 8 + 2,
+                         f"round {round_index}: first {kind} accepted {accepted[:1]} cycles after the reset, "
+                         f"the walk takes {v.init_cycles} + 8")
         status = await bench.apb.read(bench.regs.STATUS)
         bench.expect(bool(status & bench.regs.STATUS_INIT_DONE), f"round {round_index}: STATUS {status:#x} "
                                                                    f"lacks INIT_DONE after the first access")
