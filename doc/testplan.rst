@@ -473,9 +473,12 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
        the end. A bound checker that fires fails the run
    * - ``test_one_cycle_reset_checkers``
      - Four resets of exactly one clock edge, each at a different point of
-       traffic on every slice, with the bound checkers on. After each one
-       ``STATUS.INIT_DONE`` is clear, ``PART_CFG`` is back at its reset value
-       and the walk ends, then traffic runs against the memory image
+       traffic on every slice, with the bound checkers on. Each round first
+       applies a configuration, and in the second round the reset comes
+       while a further COMMIT is pending. After each reset
+       ``STATUS.INIT_DONE`` is clear, the shadow and active ``PART_CFG`` are
+       back at their reset values, ``COMMIT`` reads 0 and the walk ends, then
+       traffic runs against the memory image
    * - ``test_apb_during_init``
      - Global registers answer during the walk, slice-local reads wait for it,
        every access then within 64 cycles

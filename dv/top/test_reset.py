@@ -317,9 +317,12 @@ async def one_cycle_resets(bench):
     slices = bench.slices
 
     # Each round resets at a different point of the traffic. More tags than ways in
-    # eight sets keep fills, evictions and writebacks going on every slice.
-    for settle in (700, 433, 518, 611):
+    # eight sets keep fills, evictions and writebacks going on every slice. The
+    # configuration is applied first, so the reset must clear the active copy too.
+    for round_index, settle in enumerate((700, 433, 518, 611)):
+        await bench.set_epoch(64)
         await bench.configure(3, weight=7, ceiling=4096)
+        await bench.commit()
         for index in slices:
             bench.memory[index].set_latency(read=(20, 120), write=(10, 80))
         stop = []
@@ -335,6 +338,13 @@ async def one_cycle_resets(bench):
         for index in slices:
             bench.model.disturb(index, "reset")
 
+        # In the second round the reset comes while a COMMIT is pending
+        if round_index == 1:
+            await bench.apb.set_part_cfg(3, "WEIGHT", 5)
+            await bench.apb.commit()
+            status = await bench.apb.read(r.COMMIT)
+            bench.expect(status & r.COMMIT_PENDING, f"COMMIT {status:#x} not pending before the reset")
+
         # rst_n is sampled low at exactly one clock edge
         await bench.reset(1)
         for worker in workers:
@@ -343,8 +353,12 @@ async def one_cycle_resets(bench):
         bench.expect(low == 1, f"rst_n was low at {low} clock edges, not one")
         status = await bench.apb.read(r.STATUS)
         bench.expect(not status & r.STATUS_INIT_DONE, "STATUS.INIT_DONE set right after a one-cycle reset")
-        value = await bench.apb.part_cfg(3, "WEIGHT")
-        bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} after a one-cycle reset")
+        for active in (False, True):
+            value = await bench.apb.part_cfg(3, "WEIGHT", active=active)
+            bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} (active {active}) "
+                                                       f"after a one-cycle reset")
+        status = await bench.apb.read(r.COMMIT)
+        bench.expect(status == 0, f"COMMIT {status:#x} after a one-cycle reset")
         await bench.wait_init()
         bench.model.config.reset()
 
