@@ -143,10 +143,12 @@ async def reset_one_cycle_mid_traffic(bench):
         written = await write
         bench.expect(result.resp == axi.OKAY, f"round {round_index}: first read after the reset got {result.resp}")
         bench.expect(written.resp == axi.OKAY, f"round {round_index}: first write after the reset got {written.resp}")
-        accepted = [t.ar_cycle - release for t in bench.read_log if t.addr == first_read and t.ar_cycle >= release]
-        bench.expect(accepted and v.init_cycles <= accepted[0] <= v.init_cycles + 8 + 2,
-                     f"round {round_index}: first AR accepted {accepted[:1]} cycles after the reset, "
-                     f"the walk takes {v.init_cycles} + 8")
+        for kind, log in (("AR", [t.ar_cycle for t in bench.read_log if t.addr == first_read]),
+                          ("AW", [t.aw_cycle for t in bench.monitor.aw_log if t.addr == first_write])):
+            accepted = [cycle - release for cycle in log if cycle >= release]
+            bench.expect(accepted and v.init_cycles <= accepted[0] <= v.init_cycles + 8 + 2,
+                         f"round {round_index}: first {kind} accepted {accepted[:1]} cycles after the reset, "
+                         f"the walk takes {v.init_cycles} + 8")
         status = await bench.apb.read(bench.regs.STATUS)
         bench.expect(bool(status & bench.regs.STATUS_INIT_DONE), f"round {round_index}: STATUS {status:#x} "
                                                                    f"lacks INIT_DONE after the first access")
@@ -315,9 +317,12 @@ async def one_cycle_resets(bench):
     slices = bench.slices
 
     # Each round resets at a different point of the traffic. More tags than ways in
-    # eight sets keep fills, evictions and writebacks going on every slice.
-    for settle in (700, 433, 518, 611):
+    # eight sets keep fills, evictions and writebacks going on every slice. The
+    # configuration is applied first, so the reset must clear the active copy too.
+    for round_index, settle in enumerate((700, 433, 518, 611)):
+        await bench.set_epoch(64)
         await bench.configure(3, weight=7, ceiling=4096)
+        await bench.commit()
         for index in slices:
             bench.memory[index].set_latency(read=(20, 120), write=(10, 80))
         stop = []
@@ -333,6 +338,13 @@ async def one_cycle_resets(bench):
         for index in slices:
             bench.model.disturb(index, "reset")
 
+        # In the second round the reset comes while a COMMIT is pending
+        if round_index == 1:
+            await bench.apb.set_part_cfg(3, "WEIGHT", 5)
+            await bench.apb.commit()
+            status = await bench.apb.read(r.COMMIT)
+            bench.expect(status & r.COMMIT_PENDING, f"COMMIT {status:#x} not pending before the reset")
+
         # rst_n is sampled low at exactly one clock edge
         await bench.reset(1)
         for worker in workers:
@@ -341,8 +353,12 @@ async def one_cycle_resets(bench):
         bench.expect(low == 1, f"rst_n was low at {low} clock edges, not one")
         status = await bench.apb.read(r.STATUS)
         bench.expect(not status & r.STATUS_INIT_DONE, "STATUS.INIT_DONE set right after a one-cycle reset")
-        value = await bench.apb.part_cfg(3, "WEIGHT")
-        bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} after a one-cycle reset")
+        for active in (False, True):
+            value = await bench.apb.part_cfg(3, "WEIGHT", active=active)
+            bench.expect(value == r.PART_WEIGHT_RESET, f"PART_CFG[3].WEIGHT {value:#x} (active {active}) "
+                                                       f"after a one-cycle reset")
+        status = await bench.apb.read(r.COMMIT)
+        bench.expect(status == 0, f"COMMIT {status:#x} after a one-cycle reset")
         await bench.wait_init()
         bench.model.config.reset()
 
