@@ -79,10 +79,12 @@ HOLD_MARGIN = 10
 endif
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 
-# bll_pctl_curve is placed at 50% utilization for a shorter clock tree. At
-# 40% repair after clock tree synthesis ran out of hold buffers at -52 ps on
-# the slice words it takes straight from its inputs (RSZ-0060).
-ifeq ($(PNR_BLOCK),bll_pctl_curve)
+# bll_pctl_curve and bll_tagpipe_admit are placed at 50% utilization for a
+# shorter clock tree. At 40% repair after clock tree synthesis ran out of hold
+# buffers (RSZ-0060), in bll_pctl_curve at -52 ps on the slice words it takes
+# straight from its inputs and in bll_tagpipe_admit at -79 ps after 3,774
+# buffers.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit),)
 export CORE_UTILIZATION = 50
 endif
 
