@@ -63,9 +63,10 @@ endif
 # endpoints below 20 ps in bll_pctl_curve, 3,414 in bll_tagpipe_wq and 2,843
 # in bll_tagpipe_admit). With the 20 ps margin, repair after clock tree
 # synthesis runs out of hold buffers on each of them (RSZ-0060 at 20% of the
-# instances). bll_pctl_update has 517 endpoints fed straight from its inputs,
-# which start at the 102 ps hand-over, and runs out at 20 ps and at zero.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_pctl_update),)
+# instances), and on bll_tagpipe_compare at -39 ps after 1,915 buffers.
+# bll_pctl_update has 517 endpoints fed straight from its inputs, which start
+# at the 102 ps hand-over, and runs out at 20 ps and at zero.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_tagpipe_compare bll_pctl_update),)
 HOLD_MARGIN = 0
 endif
 
@@ -79,12 +80,13 @@ HOLD_MARGIN = 10
 endif
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 
-# bll_pctl_curve and bll_tagpipe_admit are placed at 50% utilization for a
-# shorter clock tree. At 40% repair after clock tree synthesis ran out of hold
-# buffers (RSZ-0060), in bll_pctl_curve at -52 ps on the slice words it takes
-# straight from its inputs and in bll_tagpipe_admit at -79 ps after 3,774
-# buffers.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit),)
+# bll_pctl_curve, bll_tagpipe_admit and bll_tagpipe_compare are placed at 50%
+# utilization for a shorter clock tree. At 40% repair after clock tree
+# synthesis ran out of hold buffers (RSZ-0060), in bll_pctl_curve at -52 ps on
+# the slice words it takes straight from its inputs, in bll_tagpipe_admit at
+# -79 ps after 3,774 buffers and in bll_tagpipe_compare at -39 ps after 1,915
+# buffers (margin 20 ps).
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare),)
 export CORE_UTILIZATION = 50
 endif
 
