@@ -80,13 +80,13 @@ HOLD_MARGIN = 10
 endif
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 
-# bll_pctl_curve, bll_tagpipe_admit and bll_tagpipe_compare are placed at 50%
-# utilization for a shorter clock tree. At 40% repair after clock tree
-# synthesis ran out of hold buffers (RSZ-0060), in bll_pctl_curve at -52 ps on
-# the slice words it takes straight from its inputs, in bll_tagpipe_admit at
-# -79 ps after 3,774 buffers and in bll_tagpipe_compare at -39 ps after 1,915
-# buffers (margin 20 ps).
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare),)
+# These blocks are placed at 50% utilization for a shorter clock tree. At 40%
+# repair after clock tree synthesis ran out of hold buffers (RSZ-0060), in
+# bll_pctl_curve at -52 ps on the slice words it takes straight from its
+# inputs, in bll_tagpipe_admit at -79 ps after 3,774 buffers, in
+# bll_tagpipe_wq at -86 ps after 3,056 buffers and in bll_tagpipe_compare at
+# -39 ps after 1,915 buffers (margin 20 ps).
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq),)
 export CORE_UTILIZATION = 50
 endif
 
