@@ -115,6 +115,16 @@ ifeq ($(PNR_BLOCK),bll_tagpipe_wq)
 export VERILOG_TOP_PARAMS = SET_W 8
 endif
 
+# bll_regs keeps a configuration row and two instruction counts per PARTID,
+# and the flow's synthesis gives 34,337 cells at 8 PARTIDs with 8 slices and
+# 33,091 with 4 slices. It runs with 4 PARTIDs and the srv 8 slices (22,787
+# cells). Its outputs into the slices that carry no PARTID row (cfg_apply,
+# cfg_epoch, the cfg_rd_* and mt_* ports) come from the same flops and logic
+# at any PARTID count, and cfg_shadow carries 4 of the 32 srv rows.
+ifeq ($(PNR_BLOCK),bll_regs)
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 PARTID_W 2
+endif
+
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
 # apart. The flow's synthesis gives 67,931 cells at 32 PARTIDs and still
 # 66,260 at 16, because its count rows then come to 4,096 bits, which it keeps
