@@ -331,6 +331,24 @@ pnr_ring:
 	test $$status -eq 0 || { echo "ERROR: see $$dir/ring.log"; exit 1; }; \
 	test $$(grep -c '^ring ' $$dir/ring.log) -eq 2 || { echo "ERROR: figures missing in $$dir/ring.log"; exit 1; }
 
+# Worst hold slack of a routed block's outputs per corner, and of each port
+# named in PNR_PORTS (make pnr_out_hold PNR_BLOCKS=bll_regs PNR_PORTS="cfg_apply cfg_epoch")
+PNR_PORTS ?=
+.PHONY: pnr_out_hold
+pnr_out_hold:
+	@set -e; \
+	for block in $(PNR_BLOCKS); do \
+	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/6_final.odb || { echo "ERROR: $$block has no routed layout in $(PNR_DIR)"; exit 1; }; \
+	  echo "pnr_out_hold $$block"; \
+	  TMPDIR=/tmp PNR_PORTS="$(PNR_PORTS)" env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/output_hold.tcl RUN_LOG_NAME_STEM=output_hold run > $(PNR_DIR)/$$block/out_hold.log 2>&1 \
+	    || { echo "ERROR: see $(PNR_DIR)/$$block/out_hold.log"; exit 1; }; \
+	  grep '^out_hold' $(PNR_DIR)/$$block/out_hold.log | sed "s/^/$$block /"; \
+	  test $$(grep -c '^out_hold ' $(PNR_DIR)/$$block/out_hold.log) -eq 2 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/out_hold.log"; exit 1; }; \
+	  test $$(grep -c '^out_hold_port ' $(PNR_DIR)/$$block/out_hold.log) -eq $$((2 * $(words $(PNR_PORTS)))) || { echo "ERROR: port figures missing in $(PNR_DIR)/$$block/out_hold.log"; exit 1; }; \
+	done
+
 # Endpoints per corner below 0, 2 and 20 ps of hold slack on the flow's
 # synthesized netlist with ideal clocks, from the folders of make pnr
 .PHONY: pnr_hold
