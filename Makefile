@@ -331,16 +331,36 @@ pnr_ring:
 	test $$status -eq 0 || { echo "ERROR: see $$dir/ring.log"; exit 1; }; \
 	test $$(grep -c '^ring ' $$dir/ring.log) -eq 2 || { echo "ERROR: figures missing in $$dir/ring.log"; exit 1; }
 
+# The same figures after clock tree synthesis, with parasitics estimated from
+# placement, for a run that stopped in global routing
+.PHONY: pnr_cts
+pnr_cts:
+	@set -e; \
+	for block in $(PNR_BLOCKS); do \
+	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/4_cts.odb || { echo "ERROR: $$block has no clock tree in $(PNR_DIR)"; exit 1; }; \
+	  echo "pnr_cts $$block"; \
+	  TMPDIR=/tmp BLL_STAGE=cts env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/grt_figures.tcl RUN_LOG_NAME_STEM=cts_figures run > $(PNR_DIR)/$$block/cts.log 2>&1 \
+	    || { echo "ERROR: see $(PNR_DIR)/$$block/cts.log"; exit 1; }; \
+	  grep '^cts ' $(PNR_DIR)/$$block/cts.log | sed "s/^cts /$$block /"; \
+	  test $$(grep -c '^cts ' $(PNR_DIR)/$$block/cts.log) -eq 6 || { echo "ERROR: figures missing in $(PNR_DIR)/$$block/cts.log"; exit 1; }; \
+	done
+
 # Worst hold slack of a routed block's outputs per corner, and of each port
-# named in PNR_PORTS (make pnr_out_hold PNR_BLOCKS=bll_regs PNR_PORTS="cfg_apply cfg_epoch")
+# named in PNR_PORTS (make pnr_out_hold PNR_BLOCKS=bll_regs PNR_PORTS="cfg_apply cfg_epoch").
+# PNR_STAGE=cts times the clock tree stage instead, with parasitics estimated
+# from placement.
 PNR_PORTS ?=
+PNR_STAGE ?= final
+PNR_STAGE_ODB = $(if $(filter cts,$(PNR_STAGE)),4_cts.odb,6_final.odb)
 .PHONY: pnr_out_hold
 pnr_out_hold:
 	@set -e; \
 	for block in $(PNR_BLOCKS); do \
-	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/6_final.odb || { echo "ERROR: $$block has no routed layout in $(PNR_DIR)"; exit 1; }; \
-	  echo "pnr_out_hold $$block"; \
-	  TMPDIR=/tmp PNR_PORTS="$(PNR_PORTS)" env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
+	  test -f $(PNR_DIR)/$$block/results/asap7/$$block/base/$(PNR_STAGE_ODB) || { echo "ERROR: $$block has no $(PNR_STAGE_ODB) in $(PNR_DIR)"; exit 1; }; \
+	  echo "pnr_out_hold $$block $(PNR_STAGE)"; \
+	  TMPDIR=/tmp PNR_PORTS="$(PNR_PORTS)" BLL_STAGE=$(PNR_STAGE) env -u MAKEFLAGS -u MAKELEVEL make -s -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
 	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
 	    RUN_SCRIPT=$(CURDIR)/syn/pnr/output_hold.tcl RUN_LOG_NAME_STEM=output_hold run > $(PNR_DIR)/$$block/out_hold.log 2>&1 \
 	    || { echo "ERROR: see $(PNR_DIR)/$$block/out_hold.log"; exit 1; }; \

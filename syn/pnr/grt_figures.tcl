@@ -1,7 +1,15 @@
-# Figures of a block after global routing, for a run stopped before the end
+# Figures of a block after global routing, or after clock tree synthesis
+# with BLL_STAGE cts, for a run stopped before the end
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_1_grt.odb 5_1_grt.sdc
-estimate_parasitics -global_routing
+if {[info exists ::env(BLL_STAGE)] && $::env(BLL_STAGE) eq "cts"} {
+    set stage cts
+    load_design 4_cts.odb 4_cts.sdc
+    estimate_parasitics -placement
+} else {
+    set stage grt
+    load_design 5_1_grt.odb 5_1_grt.sdc
+    estimate_parasitics -global_routing
+}
 
 # Cells, leaving out fill, tap and decap cells
 set block [ord::get_db_block]
@@ -13,8 +21,8 @@ foreach inst [$block getInsts] {
         incr cells
     }
 }
-puts "grt cells $cells"
-puts "grt area [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+puts "$stage cells $cells"
+puts "$stage area [format %.1f [expr {[rsz::design_area] * 1e12}]]"
 
 # Worst setup and hold slack per corner
 foreach corner $::env(CORNERS) {
@@ -23,6 +31,6 @@ foreach corner $::env(CORNERS) {
         if {[llength $paths] == 0} {
             error "no $kind path at corner $corner"
         }
-        puts "grt $kind $corner [format %.1f [expr {[[lindex $paths 0] slack] * 1e12}]]"
+        puts "$stage $kind $corner [format %.1f [expr {[[lindex $paths 0] slack] * 1e12}]]"
     }
 }

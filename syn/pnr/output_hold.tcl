@@ -1,8 +1,15 @@
-# Hold slack of the outputs of a routed block, per corner
+# Hold slack of the outputs of a routed block per corner, or of its clock
+# tree stage with BLL_STAGE cts
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+if {[info exists ::env(BLL_STAGE)] && $::env(BLL_STAGE) eq "cts"} {
+    load_design 4_cts.odb 4_cts.sdc
+    set_propagated_clock [all_clocks]
+    estimate_parasitics -placement
+} else {
+    load_design 6_final.odb 6_final.sdc
+    set_propagated_clock [all_clocks]
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+}
 
 set outputs [all_outputs]
 if {[llength $outputs] == 0} {
