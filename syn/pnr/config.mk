@@ -127,6 +127,13 @@ ifeq ($(PNR_BLOCK),bll_regs)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 PARTID_W 2
 endif
 
+# bll_egress keeps a read and a write token bucket per PARTID, and the flow's
+# synthesis gives 38,240 cells at 32 PARTIDs. It runs with 16 PARTIDs (24,798
+# cells) and the other parameters of the srv slice.
+ifeq ($(PNR_BLOCK),bll_egress)
+export VERILOG_TOP_PARAMS = PARTID_W 4
+endif
+
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
 # apart. The flow's synthesis gives 67,931 cells at 32 PARTIDs and still
 # 66,260 at 16, because its count rows then come to 4,096 bits, which it keeps
