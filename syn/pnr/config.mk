@@ -63,11 +63,12 @@ endif
 # endpoints below 20 ps in bll_pctl_curve, 3,414 in bll_tagpipe_wq and 2,843
 # in bll_tagpipe_admit). With the 20 ps margin, repair after clock tree
 # synthesis runs out of hold buffers on each of them (RSZ-0060 at 20% of the
-# instances), on bll_tagpipe_compare at -39 ps after 1,915 buffers and on
-# bll_regs at -42 ps after 4,702 buffers. bll_pctl_update has 517 endpoints
+# instances), on bll_tagpipe_compare at -39 ps after 1,915 buffers, on
+# bll_regs at -42 ps after 4,702 buffers and on bll_egress at -124 ps after
+# 5,360 buffers. bll_pctl_update has 517 endpoints
 # fed straight from its inputs, which start at the 102 ps hand-over, and runs
 # out at 20 ps and at zero.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_tagpipe_compare bll_regs bll_pctl_update),)
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_tagpipe_compare bll_regs bll_egress bll_pctl_update),)
 HOLD_MARGIN = 0
 endif
 
@@ -86,9 +87,10 @@ export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 # bll_pctl_curve at -52 ps on the slice words it takes straight from its
 # inputs, in bll_tagpipe_admit at -79 ps after 3,774 buffers, in
 # bll_tagpipe_wq at -86 ps after 3,056 buffers and in bll_tagpipe_compare at
-# -39 ps after 1,915 buffers and in bll_regs at -42 ps after 4,702 buffers
-# (both at margin 20 ps).
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs),)
+# -39 ps after 1,915 buffers, in bll_regs at -42 ps after 4,702 buffers and
+# in bll_egress at -124 ps after 5,360 buffers (all three at margin 20 ps).
+# At 50% global routing of bll_regs stopped on congestion.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs bll_egress),)
 export CORE_UTILIZATION = 50
 endif
 
