@@ -798,15 +798,20 @@ Verification and implementation not done
        side, but the slice has not been synthesized with these budgets.
      - Only ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl`` was run with the
        new constraints. A slice run takes about an hour.
-   * - Hold between blocks is not met for ``bll_occring`` and
-       ``bll_pctl_update``, and ``bll_pctl_curve`` and ``bll_tagpipe_admit``
-       have no finished run. Both runs of each of the first two, and the
-       first runs of the others, stopped in clock tree synthesis on RSZ-0060,
-       when hold repair had inserted buffers for 20% of the instances
-       (``make pnr PNR_BLOCKS=...``). The slack below is the worst hold
-       slack left at that point, with parasitics estimated from placement.
-       ``bll_pctl_regs`` stopped in the same way at a margin of 20 ps and
-       was routed with every figure met at 10 ps.
+   * - Hold between blocks is not met for ``bll_occring``,
+       ``bll_pctl_update``, ``bll_tagpipe_admit``, ``bll_tagpipe_wq`` and
+       ``bll_egress``. Both runs of each stopped in clock tree synthesis on
+       RSZ-0060, when hold repair had inserted buffers for 20% of the
+       instances (``make pnr PNR_BLOCKS=...``). The slack below is the worst hold slack left at
+       that point, with parasitics estimated from placement, from the flow
+       log (``4_1_cts.log``). These runs stopped before global routing, so
+       ``make pnr_grt`` has no route to read for them. ``bll_pctl_regs``
+       stopped in the same way at a margin of 20 ps and was routed with
+       every figure met at 10 ps. ``bll_pctl_curve`` and
+       ``bll_tagpipe_compare`` were routed at their second run and miss hold
+       at the fast corner by 2 ps (the row on the clock uncertainty below).
+       The second run of ``bll_regs`` repaired hold and stopped in global
+       routing (the row on ``bll_regs`` below).
 
        .. list-table::
           :header-rows: 1
@@ -826,21 +831,51 @@ Verification and implementation not done
           * - ``bll_pctl_curve``
             - 3,264 at 0 ps, -261 ps
             - margin 0 ps, -52 ps after 5,015 buffers (TNS -103 ps)
-            - at 50% utilization, not finished
+            - margin 0 ps at 50% utilization, repaired with 4,380 buffers,
+              routed
           * - ``bll_tagpipe_admit``
             - 2,430 at 0 ps, -133 ps
             - margin 0 ps, -79 ps after 3,774 buffers (TNS -44.0 ns)
-            - not run
+            - margin 0 ps at 50% utilization, -70 ps after 3,730 buffers
+              (TNS -31.1 ns)
+          * - ``bll_tagpipe_wq``
+            - 2,601 at 0 ps, -121 ps
+            - margin 0 ps, -86 ps after 3,056 buffers (TNS -26.1 ns)
+            - margin 0 ps at 50% utilization, -15 ps after 3,033 buffers
+              (TNS -1.8 ns)
+          * - ``bll_tagpipe_compare``
+            - 1,127 at 20 ps, -92 ps
+            - margin 20 ps, -39 ps after 1,915 buffers (TNS -5.8 ns)
+            - margin 0 ps at 50% utilization, repaired with 1,714 buffers,
+              routed
+          * - ``bll_egress``
+            - 3,073 at 20 ps, -165 ps
+            - margin 20 ps, -124 ps after 5,360 buffers (TNS -101.8 ns)
+            - margin 0 ps at 50% utilization, -65 ps after 5,334 buffers
+              (TNS -30.3 ns)
+          * - ``bll_regs``
+            - 3,684 at 20 ps, -162 ps
+            - margin 20 ps, -42 ps after 4,702 buffers (TNS -11.1 ns)
+            - margin 0 ps at 50% utilization, repaired with 3,538 buffers,
+              then stopped in global routing on congestion
 
        Nearly every such endpoint is a flop fed from an input through one
        or two gates: the limit registers of the quota flags in
        ``bll_occring`` (``over_guarantee_limit_reg`` and its kind, from
        ``act_guarantee`` and ``act_ceiling``), the slice words of
        ``bll_pctl_curve``, the allocation and PARTID registers of
-       ``bll_pctl_update`` and the holding registers of
-       ``bll_tagpipe_admit`` (``u_fill_hold`` and ``u_ig_hold``).
-       ``bll_tagpipe_admit`` ran on the tree of commit 22752a6 with this
-       branch's SDC. Repair run again outside the flow, on the saved
+       ``bll_pctl_update``, the holding registers of ``bll_tagpipe_admit``
+       (``u_fill_hold`` and ``u_ig_hold``), the queued tag rows of
+       ``bll_tagpipe_wq`` (``tag_row_reg``, from ``push_tag_row``) and the
+       T3 entry row of ``bll_tagpipe_compare`` (from the row inputs through
+       the ECC correction). In ``bll_egress`` the worst were the write beat
+       queue, which takes ``wbb_rd_data`` from its inputs, and the token
+       bucket levels. ``bll_egress`` ran with 16 PARTIDs on the trees of
+       commits 3ab6b40 and b4219a9. The first run of ``bll_tagpipe_admit``
+       ran on the tree of commit 22752a6 with the SDC of commit f51f00f and
+       the second on the tree of commit 9ddb794. ``bll_tagpipe_wq`` ran on the
+       trees of commits 9ddb794 and a58059d, and ``bll_tagpipe_compare`` on
+       9ddb794 and 0046a75. Repair run again outside the flow, on the saved
        clock tree of ``bll_occring`` and of ``bll_pctl_update`` in an
        OpenROAD session of its own with one thread, repaired every
        endpoint, which was not followed up. A third run of
@@ -848,9 +883,9 @@ Verification and implementation not done
        (``SKIP_CTS_REPAIR_TIMING=1``), stalled at -96 ps on the ring's
        own receiving flop (``ring_out_origin[0]``, the origin bit of
        ``out_origin_reg``) after 4,102 buffers and was stopped. It is not
-       counted as an attempt. ``make pnr_ring`` needs a routed
-       ``bll_occring``, so the ring between two stops has been timed on no
-       layout with hold repaired.
+       counted as an attempt. The ring between two stops has been timed
+       only on a stop laid out without hold repair (the row on the ring
+       below).
      - An input path must be delayed by up to the block's own clock
        insertion delay plus the flop's hold time less 52 ps, at the slow
        corner as well (the row on the hand-over below), and these blocks
@@ -858,11 +893,13 @@ Verification and implementation not done
        the buffer limit. Registering the configuration inputs of
        ``bll_occring``, or a hand-over tied to each block's own clock tree,
        would remove most of these paths. The clock and the port budgets were
-       not relaxed.
-   * - The earlier runs of ``bll_tagpipe_scope``, ``bll_tagpipe_compare``
-       and ``bll_tagpipe_wq`` (the README's table of earlier runs) were timed with an input minimum of 391 ps, which no
-       output check backs, and their hold figures do not hold under the
-       present constraints. ``bll_tagpipe_decide`` was stopped in global
+       not relaxed, and no block had a third run.
+   * - The one routed layout of ``bll_tagpipe_wq`` (the README's table of
+       earlier runs) was timed with an input minimum of 391 ps, which no
+       output check backs, and its hold figures do not hold under the
+       present constraints. ``bll_tagpipe_scope`` and
+       ``bll_tagpipe_compare`` were laid out again with the present
+       constraints, which replaces their earlier rows. ``bll_tagpipe_decide`` was stopped in global
        placement to free the machine for ``bll_occring``. The table gives
        the figures of ``make pnr_grt`` after global routing of another
        stopped run of that time, with parasitics estimated from the route
@@ -905,6 +942,8 @@ Verification and implementation not done
        135 ps at the slow corner and 90 ps at the fast corner, from
        ``init_done`` straight to ``mt_iop_ready``, which in the slice goes
        to ``bll_maint``, and its flop-to-flop paths had 740 ps to spare.
+       Its second run ended setup repair in clock tree synthesis at -149 ps
+       on the same output.
      - The shared-port rule of the SDC matches ports by name, and a unit
        laid out alone cannot tell a slice port from a slice net. Both ends
        of the path then get half a cycle, which leaves nothing for the
@@ -942,9 +981,17 @@ Verification and implementation not done
        to it, and the pass ran out of buffers on the other endpoints first.
      - A separate, smaller hold uncertainty would change the hold check of
        every block and of synthesis, so it was not brought in. With the
-       margin at zero, repair after clock tree synthesis of
-       ``bll_pctl_curve`` inserted 297 buffers for 203 endpoints, and the
-       routed block misses by 9 ps (above).
+       margin at zero and 50% utilization, repair after clock tree
+       synthesis inserted 4,380 buffers for 2,576 endpoints in
+       ``bll_pctl_curve`` and 1,714 for 988 in ``bll_tagpipe_compare``, and
+       repair after global routing ended above zero in both. With the
+       parasitics extracted after detailed routing they miss at the fast
+       corner (``make pnr``), ``bll_pctl_curve`` by 1.9 ps from
+       ``running_reg[28]`` through three gates into the write data of a
+       fakeregfile_32x46 tile of the curve RAM, whose one timing view asks
+       for 50 ps of hold at both corners, and ``bll_tagpipe_compare`` by
+       2.4 ps from ``t3_entries[253]`` straight into ``t4_entries[253]``.
+       Both have had their two runs and are listed misses.
    * - The fast-corner library of the simple cells
        (``asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120``) is a link to a later
        release (250407) in the platform, and OpenSTA warns that timing
@@ -965,11 +1012,12 @@ Verification and implementation not done
        flops instead of a RAM.
      - Machine time. The run is past 30,000 cells, so it can share the
        machine with no other run.
-   * - ``bll_ingress``, ``bll_mshr``, ``bll_data``, ``bll_egress`` and
-       ``bll_stash`` are not laid out, and neither is the logic of
+   * - ``bll_ingress``, ``bll_data`` and ``bll_mshr`` outside its fill
+       queue (``bll_mshr_fq``) are not laid out, and neither is the logic of
        ``bll_tagpipe`` and ``bll_tagpipe_rows`` outside the units that are
-       run.
-     - The first five wait for the timing work on the slice (see Targets
+       run. ``bll_egress`` has been run only with 16 PARTIDs, and both runs
+       stopped in hold repair (the row on hold between blocks above).
+     - The first three wait for the timing work on the slice (see Targets
        missed). Unit by unit, only the submodules are laid out.
    * - The logic in ``bll_pctl`` itself, outside its units (the decision
        sequencer, input capture and tenant selection, about 20,600 cells in
@@ -993,14 +1041,47 @@ Verification and implementation not done
        which would tie an input's minimum to the block's own tree, is
        ignored for propagated clocks by the platform's OpenSTA and left out
        by ``write_sdc``.
-   * - ``bll_regs`` is not laid out, so no run checks that its outputs into
-       the slices (``cfg_apply`` from ``apply_reg`` and ``cfg_epoch`` from
-       ``epoch_reg`` among them) hold until 102 ps at either corner. The
-       units of the slice time these inputs from 102 ps, so only the
-       receiving half of each path is timed. ``make synth`` times
-       ``bll_regs`` for setup at the slow corner with ideal clocks only.
-     - The srv ``bll_regs`` has 86,997 cells in ``make synth VARIANT=srv``,
-       past the size of one layout run.
+   * - The ring between two ``bll_occring`` stops has been timed only on
+       a stop laid out without hold repair (``HOLD_SLACK_MARGIN=-1000``,
+       tree of commit 4be78ee, whose ``bll_occring`` RTL and SDC are those
+       of this tree). ``make pnr_ring`` on it gives the ring 108.4 ps of
+       hold slack at the slow corner and 18.9 ps at the fast corner, from
+       ``ring_in_valid`` into ``update_valid_reg``, and 1,427.9 ps and
+       2,032.8 ps of setup slack, from ``ring_in_count[0]`` into
+       ``delta_down_reg[14]``. The target takes the earliest and the latest
+       arrival over the stop's ``ring_out_*`` ports (325.6 ps and 372.7 ps
+       slow, 177.0 ps and 203.7 ps fast) as the delays of every
+       ``ring_in_*`` port of the same stop. It stands for identical stops
+       whose ``clk`` pins get the clock together, within the 50 ps
+       uncertainty, joined by wires without delay, and it times no path
+       inside the stop. That stop misses hold inside by 138 ps (slow) and
+       70 ps (fast) in ``make pnr``, and these misses stand.
+     - No ``bll_occring`` with hold repaired reached routing (the row on
+       hold between blocks above). Repair changes the placement and routing
+       of the stop, so the ring must be timed again on a repaired stop. The
+       wires and the clock skew between stops are timed only by a layout
+       of the top, which is not run.
+   * - ``bll_regs`` has no routed layout. It is run with 4 PARTIDs
+       (``PARTID_W`` 2) and the srv 8 slices, 22,787 cells in the flow's
+       synthesis, because the srv block has 86,997 cells in ``make synth
+       VARIANT=srv`` and 34,337 in the flow's synthesis at 8 PARTIDs. Its
+       first run stopped in clock tree synthesis on RSZ-0060 at a hold
+       margin of 20 ps. The second, at zero and 50% utilization, repaired
+       hold after clock tree synthesis with 3,538 buffers and then stopped
+       in global routing on congestion (GRT-0116, 29 overflows on M2 to
+       M7). On that clock tree layout, with parasitics estimated from
+       placement, ``make pnr_out_hold PNR_BLOCKS=bll_regs PNR_STAGE=cts``
+       gives every output into the slices at least 95.7 ps of hold slack at
+       the fast corner and 240.7 ps at the slow corner (``cfg_apply``
+       105.5 ps and 250.9 ps, ``cfg_epoch`` 96.2 ps and 240.9 ps), so these
+       outputs hold past the 102 ps hand-over. ``make pnr_cts
+       PNR_BLOCKS=bll_regs`` gives setup 15.8 ps (slow) and 253.2 ps (fast)
+       and hold 6.8 ps and -0.0 ps on the same layout. These figures are
+       not from a routed layout, and the 28 srv shadow rows left out are
+       in no run.
+     - Both runs were made, and there was no third. At 40% the first run
+       did not reach global routing, so we do not know whether the
+       congestion comes from the higher utilization.
    * - The netlist checks (``make gate GATE_TOP=bll_top`` and ``make
        gate_test``) run on one top size only, one edge slice
        (``GATE_TOP_PARAMS`` in the Makefile), and with one top-level test,

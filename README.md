@@ -338,6 +338,7 @@ its parameters (`VERILOG_TOP_PARAMS`) and the reason for them.
 |---|---|---|
 | `bll_pctl` | 76,273 | unit by unit at srv sizes: `bll_pctl_curve`, `bll_pctl_plan` (with `bll_pctl_round`), `bll_pctl_regs`, `bll_pctl_score`, `bll_pctl_update`, `bll_pctl_mul` and `bll_pctl_div`. The decision sequencer and input capture in `bll_pctl` itself (about 20,600 cells) are not laid out. |
 | `bll_occring` | 60,436 | at edge sizes (`NUM_SLICES` 4, `PARTID_W` 4) |
+| `bll_regs` | 86,997 | with 4 PARTIDs (`PARTID_W` 2) and the srv 8 slices. The outputs into the slices other than `cfg_shadow` come from the same flops and logic at any PARTID count, and `cfg_shadow` carries 4 of its 32 rows. |
 | `bll_slice` | 970,554 at 2 MiB | unit by unit at 256 KiB (`SET_W` 8), each unit with the other parameters that the srv slice gives it. At that size the tag is three bits longer than the tag entry holds (known issues). `bll_maint` is run whole and `bll_cfgstop` with 8 PARTIDs. `bll_tagpipe` is run as `bll_tagpipe_admit`, `bll_tagpipe_compare`, `bll_tagpipe_scope` and `bll_tagpipe_decide`, and `bll_tagpipe_rows` as one of its four bank write queues (`bll_tagpipe_wq`). The logic of `bll_tagpipe` and `bll_tagpipe_rows` outside these units is not laid out. |
 
 A unit laid out alone has 30% of the cycle on each port that is not in the
@@ -357,16 +358,23 @@ alone as the flow's `synth` target in the same build folder.
 |---|---|---|
 | `bll_maint` | `SET_W` 8 | 1,495 |
 | `bll_tagpipe_scope` | `SET_W` 8 | 3,327 |
+| `bll_mshr_fq` | srv | 5,345 |
 | `bll_pctl_score` | srv | 6,384 |
 | `bll_tagpipe_compare` | `SET_W` 8 | 7,325 |
 | `bll_pctl_regs` | srv | 8,898 |
+| `bll_stash` | srv | 9,887 |
 | `bll_tagpipe_wq` | `SET_W` 8 | 13,634 |
 | `bll_pctl_plan` | srv | 15,123 |
 | `bll_tagpipe_admit` | `SET_W` 8 | 17,330 |
+| `bll_regs` | `NUM_SLICES` 8, `PARTID_W` 2 | 22,787 |
 | `bll_pctl_curve` | srv | 23,976 |
 | `bll_tagpipe_decide` | `SET_W` 8 | 24,598 |
+| `bll_egress` | `PARTID_W` 4 | 24,798 |
 | `bll_occring` | `NUM_SLICES` 4, `PARTID_W` 4 | 32,209 |
+| `bll_regs` | `NUM_SLICES` 4, `PARTID_W` 3 | 33,091 |
+| `bll_regs` | `NUM_SLICES` 8, `PARTID_W` 3 | 34,337 |
 | `bll_cfgstop` | `SET_W` 8, `PARTID_W` 3 | 35,818 |
+| `bll_egress` | srv | 38,240 |
 | `bll_tagpipe_rows` | `SET_W` 8 | 59,772 |
 | `bll_cfgstop` | `SET_W` 8, `PARTID_W` 4 | 66,260 |
 | `bll_umon` | `SET_W` 8 | 67,701 |
@@ -379,8 +387,11 @@ at -2 ps without the margin. It may insert hold buffers up to 20% of the
 instances, and the flow stops on RSZ-0060 when it needs more.
 `bll_pctl_regs` and `bll_occring` aim at 10 ps, because at 20 ps repair
 after clock tree synthesis stalled on one endpoint and ran into that limit.
-`bll_pctl_curve`, `bll_pctl_update`, `bll_tagpipe_wq` and
-`bll_tagpipe_admit` aim at zero. The SDC's 50 ps clock uncertainty holds for
+`bll_pctl_curve`, `bll_pctl_update`, `bll_tagpipe_admit`,
+`bll_tagpipe_compare`, `bll_tagpipe_wq`, `bll_regs` and `bll_egress` aim at
+zero, and all
+of these but `bll_pctl_update` are placed at 50% utilization instead of 40%,
+for a shorter clock tree. The SDC's 50 ps clock uncertainty holds for
 hold checks as well, and at the fast corner a flop's clock to output (about
 47 ps) only just covers it, so most flop-to-flop paths without logic sit
 just above zero. With the earlier input minimum of 391 ps, `make pnr_hold
@@ -391,14 +402,20 @@ Repairing all of them to 20 ps needed more hold buffers than the limit.
 
 The table below was printed by `syn/pnr_report.py` over the build folders
 of the finished runs with the present constraints, one `make pnr PNR_BLOCKS=<block>
-FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block, on the tree from
-commit f51f00f on. The RTL and `syn/bll.sdc` are the same in every run, and
-the later commits change only the hold margin or the utilization of blocks
-that were run a second time, and the scripts. The script ends on a miss for
-`bll_maint`. Cells leave out fill, tap and decap cells, and slacks are the
-worst over all paths at each corner after routing and extraction. Run time
-is the sum of the flow's steps on the shared 8-core build machine, which ran
-two layouts at a time beside two slice syntheses and test builds.
+FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block. `bll_maint` and
+`bll_pctl_score` ran on the tree of commit f51f00f, `bll_pctl_mul` on
+8109133, `bll_pctl_regs` and `bll_pctl_div` on 4be78ee, `bll_pctl_curve` on
+ecd523d, `bll_tagpipe_scope` on 9ddb794, `bll_tagpipe_compare` on 0046a75
+`bll_mshr_fq` on 0e8d525 and `bll_stash` on 5f10bde. The RTL of each block and
+`syn/bll.sdc` are the same on its tree and on this one, and the commits in
+between change only the settings of other blocks, the hold margin or the
+utilization of blocks that were run a second time, and the scripts. The
+script ends on a miss for `bll_maint`, `bll_pctl_curve` and
+`bll_tagpipe_compare`. Cells leave out fill, tap and decap cells, and
+slacks are the worst over all paths at each corner after routing and
+extraction. Run time is the sum of the flow's steps on the shared 8-core
+build machine, which ran up to two layouts at a time beside syntheses and
+test builds.
 
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -407,39 +424,77 @@ two layouts at a time beside two slice syntheses and test builds.
 | `bll_pctl_score` | 8,118 | 0 | 934 | 162 | 608 | 30 | 16 | 0 | 0 | 44 | 2.6 |
 | `bll_pctl_mul` | 3,303 | 0 | 418 | 500 | 1202 | 51 | 12 | 0 | 0 | 11 | 3.1 |
 | `bll_pctl_div` | 1,641 | 0 | 197 | 1163 | 1492 | 25 | 16 | 0 | 0 | 6 | 1.3 |
+| `bll_pctl_curve` | 28,237 | 5 | 4,249 | 144 | 317 | 49 | -2 | 0 | 0 | 60 | 8.1 |
+| `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 98 | 45 | 0 | 0 | 5 | 1.3 |
+| `bll_tagpipe_compare` | 10,687 | 0 | 1,422 | 393 | 728 | 9 | -2 | 0 | 0 | 27 | 3.2 |
+| `bll_mshr_fq` | 6,455 | 0 | 786 | 48 | 280 | 26 | 16 | 0 | 0 | 34 | 2.5 |
+| `bll_stash` | 11,071 | 0 | 1,297 | 1156 | 1507 | 52 | 18 | 0 | 0 | 20 | 3.4 |
 
 `bll_maint` misses setup only on paths that run straight from its `mt_*`
 inputs to its `mt_cmd_*` outputs, worst `mt_lo_line[21]` to `mt_cmd_busy`.
-These ports are nets inside the slice (see above).
+These ports are nets inside the slice (see above). `bll_pctl_curve` and
+`bll_tagpipe_compare` miss hold at the fast corner by 2 ps after their
+second runs, on a path inside the block (known issues). Both are listed
+misses.
 
-The other runs stopped in clock tree synthesis, when hold
-repair reached its limit of buffers (RSZ-0060). Each block had at most two
-runs. The slack is the worst hold slack left when repair stopped, with
-parasitics estimated from placement.
+The other runs stopped in clock tree synthesis, when hold repair reached
+its limit of buffers (RSZ-0060), except the second run of `bll_regs`, which
+stopped in global routing. Each block had at most two runs. The slack is
+the worst hold slack left when repair stopped, with parasitics estimated
+from placement, from the flow log (`4_1_cts.log`). `make pnr_grt` has no
+route to read for these runs.
 
 | Block | First run | Second run |
 |---|---|---|
 | `bll_occring` | margin 20 ps, stopped at -150 ps after 6,657 buffers | margin 10 ps, stopped at -114 ps after 6,664 buffers |
 | `bll_pctl_regs` | margin 20 ps, stopped at -13 ps on `busy_reg` after 2,009 buffers | margin 10 ps, routed (table above) |
 | `bll_pctl_update` | margin 20 ps, stopped at -48 ps after 879 buffers | margin 0, stopped at -41 ps after 877 buffers |
-| `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | 50% utilization, not finished |
-| `bll_tagpipe_admit` | margin 0, stopped at -79 ps after 3,774 buffers | not run |
+| `bll_pctl_curve` | margin 0, stopped at -52 ps after 5,015 buffers | margin 0 at 50% utilization, routed (table above) |
+| `bll_tagpipe_admit` | margin 0, stopped at -79 ps after 3,774 buffers | margin 0 at 50% utilization, stopped at -70 ps after 3,730 buffers |
+| `bll_tagpipe_wq` | margin 0, stopped at -86 ps after 3,056 buffers | margin 0 at 50% utilization, stopped at -15 ps after 3,033 buffers |
+| `bll_tagpipe_compare` | margin 20 ps, stopped at -39 ps after 1,915 buffers | margin 0 at 50% utilization, routed (table above) |
+| `bll_egress` | margin 20 ps, stopped at -124 ps after 5,360 buffers | margin 0 at 50% utilization, stopped at -65 ps after 5,334 buffers |
+| `bll_regs` | margin 20 ps, stopped at -42 ps after 4,702 buffers | margin 0 at 50% utilization, hold repaired after 3,538 buffers, stopped in global routing on congestion (GRT-0116, 29 overflows) |
 
-`bll_occring` and `bll_pctl_update` are misses, which the known issues
-give in full. `bll_tagpipe_admit` ran on the tree of commit 22752a6
-(maintenance operations wait at T0 for room in their data bank) with the
-`syn/bll.sdc` of commit f51f00f, in a copy of that tree outside this checkout.
+`bll_occring`, `bll_pctl_update`, `bll_tagpipe_admit`, `bll_tagpipe_wq`,
+`bll_egress` and `bll_regs` are misses, which the known issues give in
+full. The first run
+of `bll_tagpipe_admit` ran on the tree of commit 22752a6 (maintenance
+operations wait at T0 for room in their data bank) with the `syn/bll.sdc`
+of commit f51f00f, in a copy of that tree outside this checkout, and its
+second run on 9ddb794. `bll_tagpipe_wq` ran on 9ddb794 and a58059d,
+`bll_tagpipe_compare` first on 9ddb794, `bll_regs` on 0e8d525 and
+5f10bde, and `bll_egress` on 3ab6b40 and b4219a9.
 
-The rows below come from earlier runs of this release, in which every input
-started at 391 ps after the edge, a minimum that no output check backs.
-They are kept for three units of the tag pipeline, which have no finished
-run with the present constraints, and their hold figures do not hold under
-the present constraints. `bll_tagpipe_wq` repaired hold to zero.
+`make pnr_cts PNR_BLOCKS=bll_regs` times the second run of `bll_regs`
+after clock tree synthesis, with parasitics estimated from placement:
+25,887 cells, 3,417 um2, setup 15.8 ps (slow) and 253.2 ps (fast), hold
+6.8 ps and -0.0 ps. `make pnr_out_hold PNR_BLOCKS=bll_regs PNR_STAGE=cts
+PNR_PORTS=...` gives the hold slack of its outputs on the same layout. The
+outputs into the slices hold until the 102 ps hand-over at both corners:
+
+| Output | Hold slack WC (ps) | Hold slack BC (ps) |
+|---|---|---|
+| `cfg_apply` | 250.9 | 105.5 |
+| `cfg_epoch` | 240.9 | 96.2 |
+| `cfg_shadow` | 247.7 | 100.4 |
+| `cfg_shadow_bind` | 260.8 | 108.4 |
+| `cfg_rd_valid`, `cfg_rd_slice`, `cfg_rd_addr` | 240.7 | 95.7 |
+| `mt_*` (`mt_go`, `mt_busy`, `mt_op`, `mt_scope`, `mt_partid`, `mt_way`, `mt_lo_line`, `mt_hi_line`) | 241.9 | 96.4 |
+| `scrub_interval` | 247.0 | 99.6 |
+| `err_ready` | 308.2 | 125.3 |
+| all 1,042 output bits | 68.0 | 32.8 |
+
+The worst output overall is `pctl_reg_strb[2]`, which `s_apb_pstrb[2]`
+drives through logic alone.
+
+The row below comes from an earlier run of `bll_tagpipe_wq` in this
+release, in which every input started at 391 ps after the edge, a minimum
+that no output check backs. It is the only routed layout of that unit, and
+its hold figures do not hold under the present constraints.
 
 | Block | Cells | Macros | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Unrouted nets | DRC | Run time (min) | Peak memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 386 | 334 | 0 | 0 | 18 | 1.3 |
-| `bll_tagpipe_compare` | 10,372 | 0 | 1,410 | 416 | 732 | 82 | 15 | 0 | 0 | 20 | 3.3 |
 | `bll_tagpipe_wq` | 14,509 | 0 | 2,043 | 545 | 794 | 54 | 2 | 0 | 0 | 22 | 4.9 |
 
 `bll_tagpipe_decide` was stopped in placement in an earlier run, and
@@ -447,14 +502,43 @@ the present constraints. `bll_tagpipe_wq` repaired hold to zero.
 machine time. `bll_umon` is not run, because no parameter brings it below
 the size of one run. `bll_pctl_plan` is not run again, because its miss is
 a path between units that only a run holding all of them can time.
-`bll_ingress`, `bll_mshr`, `bll_data`, `bll_egress` and `bll_stash` wait
-for the slice's timing work. `make pnr_grt PNR_BLOCKS=...` prints the
-cells, area and slack per corner of a stopped run from its global route,
-with parasitics estimated from the route guides.
+`bll_mshr_fq` and `bll_stash` are run whole with the srv parameters, and
+`bll_egress` with 16 PARTIDs. `bll_ingress`, `bll_data` and the rest of
+`bll_mshr` wait for the slice's timing work. `make pnr_grt PNR_BLOCKS=...`
+prints the cells, area and slack per corner of a stopped run from its
+global route, with parasitics estimated from the route guides, and `make
+pnr_cts` the same from its clock tree, with parasitics estimated from
+placement. `make pnr_out_hold` gives the hold slack of a block's outputs per
+corner, on the routed layout or (`PNR_STAGE=cts`) on the clock tree.
 
-The ring between two routed `bll_occring` stops is timed by `make
-pnr_ring` (Synthesis and timing). No `bll_occring` with the present
-constraints reached routing with hold repaired, and the known issues give the ring's state.
+`make pnr_ring` (`syn/pnr/ring_timing.tcl`) times the ring between two
+`bll_occring` stops on one routed stop, with its extracted parasitics and
+propagated clock. At each corner it takes the earliest and the latest
+arrival over all `ring_out_*` ports as the minimum and maximum input delay of
+every `ring_in_*` port of the same layout, and reports the worst hold and
+setup path from those inputs. It thus stands for a ring of identical stops
+whose `clk` pins get the clock at the same time (the 50 ps uncertainty still
+applies) and whose ring wires have no delay. It does not time those wires, a
+clock skew between the stops, or any path inside the stop.
+
+No `bll_occring` with the present constraints reached routing with hold
+repaired. The only routed stop is a measurement layout without hold repair
+(`HOLD_SLACK_MARGIN=-1000 BUILD_DIR=build/occring_measure`, commit 4be78ee,
+whose `bll_occring` RTL and SDC are unchanged on this tree). `syn/pnr_report.py`
+gives it 31,775 cells, setup 181 ps (slow) and 316 ps (fast), hold -138 ps
+and -70 ps, in 72 minutes and 10.6 GB. Those hold misses are inside the stop
+and stand. On it `make pnr_ring BUILD_DIR=build/occring_measure
+FLOW_HOME=/opt/orfs/flow` printed:
+
+| Corner | Earliest `ring_out_*` (ps) | Latest `ring_out_*` (ps) | Ring hold slack (ps) | Ring setup slack (ps) |
+|---|---|---|---|---|
+| WC | 325.6 | 372.7 | 108.4 | 1,427.9 |
+| BC | 177.0 | 203.7 | 18.9 | 2,032.8 |
+
+At both corners the worst hold path runs from `ring_in_valid` into
+`update_valid_reg` and the worst setup path from `ring_in_count[0]` into
+`delta_down_reg[14]`. A stop with hold repaired is placed and routed
+differently, so these figures hold for this layout only.
 
 ## Netlist check
 
