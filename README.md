@@ -405,9 +405,10 @@ of the finished runs with the present constraints, one `make pnr PNR_BLOCKS=<blo
 FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block. `bll_maint` and
 `bll_pctl_score` ran on the tree of commit f51f00f, `bll_pctl_mul` on
 8109133, `bll_pctl_regs` and `bll_pctl_div` on 4be78ee, `bll_pctl_curve` on
-ecd523d, `bll_tagpipe_scope` on 9ddb794, `bll_tagpipe_compare` on 0046a75
-`bll_mshr_fq` on 0e8d525 and `bll_stash` on 5f10bde. The RTL of each block and
-`syn/bll.sdc` are the same on its tree and on this one, and the commits in
+ecd523d, `bll_tagpipe_scope` on 9ddb794, `bll_tagpipe_compare` on
+0046a75, `bll_mshr_fq` on 0e8d525 and `bll_stash` on 5f10bde. The RTL of
+each block and `syn/bll.sdc` are the same on its tree and on this one, and
+the commits in
 between change only the settings of other blocks, the hold margin or the
 utilization of blocks that were run a second time, and the scripts. The
 script ends on a miss for `bll_maint`, `bll_pctl_curve` and
@@ -458,8 +459,7 @@ route to read for these runs.
 
 `bll_occring`, `bll_pctl_update`, `bll_tagpipe_admit`, `bll_tagpipe_wq`,
 `bll_egress` and `bll_regs` are misses, which the known issues give in
-full. The first run
-of `bll_tagpipe_admit` ran on the tree of commit 22752a6 (maintenance
+full. The first run of `bll_tagpipe_admit` ran on the tree of commit 22752a6 (maintenance
 operations wait at T0 for room in their data bank) with the `syn/bll.sdc`
 of commit f51f00f, in a copy of that tree outside this checkout, and its
 second run on 9ddb794. `bll_tagpipe_wq` ran on 9ddb794 and a58059d,
@@ -469,7 +469,7 @@ second run on 9ddb794. `bll_tagpipe_wq` ran on 9ddb794 and a58059d,
 `make pnr_cts PNR_BLOCKS=bll_regs` times the second run of `bll_regs`
 after clock tree synthesis, with parasitics estimated from placement:
 25,887 cells, 3,417 um2, setup 15.8 ps (slow) and 253.2 ps (fast), hold
-6.8 ps and -0.0 ps. `make pnr_out_hold PNR_BLOCKS=bll_regs PNR_STAGE=cts
+6.8 ps and -0.0 ps (just below zero). `make pnr_out_hold PNR_BLOCKS=bll_regs PNR_STAGE=cts
 PNR_PORTS=...` gives the hold slack of its outputs on the same layout. The
 outputs into the slices hold until the 102 ps hand-over at both corners:
 
