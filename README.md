@@ -408,8 +408,7 @@ FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block. `bll_maint` and
 ecd523d, `bll_tagpipe_scope` on 9ddb794, `bll_tagpipe_compare` on
 0046a75, `bll_mshr_fq` on 0e8d525 and `bll_stash` on 5f10bde. The RTL of
 each block and `syn/bll.sdc` are the same on its tree and on this one, and
-the commits in
-between change only the settings of other blocks, the hold margin or the
+the commits in between change only the settings of other blocks, the hold margin or the
 utilization of blocks that were run a second time, and the scripts. The
 script ends on a miss for `bll_maint`, `bll_pctl_curve` and
 `bll_tagpipe_compare`. Cells leave out fill, tap and decap cells, and
