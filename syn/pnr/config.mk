@@ -63,9 +63,12 @@ endif
 # endpoints below 20 ps in bll_pctl_curve, 3,414 in bll_tagpipe_wq and 2,843
 # in bll_tagpipe_admit). With the 20 ps margin, repair after clock tree
 # synthesis runs out of hold buffers on each of them (RSZ-0060 at 20% of the
-# instances). bll_pctl_update has 517 endpoints fed straight from its inputs,
-# which start at the 102 ps hand-over, and runs out at 20 ps and at zero.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_pctl_update),)
+# instances), on bll_tagpipe_compare at -39 ps after 1,915 buffers, on
+# bll_regs at -42 ps after 4,702 buffers and on bll_egress at -124 ps after
+# 5,360 buffers. bll_pctl_update has 517 endpoints
+# fed straight from its inputs, which start at the 102 ps hand-over, and runs
+# out at 20 ps and at zero.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_tagpipe_compare bll_regs bll_egress bll_pctl_update),)
 HOLD_MARGIN = 0
 endif
 
@@ -79,10 +82,15 @@ HOLD_MARGIN = 10
 endif
 export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 
-# bll_pctl_curve is placed at 50% utilization for a shorter clock tree. At
-# 40% repair after clock tree synthesis ran out of hold buffers at -52 ps on
-# the slice words it takes straight from its inputs (RSZ-0060).
-ifeq ($(PNR_BLOCK),bll_pctl_curve)
+# These blocks are placed at 50% utilization for a shorter clock tree. At 40%
+# repair after clock tree synthesis ran out of hold buffers (RSZ-0060), in
+# bll_pctl_curve at -52 ps on the slice words it takes straight from its
+# inputs, in bll_tagpipe_admit at -79 ps after 3,774 buffers, in
+# bll_tagpipe_wq at -86 ps after 3,056 buffers and in bll_tagpipe_compare at
+# -39 ps after 1,915 buffers, in bll_regs at -42 ps after 4,702 buffers and
+# in bll_egress at -124 ps after 5,360 buffers (all three at margin 20 ps).
+# At 50% global routing of bll_regs stopped on congestion.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs bll_egress),)
 export CORE_UTILIZATION = 50
 endif
 
@@ -109,6 +117,23 @@ endif
 # queues, so one write queue is run for all four
 ifeq ($(PNR_BLOCK),bll_tagpipe_wq)
 export VERILOG_TOP_PARAMS = SET_W 8
+endif
+
+# bll_regs keeps a configuration row and two instruction counts per PARTID,
+# and the flow's synthesis gives 34,337 cells at 8 PARTIDs with 8 slices and
+# 33,091 with 4 slices. It runs with 4 PARTIDs and the srv 8 slices (22,787
+# cells). Its outputs into the slices that carry no PARTID row (cfg_apply,
+# cfg_epoch, the cfg_rd_* and mt_* ports) come from the same flops and logic
+# at any PARTID count, and cfg_shadow carries 4 of the 32 srv rows.
+ifeq ($(PNR_BLOCK),bll_regs)
+export VERILOG_TOP_PARAMS = NUM_SLICES 8 PARTID_W 2
+endif
+
+# bll_egress keeps a read and a write token bucket per PARTID, and the flow's
+# synthesis gives 38,240 cells at 32 PARTIDs. It runs with 16 PARTIDs (24,798
+# cells) and the other parameters of the srv slice.
+ifeq ($(PNR_BLOCK),bll_egress)
+export VERILOG_TOP_PARAMS = PARTID_W 4
 endif
 
 # bll_cfgstop keeps its counts per PARTID and has no units of its own to run
