@@ -116,17 +116,35 @@ Targets missed
        also waits 2.4 cycles on average for a fill-queue entry. Changing the
        N + 2 rule alone saves one cycle (64 / 211).
 
-       One attempt was made at the RTL in this release and not landed: an
-       eight-entry queue in ``bll_mshr`` where misses wait for an MSHR, and
-       a hand-over that sends the oldest waiting miss of the same PARTID on
-       an ID in the cycle after its last R beat. Its design review findings
-       (a foreign PARTID's miss held at the head, a write-record miss
-       refused forever, a reserved PARTID starved by hand-overs, target
-       handles over 4,096 bits, takes starved by hits) were all addressed.
-       It reached 0.319 read misses a cycle at this set-up, but writebacks
-       fell from 0.299 to 0.292 for a cause not found (a full fill queue
-       blocking hand-overs is suspected), and its queue proof only ran to a
-       depth of 10 cycles, so it was not taken.
+       Writebacks have a second limit, the 64 write records. A fill with a
+       dirty victim takes its record with its writeback credit, before the
+       fill pass, and holds it until the write's B: 6.1 cycles to the fill
+       pass, 8.0 more until the egress takes the write, one to the AW and
+       202 at memory to the B, 217 to 218 cycles in all, so 64 / 218 =
+       0.294 at most. In the writeback test every credit wait found no free
+       record while at most 10 of the 32 buffer entries were busy. Fills
+       then wait 10.6 cycles for a record, and the fill queue is full at
+       nearly every last R beat.
+
+       Two attempts were made at the RTL in this release, both with the
+       same design, and neither was landed: an eight-entry queue in
+       ``bll_mshr`` where misses wait for an MSHR, and a hand-over that
+       sends the oldest waiting miss of the same PARTID on an ID in the
+       cycle after its last R beat. Its design review findings (a foreign
+       PARTID's miss held at the head, a write-record miss refused forever,
+       a reserved PARTID starved by hand-overs, target handles over 4,096
+       bits, takes starved by hits) were all addressed. The second attempt
+       measured both directions on this tree: 0.323 read misses a cycle
+       (``test_miss_bandwidth`` passes, 96% of last R beats handed over) and
+       0.293 writebacks, where only half of the last beats are handed over
+       because the full fill queue parks the finished reads. It was not
+       taken, because the writeback target stays out of reach of any MSHR
+       change, its queue proof only runs to a depth of 10 cycles, and the
+       path from the R beat to the AR register was never timed in a slice
+       run. Holding a record only from the write's issue would allow about
+       64 / 203 = 0.315, and 0.32 would also need each write ID to be reused
+       in the cycle after its B, which is a redesign of the writeback buffer
+       and the egress write path.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
