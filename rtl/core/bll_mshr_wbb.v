@@ -243,6 +243,8 @@ module bll_mshr_wbb #(
   reg [NumWrec-1:0] rec_live_vec;
   reg [NumWrec-1:0] rec_b_vec;
   reg [NumWrec-1:0] cam_match_vec;
+  reg [NumWrec-1:0] line_match_vec;
+  reg [NumWrec-1:0] victim_match_vec;
   reg [NumWrec-1:0] mop_match_vec;
   reg [NumWrec-1:0] conv_match_vec;
   reg [NumWrec-1:0] send_vec;
@@ -266,11 +268,12 @@ module bll_mshr_wbb #(
   wire release_now = wbb_release_valid;
 
   // Operation keys for the T4 record CAM
-  // The fill conversion's line comes out of the fill queue late, so we
-  // compare the records against it and against the early operation line side
-  // by side and let the conversion pick at the end. A read link only ever
-  // uses the operation line, because ALLOC_READ is neither an EVICT nor a
-  // FILL_DONE.
+  // The victim line and the fill conversion's line arrive late, so we
+  // compare the records against each of them and against the early operation
+  // line side by side and let EVICT and the conversion pick at the end. A
+  // read link uses the operation line match alone, because ALLOC_READ is
+  // neither an EVICT nor a FILL_DONE, which keeps the victim line out of the
+  // blocked level.
   wire new_record_from_mop = write_thru_valid || evict_valid;
   wire new_record_from_conv = conv_valid && (conv_kind != ConvReturn);
   wire [LineW-1:0] mop_key = evict_valid ? mop_victim_line : mop_line;
@@ -287,8 +290,12 @@ module bll_mshr_wbb #(
       rec_b_vec[index] = mem_b_valid && (mem_b_wrec == index[WrecW-1:0]);
       cam_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == cam_line);
-      mop_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
-          && (rec_line_reg[index] == mop_key);
+      line_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == mop_line);
+      victim_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == mop_victim_line);
+      mop_match_vec[index] = (evict_valid && victim_match_vec[index])
+          || (!evict_valid && line_match_vec[index]);
       conv_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == conv_line);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
@@ -345,11 +352,11 @@ module bll_mshr_wbb #(
     blocked_vec = {NumMshr{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
       if (rec_live_vec[index] && !rec_b_vec[index] && rec_link_reg[index]
-          && !(link_read && mop_match_vec[index])) begin
+          && !(link_read && line_match_vec[index])) begin
         blocked_vec[rec_link_mshr_reg[index]] = 1'b1;
       end
     end
-    if (link_read && (|mop_match_vec)) begin
+    if (link_read && (|line_match_vec)) begin
       blocked_vec[alloc_mshr] = 1'b1;
     end
   end
@@ -583,7 +590,7 @@ module bll_mshr_wbb #(
         if (rec_waits_reg[index] && mem_b_valid && (rec_older_reg[index] == mem_b_wrec)) begin
           rec_waits_reg[index] <= 1'b0;
         end
-        if (link_read && mop_match_vec[index]) begin
+        if (link_read && line_match_vec[index]) begin
           rec_link_reg[index] <= 1'b1;
         end
         if (new_record && op_young_vec[index]) begin
@@ -625,7 +632,7 @@ module bll_mshr_wbb #(
     integer index;
 
     for (index = 0; index < NumWrec; index = index + 1) begin
-      if (link_read && mop_match_vec[index]) begin
+      if (link_read && line_match_vec[index]) begin
         rec_link_mshr_reg[index] <= alloc_mshr;
       end
     end
