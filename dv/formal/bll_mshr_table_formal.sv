@@ -31,6 +31,7 @@ module bll_mshr_table_formal #(
     input wire                       mop_installed,
     input wire                       mop_stash,
     input wire                       mop_victim_dirty,
+    input wire [         LINE_W-1:0] mop_victim_line,
     input wire [       PARTID_W-1:0] mop_victim_partid,
     input wire                       fd_dirty,
     input wire                       fd_full,
@@ -93,7 +94,7 @@ module bll_mshr_table_formal #(
   wire [1:0] conv_kind;
   wire [`BLL_WBB_IDX_W-1:0] conv_wbb;
   wire [`BLL_WREC_IDX_W-1:0] conv_wrec;
-  wire [LINE_W-1:0] conv_fill_line;
+  wire [LINE_W-1:0] conv_line;
   wire [PARTID_W-1:0] conv_partid;
   wire wt_req_valid;
   wire [LB_IDX_W-1:0] wt_req_lb;
@@ -143,6 +144,7 @@ module bll_mshr_table_formal #(
       .mop_installed(mop_installed),
       .mop_stash(mop_stash),
       .mop_victim_dirty(mop_victim_dirty),
+      .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
       .alloc_mshr(alloc_mshr),
       .alloc_lb(alloc_lb),
@@ -182,7 +184,7 @@ module bll_mshr_table_formal #(
       .conv_kind(conv_kind),
       .conv_wbb(conv_wbb),
       .conv_wrec(conv_wrec),
-      .conv_fill_line(conv_fill_line),
+      .conv_line(conv_line),
       .conv_partid(conv_partid),
       .wt_req_valid(wt_req_valid),
       .wt_req_ready(wt_req_ready),

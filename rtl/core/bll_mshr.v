@@ -217,7 +217,7 @@ module bll_mshr #(
   wire [1:0] conv_kind;
   wire [WbbW-1:0] conv_wbb;
   wire [WrecW-1:0] conv_wrec;
-  wire [LineW-1:0] conv_fill_line;
+  wire [LineW-1:0] conv_line;
   wire [PARTID_W-1:0] conv_partid;
   wire wt_req_valid;
   wire wt_req_ready;
@@ -282,6 +282,7 @@ module bll_mshr #(
       .mop_installed(mop_installed),
       .mop_stash(mop_stash),
       .mop_victim_dirty(mop_victim_dirty),
+      .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
       .alloc_mshr(alloc_mshr),
       .alloc_lb(alloc_lb),
@@ -321,7 +322,7 @@ module bll_mshr #(
       .conv_kind(conv_kind),
       .conv_wbb(conv_wbb),
       .conv_wrec(conv_wrec),
-      .conv_fill_line(conv_fill_line),
+      .conv_line(conv_line),
       .conv_partid(conv_partid),
       .wt_req_valid(wt_req_valid),
       .wt_req_ready(wt_req_ready),
@@ -459,7 +460,7 @@ module bll_mshr #(
       .conv_kind(conv_kind),
       .conv_wbb(conv_wbb),
       .conv_wrec(conv_wrec),
-      .conv_fill_line(conv_fill_line),
+      .conv_line(conv_line),
       .conv_partid(conv_partid),
       .conv_mask(fd_mask),
       .wt_wr_valid(wt_wr_valid),

@@ -39,6 +39,7 @@ module bll_mshr_fq #(
     input wire [LB_IDX_W-1:0] mop_lb,
     input wire                mop_installed,
     input wire                mop_victim_dirty,
+    input wire [  LINE_W-1:0] mop_victim_line,
     input wire [PARTID_W-1:0] mop_victim_partid,
     input wire                fd_dirty,
     input wire                fd_full,
@@ -53,7 +54,7 @@ module bll_mshr_fq #(
     output wire [                1:0] conv_kind,
     output wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
     output wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
-    output wire [         LINE_W-1:0] conv_fill_line,
+    output wire [         LINE_W-1:0] conv_line,
     output wire [       PARTID_W-1:0] conv_partid,
 
     // write-through copies
@@ -226,9 +227,7 @@ module bll_mshr_fq #(
   assign conv_kind = conv_kind_comb;
   assign conv_wbb = done_wbb;
   assign conv_wrec = done_wrec;
-  // The writeback buffer picks the victim line of a ConvVictim itself, after
-  // its record compare, because the victim fields settle late in T4.
-  assign conv_fill_line = done_line;
+  assign conv_line = (conv_kind_comb == ConvVictim) ? mop_victim_line : done_line;
   assign conv_partid = (conv_kind_comb == ConvVictim) ? mop_victim_partid : done_partid;
   wire conv_write_through = conv_kind_comb[1];
 

@@ -38,6 +38,7 @@ module bll_mshr_table #(
     input  wire                      mop_installed,
     input  wire                      mop_stash,
     input  wire                      mop_victim_dirty,
+    input  wire [        LINE_W-1:0] mop_victim_line,
     input  wire [      PARTID_W-1:0] mop_victim_partid,
     output wire [    MSHR_IDX_W-1:0] alloc_mshr,
     output wire [      LB_IDX_W-1:0] alloc_lb,
@@ -87,7 +88,7 @@ module bll_mshr_table #(
     output wire [                1:0] conv_kind,
     output wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
     output wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
-    output wire [         LINE_W-1:0] conv_fill_line,
+    output wire [         LINE_W-1:0] conv_line,
     output wire [       PARTID_W-1:0] conv_partid,
 
     // write-through copies of fills that were not installed
@@ -467,6 +468,7 @@ module bll_mshr_table #(
       .mop_lb(mop_lb),
       .mop_installed(mop_installed),
       .mop_victim_dirty(mop_victim_dirty),
+      .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
@@ -479,7 +481,7 @@ module bll_mshr_table #(
       .conv_kind(conv_kind),
       .conv_wbb(conv_wbb),
       .conv_wrec(conv_wrec),
-      .conv_fill_line(conv_fill_line),
+      .conv_line(conv_line),
       .conv_partid(conv_partid),
       .wt_req_valid(wt_req_valid),
       .wt_req_ready(wt_req_ready),

@@ -52,7 +52,7 @@ module bll_mshr_wbb #(
     input  wire [                1:0] conv_kind,
     input  wire [ `BLL_WBB_IDX_W-1:0] conv_wbb,
     input  wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
-    input  wire [    `BLL_LINE_W-1:0] conv_fill_line,
+    input  wire [    `BLL_LINE_W-1:0] conv_line,
     input  wire [       PARTID_W-1:0] conv_partid,
     input  wire [`BLL_LINE_BYTES-1:0] conv_mask,
 
@@ -246,7 +246,6 @@ module bll_mshr_wbb #(
   reg [NumWrec-1:0] line_match_vec;
   reg [NumWrec-1:0] victim_match_vec;
   reg [NumWrec-1:0] mop_match_vec;
-  reg [NumWrec-1:0] fill_match_vec;
   reg [NumWrec-1:0] conv_match_vec;
   reg [NumWrec-1:0] send_vec;
   reg [NumWrec-1:0] urgent_vec;
@@ -269,16 +268,15 @@ module bll_mshr_wbb #(
   wire release_now = wbb_release_valid;
 
   // Operation keys for the T4 record CAM
-  // The victim line and the fill queue's line arrive late, so we compare the
-  // records with each of them and with the early operation line side by side,
-  // and EVICT and the conversion's kind pick a match at the end. A read link
-  // uses the operation line match alone, because ALLOC_READ is neither an
-  // EVICT nor a FILL_DONE, which keeps the victim line out of the blocked level.
+  // The victim line and the fill conversion's line arrive late, so we
+  // compare the records against each of them and against the early operation
+  // line side by side and let EVICT and the conversion pick at the end. A
+  // read link uses the operation line match alone, because ALLOC_READ is
+  // neither an EVICT nor a FILL_DONE, which keeps the victim line out of the
+  // blocked level.
   wire new_record_from_mop = write_thru_valid || evict_valid;
   wire new_record_from_conv = conv_valid && (conv_kind != ConvReturn);
   wire [LineW-1:0] mop_key = evict_valid ? mop_victim_line : mop_line;
-  wire conv_victim = (conv_kind == ConvVictim);
-  wire [LineW-1:0] conv_line = conv_victim ? mop_victim_line : conv_fill_line;
   wire use_conv_key = conv_valid && !evict_valid;
   wire [LineW-1:0] op_key = use_conv_key ? conv_line : mop_key;
   wire link_read = alloc_read_valid && !alloc_read_copy;
@@ -298,10 +296,8 @@ module bll_mshr_wbb #(
           && (rec_line_reg[index] == mop_victim_line);
       mop_match_vec[index] = (evict_valid && victim_match_vec[index])
           || (!evict_valid && line_match_vec[index]);
-      fill_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
-          && (rec_line_reg[index] == conv_fill_line);
-      conv_match_vec[index] = (conv_victim && victim_match_vec[index])
-          || (!conv_victim && fill_match_vec[index]);
+      conv_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+          && (rec_line_reg[index] == conv_line);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
           && wbb_ready_reg[rec_wbb_reg[index]];
       urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full ||
