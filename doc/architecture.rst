@@ -1737,11 +1737,13 @@ the youngest record of its line superseded, so at most one live record of a
 line is not superseded, and the new record finds the one it waits for by
 matching the line alone, with no priority pick.
 
-The records are compared with two lines side by side. One is the operation's
-own line (the victim line for an EVICT), and the other is the line of a fill
-conversion, which leaves the fill queue late. The fill queue's decode then
-only selects between the two results at the end. A read link only uses the
-first, because an ALLOC_READ is never an EVICT or a FILL_DONE.
+The records are compared with three lines side by side: the operation's own
+line, the victim line of an EVICT and the line of a fill conversion. The
+victim line comes out of the T4 victim choice and the conversion line out of
+the fill queue, both late, so EVICT and the fill queue's decode only select
+between the results at the end. A read link uses the match with the
+operation's own line alone, because an ALLOC_READ is never an EVICT or a
+FILL_DONE. The victim choice therefore does not reach the blocked MSHRs.
 
 Data banks
 ~~~~~~~~~~

@@ -138,26 +138,26 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The srv slice misses 384 MHz by 1 ps. ``make synth VARIANT=srv
-       SYNTH_TOPS=bll_slice`` gives -1 ps (TNS -1 ps over 168,734
-       endpoints), all of it on one path: a T3 compare flop through the T4
-       victim choice and the victim line into the write records of the
-       writeback buffer. ``make synth VARIANT=edge SYNTH_TOPS=bll_slice`` gave
-       +1 ps, also into the write records, on the tree before each data bank
-       got its own copy of ``dop_way`` and ``dop_op``, and edge was not run
-       after that change. ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357
+   * - The edge slice misses 384 MHz by 21 ps. ``make synth VARIANT=edge
+       SYNTH_TOPS=bll_slice`` gives -21 ps (TNS -820 ps over 148,138
+       endpoints): a T3 compare flop through the T4 victim choice, the
+       fill queue's conversion line and the 64 record compares into a
+       record's wait bit. ``make synth VARIANT=srv SYNTH_TOPS=bll_slice``
+       on the same tree gives +37 ps (TNS 0), with +51 ps on the same
+       path. ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357
        ps) meet the clock.
-     - The write-record path needs a conversion line that does not wait for
-       the fill queue's hit, which is outside the writeback buffer. It was
-       not changed, and it sat at -1 ps in the runs before as well. The data
-       banks' queue choice, which was at -47 ps after the fills began to give
-       way to reads, is at +387 ps. Units timed alone still show negative
-       slack on port paths at the unit budget (``make synth VARIANT=srv
-       SYNTH_TOPS=bll_ingress``: -152 ps from ``dt_rd_valid``,
-       ``SYNTH_TOPS=bll_mshr`` with the ``mop_*`` ports at 1,600 ps: -561 ps
-       into the write records), which the slice runs time against their real
-       sources. The figures of each run are in the README (Synthesis and
-       timing).
+     - The fill queue picks the conversion line between its own line and
+       the victim line by the conversion kind, which waits for
+       ``mop_installed`` and ``mop_victim_dirty``, so the record compares
+       sit behind that choice. One attempt compared the records with the
+       fill queue's line and the victim line apart and let the kind pick
+       the match afterwards. ``bll_mshr`` alone gained about 120 ps on
+       that path, but both slices then ran slower from the T4 line buffer
+       index through the fill flags and the kind (srv -128 ps, edge -102
+       ps), so it was reverted. The edge egress path is at 0 ps in the
+       same run (+242 ps in the run before), which is synthesis variation
+       on an unchanged path. The figures of each run are in the README
+       (Synthesis and timing).
    * - CI runs past its half-hour aim. On eight cores shared with two
        slice synthesis runs ``bash .ci/run`` took 37 minutes after set-up
        on the released tree (README, CI time). On two cores it took 67

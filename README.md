@@ -253,19 +253,18 @@ stops when the netlist holds an unmapped internal cell (a `$`-prefixed
 type), and the summary script fails when a report section is missing or a
 line is not understood.
 
-The srv slice was synthesized with `make synth VARIANT=srv
-SYNTH_TOPS=bll_slice` on the current tree. The edge figures come from `make
-synth VARIANT=edge SYNTH_TOPS=bll_slice` on the tree just before each data
-bank got its own copy of `dop_way` and `dop_op`, and edge was not run again
-after that change. `bll_regs` and `bll_pctl` come from `make synth
+Both slices were synthesized on the current tree, with `make synth
+VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
+SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
 VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
-later changes do not touch them. The srv slice misses 384 MHz by 1 ps on one
-path, which the known issues list.
+later changes do not touch them. The srv slice meets 384 MHz with 37 ps to
+spare. The edge slice misses it by 21 ps on the conversion line into the
+write records, which the known issues list.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice` | 971,377 | 139,613 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,912 | -1 (TNS -1 over 168,734 endpoints) | a T3 compare flop through the T4 victim choice and the victim line into a write record |
-| edge `bll_slice` | 867,777 | 130,830 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,436 | 1 (TNS 0 over 148,429 endpoints) | a T3 compare flop through the T4 decision into a write record |
+| srv `bll_slice` | 968,885 | 139,248 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,796 | 37 (TNS 0 over 168,367 endpoints) | an R channel flop of `bll_ingress_rchan` into the R channel |
+| edge `bll_slice` | 863,717 | 130,538 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,256 | -21 (TNS -820 over 148,138 endpoints) | a T3 compare flop through the T4 victim choice, the fill queue's conversion line and the record compare into a record's wait bit |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
 | `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
@@ -274,14 +273,14 @@ The units of the two slices, from the same runs:
 
 | Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
 |---|---|---|---|---|---|
-| `u_mshr` | 223,876 | 26,078 | -1 | 1 | a T3 compare flop through the T4 victim choice and the victim line into a write record |
-| `u_data` | 207,601 | 36,006 | 344 | 33 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
-| `u_ingress` | 200,234 | 24,628 | 66 | 37 | a `bll_ingress_partids` flop into the issue side |
-| `u_tagpipe` | 119,029 | 20,480 | 402 | 396 | a line lock into a tag write queue |
+| `u_mshr` | 220,805 | 25,713 | 51 | -21 | a T3 compare flop through the T4 victim choice, the fill queue's conversion line and the record compare into a record's wait bit |
+| `u_data` | 207,604 | 36,006 | 344 | 360 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
+| `u_ingress` | 200,679 | 24,628 | 37 | 71 | an R channel flop of `bll_ingress_rchan` into the R channel |
+| `u_tagpipe` | 119,100 | 20,480 | 436 | 396 | a T3 compare flop into a `bll_tagpipe` flop |
 | `u_umon` | 69,251 | 10,167 | 535 | 677 | a configuration read address into the monitors |
-| `u_occring` | 60,350 | 6,567 | 322 | 413 | `ring_in_count` into the ring stop |
+| `u_occring` | 60,410 | 6,567 | 420 | 378 | `ring_in_base` into the ring stop |
 | `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
-| `u_egress` | 30,244 | 3,916 | 58 | 242 | a `bll_mshr_table` flop into the read arbiter |
+| `u_egress` | 30,244 | 3,916 | 58 | 0 | a `bll_mshr_table` flop through the read arbiter and the table into the egress |
 | `u_stash` | 8,197 | 672 | 286 | 350 | a T3 compare flop into the stash counts |
 | `u_maint` | 1,488 | 244 | 605 | 782 | `scrub_interval` into the scrubber |
 
@@ -296,13 +295,21 @@ the same targets:
 | Free write records picked ahead of the T4 operation, records compared with the operation line and the conversion line side by side | -25, into a write record | -70, into the ROB's read side |
 | The ingress entry level back on `mshr_fq_ok` and `mshr_wbb_ok` as they arrive (released) | -7, into a bank read queue | -32, into the ROB's read side |
 | Fills give way to reads in the data banks | -47, from the T4 victim choice through `dop_way` into a bank's key compare | 1, into a write record |
-| Each data bank's own copy of `dop_way` and `dop_op` | -1, into a write record | not run |
+| Each data bank's own copy of `dop_way` and `dop_op` | -1, into the blocked MSHRs | not run |
+| Read links matched on the operation line alone, and EVICT's victim line compared beside it | 37, in the R channel | -21, through the conversion line into a write record |
+| The same, with the conversion picking between the fill queue's line match and the victim line match by its kind (reverted) | -128, from the T4 line buffer index through the fill flags and the conversion kind into a write record | -102, the same |
 
 The step that put the ingress entry level back on the MSHR levels changed
 only the ingress issue side, so the smaller figures of the other units in
 that run are synthesis variation. The step after the give-way changed only
-`bll_data`. Its worst path, into a write record, has the same start, end and
-slack as in the run before it.
+`bll_data`. Its worst path, into the blocked MSHRs of the write records, has
+the same start, end and slack as in the run before it. The last two steps
+changed only the write records and, in the reverted one, the fill queue. The
+srv R channel path that now leads (+88 ps before, +37 ps) and the edge egress
+path (+242 ps before, 0 ps) run through neither, so their change is synthesis
+variation. The reverted step gained in `bll_mshr` alone (below), but in both
+slices the T4 line buffer index then took about 300 ps to drive its load, and
+the fill flags behind it reached the records late.
 
 Units timed alone show the same changes with their ports at the unit
 budget. `make synth VARIANT=srv SYNTH_TOPS=bll_ingress` goes from -1,074 ps
@@ -312,7 +319,15 @@ SYNTH_TOPS=bll_mshr_alloc` with the T4 fields at 1,600 ps (`SYNTH_EXTRA_SDC`)
 goes from -202 to +38 ps. `make synth VARIANT=srv SYNTH_TOPS=bll_data`
 with `dop_way`, `dop_op` and `dop_valid` driven by an AO221x1 at 1,457 ps
 (`SYNTH_EXTRA_SDC`), as the T4 decision drives them in the slice, goes from
--27 to +381 ps on the paths from those ports. The unit runs' remaining
+-27 to +381 ps on the paths from those ports. The netlists of `make synth
+VARIANT=srv SYNTH_TOPS=bll_mshr` before and after the read-link step, timed
+with the victim line and owner driven by an AO21x1 at 1,489 ps,
+`mop_installed` and `mop_victim_dirty` by a BUFx2 at 1,497 ps and the other
+T4 fields at 1,600 ps (`SYNTH_EXTRA_SDC`), give +29 and +201 ps on the worst
+path from the victim line into the write records and -24 and +63 ps from the
+two flags. The reverted step's netlist gives +199 and +180 ps. These are
+OpenSTA's worst paths from each group of ports, which the summary of `make
+synth` does not list. The unit runs' remaining
 negative slack is on port paths, which the slice runs time against their
 real sources.
 
