@@ -629,10 +629,22 @@ Verification and implementation not done
        TESTS=test_own_waiters_crowded_sets``). Edge takes 21 cycles. Every
        other wait that these tests measure is 20 cycles or less after the
        first free.
-     - The cause was not investigated. The 90 lines of three sets are
-       more than their 48 ways, so the waiting misses may have waited for
-       ways of their sets rather than for MSHRs. A bound in the
-       specification would let a test fail on it.
+     - The first waiting miss waits for its set, not for an MSHR. A trace
+       of slice 0 with the bound probe shows it refused with ``NACK_MSHR``
+       once, before any MSHR freed, and issued again 6 cycles after the
+       first free. It then waits 145 cycles at T0 in the older holder entry,
+       in every cycle for a fill pass of its own set, as the same-set
+       interlock requires (architecture, Same-set interlock). In srv a line
+       returns every 2 cycles, so each of the three sets gets a fill pass
+       every 7 cycles, and each pass holds reads of its set for 7 cycles
+       (2 at the head of the fill holder, 5 in T1 to the write stage). The
+       set is never free until the fills end. The fill queue stays full
+       meanwhile, so the MSHRs free up to 17 cycles after their last R
+       beat. In edge a line takes 4 beats, so a set sees a fill every 12
+       cycles and the read passes between them. No rule of the
+       specification bounds how long a read waits behind fill passes of its
+       set. The wait ends with the fills, and while the set is never free
+       no other miss of it passes T0 to add a fill.
    * - A T0 grace for fill passes (reads of a set may pass a fill of it
        that has waited fewer than four cycles) was reviewed and not built
        (design review, Fills giving way at the data banks, B1 and B2).
