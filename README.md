@@ -593,18 +593,14 @@ simulate.
 
 | Netlist | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Run |
 |---|---|---|---|---|---|---|
-| `bll_top` at the netlist size | 892,368 | 137,148 | 290 | 598,255 | -855 (TNS -1,224,100 over 154,687 endpoints) | Yosys 1,187 s (673 s CPU, 2.7 GB), flattening 186 s (10.5 GB), OpenSTA 126 s (4.0 GB) |
+| `bll_top` at the netlist size | 916,201 | 139,510 | 290 | 601,746 | 14 (TNS 0 over 157,366 endpoints) | Yosys 1,058 s (614 s CPU, 2.8 GB), flattening 159 s (10.8 GB), 1,358 s for all of `make synth` |
 
 The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
 fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
-fakeregfile_32x46. The flat netlist has the same 892,658 instances. The
-worst path runs from the fill queue in `bll_mshr_table` into the PARTID
-level of the ingress issue. The netlist was made from the tree before this
-release's timing changes, which cut that path (Synthesis and timing), and
-the checks were not run again on a later netlist. In the `make synth` run OpenSTA was
-stopped to leave memory for the simulations, and it was run again on its
-own with `syn/sta.tcl` on the same netlist, after which `syn/summary.py`
-gave the row above.
+fakeregfile_32x46. The worst path runs from a T3 compare flop through the
+victim choice into the write records, the path that the edge slice misses
+by 21 ps (Synthesis and timing). The netlist and every result below come
+from the current RTL.
 
 ### Reset from X
 
@@ -664,14 +660,14 @@ the test.
 
 | Check | Result | Cycles | Wall time | Speed | Measured by |
 |---|---|---|---|---|---|
-| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 95 s, run 132 s | about 8 cycles a second after 51 s of loading | `make gate GATE_TOP=bll_top` |
-| The same without reset | FAIL in the first cycle, as required | 1 | 51 s, nearly all of it loading | | `make gate GATE_TOP=bll_top` |
-| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 772 (3,088 ns at 4 ns) | build 100 s, test 198 s of which 144 s simulating | 5.4 cycles a second | `make gate_test` |
-| `test_netlist_hit_miss`, RTL | PASS, the same 3,088 ns | 772 | build 2 s, test 3 s | | `make gate_test GATE_RTL=1` |
-| Reset from X, `bll_pctl` netlist (srv) | PASS, control outputs (`pctl_reg_err`, `umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`, `pctl_done`) known in the 200 cycles after reset, 76,139 cells | 204 | build 6 s, run 4 s | | `make gate VARIANT=srv GATE_TOP=bll_pctl` |
+| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 93 s, run 120 s | | `make gate GATE_TOP=bll_top` |
+| The same without reset | FAIL in the first cycle, as required | 1 | 40 s, nearly all of it loading | | `make gate GATE_TOP=bll_top` |
+| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 774 (3,096 ns at 4 ns) | build 99 s, test 209 s of which 164 s simulating | 4.7 cycles a second | `make gate_test` |
+| `test_netlist_hit_miss`, RTL | PASS, the same 3,096 ns | 774 | build 2 s, test 6 s | | `make gate_test GATE_RTL=1` |
+| Reset from X, `bll_pctl` netlist (srv) | PASS, control outputs (`pctl_reg_err`, `umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`, `pctl_done`) known in the 200 cycles after reset, 76,139 cells | 204 | build 6 s, run 4 s | | `make gate VARIANT=srv GATE_TOP=bll_pctl`, on an earlier tree of this release, not run again |
 
 The netlist and the RTL leave reset and run the test in the same number of
-cycles. A simulation of the netlist top holds about 3.4 GB in `vvp` and its
-Icarus build over 9 GB. The machine was shared with synthesis and test
-builds of other work, so the times are only a guide. What the checks do not
+cycles. A simulation of the netlist top and its Icarus build each take
+about 9.7 GB. The machine was shared with CI and `make regress`, so the
+times are only a guide. What the checks do not
 cover is listed in [doc/known_issues.rst](doc/known_issues.rst).
