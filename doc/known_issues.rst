@@ -1135,9 +1135,9 @@ Verification and implementation not done
        ``bll_regs`` (``bll_rr_arb`` with ``N`` 1, shift-count-overflow),
        while Verilator is clean.
      - Memory and time. A gate-level run of the netlist top takes about
-       3.4 GB and runs at 5 to 8 cycles a second, while flattening it took
-       10.5 GB and its Icarus build over 9 GB, so the checks stay outside
-       CI. A second slice would double all of these.
+       9.7 GB and runs at 5 to 8 cycles a second, and flattening it takes
+       10.8 GB, so the checks stay outside CI. A second slice would double
+       all of these.
    * - The 256 KiB slice of ``make pnr`` (``SET_W`` 8 with the srv
        ``PARTID_W`` 5) is outside the rule above, because its tag is three
        bits longer than at 2 MiB and the 31-bit tag entry has no room for
