@@ -1052,8 +1052,10 @@ Verification and implementation not done
        ``bll_tagpipe`` and ``bll_tagpipe_rows`` outside the units that are
        run. ``bll_egress`` has been run only with 16 PARTIDs, and both runs
        stopped in hold repair (the row on hold between blocks above).
-     - The first three wait for the timing work on the slice (see Targets
-       missed). Unit by unit, only the submodules are laid out.
+     - The first three are far past the size of one run (about 200,000
+       cells each in the srv slice synthesis), and runs of their submodules
+       were not set up in this release. Unit by unit, only the submodules
+       are laid out.
    * - The logic in ``bll_pctl`` itself, outside its units (the decision
        sequencer, input capture and tenant selection, about 20,600 cells in
        ``make synth VARIANT=srv SYNTH_TOPS=bll_pctl``), is in no layout run.

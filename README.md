@@ -518,7 +518,9 @@ the size of one run. `bll_pctl_plan` is not run again, because its miss is
 a path between units that only a run holding all of them can time.
 `bll_mshr_fq` and `bll_stash` are run whole with the srv parameters, and
 `bll_egress` with 16 PARTIDs. `bll_ingress`, `bll_data` and the rest of
-`bll_mshr` wait for the slice's timing work. `make pnr_grt PNR_BLOCKS=...`
+`bll_mshr` are not laid out. Each is far past the size of one run in the
+slice synthesis (Synthesis and timing), and runs of their submodules were
+not set up in this release. `make pnr_grt PNR_BLOCKS=...`
 prints the cells, area and slack per corner of a stopped run from its
 global route, with parasitics estimated from the route guides, and `make
 pnr_cts` the same from its clock tree, with parasitics estimated from
