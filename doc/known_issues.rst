@@ -169,14 +169,12 @@ Targets missed
        same run (+242 ps in the run before), which is synthesis variation
        on an unchanged path. The figures of each run are in the README
        (Synthesis and timing).
-   * - CI runs past its half-hour aim. On eight cores shared with two
-       slice synthesis runs ``bash .ci/run`` took 37 minutes after set-up
-       on the released tree (README, CI time). On two cores it took 67
-       minutes on the previous release's tree, inside the 100 minutes that
-       a two-core CI machine allows, and it was not timed on two cores
-       again with this release's 25 further test runs.
-     - The two top builds alone take 1,810 CPU seconds, and the edge
-       run of ``test_epoch_apply_wait`` 722. The srv run of that
+   * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
+       took 72 minutes after set-up on this release's tree (README, CI
+       time), inside the 100 minutes that a two-core CI machine allows.
+     - The two top builds alone took 1,495 CPU seconds to compile in that
+       run, and the edge run of ``test_epoch_apply_wait`` took 722 in an
+       earlier one. The srv run of that
        test and the other runs listed under `Tests run only in make
        regress`_ are left to ``make regress``. See `CI time`_ for the
        breakdown and what was tried.
@@ -189,13 +187,12 @@ run, with the coverage counters, because the tests that run on it feed the
 coverage report. The mutant rows build without them. The runs that CI
 leaves out are listed under `Tests run only in make regress`_.
 
-The two-core run of the README (``taskset -c 0,1 env JOBS=2 bash .ci/run``
-on a fresh clone of the released tree) took 4,030 s after set-up. Its test
-stage ended after 3,359 s, and the mutant rows, which run at a lower
-priority, took the last eleven minutes. The first cut of the share, on an
-earlier tree, took 3,843 s, with 5,251 CPU seconds of tests and 1,467 of
-mutant rows, so with lint, elab and formal the two cores were busy
-throughout.
+The two-core run of the README (``taskset -c 0,1 bash .ci/run`` on a fresh
+clone, so ``JOBS=2``) took 4,336 s after set-up. Its test stage ended after
+3,926 s, and the mutant rows, which run at a lower priority, took the last
+seven minutes. An earlier cut of the share took 3,843 s, with 5,251 CPU
+seconds of tests and 1,467 of mutant rows, so with lint, elab and formal
+the two cores are busy throughout.
 
 Verilator threads were measured on the srv top with coverage, on two cores
 that nothing else used (``taskset -c 0,1``), with the same three tests on
@@ -550,11 +547,11 @@ Failing tests
        TESTS=test_isolation_target``), with the interconnect holding it at
        64 reads outstanding a slice as in the short tests above. In the
        same run the tenant's hit rate is 100% solo and mixed, and its mean
-       read latency goes from 13.00 to 13.66 cycles (+5.1%), within both
+       read latency goes from 13.00 to 13.68 cycles (+5.2%), within both
        targets at the rate reached. The known-failures file lists it for
        srv and ``isolation_aggressor_rate`` only. Edge passes with the
        aggressor at 0.249 to 0.250 against 0.22, a hit rate of 100% in both
-       runs and a latency of 17.00 to 19.20 cycles (+12.9%).
+       runs and a latency of 17.00 to 19.20 cycles (+13.0%).
    * - ``test_isolation_stream`` (srv and edge),
        ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss

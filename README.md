@@ -113,28 +113,28 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite of this release | the eight cores of the build machine (`JOBS=8`), shared with two layout runs in its last 15 minutes | 390 passed, 0 failed: 347 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 1,899 s (32 min) | `bash .ci/run` |
-| CI suite of the previous release | two cores of the build machine (`taskset -c 0,1`, `JOBS=2`) | 350 passed, 0 failed | 4,030 s (67 min) | `bash .ci/run` |
+| CI suite of this release | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside `make regress` and the netlist checks on the other six | 403 passed, 0 failed: 360 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,336 s (72 min) | `bash .ci/run` |
+| `make regress` of this release | six cores of the build machine (`taskset -c 2-7`, `JOBS=4`), beside the CI run above | 620 passed, 0 failed, 6 known failures | 3,336 s (56 min) | `make regress SEED=1` |
 
-`make regress` was not run on this release's tree, and the CI suite was
-not timed on two cores. The CI share holds 347 test runs against 302 in the
-previous release. The run's compiler cache started empty (34% hits within
-the run), and the two top builds took 412 (edge) and 999 (srv) CPU seconds
-to compile.
+The CI run was made on a fresh clone of commit 7dbdea0, whose later commits
+change documents and one reason text in `dv/known_failures.txt` only, and
+`make regress` on the same tree. The run's compiler cache started empty (34% hits
+within the run), and the two top builds took 492 (edge) and 1,003 (srv) CPU
+seconds to compile. The CI share holds 360 test runs.
 
-The stages of the first run overlap, so each has its own wall time and
-the time after the start of CI at which it finished.
+The stages of the run overlap, so each has its own wall time and the time
+after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make lint VARIANT=edge` | 176 s | 176 s |
-| `make elab VARIANT=edge` | 183 s | 183 s |
-| `make formal` (seven tasks) | 270 s | 270 s |
-| `make elab VARIANT=srv` | 439 s | 439 s |
-| `make lint VARIANT=srv` | 717 s | 717 s |
-| tests of both variants on coverage builds | 1,097 s | 1,097 s |
-| coverage merge | 9 s | 1,106 s |
-| mutant rows | 1,899 s | 1,899 s |
+| `make lint VARIANT=edge` | 464 s | 464 s |
+| `make elab VARIANT=edge` | 478 s | 478 s |
+| `make formal` (seven tasks) | 688 s | 688 s |
+| `make elab VARIANT=srv` | 953 s | 953 s |
+| `make lint VARIANT=srv` | 1,317 s | 1,317 s |
+| tests of both variants on coverage builds | 3,926 s | 3,926 s |
+| coverage merge | 6 s | 3,932 s |
+| mutant rows | 4,336 s | 4,336 s |
 
 ## What works on main
 
@@ -170,7 +170,7 @@ the time after the start of CI at which it finished.
 
 ## Measured results
 
-Seed 1, from the eight-core run of `bash .ci/run` given under CI time
+Seed 1, from the two-core run of `bash .ci/run` given under CI time
 (coverage builds), both variants unless noted. Figures of tests that CI does
 not run come from `make test` on this release's tree, which runs the same
 cycles as the coverage build at one seed. Each figure names the test that measured it (`make test
@@ -181,12 +181,12 @@ VARIANT=... TESTS=...`).
 | Hit latency, AR to first R beat | at most 14 cycles | 12 | 14 | `test_hit_latency` |
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
 | R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds (`make test`, not in the CI share) | 0 in each of 4 rounds | `test_r_partid_round_robin` |
-| R turns with RREADY dropped on a burst's last beat, 12 rounds, counted from the hit's first row | at most one | worst 1 (`make test`, not yet in a CI run) | worst 1 (`make test`, not yet in a CI run) | `test_r_stall_last_beat` |
+| R turns with RREADY dropped on a burst's last beat, 12 rounds, counted from the hit's first row | at most one | worst 1 | worst 1 | `test_r_stall_last_beat` |
 | Miss bandwidth, steady window after the first 128 fills, memory answering 197 cycles after AR | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.302 (missed) | 0.250 | `test_miss_bandwidth` |
 | Miss bandwidth of `bll_mshr` alone | 0.32 | 0.310 at 200 cycles (missed) | | `test_miss_bandwidth_unit` |
 | Writeback bandwidth, the same window | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.294 (missed) | 0.249 | `test_writeback_bandwidth` |
 | Isolation, the Targets table's set-up (16,384-line reuse set over every slice): hit rate solo and mixed | within 2 points of solo | 100% and 100%, set-up not met (aggressor 0.282 to 0.283 against 0.29) | 100% and 100% | `test_isolation_target` (`make regress` only) |
-| Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.66, +5.1% | 17.00 to 19.20, +12.9% | `test_isolation_target` (`make regress` only) |
+| Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.68, +5.2% | 17.00 to 19.20, +13.0% | `test_isolation_target` (`make regress` only) |
 | Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 14.9, +14.7% | 17.0 to 19.6, +15.3% (missed) | `test_isolation_stream` |
 | The same, aggressor in other sets | within 15% of solo | 13.0 to 14.2, +8.8% | 17.0 to 19.3, +13.3% | `test_isolation_other_sets` |
 | The same: aggressor line reads a cycle, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.274 and 0.276 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
@@ -200,8 +200,8 @@ VARIANT=... TESTS=...`).
 | Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
 | Formal proofs on `bll_mshr` (one entry per line with closed fill-queue entries, one retirement per fill, reservation progress) | every task PASS, unbounded | 5 of 5 tasks PASS (`abc pdr`), table at 2 MSHRs, budget at 4 and 2 MSHRs | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the `bash .ci/run` below (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
-| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.6% of lines, 98.2% of branches, 74 of 74 cover bins, from the test runs of the CI suite in the `bash .ci/run` below | | `make coverage`, from the test runs of `bash .ci/run` |
+| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the `bash .ci/run` under CI time (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
+| Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.6% of lines, 98.3% of branches, 74 of 74 cover bins, from the test runs of the CI suite in the `bash .ci/run` under CI time | | `make coverage`, from the test runs of `bash .ci/run` |
 
 The last two rows come from the same run. The missed targets and the failing tests are
 listed in [doc/known_issues.rst](doc/known_issues.rst).
