@@ -1135,10 +1135,14 @@ To reach 0.32 line reads a cycle per srv slice, a proposal let read misses
 that find no MSHR wait in an eight-entry queue in ``bll_mshr``, and handed
 an MSHR whose last R beat arrives straight to the oldest waiting miss of its
 PARTID, with that miss's AR on the same ID in the next cycle. The review
-worked it from the documents alone. The fixes below were built on a branch
-that reached 0.319 read misses a cycle but lowered the writeback rate, so
-the change was not taken (known issues, Targets missed) and none of the
-tests below exists. The findings stand for the next attempt.
+worked it from the documents alone. The fixes below were built, and the
+change reached 0.323 read misses a cycle, but the writeback rate stayed at
+0.293, bound by the write records and not by the MSHRs, so the change was
+not taken (known issues, Targets missed). None of the queue's own tests
+below exists. The top-level tests of ``test_mshr_progress`` check the
+progress rules that M1, M3 and M5 break (a foreign PARTID's miss after the
+first free, a new reservation under a stream, a miss beside a hit stream)
+on the design as it is, and the findings stand for the next attempt.
 
 .. list-table::
    :header-rows: 1
