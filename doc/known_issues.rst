@@ -1359,17 +1359,15 @@ Verification and implementation not done
        guarantee flag and the victim classes are not exercised by this
        test. The run with the guarantee at 0 was a probe on a local edit of
        the test and was not repeated in srv.
-   * - Three test checks are weaker than they read. ``test_scrub_beside_bank_traffic``
-       passes whether or not the scrubber stepped, because no register shows
-       its progress and nothing is planted. The last data check of
+   * - Two test checks are weaker than they read. The last data check of
        ``test_isolation_target`` compares the tenant's reads with a
        scoreboard count that includes the aggressor's reads. The error log
        checks of the memory errors in ``test_errors``
        (``test_failed_fill_write_through_partid`` among them) expect
        ``WAY`` 0, which the interface document does not give for those types.
-     - Found by reading the tests and left as they are. A scrub of a planted
-       correctable word, a per-PARTID count of checked reads, or a ``WAY``
-       rule for memory errors in the interface document would close them.
+     - Found by reading the tests and left as they are. A per-PARTID count
+       of checked reads, or a ``WAY`` rule for memory errors in the interface
+       document would close them.
 
 Points settled by the specification
 -----------------------------------

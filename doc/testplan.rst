@@ -1237,8 +1237,13 @@ through the cache. Each case notes the model and the rule it checks.
    * - ``test_scrub_beside_bank_traffic``
      - The traffic of ``test_maint_beside_bank_traffic`` with a dirty line in
        every other set of its two data banks, for 1500 cycles at each
-       ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Reads are checked against the
-       model, and with no error planted the log must stay empty
+       ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Before the traffic one data bit
+       is flipped in the band lines of sets 4 and 5 in each slice, which no
+       request touches, and the scrubber is on only while the traffic runs.
+       Reads are checked against the model, the log must then hold exactly
+       one ``DATA_CORR`` per planted line with the owner's PARTID and the way,
+       every planted word must be written back corrected, and the final read
+       of every line must log nothing
 
 In the random tests every drawn ``PART_CFG`` has a stash quota, 30% of the
 writes carry the stash hint, the scrubber runs with an interval of 1 to 48

@@ -216,6 +216,16 @@ async def scrub_beside_bank_traffic(bench):
         bench.memory[s].set_latency(read=(20, 60), write=(10, 40))
     await mt.populate_bank_sets(bench, partids)
 
+    # one data bit in the band lines of sets 4 and 5, which only the scrubber reads
+    planted = {}
+    for s in bench.slices:
+        for set_index in (4, 5):
+            addr = bench.address(s, set_index, 0)
+            original = bench.backdoor.data_codeword(addr, 3)
+            way = bench.backdoor.flip_data(addr, [11], word=3).way
+            planted[(s, addr)] = (partids[set_index % len(partids)], way, original)
+        coverage.sample_ecc("data_correctable")
+
     # the scrubber resumes where it stopped, so each interval meets later sets
     for interval in (1, 7, 30, 64):
         stop = []
@@ -229,9 +239,19 @@ async def scrub_beside_bank_traffic(bench):
         await bench.wait_quiet()
         report(bench, f"scrub interval {interval}: {bench.model.scoreboard.reads_checked} reads checked so far")
 
-    # nothing was planted, so the scrubber must log nothing
-    await bench.expect_log_empty()
+    # The scrubber ran only beside the traffic, so it must have found every planted word
+    r = bench.regs
+    entries = await drain_log(bench)
+    report(bench, f"scrubber beside traffic: {len(entries)} log entries for {len(planted)} planted words")
+    bench.expect(len(entries) == len(planted), f"{len(entries)} log entries, expected {len(planted)}: {entries}")
+    for (s, addr), (owner, way, original) in planted.items():
+        entry = find_entry(entries, r.ERR_DATA_CORR, s, addr)
+        bench.expect(entry is not None and entry["partid"] == owner and entry["way"] == way,
+                     f"slice {s} line {addr:#x}: DATA_CORR entry {entry}, owner {owner} way {way}")
+        bench.expect(bench.backdoor.data_codeword(addr, 3) == original,
+                     f"slice {s} line {addr:#x}: word 3 not written back corrected")
     await mt.read_back(bench)
+    await bench.expect_log_empty()
 
 
 @cocotb.test()
