@@ -1359,15 +1359,11 @@ Verification and implementation not done
        guarantee flag and the victim classes are not exercised by this
        test. The run with the guarantee at 0 was a probe on a local edit of
        the test and was not repeated in srv.
-   * - Two test checks are weaker than they read. The last data check of
-       ``test_isolation_target`` compares the tenant's reads with a
-       scoreboard count that includes the aggressor's reads. The error log
-       checks of the memory errors in ``test_errors``
+   * - The error log checks of the memory errors in ``test_errors``
        (``test_failed_fill_write_through_partid`` among them) expect
        ``WAY`` 0, which the interface document does not give for those types.
-     - Found by reading the tests and left as they are. A per-PARTID count
-       of checked reads, or a ``WAY`` rule for memory errors in the interface
-       document would close them.
+     - Found by reading the tests and left as it is. A ``WAY`` rule for
+       memory errors in the interface document would close it.
 
 Points settled by the specification
 -----------------------------------

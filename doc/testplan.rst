@@ -1773,8 +1773,9 @@ the edge port) less the 4 of 64 MSHRs held for the tenant, rounded down.
        mixed run, per slice. The slowest slice is checked
 
 The test fails on a scoreboard mismatch, on a tenant read that did not
-complete, or when it runs past its budget of 300,000 cycles in edge and
-400,000 in srv. After these checks it checks three targets, each on its own:
+complete, when the scoreboard did not compare exactly as many reads of
+PARTID 1 as the tenant issued, or when it runs past its budget of 300,000
+cycles in edge and 400,000 in srv. After these checks it checks three targets, each on its own:
 the aggressor rate (at least 0.29 in srv and 0.22 in edge, else the set-up
 was not met), the hit rate (within 2 points of solo) and the mean read
 latency (within 15% of solo). It also prints how many guaranteed lines the

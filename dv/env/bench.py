@@ -135,7 +135,8 @@ class BllScoreboard(uvm_component):
         for (_, data, _, _), lanes in zip(txn.beats, layout):
             for byte_addr, lane in lanes:
                 values.append((byte_addr, (data >> (8 * lane)) & 0xFF))
-        problems = self.model.scoreboard.check(values, txn.ar_cycle, txn.done_cycle)
+        problems = self.model.scoreboard.check(values, txn.ar_cycle, txn.done_cycle,
+                                               partid=txn.user & 0x1F)
         for addr, seen, allowed in problems[:4]:
             self.error(f"{where}: byte {addr:#x} read {seen:#04x}, allowed "
                        f"{', '.join(f'{a:#04x}' for a in allowed)}")

@@ -47,6 +47,7 @@ class OrderingScoreboard:
         self.loss_windows = {}
         self.next_uid = 1
         self.reads_checked = 0
+        self.reads_checked_by_partid = {}
         self.reads_waived = 0
         self.bytes_checked = 0
 
@@ -99,13 +100,14 @@ class OrderingScoreboard:
             values.add(self.initial(addr))
         return values
 
-    def check(self, byte_values, ar_cycle, end_cycle):
+    def check(self, byte_values, ar_cycle, end_cycle, partid=None):
         """byte_values: list of (address, value). Returns (address, seen, allowed) problems."""
         problems = []
         if byte_values and self.in_loss_window(byte_values[0][0] // 64, ar_cycle, end_cycle):
             self.reads_waived += 1
             return problems
         self.reads_checked += 1
+        self.reads_checked_by_partid[partid] = self.reads_checked_by_partid.get(partid, 0) + 1
         sources = {}
         for addr, value in byte_values:
             self.bytes_checked += 1

@@ -746,8 +746,8 @@ async def isolation_target(bench):
                      f"{phase}: {issued[phase]} tenant reads issued, {run_data['reads']} seen at AR and "
                      f"{run_data['done']} completed")
     total = sum(issued.values())
-    bench.expect(bench.model.scoreboard.reads_checked >= total,
-                 f"scoreboard checked {bench.model.scoreboard.reads_checked} reads, the tenant alone issued {total}")
+    checked = bench.model.scoreboard.reads_checked_by_partid.get(tenant, 0)
+    bench.expect(checked == total, f"scoreboard checked {checked} reads of the tenant, which issued {total}")
 
     # targets
     target = AGGRESSOR_MISS_TARGET[v.name]
