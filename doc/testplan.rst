@@ -1237,8 +1237,13 @@ through the cache. Each case notes the model and the rule it checks.
    * - ``test_scrub_beside_bank_traffic``
      - The traffic of ``test_maint_beside_bank_traffic`` with a dirty line in
        every other set of its two data banks, for 1500 cycles at each
-       ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Reads are checked against the
-       model, and with no error planted the log must stay empty
+       ``SCRUB_INTERVAL`` of 1, 7, 30 and 64. Before the traffic one data bit
+       is flipped in the band lines of sets 4 and 5 in each slice, which no
+       request touches, and the scrubber is on only while the traffic runs.
+       Reads are checked against the model, the log must then hold exactly
+       one ``DATA_CORR`` per planted line with the owner's PARTID and the way,
+       every planted word must be written back corrected, and the final read
+       of every line must log nothing
 
 In the random tests every drawn ``PART_CFG`` has a stash quota, 30% of the
 writes carry the stash hint, the scrubber runs with an interval of 1 to 48
@@ -1768,8 +1773,9 @@ the edge port) less the 4 of 64 MSHRs held for the tenant, rounded down.
        mixed run, per slice. The slowest slice is checked
 
 The test fails on a scoreboard mismatch, on a tenant read that did not
-complete, or when it runs past its budget of 300,000 cycles in edge and
-400,000 in srv. After these checks it checks three targets, each on its own:
+complete, when the scoreboard did not compare exactly as many reads of
+PARTID 1 as the tenant issued, or when it runs past its budget of 300,000
+cycles in edge and 400,000 in srv. After these checks it checks three targets, each on its own:
 the aggressor rate (at least 0.29 in srv and 0.22 in edge, else the set-up
 was not met), the hit rate (within 2 points of solo) and the mean read
 latency (within 15% of solo). It also prints how many guaranteed lines the
