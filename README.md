@@ -116,9 +116,14 @@ empty `HOME`.
 | CI suite of this release | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside `make regress` and the netlist checks on the other six | 403 passed, 0 failed: 360 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,336 s (72 min) | `bash .ci/run` |
 | `make regress` of this release | six cores of the build machine (`taskset -c 2-7`, `JOBS=4`), beside the CI run above | 620 passed, 0 failed, 6 known failures | 3,336 s (56 min) | `make regress SEED=1` |
 
-The CI run was made on a fresh clone of commit 7dbdea0, whose later commits
-change documents and one reason text in `dv/known_failures.txt` only, and
-`make regress` on the same tree. The run's compiler cache started empty (34% hits
+The CI run was made on a fresh clone of commit 7dbdea0, and `make regress`
+on the same tree. The later commits change documents, the reason texts of
+`dv/known_failures.txt` and two test checks (the scrub test beside bank
+traffic and the tenant's read count in `test_isolation_target`). After
+them the edge CI share passed again on plain builds (`scripts/run_tests.py
+--variant edge --suite ci`: 136 passed, 0 failed, one known failure), and
+the two changed tests passed in srv (`test_isolation_target` as a known
+failure on its listed aggressor rate only). The run's compiler cache started empty (34% hits
 within the run), and the two top builds took 492 (edge) and 1,003 (srv) CPU
 seconds to compile. The CI share holds 360 test runs.
 
