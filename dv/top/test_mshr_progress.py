@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import TestFailure, run  # noqa: E402
 from dv.model import axi  # noqa: E402
-from test_reservations import mshr_field  # noqa: E402
+from test_reservations import mshr_field, set_config  # noqa: E402
 
 MSHRS = 64
 MEMORY_LATENCY = 197
@@ -51,14 +51,6 @@ def first_memory_read(bench, addr, partid):
 
 def memory_writes_to(bench, addr):
     return [w for w in bench.memory_writes if w["addr"] == addr]
-
-
-async def set_config(bench, **partids):
-    await bench.set_epoch(64)
-    for key, fields in partids.items():
-        await bench.configure(int(key[1:]), **fields)
-    status = await bench.commit()
-    bench.expect(status & bench.regs.COMMIT_APPLIED, f"configuration not applied, COMMIT {status:#x}")
 
 
 async def hold_every_mshr(bench, ids, first_set, tag, latency=None):
