@@ -1359,11 +1359,6 @@ Verification and implementation not done
        guarantee flag and the victim classes are not exercised by this
        test. The run with the guarantee at 0 was a probe on a local edit of
        the test and was not repeated in srv.
-   * - The error log checks of the memory errors in ``test_errors``
-       (``test_failed_fill_write_through_partid`` among them) expect
-       ``WAY`` 0, which the interface document does not give for those types.
-     - Found by reading the tests and left as it is. A ``WAY`` rule for
-       memory errors in the interface document would close it.
 
 Points settled by the specification
 -----------------------------------
