@@ -1711,8 +1711,8 @@ Write records and the writeback buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A writeback-buffer entry holds line data until its last W beat is sent and
-then frees. A write record (64 of them, the memory AWID is the record index)
-holds the line address from allocation until memory's B. A miss that matches
+then frees. A write record (96 in srv, 64 in edge) holds the line address
+from allocation until memory's B. A miss that matches
 records is decided by the youngest. If that one still holds full-line data,
 the data is copied from it, the entry is pinned until the copy ends and no
 memory read is sent. Otherwise the memory read is issued only when no record
@@ -1736,6 +1736,18 @@ using ``mshr_wbb_free``, which the unit's checker asserts. A new record marks
 the youngest record of its line superseded, so at most one live record of a
 line is not superseded, and the new record finds the one it waits for by
 matching the line alone, with no priority pick.
+
+The memory write IDs belong to the egress. A write takes the lowest free ID
+when it is placed on AW, and the egress keeps the record of each ID and
+reports each B by record, read in the cycle of the B handshake. A record is
+held for about 217 cycles at the target latency (fill pass, egress, memory),
+but an ID only from AW to B, about 197 cycles, and it can carry the next
+write in the cycle after its B. The egress reads a write's rows while it
+waits for an ID, so the first W beat is ready when AWVALID rises. Srv needs
+about 70 records at 0.32 lines a cycle and has 96, and edge about 55 at its
+0.25 and keeps 64. A full writeback buffer makes writes urgent only while a
+write ID is free, because a buffer that fills while writes wait for IDs drains
+no faster without tokens.
 
 The records are compared with three lines side by side: the operation's own
 line, the victim line of an EVICT and the line of a fill conversion. The
@@ -2226,7 +2238,11 @@ bit:
    * - Fill-queue entries (8)
      - Busy entries in scope
      - The entry retires
-   * - Write records (64)
+   * - Waiting misses (8)
+     - Waiting misses in scope, and an ALLOC_WAIT in scope of the same cycle
+     - The miss gets its MSHR. The MSHR's bit is replaced by the miss's bit,
+       and the MSHR's old bit goes with its line into the fill queue
+   * - Write records (96 in srv, 64 in edge)
      - Live records (allocated and not yet answered by B)
      - Memory's B for the record
 
@@ -2593,7 +2609,7 @@ Memories
      - 32 lines
      - RAM
    * - Write records
-     - 64 line addresses
+     - 96 line addresses
      - 64 line addresses
      - flops
    * - Write buffer
@@ -2926,11 +2942,12 @@ Budgets
      - One lookup a cycle, four data banks, ROB head bypass
    * - Miss bandwidth
      - 64 / 200 = 0.32 lines a cycle
-     - MSHR freed at the last R beat, at most 3 slice cycles in its round
-       trip
+     - MSHR handed to a waiting miss at the last R beat, its next AR two
+       cycles after the last R handshake
    * - Writeback bandwidth
      - 0.32 lines a cycle
-     - 32 data entries freed at the last W beat, 64 records held until B
+     - 32 data entries freed at the last W beat, 96 records held until B, 64
+       write IDs held from AW to B
    * - Tagpipe slots per miss
      - 2
      - Lookup and fill pass. Level wake-up and the MSHR-available flag keep

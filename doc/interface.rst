@@ -304,7 +304,7 @@ example, ``s_axi_araddr[i*40 +: 40]`` is the read address of slice ``i``, and
    * - ``m_axi_awid``, ``m_axi_arid``
      - out
      - 6
-     - Write record index, MSHR index
+     - Write ID, MSHR index
    * - ``m_axi_awaddr``, ``m_axi_araddr``
      - out
      - 40
@@ -553,15 +553,20 @@ line: INCR, full size, ``len`` = ``BEATS`` - 1, line-aligned address.
      - MSHR index, 0-63
      - AxUSER[4:0] is the requesting PARTID
    * - Writeback (dirty victim, flush)
-     - Write record, 0-63
+     - Write ID, 0-63
      - WSTRB all ones, AxUSER[4:0] is the owner of the line
    * - Write-through (partial write miss, failed fill with merged writes)
-     - Write record, 0-63
+     - Write ID, 0-63
      - WSTRB set for the written bytes only, AxUSER[4:0] is the writer's
        PARTID (for a failed fill, the PARTID that missed)
    * - Bypass (fill with merged writes, or whole-line write miss)
-     - Write record, 0-63
+     - Write ID, 0-63
      - WSTRB all ones, AxUSER[4:0] is the PARTID that missed
+
+A write takes the lowest free write ID when it is placed on AW, and the ID is
+free again from the cycle after its B handshake. The write IDs are apart from
+the slice's write records (96 in srv, 64 in edge), which track a line from the
+decision to write it until its B.
 
 ``m_axi_wuser`` is zero except for words of a dirty victim that held an
 uncorrectable error. The slice presents the first W beat of a write no earlier
@@ -571,6 +576,7 @@ of different IDs interleaved, and may hold RREADY or BREADY low.
 The memory port obeys these rules, which a memory model may check:
 
 * At most one read is outstanding per ARID and per line.
+* At most one write is outstanding per AWID.
 * At most one write is outstanding per line. Two writes of one line are
   issued in the order the cache decided them, the second after the B of the
   first.
@@ -952,11 +958,39 @@ MSHR is free.
 
 An allocation counts against every decision from the next cycle on. A free
 counts one cycle later, because ``used(p)`` and the free MSHRs include an MSHR
-up to the cycle after the one in which it leaves. For example, when PARTID 1
-is at a cap of 1 and its MSHR leaves at the last R beat in cycle N, its next
-read miss can take an MSHR at T4 in cycle N + 2 at the earliest. This adds one
-cycle to the time a PARTID at its cap or reservation waits for each free, and
-is not otherwise visible at the ports.
+up to the cycle after the one in which it leaves.
+
+A read miss that may not take an MSHR waits in the slice, in a queue of eight
+misses kept in age order, when its PARTID is not above its cap (``used(p)`` <=
+``CAP(p)``). A PARTID with no waiting miss may take any free place, and one that
+already has a waiting miss only while three or more are free. A miss whose
+line has a write record outstanding never waits there. Its refusal stops the
+hand-overs below of its own PARTID for 64 to 128 cycles, so that the next free
+counts and the miss can take that MSHR. A miss that finds no place is refused
+and retried as before. Waiting misses are not counted in
+``used(p)``, and a PARTID with a waiting miss takes no MSHR for a newer miss,
+which waits behind it.
+
+When an MSHR of PARTID ``p`` leaves in cycle N (at its last R beat, or later if
+the fill queue was full), it passes in the same cycle to ``p``'s oldest waiting
+miss, with no change to any count, if ``p`` could take an MSHR right after the
+free and no other tenant has the stronger claim. That is, all of these hold:
+
+* ``used(p)`` <= ``CAP(p)``.
+* ``used(p)`` <= ``RESERVE(p)``, or the shared pool is not negative.
+* ``used(p)`` <= ``RESERVE(p)``, or no waiting miss of another PARTID below its
+  cap is older than ``p``'s oldest, and no read of another PARTID below its cap
+  was refused for want of an MSHR in the last 64 to 128 cycles without being
+  accepted since.
+
+The miss's memory read can then go out in cycle N + 1, two cycles after the
+last R handshake at the memory port. Otherwise the free counts as above, and
+the oldest waiting miss whose PARTID may take an MSHR takes it as a new miss
+would, in a cycle in which no new miss allocates. For example, when PARTID 1
+is at a cap of 1 with a waiting miss and its MSHR leaves at the last R beat in
+cycle N, the waiting miss has the MSHR in cycle N and its AR is valid in N + 1.
+Without a waiting miss, its next read miss can take an MSHR at T4 in cycle N +
+2 at the earliest.
 
 A lowered cap governs every allocation decided after the apply cycle. The
 MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,
@@ -1673,8 +1707,8 @@ The command's completion, ``MAINT_DONE``, sets ``MAINT_STATUS.DONE`` and
 
 * All slices have finished their walks.
 * Each writeback the walk caused has its memory B.
-* All MSHRs and fills in scope that were allocated before the walk ended have
-  retired.
+* All MSHRs, waiting misses and fills in scope that were allocated or
+  accepted before the walk ended have retired.
 * Each write record that was valid at the end of the walk, or that a fill
   counted above allocated, has its memory B. These writes go to memory without
   waiting for tokens.
