@@ -534,6 +534,28 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_r_busy_all_hits``
      - 384 full-line hits over 16 IDs. R handshakes over the window, at least
        90% in srv (reported only in edge)
+   * - ``test_line_miss_bandwidth``
+     - The set-up of the miss bandwidth target. Slice 0 takes 1,024
+       whole-line reads of PARTID 1 to distinct lines of 64 sets, with 120
+       held open over 32 ARIDs, a new read presented as soon as one returns
+       and RREADY high. Memory sends the first R beat 197 cycles after the AR
+       handshake and the beats of a line back to back, and B 195 cycles after
+       the last W beat. One unloaded fill with a dirty victim must show both
+       latencies exactly at the port before the stream starts, and no later
+       answer may come earlier. The figure is the number of AR handshakes at
+       the memory port in the 1,800 cycles that follow a 700-cycle ramp from
+       the first read, over 1,800. It is checked against 0.32 lines a cycle
+       in srv and 0.24 in edge. The last read must be presented after the
+       window ends, every line must be fetched once and every read must
+       return the model's data
+   * - ``test_line_writeback_bandwidth``
+     - The set-up of the writeback bandwidth target. Whole-line writes first
+       make every way of the 64 sets dirty, and the stream of
+       ``test_line_miss_bandwidth`` then reads 16 new lines of each set, so
+       that every fill evicts a dirty line. The figure counts AW handshakes
+       at the memory port in the same window and is checked against the same
+       figures. Each written line must go back to memory once, as a full-line
+       write with the data written to it
 
 .. list-table:: ``test_quotas``
    :header-rows: 1
@@ -1689,12 +1711,16 @@ Each is printed with its figure and fails below its target.
      - ``test_r_busy_all_hits``
    * - Miss bandwidth
      - 0.32 lines a cycle
-     - ``test_miss_bandwidth``, 1,152 single-beat misses with 120 open,
-       memory at 197 cycles, fills after the first 128
+     - ``test_line_miss_bandwidth``, the target's set-up, AR handshakes over
+       1,800 cycles after a 700-cycle ramp. ``test_miss_bandwidth``, 1,152
+       single-beat misses with 120 open, memory at 197 cycles, fills after
+       the first 128
    * - Writeback bandwidth
      - 0.32 lines a cycle
-     - ``test_writeback_bandwidth``, 1,152 dirty victims with 120 reads
-       open, memory R and B at 197 cycles, writebacks after the first 128
+     - ``test_line_writeback_bandwidth``, the target's set-up, AW handshakes
+       in the same window. ``test_writeback_bandwidth``, 1,152 dirty victims
+       with 120 reads open, memory R and B at 197 cycles, writebacks after
+       the first 128
    * - Isolation
      - 2 points, 15%
      - ``test_isolation_target``, the whole-cache set-up described below,

@@ -195,6 +195,7 @@ class BllScoreboard(uvm_component):
 
     def on_memory_write(self, slice_index, request):
         self.bench.touch(slice_index, request["addr"])
+        self.bench.memory_write_log.append(request)
         v = self.bench.variant
         line = request["addr"] // LINE_BYTES
         partid = request["user"] & 0x1F
@@ -290,6 +291,7 @@ class Bench:
         self.memory_writes = []
         self.read_log = []
         self.memory_read_log = []
+        self.memory_write_log = []
         self.occupancy_offset = {}
         self.scoreboard = None
         self.touched = {}

@@ -107,6 +107,9 @@ class MemoryPort:
         self.start()
 
     def set_latency(self, read=(20, 20), write=(10, 10)):
+        """Ranges in cycles. The first R beat of a read is valid read cycles after
+        its AR handshake, and a B is valid one cycle more than write after the last
+        W beat."""
         self.read_latency = read
         self.write_latency = write
 

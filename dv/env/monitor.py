@@ -404,14 +404,14 @@ class BusMonitor:
             self.mem_w_current[i] = []
         self.mem_w_current[i].append(beat)
         if beat[3]:
-            self.mem_w_bursts[i].append(self.mem_w_current[i])
+            self.mem_w_bursts[i].append((self.mem_w_current[i], self.cycle()))
             self.mem_w_current[i] = None
             self._mem_pair(i)
 
     def _mem_pair(self, i):
         while self.mem_aw_waiting[i] and self.mem_w_bursts[i]:
             request = self.mem_aw_waiting[i].popleft()
-            request["beats"] = self.mem_w_bursts[i].popleft()
+            request["beats"], request["last_w_cycle"] = self.mem_w_bursts[i].popleft()
             if len(request["beats"]) != request["length"]:
                 self.error(f"slice {i}: memory write {request['addr']:#x} has "
                            f"{len(request['beats'])} beats")
@@ -422,6 +422,7 @@ class BusMonitor:
         request = self.mem_writes[i].pop(bid, None)
         if request is None:
             return
+        request["b_cycle"] = self.cycle()
         line = request["addr"] // LINE_BYTES
         self.mem_line_writes[i][line] -= 1
         if not self.mem_line_writes[i][line]:

@@ -46,6 +46,8 @@ BUILDS = [
             "test_regulator_three_rates": 50,
             "test_miss_bandwidth": 20,
             "test_writeback_bandwidth": 35,
+            "test_line_miss_bandwidth": 35,
+            "test_line_writeback_bandwidth": 55,
             "test_isolation_stream": 70,
             "test_isolation_other_sets": 70,
             "test_isolation_stress_same_sets": 70,
