@@ -642,6 +642,63 @@ from the AR.
        hit, a whole-line write miss and a partial write miss of PARTID 2 must
        all get their response, and the write-through must reach memory,
        before the first of those MSHRs frees, because none of them needs one
+
+A read miss that finds no MSHR it may take waits in the slice, up to eight
+of them in age order, and an MSHR that frees passes at once to the oldest
+waiting miss of its PARTID when the fairness rules allow. The tests of
+``test_mshr_waiting`` check this at the ports of slice 0, with memory
+answering 197 cycles after the AR handshake and ARREADY high. A waiting miss
+is held to one MSHR lifetime as above, and a hand-over to 3 cycles from the
+last R beat at the memory port: one cycle in the egress R register, the
+hand-over in the cycle of the free, and the AR two cycles later.
+
+.. list-table:: ``test_mshr_waiting``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_handover_timing``
+     - PARTID 1 at a cap of 8 keeps 24 read misses open on 12 IDs, with the
+       reset regulators. Each free in the steady window makes room for the
+       next memory read of PARTID 1, which must come 1 to 3 cycles after
+       that free's last R beat. Prints the distribution of the gaps
+   * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
+     - PARTID 1 keeps 90 or 68 read misses open at the reset configuration,
+       so it holds every MSHR and its waiting misses fill the queue or leave
+       room in it. Six single misses of PARTID 2 (no reservation, below its
+       cap) follow, refused in the first test and queued behind older
+       misses of PARTID 1 in the second. Each must reach memory within one
+       MSHR lifetime of its AR, and PARTID 1 must issue memory reads and
+       complete reads in every round
+   * - ``test_lowered_cap_waiters``
+     - PARTID 1 at a cap of 40 keeps 72 misses open, memory answers in 150
+       to 250 cycles, and a COMMIT lowers the cap to 20. The check of
+       ``test_mshr_caps`` holds at every memory AR, so a hand-over after the
+       apply may not keep PARTID 1 above the new cap. Once its MSHRs from
+       before the apply have freed, PARTID 1 must reach exactly 20 reads
+       outstanding
+   * - ``test_waiting_line``
+     - PARTID 1 holds all 64 MSHRs with 600-cycle reads. A read miss of a
+       line by PARTID 2 waits, and 60 cycles later a read of the line and a
+       partial write to it are sent on other IDs. Memory must see exactly
+       one read of the line and no write of it, and both reads must return
+       the written bytes, because the write merges into the fetch
+   * - ``test_flush_beside_waiting_miss``
+     - PARTID 1 holds all 64 MSHRs for longer than the walk bound, a read
+       miss of PARTID 2 waits, and a FLUSH_PARTID of PARTID 2 starts.
+       ``MAINT_DONE`` must come after the last R beat of that miss's memory
+       read, the checks of a clean and invalidate must hold at
+       ``MAINT_DONE``, and a read of the line afterwards must go to memory
+   * - ``test_reserved_beside_waiters``
+     - PARTID 7 has a reservation of 4, and PARTID 1 keeps 90 misses open,
+       so it holds the other 60 MSHRs and fills the queue. In three rounds
+       four misses of PARTID 7 must each reach memory within one MSHR
+       lifetime of their AR. In three more rounds it sends six, and the two
+       beyond the reservation must reach memory within one MSHR lifetime of
+       the first free after their AR. PARTID 1 must reach exactly 60 reads
+       outstanding and never more
+
 .. list-table:: ``test_regulation``
    :header-rows: 1
    :widths: 32 68

@@ -30,6 +30,7 @@ BUILDS = [
             "test_fill_targets",
             "test_fill_giveway",
             "test_mshr_progress",
+            "test_mshr_waiting",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
@@ -58,6 +59,7 @@ BUILDS = [
             "test_first_cycle_after_power_on": 10,
             "test_hit_and_fill_same_line": 15,
             "test_fill_grant_cycle_hits": 17,
+            "test_flush_beside_waiting_miss": 130,
         },
     },
 ]

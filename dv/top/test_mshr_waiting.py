@@ -1,0 +1,379 @@
+"""Read misses that wait in the slice for an MSHR, and the hand-over of a freed MSHR."""
+
+import sys
+from collections import Counter
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env import maintenance as mt  # noqa: E402
+from dv.env.bench import TestFailure, run  # noqa: E402
+from dv.model import axi  # noqa: E402
+from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, first_memory_read,  # noqa: E402
+                                hold_every_mshr, lifetime, memory_reads_of, memory_writes_to, reads_at_memory,
+                                report, steady_misses, upstream_reads_of, wait_memory_read)
+from test_reservations import CapWatch, mshr_field, set_config  # noqa: E402
+
+OTHER = 3
+QUEUE = 8
+
+# From the last R beat at the memory port to the AR of the miss that takes
+# the MSHR: one cycle in the egress R register, the hand-over in the cycle of
+# the free and the AR from the second cycle after it.
+HANDOVER_GAP = 3
+
+
+def frees_of(bench, partid, since, until=None):
+    return sorted(q["last_r_cycle"] for q in memory_reads_of(bench, partid, since)
+                  if "last_r_cycle" in q and (until is None or q["last_r_cycle"] <= until))
+
+
+def first_free_after(bench, partid, cycle):
+    later = [q["last_r_cycle"] for q in memory_reads_of(bench, partid, cycle - 4 * lifetime(bench))
+             if q.get("last_r_cycle", -1) >= cycle]
+    return min(later, default=None)
+
+
+def most_outstanding(bench, partid, since):
+    """Most memory reads of partid outstanding at any of its ARs from since on."""
+    reads = memory_reads_of(bench, partid)
+    most = 0
+    for request in reads:
+        if request["cycle"] < since:
+            continue
+        count = sum(1 for q in reads if q["cycle"] <= request["cycle"]
+                    and q.get("last_r_cycle", request["cycle"]) >= request["cycle"])
+        most = max(most, count)
+    return most
+
+
+def accepted_at(bench, first, addr):
+    return next(t.ar_cycle for t in bench.read_log[first:] if t.addr == addr)
+
+
+def distribution(values):
+    counts = Counter(values)
+    return ", ".join(f"{gap}: {counts[gap]}" for gap in sorted(counts))
+
+
+# A freed MSHR carries the next waiting miss of its PARTID at once
+async def handover_timing(bench, cap=8, frees=160):
+    v = bench.variant
+    await set_config(bench, p1=dict(mshr=mshr_field(0, cap)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    watch = CapWatch(bench, 0)
+
+    # three times the cap in flight, so that misses always wait
+    stop = []
+    start = bench.cycle()
+    tasks, _ = await steady_misses(bench, HOLDER, range(12), 2, stop)
+    await bench.until(lambda: len(frees_of(bench, HOLDER, start)) >= frees, limit=frees * 2 * lifetime(bench),
+                      what=f"{frees} line reads of PARTID {HOLDER} done")
+    steady = bench.cycle()
+    open_reads = upstream_reads_of(bench, HOLDER)
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    # The k-th free makes room for the (k + cap)-th AR, whichever MSHR it uses
+    issued = sorted(q["cycle"] for q in memory_reads_of(bench, HOLDER, start))
+    freed = frees_of(bench, HOLDER, start, steady)
+    gaps = [issued[k + cap] - free for k, free in enumerate(freed) if k + cap < len(issued)]
+    same_id = 0
+    reads = sorted(memory_reads_of(bench, HOLDER, start), key=lambda q: q["cycle"])
+    by_free = sorted((q for q in reads if q.get("last_r_cycle", steady + 1) <= steady),
+                     key=lambda q: q["last_r_cycle"])
+    for k, done in enumerate(by_free):
+        if k + cap < len(reads) and reads[k + cap]["id"] == done["id"]:
+            same_id += 1
+    round_trips = [q["last_r_cycle"] - q["cycle"] for q in reads if "last_r_cycle" in q]
+    report(bench, f"hand-over timing ({v.name}, cap {cap}, {open_reads} reads open at the end): AR of the next "
+                  f"miss after each last R beat, cycles: {distribution(gaps)}; {same_id} of {len(gaps)} on the "
+                  f"freed MSHR's ID; bound {HANDOVER_GAP}; AR to last R beat {distribution(round_trips)}; "
+                  f"highest outstanding {watch.highest.get(HOLDER)}")
+    bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so no miss had to "
+                                           f"wait beyond the queue")
+    bench.expect(len(gaps) == len(freed) and len(gaps) >= frees - cap,
+                 f"{len(freed)} frees of PARTID {HOLDER} in the steady window and only {len(gaps)} later ARs")
+    late = [gap for gap in gaps if gap > HANDOVER_GAP]
+    bench.expect(not late, f"{len(late)} of {len(gaps)} misses of PARTID {HOLDER} reached memory more than "
+                           f"{HANDOVER_GAP} cycles after the last R beat that freed their MSHR "
+                           f"(worst {max(late, default=0)})")
+    early = [gap for gap in gaps if gap < 1]
+    bench.expect(not early, f"{len(early)} ARs of PARTID {HOLDER} at or before the free that made room for them "
+                            f"under its cap of {cap}")
+
+
+@cocotb.test()
+async def test_handover_timing(dut):
+    await run(dut, handover_timing, budget=60000)
+
+
+# A miss of another PARTID is not passed over for the holder's waiting misses
+async def waiting_fairness(bench, ids, per_id, rounds=6):
+    v = bench.variant
+    port = bench.ports[0]
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    stop = []
+    tasks, served = await steady_misses(bench, HOLDER, range(ids), per_id, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS, limit=2000,
+                      what=f"PARTID {HOLDER} holding all {MSHRS} MSHRs")
+    await bench.cycles(MEMORY_LATENCY + 50)
+
+    bound = lifetime(bench)
+    waits, open_counts, holder_reads = [], [], []
+    for index in range(rounds):
+        open_counts.append(upstream_reads_of(bench, HOLDER))
+        began = bench.cycle()
+        served_before = served[0]
+        addr = bench.address(0, v.sets - 40 + index, 9)
+        first = len(bench.read_log)
+        miss = cocotb.start_soon(port.read(addr, 64, arid=31, partid=WAITER))
+        await bench.until(lambda: any(t.addr == addr for t in bench.read_log[first:]), limit=200,
+                          what=f"AR of the read of PARTID {WAITER}")
+        accepted = accepted_at(bench, first, addr)
+        issued = await wait_memory_read(bench, addr, WAITER, accepted - bench.cycle() + 4 * bound,
+                                        f"memory read of the miss of PARTID {WAITER} in round {index}")
+        waits.append(issued - accepted)
+        result = await miss
+        bench.expect(result.resp == axi.OKAY, f"read {addr:#x} of PARTID {WAITER} got {result.resp}")
+        holder_reads.append((len(memory_reads_of(bench, HOLDER, began)), served[0] - served_before))
+        await bench.cycles(bench.rng.randrange(64))
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    report(bench, f"waiting fairness ({v.name}, {ids * per_id} reads of PARTID {HOLDER} held open): the miss of "
+                  f"PARTID {WAITER} reached memory {waits} cycles after its AR (bound {bound}); PARTID "
+                  f"{HOLDER} had {open_counts} reads open, issued and was served {holder_reads} in each round")
+    for index, count in enumerate(open_counts):
+        bench.expect(count > MSHRS, f"round {index}: PARTID {HOLDER} had only {count} reads open, so none of its "
+                                    f"misses waited")
+    bench.expect(max(waits) <= bound, f"a miss of PARTID {WAITER} reached memory {max(waits)} cycles after its "
+                                      f"AR, more than one MSHR lifetime ({bound})")
+    for index, (issued, done) in enumerate(holder_reads):
+        bench.expect(issued > 0 and done > 0, f"round {index}: PARTID {HOLDER} issued {issued} memory reads and "
+                                              f"had {done} reads served while PARTID {WAITER}'s miss was served")
+
+
+@cocotb.test()
+async def test_waiting_fairness_refused(dut):
+    """PARTID 1 keeps the queue full, so the miss of PARTID 2 is refused."""
+    await run(dut, lambda bench: waiting_fairness(bench, 30, 3), budget=40000, name="waiting_fairness_refused")
+
+
+@cocotb.test()
+async def test_waiting_fairness_queued(dut):
+    """PARTID 1 leaves room in the queue, so the miss of PARTID 2 waits behind older ones."""
+    await run(dut, lambda bench: waiting_fairness(bench, 17, 4), budget=40000, name="waiting_fairness_queued")
+
+
+# A lowered cap holds for the misses that wait at the apply
+async def lowered_cap_waiters(bench):
+    v = bench.variant
+    caps = {"old": 40, "new": 20}
+    await set_config(bench, p1=dict(mshr=mshr_field(0, caps["old"])))
+    bench.memory[0].set_latency(read=(150, 250), write=(20, 20))
+    watch = CapWatch(bench, 0)
+    stop = []
+    tasks, _ = await steady_misses(bench, HOLDER, range(24), 3, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == caps["old"], limit=2000,
+                      what=f"PARTID {HOLDER} at its cap of {caps['old']}")
+    await bench.cycles(600)
+
+    await bench.configure(HOLDER, mshr=mshr_field(0, caps["new"]))
+    old = [dict(cfg) for cfg in bench.model.config.active]
+    open_at_apply = upstream_reads_of(bench, HOLDER)
+    await bench.commit()
+    watch.applied(old)
+    applied = bench.cycle()
+    held_at_apply = len(reads_at_memory(bench, HOLDER))
+    await bench.cycles(2000)
+    settled = applied + 250 + v.beats + 3 + 50
+    later = most_outstanding(bench, HOLDER, settled)
+    issued_later = len(memory_reads_of(bench, HOLDER, settled))
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    report(bench, f"lowered cap with waiters ({v.name}): {open_at_apply} reads of PARTID {HOLDER} open and "
+                  f"{held_at_apply} at memory at the apply, cap {caps['old']} to {caps['new']}; highest "
+                  f"outstanding {watch.highest.get(HOLDER)}, up to {watch.old_seen} from before the apply seen "
+                  f"over the cap; once those freed at most {later} outstanding over {issued_later} reads")
+    bench.expect(open_at_apply > caps["old"] + QUEUE, f"only {open_at_apply} reads of PARTID {HOLDER} open at "
+                                                      f"the apply, so the queue was not full")
+    bench.expect(later == caps["new"], f"PARTID {HOLDER} reached {later} reads outstanding once its MSHRs from "
+                                       f"before the apply had freed, expected its new cap of {caps['new']}")
+
+
+@cocotb.test()
+async def test_lowered_cap_waiters(dut):
+    await run(dut, lowered_cap_waiters, budget=30000)
+
+
+# Requests to the line of a waiting miss
+async def waiting_line(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    line = bench.address(0, 905, 3)
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(30)), first_set=100, tag=8, latency=600)
+
+    first = cocotb.start_soon(port.read(line, 64, arid=30, partid=WAITER))
+    await bench.cycles(60)
+    if first_memory_read(bench, line, WAITER) is not None:
+        raise TestFailure(f"the miss of {line:#x} reached memory while PARTID {HOLDER} held every MSHR")
+    data = bench.random_bytes(8)
+    second = cocotb.start_soon(port.read(line, 64, arid=31, partid=OTHER))
+    written = cocotb.start_soon(port.write(line + 16, data, awid=4, partid=OTHER))
+
+    results = {"first read": await first, "second read": await second}
+    write = await written
+    bench.expect(write.resp == axi.OKAY, f"partial write of {line:#x} got {write.resp}")
+    for name, result in results.items():
+        bench.expect(result.resp == axi.OKAY and result.data[16:24] == data,
+                     f"{name} of {line:#x}: {result.resp}, written bytes "
+                     f"{'present' if result.data[16:24] == data else 'missing'}")
+    for event in held:
+        await event.wait()
+    await bench.wait_quiet()
+
+    # the line is dirty in the cache, so a later read returns the bytes from there
+    again = await port.read(line, 64, arid=30, partid=WAITER)
+    bench.expect(again.data[16:24] == data, f"read of {line:#x} after the write's B lacks the written bytes")
+    reads = [q for q in bench.memory_read_log if q["addr"] == line]
+    writes = memory_writes_to(bench, line)
+    freed = min(frees_of(bench, HOLDER, start), default=None)
+    report(bench, f"line of a waiting miss ({v.name}): {len(reads)} memory reads of the line at "
+                  f"{[q['cycle'] - freed for q in reads] if freed else None} cycles after the first free, "
+                  f"{len(writes)} memory writes of it")
+    bench.expect(len(reads) == 1, f"memory saw {len(reads)} reads of {line:#x}, expected one for the waiting "
+                                  f"miss that the second read joins")
+    bench.expect(not writes, f"the partial write of {line:#x} went to memory at {[w['cycle'] for w in writes]}, "
+                             f"though the line was in flight and the write must merge into its fetch")
+
+
+@cocotb.test()
+async def test_waiting_line(dut):
+    await run(dut, waiting_line, budget=20000)
+
+
+# A PARTID flush while a miss of that PARTID waits for an MSHR
+async def flush_beside_waiting_miss(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    command = mt.flush_partid(WAITER)
+    dirty = bench.address(0, 900, 3)
+    await port.write(dirty, bench.random_bytes(64), awid=1, partid=WAITER)
+    await bench.wait_quiet()
+
+    # the holder's MSHRs outlast the walk, so the walk ends while the miss waits
+    walk = command.walk_bound(v, 1) + mt.APB_SLACK
+    held_latency = walk + 500
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(30)), first_set=100, tag=5, latency=held_latency)
+    line = bench.address(0, 901, 3)
+    miss = cocotb.start_soon(port.read(line, 64, arid=30, partid=WAITER))
+    await bench.cycles(60)
+    if first_memory_read(bench, line, WAITER) is not None:
+        raise TestFailure(f"the miss of {line:#x} reached memory while PARTID {HOLDER} held every MSHR")
+
+    flush = await mt.start(bench, command, exact=False)
+    await mt.wait_done(bench, flush, held_latency + walk + 4 * lifetime(bench))
+    mt.check_done(bench, flush, quiet=False)
+    result = await miss
+    bench.expect(result.resp == axi.OKAY, f"the waiting read of {line:#x} got {result.resp}")
+    fetch = next((q for q in bench.memory_read_log if q["addr"] == line), None)
+    freed = min(frees_of(bench, HOLDER, start), default=None)
+    for event in held:
+        await event.wait()
+    await bench.wait_quiet()
+
+    # nothing in scope may be valid after the flush, the waiting miss's line included
+    before = len(bench.memory_read_log)
+    await port.read(line, 64, arid=30, partid=WAITER)
+    refetched = [q for q in bench.memory_read_log[before:] if q["addr"] == line]
+    retired = fetch.get("last_r_cycle") if fetch else None
+    report(bench, f"flush beside a waiting miss ({v.name}): GO at 0, first free of the holder at "
+                  f"{freed - flush.go_cycle if freed else None}, the miss's last R beat at memory at "
+                  f"{retired - flush.go_cycle if retired else None}, MAINT_DONE at "
+                  f"{flush.done_cycle - flush.go_cycle}; a read after MAINT_DONE went to memory "
+                  f"{len(refetched)} times")
+    bench.expect(retired is not None and flush.done_cycle > retired,
+                 f"MAINT_DONE at {flush.done_cycle} before the fill of the miss that waited at the end of the "
+                 f"walk (last R beat at {retired})")
+    bench.expect(len(refetched) == 1, f"the line {line:#x} of the waiting miss was valid after MAINT_DONE of "
+                                      f"{command}, a read of it then hit")
+    bench.expect(memory_writes_to(bench, dirty), f"the dirty line {dirty:#x} of PARTID {WAITER} never reached "
+                                                 f"memory in the flush")
+
+
+@cocotb.test()
+async def test_flush_beside_waiting_miss(dut):
+    await run(dut, flush_beside_waiting_miss, budget=2 * 16 * 2048 + 20000)
+
+
+# A reservation beside another PARTID's waiting misses
+async def reserved_beside_waiters(bench):
+    reserve = 4
+    v = bench.variant
+    await set_config(bench, p7=dict(mshr=mshr_field(reserve, MSHRS)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    stop = []
+    start = bench.cycle()
+    tasks, _ = await steady_misses(bench, HOLDER, range(30), 3, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS - reserve, limit=2000,
+                      what=f"PARTID {HOLDER} holding all {MSHRS - reserve} unreserved MSHRs")
+    await bench.cycles(MEMORY_LATENCY + 50)
+
+    # rounds within the reservation, then two misses beyond it
+    bound = lifetime(bench)
+    late = []
+    rows = []
+    for index, count in enumerate((reserve,) * 3 + (reserve + 2,) * 3):
+        first = len(bench.read_log)
+        open_reads = upstream_reads_of(bench, HOLDER)
+        addresses = [bench.address(0, v.sets - 60 + 8 * index + k, 9) for k in range(count)]
+        tasks_round = [cocotb.start_soon(bench.ports[0].read(addr, 64, arid=30 + k % 2, partid=RESERVED))
+                       for k, addr in enumerate(addresses)]
+        for task in tasks_round:
+            result = await task
+            bench.expect(result.resp == axi.OKAY, f"read of PARTID {RESERVED} got {result.resp}")
+        waits = []
+        for addr in addresses:
+            accepted = accepted_at(bench, first, addr)
+            issued = first_memory_read(bench, addr, RESERVED)
+            if issued is None:
+                bench.expect(False, f"read {addr:#x} of PARTID {RESERVED} never reached memory")
+                continue
+            waits.append(issued - accepted)
+            # Beyond the reservation a miss needs a pooled MSHR, so it is held to one
+            # lifetime from the first free after its AR.
+            ready = accepted if count == reserve else first_free_after(bench, HOLDER, accepted)
+            if ready is None or issued - ready > bound:
+                late.append((index, addr, issued - accepted))
+        rows.append((open_reads, sorted(waits)))
+        await bench.cycles(bench.rng.randrange(64))
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    most = most_outstanding(bench, HOLDER, start)
+    report(bench, f"reservation beside waiting misses ({v.name}): per round PARTID {HOLDER}'s open reads and "
+                  f"PARTID {RESERVED}'s cycles from AR to memory {rows}; bound {bound} from the AR within the "
+                  f"reservation and from the first free beyond it; PARTID {HOLDER} at most {most} outstanding")
+    for index, (open_reads, _) in enumerate(rows):
+        bench.expect(open_reads > MSHRS - reserve + QUEUE, f"round {index}: PARTID {HOLDER} had only "
+                                                           f"{open_reads} reads open, so its queue was not full")
+    bench.expect(not late, f"misses of PARTID {RESERVED} late against one MSHR lifetime ({bound}): {late[:6]}")
+    bench.expect(most == MSHRS - reserve, f"PARTID {HOLDER} reached {most} reads outstanding, the pool beside "
+                                          f"a reservation of {reserve} holds {MSHRS - reserve}")
+
+
+@cocotb.test()
+async def test_reserved_beside_waiters(dut):
+    await run(dut, reserved_beside_waiters, budget=40000)
