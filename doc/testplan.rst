@@ -664,13 +664,15 @@ hand-over in the cycle of the free, and the AR two cycles later.
        next memory read of PARTID 1, which must come 1 to 3 cycles after
        that free's last R beat. Prints the distribution of the gaps
    * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
-     - PARTID 1 keeps 90 or 68 read misses open at the reset configuration,
-       so it holds every MSHR and its waiting misses fill the queue or leave
-       room in it. Six single misses of PARTID 2 (no reservation, below its
-       cap) follow, refused in the first test and queued behind older
-       misses of PARTID 1 in the second. Each must reach memory within one
-       MSHR lifetime of its AR, and PARTID 1 must issue memory reads and
-       complete reads in every round
+     - PARTID 1 keeps 84 or 68 read misses open at the reset configuration,
+       so it holds every MSHR and keeps as many misses waiting as the queue
+       admits, or four. PARTID 2 (no reservation, below its cap) then sends
+       six rounds of three misses at once, the later ones refused, or of
+       one miss, queued behind older misses of PARTID 1. Each must reach
+       memory within one MSHR lifetime of its AR, and PARTID 1 must issue
+       memory reads and complete reads in every round. Two PARTIDs filling
+       at this rate can use up their upward slack, so each line missed must
+       end installed or counted in ``BYPASS``
    * - ``test_lowered_cap_waiters``
      - PARTID 1 at a cap of 40 keeps 72 misses open, memory answers in 150
        to 250 cycles, and a COMMIT lowers the cap to 20. The check of
@@ -692,12 +694,12 @@ hand-over in the cycle of the free, and the AR two cycles later.
        ``MAINT_DONE``, and a read of the line afterwards must go to memory
    * - ``test_reserved_beside_waiters``
      - PARTID 7 has a reservation of 4, and PARTID 1 keeps 90 misses open,
-       so it holds the other 60 MSHRs and fills the queue. In three rounds
+       so it holds the other 60 MSHRs and keeps misses waiting. In three rounds
        four misses of PARTID 7 must each reach memory within one MSHR
        lifetime of their AR. In three more rounds it sends six, and the two
        beyond the reservation must reach memory within one MSHR lifetime of
        the first free after their AR. PARTID 1 must reach exactly 60 reads
-       outstanding and never more
+       outstanding and never more, and lines are counted as above
 
 .. list-table:: ``test_regulation``
    :header-rows: 1

@@ -53,6 +53,27 @@ def accepted_at(bench, first, addr):
     return next(t.ar_cycle for t in bench.read_log[first:] if t.addr == addr)
 
 
+async def check_bypasses(bench, partids):
+    """Lines of each PARTID installed or bypassed, against the lines it missed.
+
+    Two PARTIDs filling one slice at full rate can use up their upward slack,
+    and a fill then bypasses, which the exact occupancy check at the end does
+    not follow. So each miss is counted here as a line or a BYPASS instead."""
+    await bench.wait_quiet()
+    await bench.wait_idle((0,))
+    allocated = bench.model.ownership.exact_occupancy(0, bench.model.config)
+    if allocated is None:
+        raise TestFailure("the model cannot count the lines allocated on slice 0")
+    installed = bench.model.ownership.model_counts(0, bench.backdoor.slice_entries(0))
+    bypassed = {partid: await bench.apb.counter(0, partid, "BYPASS") for partid in partids}
+    for partid in partids:
+        bench.expect(installed.get(partid, 0) + bypassed[partid] == allocated.get(partid, 0),
+                     f"PARTID {partid}: {installed.get(partid, 0)} lines installed and {bypassed[partid]} fills "
+                     f"bypassed for {allocated.get(partid, 0)} lines missed")
+    bench.model.ownership.disturb(0)
+    return bypassed
+
+
 def distribution(values):
     counts = Counter(values)
     return ", ".join(f"{gap}: {counts[gap]}" for gap in sorted(counts))
@@ -112,7 +133,7 @@ async def test_handover_timing(dut):
 
 
 # A miss of another PARTID is not passed over for the holder's waiting misses
-async def waiting_fairness(bench, ids, per_id, rounds=6):
+async def waiting_fairness(bench, ids, per_id, burst, rounds=6):
     v = bench.variant
     port = bench.ports[0]
     bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
@@ -128,29 +149,36 @@ async def waiting_fairness(bench, ids, per_id, rounds=6):
         open_counts.append(upstream_reads_of(bench, HOLDER))
         began = bench.cycle()
         served_before = served[0]
-        addr = bench.address(0, v.sets - 40 + index, 9)
+        addresses = [bench.address(0, v.sets - 40 + index, 9 + k) for k in range(burst)]
         first = len(bench.read_log)
-        miss = cocotb.start_soon(port.read(addr, 64, arid=31, partid=WAITER))
-        await bench.until(lambda: any(t.addr == addr for t in bench.read_log[first:]), limit=200,
-                          what=f"AR of the read of PARTID {WAITER}")
-        accepted = accepted_at(bench, first, addr)
-        issued = await wait_memory_read(bench, addr, WAITER, accepted - bench.cycle() + 4 * bound,
-                                        f"memory read of the miss of PARTID {WAITER} in round {index}")
-        waits.append(issued - accepted)
-        result = await miss
-        bench.expect(result.resp == axi.OKAY, f"read {addr:#x} of PARTID {WAITER} got {result.resp}")
+        misses = [cocotb.start_soon(port.read(addr, 64, arid=31 - k, partid=WAITER))
+                  for k, addr in enumerate(addresses)]
+        for k, addr in enumerate(addresses):
+            await bench.until(lambda: any(t.addr == addr for t in bench.read_log[first:]), limit=200,
+                              what=f"AR of the read of PARTID {WAITER}")
+            accepted = accepted_at(bench, first, addr)
+            issued = await wait_memory_read(bench, addr, WAITER, accepted - bench.cycle() + 4 * bound,
+                                            f"memory read {k} of PARTID {WAITER} in round {index}")
+            waits.append(issued - accepted)
+        for addr, miss in zip(addresses, misses):
+            result = await miss
+            bench.expect(result.resp == axi.OKAY, f"read {addr:#x} of PARTID {WAITER} got {result.resp}")
         holder_reads.append((len(memory_reads_of(bench, HOLDER, began)), served[0] - served_before))
         await bench.cycles(bench.rng.randrange(64))
     stop.append(True)
     for task in tasks:
         await task
+    bypassed = await check_bypasses(bench, (HOLDER, WAITER))
 
-    report(bench, f"waiting fairness ({v.name}, {ids * per_id} reads of PARTID {HOLDER} held open): the miss of "
-                  f"PARTID {WAITER} reached memory {waits} cycles after its AR (bound {bound}); PARTID "
-                  f"{HOLDER} had {open_counts} reads open, issued and was served {holder_reads} in each round")
+    report(bench, f"waiting fairness ({v.name}, {ids * per_id} reads of PARTID {HOLDER} held open, {burst} of "
+                  f"PARTID {WAITER} a round): they reached memory {waits} cycles after their AR (bound "
+                  f"{bound}); PARTID {HOLDER} had {open_counts} reads open, issued and was served "
+                  f"{holder_reads} in each round; BYPASS {bypassed}")
+    # a burst must find the queue at its fullest, a single miss must find room
+    lowest, highest = (MSHRS + QUEUE + 1, 128) if burst > 1 else (MSHRS + 1, MSHRS + QUEUE - 2)
     for index, count in enumerate(open_counts):
-        bench.expect(count > MSHRS, f"round {index}: PARTID {HOLDER} had only {count} reads open, so none of its "
-                                    f"misses waited")
+        bench.expect(lowest <= count <= highest, f"round {index}: PARTID {HOLDER} had {count} reads open, "
+                                                 f"outside {lowest} to {highest}")
     bench.expect(max(waits) <= bound, f"a miss of PARTID {WAITER} reached memory {max(waits)} cycles after its "
                                       f"AR, more than one MSHR lifetime ({bound})")
     for index, (issued, done) in enumerate(holder_reads):
@@ -158,16 +186,17 @@ async def waiting_fairness(bench, ids, per_id, rounds=6):
                                               f"had {done} reads served while PARTID {WAITER}'s miss was served")
 
 
+# Whether one PARTID may fill the whole queue or must leave two entries free,
+# the later reads of a burst of three find no entry and are refused.
 @cocotb.test()
 async def test_waiting_fairness_refused(dut):
-    """PARTID 1 keeps the queue full, so the miss of PARTID 2 is refused."""
-    await run(dut, lambda bench: waiting_fairness(bench, 30, 3), budget=40000, name="waiting_fairness_refused")
+    await run(dut, lambda bench: waiting_fairness(bench, 28, 3, 3), budget=40000, name="waiting_fairness_refused")
 
 
+# Four misses of PARTID 1 wait, so the one of PARTID 2 is queued behind them
 @cocotb.test()
 async def test_waiting_fairness_queued(dut):
-    """PARTID 1 leaves room in the queue, so the miss of PARTID 2 waits behind older ones."""
-    await run(dut, lambda bench: waiting_fairness(bench, 17, 4), budget=40000, name="waiting_fairness_queued")
+    await run(dut, lambda bench: waiting_fairness(bench, 17, 4, 1), budget=40000, name="waiting_fairness_queued")
 
 
 # A lowered cap holds for the misses that wait at the apply
@@ -361,14 +390,16 @@ async def reserved_beside_waiters(bench):
     stop.append(True)
     for task in tasks:
         await task
+    bypassed = await check_bypasses(bench, (HOLDER, RESERVED))
 
     most = most_outstanding(bench, HOLDER, start)
     report(bench, f"reservation beside waiting misses ({v.name}): per round PARTID {HOLDER}'s open reads and "
                   f"PARTID {RESERVED}'s cycles from AR to memory {rows}; bound {bound} from the AR within the "
-                  f"reservation and from the first free beyond it; PARTID {HOLDER} at most {most} outstanding")
+                  f"reservation and from the first free beyond it; PARTID {HOLDER} at most {most} outstanding; "
+                  f"BYPASS {bypassed}")
     for index, (open_reads, _) in enumerate(rows):
         bench.expect(open_reads > MSHRS - reserve + QUEUE, f"round {index}: PARTID {HOLDER} had only "
-                                                           f"{open_reads} reads open, so its queue was not full")
+                                                           f"{open_reads} reads open, so few of its misses waited")
     bench.expect(not late, f"misses of PARTID {RESERVED} late against one MSHR lifetime ({bound}): {late[:6]}")
     bench.expect(most == MSHRS - reserve, f"PARTID {HOLDER} reached {most} reads outstanding, the pool beside "
                                           f"a reservation of {reserve} holds {MSHRS - reserve}")
