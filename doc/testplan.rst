@@ -700,6 +700,15 @@ hand-over in the cycle of the free, and the AR two cycles later.
        beyond the reservation must reach memory within one MSHR lifetime of
        the first free after their AR. PARTID 1 must reach exactly 60 reads
        outstanding and never more, and lines are counted as above
+   * - ``test_record_miss_at_cap``
+     - PARTID 1 at a cap of 8 keeps 24 misses open, so its frees go to its
+       waiting misses. It writes part of a line, which goes to memory as a
+       write-through with a B after 400 cycles, and then reads the line,
+       which may not wait in the queue because of the write record. The
+       read must reach memory within as many MSHR lifetimes as PARTID 1 has
+       caps' worth of reads open (3), counted from the later of the write's
+       B and the first free after the read's AR, and must return the
+       written bytes
 
 .. list-table:: ``test_regulation``
    :header-rows: 1

@@ -408,3 +408,64 @@ async def reserved_beside_waiters(bench):
 @cocotb.test()
 async def test_reserved_beside_waiters(dut):
     await run(dut, reserved_beside_waiters, budget=40000)
+
+
+# A read of a line with a write record is never queued, and must still get an
+# MSHR while its PARTID's frees go to waiting misses
+async def record_miss_at_cap(bench, cap=8, write_latency=400):
+    v = bench.variant
+    port = bench.ports[0]
+    await set_config(bench, p1=dict(mshr=mshr_field(0, cap)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(write_latency, write_latency))
+    stop = []
+    tasks, served = await steady_misses(bench, HOLDER, range(12), 2, stop)
+    await bench.cycles(2 * lifetime(bench))
+
+    # a write-through whose B is slow, then a read of its line
+    line = bench.address(0, v.sets - 20, 9)
+    data = bench.random_bytes(8)
+    written = await port.write(line + 24, data, awid=1, partid=HOLDER)
+    bench.expect(written.resp == axi.OKAY, f"partial write miss of {line:#x} got {written.resp}")
+    await bench.until(lambda: memory_writes_to(bench, line), limit=500, what=f"write-through of {line:#x}")
+    first = len(bench.read_log)
+    open_reads = upstream_reads_of(bench, HOLDER)
+    reread = cocotb.start_soon(port.read(line, 64, arid=20, partid=HOLDER))
+    await bench.until(lambda: any(t.addr == line for t in bench.read_log[first:]), limit=200,
+                      what=f"AR of the read of {line:#x}")
+    accepted = accepted_at(bench, first, line)
+    served_before = served[0]
+    await bench.until(lambda: not any(w["addr"] == line for w in bench.monitor.mem_writes[0].values()),
+                      limit=2 * write_latency, what=f"memory B of the write-through of {line:#x}")
+    answered = bench.cycle()
+    freed = first_free_after(bench, HOLDER, accepted)
+    ready = max(answered, freed if freed is not None else answered)
+
+    # The reads of PARTID 1 open at its AR come first in age order, a cap's worth
+    # in each MSHR lifetime.
+    bound = -(-open_reads // cap) * lifetime(bench)
+    issued = await wait_memory_read(bench, line, HOLDER, ready - bench.cycle() + 4 * bound,
+                                    f"memory read of {line:#x} after its write's B")
+    result = await reread
+    served_during = served[0] - served_before
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    report(bench, f"record miss at the cap ({v.name}): {open_reads} reads of PARTID {HOLDER} open; the read "
+                  f"reached memory {issued - answered} cycles after the write's B and "
+                  f"{issued - freed if freed is not None else None} after the first free after its AR (bound "
+                  f"{bound} from the later); {served_during} other reads of PARTID {HOLDER} served meanwhile")
+    bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so few of its misses "
+                                           f"waited")
+    bench.expect(issued - ready <= bound, f"the read of {line:#x} reached memory {issued - ready} cycles after the "
+                                          f"later of its write's B and the first free, more than the {bound} in "
+                                          f"which the {open_reads} reads open before it could be served")
+    bench.expect(result.resp == axi.OKAY and result.data[24:32] == data,
+                 f"read of {line:#x} after the write's B: {result.resp}, written bytes "
+                 f"{'present' if result.data[24:32] == data else 'missing'}")
+    bench.expect(served_during > 0, f"PARTID {HOLDER} had no other read served while the read of {line:#x} waited")
+
+
+@cocotb.test()
+async def test_record_miss_at_cap(dut):
+    await run(dut, record_miss_at_cap, budget=20000)
