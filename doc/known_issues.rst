@@ -574,7 +574,7 @@ Failing tests
        memory as a write-through instead of waiting for the line. A
        FLUSH_PARTID reaches ``MAINT_DONE`` 12,298 cycles after its GO while
        a miss of its PARTID still waits, and the fill of that miss installs
-       its line about 21,000 cycles later. The other five tests of
+       its line about 21,000 cycles later. The other six tests of
        ``test_mshr_waiting`` pass in both variants. The known-failures file
        waives only target misses, so it cannot list these three, and a run
        that includes them fails.

@@ -709,6 +709,13 @@ hand-over in the cycle of the free, and the AR two cycles later.
        caps' worth of reads open (3), counted from the later of the write's
        B and the first free after the read's AR, and must return the
        written bytes
+   * - ``test_refused_reads_hit``
+     - PARTID 1 holds all 64 MSHRs with 600-cycle reads and has 8 more
+       misses waiting. Two read misses of PARTID 2 find no MSHR, and PARTID
+       3 then writes both lines whole, so that those reads end as hits. The
+       8 waiting misses of PARTID 1 must each reach memory within one MSHR
+       lifetime of the first free, so a refusal answered by a hit may not
+       hold up another PARTID
 
 .. list-table:: ``test_regulation``
    :header-rows: 1

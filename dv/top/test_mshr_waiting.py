@@ -11,9 +11,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import TestFailure, run  # noqa: E402
 from dv.model import axi  # noqa: E402
-from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, first_memory_read,  # noqa: E402
-                                hold_every_mshr, lifetime, memory_reads_of, memory_writes_to, reads_at_memory,
-                                report, steady_misses, upstream_reads_of, wait_memory_read)
+from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, first_free,  # noqa: E402
+                                first_memory_read, hold_every_mshr, lifetime, memory_reads_of, memory_writes_to,
+                                reads_at_memory, report, steady_misses, upstream_reads_of, wait_memory_read)
 from test_reservations import CapWatch, mshr_field, set_config  # noqa: E402
 
 OTHER = 3
@@ -469,3 +469,51 @@ async def record_miss_at_cap(bench, cap=8, write_latency=400):
 @cocotb.test()
 async def test_record_miss_at_cap(dut):
     await run(dut, record_miss_at_cap, budget=20000)
+
+
+# Refused reads of one PARTID that end as hits must not hold up another
+# PARTID's waiting misses
+async def refused_reads_hit(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(24)), first_set=100, tag=8, latency=600)
+    extra = [bench.address(0, 200 + k, 8) for k in range(QUEUE)]
+    waiting = [cocotb.start_soon(port.read(addr, 64, arid=24 + k % 4, partid=HOLDER))
+               for k, addr in enumerate(extra)]
+    await bench.cycles(60)
+
+    # reads of PARTID 2 find no MSHR, then PARTID 3 writes their lines whole
+    lines = [bench.address(0, 910 + k, 3) for k in range(2)]
+    reads = [cocotb.start_soon(port.read(addr, 64, arid=30 + k, partid=WAITER)) for k, addr in enumerate(lines)]
+    await bench.cycles(60)
+    writes = [cocotb.start_soon(port.write(addr, bench.random_bytes(64), awid=1 + k, partid=OTHER))
+              for k, addr in enumerate(lines)]
+
+    bound = lifetime(bench)
+    issued = []
+    for addr in extra:
+        cycle = await wait_memory_read(bench, addr, HOLDER, 600 + 4 * bound,
+                                       f"memory read of the waiting miss {addr:#x} of PARTID {HOLDER}")
+        issued.append(cycle)
+    freed = first_free(bench, start)
+    for task in reads + writes + waiting:
+        result = await task
+        bench.expect(result.resp == axi.OKAY, f"request of the refused-read case got {result.resp}")
+    for event in held:
+        await event.wait()
+    b_cycles = [t.b_cycle for t in bench.monitor.aw_log if t.addr in lines and t.b_cycle is not None]
+    fetched = [q for q in bench.memory_read_log if q["addr"] in lines]
+    report(bench, f"refused reads that hit ({v.name}): the {QUEUE} waiting misses of PARTID {HOLDER} reached memory "
+                  f"{[cycle - freed for cycle in issued]} cycles after the first free (bound {bound}); PARTID "
+                  f"{OTHER}'s whole-line writes got B {[cycle - freed for cycle in b_cycles]} cycles from it, and "
+                  f"{len(fetched)} of PARTID {WAITER}'s two lines were fetched")
+    late = [cycle - freed for cycle in issued if cycle - freed > bound]
+    bench.expect(not late, f"waiting misses of PARTID {HOLDER} reached memory {late} cycles after the first free, "
+                           f"more than one MSHR lifetime ({bound})")
+
+
+@cocotb.test()
+async def test_refused_reads_hit(dut):
+    await run(dut, refused_reads_hit, budget=20000)
