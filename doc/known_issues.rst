@@ -570,7 +570,7 @@ Failing tests
        TESTS=test_handover_timing,test_waiting_line,test_flush_beside_waiting_miss``
        (seed 1) the next memory read of a PARTID at its cap comes 9 to 15
        cycles after the last R beat that freed its MSHR, against 3 (5 to 14
-       in edge). A partial write to the line of a refused miss goes to
+       with ``VARIANT=edge``). A partial write to the line of a refused miss goes to
        memory as a write-through instead of waiting for the line. A
        FLUSH_PARTID reaches ``MAINT_DONE`` 12,298 cycles after its GO while
        a miss of its PARTID still waits, and the fill of that miss installs

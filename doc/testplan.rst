@@ -694,8 +694,8 @@ hand-over in the cycle of the free, and the AR two cycles later.
        ``MAINT_DONE``, and a read of the line afterwards must go to memory
    * - ``test_reserved_beside_waiters``
      - PARTID 7 has a reservation of 4, and PARTID 1 keeps 90 misses open,
-       so it holds the other 60 MSHRs and keeps misses waiting. In three rounds
-       four misses of PARTID 7 must each reach memory within one MSHR
+       so it holds the other 60 MSHRs and keeps misses waiting. In three
+       rounds four misses of PARTID 7 must each reach memory within one MSHR
        lifetime of their AR. In three more rounds it sends six, and the two
        beyond the reservation must reach memory within one MSHR lifetime of
        the first free after their AR. PARTID 1 must reach exactly 60 reads
