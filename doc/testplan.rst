@@ -534,6 +534,28 @@ All tests run in both variants on fixed seeds (the runner's ``SEED``).
    * - ``test_r_busy_all_hits``
      - 384 full-line hits over 16 IDs. R handshakes over the window, at least
        90% in srv (reported only in edge)
+   * - ``test_line_miss_bandwidth``
+     - The set-up of the miss bandwidth target. Slice 0 takes 1,024
+       whole-line reads of PARTID 1 to distinct lines of 64 sets, with 120
+       held open over 32 ARIDs, a new read presented as soon as one returns
+       and RREADY high. Memory sends the first R beat 197 cycles after the AR
+       handshake and the beats of a line back to back, and B 195 cycles after
+       the last W beat. One unloaded fill with a dirty victim must show both
+       latencies exactly at the port before the stream starts, and no later
+       answer may come earlier. The figure is the number of AR handshakes at
+       the memory port in the 1,800 cycles that follow a 700-cycle ramp from
+       the first read, over 1,800. It is checked against 0.32 lines a cycle
+       in srv and 0.24 in edge. The last read must be presented after the
+       window ends, every line must be fetched once and every read must
+       return the model's data
+   * - ``test_line_writeback_bandwidth``
+     - The set-up of the writeback bandwidth target. Whole-line writes first
+       make every way of the 64 sets dirty, and the stream of
+       ``test_line_miss_bandwidth`` then reads 16 new lines of each set, so
+       that every fill evicts a dirty line. The figure counts AW handshakes
+       at the memory port in the same window and is checked against the same
+       figures. Each written line must go back to memory once, as a full-line
+       write with the data written to it
 
 .. list-table:: ``test_quotas``
    :header-rows: 1
@@ -642,6 +664,81 @@ from the AR.
        hit, a whole-line write miss and a partial write miss of PARTID 2 must
        all get their response, and the write-through must reach memory,
        before the first of those MSHRs frees, because none of them needs one
+
+A read miss that finds no MSHR it may take waits in the slice, up to eight
+of them in age order, and an MSHR that frees passes at once to the oldest
+waiting miss of its PARTID when the fairness rules allow. The tests of
+``test_mshr_waiting`` check this at the ports of slice 0, with memory
+answering 197 cycles after the AR handshake and ARREADY high. A waiting miss
+is held to one MSHR lifetime as above, and a hand-over to 3 cycles from the
+last R beat at the memory port: one cycle in the egress R register, the
+hand-over in the cycle of the free, and the AR two cycles later.
+
+.. list-table:: ``test_mshr_waiting``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_handover_timing``
+     - PARTID 1 at a cap of 8 keeps 24 read misses open on 12 IDs, with the
+       reset regulators. Each free in the steady window makes room for the
+       next memory read of PARTID 1, which must come 1 to 3 cycles after
+       that free's last R beat. Prints the distribution of the gaps
+   * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
+     - PARTID 1 keeps 84 or 68 read misses open at the reset configuration,
+       so it holds every MSHR and keeps as many misses waiting as the queue
+       admits, or four. PARTID 2 (no reservation, below its cap) then sends
+       six rounds of three misses at once, the later ones refused, or of
+       one miss, queued behind older misses of PARTID 1. Each must reach
+       memory within one MSHR lifetime of its AR, and PARTID 1 must issue
+       memory reads and complete reads in every round. Two PARTIDs filling
+       at this rate can use up their upward slack, so each line missed must
+       end installed or counted in ``BYPASS``
+   * - ``test_lowered_cap_waiters``
+     - PARTID 1 at a cap of 40 keeps 72 misses open, memory answers in 150
+       to 250 cycles, and a COMMIT lowers the cap to 20. The check of
+       ``test_mshr_caps`` holds at every memory AR, so a hand-over after the
+       apply may not keep PARTID 1 above the new cap. Once its MSHRs from
+       before the apply have freed, PARTID 1 must reach exactly 20 reads
+       outstanding
+   * - ``test_waiting_line``
+     - PARTID 1 holds all 64 MSHRs with 600-cycle reads. A read miss of a
+       line by PARTID 2 waits, and 60 cycles later a read of the line and a
+       partial write to it are sent on other IDs. Memory must see exactly
+       one read of the line and no write of it, and both reads must return
+       the written bytes, because the write merges into the fetch
+   * - ``test_flush_beside_waiting_miss``
+     - PARTID 1 holds all 64 MSHRs for longer than the walk bound, a read
+       miss of PARTID 2 waits, and a FLUSH_PARTID of PARTID 2 starts.
+       ``MAINT_DONE`` must come after the last R beat of that miss's memory
+       read, the checks of a clean and invalidate must hold at
+       ``MAINT_DONE``, and a read of the line afterwards must go to memory
+   * - ``test_reserved_beside_waiters``
+     - PARTID 7 has a reservation of 4, and PARTID 1 keeps 90 misses open,
+       so it holds the other 60 MSHRs and keeps misses waiting. In three
+       rounds four misses of PARTID 7 must each reach memory within one MSHR
+       lifetime of their AR. In three more rounds it sends six, and the two
+       beyond the reservation must reach memory within one MSHR lifetime of
+       the first free after their AR. PARTID 1 must reach exactly 60 reads
+       outstanding and never more, and lines are counted as above
+   * - ``test_record_miss_at_cap``
+     - PARTID 1 at a cap of 8 keeps 24 misses open, so its frees go to its
+       waiting misses. It writes part of a line, which goes to memory as a
+       write-through with a B after 400 cycles, and then reads the line,
+       which may not wait in the queue because of the write record. The
+       read must reach memory within as many MSHR lifetimes as PARTID 1 has
+       caps' worth of reads open (3), counted from the later of the write's
+       B and the first free after the read's AR, and must return the
+       written bytes
+   * - ``test_refused_reads_hit``
+     - PARTID 1 holds all 64 MSHRs with 600-cycle reads and has 8 more
+       misses waiting. Two read misses of PARTID 2 find no MSHR, and PARTID
+       3 then writes both lines whole, so that those reads end as hits. The
+       8 waiting misses of PARTID 1 must each reach memory within one MSHR
+       lifetime of the first free, so a refusal answered by a hit may not
+       hold up another PARTID
+
 .. list-table:: ``test_regulation``
    :header-rows: 1
    :widths: 32 68
@@ -1689,12 +1786,16 @@ Each is printed with its figure and fails below its target.
      - ``test_r_busy_all_hits``
    * - Miss bandwidth
      - 0.32 lines a cycle
-     - ``test_miss_bandwidth``, 1,152 single-beat misses with 120 open,
-       memory at 197 cycles, fills after the first 128
+     - ``test_line_miss_bandwidth``, the target's set-up, AR handshakes over
+       1,800 cycles after a 700-cycle ramp. ``test_miss_bandwidth``, 1,152
+       single-beat misses with 120 open, memory at 197 cycles, fills after
+       the first 128
    * - Writeback bandwidth
      - 0.32 lines a cycle
-     - ``test_writeback_bandwidth``, 1,152 dirty victims with 120 reads
-       open, memory R and B at 197 cycles, writebacks after the first 128
+     - ``test_line_writeback_bandwidth``, the target's set-up, AW handshakes
+       in the same window. ``test_writeback_bandwidth``, 1,152 dirty victims
+       with 120 reads open, memory R and B at 197 cycles, writebacks after
+       the first 128
    * - Isolation
      - 2 points, 15%
      - ``test_isolation_target``, the whole-cache set-up described below,

@@ -1,0 +1,519 @@
+"""Read misses that wait in the slice for an MSHR, and the hand-over of a freed MSHR."""
+
+import sys
+from collections import Counter
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.env import maintenance as mt  # noqa: E402
+from dv.env.bench import TestFailure, run  # noqa: E402
+from dv.model import axi  # noqa: E402
+from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, first_free,  # noqa: E402
+                                first_memory_read, hold_every_mshr, lifetime, memory_reads_of, memory_writes_to,
+                                reads_at_memory, report, steady_misses, upstream_reads_of, wait_memory_read)
+from test_reservations import CapWatch, mshr_field, set_config  # noqa: E402
+
+OTHER = 3
+QUEUE = 8
+
+# From the last R beat at the memory port to the AR of the miss that takes
+# the MSHR: one cycle in the egress R register, the hand-over in the cycle of
+# the free and the AR from the second cycle after it.
+HANDOVER_GAP = 3
+
+
+def frees_of(bench, partid, since, until=None):
+    return sorted(q["last_r_cycle"] for q in memory_reads_of(bench, partid, since)
+                  if "last_r_cycle" in q and (until is None or q["last_r_cycle"] <= until))
+
+
+def first_free_after(bench, partid, cycle):
+    later = [q["last_r_cycle"] for q in memory_reads_of(bench, partid, cycle - 4 * lifetime(bench))
+             if q.get("last_r_cycle", -1) >= cycle]
+    return min(later, default=None)
+
+
+def most_outstanding(bench, partid, since):
+    """Most memory reads of partid outstanding at any of its ARs from since on."""
+    reads = memory_reads_of(bench, partid)
+    most = 0
+    for request in reads:
+        if request["cycle"] < since:
+            continue
+        count = sum(1 for q in reads if q["cycle"] <= request["cycle"]
+                    and q.get("last_r_cycle", request["cycle"]) >= request["cycle"])
+        most = max(most, count)
+    return most
+
+
+def accepted_at(bench, first, addr):
+    return next(t.ar_cycle for t in bench.read_log[first:] if t.addr == addr)
+
+
+async def check_bypasses(bench, partids):
+    """Lines of each PARTID installed or bypassed, against the lines it missed.
+
+    Two PARTIDs filling one slice at full rate can use up their upward slack,
+    and a fill then bypasses, which the exact occupancy check at the end does
+    not follow. So each miss is counted here as a line or a BYPASS instead."""
+    await bench.wait_quiet()
+    await bench.wait_idle((0,))
+    allocated = bench.model.ownership.exact_occupancy(0, bench.model.config)
+    if allocated is None:
+        raise TestFailure("the model cannot count the lines allocated on slice 0")
+    installed = bench.model.ownership.model_counts(0, bench.backdoor.slice_entries(0))
+    bypassed = {partid: await bench.apb.counter(0, partid, "BYPASS") for partid in partids}
+    for partid in partids:
+        bench.expect(installed.get(partid, 0) + bypassed[partid] == allocated.get(partid, 0),
+                     f"PARTID {partid}: {installed.get(partid, 0)} lines installed and {bypassed[partid]} fills "
+                     f"bypassed for {allocated.get(partid, 0)} lines missed")
+    bench.model.ownership.disturb(0)
+    return bypassed
+
+
+def distribution(values):
+    counts = Counter(values)
+    return ", ".join(f"{gap}: {counts[gap]}" for gap in sorted(counts))
+
+
+# A freed MSHR carries the next waiting miss of its PARTID at once
+async def handover_timing(bench, cap=8, frees=160):
+    v = bench.variant
+    await set_config(bench, p1=dict(mshr=mshr_field(0, cap)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    watch = CapWatch(bench, 0)
+
+    # three times the cap in flight, so that misses always wait
+    stop = []
+    start = bench.cycle()
+    tasks, _ = await steady_misses(bench, HOLDER, range(12), 2, stop)
+    await bench.until(lambda: len(frees_of(bench, HOLDER, start)) >= frees, limit=frees * 2 * lifetime(bench),
+                      what=f"{frees} line reads of PARTID {HOLDER} done")
+    steady = bench.cycle()
+    open_reads = upstream_reads_of(bench, HOLDER)
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    # The k-th free makes room for the (k + cap)-th AR, whichever MSHR it uses
+    issued = sorted(q["cycle"] for q in memory_reads_of(bench, HOLDER, start))
+    freed = frees_of(bench, HOLDER, start, steady)
+    gaps = [issued[k + cap] - free for k, free in enumerate(freed) if k + cap < len(issued)]
+    same_id = 0
+    reads = sorted(memory_reads_of(bench, HOLDER, start), key=lambda q: q["cycle"])
+    by_free = sorted((q for q in reads if q.get("last_r_cycle", steady + 1) <= steady),
+                     key=lambda q: q["last_r_cycle"])
+    for k, done in enumerate(by_free):
+        if k + cap < len(reads) and reads[k + cap]["id"] == done["id"]:
+            same_id += 1
+    round_trips = [q["last_r_cycle"] - q["cycle"] for q in reads if "last_r_cycle" in q]
+    report(bench, f"hand-over timing ({v.name}, cap {cap}, {open_reads} reads open at the end): AR of the next "
+                  f"miss after each last R beat, cycles: {distribution(gaps)}; {same_id} of {len(gaps)} on the "
+                  f"freed MSHR's ID; bound {HANDOVER_GAP}; AR to last R beat {distribution(round_trips)}; "
+                  f"highest outstanding {watch.highest.get(HOLDER)}")
+    bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so no miss had to "
+                                           f"wait beyond the queue")
+    bench.expect(len(gaps) == len(freed) and len(gaps) >= frees - cap,
+                 f"{len(freed)} frees of PARTID {HOLDER} in the steady window and only {len(gaps)} later ARs")
+    late = [gap for gap in gaps if gap > HANDOVER_GAP]
+    bench.expect(not late, f"{len(late)} of {len(gaps)} misses of PARTID {HOLDER} reached memory more than "
+                           f"{HANDOVER_GAP} cycles after the last R beat that freed their MSHR "
+                           f"(worst {max(late, default=0)})")
+    early = [gap for gap in gaps if gap < 1]
+    bench.expect(not early, f"{len(early)} ARs of PARTID {HOLDER} at or before the free that made room for them "
+                            f"under its cap of {cap}")
+
+
+@cocotb.test()
+async def test_handover_timing(dut):
+    await run(dut, handover_timing, budget=60000)
+
+
+# A miss of another PARTID is not passed over for the holder's waiting misses
+async def waiting_fairness(bench, ids, per_id, burst, rounds=6):
+    v = bench.variant
+    port = bench.ports[0]
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    stop = []
+    tasks, served = await steady_misses(bench, HOLDER, range(ids), per_id, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS, limit=2000,
+                      what=f"PARTID {HOLDER} holding all {MSHRS} MSHRs")
+    await bench.cycles(MEMORY_LATENCY + 50)
+
+    bound = lifetime(bench)
+    waits, open_counts, holder_reads = [], [], []
+    for index in range(rounds):
+        open_counts.append(upstream_reads_of(bench, HOLDER))
+        began = bench.cycle()
+        served_before = served[0]
+        addresses = [bench.address(0, v.sets - 40 + index, 9 + k) for k in range(burst)]
+        first = len(bench.read_log)
+        misses = [cocotb.start_soon(port.read(addr, 64, arid=31 - k, partid=WAITER))
+                  for k, addr in enumerate(addresses)]
+        for k, addr in enumerate(addresses):
+            await bench.until(lambda: any(t.addr == addr for t in bench.read_log[first:]), limit=200,
+                              what=f"AR of the read of PARTID {WAITER}")
+            accepted = accepted_at(bench, first, addr)
+            issued = await wait_memory_read(bench, addr, WAITER, accepted - bench.cycle() + 4 * bound,
+                                            f"memory read {k} of PARTID {WAITER} in round {index}")
+            waits.append(issued - accepted)
+        for addr, miss in zip(addresses, misses):
+            result = await miss
+            bench.expect(result.resp == axi.OKAY, f"read {addr:#x} of PARTID {WAITER} got {result.resp}")
+        holder_reads.append((len(memory_reads_of(bench, HOLDER, began)), served[0] - served_before))
+        await bench.cycles(bench.rng.randrange(64))
+    stop.append(True)
+    for task in tasks:
+        await task
+    bypassed = await check_bypasses(bench, (HOLDER, WAITER))
+
+    report(bench, f"waiting fairness ({v.name}, {ids * per_id} reads of PARTID {HOLDER} held open, {burst} of "
+                  f"PARTID {WAITER} a round): they reached memory {waits} cycles after their AR (bound "
+                  f"{bound}); PARTID {HOLDER} had {open_counts} reads open, issued and was served "
+                  f"{holder_reads} in each round; BYPASS {bypassed}")
+    # a burst must find the queue at its fullest, a single miss must find room
+    lowest, highest = (MSHRS + QUEUE + 1, 128) if burst > 1 else (MSHRS + 1, MSHRS + QUEUE - 2)
+    for index, count in enumerate(open_counts):
+        bench.expect(lowest <= count <= highest, f"round {index}: PARTID {HOLDER} had {count} reads open, "
+                                                 f"outside {lowest} to {highest}")
+    bench.expect(max(waits) <= bound, f"a miss of PARTID {WAITER} reached memory {max(waits)} cycles after its "
+                                      f"AR, more than one MSHR lifetime ({bound})")
+    for index, (issued, done) in enumerate(holder_reads):
+        bench.expect(issued > 0 and done > 0, f"round {index}: PARTID {HOLDER} issued {issued} memory reads and "
+                                              f"had {done} reads served while PARTID {WAITER}'s miss was served")
+
+
+# Whether one PARTID may fill the whole queue or must leave two entries free,
+# the later reads of a burst of three find no entry and are refused.
+@cocotb.test()
+async def test_waiting_fairness_refused(dut):
+    await run(dut, lambda bench: waiting_fairness(bench, 28, 3, 3), budget=40000, name="waiting_fairness_refused")
+
+
+# Four misses of PARTID 1 wait, so the one of PARTID 2 is queued behind them
+@cocotb.test()
+async def test_waiting_fairness_queued(dut):
+    await run(dut, lambda bench: waiting_fairness(bench, 17, 4, 1), budget=40000, name="waiting_fairness_queued")
+
+
+# A lowered cap holds for the misses that wait at the apply
+async def lowered_cap_waiters(bench):
+    v = bench.variant
+    caps = {"old": 40, "new": 20}
+    await set_config(bench, p1=dict(mshr=mshr_field(0, caps["old"])))
+    bench.memory[0].set_latency(read=(150, 250), write=(20, 20))
+    watch = CapWatch(bench, 0)
+    stop = []
+    tasks, _ = await steady_misses(bench, HOLDER, range(24), 3, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == caps["old"], limit=2000,
+                      what=f"PARTID {HOLDER} at its cap of {caps['old']}")
+    await bench.cycles(600)
+
+    await bench.configure(HOLDER, mshr=mshr_field(0, caps["new"]))
+    old = [dict(cfg) for cfg in bench.model.config.active]
+    open_at_apply = upstream_reads_of(bench, HOLDER)
+    await bench.commit()
+    watch.applied(old)
+    applied = bench.cycle()
+    held_at_apply = len(reads_at_memory(bench, HOLDER))
+    await bench.cycles(2000)
+    settled = applied + 250 + v.beats + 3 + 50
+    later = most_outstanding(bench, HOLDER, settled)
+    issued_later = len(memory_reads_of(bench, HOLDER, settled))
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    report(bench, f"lowered cap with waiters ({v.name}): {open_at_apply} reads of PARTID {HOLDER} open and "
+                  f"{held_at_apply} at memory at the apply, cap {caps['old']} to {caps['new']}; highest "
+                  f"outstanding {watch.highest.get(HOLDER)}, up to {watch.old_seen} from before the apply seen "
+                  f"over the cap; once those freed at most {later} outstanding over {issued_later} reads")
+    bench.expect(open_at_apply > caps["old"] + QUEUE, f"only {open_at_apply} reads of PARTID {HOLDER} open at "
+                                                      f"the apply, so the queue was not full")
+    bench.expect(later == caps["new"], f"PARTID {HOLDER} reached {later} reads outstanding once its MSHRs from "
+                                       f"before the apply had freed, expected its new cap of {caps['new']}")
+
+
+@cocotb.test()
+async def test_lowered_cap_waiters(dut):
+    await run(dut, lowered_cap_waiters, budget=30000)
+
+
+# Requests to the line of a waiting miss
+async def waiting_line(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    line = bench.address(0, 905, 3)
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(30)), first_set=100, tag=8, latency=600)
+
+    first = cocotb.start_soon(port.read(line, 64, arid=30, partid=WAITER))
+    await bench.cycles(60)
+    if first_memory_read(bench, line, WAITER) is not None:
+        raise TestFailure(f"the miss of {line:#x} reached memory while PARTID {HOLDER} held every MSHR")
+    data = bench.random_bytes(8)
+    second = cocotb.start_soon(port.read(line, 64, arid=31, partid=OTHER))
+    written = cocotb.start_soon(port.write(line + 16, data, awid=4, partid=OTHER))
+
+    results = {"first read": await first, "second read": await second}
+    write = await written
+    bench.expect(write.resp == axi.OKAY, f"partial write of {line:#x} got {write.resp}")
+    for name, result in results.items():
+        bench.expect(result.resp == axi.OKAY and result.data[16:24] == data,
+                     f"{name} of {line:#x}: {result.resp}, written bytes "
+                     f"{'present' if result.data[16:24] == data else 'missing'}")
+    for event in held:
+        await event.wait()
+    await bench.wait_quiet()
+
+    # the line is dirty in the cache, so a later read returns the bytes from there
+    again = await port.read(line, 64, arid=30, partid=WAITER)
+    bench.expect(again.data[16:24] == data, f"read of {line:#x} after the write's B lacks the written bytes")
+    reads = [q for q in bench.memory_read_log if q["addr"] == line]
+    writes = memory_writes_to(bench, line)
+    freed = min(frees_of(bench, HOLDER, start), default=None)
+    report(bench, f"line of a waiting miss ({v.name}): {len(reads)} memory reads of the line at "
+                  f"{[q['cycle'] - freed for q in reads] if freed else None} cycles after the first free, "
+                  f"{len(writes)} memory writes of it")
+    bench.expect(len(reads) == 1, f"memory saw {len(reads)} reads of {line:#x}, expected one for the waiting "
+                                  f"miss that the second read joins")
+    bench.expect(not writes, f"the partial write of {line:#x} went to memory at {[w['cycle'] for w in writes]}, "
+                             f"though the line was in flight and the write must merge into its fetch")
+
+
+@cocotb.test()
+async def test_waiting_line(dut):
+    await run(dut, waiting_line, budget=20000)
+
+
+# A PARTID flush while a miss of that PARTID waits for an MSHR
+async def flush_beside_waiting_miss(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    command = mt.flush_partid(WAITER)
+    dirty = bench.address(0, 900, 3)
+    await port.write(dirty, bench.random_bytes(64), awid=1, partid=WAITER)
+    await bench.wait_quiet()
+
+    # the holder's MSHRs outlast the walk, so the walk ends while the miss waits
+    walk = command.walk_bound(v, 1) + mt.APB_SLACK
+    held_latency = walk + 500
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(30)), first_set=100, tag=5, latency=held_latency)
+    line = bench.address(0, 901, 3)
+    miss = cocotb.start_soon(port.read(line, 64, arid=30, partid=WAITER))
+    await bench.cycles(60)
+    if first_memory_read(bench, line, WAITER) is not None:
+        raise TestFailure(f"the miss of {line:#x} reached memory while PARTID {HOLDER} held every MSHR")
+
+    flush = await mt.start(bench, command, exact=False)
+    await mt.wait_done(bench, flush, held_latency + walk + 4 * lifetime(bench))
+    mt.check_done(bench, flush, quiet=False)
+    result = await miss
+    bench.expect(result.resp == axi.OKAY, f"the waiting read of {line:#x} got {result.resp}")
+    fetch = next((q for q in bench.memory_read_log if q["addr"] == line), None)
+    freed = min(frees_of(bench, HOLDER, start), default=None)
+    for event in held:
+        await event.wait()
+    await bench.wait_quiet()
+
+    # nothing in scope may be valid after the flush, the waiting miss's line included
+    before = len(bench.memory_read_log)
+    await port.read(line, 64, arid=30, partid=WAITER)
+    refetched = [q for q in bench.memory_read_log[before:] if q["addr"] == line]
+    retired = fetch.get("last_r_cycle") if fetch else None
+    report(bench, f"flush beside a waiting miss ({v.name}): GO at 0, first free of the holder at "
+                  f"{freed - flush.go_cycle if freed else None}, the miss's last R beat at memory at "
+                  f"{retired - flush.go_cycle if retired else None}, MAINT_DONE at "
+                  f"{flush.done_cycle - flush.go_cycle}; a read after MAINT_DONE went to memory "
+                  f"{len(refetched)} times")
+    bench.expect(retired is not None and flush.done_cycle > retired,
+                 f"MAINT_DONE at {flush.done_cycle} before the fill of the miss that waited at the end of the "
+                 f"walk (last R beat at {retired})")
+    bench.expect(len(refetched) == 1, f"the line {line:#x} of the waiting miss was valid after MAINT_DONE of "
+                                      f"{command}, a read of it then hit")
+    bench.expect(memory_writes_to(bench, dirty), f"the dirty line {dirty:#x} of PARTID {WAITER} never reached "
+                                                 f"memory in the flush")
+
+
+@cocotb.test()
+async def test_flush_beside_waiting_miss(dut):
+    await run(dut, flush_beside_waiting_miss, budget=2 * 16 * 2048 + 20000)
+
+
+# A reservation beside another PARTID's waiting misses
+async def reserved_beside_waiters(bench):
+    reserve = 4
+    v = bench.variant
+    await set_config(bench, p7=dict(mshr=mshr_field(reserve, MSHRS)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    stop = []
+    start = bench.cycle()
+    tasks, _ = await steady_misses(bench, HOLDER, range(30), 3, stop)
+    await bench.until(lambda: len(reads_at_memory(bench, HOLDER)) == MSHRS - reserve, limit=2000,
+                      what=f"PARTID {HOLDER} holding all {MSHRS - reserve} unreserved MSHRs")
+    await bench.cycles(MEMORY_LATENCY + 50)
+
+    # rounds within the reservation, then two misses beyond it
+    bound = lifetime(bench)
+    late = []
+    rows = []
+    for index, count in enumerate((reserve,) * 3 + (reserve + 2,) * 3):
+        first = len(bench.read_log)
+        open_reads = upstream_reads_of(bench, HOLDER)
+        addresses = [bench.address(0, v.sets - 60 + 8 * index + k, 9) for k in range(count)]
+        tasks_round = [cocotb.start_soon(bench.ports[0].read(addr, 64, arid=30 + k % 2, partid=RESERVED))
+                       for k, addr in enumerate(addresses)]
+        for task in tasks_round:
+            result = await task
+            bench.expect(result.resp == axi.OKAY, f"read of PARTID {RESERVED} got {result.resp}")
+        waits = []
+        for addr in addresses:
+            accepted = accepted_at(bench, first, addr)
+            issued = first_memory_read(bench, addr, RESERVED)
+            if issued is None:
+                bench.expect(False, f"read {addr:#x} of PARTID {RESERVED} never reached memory")
+                continue
+            waits.append(issued - accepted)
+            # Beyond the reservation a miss needs a pooled MSHR, so it is held to one
+            # lifetime from the first free after its AR.
+            ready = accepted if count == reserve else first_free_after(bench, HOLDER, accepted)
+            if ready is None or issued - ready > bound:
+                late.append((index, addr, issued - accepted))
+        rows.append((open_reads, sorted(waits)))
+        await bench.cycles(bench.rng.randrange(64))
+    stop.append(True)
+    for task in tasks:
+        await task
+    bypassed = await check_bypasses(bench, (HOLDER, RESERVED))
+
+    most = most_outstanding(bench, HOLDER, start)
+    report(bench, f"reservation beside waiting misses ({v.name}): per round PARTID {HOLDER}'s open reads and "
+                  f"PARTID {RESERVED}'s cycles from AR to memory {rows}; bound {bound} from the AR within the "
+                  f"reservation and from the first free beyond it; PARTID {HOLDER} at most {most} outstanding; "
+                  f"BYPASS {bypassed}")
+    for index, (open_reads, _) in enumerate(rows):
+        bench.expect(open_reads > MSHRS - reserve + QUEUE, f"round {index}: PARTID {HOLDER} had only "
+                                                           f"{open_reads} reads open, so few of its misses waited")
+    bench.expect(not late, f"misses of PARTID {RESERVED} late against one MSHR lifetime ({bound}): {late[:6]}")
+    bench.expect(most == MSHRS - reserve, f"PARTID {HOLDER} reached {most} reads outstanding, the pool beside "
+                                          f"a reservation of {reserve} holds {MSHRS - reserve}")
+
+
+@cocotb.test()
+async def test_reserved_beside_waiters(dut):
+    await run(dut, reserved_beside_waiters, budget=40000)
+
+
+# A read of a line with a write record is never queued, and must still get an
+# MSHR while its PARTID's frees go to waiting misses
+async def record_miss_at_cap(bench, cap=8, write_latency=400):
+    v = bench.variant
+    port = bench.ports[0]
+    await set_config(bench, p1=dict(mshr=mshr_field(0, cap)))
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(write_latency, write_latency))
+    stop = []
+    tasks, served = await steady_misses(bench, HOLDER, range(12), 2, stop)
+    await bench.cycles(2 * lifetime(bench))
+
+    # a write-through whose B is slow, then a read of its line
+    line = bench.address(0, v.sets - 20, 9)
+    data = bench.random_bytes(8)
+    written = await port.write(line + 24, data, awid=1, partid=HOLDER)
+    bench.expect(written.resp == axi.OKAY, f"partial write miss of {line:#x} got {written.resp}")
+    await bench.until(lambda: memory_writes_to(bench, line), limit=500, what=f"write-through of {line:#x}")
+    first = len(bench.read_log)
+    open_reads = upstream_reads_of(bench, HOLDER)
+    reread = cocotb.start_soon(port.read(line, 64, arid=20, partid=HOLDER))
+    await bench.until(lambda: any(t.addr == line for t in bench.read_log[first:]), limit=200,
+                      what=f"AR of the read of {line:#x}")
+    accepted = accepted_at(bench, first, line)
+    served_before = served[0]
+    await bench.until(lambda: not any(w["addr"] == line for w in bench.monitor.mem_writes[0].values()),
+                      limit=2 * write_latency, what=f"memory B of the write-through of {line:#x}")
+    answered = bench.cycle()
+    freed = first_free_after(bench, HOLDER, accepted)
+    ready = max(answered, freed if freed is not None else answered)
+
+    # The reads of PARTID 1 open at its AR come first in age order, a cap's worth
+    # in each MSHR lifetime.
+    bound = -(-open_reads // cap) * lifetime(bench)
+    issued = await wait_memory_read(bench, line, HOLDER, ready - bench.cycle() + 4 * bound,
+                                    f"memory read of {line:#x} after its write's B")
+    result = await reread
+    served_during = served[0] - served_before
+    stop.append(True)
+    for task in tasks:
+        await task
+
+    report(bench, f"record miss at the cap ({v.name}): {open_reads} reads of PARTID {HOLDER} open; the read "
+                  f"reached memory {issued - answered} cycles after the write's B and "
+                  f"{issued - freed if freed is not None else None} after the first free after its AR (bound "
+                  f"{bound} from the later); {served_during} other reads of PARTID {HOLDER} served meanwhile")
+    bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so few of its misses "
+                                           f"waited")
+    bench.expect(issued - ready <= bound, f"the read of {line:#x} reached memory {issued - ready} cycles after the "
+                                          f"later of its write's B and the first free, more than the {bound} in "
+                                          f"which the {open_reads} reads open before it could be served")
+    bench.expect(result.resp == axi.OKAY and result.data[24:32] == data,
+                 f"read of {line:#x} after the write's B: {result.resp}, written bytes "
+                 f"{'present' if result.data[24:32] == data else 'missing'}")
+    bench.expect(served_during > 0, f"PARTID {HOLDER} had no other read served while the read of {line:#x} waited")
+
+
+@cocotb.test()
+async def test_record_miss_at_cap(dut):
+    await run(dut, record_miss_at_cap, budget=20000)
+
+
+# Refused reads of one PARTID that end as hits must not hold up another
+# PARTID's waiting misses
+async def refused_reads_hit(bench):
+    port = bench.ports[0]
+    v = bench.variant
+    bench.memory[0].set_latency(read=(MEMORY_LATENCY, MEMORY_LATENCY), write=(20, 20))
+    start = bench.cycle()
+    held = await hold_every_mshr(bench, list(range(24)), first_set=100, tag=8, latency=600)
+    extra = [bench.address(0, 200 + k, 8) for k in range(QUEUE)]
+    waiting = [cocotb.start_soon(port.read(addr, 64, arid=24 + k % 4, partid=HOLDER))
+               for k, addr in enumerate(extra)]
+    await bench.cycles(60)
+
+    # reads of PARTID 2 find no MSHR, then PARTID 3 writes their lines whole
+    lines = [bench.address(0, 910 + k, 3) for k in range(2)]
+    reads = [cocotb.start_soon(port.read(addr, 64, arid=30 + k, partid=WAITER)) for k, addr in enumerate(lines)]
+    await bench.cycles(60)
+    writes = [cocotb.start_soon(port.write(addr, bench.random_bytes(64), awid=1 + k, partid=OTHER))
+              for k, addr in enumerate(lines)]
+
+    bound = lifetime(bench)
+    issued = []
+    for addr in extra:
+        cycle = await wait_memory_read(bench, addr, HOLDER, 600 + 4 * bound,
+                                       f"memory read of the waiting miss {addr:#x} of PARTID {HOLDER}")
+        issued.append(cycle)
+    freed = first_free(bench, start)
+    for task in reads + writes + waiting:
+        result = await task
+        bench.expect(result.resp == axi.OKAY, f"request of the refused-read case got {result.resp}")
+    for event in held:
+        await event.wait()
+    b_cycles = [t.b_cycle for t in bench.monitor.aw_log if t.addr in lines and t.b_cycle is not None]
+    fetched = [q for q in bench.memory_read_log if q["addr"] in lines]
+    report(bench, f"refused reads that hit ({v.name}): the {QUEUE} waiting misses of PARTID {HOLDER} reached memory "
+                  f"{[cycle - freed for cycle in issued]} cycles after the first free (bound {bound}); PARTID "
+                  f"{OTHER}'s whole-line writes got B {[cycle - freed for cycle in b_cycles]} cycles from it, and "
+                  f"{len(fetched)} of PARTID {WAITER}'s two lines were fetched")
+    late = [cycle - freed for cycle in issued if cycle - freed > bound]
+    bench.expect(not late, f"waiting misses of PARTID {HOLDER} reached memory {late} cycles after the first free, "
+                           f"more than one MSHR lifetime ({bound})")
+
+
+@cocotb.test()
+async def test_refused_reads_hit(dut):
+    await run(dut, refused_reads_hit, budget=20000)
