@@ -38,6 +38,7 @@ rtl/core/bll_tagpipe_rows.v
 rtl/core/bll_tagpipe_compare.v
 rtl/core/bll_tagpipe.v
 rtl/core/bll_mshr_alloc.v
+rtl/core/bll_mshr_wait.v
 rtl/core/bll_mshr_fq.v
 rtl/core/bll_mshr_table.v
 rtl/core/bll_mshr_lb.v

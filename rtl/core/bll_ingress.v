@@ -103,6 +103,7 @@ module bll_ingress #(
 
     // resource levels for parked requests
     input wire [  NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [  NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire [NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     input wire                     mshr_fq_ok,
     input wire                     mshr_wbb_ok,
@@ -327,6 +328,7 @@ module bll_ingress #(
       .tp_rsp_handle    (tp_rsp_handle),
       .tp_rsp_code      (tp_rsp_code),
       .mshr_alloc_ok    (mshr_alloc_ok),
+      .mshr_wait_ok     (mshr_wait_ok),
       .mshr_alloc_avail (mshr_alloc_avail),
       .mshr_fq_ok       (mshr_fq_ok),
       .mshr_wbb_ok      (mshr_wbb_ok),

@@ -61,6 +61,7 @@ module bll_ingress_issue #(
 
     // resource levels
     input wire [  NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [  NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire [NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     input wire                     mshr_fq_ok,
     input wire                     mshr_wbb_ok,
@@ -260,6 +261,7 @@ module bll_ingress_issue #(
       .line_wake         (mshr_line_event || tick),
       .throttle_end      (throttle_old_reg && !rd_throttle),
       .mshr_alloc_ok     (mshr_alloc_ok),
+      .mshr_wait_ok      (mshr_wait_ok),
       .mshr_alloc_avail  (mshr_alloc_avail),
       .mshr_fq_ok        (mshr_fq_ok),
       .mshr_wbb_ok       (mshr_wbb_ok),

@@ -38,6 +38,7 @@ module bll_ingress_partids #(
 
     // resource levels
     input wire [  NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [  NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire [NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     input wire                     mshr_fq_ok,
     input wire                     mshr_wbb_ok,
@@ -133,9 +134,10 @@ module bll_ingress_partids #(
     end
   end
 
-  // MSHR credit, registered. The four compares are made against this cycle's
-  // count plus each possible change, and the picks and answers, which come
-  // late, only choose among them.
+  // MSHR credit, registered. A PARTID has it while it may take an MSHR or
+  // wait for one. The four compares are made against this cycle's count plus
+  // each possible change, and the picks and answers, which come late, only
+  // choose among them.
   reg [NUM_PARTIDS-1:0] credit_reg;
   reg [NUM_PARTIDS-1:0] credit_next;
   reg [FlightW:0] flight_wide;
@@ -144,6 +146,7 @@ module bll_ingress_partids #(
   reg below_same;
   reg below_one;
   reg below_two;
+  wire [NUM_PARTIDS-1:0] mshr_may = mshr_alloc_ok | mshr_wait_ok;
   always @(*) begin
     for (part = 0; part < NUM_PARTIDS; part = part + 1) begin
       flight_wide = {1'b0, flight_reg[part]};
@@ -155,11 +158,11 @@ module bll_ingress_partids #(
       case ({
         flight_up_two[part], flight_up_one[part], flight_down[part]
       })
-        3'b001:  credit_next[part] = mshr_alloc_ok[part] && below_less;
-        3'b010:  credit_next[part] = mshr_alloc_ok[part] && below_one;
-        3'b101:  credit_next[part] = mshr_alloc_ok[part] && below_one;
-        3'b100:  credit_next[part] = mshr_alloc_ok[part] && below_two;
-        default: credit_next[part] = mshr_alloc_ok[part] && below_same;
+        3'b001:  credit_next[part] = mshr_may[part] && below_less;
+        3'b010:  credit_next[part] = mshr_may[part] && below_one;
+        3'b101:  credit_next[part] = mshr_may[part] && below_one;
+        3'b100:  credit_next[part] = mshr_may[part] && below_two;
+        default: credit_next[part] = mshr_may[part] && below_same;
       endcase
     end
   end

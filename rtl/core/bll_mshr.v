@@ -1,10 +1,12 @@
 `include "bll_defs.vh"
 
 // Miss handling for one slice: MSHRs, line buffers and the fill queue, the
-// writeback buffer with its write records, and the per-PARTID MSHR budget.
-// Every T4 operation takes effect here in its own cycle, and the CAM answers
-// and resource levels reflect all operations of earlier cycles. The one
-// exception is the MSHR budget, which takes a free a cycle late.
+// read misses waiting for an MSHR, the writeback buffer with its write
+// records, and the per-PARTID MSHR budget. Every T4 operation takes effect
+// here in its own cycle, and the CAM answers and resource levels reflect all
+// operations of earlier cycles. The exceptions are the MSHR budget, which
+// takes a free a cycle late, and the wait-queue room, which sees an entry
+// handed an MSHR a cycle late.
 module bll_mshr #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -34,6 +36,7 @@ module bll_mshr #(
 
     // resource levels
     output wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
+    output wire [   NUM_PARTIDS-1:0] mshr_wait_ok,
     output wire [ NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     output wire                      mshr_fq_ok,
     output wire                      mshr_fq_force,
@@ -63,6 +66,11 @@ module bll_mshr #(
     input wire                       mop_victim_dirty,
     input wire [    `BLL_LINE_W-1:0] mop_victim_line,
     input wire [       PARTID_W-1:0] mop_victim_partid,
+
+    // T4 answers, for the reads refused an MSHR
+    input wire                  tp_rsp_valid,
+    input wire                  tp_rsp_write,
+    input wire [`BLL_RSP_W-1:0] tp_rsp_code,
 
     // fill passes to the tagpipe
     output wire                      fq_req_valid,
@@ -171,6 +179,7 @@ module bll_mshr #(
   wire write_thru_valid = mop_valid && (mop_op == `BLL_MOP_WRITE_THRU);
   wire fill_done_valid = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
   wire evict_valid = mop_valid && (mop_op == `BLL_MOP_EVICT);
+  wire alloc_wait_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_WAIT);
 
   // Nets between the parts
   wire [MshrW-1:0] alloc_mshr;
@@ -240,6 +249,42 @@ module bll_mshr #(
   wire conv_tracked;
   wire [LineW-1:0] b_err_line;
   wire [PARTID_W-1:0] b_err_partid;
+  wire [NUM_PARTIDS-1:0] alloc_ok_raw;
+  wire [NUM_PARTIDS-1:0] under_cap;
+  wire [NUM_PARTIDS-1:0] within_cap;
+  wire [NUM_PARTIDS-1:0] under_reserve;
+  wire [NUM_PARTIDS-1:0] within_reserve;
+  wire pool_fits;
+  wire fq_ok_raw;
+  wire wait_room;
+  wire [3:0] wait_free;
+  wire wait_cam_hit;
+  wire take_hold;
+  wire take_valid;
+  wire [LineW-1:0] take_line;
+  wire [PARTID_W-1:0] take_partid;
+  wire [`BLL_HANDLE_W-1:0] take_handle;
+  wire [BEATS-1:0] take_rows;
+  wire take_tracked;
+  wire handover_valid;
+  wire [LineW-1:0] handover_line;
+  wire [`BLL_HANDLE_W-1:0] handover_handle;
+  wire [BEATS-1:0] handover_rows;
+  wire handover_tracked;
+  wire [LbW-1:0] handover_lb;
+  wire mt_waits_pending;
+  wire wait_event;
+
+  // A take allocates like an ALLOC_READ, in a cycle the tagpipe cannot
+  // allocate. The flags are held low on the registered take choice, which
+  // covers every take.
+  wire counted_alloc = alloc_read_valid || take_valid;
+  wire [PARTID_W-1:0] counted_partid = take_valid ? take_partid : mop_partid;
+  wire counted_free = free_valid && !handover_valid;
+
+  assign mshr_alloc_ok = take_hold ? {NUM_PARTIDS{1'b0}} : alloc_ok_raw;
+  assign mshr_fq_ok = fq_ok_raw && !take_hold;
+  assign mshr_wait_ok = wait_room ? within_cap : {NUM_PARTIDS{1'b0}};
 
   bll_mshr_alloc #(
       .PARTID_W(PARTID_W),
@@ -250,12 +295,65 @@ module bll_mshr #(
       .cfg_mshr_reserve(cfg_mshr_reserve),
       .cfg_mshr_cap(cfg_mshr_cap),
       .cfg_apply(cfg_apply),
-      .alloc_valid(alloc_read_valid),
-      .alloc_partid(mop_partid),
+      .alloc_valid(counted_alloc),
+      .alloc_partid(counted_partid),
+      .free_valid(counted_free),
+      .free_partid(free_partid),
+      .alloc_ok(alloc_ok_raw),
+      .alloc_avail(mshr_alloc_avail),
+      .wait_free(wait_free),
+      .under_cap(under_cap),
+      .within_cap(within_cap),
+      .under_reserve(under_reserve),
+      .within_reserve(within_reserve),
+      .pool_fits(pool_fits)
+  );
+
+  bll_mshr_wait #(
+      .PARTID_W(PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS),
+      .BEATS(BEATS)
+  ) u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enq_valid(alloc_wait_valid),
+      .enq_line(mop_line),
+      .enq_partid(mop_partid),
+      .enq_handle(mop_handle),
+      .enq_rows(mop_rows),
+      .cam_line(cam_line),
+      .cam_hit(wait_cam_hit),
+      .alloc_ok(alloc_ok_raw),
+      .under_cap(under_cap),
+      .within_cap(within_cap),
+      .under_reserve(under_reserve),
+      .within_reserve(within_reserve),
+      .pool_fits(pool_fits),
+      .rsp_valid(tp_rsp_valid),
+      .rsp_write(tp_rsp_write),
+      .rsp_code(tp_rsp_code),
+      .rsp_partid(mop_partid),
+      .wait_room(wait_room),
+      .wait_free(wait_free),
+      .take_hold(take_hold),
+      .take_valid(take_valid),
+      .take_line(take_line),
+      .take_partid(take_partid),
+      .take_handle(take_handle),
+      .take_rows(take_rows),
+      .take_tracked(take_tracked),
       .free_valid(free_valid),
       .free_partid(free_partid),
-      .alloc_ok(mshr_alloc_ok),
-      .alloc_avail(mshr_alloc_avail)
+      .handover_valid(handover_valid),
+      .handover_line(handover_line),
+      .handover_handle(handover_handle),
+      .handover_rows(handover_rows),
+      .handover_tracked(handover_tracked),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .wait_pending(mt_waits_pending),
+      .line_event(wait_event)
   );
 
   bll_mshr_table #(
@@ -286,8 +384,17 @@ module bll_mshr #(
       .mop_victim_partid(mop_victim_partid),
       .alloc_mshr(alloc_mshr),
       .alloc_lb(alloc_lb),
-      .mshr_fq_ok(mshr_fq_ok),
+      .mshr_fq_ok(fq_ok_raw),
       .mshr_fq_force(mshr_fq_force),
+      .take_valid(take_valid),
+      .take_line(take_line),
+      .take_partid(take_partid),
+      .take_tracked(take_tracked),
+      .handover_valid(handover_valid),
+      .handover_line(handover_line),
+      .handover_tracked(handover_tracked),
+      .handover_lb(handover_lb),
+      .wait_cam_hit(wait_cam_hit),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
@@ -359,9 +466,15 @@ module bll_mshr #(
   ) u_lb (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc_read_valid(alloc_read_valid),
+      .alloc_read_valid(counted_alloc),
       .alloc_line_valid(alloc_line_valid),
       .alloc_lb(alloc_lb),
+      .alloc_handle(take_valid ? take_handle : mop_handle),
+      .alloc_rows(take_valid ? take_rows : mop_rows),
+      .handover_valid(handover_valid),
+      .handover_lb(handover_lb),
+      .handover_handle(handover_handle),
+      .handover_rows(handover_rows),
       .add_read_valid(add_read_valid),
       .merge_valid(merge_valid),
       .mop_lb(mop_lb),
@@ -513,7 +626,7 @@ module bll_mshr #(
       .mt_records_pending(mt_records_pending)
   );
 
-  assign mt_drained = !mt_fills_pending && !mt_records_pending;
+  assign mt_drained = !mt_fills_pending && !mt_waits_pending && !mt_records_pending;
 
   // Fill pass flags, held from the first cycle offered. A merge can set dirty
   // or full in the line buffer while the request waits, and the tagpipe adds
@@ -538,7 +651,7 @@ module bll_mshr #(
   assign fq_req_full = req_flags[1];
   assign fq_req_err = req_flags[0];
 
-  assign mshr_line_event = retire_event || target_event;
+  assign mshr_line_event = retire_event || target_event || wait_event;
 
   // Error log. A memory B error goes out at once. Fill errors wait in a
   // holding register for a cycle without one, and a second fill error that

@@ -25,7 +25,15 @@ module bll_mshr_alloc #(
     input wire [PARTID_W-1:0] free_partid,
 
     output wire [  NUM_PARTIDS-1:0] alloc_ok,
-    output wire [NUM_PARTIDS*3-1:0] alloc_avail
+    output wire [NUM_PARTIDS*3-1:0] alloc_avail,
+
+    // cap and reservation compares of this cycle's counts, for the wait queue
+    input  wire [              3:0] wait_free,
+    output wire [  NUM_PARTIDS-1:0] under_cap,
+    output wire [  NUM_PARTIDS-1:0] within_cap,
+    output wire [  NUM_PARTIDS-1:0] under_reserve,
+    output wire [  NUM_PARTIDS-1:0] within_reserve,
+    output wire                     pool_fits
 );
 
   localparam integer CountW = 7;
@@ -88,6 +96,8 @@ module bll_mshr_alloc #(
   reg [NUM_PARTIDS-1:0] cap_ok_up;
   reg [NUM_PARTIDS-1:0] own_ok_hold;
   reg [NUM_PARTIDS-1:0] own_ok_up;
+  reg [NUM_PARTIDS-1:0] within_hold;
+  reg [NUM_PARTIDS-1:0] own_within_hold;
   reg [NUM_PARTIDS-1:0] takes_vec;
   reg [NUM_PARTIDS-1:0] prior_takes_vec;
   reg [NUM_PARTIDS-1:0] returns_vec;
@@ -100,6 +110,18 @@ module bll_mshr_alloc #(
     input both;
     begin
       fits_cap = (value < cap) && (!both || (value < prior_cap));
+    end
+  endfunction
+
+  // At or below the cap, and the cap not zero
+  function fits_within;
+    input [CountW-1:0] value;
+    input [CountW-1:0] cap;
+    input [CountW-1:0] prior_cap;
+    input both;
+    begin
+      fits_within = (value <= cap) && (cap != {CountW{1'b0}}) &&
+          (!both || ((value <= prior_cap) && (prior_cap != {CountW{1'b0}})));
     end
   endfunction
 
@@ -133,6 +155,8 @@ module bll_mshr_alloc #(
       cap_ok_up[partid] = fits_cap(base + 1'b1, cap, prior_cap, scan_next_early);
       own_ok_hold[partid] = base < own_limit;
       own_ok_up[partid] = (base + 1'b1) < own_limit;
+      within_hold[partid] = fits_within(base, cap, prior_cap, scan_next_early);
+      own_within_hold[partid] = base <= own_limit;
 
       // Freeing at or below the reservation gives a reserved entry back, and
       // taking one below it uses one up. During a rebuild only PARTIDs already
@@ -186,6 +210,11 @@ module bll_mshr_alloc #(
   wire live_step_return = free_side > ({1'b0, live_held} + ReturnStep);
   wire live_open_hold = free_counts ? live_step_pool : live_step_hold;
   wire live_open_pool = free_counts ? live_step_return : live_step_pool;
+  localparam [MarginW-1:0] FitStep = 1;
+  wire live_step_fit = free_side > ({1'b0, live_held} + FitStep);
+  wire live_fits_hold = free_counts ? live_step_hold : live_step_fit;
+  wire live_fits_pool = free_counts ? live_step_pool : live_step_hold;
+  wire prior_fits_hold = free_side > ({1'b0, prior_base} + FitStep);
   wire prior_open_hold = free_side > ({1'b0, prior_base} + HoldStep);
   wire prior_open_pool = free_side > ({1'b0, prior_base} + PoolStep);
   wire total_ok_hold = total_base < NumMshr;
@@ -211,6 +240,12 @@ module bll_mshr_alloc #(
   wire pool_open = (alloc_valid && !alloc_takes) ? live_open_pool : live_open_hold;
   wire prior_pool_open = (alloc_valid && !prior_alloc_takes) ? prior_open_pool : prior_open_hold;
   wire pool_pick = scan_next_early ? prior_pool_open : pool_open;
+
+  // The pool is not below zero. An allocation from the pool takes one off,
+  // one inside the reservation leaves it as it is.
+  wire pool_fits_live = (alloc_valid && !alloc_takes) ? live_fits_pool : live_fits_hold;
+  wire pool_fits_prior = (alloc_valid && !prior_alloc_takes) ? prior_open_hold : prior_fits_hold;
+  wire pool_fits_next = scan_next_early ? pool_fits_prior : pool_fits_live;
   wire total_ok = alloc_valid ? total_ok_up : total_ok_hold;
 
   // Counts
@@ -247,15 +282,25 @@ module bll_mshr_alloc #(
   end
 
   // Flags for the next cycle
+  reg [NUM_PARTIDS-1:0] under_cap_reg;
+  reg [NUM_PARTIDS-1:0] under_cap_next;
+  reg [NUM_PARTIDS-1:0] within_cap_reg;
+  reg [NUM_PARTIDS-1:0] within_cap_next;
+  reg [NUM_PARTIDS-1:0] under_reserve_reg;
+  reg [NUM_PARTIDS-1:0] under_reserve_next;
+  reg [NUM_PARTIDS-1:0] within_reserve_reg;
+  reg [NUM_PARTIDS-1:0] within_reserve_next;
+  reg pool_fits_reg;
+
   always @(*) begin : b_flags
     integer partid;
-    reg cap_ok;
-    reg own_ok;
 
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
-      cap_ok = grow_vec[partid] ? cap_ok_up[partid] : cap_ok_hold[partid];
-      own_ok = grow_vec[partid] ? own_ok_up[partid] : own_ok_hold[partid];
-      alloc_ok_next[partid] = total_ok && cap_ok && (own_ok || pool_pick);
+      under_cap_next[partid] = grow_vec[partid] ? cap_ok_up[partid] : cap_ok_hold[partid];
+      under_reserve_next[partid] = grow_vec[partid] ? own_ok_up[partid] : own_ok_hold[partid];
+      within_cap_next[partid] = grow_vec[partid] ? cap_ok_hold[partid] : within_hold[partid];
+      within_reserve_next[partid] = grow_vec[partid] ? own_ok_hold[partid] : own_within_hold[partid];
+      alloc_ok_next[partid] = total_ok && under_cap_next[partid] && (under_reserve_next[partid] || pool_pick);
     end
   end
 
@@ -269,7 +314,17 @@ module bll_mshr_alloc #(
       scan_sum_reg <= {UnusedW{1'b0}};
       alloc_ok_reg <= {NUM_PARTIDS{1'b0}};
       prior_unused_reg <= {UnusedW{1'b0}};
+      under_cap_reg <= {NUM_PARTIDS{1'b0}};
+      within_cap_reg <= {NUM_PARTIDS{1'b0}};
+      under_reserve_reg <= {NUM_PARTIDS{1'b0}};
+      within_reserve_reg <= {NUM_PARTIDS{1'b0}};
+      pool_fits_reg <= 1'b0;
     end else begin
+      under_cap_reg <= under_cap_next;
+      within_cap_reg <= within_cap_next;
+      under_reserve_reg <= under_reserve_next;
+      within_reserve_reg <= within_reserve_next;
+      pool_fits_reg <= pool_fits_next;
       used_reg <= used_next;
       total_reg <= total_next;
       unused_reg <= unused_next;
@@ -294,8 +349,9 @@ module bll_mshr_alloc #(
 
   // MSHRs each PARTID may still take, saturating at 7: the least of its cap
   // room, its unused reservation plus the pool beyond all unused
-  // reservations, and the free MSHRs. It is taken from the counts before this
-  // cycle's allocation, so it trails alloc_ok by a cycle.
+  // reservations, and the free MSHRs, plus the free wait-queue entries while
+  // the PARTID may wait. It is taken from the counts before this cycle's
+  // allocation, so it trails alloc_ok by a cycle.
   localparam [2:0] AvailMax = 3'd7;
   reg [NUM_PARTIDS*3-1:0] alloc_avail_reg;
   reg [NUM_PARTIDS*3-1:0] alloc_avail_next;
@@ -352,6 +408,9 @@ module bll_mshr_alloc #(
     reg [CountW-1:0] used;
     reg [2:0] cap_room;
     reg [2:0] own_room;
+    reg [2:0] take_room;
+    reg [3:0] wait_room;
+    reg [4:0] sum_room;
 
     for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
       used = base_used[partid*CountW+:CountW];
@@ -362,9 +421,11 @@ module bll_mshr_alloc #(
         cap_room = saturate(room(cfg_mshr_cap[partid*CountW+:CountW], used));
         own_room = saturate(room(cfg_mshr_reserve[partid*CountW+:CountW], used));
       end
-      alloc_avail_next[partid*3+:3] = unused_return ?
-          avail_of(own_room, pool_sat_return, cap_room, free_sat) :
+      take_room = unused_return ? avail_of(own_room, pool_sat_return, cap_room, free_sat) :
           avail_of(own_room, pool_sat_hold, cap_room, free_sat);
+      wait_room = within_hold[partid] ? wait_free : 4'd0;
+      sum_room = {2'b00, take_room} + {1'b0, wait_room};
+      alloc_avail_next[partid*3+:3] = (sum_room > {2'b00, AvailMax}) ? AvailMax : sum_room[2:0];
     end
   end
 
@@ -378,5 +439,10 @@ module bll_mshr_alloc #(
 
   assign alloc_ok = alloc_ok_reg;
   assign alloc_avail = alloc_avail_reg;
+  assign under_cap = under_cap_reg;
+  assign within_cap = within_cap_reg;
+  assign under_reserve = under_reserve_reg;
+  assign within_reserve = within_reserve_reg;
+  assign pool_fits = pool_fits_reg;
 
 endmodule

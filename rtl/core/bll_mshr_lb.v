@@ -19,6 +19,12 @@ module bll_mshr_lb #(
     input wire                       alloc_read_valid,
     input wire                       alloc_line_valid,
     input wire [  `BLL_LB_IDX_W-1:0] alloc_lb,
+    input wire [  `BLL_HANDLE_W-1:0] alloc_handle,
+    input wire [          BEATS-1:0] alloc_rows,
+    input wire                       handover_valid,
+    input wire [  `BLL_LB_IDX_W-1:0] handover_lb,
+    input wire [  `BLL_HANDLE_W-1:0] handover_handle,
+    input wire [          BEATS-1:0] handover_rows,
     input wire                       add_read_valid,
     input wire                       merge_valid,
     input wire [  `BLL_LB_IDX_W-1:0] mop_lb,
@@ -245,6 +251,9 @@ module bll_mshr_lb #(
       if (alloc_read_valid) begin
         count_reg[alloc_lb] <= {{(CountW - 1) {1'b0}}, 1'b1};
       end
+      if (handover_valid) begin
+        count_reg[handover_lb] <= {{(CountW - 1) {1'b0}}, 1'b1};
+      end
       if (alloc_line_valid) begin
         count_reg[alloc_lb] <= {CountW{1'b0}};
       end
@@ -263,13 +272,22 @@ module bll_mshr_lb #(
 
   always @(posedge clk) begin
     if (alloc_read_valid) begin
-      target_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_handle;
-      target_rows_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= mop_rows;
+      target_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= alloc_handle;
+      target_rows_reg[{alloc_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= alloc_rows;
       mask_reg[alloc_lb] <= {LineBytes{1'b0}};
       dirty_reg[alloc_lb] <= 1'b0;
       full_reg[alloc_lb] <= 1'b0;
       read_err_reg[alloc_lb] <= 1'b0;
       poison_reg[alloc_lb] <= 1'b0;
+    end
+    if (handover_valid) begin
+      target_reg[{handover_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= handover_handle;
+      target_rows_reg[{handover_lb, {`BLL_TARGET_IDX_W{1'b0}}}] <= handover_rows;
+      mask_reg[handover_lb] <= {LineBytes{1'b0}};
+      dirty_reg[handover_lb] <= 1'b0;
+      full_reg[handover_lb] <= 1'b0;
+      read_err_reg[handover_lb] <= 1'b0;
+      poison_reg[handover_lb] <= 1'b0;
     end
     if (alloc_line_valid) begin
       read_err_reg[alloc_lb] <= 1'b0;

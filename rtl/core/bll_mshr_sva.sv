@@ -88,7 +88,22 @@ module bll_mshr_sva #(
     input wire [           `BLL_WBB_IDX_W-1:0] new_wbb,
     input wire [          `BLL_MSHR_IDX_W-1:0] alloc_mshr,
     input wire                                 service_valid,
-    input wire [                    BEATS-1:0] service_rows
+    input wire [                    BEATS-1:0] service_rows,
+    input wire [                NUM_PARTIDS-1:0] alloc_ok_raw,
+    input wire [                NUM_PARTIDS-1:0] mshr_wait_ok,
+    input wire [               `BLL_NUM_WAIT-1:0] wait_valid,
+    input wire [              `BLL_LINE_W-1:0] wait_line          [0:`BLL_NUM_WAIT-1],
+    input wire                                 take_hold,
+    input wire                                 take_valid,
+    input wire [                 PARTID_W-1:0] take_partid,
+    input wire [              `BLL_LINE_W-1:0] take_line,
+    input wire                                 handover_valid,
+    input wire [              `BLL_LINE_W-1:0] handover_line,
+    input wire [            `BLL_LB_IDX_W-1:0] handover_lb,
+    input wire                                 free_valid,
+    input wire [                 PARTID_W-1:0] free_partid,
+    input wire                                 move_valid,
+    input wire [          `BLL_MSHR_IDX_W-1:0] move_mshr
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -105,11 +120,13 @@ module bll_mshr_sva #(
   wire fill_done = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
   wire evict = mop_valid && (mop_op == `BLL_MOP_EVICT);
   wire write_thru = mop_valid && (mop_op == `BLL_MOP_WRITE_THRU);
+  wire alloc_wait = mop_valid && (mop_op == `BLL_MOP_ALLOC_WAIT);
 
   // Line and entry summaries
   reg [NumMshr-1:0] mshr_has_line;
   reg [NumFq-1:0] fq_has_line;
   reg [NumWrec-1:0] rec_has_mr_line;
+  reg [NumWrec-1:0] rec_has_mop_line;
   reg [NumMshr-1:0] mshr_busy;
   reg [11:0] unused_sum;
   reg [`BLL_LB_IDX_W-1:0] fq_lb[0:NumFq-1];
@@ -126,6 +143,7 @@ module bll_mshr_sva #(
     end
     for (index = 0; index < NumWrec; index = index + 1) begin
       rec_has_mr_line[index] = rec_state[index][1] && (rec_line[index] == mr_line);
+      rec_has_mop_line[index] = rec_state[index][1] && (rec_line[index] == mop_line);
     end
     unused_sum = 12'd0;
     for (index = 0; index < NUM_PARTIDS; index = index + 1) begin
@@ -246,13 +264,68 @@ module bll_mshr_sva #(
       a_reserved_progress :
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           (reserve_settled && (used[partid_index*7+:7] < cfg_mshr_reserve[partid_index*7+:7]))
-          |-> mshr_alloc_ok[partid_index]);
+          |-> alloc_ok_raw[partid_index]);
     end
   endgenerate
 
   // Counts within caps
   a_alloc_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> (used_of_mop < cap_of_mop));
+
+  wire [6:0] used_of_take = used[take_partid*7+:7];
+  wire [6:0] cap_of_take = (scanning || cfg_apply) ? prior_cap[take_partid*7+:7] :
+      cfg_mshr_cap[take_partid*7+:7];
+  a_take_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) take_valid |-> (used_of_take < cap_of_take));
+
+  // Waiting misses. A take never meets a T4 allocation, a hand-over reloads
+  // the MSHR that leaves, and every line has one MSHR, fill-queue entry or
+  // waiting miss at most.
+  reg [`BLL_NUM_WAIT-1:0] wait_has_line;
+  reg [NumMshr-1:0] mshr_has_take;
+  reg [NumMshr-1:0] mshr_has_handover;
+  reg [NumFq-1:0] fq_has_take;
+  reg [NumFq-1:0] fq_has_handover;
+
+  always @(*) begin
+    for (index = 0; index < `BLL_NUM_WAIT; index = index + 1) begin
+      wait_has_line[index] = wait_valid[index] && (wait_line[index] == mop_line);
+    end
+    for (index = 0; index < NumMshr; index = index + 1) begin
+      mshr_has_take[index] = mshr_busy[index] && (mshr_line[index] == take_line);
+      mshr_has_handover[index] = mshr_busy[index] && (mshr_line[index] == handover_line);
+    end
+    for (index = 0; index < NumFq; index = index + 1) begin
+      fq_has_take[index] = fq_busy[index] && (fq_line[index] == take_line);
+      fq_has_handover[index] = fq_busy[index] && (fq_line[index] == handover_line);
+    end
+  end
+
+  a_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      take_hold |-> !alloc_read && !alloc_line && (mshr_alloc_ok == '0) && !mshr_fq_ok);
+  a_take_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      take_valid |-> take_hold && alloc_ok_raw[take_partid] && !mshr_busy[alloc_mshr] && !lb_busy[alloc_lb]);
+  a_take_line_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      take_valid |-> (mshr_has_take == '0) && (fq_has_take == '0));
+  a_handover_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      handover_valid |-> free_valid && move_valid && !lb_busy[handover_lb] &&
+      (mshr_has_handover == '0) && (fq_has_handover == '0));
+  a_handover_lb_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (handover_valid && (alloc_read || alloc_line || take_valid)) |-> (handover_lb != alloc_lb));
+  a_wait_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      alloc_wait |-> mshr_wait_ok[mop_partid] && !mshr_alloc_ok[mop_partid] && (wait_valid != '1));
+  a_wait_line_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (alloc_read || alloc_line || alloc_wait) |-> (wait_has_line == '0));
+  a_wait_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      alloc_wait |-> (mshr_has_line == '0) && (fq_has_line == '0) && (rec_has_mop_line == '0));
   a_unused_total :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (!scanning && !cfg_apply) |-> (unused_total == unused_sum));
@@ -418,5 +491,20 @@ bind bll_mshr bll_mshr_sva #(
     .new_wbb(u_wbb.new_wbb),
     .alloc_mshr(alloc_mshr),
     .service_valid(u_lb.service_valid_reg),
-    .service_rows(u_lb.service_rows_reg)
+    .service_rows(u_lb.service_rows_reg),
+    .alloc_ok_raw(alloc_ok_raw),
+    .mshr_wait_ok(mshr_wait_ok),
+    .wait_valid(u_wait.valid_reg),
+    .wait_line(u_wait.line_reg),
+    .take_hold(take_hold),
+    .take_valid(take_valid),
+    .take_partid(take_partid),
+    .take_line(take_line),
+    .handover_valid(handover_valid),
+    .handover_line(handover_line),
+    .handover_lb(handover_lb),
+    .free_valid(free_valid),
+    .free_partid(free_partid),
+    .move_valid(u_table.move_valid),
+    .move_mshr(u_table.move_mshr)
 );

@@ -2,7 +2,9 @@
 
 // The MSHRs (64 in both variants), the line buffer pool and the CAM, with the fill queue below
 // them. An MSHR tracks one line read from allocation to its last R beat (or to
-// the end of a copy), then hands its line buffer to a fill-queue entry.
+// the end of a copy), then hands its line buffer to a fill-queue entry. An
+// MSHR can be reloaded in the cycle it leaves, with a waiting miss and a new
+// line buffer, and a waiting miss can take a free MSHR like an ALLOC_READ.
 module bll_mshr_table #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
@@ -44,6 +46,17 @@ module bll_mshr_table #(
     output wire [      LB_IDX_W-1:0] alloc_lb,
     output wire                      mshr_fq_ok,
     output wire                      mshr_fq_force,
+
+    // waiting misses: take, hand-over and their CAM hit
+    input  wire                      take_valid,
+    input  wire [        LINE_W-1:0] take_line,
+    input  wire [      PARTID_W-1:0] take_partid,
+    input  wire                      take_tracked,
+    input  wire                      handover_valid,
+    input  wire [        LINE_W-1:0] handover_line,
+    input  wire                      handover_tracked,
+    output wire [      LB_IDX_W-1:0] handover_lb,
+    input  wire                      wait_cam_hit,
 
     // line buffer state of mop_lb at FILL_DONE
     input wire fd_dirty,
@@ -184,6 +197,27 @@ module bll_mshr_table #(
     end
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [LbW:0] last_lb;
+    input [NumLb-1:0] vector;
+    reg [NumLb-1:0] reversed;
+    reg [NumLb-1:0] lowest;
+    integer bit_index;
+    reg [31:0] value;
+    begin
+      for (bit_index = 0; bit_index < NumLb; bit_index = bit_index + 1) begin
+        reversed[bit_index] = vector[NumLb-1-bit_index];
+      end
+      lowest  = reversed & (~reversed + 1'b1);
+      last_lb = {|vector, {LbW{1'b0}}};
+      for (bit_index = 0; bit_index < NumLb; bit_index = bit_index + 1) begin
+        value = NumLb - 1 - bit_index;
+        last_lb[LbW-1:0] = last_lb[LbW-1:0] | ({LbW{lowest[bit_index]}} & value[LbW-1:0]);
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic [LbW:0] first_lb;
     input [NumLb-1:0] vector;
     reg [NumLb-1:0] lowest;
@@ -225,18 +259,29 @@ module bll_mshr_table #(
 
   // Free entries
   // The tagpipe allocates only while the levels promise a free MSHR and line
-  // buffer, so the found bits of these two picks are not needed here.
+  // buffer, so the found bits of these picks are not needed here. A
+  // hand-over takes the highest free line buffer. Every busy buffer belongs
+  // to a busy MSHR or fill-queue entry, so when an allocation and a
+  // hand-over meet, at least two are free.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MshrW:0] mshr_pick = first_mshr(mshr_free_vec);
   wire [  LbW:0] lb_pick = first_lb(~lb_busy_reg);
+  wire [  LbW:0] lb_last_pick = last_lb(~lb_busy_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign alloc_mshr = mshr_pick[MshrW-1:0];
-  assign alloc_lb   = lb_pick[LbW-1:0];
+  assign alloc_mshr  = mshr_pick[MshrW-1:0];
+  assign alloc_lb    = lb_pick[LbW-1:0];
+  assign handover_lb = lb_last_pick[LbW-1:0];
+
+  // ALLOC_READ and take share the allocation, never in one cycle
+  wire alloc_any = alloc_read_valid || take_valid;
+  wire [LineW-1:0] alloc_line_in = take_valid ? take_line : mop_line;
+  wire [PARTID_W-1:0] alloc_partid_in = take_valid ? take_partid : mop_partid;
+  wire alloc_copy_in = alloc_read_valid && alloc_read_copy;
 
   // Memory read take, combinational on mr_take_partid
   wire [MshrW:0] take_pick = first_mshr(mshr_take_vec);
-  wire take_valid = mr_take && take_pick[MshrW];
+  wire read_take = mr_take && take_pick[MshrW];
 
   assign mr_pending = mr_pending_vec;
   assign mr_mshr = take_pick[MshrW-1:0];
@@ -318,10 +363,10 @@ module bll_mshr_table #(
         mshr_state_reg[index] <= MshrFree;
       end
     end else begin
-      if (alloc_read_valid) begin
-        mshr_state_reg[alloc_mshr] <= alloc_read_copy ? MshrCopyWait : MshrWait;
+      if (alloc_any) begin
+        mshr_state_reg[alloc_mshr] <= alloc_copy_in ? MshrCopyWait : MshrWait;
       end
-      if (take_valid) begin
+      if (read_take) begin
         mshr_state_reg[mr_mshr] <= MshrIssued;
       end
       if (r_last) begin
@@ -334,17 +379,22 @@ module bll_mshr_table #(
         mshr_state_reg[copy_done_mshr] <= MshrData;
       end
       if (move_valid) begin
-        mshr_state_reg[move_mshr] <= MshrFree;
+        mshr_state_reg[move_mshr] <= handover_valid ? MshrWait : MshrFree;
       end
     end
   end
 
+  // A hand-over keeps the PARTID, which is the waiting miss's own
   always @(posedge clk) begin
-    if (alloc_read_valid) begin
-      mshr_line_reg[alloc_mshr] <= mop_line;
-      mshr_partid_reg[alloc_mshr] <= mop_partid;
+    if (alloc_any) begin
+      mshr_line_reg[alloc_mshr] <= alloc_line_in;
+      mshr_partid_reg[alloc_mshr] <= alloc_partid_in;
       mshr_lb_reg[alloc_mshr] <= alloc_lb;
       mshr_copy_wbb_reg[alloc_mshr] <= mop_copy_wbb;
+    end
+    if (handover_valid) begin
+      mshr_line_reg[move_mshr] <= handover_line;
+      mshr_lb_reg[move_mshr] <= handover_lb;
     end
   end
 
@@ -360,14 +410,18 @@ module bll_mshr_table #(
           lb_busy_reg[fq_lb_flat[index*LbW+:LbW]] <= 1'b0;
         end
       end
-      if (alloc_read_valid || alloc_line_valid) begin
+      if (alloc_any || alloc_line_valid) begin
         lb_busy_reg[alloc_lb] <= 1'b1;
+      end
+      if (handover_valid) begin
+        lb_busy_reg[handover_lb] <= 1'b1;
       end
     end
   end
 
   // Fill-queue control
-  // CAM over MSHRs, joined with the fill queue's own
+  // CAM over MSHRs, joined with the fill queue's own. A waiting miss shows as
+  // a closed entry, which refuses a tag miss of its line.
   reg cam_hit_comb;
   reg cam_closed_comb;
   reg [LbW-1:0] cam_lb_comb;
@@ -389,6 +443,10 @@ module bll_mshr_table #(
       cam_closed_comb = fq_cam_closed;
       cam_lb_comb = cam_lb_comb | fq_cam_lb;
     end
+    if (wait_cam_hit) begin
+      cam_hit_comb = 1'b1;
+      cam_closed_comb = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -400,7 +458,7 @@ module bll_mshr_table #(
     end else begin
       cam_hit_reg <= cam_valid && cam_hit_comb;
       cam_closed_reg <= cam_valid && cam_closed_comb;
-      cam_tgt_full_reg <= cam_valid && cam_hit_comb && lb_tgt_full[cam_lb_comb];
+      cam_tgt_full_reg <= cam_valid && cam_hit_comb && !wait_cam_hit && lb_tgt_full[cam_lb_comb];
       cam_lb_reg <= cam_lb_comb;
     end
   end
@@ -410,33 +468,37 @@ module bll_mshr_table #(
   assign cam_lb_closed = cam_closed_reg;
   assign cam_tgt_full = cam_tgt_full_reg;
 
-  // Walk-end snapshot. An MSHR's bit follows it into the fill queue.
-  reg [NumMshr-1:0] mshr_wait_reg;
-  reg [NumMshr-1:0] mshr_wait_now;
-  reg [NumMshr-1:0] mshr_wait_next;
+  // Walk-end snapshot. An MSHR's bit follows it into the fill queue, and a
+  // waiting miss brings its own bit into the MSHR it gets.
+  reg [NumMshr-1:0] mshr_snap_reg;
+  reg [NumMshr-1:0] mshr_snap_now;
+  reg [NumMshr-1:0] mshr_snap_next;
 
   always @(*) begin : b_snapshot
     integer index;
 
     for (index = 0; index < NumMshr; index = index + 1) begin
-      mshr_wait_now[index] = mt_snap ? (!mshr_free_vec[index] &&
-          (mt_snap_all || mshr_partid_reg[index] == mt_snap_partid)) : mshr_wait_reg[index];
+      mshr_snap_now[index] = mt_snap ? (!mshr_free_vec[index] &&
+          (mt_snap_all || mshr_partid_reg[index] == mt_snap_partid)) : mshr_snap_reg[index];
     end
-    mshr_wait_next = mshr_wait_now;
+    mshr_snap_next = mshr_snap_now;
     if (move_valid) begin
-      mshr_wait_next[move_mshr] = 1'b0;
+      mshr_snap_next[move_mshr] = handover_valid && handover_tracked;
+    end
+    if (take_valid) begin
+      mshr_snap_next[alloc_mshr] = take_tracked;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mshr_wait_reg <= {NumMshr{1'b0}};
+      mshr_snap_reg <= {NumMshr{1'b0}};
     end else begin
-      mshr_wait_reg <= mshr_wait_next;
+      mshr_snap_reg <= mshr_snap_next;
     end
   end
 
-  assign mt_fills_pending = (|mshr_wait_reg) || fq_waiting;
+  assign mt_fills_pending = (|mshr_snap_reg) || fq_waiting;
 
   // Fill queue
   bll_mshr_fq #(
@@ -463,7 +525,7 @@ module bll_mshr_table #(
       .move_line(mshr_line_reg[move_mshr]),
       .move_partid(mshr_partid_reg[move_mshr]),
       .move_lb(mshr_lb_reg[move_mshr]),
-      .move_tracked(mshr_wait_now[move_mshr]),
+      .move_tracked(mshr_snap_now[move_mshr]),
       .fill_done_valid(fill_done_valid),
       .mop_lb(mop_lb),
       .mop_installed(mop_installed),

@@ -297,6 +297,7 @@ module bll_slice #(
   wire                             ms_err_valid;
   wire [           `BLL_WAY_W-1:0] ms_err_way;
   wire [          NUM_PARTIDS-1:0] mshr_alloc_ok;
+  wire [          NUM_PARTIDS-1:0] mshr_wait_ok;
   wire [        NUM_PARTIDS*3-1:0] mshr_alloc_avail;
   wire                             mshr_fq_ok;
   wire                             mshr_fq_force;
@@ -657,6 +658,7 @@ module bll_slice #(
       .fq_rd_data(fq_rd_data),
       .fq_rd_err(fq_rd_err),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_wait_ok(mshr_wait_ok),
       .mshr_alloc_avail(mshr_alloc_avail),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_wbb_ok(mshr_wbb_ok),
@@ -750,6 +752,7 @@ module bll_slice #(
       .cam_wrec_full(cam_wrec_full),
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_wait_ok(mshr_wait_ok),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_fq_force(mshr_fq_force),
       .mshr_wbb_ok(mshr_wbb_ok),
@@ -832,6 +835,7 @@ module bll_slice #(
       .cam_wrec_full(cam_wrec_full),
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_wait_ok(mshr_wait_ok),
       .mshr_alloc_avail(mshr_alloc_avail),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_fq_force(mshr_fq_force),
@@ -856,6 +860,9 @@ module bll_slice #(
       .mop_victim_dirty(mop_victim_dirty),
       .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
+      .tp_rsp_valid(tp_rsp_valid),
+      .tp_rsp_write(tp_rsp_write),
+      .tp_rsp_code(tp_rsp_code),
       .fq_req_valid(fq_req_valid),
       .fq_req_ready(fq_req_ready),
       .fq_req_lb(fq_req_lb),

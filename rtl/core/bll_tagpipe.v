@@ -102,6 +102,7 @@ module bll_tagpipe #(
 
     // MSHR resource levels
     input wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [   NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire                      mshr_fq_ok,
     input wire                      mshr_fq_force,
     input wire                      mshr_wbb_ok,
@@ -650,6 +651,7 @@ module bll_tagpipe #(
       .t4_fill_way_scope(t4_fill_way_scope_reg),
       .t4_cmd_way(mt_cmd_way),
       .mshr_alloc_ok(mshr_alloc_ok),
+      .mshr_wait_ok(mshr_wait_ok),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_wbb_ok(mshr_wbb_ok),
       .rsp_valid(rsp_valid),

@@ -61,6 +61,7 @@ module bll_tagpipe_decide #(
 
     // MSHR levels in this cycle
     input wire [NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire                   mshr_fq_ok,
     input wire                   mshr_wbb_ok,
 
@@ -359,6 +360,12 @@ module bll_tagpipe_decide #(
               mop_valid = 1'b1;
               mop_op = `BLL_MOP_ALLOC_READ;
               mop_copy = t4_cam_wrec_hit && t4_cam_wrec_full;
+              ev_read_miss = 1'b1;
+            end else if (mshr_wait_ok[t4_partid] && !t4_cam_wrec_hit) begin
+              // A miss that would wait for a write record is not queued
+              accept = 1'b1;
+              mop_valid = 1'b1;
+              mop_op = `BLL_MOP_ALLOC_WAIT;
               ev_read_miss = 1'b1;
             end else begin
               refuse   = 1'b1;

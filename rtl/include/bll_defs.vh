@@ -48,6 +48,8 @@
 `define BLL_NUM_FQ          8
 `define BLL_FQ_IDX_W        3
 `define BLL_NUM_TARGETS     8
+`define BLL_NUM_WAIT        8
+`define BLL_WAIT_IDX_W      3
 `define BLL_TARGET_IDX_W    3
 `define BLL_NUM_WBB         32
 `define BLL_WBB_IDX_W       5
@@ -119,6 +121,7 @@
 `define BLL_MOP_WRITE_THRU  3'd4
 `define BLL_MOP_FILL_DONE   3'd5
 `define BLL_MOP_EVICT       3'd6
+`define BLL_MOP_ALLOC_WAIT  3'd7
 
 // Error log entry types
 `define BLL_ERR_W           4

@@ -6,6 +6,7 @@ rtl/lib/bll_fifo_sva.sv
 rtl/lib/bll_ram_1r1w_sva.sv
 rtl/lib/bll_rr_arb_sva.sv
 rtl/core/bll_mshr_alloc.v
+rtl/core/bll_mshr_wait.v
 rtl/core/bll_mshr_lb.v
 rtl/core/bll_mshr_wbb_data.v
 rtl/core/bll_mshr_wbb.v

@@ -18,6 +18,11 @@ MERGE_WRITE = 3
 WRITE_THRU = 4
 FILL_DONE = 5
 EVICT = 6
+ALLOC_WAIT = 7
+
+RSP_ACCEPT = 0
+RSP_NACK_MSHR = 2
+RSP_NACK_LINE = 5
 
 ERR_MEM_READ = 7
 ERR_MEM_WRITE = 8
@@ -131,6 +136,10 @@ class MshrEnv:
         self.ways = 4
         self.cache = {}  # line -> {"dirty", "owner"}
         self.entries = {}  # line -> open Entry
+        self.waiting = {}  # line -> Entry of a read miss waiting for an MSHR
+        self.allow_wait = True
+        self.wait_log = []
+        self.promote_log = []
         self.closed_entries = {}  # lb -> closed Entry
         self.by_lb = {}
         self.p_install = 0.7
@@ -285,7 +294,7 @@ class MshrEnv:
     async def start(self):
         dut = self.dut
         zero_inputs = [
-            "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid",
+            "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid", "tp_rsp_valid",
             "dt_fill_done_valid", "wbb_wr_valid", "mr_take", "mw_take", "wbb_rd_valid",
             "wbb_release_valid", "mem_r_valid", "mem_b_valid", "cfg_apply",
         ]
@@ -298,7 +307,7 @@ class MshrEnv:
             "dt_fill_done_lb", "wbb_wr_idx", "wbb_wr_beat", "wbb_wr_data", "wbb_wr_poison",
             "wbb_wr_last", "mr_take_partid", "mw_take_partid", "wbb_rd_idx", "wbb_rd_beat",
             "wbb_release_idx", "mem_r_mshr", "mem_r_beat", "mem_r_data", "mem_r_poison",
-            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err",
+            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "tp_rsp_write", "tp_rsp_code",
         ]:
             getattr(dut, name).value = 0
         self.write_cfg()
@@ -322,8 +331,9 @@ class MshrEnv:
 
     def summary(self):
         entries = ["0x%x:%s%s" % (e.line, e.kind, "+issued" if e.issued else "") for e in self.entries.values()]
-        return "pending %d, retry %d, fills %d, open %s, closed %d, handles %d, reads queued %d, records %d" % (
-            len(self.pending), len(self.retry), len(self.fills), entries[:6], len(self.closed_entries),
+        return "pending %d, retry %d, fills %d, open %s, waiting %d, closed %d, handles %d, reads queued %d, " \
+            "records %d" % (
+            len(self.pending), len(self.retry), len(self.fills), entries[:6], len(self.waiting), len(self.closed_entries),
             len(self.handle_entry), len(self.r_queue), sum(len(r) for r in self.records.values()))
 
     def idle(self):
@@ -335,6 +345,7 @@ class MshrEnv:
             and self.t3 is None
             and self.t4 is None
             and not self.entries
+            and not self.waiting
             and not self.closed_entries
             and not self.handle_entry
             and self.data_job is None
@@ -404,6 +415,7 @@ class MshrEnv:
         dut = self.dut
         self.flags = {
             "alloc_ok": int(dut.mshr_alloc_ok.value),
+            "wait_ok": int(dut.mshr_wait_ok.value),
             "fq_ok": int(dut.mshr_fq_ok.value),
             "wbb_ok": int(dut.mshr_wbb_ok.value),
             "wbb_free": int(dut.mshr_wbb_free.value),
@@ -494,6 +506,7 @@ class MshrEnv:
             self.accept_fill()
 
         self.drive["mop_valid"] = 0
+        self.drive["tp_rsp_valid"] = 0
         if self.t4 is not None:
             self.decide(self.t4)
 
@@ -553,7 +566,24 @@ class MshrEnv:
         if op == ALLOC_READ and self.on_alloc is not None:
             self.on_alloc(fields["partid"])
 
+    def answer_read(self, op, code):
+        # The tagpipe's mop_partid carries the T4 request's PARTID in every cycle
+        if op["kind"] == "read":
+            self.drive["tp_rsp_valid"] = 1
+            self.drive["tp_rsp_write"] = 0
+            self.drive["tp_rsp_code"] = code
+            self.drive["mop_partid"] = op["partid"]
+
+    def promote(self, line):
+        """A waiting miss of line has been given an MSHR."""
+        entry = self.waiting.pop(line)
+        entry.waiting = False
+        self.entries[line] = entry
+        self.promote_log.append((self.cycle, line))
+        return entry
+
     def nack(self, op, reason, wait_event=False):
+        self.answer_read(op, {"mshr": RSP_NACK_MSHR, "line": RSP_NACK_LINE}.get(reason, 3))
         self.nacks += 1
         self.nack_reasons[reason] = self.nack_reasons.get(reason, 0) + 1
         op["ready"] = self.cycle + (32 if wait_event else self.rng.randint(1, 8))
@@ -568,6 +598,11 @@ class MshrEnv:
     def check_cam(self, op):
         cam = op["cam"]
         line = op["line"]
+        if line in self.waiting:
+            if not cam["hit"]:
+                self.fail("CAM misses the waiting miss of line 0x%x" % line)
+            if not cam["closed"]:
+                self.promote(line)
         entry = self.entries.get(line)
         if cam["hit"] and not cam["closed"]:
             if entry is None:
@@ -582,7 +617,9 @@ class MshrEnv:
         # installed the line. The model retires an entry when its last row
         # reaches the ingress and does not follow the write-through copy, so a
         # closed hit only needs an entry of the line closed in the model lately.
-        if cam["hit"] and cam["closed"] and not any(e.line == line for e in self.closed_entries.values()) \
+        if cam["hit"] and cam["closed"] and line not in self.waiting \
+                and not any(c >= op["t2_cycle"] - 2 for c, l in self.promote_log if l == line) \
+                and not any(e.line == line for e in self.closed_entries.values()) \
                 and not any(c >= op["t2_cycle"] - 2000 and l == line for c, l in self.retire_log):
             self.fail("CAM reports a closed entry for line 0x%x that the model has not had lately" % line)
         if self.live_records(line) and not any(r.sent for r in self.live_records(line)) and not cam["wrec_hit"]:
@@ -640,9 +677,26 @@ class MshrEnv:
                 entry.handles.append(handle)
                 self.handle_entry[handle] = entry
                 self.handle_rows[handle] = op["rows"]
+                self.answer_read(op, RSP_ACCEPT)
                 self.mop(ADD_READ, line=line, partid=partid, lb=cam["lb"], handle=handle, rows=op["rows"])
                 return
             if not (self.flags["alloc_ok"] >> partid) & 1:
+                if self.allow_wait and (self.flags["wait_ok"] >> partid) & 1 and not cam["wrec_hit"]:
+                    handle = op["handle"] if op["handle"] is not None else self.new_handle()
+                    if handle is None:
+                        self.nack(op, "handle")
+                        return
+                    op["handle"] = handle
+                    entry = Entry(line, partid, "read")
+                    entry.waiting = True
+                    entry.handles.append(handle)
+                    self.waiting[line] = entry
+                    self.handle_entry[handle] = entry
+                    self.handle_rows[handle] = op["rows"]
+                    self.wait_log.append((self.cycle, line, partid))
+                    self.answer_read(op, RSP_ACCEPT)
+                    self.mop(ALLOC_WAIT, line=line, partid=partid, handle=handle, rows=op["rows"])
+                    return
                 self.nack(op, "mshr")
                 return
             handle = op["handle"] if op["handle"] is not None else self.new_handle()
@@ -671,6 +725,7 @@ class MshrEnv:
                 if youngest.wbb != cam["wrec_wbb"]:
                     self.fail("copy from entry %d, youngest record is in %d" % (cam["wrec_wbb"], youngest.wbb))
             self.copies += copy
+            self.answer_read(op, RSP_ACCEPT)
             self.mop(ALLOC_READ, line=line, partid=partid, handle=handle, rows=op["rows"], copy=copy,
                      copy_wbb=cam["wrec_wbb"])
             return
@@ -987,6 +1042,8 @@ class MshrEnv:
             partid = self.drive["mr_take_partid"]
             mshr = int(dut.mr_mshr.value)
             line = int(dut.mr_line.value)
+            if line in self.waiting:
+                self.promote(line)
             entry = self.entries.get(line)
             if entry is None or entry.kind != "read" or entry.issued:
                 self.fail("memory read of line 0x%x that needs none" % line)

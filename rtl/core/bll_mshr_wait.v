@@ -1,0 +1,329 @@
+`include "bll_defs.vh"
+
+// Read misses waiting for an MSHR, up to eight, kept in age order by an age
+// matrix. An MSHR that frees passes straight to the oldest waiting miss of its
+// PARTID when the reservation rules allow it (the hand-over), and otherwise a
+// waiting miss takes a free MSHR once its PARTID may allocate (the take). The
+// take is chosen a cycle ahead from registers and checked again in its own
+// cycle, so the flags toward the tagpipe only need that registered choice.
+module bll_mshr_wait #(
+    parameter integer PARTID_W    = 5,
+    parameter integer NUM_PARTIDS = 1 << PARTID_W,
+    parameter integer BEATS       = 2,
+    parameter integer NUM_WAIT    = `BLL_NUM_WAIT,
+    parameter integer LINE_W      = `BLL_LINE_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ALLOC_WAIT from T4
+    input wire                     enq_valid,
+    input wire [       LINE_W-1:0] enq_line,
+    input wire [     PARTID_W-1:0] enq_partid,
+    input wire [`BLL_HANDLE_W-1:0] enq_handle,
+    input wire [        BEATS-1:0] enq_rows,
+
+    // CAM, combinational on the T2 line
+    input  wire [LINE_W-1:0] cam_line,
+    output wire              cam_hit,
+
+    // budget compares of this cycle
+    input wire [NUM_PARTIDS-1:0] alloc_ok,
+    input wire [NUM_PARTIDS-1:0] under_cap,
+    input wire [NUM_PARTIDS-1:0] within_cap,
+    input wire [NUM_PARTIDS-1:0] under_reserve,
+    input wire [NUM_PARTIDS-1:0] within_reserve,
+    input wire                   pool_fits,
+
+    // T4 answers to reads
+    input wire                  rsp_valid,
+    input wire                  rsp_write,
+    input wire [`BLL_RSP_W-1:0] rsp_code,
+    input wire [  PARTID_W-1:0] rsp_partid,
+
+    // queue room, registered
+    output wire       wait_room,
+    output wire [3:0] wait_free,
+
+    // take
+    output wire                     take_hold,
+    output wire                     take_valid,
+    output wire [       LINE_W-1:0] take_line,
+    output wire [     PARTID_W-1:0] take_partid,
+    output wire [`BLL_HANDLE_W-1:0] take_handle,
+    output wire [        BEATS-1:0] take_rows,
+    output wire                     take_tracked,
+
+    // hand-over on a free
+    input  wire                     free_valid,
+    input  wire [     PARTID_W-1:0] free_partid,
+    output wire                     handover_valid,
+    output wire [       LINE_W-1:0] handover_line,
+    output wire [`BLL_HANDLE_W-1:0] handover_handle,
+    output wire [        BEATS-1:0] handover_rows,
+    output wire                     handover_tracked,
+
+    // walk-end snapshot
+    input  wire                mt_snap,
+    input  wire                mt_snap_all,
+    input  wire [PARTID_W-1:0] mt_snap_partid,
+    output wire                wait_pending,
+
+    output wire line_event
+);
+
+  localparam integer NumWait = NUM_WAIT;
+  localparam integer HandleW = `BLL_HANDLE_W;
+
+  reg [NumWait-1:0] valid_reg;
+  reg [NumWait-1:0] tracked_reg;
+  reg [NumWait-1:0] older_reg[0:NumWait-1];
+  reg [LINE_W-1:0] line_reg[0:NumWait-1];
+  reg [PARTID_W-1:0] partid_reg[0:NumWait-1];
+  reg [HandleW-1:0] handle_reg[0:NumWait-1];
+  reg [BEATS-1:0] rows_reg[0:NumWait-1];
+  reg [NUM_PARTIDS-1:0] refused_reg;
+  reg take_hold_reg;
+  reg [NumWait-1:0] take_pick_reg;
+  reg room_reg;
+  reg [3:0] free_reg;
+  reg event_reg;
+
+  // Per-entry views of the PARTID flags
+  reg [NumWait-1:0] entry_alloc_ok;
+  reg [NumWait-1:0] entry_under_cap;
+  reg [NumWait-1:0] entry_within_cap;
+  reg [NumWait-1:0] entry_under_reserve;
+  reg [NumWait-1:0] entry_within_reserve;
+  reg [NumWait-1:0] entry_refused_other;
+  reg [NumWait-1:0] same_partid[0:NumWait-1];
+  wire [NUM_PARTIDS-1:0] refused_live = refused_reg & under_cap;
+
+  always @(*) begin : b_entry_flags
+    integer entry;
+    integer other;
+    reg [NUM_PARTIDS-1:0] others;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      entry_alloc_ok[entry] = alloc_ok[partid_reg[entry]];
+      entry_under_cap[entry] = under_cap[partid_reg[entry]];
+      entry_within_cap[entry] = within_cap[partid_reg[entry]];
+      entry_under_reserve[entry] = under_reserve[partid_reg[entry]];
+      entry_within_reserve[entry] = within_reserve[partid_reg[entry]];
+      others = refused_live;
+      others[partid_reg[entry]] = 1'b0;
+      entry_refused_other[entry] = |others;
+      for (other = 0; other < NumWait; other = other + 1) begin
+        same_partid[entry][other] = (partid_reg[other] == partid_reg[entry]);
+      end
+    end
+  end
+
+  // Take in this cycle, checked against the flags of this cycle
+  wire [NumWait-1:0] take_check = take_pick_reg & valid_reg & entry_alloc_ok &
+      (entry_under_reserve | ~entry_refused_other);
+  assign take_valid = take_hold_reg && (|take_check);
+  wire [NumWait-1:0] take_sel = take_valid ? take_pick_reg : {NumWait{1'b0}};
+  wire [NumWait-1:0] live = valid_reg & ~take_sel;
+
+  // Take for the next cycle, the oldest entry whose PARTID may allocate now
+  reg [NumWait-1:0] take_pick_next;
+
+  always @(*) begin : b_take_next
+    integer entry;
+    reg [NumWait-1:0] ready;
+
+    ready = live & entry_alloc_ok & (entry_under_reserve | ~entry_refused_other);
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      take_pick_next[entry] = ready[entry] && !(|(ready & older_reg[entry]));
+    end
+  end
+
+  // Hand-over candidates, one per PARTID at most, formed from registers. The
+  // free and its PARTID arrive late and only pick among them.
+  reg [NumWait-1:0] handover_ok;
+
+  always @(*) begin : b_handover
+    integer entry;
+    reg first;
+    reg older_other;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      first = !(|(live & older_reg[entry] & same_partid[entry]));
+      older_other = |(live & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
+      handover_ok[entry] = live[entry] && first && entry_within_cap[entry] && (entry_within_reserve[entry] ||
+          (pool_fits && !older_other && !entry_refused_other[entry]));
+    end
+  end
+
+  reg [NumWait-1:0] handover_hit;
+
+  always @(*) begin : b_handover_hit
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      handover_hit[entry] = free_valid && handover_ok[entry] && (partid_reg[entry] == free_partid);
+    end
+  end
+
+  assign handover_valid = |handover_hit;
+
+  // Snapshot bits as they stand after this cycle's snapshot
+  reg [NumWait-1:0] tracked_now;
+
+  always @(*) begin : b_tracked
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      tracked_now[entry] = mt_snap ? (valid_reg[entry] &&
+          (mt_snap_all || (partid_reg[entry] == mt_snap_partid))) : tracked_reg[entry];
+    end
+  end
+
+  // Entry fields out through one-hot muxes
+  reg [LINE_W-1:0] take_line_mux;
+  reg [PARTID_W-1:0] take_partid_mux;
+  reg [HandleW-1:0] take_handle_mux;
+  reg [BEATS-1:0] take_rows_mux;
+  reg [LINE_W-1:0] handover_line_mux;
+  reg [HandleW-1:0] handover_handle_mux;
+  reg [BEATS-1:0] handover_rows_mux;
+  reg cam_hit_comb;
+
+  always @(*) begin : b_fields
+    integer entry;
+
+    take_line_mux = {LINE_W{1'b0}};
+    take_partid_mux = {PARTID_W{1'b0}};
+    take_handle_mux = {HandleW{1'b0}};
+    take_rows_mux = {BEATS{1'b0}};
+    handover_line_mux = {LINE_W{1'b0}};
+    handover_handle_mux = {HandleW{1'b0}};
+    handover_rows_mux = {BEATS{1'b0}};
+    cam_hit_comb = 1'b0;
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      take_line_mux = take_line_mux | ({LINE_W{take_pick_reg[entry]}} & line_reg[entry]);
+      take_partid_mux = take_partid_mux | ({PARTID_W{take_pick_reg[entry]}} & partid_reg[entry]);
+      take_handle_mux = take_handle_mux | ({HandleW{take_pick_reg[entry]}} & handle_reg[entry]);
+      take_rows_mux = take_rows_mux | ({BEATS{take_pick_reg[entry]}} & rows_reg[entry]);
+      handover_line_mux = handover_line_mux | ({LINE_W{handover_hit[entry]}} & line_reg[entry]);
+      handover_handle_mux = handover_handle_mux |
+          ({HandleW{handover_hit[entry]}} & handle_reg[entry]);
+      handover_rows_mux = handover_rows_mux | ({BEATS{handover_hit[entry]}} & rows_reg[entry]);
+      if (valid_reg[entry] && (line_reg[entry] == cam_line)) begin
+        cam_hit_comb = 1'b1;
+      end
+    end
+  end
+
+  assign take_hold = take_hold_reg;
+  assign take_line = take_line_mux;
+  assign take_partid = take_partid_mux;
+  assign take_handle = take_handle_mux;
+  assign take_rows = take_rows_mux;
+  assign take_tracked = |(take_sel & tracked_now);
+  assign handover_line = handover_line_mux;
+  assign handover_handle = handover_handle_mux;
+  assign handover_rows = handover_rows_mux;
+  assign handover_tracked = |(handover_hit & tracked_now);
+  assign cam_hit = cam_hit_comb;
+
+  // New entry in the lowest free slot
+  reg [NumWait-1:0] enq_slot;
+
+  always @(*) begin : b_slot
+    integer entry;
+    reg found;
+
+    enq_slot = {NumWait{1'b0}};
+    found = 1'b0;
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      if (!valid_reg[entry] && !found) begin
+        enq_slot[entry] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
+  wire [NumWait-1:0] enq_bit = enq_valid ? enq_slot : {NumWait{1'b0}};
+
+  // Room for the next cycle. An entry handed over counts as free one cycle
+  // later, which keeps the late free off this path.
+  reg [3:0] free_base;
+
+  always @(*) begin : b_room
+    integer entry;
+
+    free_base = 4'd0;
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      free_base = free_base + {3'd0, !live[entry]};
+    end
+  end
+
+  wire [3:0] free_next = free_base - {3'd0, enq_valid};
+  wire room_next = enq_valid ? (free_base >= 4'd2) : (free_base != 4'd0);
+
+  // Refused reads. A read of a PARTID below its cap refused for want of an
+  // MSHR marks the PARTID until a read of it is accepted.
+  wire read_answer = rsp_valid && !rsp_write;
+  wire refuse_mark = read_answer && (rsp_code == `BLL_RSP_NACK_MSHR) && under_cap[rsp_partid];
+  wire refuse_clear = read_answer && (rsp_code == `BLL_RSP_ACCEPT);
+
+  always @(posedge clk) begin : b_state
+    if (!rst_n) begin
+      valid_reg <= {NumWait{1'b0}};
+      tracked_reg <= {NumWait{1'b0}};
+      refused_reg <= {NUM_PARTIDS{1'b0}};
+      take_hold_reg <= 1'b0;
+      take_pick_reg <= {NumWait{1'b0}};
+      room_reg <= 1'b0;
+      free_reg <= 4'd0;
+      event_reg <= 1'b0;
+    end else begin
+      valid_reg <= (live & ~handover_hit) | enq_bit;
+      tracked_reg <= tracked_now & live & ~handover_hit & ~enq_bit;
+      take_hold_reg <= |take_pick_next;
+      take_pick_reg <= take_pick_next;
+      room_reg <= room_next;
+      free_reg <= free_next;
+      event_reg <= take_valid || handover_valid;
+      if (refuse_mark) begin
+        refused_reg[rsp_partid] <= 1'b1;
+      end else if (refuse_clear) begin
+        refused_reg[rsp_partid] <= 1'b0;
+      end
+    end
+  end
+
+  // A new entry is younger than every other
+  always @(posedge clk) begin : b_age
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      if (enq_bit[entry]) begin
+        older_reg[entry] <= valid_reg;
+      end else begin
+        older_reg[entry] <= older_reg[entry] & ~enq_bit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_fields_store
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      if (enq_bit[entry]) begin
+        line_reg[entry]   <= enq_line;
+        partid_reg[entry] <= enq_partid;
+        handle_reg[entry] <= enq_handle;
+        rows_reg[entry]   <= enq_rows;
+      end
+    end
+  end
+
+  assign wait_room = room_reg;
+  assign wait_free = free_reg;
+  assign wait_pending = |tracked_reg;
+  assign line_event = event_reg;
+
+endmodule
