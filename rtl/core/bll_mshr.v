@@ -67,10 +67,9 @@ module bll_mshr #(
     input wire [    `BLL_LINE_W-1:0] mop_victim_line,
     input wire [       PARTID_W-1:0] mop_victim_partid,
 
-    // T4 answers, for the reads refused an MSHR
-    input wire                  tp_rsp_valid,
-    input wire                  tp_rsp_write,
-    input wire [`BLL_RSP_W-1:0] tp_rsp_code,
+    // T4 reads refused an MSHR, and whether a write record was the reason
+    input wire mshr_refuse_valid,
+    input wire mshr_refuse_record,
 
     // fill passes to the tagpipe
     output wire                      fq_req_valid,
@@ -170,6 +169,8 @@ module bll_mshr #(
   localparam integer NumLb = `BLL_NUM_LB;
   localparam integer NumFq = `BLL_NUM_FQ;
   localparam integer NumMshr = `BLL_NUM_MSHR;
+  localparam integer EarlyBeatValue = BEATS - 2;
+  localparam [BEAT_W-1:0] EarlyBeat = EarlyBeatValue[BEAT_W-1:0];
 
   // Operation decode
   wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
@@ -256,8 +257,13 @@ module bll_mshr #(
   wire [NUM_PARTIDS-1:0] within_reserve;
   wire pool_fits;
   wire fq_ok_raw;
-  wire wait_room;
+  wire [NUM_PARTIDS-1:0] wait_any;
+  wire [NUM_PARTIDS-1:0] own_hold;
   wire [3:0] wait_free;
+  wire early_valid;
+  wire [PARTID_W-1:0] early_partid;
+  wire [MshrW-1:0] early_mshr;
+  wire [LineW-1:0] early_line;
   wire wait_cam_hit;
   wire take_hold;
   wire take_valid;
@@ -277,14 +283,14 @@ module bll_mshr #(
 
   // A take allocates like an ALLOC_READ, in a cycle the tagpipe cannot
   // allocate. The flags are held low on the registered take choice, which
-  // covers every take.
+  // covers every take. A PARTID that has a waiting miss queues its new misses
+  // behind it, unless a read of it was refused for a write record.
   wire counted_alloc = alloc_read_valid || take_valid;
   wire [PARTID_W-1:0] counted_partid = take_valid ? take_partid : mop_partid;
   wire counted_free = free_valid && !handover_valid;
 
-  assign mshr_alloc_ok = take_hold ? {NUM_PARTIDS{1'b0}} : alloc_ok_raw;
+  assign mshr_alloc_ok = take_hold ? {NUM_PARTIDS{1'b0}} : (alloc_ok_raw & (~wait_any | own_hold));
   assign mshr_fq_ok = fq_ok_raw && !take_hold;
-  assign mshr_wait_ok = wait_room ? within_cap : {NUM_PARTIDS{1'b0}};
 
   bll_mshr_alloc #(
       .PARTID_W(PARTID_W),
@@ -302,6 +308,7 @@ module bll_mshr #(
       .alloc_ok(alloc_ok_raw),
       .alloc_avail(mshr_alloc_avail),
       .wait_free(wait_free),
+      .wait_any(wait_any),
       .under_cap(under_cap),
       .within_cap(within_cap),
       .under_reserve(under_reserve),
@@ -329,11 +336,13 @@ module bll_mshr #(
       .under_reserve(under_reserve),
       .within_reserve(within_reserve),
       .pool_fits(pool_fits),
-      .rsp_valid(tp_rsp_valid),
-      .rsp_write(tp_rsp_write),
-      .rsp_code(tp_rsp_code),
-      .rsp_partid(mop_partid),
-      .wait_room(wait_room),
+      .refuse_valid(mshr_refuse_valid),
+      .refuse_record(mshr_refuse_record),
+      .accept_valid(alloc_read_valid || alloc_wait_valid),
+      .mop_partid(mop_partid),
+      .wait_ok(mshr_wait_ok),
+      .wait_any(wait_any),
+      .own_hold(own_hold),
       .wait_free(wait_free),
       .take_hold(take_hold),
       .take_valid(take_valid),
@@ -349,6 +358,15 @@ module bll_mshr #(
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
       .handover_tracked(handover_tracked),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_last(mem_r_last),
+      .mem_r_early(mem_r_beat == EarlyBeat),
+      .mem_r_mshr(mem_r_mshr),
+      .r_partid(r_partid),
+      .early_valid(early_valid),
+      .early_partid(early_partid),
+      .early_mshr(early_mshr),
+      .early_line(early_line),
       .mt_snap(mt_snap),
       .mt_snap_all(mt_snap_all),
       .mt_snap_partid(mt_snap_partid),
@@ -394,6 +412,10 @@ module bll_mshr #(
       .handover_line(handover_line),
       .handover_tracked(handover_tracked),
       .handover_lb(handover_lb),
+      .early_valid(early_valid),
+      .early_partid(early_partid),
+      .early_mshr(early_mshr),
+      .early_line(early_line),
       .wait_cam_hit(wait_cam_hit),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),

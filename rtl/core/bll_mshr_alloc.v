@@ -29,6 +29,7 @@ module bll_mshr_alloc #(
 
     // cap and reservation compares of this cycle's counts, for the wait queue
     input  wire [              3:0] wait_free,
+    input  wire [  NUM_PARTIDS-1:0] wait_any,
     output wire [  NUM_PARTIDS-1:0] under_cap,
     output wire [  NUM_PARTIDS-1:0] within_cap,
     output wire [  NUM_PARTIDS-1:0] under_reserve,
@@ -113,15 +114,13 @@ module bll_mshr_alloc #(
     end
   endfunction
 
-  // At or below the cap, and the cap not zero
   function fits_within;
     input [CountW-1:0] value;
     input [CountW-1:0] cap;
     input [CountW-1:0] prior_cap;
     input both;
     begin
-      fits_within = (value <= cap) && (cap != {CountW{1'b0}}) &&
-          (!both || ((value <= prior_cap) && (prior_cap != {CountW{1'b0}})));
+      fits_within = (value <= cap) && (!both || (value <= prior_cap));
     end
   endfunction
 
@@ -349,8 +348,8 @@ module bll_mshr_alloc #(
 
   // MSHRs each PARTID may still take, saturating at 7: the least of its cap
   // room, its unused reservation plus the pool beyond all unused
-  // reservations, and the free MSHRs, plus the free wait-queue entries while
-  // the PARTID may wait. It is taken from the counts before this cycle's
+  // reservations, and the free MSHRs, plus the wait-queue entries the
+  // PARTID may still take (all free ones, or those beyond two once it waits). It is taken from the counts before this cycle's
   // allocation, so it trails alloc_ok by a cycle.
   localparam [2:0] AvailMax = 3'd7;
   reg [NUM_PARTIDS*3-1:0] alloc_avail_reg;
@@ -423,7 +422,13 @@ module bll_mshr_alloc #(
       end
       take_room = unused_return ? avail_of(own_room, pool_sat_return, cap_room, free_sat) :
           avail_of(own_room, pool_sat_hold, cap_room, free_sat);
-      wait_room = within_hold[partid] ? wait_free : 4'd0;
+      if (!within_hold[partid]) begin
+        wait_room = 4'd0;
+      end else if (!wait_any[partid]) begin
+        wait_room = wait_free;
+      end else begin
+        wait_room = (wait_free > 4'd2) ? wait_free - 4'd2 : 4'd0;
+      end
       sum_room = {2'b00, take_room} + {1'b0, wait_room};
       alloc_avail_next[partid*3+:3] = (sum_room > {2'b00, AvailMax}) ? AvailMax : sum_room[2:0];
     end

@@ -28,6 +28,7 @@ module bll_mshr_fq #(
     input  wire                mop_stash,
     input  wire [LB_IDX_W-1:0] alloc_lb,
     output wire                move_room,
+    output wire                move_room_sure,
     input  wire                move_valid,
     input  wire [  LINE_W-1:0] move_line,
     input  wire [PARTID_W-1:0] move_partid,
@@ -179,6 +180,7 @@ module bll_mshr_fq #(
   wire [FqW:0] move_slot = alloc_line_valid ? fq_second : fq_first;
 
   assign move_room = move_slot[FqW];
+  assign move_room_sure = fq_second[FqW];
 
   // Writeback credits, one entry a cycle
   wire [FqW:0] credit_pick = first_fq(fq_credit_vec);

@@ -101,7 +101,6 @@ module bll_mshr_sva #(
     input wire [              `BLL_LINE_W-1:0] handover_line,
     input wire [            `BLL_LB_IDX_W-1:0] handover_lb,
     input wire                                 free_valid,
-    input wire [                 PARTID_W-1:0] free_partid,
     input wire                                 move_valid,
     input wire [          `BLL_MSHR_IDX_W-1:0] move_mshr
 );
@@ -314,6 +313,12 @@ module bll_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       handover_valid |-> free_valid && move_valid && !lb_busy[handover_lb] &&
       (mshr_has_handover == '0) && (fq_has_handover == '0));
+
+  // A read taken from the MSHR that leaves in the same cycle is the
+  // staged hand-over's
+  a_early_take :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (mr_take && move_valid && (mr_mshr == move_mshr)) |-> handover_valid && (mr_line == handover_line));
   a_handover_lb_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (handover_valid && (alloc_read || alloc_line || take_valid)) |-> (handover_lb != alloc_lb));
@@ -504,7 +509,6 @@ bind bll_mshr bll_mshr_sva #(
     .handover_line(handover_line),
     .handover_lb(handover_lb),
     .free_valid(free_valid),
-    .free_partid(free_partid),
     .move_valid(u_table.move_valid),
     .move_mshr(u_table.move_mshr)
 );

@@ -56,6 +56,10 @@ module bll_mshr_table #(
     input  wire [        LINE_W-1:0] handover_line,
     input  wire                      handover_tracked,
     output wire [      LB_IDX_W-1:0] handover_lb,
+    input  wire                      early_valid,
+    input  wire [      PARTID_W-1:0] early_partid,
+    input  wire [    MSHR_IDX_W-1:0] early_mshr,
+    input  wire [        LINE_W-1:0] early_line,
     input  wire                      wait_cam_hit,
 
     // line buffer state of mop_lb at FILL_DONE
@@ -179,6 +183,7 @@ module bll_mshr_table #(
   wire fq_cam_closed;
   wire [LbW-1:0] fq_cam_lb;
   wire fq_waiting;
+  wire early_issue;
 
 
   // Priority encoders
@@ -247,6 +252,9 @@ module bll_mshr_table #(
         mr_pending_vec[mshr_partid_reg[index]] = 1'b1;
       end
     end
+    if (early_issue) begin
+      mr_pending_vec[early_partid] = 1'b1;
+    end
   end
 
   // Kept apart from the pending vector, which must not depend on the take
@@ -254,6 +262,9 @@ module bll_mshr_table #(
     integer index;
     for (index = 0; index < NumMshr; index = index + 1) begin
       mshr_take_vec[index] = mshr_issue_vec[index] && (mshr_partid_reg[index] == mr_take_partid);
+    end
+    if (early_issue && (early_partid == mr_take_partid)) begin
+      mshr_take_vec[early_mshr] = 1'b1;
     end
   end
 
@@ -279,13 +290,15 @@ module bll_mshr_table #(
   wire [PARTID_W-1:0] alloc_partid_in = take_valid ? take_partid : mop_partid;
   wire alloc_copy_in = alloc_read_valid && alloc_read_copy;
 
-  // Memory read take, combinational on mr_take_partid
+  // Memory read take, combinational on mr_take_partid. A staged hand-over
+  // offers its MSHR with the waiting miss's line in the cycle it is reloaded.
   wire [MshrW:0] take_pick = first_mshr(mshr_take_vec);
   wire read_take = mr_take && take_pick[MshrW];
+  wire take_early = early_issue && (take_pick[MshrW-1:0] == early_mshr);
 
   assign mr_pending = mr_pending_vec;
   assign mr_mshr = take_pick[MshrW-1:0];
-  assign mr_line = mshr_line_reg[take_pick[MshrW-1:0]];
+  assign mr_line = take_early ? early_line : mshr_line_reg[take_pick[MshrW-1:0]];
 
   // R beats
   wire r_last = mem_r_valid && mem_r_last;
@@ -316,6 +329,10 @@ module bll_mshr_table #(
   wire [NumMshr-1:0] pick_request = mshr_data_vec & ~picked;
   wire waiter = |mshr_data_vec;
   wire move_room;
+  wire move_room_sure;
+
+  // The staged hand-over is offered only when the move cannot be refused
+  assign early_issue = early_valid && !waiter && move_room_sure;
   wire move_from_data = pick_valid_reg && move_room;
   wire move_from_r = !waiter && r_last && move_room;
   wire move_valid = move_from_data || move_from_r;
@@ -379,7 +396,13 @@ module bll_mshr_table #(
         mshr_state_reg[copy_done_mshr] <= MshrData;
       end
       if (move_valid) begin
-        mshr_state_reg[move_mshr] <= handover_valid ? MshrWait : MshrFree;
+        if (!handover_valid) begin
+          mshr_state_reg[move_mshr] <= MshrFree;
+        end else if (read_take && take_early) begin
+          mshr_state_reg[move_mshr] <= MshrIssued;
+        end else begin
+          mshr_state_reg[move_mshr] <= MshrWait;
+        end
       end
     end
   end
@@ -521,6 +544,7 @@ module bll_mshr_table #(
       .mop_stash(mop_stash),
       .alloc_lb(alloc_lb),
       .move_room(move_room),
+      .move_room_sure(move_room_sure),
       .move_valid(move_valid),
       .move_line(mshr_line_reg[move_mshr]),
       .move_partid(mshr_partid_reg[move_mshr]),

@@ -6,10 +6,13 @@
 // waiting miss takes a free MSHR once its PARTID may allocate (the take). The
 // take is chosen a cycle ahead from registers and checked again in its own
 // cycle, so the flags toward the tagpipe only need that registered choice.
+// The hand-over at a line's last R beat is staged at the beat before, so the
+// egress can take the new read in the cycle of the hand-over.
 module bll_mshr_wait #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = 2,
+    parameter integer MSHR_IDX_W  = `BLL_MSHR_IDX_W,
     parameter integer NUM_WAIT    = `BLL_NUM_WAIT,
     parameter integer LINE_W      = `BLL_LINE_W
 ) (
@@ -35,15 +38,17 @@ module bll_mshr_wait #(
     input wire [NUM_PARTIDS-1:0] within_reserve,
     input wire                   pool_fits,
 
-    // T4 answers to reads
-    input wire                  rsp_valid,
-    input wire                  rsp_write,
-    input wire [`BLL_RSP_W-1:0] rsp_code,
-    input wire [  PARTID_W-1:0] rsp_partid,
+    // T4 reads refused an MSHR, and reads given an MSHR or an entry
+    input wire                refuse_valid,
+    input wire                refuse_record,
+    input wire                accept_valid,
+    input wire [PARTID_W-1:0] mop_partid,
 
-    // queue room, registered
-    output wire       wait_room,
-    output wire [3:0] wait_free,
+    // admission and the PARTIDs that wait, registered
+    output wire [NUM_PARTIDS-1:0] wait_ok,
+    output wire [NUM_PARTIDS-1:0] wait_any,
+    output wire [NUM_PARTIDS-1:0] own_hold,
+    output wire [            3:0] wait_free,
 
     // take
     output wire                     take_hold,
@@ -62,6 +67,17 @@ module bll_mshr_wait #(
     output wire [`BLL_HANDLE_W-1:0] handover_handle,
     output wire [        BEATS-1:0] handover_rows,
     output wire                     handover_tracked,
+
+    // hand-over staged at the beat before the last
+    input  wire                  mem_r_valid,
+    input  wire                  mem_r_last,
+    input  wire                  mem_r_early,
+    input  wire [MSHR_IDX_W-1:0] mem_r_mshr,
+    input  wire [  PARTID_W-1:0] r_partid,
+    output wire                  early_valid,
+    output wire [  PARTID_W-1:0] early_partid,
+    output wire [MSHR_IDX_W-1:0] early_mshr,
+    output wire [    LINE_W-1:0] early_line,
 
     // walk-end snapshot
     input  wire                mt_snap,
@@ -82,12 +98,21 @@ module bll_mshr_wait #(
   reg [PARTID_W-1:0] partid_reg[0:NumWait-1];
   reg [HandleW-1:0] handle_reg[0:NumWait-1];
   reg [BEATS-1:0] rows_reg[0:NumWait-1];
-  reg [NUM_PARTIDS-1:0] refused_reg;
+  reg [NUM_PARTIDS-1:0] hold_reg;
+  reg [NUM_PARTIDS-1:0] own_hold_reg;
+  reg [NUM_PARTIDS-1:0] hold_epoch_reg;
+  reg [5:0] epoch_count_reg;
+  reg epoch_reg;
   reg take_hold_reg;
   reg [NumWait-1:0] take_pick_reg;
-  reg room_reg;
+  reg room_one_reg;
+  reg room_three_reg;
+  reg [NUM_PARTIDS-1:0] wait_any_reg;
   reg [3:0] free_reg;
   reg event_reg;
+  reg stage_valid_reg;
+  reg [NumWait-1:0] stage_pick_reg;
+  reg [MSHR_IDX_W-1:0] stage_mshr_reg;
 
   // Per-entry views of the PARTID flags
   reg [NumWait-1:0] entry_alloc_ok;
@@ -95,9 +120,14 @@ module bll_mshr_wait #(
   reg [NumWait-1:0] entry_within_cap;
   reg [NumWait-1:0] entry_under_reserve;
   reg [NumWait-1:0] entry_within_reserve;
-  reg [NumWait-1:0] entry_refused_other;
+  reg [NumWait-1:0] entry_own_hold;
+  reg [NumWait-1:0] entry_hold_other;
   reg [NumWait-1:0] same_partid[0:NumWait-1];
-  wire [NUM_PARTIDS-1:0] refused_live = refused_reg & under_cap;
+
+  // A hold counts only while its PARTID is below its cap and has no waiting
+  // miss. A PARTID that waits allocates through its waiting misses in age
+  // order, and its holds would otherwise block the takes of every other one.
+  wire [NUM_PARTIDS-1:0] hold_live = hold_reg & under_cap & ~wait_any_reg;
 
   always @(*) begin : b_entry_flags
     integer entry;
@@ -110,9 +140,10 @@ module bll_mshr_wait #(
       entry_within_cap[entry] = within_cap[partid_reg[entry]];
       entry_under_reserve[entry] = under_reserve[partid_reg[entry]];
       entry_within_reserve[entry] = within_reserve[partid_reg[entry]];
-      others = refused_live;
+      entry_own_hold[entry] = own_hold_reg[partid_reg[entry]];
+      others = hold_live;
       others[partid_reg[entry]] = 1'b0;
-      entry_refused_other[entry] = |others;
+      entry_hold_other[entry] = |others;
       for (other = 0; other < NumWait; other = other + 1) begin
         same_partid[entry][other] = (partid_reg[other] == partid_reg[entry]);
       end
@@ -120,8 +151,9 @@ module bll_mshr_wait #(
   end
 
   // Take in this cycle, checked against the flags of this cycle
-  wire [NumWait-1:0] take_check = take_pick_reg & valid_reg & entry_alloc_ok &
-      (entry_under_reserve | ~entry_refused_other);
+  wire [NumWait-1:0] take_ready = entry_alloc_ok & ~entry_own_hold &
+      (entry_under_reserve | ~entry_hold_other);
+  wire [NumWait-1:0] take_check = take_pick_reg & valid_reg & take_ready;
   assign take_valid = take_hold_reg && (|take_check);
   wire [NumWait-1:0] take_sel = take_valid ? take_pick_reg : {NumWait{1'b0}};
   wire [NumWait-1:0] live = valid_reg & ~take_sel;
@@ -133,7 +165,7 @@ module bll_mshr_wait #(
     integer entry;
     reg [NumWait-1:0] ready;
 
-    ready = live & entry_alloc_ok & (entry_under_reserve | ~entry_refused_other);
+    ready = live & take_ready;
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
       take_pick_next[entry] = ready[entry] && !(|(ready & older_reg[entry]));
     end
@@ -141,18 +173,18 @@ module bll_mshr_wait #(
 
   // Hand-over candidates, one per PARTID at most, formed from registers. The
   // free and its PARTID arrive late and only pick among them.
+  reg [NumWait-1:0] first_of_partid;
   reg [NumWait-1:0] handover_ok;
 
   always @(*) begin : b_handover
     integer entry;
-    reg first;
     reg older_other;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      first = !(|(live & older_reg[entry] & same_partid[entry]));
+      first_of_partid[entry] = live[entry] && !(|(live & older_reg[entry] & same_partid[entry]));
       older_other = |(live & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
-      handover_ok[entry] = live[entry] && first && entry_within_cap[entry] && (entry_within_reserve[entry] ||
-          (pool_fits && !older_other && !entry_refused_other[entry]));
+      handover_ok[entry] = first_of_partid[entry] && entry_within_cap[entry] && !entry_own_hold[entry] &&
+          (entry_within_reserve[entry] || (pool_fits && !older_other && !entry_hold_other[entry]));
     end
   end
 
@@ -167,6 +199,26 @@ module bll_mshr_wait #(
   end
 
   assign handover_valid = |handover_hit;
+
+  // Staged hand-over. At the beat before a line's last, the oldest waiting
+  // miss of the MSHR's PARTID is noted. When the last beat follows at once
+  // and the rules still hand that miss the MSHR, the read is offered to the
+  // egress in the cycle of the hand-over.
+  reg [NumWait-1:0] stage_pick_next;
+
+  always @(*) begin : b_stage
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      stage_pick_next[entry] = first_of_partid[entry] && (partid_reg[entry] == r_partid);
+    end
+  end
+
+  wire stage_next = mem_r_valid && mem_r_early && !mem_r_last && (|stage_pick_next);
+
+  assign early_valid = stage_valid_reg && mem_r_valid && mem_r_last && (mem_r_mshr == stage_mshr_reg) &&
+      (|(stage_pick_reg & handover_ok));
+  assign early_mshr = stage_mshr_reg;
 
   // Snapshot bits as they stand after this cycle's snapshot
   reg [NumWait-1:0] tracked_now;
@@ -188,6 +240,8 @@ module bll_mshr_wait #(
   reg [LINE_W-1:0] handover_line_mux;
   reg [HandleW-1:0] handover_handle_mux;
   reg [BEATS-1:0] handover_rows_mux;
+  reg [LINE_W-1:0] early_line_mux;
+  reg [PARTID_W-1:0] early_partid_mux;
   reg cam_hit_comb;
 
   always @(*) begin : b_fields
@@ -200,6 +254,8 @@ module bll_mshr_wait #(
     handover_line_mux = {LINE_W{1'b0}};
     handover_handle_mux = {HandleW{1'b0}};
     handover_rows_mux = {BEATS{1'b0}};
+    early_line_mux = {LINE_W{1'b0}};
+    early_partid_mux = {PARTID_W{1'b0}};
     cam_hit_comb = 1'b0;
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
       take_line_mux = take_line_mux | ({LINE_W{take_pick_reg[entry]}} & line_reg[entry]);
@@ -210,6 +266,8 @@ module bll_mshr_wait #(
       handover_handle_mux = handover_handle_mux |
           ({HandleW{handover_hit[entry]}} & handle_reg[entry]);
       handover_rows_mux = handover_rows_mux | ({BEATS{handover_hit[entry]}} & rows_reg[entry]);
+      early_line_mux = early_line_mux | ({LINE_W{stage_pick_reg[entry]}} & line_reg[entry]);
+      early_partid_mux = early_partid_mux | ({PARTID_W{stage_pick_reg[entry]}} & partid_reg[entry]);
       if (valid_reg[entry] && (line_reg[entry] == cam_line)) begin
         cam_hit_comb = 1'b1;
       end
@@ -226,6 +284,8 @@ module bll_mshr_wait #(
   assign handover_handle = handover_handle_mux;
   assign handover_rows = handover_rows_mux;
   assign handover_tracked = |(handover_hit & tracked_now);
+  assign early_line = early_line_mux;
+  assign early_partid = early_partid_mux;
   assign cam_hit = cam_hit_comb;
 
   // New entry in the lowest free slot
@@ -261,37 +321,103 @@ module bll_mshr_wait #(
   end
 
   wire [3:0] free_next = free_base - {3'd0, enq_valid};
-  wire room_next = enq_valid ? (free_base >= 4'd2) : (free_base != 4'd0);
+  wire room_one_next = enq_valid ? (free_base >= 4'd2) : (free_base >= 4'd1);
+  wire room_three_next = enq_valid ? (free_base >= 4'd4) : (free_base >= 4'd3);
 
-  // Refused reads. A read of a PARTID below its cap refused for want of an
-  // MSHR marks the PARTID until a read of it is accepted.
-  wire read_answer = rsp_valid && !rsp_write;
-  wire refuse_mark = read_answer && (rsp_code == `BLL_RSP_NACK_MSHR) && under_cap[rsp_partid];
-  wire refuse_clear = read_answer && (rsp_code == `BLL_RSP_ACCEPT);
+  // PARTIDs with a waiting miss after this cycle, hand-overs not subtracted
+  reg [NUM_PARTIDS-1:0] wait_any_next;
 
-  always @(posedge clk) begin : b_state
+  always @(*) begin : b_wait_any
+    integer entry;
+
+    wait_any_next = {NUM_PARTIDS{1'b0}};
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      if (live[entry]) begin
+        wait_any_next[partid_reg[entry]] = 1'b1;
+      end
+    end
+    if (enq_valid) begin
+      wait_any_next[enq_partid] = 1'b1;
+    end
+  end
+
+  // A PARTID that already waits takes a further entry only while three are
+  // free, so one PARTID cannot hold the whole queue
+  assign wait_ok = within_cap & ((wait_any_reg & {NUM_PARTIDS{room_three_reg}}) |
+      (~wait_any_reg & {NUM_PARTIDS{room_one_reg}}));
+
+  // Holds. A read refused an MSHR while its PARTID is below its cap holds
+  // the hand-overs and takes of other PARTIDs above their reservations. One
+  // refused for a write record of its line also holds its own PARTID, so that
+  // a free of it counts and the read can allocate at T4. A hold ends when a
+  // read of the PARTID allocates or waits, or at the end of the 64-cycle epoch
+  // after the one in which it was last set.
+  wire epoch_end = (epoch_count_reg == 6'd63);
+  reg [NUM_PARTIDS-1:0] hold_next;
+  reg [NUM_PARTIDS-1:0] own_hold_next;
+  reg [NUM_PARTIDS-1:0] hold_epoch_next;
+
+  always @(*) begin : b_hold
+    integer partid;
+    reg stale;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      stale = epoch_end && (hold_epoch_reg[partid] != epoch_reg);
+      hold_next[partid] = hold_reg[partid] && !stale;
+      own_hold_next[partid] = own_hold_reg[partid] && !stale;
+      hold_epoch_next[partid] = hold_epoch_reg[partid];
+      if (mop_partid == partid[PARTID_W-1:0]) begin
+        if (refuse_valid && (under_cap[partid] || refuse_record)) begin
+          hold_next[partid] = hold_next[partid] || under_cap[partid];
+          own_hold_next[partid] = own_hold_next[partid] || refuse_record;
+          hold_epoch_next[partid] = epoch_reg;
+        end else if (accept_valid) begin
+          hold_next[partid] = 1'b0;
+          own_hold_next[partid] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {NumWait{1'b0}};
       tracked_reg <= {NumWait{1'b0}};
-      refused_reg <= {NUM_PARTIDS{1'b0}};
+      hold_reg <= {NUM_PARTIDS{1'b0}};
+      own_hold_reg <= {NUM_PARTIDS{1'b0}};
+      hold_epoch_reg <= {NUM_PARTIDS{1'b0}};
+      epoch_count_reg <= 6'd0;
+      epoch_reg <= 1'b0;
       take_hold_reg <= 1'b0;
       take_pick_reg <= {NumWait{1'b0}};
-      room_reg <= 1'b0;
+      room_one_reg <= 1'b0;
+      room_three_reg <= 1'b0;
+      wait_any_reg <= {NUM_PARTIDS{1'b0}};
       free_reg <= 4'd0;
       event_reg <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      stage_pick_reg <= {NumWait{1'b0}};
+      stage_mshr_reg <= {MSHR_IDX_W{1'b0}};
     end else begin
       valid_reg <= (live & ~handover_hit) | enq_bit;
       tracked_reg <= tracked_now & live & ~handover_hit & ~enq_bit;
       take_hold_reg <= |take_pick_next;
       take_pick_reg <= take_pick_next;
-      room_reg <= room_next;
+      room_one_reg <= room_one_next;
+      room_three_reg <= room_three_next;
+      wait_any_reg <= wait_any_next;
       free_reg <= free_next;
       event_reg <= take_valid || handover_valid;
-      if (refuse_mark) begin
-        refused_reg[rsp_partid] <= 1'b1;
-      end else if (refuse_clear) begin
-        refused_reg[rsp_partid] <= 1'b0;
+      hold_reg <= hold_next;
+      own_hold_reg <= own_hold_next;
+      hold_epoch_reg <= hold_epoch_next;
+      epoch_count_reg <= epoch_count_reg + 6'd1;
+      if (epoch_end) begin
+        epoch_reg <= !epoch_reg;
       end
+      stage_valid_reg <= stage_next;
+      stage_pick_reg <= stage_pick_next;
+      stage_mshr_reg <= mem_r_mshr;
     end
   end
 
@@ -321,7 +447,8 @@ module bll_mshr_wait #(
     end
   end
 
-  assign wait_room = room_reg;
+  assign wait_any = wait_any_reg;
+  assign own_hold = own_hold_reg;
   assign wait_free = free_reg;
   assign wait_pending = |tracked_reg;
   assign line_event = event_reg;

@@ -298,6 +298,8 @@ module bll_slice #(
   wire [           `BLL_WAY_W-1:0] ms_err_way;
   wire [          NUM_PARTIDS-1:0] mshr_alloc_ok;
   wire [          NUM_PARTIDS-1:0] mshr_wait_ok;
+  wire                             mshr_refuse_valid;
+  wire                             mshr_refuse_record;
   wire [        NUM_PARTIDS*3-1:0] mshr_alloc_avail;
   wire                             mshr_fq_ok;
   wire                             mshr_fq_force;
@@ -757,6 +759,8 @@ module bll_slice #(
       .mshr_fq_force(mshr_fq_force),
       .mshr_wbb_ok(mshr_wbb_ok),
       .mshr_wbb_free(mshr_wbb_free),
+      .mshr_refuse_valid(mshr_refuse_valid),
+      .mshr_refuse_record(mshr_refuse_record),
       .mop_valid(mop_valid),
       .mop_op(mop_op),
       .mop_stash(mop_stash),
@@ -860,9 +864,8 @@ module bll_slice #(
       .mop_victim_dirty(mop_victim_dirty),
       .mop_victim_line(mop_victim_line),
       .mop_victim_partid(mop_victim_partid),
-      .tp_rsp_valid(tp_rsp_valid),
-      .tp_rsp_write(tp_rsp_write),
-      .tp_rsp_code(tp_rsp_code),
+      .mshr_refuse_valid(mshr_refuse_valid),
+      .mshr_refuse_record(mshr_refuse_record),
       .fq_req_valid(fq_req_valid),
       .fq_req_ready(fq_req_ready),
       .fq_req_lb(fq_req_lb),

@@ -107,6 +107,8 @@ module bll_tagpipe #(
     input wire                      mshr_fq_force,
     input wire                      mshr_wbb_ok,
     input wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
+    output wire                     mshr_refuse_valid,
+    output wire                     mshr_refuse_record,
 
     // T4 operations to the MSHR unit
     output wire                       mop_valid,
@@ -653,6 +655,8 @@ module bll_tagpipe #(
       .mshr_alloc_ok(mshr_alloc_ok),
       .mshr_wait_ok(mshr_wait_ok),
       .mshr_fq_ok(mshr_fq_ok),
+      .mshr_refuse_valid(mshr_refuse_valid),
+      .mshr_refuse_record(mshr_refuse_record),
       .mshr_wbb_ok(mshr_wbb_ok),
       .rsp_valid(rsp_valid),
       .rsp_code(rsp_code),

@@ -65,6 +65,10 @@ module bll_tagpipe_decide #(
     input wire                   mshr_fq_ok,
     input wire                   mshr_wbb_ok,
 
+    // reads refused an MSHR, and those refused only for a write record
+    output reg mshr_refuse_valid,
+    output reg mshr_refuse_record,
+
     // responses
     output reg                      rsp_valid,
     output reg  [   `BLL_RSP_W-1:0] rsp_code,
@@ -276,6 +280,8 @@ module bll_tagpipe_decide #(
   always @(*) begin
     rsp_valid = 1'b0;
     rsp_code = `BLL_RSP_ACCEPT;
+    mshr_refuse_valid = 1'b0;
+    mshr_refuse_record = 1'b0;
     mop_valid = 1'b0;
     mop_op = `BLL_MOP_ALLOC_READ;
     mop_lb = t4_cam_lb_idx;
@@ -368,8 +374,10 @@ module bll_tagpipe_decide #(
               mop_op = `BLL_MOP_ALLOC_WAIT;
               ev_read_miss = 1'b1;
             end else begin
-              refuse   = 1'b1;
+              refuse = 1'b1;
               rsp_code = `BLL_RSP_NACK_MSHR;
+              mshr_refuse_valid = 1'b1;
+              mshr_refuse_record = mshr_wait_ok[t4_partid];
             end
           end else begin
             // write miss

@@ -294,7 +294,7 @@ class MshrEnv:
     async def start(self):
         dut = self.dut
         zero_inputs = [
-            "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid", "tp_rsp_valid",
+            "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid", "mshr_refuse_valid",
             "dt_fill_done_valid", "wbb_wr_valid", "mr_take", "mw_take", "wbb_rd_valid",
             "wbb_release_valid", "mem_r_valid", "mem_b_valid", "cfg_apply",
         ]
@@ -307,7 +307,7 @@ class MshrEnv:
             "dt_fill_done_lb", "wbb_wr_idx", "wbb_wr_beat", "wbb_wr_data", "wbb_wr_poison",
             "wbb_wr_last", "mr_take_partid", "mw_take_partid", "wbb_rd_idx", "wbb_rd_beat",
             "wbb_release_idx", "mem_r_mshr", "mem_r_beat", "mem_r_data", "mem_r_poison",
-            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "tp_rsp_write", "tp_rsp_code",
+            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "mshr_refuse_record",
         ]:
             getattr(dut, name).value = 0
         self.write_cfg()
@@ -506,7 +506,7 @@ class MshrEnv:
             self.accept_fill()
 
         self.drive["mop_valid"] = 0
-        self.drive["tp_rsp_valid"] = 0
+        self.drive["mshr_refuse_valid"] = 0
         if self.t4 is not None:
             self.decide(self.t4)
 
@@ -566,12 +566,11 @@ class MshrEnv:
         if op == ALLOC_READ and self.on_alloc is not None:
             self.on_alloc(fields["partid"])
 
-    def answer_read(self, op, code):
+    def answer_read(self, op, code, record=False):
         # The tagpipe's mop_partid carries the T4 request's PARTID in every cycle
-        if op["kind"] == "read":
-            self.drive["tp_rsp_valid"] = 1
-            self.drive["tp_rsp_write"] = 0
-            self.drive["tp_rsp_code"] = code
+        if op["kind"] == "read" and code == RSP_NACK_MSHR:
+            self.drive["mshr_refuse_valid"] = 1
+            self.drive["mshr_refuse_record"] = int(record)
             self.drive["mop_partid"] = op["partid"]
 
     def promote(self, line):
@@ -582,8 +581,8 @@ class MshrEnv:
         self.promote_log.append((self.cycle, line))
         return entry
 
-    def nack(self, op, reason, wait_event=False):
-        self.answer_read(op, {"mshr": RSP_NACK_MSHR, "line": RSP_NACK_LINE}.get(reason, 3))
+    def nack(self, op, reason, wait_event=False, record=False):
+        self.answer_read(op, {"mshr": RSP_NACK_MSHR, "line": RSP_NACK_LINE}.get(reason, 3), record)
         self.nacks += 1
         self.nack_reasons[reason] = self.nack_reasons.get(reason, 0) + 1
         op["ready"] = self.cycle + (32 if wait_event else self.rng.randint(1, 8))
@@ -697,7 +696,8 @@ class MshrEnv:
                     self.answer_read(op, RSP_ACCEPT)
                     self.mop(ALLOC_WAIT, line=line, partid=partid, handle=handle, rows=op["rows"])
                     return
-                self.nack(op, "mshr")
+                record = self.allow_wait and bool((self.flags["wait_ok"] >> partid) & 1)
+                self.nack(op, "mshr", record=record)
                 return
             handle = op["handle"] if op["handle"] is not None else self.new_handle()
             if handle is None:

@@ -105,9 +105,12 @@ async def test_refused_read_first(dut):
     await hold_reads(env, [0xA00], 1)
     await hold_reads(env, [0xA80], 2)
     env.read_latency = 600
-    waiters = list(range(0xA01, 0xA09))
+    # One PARTID may hold six entries, and two more PARTIDs fill the queue
+    waiters = list(range(0xA01, 0xA07))
     await hold_reads(env, waiters, 1, limit=400)
-    assert all(waited(env, line) for line in waiters)
+    await hold_reads(env, [0xA40], 4)
+    await hold_reads(env, [0xA50], 5)
+    assert all(waited(env, line) for line in waiters + [0xA40, 0xA50])
     await env.run(2)
     assert int(dut.mshr_wait_ok.value) == 0, "the wait queue is full and still offers room"
     refused = env.read(0xA81, 2)
@@ -115,8 +118,9 @@ async def test_refused_read_first(dut):
     env.read_latency = 100
     await env.run_until(lambda: 0xA00 in last, 400, "PARTID 1's fill")
     await env.run_until(lambda: ar_cycle(env, 0xA81) is not None, 200, "the refused read's memory read")
-    first_waiter = min([ar_cycle(env, line) for line in waiters if ar_cycle(env, line) is not None] or [1 << 30])
-    assert ar_cycle(env, 0xA81) < first_waiter, "a waiter of PARTID 1 went before the refused read of PARTID 2"
+    others = waiters + [0xA40, 0xA50]
+    first_waiter = min([ar_cycle(env, line) for line in others if ar_cycle(env, line) is not None] or [1 << 30])
+    assert ar_cycle(env, 0xA81) < first_waiter, "a waiting miss went before the refused read of PARTID 2"
     assert refused["handle"] is not None
     await env.drain(6000)
     env.check_final()
