@@ -88,7 +88,8 @@ order and issues no new request of a slot that has parked requests. Requests
 of the slot that were picked before the answer was registered still reach
 T4, where the refusal list refuses them, and at most two of them reach
 ``ig_req`` after the refusal. A PARTID has MSHR credit while
-``mshr_alloc_ok`` of that PARTID was set in the previous cycle and the
+``mshr_alloc_ok`` or ``mshr_wait_ok`` of that PARTID was set in the previous
+cycle and the
 ingress has fewer of its requests between their pick and their registered
 answer than ``mshr_alloc_avail`` gave for it in the previous cycle. A read
 parked on NACK_MSHR is retried only with credit. From the second cycle after
@@ -259,9 +260,11 @@ MSHR unit answers from registers in the next cycle (T3), reflecting every
 ============== ============================================================
 result         meaning
 ============== ============================================================
-lb_hit         an MSHR or fill-queue entry holds the line, ``lb_idx``
+lb_hit         an MSHR, fill-queue entry or waiting miss holds the line,
+               ``lb_idx`` for the first two
 lb_closed      that entry is a fill-queue entry whose fill pass has been
-               decided. It accepts no merge and no target
+               decided, or a waiting miss. It accepts no merge and no
+               target
 tgt_full       that entry's read-target list is full
 wrec_hit       a write record of the line is valid
 wrec_full      the youngest such record still holds full-line data in its
@@ -276,12 +279,20 @@ MSHR levels
 ~~~~~~~~~~~
 
 ``mshr_alloc_ok[p]`` says that an ALLOC_READ for PARTID p would succeed in
-this cycle. ``mshr_fq_ok`` says the same for ALLOC_LINE (a fill-queue entry
+this cycle. It is low while p has a waiting miss, so that p's new misses
+queue behind it, unless p holds its own hand-overs after a refusal for a
+write record (see below). ``mshr_wait_ok[p]`` says the same for
+ALLOC_WAIT: ``used(p)`` <= ``CAP(p)`` with the cap in force during a
+rebuild, and a free wait-queue entry, or three free entries if p already
+has a waiting miss. In a cycle in which a waiting miss takes an MSHR,
+``mshr_alloc_ok`` and ``mshr_fq_ok`` are low for every PARTID. ``mshr_fq_ok`` says the same for ALLOC_LINE (a fill-queue entry
 and a line buffer), ``mshr_wbb_ok`` for WRITE_THRU and EVICT (a
 writeback-buffer entry and a write record beyond those reserved for fills).
 ``mshr_wbb_free`` is the entry that EVICT will use. All of them account for
-every ``mop`` of earlier cycles. ``mshr_line_event`` pulses when a fill-queue
-entry retires or a target list shrinks.
+every ``mop`` of earlier cycles, except that a wait-queue entry freed by a
+hand-over counts as free one cycle later. ``mshr_line_event`` pulses when a
+fill-queue entry retires, a target list shrinks, or (one cycle later) a
+waiting miss gets its MSHR.
 
 ``mshr_fq_force`` is a registered flag, set while the fill queue holds 6 or
 more of its 8 entries. While it is set, the tagpipe grants fill passes ahead
@@ -289,10 +300,22 @@ of the ingress, as the architecture document describes in Sharing the slice
 between PARTIDs, T0 sources and fill passes.
 
 ``mshr_alloc_avail`` gives for every PARTID, in 3 bits, the number of
-ALLOC_READs it could still take, saturating at 7. That is the least of its
-room below its cap, its unused reservation plus the free MSHRs beyond all
-unused reservations, and the free MSHRs. It is registered from the counts of
-the previous cycle, so it trails ``mshr_alloc_ok`` by one cycle.
+ALLOC_READs it could still take plus the wait-queue entries it could still
+take, saturating at 7. The first is the least of its room below its cap, its
+unused reservation plus the free MSHRs beyond all unused reservations, and
+the free MSHRs. The second is the free entries, or those beyond two if the
+PARTID already waits, and zero above its cap. It is registered from the
+counts of the previous cycle, so it trails ``mshr_alloc_ok`` by one cycle.
+
+``mshr_refuse_valid`` pulses at T4 for every read answered NACK_MSHR, with
+the PARTID on ``mop_partid``. ``mshr_refuse_record`` is set with it when
+``mshr_wait_ok`` of the PARTID was set, so a write record of the line was the
+only reason. A refusal of a PARTID below its cap holds the hand-overs and
+takes of every other PARTID above its reservation, and one for a record also
+holds the PARTID's own. A hold ends when a read of the PARTID is accepted
+with ALLOC_READ or ALLOC_WAIT, or at the end of the 64-cycle epoch after the
+one in which it was last set. A hold of a PARTID that has a waiting miss or
+is at its cap holds nothing.
 
 MSHR operations
 ~~~~~~~~~~~~~~~
@@ -323,6 +346,11 @@ FILL_DONE    The fill pass of entry ``lb`` is decided and the entry closes.
              whole line (memory data under the merged bytes) to memory on its
              credit. A failed fill sends only the merged bytes, with strobes.
 EVICT        Maintenance eviction of dirty ``victim_line`` into ``wbb``.
+ALLOC_WAIT   Read miss with no MSHR, fill-queue entry, waiting miss or
+             write record of its line, whose PARTID may not allocate but
+             may wait. The miss waits with ``handle`` and ``rows`` until
+             it gets an MSHR and line buffer as at ALLOC_READ. The tagpipe
+             answers ACCEPT.
 ============ ==============================================================
 
 ``mop_rows`` is the request's ``rows`` and is looked at only with
@@ -401,7 +429,10 @@ The egress arbitrates memory reads and writes round-robin over PARTIDs.
 ``mr_pending[p]`` says that PARTID p has an MSHR whose read may go to memory
 now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
-``mr_take_partid``. ``mw_urgent[p]`` marks writes that a miss is waiting
+``mr_take_partid``. An MSHR handed to a waiting miss at a line's last R beat
+is pending in that cycle when the beat before came in the previous cycle
+and the hand-over was already certain then, and otherwise from the next
+cycle. ``mw_urgent[p]`` marks writes that a miss is waiting
 on, or a full writeback buffer, and these go to memory without tokens.
 
 Writes are granted a cycle ahead of the take, so that neither unit has the

@@ -1,7 +1,7 @@
 `include "bll_defs.vh"
 
-// Formal harness for the MSHR table and fill queue: one entry per line and
-// one retirement per fill
+// Formal harness for the MSHR table, fill queue and wait queue: one MSHR,
+// fill-queue entry or waiting miss per line, and one retirement per fill
 module bll_mshr_table_formal #(
     parameter integer PARTID_W    = 1,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
@@ -11,7 +11,8 @@ module bll_mshr_table_formal #(
     parameter integer FQ_IDX_W    = 1,
     parameter integer NUM_LB      = 4,
     parameter integer LB_IDX_W    = 2,
-    parameter integer LINE_W      = 2
+    parameter integer LINE_W      = 2,
+    parameter integer NUM_WAIT    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -56,15 +57,28 @@ module bll_mshr_table_formal #(
     input wire [       LB_IDX_W-1:0] dt_fill_done_lb,
     input wire                       mt_snap,
     input wire                       mt_snap_all,
-    input wire [       PARTID_W-1:0] mt_snap_partid
+    input wire [       PARTID_W-1:0] mt_snap_partid,
+
+    // budget flags and refusals seen by the wait queue
+    input wire [    NUM_PARTIDS-1:0] flag_alloc_ok,
+    input wire [    NUM_PARTIDS-1:0] flag_under_cap,
+    input wire [    NUM_PARTIDS-1:0] flag_within_cap,
+    input wire [    NUM_PARTIDS-1:0] flag_under_reserve,
+    input wire [    NUM_PARTIDS-1:0] flag_within_reserve,
+    input wire                       flag_pool_fits,
+    input wire                       refuse_valid,
+    input wire                       refuse_record,
+    input wire                       mem_r_early
 );
 
   localparam [2:0] MshrFree = 3'd0;
 
   wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
+  wire alloc_wait_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_WAIT);
   wire alloc_line_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
   wire fill_done_valid = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
-  wire allocating = alloc_read_valid || alloc_line_valid;
+  wire allocating = alloc_read_valid || alloc_line_valid || alloc_wait_valid;
+  wire takes_lb = alloc_read_valid || alloc_line_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire cam_lb_hit;
@@ -111,7 +125,92 @@ module bll_mshr_table_formal #(
   wire retire_event;
   wire mt_fills_pending;
   wire conv_tracked;
+  wire wait_cam_hit;
+  wire [NUM_PARTIDS-1:0] wait_ok;
+  wire [NUM_PARTIDS-1:0] wait_any;
+  wire [NUM_PARTIDS-1:0] own_hold;
+  wire [3:0] wait_free;
+  wire take_hold;
+  wire take_valid;
+  wire [LINE_W-1:0] take_line;
+  wire [PARTID_W-1:0] take_partid;
+  wire [`BLL_HANDLE_W-1:0] take_handle;
+  wire [1:0] take_rows;
+  wire take_tracked;
+  wire handover_valid;
+  wire [LINE_W-1:0] handover_line;
+  wire [`BLL_HANDLE_W-1:0] handover_handle;
+  wire [1:0] handover_rows;
+  wire handover_tracked;
+  wire [LB_IDX_W-1:0] handover_lb;
+  wire early_valid;
+  wire [PARTID_W-1:0] early_partid;
+  wire [MSHR_IDX_W-1:0] early_mshr;
+  wire [LINE_W-1:0] early_line;
+  wire wait_pending;
+  wire wait_event;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  bll_mshr_wait #(
+      .PARTID_W(PARTID_W),
+      .NUM_PARTIDS(NUM_PARTIDS),
+      .BEATS(2),
+      .MSHR_IDX_W(MSHR_IDX_W),
+      .NUM_WAIT(NUM_WAIT),
+      .LINE_W(LINE_W)
+  ) waitq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enq_valid(alloc_wait_valid),
+      .enq_line(mop_line),
+      .enq_partid(mop_partid),
+      .enq_handle({`BLL_HANDLE_W{1'b0}}),
+      .enq_rows(2'b01),
+      .cam_line(cam_line),
+      .cam_hit(wait_cam_hit),
+      .alloc_ok(flag_alloc_ok),
+      .under_cap(flag_under_cap),
+      .within_cap(flag_within_cap),
+      .under_reserve(flag_under_reserve),
+      .within_reserve(flag_within_reserve),
+      .pool_fits(flag_pool_fits),
+      .refuse_valid(refuse_valid),
+      .refuse_record(refuse_record),
+      .accept_valid(alloc_read_valid || alloc_wait_valid),
+      .mop_partid(mop_partid),
+      .wait_ok(wait_ok),
+      .wait_any(wait_any),
+      .own_hold(own_hold),
+      .wait_free(wait_free),
+      .take_hold(take_hold),
+      .take_valid(take_valid),
+      .take_line(take_line),
+      .take_partid(take_partid),
+      .take_handle(take_handle),
+      .take_rows(take_rows),
+      .take_tracked(take_tracked),
+      .free_valid(free_valid),
+      .free_partid(free_partid),
+      .handover_valid(handover_valid),
+      .handover_line(handover_line),
+      .handover_handle(handover_handle),
+      .handover_rows(handover_rows),
+      .handover_tracked(handover_tracked),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_last(mem_r_last),
+      .mem_r_early(mem_r_early),
+      .mem_r_mshr(mem_r_mshr),
+      .r_partid(r_partid),
+      .early_valid(early_valid),
+      .early_partid(early_partid),
+      .early_mshr(early_mshr),
+      .early_line(early_line),
+      .mt_snap(mt_snap),
+      .mt_snap_all(mt_snap_all),
+      .mt_snap_partid(mt_snap_partid),
+      .wait_pending(wait_pending),
+      .line_event(wait_event)
+  );
 
   bll_mshr_table #(
       .PARTID_W(PARTID_W),
@@ -150,6 +249,19 @@ module bll_mshr_table_formal #(
       .alloc_lb(alloc_lb),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_fq_force(mshr_fq_force),
+      .take_valid(take_valid),
+      .take_line(take_line),
+      .take_partid(take_partid),
+      .take_tracked(take_tracked),
+      .handover_valid(handover_valid),
+      .handover_line(handover_line),
+      .handover_tracked(handover_tracked),
+      .handover_lb(handover_lb),
+      .early_valid(early_valid),
+      .early_partid(early_partid),
+      .early_mshr(early_mshr),
+      .early_line(early_line),
+      .wait_cam_hit(wait_cam_hit),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
@@ -275,7 +387,7 @@ module bll_mshr_table_formal #(
     end
   end
 
-  wire take_valid = mr_take && mr_pending[mr_take_partid];
+  wire read_take_valid = mr_take && mr_pending[mr_take_partid];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -288,9 +400,10 @@ module bll_mshr_table_formal #(
       lb_busy_reg <= '0;
       lb_closed_reg <= '0;
     end else begin
-      mshr_count_reg <= mshr_count_reg + (alloc_read_valid ? 4'd1 : 4'd0) - (free_valid ? 4'd1 : 4'd0);
-      if (take_valid) issued_reg[mr_mshr] <= 1'b1;
+      mshr_count_reg <= mshr_count_reg + ((alloc_read_valid || take_valid) ? 4'd1 : 4'd0) -
+          ((free_valid && !handover_valid) ? 4'd1 : 4'd0);
       if (mem_r_valid && mem_r_last) issued_reg[mem_r_mshr] <= 1'b0;
+      if (read_take_valid) issued_reg[mr_mshr] <= 1'b1;
       if (copy_req_valid && copy_req_ready) copying_reg[copy_req_mshr] <= 1'b1;
       if (copy_done_valid) copying_reg[copy_done_mshr] <= 1'b0;
       if (fq_req_valid && fq_req_ready) pass_open_reg[fq_req_lb] <= 1'b1;
@@ -299,7 +412,8 @@ module bll_mshr_table_formal #(
       if (wt_done_valid) wt_started_reg[wt_done_fq] <= 1'b0;
       if (fill_done_valid && mop_installed) data_owed_reg[mop_lb] <= 1'b1;
       if (dt_fill_done_valid) data_owed_reg[dt_fill_done_lb] <= 1'b0;
-      lb_busy_reg <= (lb_busy_reg & ~retire_lbs) | (allocating ? (1 << alloc_lb) : '0);
+      lb_busy_reg <= (lb_busy_reg & ~retire_lbs) | ((takes_lb || take_valid) ? (1 << alloc_lb) : '0) |
+          (handover_valid ? (1 << handover_lb) : '0);
       lb_closed_reg <= (lb_closed_reg & ~retire_lbs) | (fill_done_valid ? (1 << mop_lb) : '0);
     end
   end
@@ -316,6 +430,11 @@ module bll_mshr_table_formal #(
       assume (!(alloc_two_reg && alloc_two_line_reg == mop_line));
     end
     if (alloc_read_valid) assume (mshr_count_reg < NUM_MSHR);
+    // The budget's flags: a take needs a free MSHR, and T4 allocates nothing
+    // while a take is chosen
+    if (take_valid) assume (mshr_count_reg < NUM_MSHR);
+    if (take_hold) assume (!alloc_read_valid && !alloc_line_valid);
+    if (alloc_wait_valid) assume (wait_ok[mop_partid]);
     if (alloc_line_valid) assume (mshr_fq_ok);
     if (fill_done_valid) begin
       assume (mop_lb < NUM_LB);
@@ -345,6 +464,38 @@ module bll_mshr_table_formal #(
     if (rst_n && allocating) assert (!line_taken);
   end
 
+  // The waiting misses join the rule: an allocation finds no waiting miss of
+  // its line, and a take or hand-over finds no MSHR or fill-queue entry
+  reg wait_taken;
+  reg take_taken;
+  reg handover_taken;
+  always @(*) begin
+    wait_taken = 1'b0;
+    take_taken = 1'b0;
+    handover_taken = 1'b0;
+    for (index = 0; index < NUM_WAIT; index = index + 1) begin
+      if (waitq.valid_reg[index] && waitq.line_reg[index] == mop_line) wait_taken = 1'b1;
+    end
+    for (index = 0; index < NUM_MSHR; index = index + 1) begin
+      if (dut.mshr_state_reg[index] != MshrFree && dut.mshr_line_reg[index] == take_line) take_taken = 1'b1;
+      if (dut.mshr_state_reg[index] != MshrFree && dut.mshr_line_reg[index] == handover_line) begin
+        handover_taken = 1'b1;
+      end
+    end
+    for (index = 0; index < NUM_FQ; index = index + 1) begin
+      if (dut.u_fq.fq_busy_reg[index] && dut.u_fq.fq_line_reg[index] == take_line) take_taken = 1'b1;
+      if (dut.u_fq.fq_busy_reg[index] && dut.u_fq.fq_line_reg[index] == handover_line) handover_taken = 1'b1;
+    end
+    if (rst_n) begin
+      if (allocating) assert (!wait_taken);
+      if (take_valid) assert (!take_taken);
+      if (handover_valid) assert (!handover_taken && free_valid);
+      if (take_valid && handover_valid) assert (take_line != handover_line);
+      if (handover_valid) assert (!lb_busy_reg[handover_lb]);
+      if (handover_valid && (takes_lb || take_valid)) assert (handover_lb != alloc_lb);
+    end
+  end
+
   // Exactly one retirement per fill. FILL_DONE finds exactly one entry, only
   // a busy closed entry retires, a busy entry leaves only by retiring, and
   // a line buffer is retired once after its FILL_DONE and not reused before.
@@ -370,7 +521,7 @@ module bll_mshr_table_formal #(
       assert ((retire_vec & ~(busy_vec & closed_vec)) == '0);
       assert ((kept_reg & ~busy_vec) == '0);
       assert ((retire_lbs & ~(lb_busy_reg & lb_closed_reg)) == '0);
-      if (allocating) assert (!lb_busy_reg[alloc_lb]);
+      if (takes_lb || take_valid) assert (!lb_busy_reg[alloc_lb]);
     end
   end
 
@@ -378,6 +529,8 @@ module bll_mshr_table_formal #(
   always @(*) begin
     if (rst_n) begin
       cover (retire_event && allocating);
+      cover (handover_valid);
+      cover (take_valid && handover_valid);
       cover (mshr_count_reg == NUM_MSHR && busy_vec == '1);
       cover (retire_vec != '0 && !dut.u_fq.fq_installed_reg[0] && dut.u_fq.fq_wt_started_reg[0]);
     end

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang -I . --top bll_mshr_table_formal bll_rr_arb.v bll_mshr_fq.v bll_mshr_table.v bll_mshr_table_formal.sv
+read_slang -I . --top bll_mshr_table_formal bll_rr_arb.v bll_mshr_fq.v bll_mshr_table.v bll_mshr_wait.v bll_mshr_table_formal.sv
 prep -top bll_mshr_table_formal
 
 [files]
@@ -20,4 +20,5 @@ prep -top bll_mshr_table_formal
 ../../rtl/lib/bll_rr_arb.v
 ../../rtl/core/bll_mshr_fq.v
 ../../rtl/core/bll_mshr_table.v
+../../rtl/core/bll_mshr_wait.v
 bll_mshr_table_formal.sv
