@@ -25,6 +25,11 @@ module bll_mshr_alloc_formal #(
   localparam integer Bound = SettleCycles + LIFETIME;
 
   wire [NUM_PARTIDS-1:0] alloc_ok;
+  wire [NUM_PARTIDS-1:0] under_cap;
+  wire [NUM_PARTIDS-1:0] within_cap;
+  wire [NUM_PARTIDS-1:0] under_reserve;
+  wire [NUM_PARTIDS-1:0] within_reserve;
+  wire pool_fits;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_PARTIDS*3-1:0] alloc_avail;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -163,7 +168,14 @@ module bll_mshr_alloc_formal #(
       .free_valid(free_valid),
       .free_partid(free_partid),
       .alloc_ok(alloc_ok),
-      .alloc_avail(alloc_avail)
+      .alloc_avail(alloc_avail),
+      .wait_free(4'd0),
+      .wait_any({NUM_PARTIDS{1'b0}}),
+      .under_cap(under_cap),
+      .within_cap(within_cap),
+      .under_reserve(under_reserve),
+      .within_reserve(within_reserve),
+      .pool_fits(pool_fits)
   );
 
   // An allocation always finds a free MSHR
@@ -201,6 +213,31 @@ module bll_mshr_alloc_formal #(
     if (rst_n && started_reg && settled) begin
       for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
         if ({4'd0, budget_used[partid]} < cfg_mshr_reserve[partid*7+:7]) assert (alloc_ok[partid]);
+      end
+    end
+  end
+
+  // The compares the wait queue uses agree with the counts of this cycle.
+  // They are registered, so they hold from the second cycle out of reset.
+  reg signed [7:0] pool_value;
+  reg flags_live_reg = 1'b0;
+  always @(posedge clk) flags_live_reg <= rst_n;
+  always @(*) begin
+    pool_value = NUM_MSHR;
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      pool_value = pool_value - $signed({5'd0, budget_used[partid]});
+      if ({4'd0, budget_used[partid]} < cfg_mshr_reserve[partid*7+:7]) begin
+        pool_value = pool_value - $signed({1'b0, cfg_mshr_reserve[partid*7+:7]}) +
+            $signed({5'd0, budget_used[partid]});
+      end
+    end
+    if (rst_n && flags_live_reg && settled) begin
+      assert (pool_fits == (pool_value >= 0));
+      for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+        assert (under_cap[partid] == ({4'd0, budget_used[partid]} < cfg_mshr_cap[partid*7+:7]));
+        assert (within_cap[partid] == ({4'd0, budget_used[partid]} <= cfg_mshr_cap[partid*7+:7]));
+        assert (under_reserve[partid] == ({4'd0, budget_used[partid]} < cfg_mshr_reserve[partid*7+:7]));
+        assert (within_reserve[partid] == ({4'd0, budget_used[partid]} <= cfg_mshr_reserve[partid*7+:7]));
       end
     end
   end
