@@ -24,11 +24,29 @@ module bll_tagpipe_decide_sva #(
     input wire [`BLL_WAY_W-1:0] chosen_way,
     input wire                  victim_valid,
     input wire [  PARTID_W-1:0] victim_owner,
-    input wire [ `BLL_WAYS-1:0] t4_over_guarantee_mask
+    input wire [ `BLL_WAYS-1:0] t4_over_guarantee_mask,
+    input wire [`BLL_RSP_W-1:0] rsp_code,
+    input wire                  rsp_write,
+    input wire                  mshr_refuse_valid,
+    input wire                  mshr_refuse_record,
+    input wire                  alloc_ok_now,
+    input wire                  wait_ok_now,
+    input wire                  t4_cam_wrec_hit
 );
 
   localparam [2:0] SrcFill = 3'd1;
   localparam [2:0] SrcMt = 3'd3;
+  localparam [2:0] SrcIg = 3'd4;
+
+  // A read queues only when it may not allocate, may wait and has no write
+  // record of its line, and every refusal for want of an MSHR is reported
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mop_valid && mop_op == `BLL_MOP_ALLOC_WAIT |-> !alloc_ok_now && wait_ok_now && !t4_cam_wrec_hit &&
+      rsp_valid && rsp_code == `BLL_RSP_ACCEPT);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mshr_refuse_valid == (rsp_valid && !rsp_write && t4_src == SrcIg && rsp_code == `BLL_RSP_NACK_MSHR));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mshr_refuse_record |-> mshr_refuse_valid && t4_cam_wrec_hit);
 
   // A fill never takes another PARTID's line unless that PARTID was over its
   // guarantee in the quota flags T4 used, whatever ceilings are in force
@@ -82,5 +100,12 @@ bind bll_tagpipe_decide bll_tagpipe_decide_sva #(
     .chosen_way(chosen_way),
     .victim_valid(victim_valid),
     .victim_owner(victim_owner),
-    .t4_over_guarantee_mask(t4_over_guarantee_mask)
+    .t4_over_guarantee_mask(t4_over_guarantee_mask),
+    .rsp_code(rsp_code),
+    .rsp_write(rsp_write),
+    .mshr_refuse_valid(mshr_refuse_valid),
+    .mshr_refuse_record(mshr_refuse_record),
+    .alloc_ok_now(mshr_alloc_ok[t4_partid]),
+    .wait_ok_now(mshr_wait_ok[t4_partid]),
+    .t4_cam_wrec_hit(t4_cam_wrec_hit)
 );
