@@ -88,63 +88,39 @@ Targets missed
        would not fit the 20,000-cycle budget with the others. The 40 mixes
        of the target all pass (``TESTS=test_mix_quality``). The extra mixes
        were a probe on the model and are not a test.
-   * - ``bll_mshr`` alone reaches 0.3095 lines a cycle at a 200-cycle memory
-       (``TESTS=test_miss_bandwidth_unit``), short of 0.32. It reached 0.311
-       before the MSHR budget took a free a cycle late. The whole srv slice
-       is in the next row.
-     - The unit adds 2.6 cycles to each MSHR round trip (2.0 before the
-       change), and its unit test drives the fill passes and the R channel
-       harder than the slice does.
-   * - The srv slice sustains 0.302 lines a cycle of read misses (``make
-       test VARIANT=srv TESTS=test_miss_bandwidth``) and 0.294 of
-       writebacks (``TESTS=test_writeback_bandwidth``), against 0.32. Both
+   * - ``bll_mshr`` alone reaches 0.3070 lines a cycle at a 200-cycle memory
+       and 0.3095 at 197 with four PARTIDs without reservations
+       (``TESTS=test_miss_bandwidth_unit``), short of 0.32. With one PARTID
+       it reaches 0.3250 at 197. The whole srv slice is in the next row.
+     - With one PARTID every free passes to a waiting miss and the MSHR
+       carries its next read one cycle after its last R beat. With four, a
+       free goes to the oldest waiting miss of any PARTID, mostly through a
+       take, and an MSHR carries its next read 3.34 cycles after its last R
+       beat on average (worst 19).
+   * - The srv slice sustains 0.294 lines a cycle of writebacks (``make
+       test VARIANT=srv TESTS=test_writeback_bandwidth``) against 0.32. Read
+       misses reach 0.321 (``TESTS=test_miss_bandwidth``), which passes. Both
        tests keep 120 single-beat reads of distinct lines open over 32
        ARIDs with memory at 197 cycles, and take the rate from the 129th
        fill (writeback) to the 120th from last, over about 3,000 cycles.
        Edge keeps its port busy at 0.250 and 0.249 (``VARIANT=edge``),
        against 0.24.
-     - The 64 memory IDs are the limit. Each is busy for 198 cycles at
-       memory (197 to the first beat, one more for the second), so 0.32 needs
-       every MSHR to carry its next read within two cycles of its last R
-       beat. A probe of the steady state at this set-up shows an ID coming
-       back about 17 cycles after its last R beat (20 with dirty victims): 1
-       in the egress R register, 2 for the free that counts a cycle late and
-       the flag register (the N + 2 rule of the interface document, MSHR
-       reservations), about 9 for the refused miss's retry through the
-       ingress credit, pick and T0 to T4, 2 from allocation to the AR, and
-       the rest lost at T0 and in the ingress. With dirty victims an MSHR
-       also waits 2.4 cycles on average for a fill-queue entry. Changing the
-       N + 2 rule alone saves one cycle (64 / 211).
+     - The 64 write records are the limit. A fill with a dirty victim
+       takes its record with its writeback credit, before the fill pass,
+       and holds it until the write's B: 6.1 cycles to the fill pass, 8.0
+       more until the egress takes the write, one to the AW and 202 at
+       memory to the B, 217 to 218 cycles in all, so 64 / 218 = 0.294 at
+       most. In the writeback test every credit wait found no free record
+       while at most 10 of the 32 buffer entries were busy. Fills then wait
+       10.6 cycles for a record, and the fill queue is full at nearly every
+       last R beat.
 
-       Writebacks have a second limit, the 64 write records. A fill with a
-       dirty victim takes its record with its writeback credit, before the
-       fill pass, and holds it until the write's B: 6.1 cycles to the fill
-       pass, 8.0 more until the egress takes the write, one to the AW and
-       202 at memory to the B, 217 to 218 cycles in all, so 64 / 218 =
-       0.294 at most. In the writeback test every credit wait found no free
-       record while at most 10 of the 32 buffer entries were busy. Fills
-       then wait 10.6 cycles for a record, and the fill queue is full at
-       nearly every last R beat.
-
-       Two attempts were made at the RTL in this release, both with the
-       same design, and neither was landed: an eight-entry queue in
-       ``bll_mshr`` where misses wait for an MSHR, and a hand-over that
-       sends the oldest waiting miss of the same PARTID on an ID in the
-       cycle after its last R beat. Its design review findings (a foreign
-       PARTID's miss held at the head, a write-record miss refused forever,
-       a reserved PARTID starved by hand-overs, target handles over 4,096
-       bits, takes starved by hits) were all addressed. The second attempt
-       measured both directions on this tree: 0.323 read misses a cycle
-       (``test_miss_bandwidth`` passes, 96% of last R beats handed over) and
-       0.293 writebacks, where only half of the last beats are handed over
-       because the full fill queue parks the finished reads. It was not
-       taken, because the writeback target stays out of reach of any MSHR
-       change, its queue proof only runs to a depth of 10 cycles, and the
-       path from the R beat to the AR register was never timed in a slice
-       run. Holding a record only from the write's issue would allow about
-       64 / 203 = 0.315, and 0.32 would also need each write ID to be reused
-       in the cycle after its B, which is a redesign of the writeback buffer
-       and the egress write path.
+       Reads use the 64 memory IDs, each busy for 198 cycles at memory. A
+       read miss that finds no MSHR waits in ``bll_mshr``, and the MSHR
+       freed at a last R beat passes to it in the cycle of the beat, so an
+       ID carries its next read two cycles after its last R handshake when
+       the hand-over was staged at the beat before (period 200 cycles), and
+       three cycles after otherwise.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
