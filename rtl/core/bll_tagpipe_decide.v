@@ -61,8 +61,13 @@ module bll_tagpipe_decide #(
 
     // MSHR levels in this cycle
     input wire [NUM_PARTIDS-1:0] mshr_alloc_ok,
+    input wire [NUM_PARTIDS-1:0] mshr_wait_ok,
     input wire                   mshr_fq_ok,
     input wire                   mshr_wbb_ok,
+
+    // reads refused an MSHR, and those refused only for a write record
+    output reg mshr_refuse_valid,
+    output reg mshr_refuse_record,
 
     // responses
     output reg                      rsp_valid,
@@ -275,6 +280,8 @@ module bll_tagpipe_decide #(
   always @(*) begin
     rsp_valid = 1'b0;
     rsp_code = `BLL_RSP_ACCEPT;
+    mshr_refuse_valid = 1'b0;
+    mshr_refuse_record = 1'b0;
     mop_valid = 1'b0;
     mop_op = `BLL_MOP_ALLOC_READ;
     mop_lb = t4_cam_lb_idx;
@@ -360,9 +367,17 @@ module bll_tagpipe_decide #(
               mop_op = `BLL_MOP_ALLOC_READ;
               mop_copy = t4_cam_wrec_hit && t4_cam_wrec_full;
               ev_read_miss = 1'b1;
+            end else if (mshr_wait_ok[t4_partid] && !t4_cam_wrec_hit) begin
+              // A miss that would wait for a write record is not queued
+              accept = 1'b1;
+              mop_valid = 1'b1;
+              mop_op = `BLL_MOP_ALLOC_WAIT;
+              ev_read_miss = 1'b1;
             end else begin
-              refuse   = 1'b1;
+              refuse = 1'b1;
               rsp_code = `BLL_RSP_NACK_MSHR;
+              mshr_refuse_valid = 1'b1;
+              mshr_refuse_record = mshr_wait_ok[t4_partid];
             end
           end else begin
             // write miss
