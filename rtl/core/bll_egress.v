@@ -4,9 +4,11 @@
 // over the PARTIDs that have work and a token, and writes that must not wait
 // go first without tokens. A read goes out from a holding register. A write
 // grant is registered, and its record arrives two cycles later and goes to AW
-// at once or waits in a small queue. W beats of a write follow its AW
-// handshake, read row by row from the writeback buffer into a small beat
-// queue. R and B are always taken.
+// at once or waits in a small queue. Each write takes the lowest free write
+// ID when it is placed on AW and gives it back with its B, which is mapped
+// back to the record. W beats of a write follow its AW handshake, read row by
+// row from the writeback buffer into a small beat queue. R and B are always
+// taken.
 module bll_egress #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -122,6 +124,8 @@ module bll_egress #(
   localparam [3:0] CACHE_ATTR = 4'b0011;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam integer NUM_IDS = 1 << `BLL_MEM_ID_W;
+  localparam integer ID_W = `BLL_MEM_ID_W;
+  localparam [NUM_IDS-1:0] ONE_ID = {{(NUM_IDS - 1) {1'b0}}, 1'b1};
 
   // Writes can wait in the AW queue from the record to the AW handshake, and
   // then as jobs until their last row is read. Grants stop while JOB_DEPTH
@@ -288,24 +292,49 @@ module bll_egress #(
   assign mw_take = take_valid_reg;
   assign mw_take_partid = take_partid_reg;
 
+  // Write IDs
+  // AWID is a lowest-free pick of the registered free vector or the hold
+  // register, and a B only sets its free bit at the edge, so the B lookup
+  // adds nothing to the AW path.
+  reg [NUM_IDS-1:0] id_free_reg;
+  reg aw_hold_reg;
+  reg [ID_W-1:0] aw_hold_id_reg;
+  reg [`BLL_WREC_IDX_W-1:0] id_wrec_reg[0:NUM_IDS-1];
+
+  wire [NUM_IDS-1:0] id_lowest = id_free_reg & (~id_free_reg + ONE_ID);
+  wire id_any = |id_free_reg;
+  reg [ID_W-1:0] id_pick;
+
+  always @(*) begin : b_id_pick
+    integer index;
+
+    id_pick = {ID_W{1'b0}};
+    for (index = 0; index < NUM_IDS; index = index + 1) begin
+      id_pick = id_pick | ({ID_W{id_lowest[index]}} & index[ID_W-1:0]);
+    end
+  end
+
   // AW requests in take order. A record that finds the queue empty goes
   // out in the cycle it arrives, and waits in the queue only if AWREADY is
-  // low. This takes back one of the two cycles of the registered grant.
+  // low or no write ID is free. This takes back one of the two cycles of the
+  // registered grant.
   wire queue_valid;
   wire [AW_W-1:0] queue_data;
   wire [AW_W-1:0] record_data = {
     mw_wrec, mw_line, record_partid_reg, record_urgent_reg, mw_wbb, mw_mask
   };
-  wire aw_valid = queue_valid || record_valid_reg;
+  wire aw_waiting = queue_valid || record_valid_reg;
+  wire aw_id_ok = aw_hold_reg || id_any;
+  wire aw_valid = aw_waiting && aw_id_ok;
   wire [AW_W-1:0] aw_data = queue_valid ? queue_data : record_data;
   wire aw_urgent;
-  wire [`BLL_WREC_IDX_W-1:0] aw_id;
+  wire [`BLL_WREC_IDX_W-1:0] aw_wrec;
   wire [`BLL_LINE_W-1:0] aw_line;
   wire [PARTID_W-1:0] aw_partid;
   wire [`BLL_WBB_IDX_W-1:0] aw_wbb;
   wire [`BLL_LINE_BYTES-1:0] aw_mask;
   wire aw_handshake = aw_valid && m_axi_awready;
-  wire record_queued = record_valid_reg && (queue_valid || !m_axi_awready);
+  wire record_queued = record_valid_reg && (queue_valid || !aw_handshake);
 
   // aw_room keeps the AW queue from overflowing, checked by the assertions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -322,12 +351,43 @@ module bll_egress #(
       .s_ready(aw_ready),
       .s_data(record_data),
       .m_valid(queue_valid),
-      .m_ready(m_axi_awready),
+      .m_ready(m_axi_awready && aw_id_ok),
       .m_data(queue_data),
       .count(aw_count)
   );
 
-  assign {aw_id, aw_line, aw_partid, aw_urgent, aw_wbb, aw_mask} = aw_data;
+  assign {aw_wrec, aw_line, aw_partid, aw_urgent, aw_wbb, aw_mask} = aw_data;
+
+  // ID taken when the write is placed on AW
+  // A write that is not taken at once keeps its ID in the hold register, so
+  // a B that frees a lower ID meanwhile does not change AWID under AWVALID.
+  wire aw_place = aw_waiting && !aw_hold_reg && id_any;
+  wire [ID_W-1:0] aw_id = aw_hold_reg ? aw_hold_id_reg : id_pick;
+  wire [NUM_IDS-1:0] id_placed = id_lowest & {NUM_IDS{aw_place}};
+  wire [NUM_IDS-1:0] id_returned = (ONE_ID << m_axi_bid) & {NUM_IDS{m_axi_bvalid && m_axi_bready}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_free_reg <= {NUM_IDS{1'b1}};
+      aw_hold_reg <= 1'b0;
+    end else begin
+      id_free_reg <= (id_free_reg & ~id_placed) | id_returned;
+      aw_hold_reg <= aw_valid && !m_axi_awready;
+    end
+  end
+
+  always @(posedge clk) begin : b_id_records
+    integer index;
+
+    if (aw_place) begin
+      aw_hold_id_reg <= id_pick;
+    end
+    for (index = 0; index < NUM_IDS; index = index + 1) begin
+      if (id_placed[index]) begin
+        id_wrec_reg[index] <= aw_wrec;
+      end
+    end
+  end
 
   assign m_axi_awvalid = aw_valid;
   assign m_axi_awid = aw_id;
@@ -526,7 +586,7 @@ module bll_egress #(
       r_last_reg <= m_axi_rlast;
     end
     if (b_take) begin
-      b_wrec_reg <= m_axi_bid;
+      b_wrec_reg <= id_wrec_reg[m_axi_bid];
       b_err_reg  <= (m_axi_bresp != RESP_OKAY);
     end
   end

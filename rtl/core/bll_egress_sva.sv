@@ -262,22 +262,88 @@ module bll_egress_sva #(
     end
   end
 
-  // A record with nothing queued ahead of it goes straight to AW
-  a_aw_from_record :
-  assert property (@(posedge clk) disable iff (!checking) record_valid_reg && $past(
-      rst_n
-  ) && aw_owed_reg == 1 |-> m_axi_awvalid && m_axi_awid == mw_wrec &&
-      m_axi_awaddr == {mw_line, 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
-      mw_take_partid
-  )));
-
   a_ar_one_per_take :
   assert property (@(posedge clk) disable iff (!checking)
       ar_owed_reg <= 1 && m_axi_arvalid == (ar_owed_reg == 1));
 
+  // Write IDs as memory sees them. An ID is outstanding from its AW
+  // handshake to its B handshake. A write on AW since an earlier cycle keeps
+  // its ID, and a new one takes the lowest ID that is not outstanding.
+  localparam integer NUM_IDS = 1 << `BLL_MEM_ID_W;
+  localparam integer RING = 16;
+
+  logic [NUM_IDS-1:0] id_out_reg;
+  logic aw_continues_reg;
+  logic [`BLL_WREC_IDX_W-1:0] id_record_reg[0:NUM_IDS-1];
+  logic [`BLL_WREC_IDX_W-1:0] ring_reg[0:RING-1];
+  logic [3:0] ring_write_reg;
+  logic [3:0] ring_read_reg;
+  logic [4:0] ring_count_reg;
+  logic [`BLL_MEM_ID_W:0] id_lowest;
+
+  wire b_handshake = m_axi_bvalid && m_axi_bready;
+  wire id_open = aw_continues_reg || !(&id_out_reg);
+  wire [`BLL_WREC_IDX_W-1:0] aw_record = (ring_count_reg == 0) ? mw_wrec : ring_reg[ring_read_reg];
+  wire [`BLL_WREC_IDX_W-1:0] b_record = id_record_reg[m_axi_bid];
+
+  always_comb begin
+    id_lowest = '0;
+    for (int index = NUM_IDS - 1; index >= 0; index--) begin
+      if (!id_out_reg[index]) id_lowest = {1'b1, index[`BLL_MEM_ID_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_out_reg <= '0;
+      aw_continues_reg <= 1'b0;
+      ring_write_reg <= '0;
+      ring_read_reg <= '0;
+      ring_count_reg <= '0;
+    end else begin
+      aw_continues_reg <= m_axi_awvalid && !m_axi_awready;
+      if (b_handshake) id_out_reg[m_axi_bid] <= 1'b0;
+      if (aw_handshake) begin
+        id_out_reg[m_axi_awid] <= 1'b1;
+        id_record_reg[m_axi_awid] <= aw_record;
+      end
+      if (record_valid_reg) begin
+        ring_reg[ring_write_reg] <= mw_wrec;
+        ring_write_reg <= ring_write_reg + 1'b1;
+      end
+      if (aw_handshake) ring_read_reg <= ring_read_reg + 1'b1;
+      ring_count_reg <= ring_count_reg + 5'(record_valid_reg) - 5'(aw_handshake);
+    end
+  end
+
+  // A record with nothing queued ahead of it goes straight to AW when a
+  // write ID is free
+  a_aw_from_record :
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg && $past(
+      rst_n
+  ) && aw_owed_reg == 1 && id_open |-> m_axi_awvalid &&
+      m_axi_awaddr == {mw_line, 6'b0} && m_axi_awuser == `BLL_AXI_USER_W'($past(
+      mw_take_partid
+  )));
+
   a_aw_one_per_take :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_awvalid == (aw_owed_reg != '0));
+      m_axi_awvalid == (aw_owed_reg != '0 && id_open));
+
+  a_awid_lowest_free :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_awvalid && !aw_continues_reg |-> id_lowest[`BLL_MEM_ID_W] &&
+      m_axi_awid == id_lowest[`BLL_MEM_ID_W-1:0]);
+
+  a_awid_not_outstanding :
+  assert property (@(posedge clk) disable iff (!checking) aw_handshake |-> !id_out_reg[m_axi_awid]);
+
+  a_b_outstanding :
+  assert property (@(posedge clk) disable iff (!checking) b_handshake |-> id_out_reg[m_axi_bid]);
+
+  a_record_ring :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_count_reg <= 5'(RING) && (!aw_handshake || ring_count_reg != 0 || record_valid_reg));
 
   // W beats only after their AW handshake, in order, WLAST on the last
   a_w_after_aw :
@@ -332,10 +398,11 @@ module bll_egress_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       mem_r_valid && mem_r_last |-> mem_r_beat == LAST_BEAT);
 
+  // B goes to the record that its ID carried
   a_b_forwarded :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_bvalid && m_axi_bready |=> mem_b_valid && mem_b_wrec == $past(
-      m_axi_bid
+      b_handshake |=> mem_b_valid && mem_b_wrec == $past(
+      b_record
   ) && mem_b_err == ($past(
       m_axi_bresp
   ) != 2'b00));

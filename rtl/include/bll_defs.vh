@@ -51,8 +51,8 @@
 `define BLL_TARGET_IDX_W    3
 `define BLL_NUM_WBB         32
 `define BLL_WBB_IDX_W       5
-`define BLL_NUM_WREC        64
-`define BLL_WREC_IDX_W      6
+`define BLL_NUM_WREC        96
+`define BLL_WREC_IDX_W      7
 `define BLL_NUM_WBUF        32
 `define BLL_WBUF_IDX_W      5
 `define BLL_NUM_ROB         128

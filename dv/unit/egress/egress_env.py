@@ -10,6 +10,10 @@ from cocotb.triggers import FallingEdge, Timer
 BURST_INCR = 1
 CACHE_ATTR = 0b0011
 RESET_BW = 0x80100000
+NUM_MSHR = 64
+NUM_WREC = 96
+NUM_WBB = 32
+NUM_IDS = 64
 
 
 class Bench:
@@ -30,12 +34,14 @@ class Bench:
         self.writes = [deque() for _ in range(self.partids)]
         self.urgent = set()
         self.wbb = {}
+        self.records_due = 0
 
         # Expectations and observations
         self.read_takes = []
         self.write_takes = []
         self.ar_seen = []
         self.aw_seen = []
+        self.aw_records = []
         self.w_seen = []
         self.releases = []
         self.writeback_events = []
@@ -52,15 +58,26 @@ class Bench:
         self.b_error_rate = 0.0
         self.active_reads = []
         self.finished_writes = []
+        self.b_script = deque()
+        self.b_ident = None
+        self.b_log = []
         self.w_count = 0
         self.wbb_request = None
         self.r_driven = None
         self.b_driven = None
         self.used_rids = set()
         self.r_script = deque()
-        self.free_mshr = list(range(64))
-        self.free_wrec = list(range(64))
-        self.free_wbb = list(range(32))
+        self.free_mshr = list(range(NUM_MSHR))
+        self.free_wrec = list(range(NUM_WREC))
+        self.free_wbb = list(range(NUM_WBB))
+
+        # Write IDs as memory sees them: outstanding from the AW handshake to
+        # the B handshake, and the record each one carries
+        self.ids_out = set()
+        self.id_record = {}
+        self.aw_continues = False
+        self.aw_placed = []
+        self.id_waits = 0
 
         # Regulator settings as the active PART_CFG gives them. With
         # urgent_when_full every waiting write is urgent while all writeback
@@ -85,10 +102,13 @@ class Bench:
         self.reads[partid].append((mshr, random.getrandbits(34)))
         return True
 
-    def add_write(self, partid, mask, urgent=False):
+    def add_write(self, partid, mask, urgent=False, wrec=None):
         if not self.free_wrec or not self.free_wbb:
             return False
-        wrec = self.free_wrec.pop(random.randrange(len(self.free_wrec)))
+        if wrec is None:
+            wrec = self.free_wrec.pop(random.randrange(len(self.free_wrec)))
+        else:
+            self.free_wrec.remove(wrec)
         wbb = self.free_wbb.pop(random.randrange(len(self.free_wbb)))
         rows = [(random.getrandbits(self.data_w), random.getrandbits(self.words_beat))
                 for _ in range(self.beats)]
@@ -160,6 +180,7 @@ class Bench:
             # The record of last cycle's write take comes from registers
             if self.record is not None:
                 wrec, wbb, line, mask = self.record
+                self.records_due += 1
                 dut.mw_wrec.value = wrec
                 dut.mw_wbb.value = wbb
                 dut.mw_line.value = line
@@ -221,13 +242,22 @@ class Bench:
         dut = self.dut
         dut.m_axi_bvalid.value = 0
         self.b_driven = None
-        if self.finished_writes and random.random() < self.b_rate:
-            wrec = self.finished_writes.pop(random.randrange(len(self.finished_writes)))
+        ident = None
+        if self.b_script:
+            if self.b_script[0] in self.finished_writes:
+                ident = self.b_script.popleft()
+                self.finished_writes.remove(ident)
+        elif self.finished_writes and random.random() < self.b_rate:
+            ident = self.finished_writes.pop(random.randrange(len(self.finished_writes)))
+        if ident is not None:
             error = random.random() < self.b_error_rate
             dut.m_axi_bvalid.value = 1
-            dut.m_axi_bid.value = wrec
+            dut.m_axi_bid.value = ident
             dut.m_axi_bresp.value = 2 if error else 0
+            wrec = self.id_record.pop(ident)
             self.b_driven = (wrec, error)
+            self.b_ident = ident
+            self.b_log.append((self.cycle, ident))
             self.free_wrec.append(wrec)
 
     def registered_outputs(self):
@@ -288,8 +318,18 @@ class Bench:
             self.active_reads.append({"id": ar["id"], "next": 0})
             assert ar["id"] not in self.used_rids, "ARID %d reused while outstanding" % ar["id"]
             self.used_rids.add(ar["id"])
+        self.check_write_id(cycle)
         if int(dut.m_axi_awvalid.value) and ready["aw"]:
-            self.aw_seen.append((cycle, self.channel("aw")))
+            fields = self.channel("aw")
+            wrec = self.write_takes[len(self.aw_seen)][1]
+            self.aw_seen.append((cycle, fields))
+            self.aw_records.append(wrec)
+            self.ids_out.add(fields["id"])
+            self.id_record[fields["id"]] = wrec
+            self.records_due -= 1
+        self.aw_continues = bool(int(dut.m_axi_awvalid.value)) and not ready["aw"]
+        if self.b_driven is not None:
+            self.ids_out.discard(self.b_ident)
         if int(dut.m_axi_wvalid.value) and ready["w"]:
             beat = (cycle, int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
                     int(dut.m_axi_wuser.value), bool(int(dut.m_axi_wlast.value)))
@@ -300,6 +340,27 @@ class Bench:
         self.wbb_request = None
         if int(dut.wbb_rd_valid.value):
             self.wbb_request = (int(dut.wbb_rd_idx.value), int(dut.wbb_rd_beat.value))
+
+    def check_write_id(self, cycle):
+        """A write placed on AW takes the lowest ID that is not outstanding
+        and waits while there is none. Handshakes of this cycle count from the
+        next."""
+        dut = self.dut
+        valid = bool(int(dut.m_axi_awvalid.value))
+        ident = int(dut.m_axi_awid.value) if valid else None
+        free = [i for i in range(NUM_IDS) if i not in self.ids_out]
+        if self.aw_continues:
+            assert valid and ident == self.aw_placed[-1][1], (
+                "cycle %d: AW write changed or dropped its ID %d before the handshake" % (cycle, self.aw_placed[-1][1]))
+            return
+        expected = bool(self.records_due) and bool(free)
+        assert valid == expected, "cycle %d: AWVALID %d with %d records due and %d IDs free" % (
+            cycle, valid, self.records_due, len(free))
+        if self.records_due and not free:
+            self.id_waits += 1
+        if valid:
+            assert ident == free[0], "cycle %d: AWID %d, lowest free is %d" % (cycle, ident, free[0])
+            self.aw_placed.append((cycle, ident))
 
     def channel(self, prefix):
         dut = self.dut
@@ -312,7 +373,7 @@ class Bench:
         start = self.cycle
         while True:
             busy = (any(self.reads) or any(self.writes) or self.active_reads
-                    or self.finished_writes or len(self.w_seen) < self.beats * len(self.write_takes)
+                    or self.finished_writes or self.b_script or len(self.w_seen) < self.beats * len(self.write_takes)
                     or len(self.releases) < len(self.write_takes)
                     or len(self.mem_b) < len(self.expect_b) or len(self.mem_r) < len(self.expect_r)
                     or len(self.ar_seen) < len(self.read_takes)
@@ -350,7 +411,7 @@ class Bench:
         release_order = []
         for index, ((aw_cycle, fields), take) in enumerate(zip(self.aw_seen, self.write_takes)):
             partid, wrec, wbb, line, mask, _, rows = take
-            request(fields, wrec, line, partid)
+            request(fields, fields["id"], line, partid)
             beats = self.w_seen[index * self.beats:(index + 1) * self.beats]
             for beat_index, (w_cycle, data, strb, user, last) in enumerate(beats):
                 assert w_cycle > aw_cycle, "W beat before its AW handshake"
@@ -367,6 +428,7 @@ class Bench:
         # R and B pass through with beats counted per ID
         assert self.mem_r == self.expect_r
         assert self.mem_b == self.expect_b
+        assert not self.id_record and not self.ids_out, "writes without B: %s" % sorted(self.ids_out)
 
 
 async def setup(dut):

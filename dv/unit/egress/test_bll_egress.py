@@ -6,7 +6,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from egress_env import setup
+from egress_env import NUM_IDS, setup
 
 
 def random_mask(bench):
@@ -104,3 +104,111 @@ async def test_random_traffic(dut):
         bench.check()
     errors = sum(1 for r in bench.mem_r if r[4]) + sum(1 for b in bench.mem_b if b[1])
     assert errors > 0 and len(bench.write_takes) > 100 and len(bench.read_takes) > 100
+
+
+async def until(bench, condition, limit, what):
+    start = bench.cycle
+    while not condition():
+        assert bench.cycle - start < limit, "no %s within %d cycles" % (what, limit)
+        await FallingEdge(bench.dut.clk)
+
+
+def keep_writing(bench, partid, total):
+    """A producer that adds writes of one PARTID as buffer entries free, up to total."""
+    added = []
+
+    def producer(bench):
+        if len(added) < total and bench.add_write(partid, (1 << 64) - 1):
+            added.append(bench.cycle)
+    bench.producers.append(producer)
+    return added
+
+
+@cocotb.test()
+async def test_id_pool_order(dut):
+    """Lowest free ID at placement, a write held on AW while no ID is free, its
+    ID kept under a low AWREADY, and an ID used again in the cycle after its B."""
+    bench = await setup(dut)
+    bench.b_rate = 0.0
+    keep_writing(bench, 2, NUM_IDS + 3)
+
+    # With no B every write takes the next ID, and the next write waits
+    await until(bench, lambda: len(bench.aw_seen) == NUM_IDS and bench.records_due, 3000, "64 writes")
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    assert [fields["id"] for _, fields in bench.aw_seen] == list(range(NUM_IDS))
+    assert len(bench.aw_seen) == NUM_IDS and not int(dut.m_axi_awvalid.value)
+    assert bench.id_waits >= 20
+
+    # B of ID 40 places the waiting write on ID 40 in the next cycle. It keeps
+    # 40 under a low AWREADY although ID 12 frees meanwhile.
+    bench.ready_rate["aw"] = 0.0
+    bench.b_script.append(40)
+    await until(bench, lambda: bench.aw_placed and bench.aw_placed[-1][1] == 40, 50, "placement on ID 40")
+    assert bench.aw_placed[-1][0] == bench.b_log[-1][0] + 1, "placed in cycle %d after B in cycle %d" % (
+        bench.aw_placed[-1][0], bench.b_log[-1][0])
+    bench.b_script.append(12)
+    await until(bench, lambda: not bench.b_script, 50, "B of ID 12")
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    assert int(dut.m_axi_awvalid.value) and int(dut.m_axi_awid.value) == 40
+
+    # AWREADY back: the held write goes on 40, the next takes 12, the last waits for 50
+    bench.ready_rate["aw"] = 1.0
+    await until(bench, lambda: len(bench.aw_seen) == NUM_IDS + 2, 20, "two more AW handshakes")
+    assert [fields["id"] for _, fields in bench.aw_seen[NUM_IDS:]] == [40, 12]
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert len(bench.aw_seen) == NUM_IDS + 2 and not int(dut.m_axi_awvalid.value)
+    bench.b_script.append(50)
+    await until(bench, lambda: len(bench.aw_seen) == NUM_IDS + 3, 20, "the last AW handshake")
+    assert bench.aw_seen[-1][1]["id"] == 50 and bench.aw_seen[-1][0] == bench.b_log[-1][0] + 1
+
+    bench.b_rate = 1.0
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_b_to_record(dut):
+    """Each B reaches the MSHR unit as the record its write carried, whatever the
+    order of the B responses and whether the record index fits in the AWID."""
+    bench = await setup(dut)
+    bench.b_rate = 0.0
+    records = [95, 64, 0, 77, 31, 90, 65, 1]
+    for wrec in records:
+        assert bench.add_write(5, random_mask(bench), wrec=wrec)
+    await until(bench, lambda: len(bench.finished_writes) == len(records), 200, "the writes")
+    assert [fields["id"] for _, fields in bench.aw_seen] == list(range(len(records)))
+    bench.b_script.extend([6, 2, 7, 0, 4, 1, 5, 3])
+    await until(bench, lambda: len(bench.mem_b) == len(records), 50, "the B responses")
+    assert [wrec for wrec, _ in bench.mem_b] == [records[i] for i in (6, 2, 7, 0, 4, 1, 5, 3)], (
+        "mem_b records %s" % [wrec for wrec, _ in bench.mem_b])
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_id_pool_random(dut):
+    """Writes on all 96 records with slow, out-of-order B responses, so the IDs
+    run out again and again. Every placement is checked against the lowest
+    free ID and every B against its record."""
+    bench = await setup(dut)
+    bench.b_error_rate = 0.1
+    for _ in range(4):
+        bench.ready_rate = {name: random.choice([1.0, 0.5]) for name in ("ar", "aw", "w")}
+        bench.b_rate = random.choice([0.02, 0.1])
+        for _ in range(400):
+            partid = random.randrange(bench.partids)
+            if random.random() < 0.2:
+                bench.add_read(partid)
+            else:
+                bench.add_write(partid, random_mask(bench), urgent=random.random() < 0.2)
+            await FallingEdge(dut.clk)
+        await bench.drain(limit=60000)
+        bench.check()
+    used = {wrec for wrec, _ in bench.mem_b}
+    dut._log.info("%d writes, %d cycles waiting for an ID, %d records used", len(bench.write_takes),
+                  bench.id_waits, len(used))
+    assert bench.id_waits > 100, "the IDs never ran out"
+    assert max(used) >= NUM_IDS and len(used) > NUM_IDS

@@ -438,7 +438,7 @@ async def test_urgent_only_order(dut):
                     for cycle in regulated.write_takes[partid])
     assert grants == [(start, exempt), (start + 2, exempt), (start + 4, regulated_partid)], (
         "grants %s from cycle %d" % (grants, start))
-    sent = [fields["id"] for _, fields in bench.aw_seen[-3:]]
+    sent = bench.aw_records[-3:]
     assert len(bench.aw_seen) == 3 and sent == order, "AW carried %s, expected %s" % (sent, order)
     assert bench.unregulated_events == [exempt, exempt]
     assert model.token_writes[regulated_partid] == 1
