@@ -20,7 +20,8 @@ TOP_PARAMS := NUM_SLICES=$(call define_value,NUM_SLICES) \
 	SET_W=$(call define_value,SET_W) \
 	DATA_W=$(call define_value,DATA_W) \
 	PARTID_W=$(call define_value,PARTID_W) \
-	HAS_PCTL=$(call define_value,HAS_PCTL)
+	HAS_PCTL=$(call define_value,HAS_PCTL) \
+	NUM_WREC=$(call define_value,NUM_WREC)
 
 RTL_LIST := rtl/bll_rtl.f
 SVA_LIST := rtl/bll_sva.f
@@ -241,7 +242,7 @@ SYNTH_TOPS ?= bll_slice bll_regs $(if $(SYNTH_HAS_PCTL),bll_pctl)
 # slice. The 31-bit tag entry holds the tag and the owner PARTID exactly, so
 # SET_W must be PARTID_W + 6, and the monitors' sampled sets need SET_W of at
 # least 10.
-GATE_TOP_PARAMS := NUM_SLICES=1 SET_W=10 DATA_W=128 PARTID_W=4 HAS_PCTL=0
+GATE_TOP_PARAMS := NUM_SLICES=1 SET_W=10 DATA_W=128 PARTID_W=4 HAS_PCTL=0 NUM_WREC=64
 
 synth:
 	@set -e; \

@@ -22,7 +22,7 @@ TARGET_NAME = re.compile(r"^[a-z][a-z0-9_]*$")
 # The message of TargetMissed in dv/env/targets.py, the only failure that a
 # line of the known failures can waive
 TARGETS_MISSED = re.compile(r"^targets ([a-z0-9_,]+) missed: ")
-VARIANT_KEYS = ("NUM_SLICES", "SET_W", "DATA_W", "PARTID_W", "HAS_PCTL")
+VARIANT_KEYS = ("NUM_SLICES", "SET_W", "DATA_W", "PARTID_W", "HAS_PCTL", "NUM_WREC")
 
 BUILD_ARGS = [
     "--assert",

@@ -9,6 +9,7 @@ module bll_top_reset_tb;
   parameter integer DATA_W = 128;
   parameter integer PARTID_W = 4;
   parameter integer HAS_PCTL = 0;
+  parameter integer NUM_WREC = 64;
 
   localparam integer N = NUM_SLICES;
   localparam integer WORDS_BEAT = DATA_W / 64;

@@ -6,9 +6,9 @@
 // grant is registered, and its record arrives two cycles later and goes to AW
 // at once or waits in a small queue. Each write takes the lowest free write
 // ID when it is placed on AW and gives it back with its B, which is mapped
-// back to the record. W beats of a write follow its AW handshake, read row by
-// row from the writeback buffer into a small beat queue. R and B are always
-// taken.
+// back to the record. Its rows are read from the writeback buffer into a small
+// beat queue from the record on, so a write that waited for an ID has its
+// first W beat ready when AWVALID rises. R and B are always taken.
 module bll_egress #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
@@ -79,6 +79,7 @@ module bll_egress #(
     input  wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
     input  wire [    `BLL_LINE_W-1:0] mw_line,
     input  wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    output wire                       mw_id_free,
 
     // W data from the writeback buffer
     output wire                      wbb_rd_valid,
@@ -127,13 +128,12 @@ module bll_egress #(
   localparam integer ID_W = `BLL_MEM_ID_W;
   localparam [NUM_IDS-1:0] ONE_ID = {{(NUM_IDS - 1) {1'b0}}, 1'b1};
 
-  // Writes can wait in the AW queue from the record to the AW handshake, and
-  // then as jobs until their last row is read. Grants stop while JOB_DEPTH
-  // writes are anywhere from the take to the last row read.
+  // A write waits in the AW queue from its record to its AW handshake, and
+  // as a job from its record until its last row is read. Grants stop while
+  // either queue could be full once the writes already granted arrive.
   localparam integer AW_DEPTH = 4;
   localparam integer AW_COUNT_W = $clog2(AW_DEPTH + 1);
-  localparam integer AW_W = `BLL_WREC_IDX_W + `BLL_LINE_W + PARTID_W + 1 + `BLL_WBB_IDX_W +
-      `BLL_LINE_BYTES;
+  localparam integer AW_W = `BLL_WREC_IDX_W + `BLL_LINE_W + PARTID_W + 1;
   localparam integer JOB_DEPTH = 6;
   localparam integer JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam integer JOB_W = `BLL_WBB_IDX_W + `BLL_LINE_BYTES;
@@ -255,8 +255,7 @@ module bll_egress #(
   // Writes between the grant and their last row read, all from registers
   wire [2:0] write_in_flight = {2'd0, take_valid_reg} + {2'd0, record_valid_reg};
   wire aw_room = ({{(32 - AW_COUNT_W) {1'b0}}, aw_count} + {29'd0, write_in_flight}) < AW_DEPTH;
-  wire job_room = ({{(32 - JOB_COUNT_W) {1'b0}}, job_count} +
-      {{(32 - AW_COUNT_W) {1'b0}}, aw_count} + {29'd0, write_in_flight}) < JOB_DEPTH;
+  wire job_room = ({{(32 - JOB_COUNT_W) {1'b0}}, job_count} + {29'd0, write_in_flight}) < JOB_DEPTH;
   wire write_take = aw_room && job_room && (write_request != {NUM_PARTIDS{1'b0}});
 
   bll_rr_arb #(
@@ -297,12 +296,13 @@ module bll_egress #(
   // register, and a B only sets its free bit at the edge, so the B lookup
   // adds nothing to the AW path.
   reg [NUM_IDS-1:0] id_free_reg;
+  reg id_any_reg;
   reg aw_hold_reg;
   reg [ID_W-1:0] aw_hold_id_reg;
   reg [`BLL_WREC_IDX_W-1:0] id_wrec_reg[0:NUM_IDS-1];
 
   wire [NUM_IDS-1:0] id_lowest = id_free_reg & (~id_free_reg + ONE_ID);
-  wire id_any = |id_free_reg;
+  wire id_any = id_any_reg;
   reg [ID_W-1:0] id_pick;
 
   always @(*) begin : b_id_pick
@@ -320,9 +320,7 @@ module bll_egress #(
   // registered grant.
   wire queue_valid;
   wire [AW_W-1:0] queue_data;
-  wire [AW_W-1:0] record_data = {
-    mw_wrec, mw_line, record_partid_reg, record_urgent_reg, mw_wbb, mw_mask
-  };
+  wire [AW_W-1:0] record_data = {mw_wrec, mw_line, record_partid_reg, record_urgent_reg};
   wire aw_waiting = queue_valid || record_valid_reg;
   wire aw_id_ok = aw_hold_reg || id_any;
   wire aw_valid = aw_waiting && aw_id_ok;
@@ -331,8 +329,6 @@ module bll_egress #(
   wire [`BLL_WREC_IDX_W-1:0] aw_wrec;
   wire [`BLL_LINE_W-1:0] aw_line;
   wire [PARTID_W-1:0] aw_partid;
-  wire [`BLL_WBB_IDX_W-1:0] aw_wbb;
-  wire [`BLL_LINE_BYTES-1:0] aw_mask;
   wire aw_handshake = aw_valid && m_axi_awready;
   wire record_queued = record_valid_reg && (queue_valid || !aw_handshake);
 
@@ -356,7 +352,7 @@ module bll_egress #(
       .count(aw_count)
   );
 
-  assign {aw_wrec, aw_line, aw_partid, aw_urgent, aw_wbb, aw_mask} = aw_data;
+  assign {aw_wrec, aw_line, aw_partid, aw_urgent} = aw_data;
 
   // ID taken when the write is placed on AW
   // A write that is not taken at once keeps its ID in the hold register, so
@@ -365,16 +361,21 @@ module bll_egress #(
   wire [ID_W-1:0] aw_id = aw_hold_reg ? aw_hold_id_reg : id_pick;
   wire [NUM_IDS-1:0] id_placed = id_lowest & {NUM_IDS{aw_place}};
   wire [NUM_IDS-1:0] id_returned = (ONE_ID << m_axi_bid) & {NUM_IDS{m_axi_bvalid && m_axi_bready}};
+  wire [NUM_IDS-1:0] id_free_next = (id_free_reg & ~id_placed) | id_returned;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       id_free_reg <= {NUM_IDS{1'b1}};
+      id_any_reg <= 1'b1;
       aw_hold_reg <= 1'b0;
     end else begin
-      id_free_reg <= (id_free_reg & ~id_placed) | id_returned;
+      id_free_reg <= id_free_next;
+      id_any_reg <= |id_free_next;
       aw_hold_reg <= aw_valid && !m_axi_awready;
     end
   end
+
+  assign mw_id_free = id_any_reg;
 
   always @(posedge clk) begin : b_id_records
     integer index;
@@ -427,7 +428,7 @@ module bll_egress #(
   assign ev_unregulated_valid = unregulated_valid_reg;
   assign ev_unregulated_partid = writeback_partid_reg;
 
-  // Write jobs in AW order
+  // Write jobs in take order, from the record on
   wire job_valid;
   wire job_pop;
   wire [JOB_W-1:0] job_data;
@@ -447,9 +448,9 @@ module bll_egress #(
   ) u_job_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(aw_handshake),
+      .s_valid(record_valid_reg),
       .s_ready(job_ready),
-      .s_data({aw_wbb, aw_mask}),
+      .s_data({mw_wbb, mw_mask}),
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data(job_data),
@@ -497,10 +498,23 @@ module bll_egress #(
   end
 
   // W beats
+  // A beat may go once its write has been placed on AW. Writes placed and
+  // not yet through their last beat are counted, and with none the head beat
+  // belongs to the write being placed in this cycle, if any.
   wire w_valid;
   wire [W_BEAT_W-1:0] w_data;
   wire [`BLL_WBB_IDX_W-1:0] w_wbb;
-  wire w_handshake = w_valid && m_axi_wready;
+  reg [3:0] w_placed_reg;
+  wire w_open = (w_placed_reg != 4'd0) || aw_place;
+  wire w_handshake = w_valid && w_open && m_axi_wready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_placed_reg <= 4'd0;
+    end else begin
+      w_placed_reg <= w_placed_reg + {3'd0, aw_place} - {3'd0, w_handshake && m_axi_wlast};
+    end
+  end
 
   bll_fifo #(
       .DEPTH(BEAT_DEPTH),
@@ -512,13 +526,13 @@ module bll_egress #(
       .s_ready(beat_ready),
       .s_data({wbb_rd_data, fetch_strb_reg, wbb_rd_poison, fetch_last_reg, fetch_wbb_reg}),
       .m_valid(w_valid),
-      .m_ready(m_axi_wready),
+      .m_ready(m_axi_wready && w_open),
       .m_data(w_data),
       .count(beat_count)
   );
 
   assign {m_axi_wdata, m_axi_wstrb, m_axi_wuser, m_axi_wlast, w_wbb} = w_data;
-  assign m_axi_wvalid = w_valid;
+  assign m_axi_wvalid = w_valid && w_open;
 
   // Release the buffer entry after its last beat
   reg release_valid_reg;

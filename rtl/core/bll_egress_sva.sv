@@ -68,6 +68,7 @@ module bll_egress_sva #(
     input wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
     input wire [    `BLL_LINE_W-1:0] mw_line,
     input wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    input wire                       mw_id_free,
     input wire                       wbb_rd_valid,
     input wire [ `BLL_WBB_IDX_W-1:0] wbb_rd_idx,
     input wire [         BEAT_W-1:0] wbb_rd_beat,
@@ -119,6 +120,11 @@ module bll_egress_sva #(
   wire ar_handshake = m_axi_arvalid && m_axi_arready;
   wire aw_handshake = m_axi_awvalid && m_axi_awready;
   wire w_handshake = m_axi_wvalid && m_axi_wready;
+
+  // A write on AW since an earlier cycle keeps its place, and otherwise a
+  // write with AWVALID is placed in this cycle
+  logic aw_continues_reg;
+  wire aw_placed = m_axi_awvalid && !aw_continues_reg;
 
   // Payloads held until taken
   a_ar_held :
@@ -241,7 +247,7 @@ module bll_egress_sva #(
 
   logic [COUNT_W-1:0] ar_owed_reg;
   logic [COUNT_W-1:0] aw_owed_reg;
-  logic [COUNT_W-1:0] w_owed_reg;
+  logic [COUNT_W-1:0] w_placed_reg;
   logic [COUNT_W-1:0] release_owed_reg;
   logic [ BEAT_W-1:0] w_beat_reg;
 
@@ -249,13 +255,13 @@ module bll_egress_sva #(
     if (!rst_n) begin
       ar_owed_reg <= '0;
       aw_owed_reg <= '0;
-      w_owed_reg <= '0;
+      w_placed_reg <= '0;
       release_owed_reg <= '0;
       w_beat_reg <= '0;
     end else begin
       ar_owed_reg <= ar_owed_reg + COUNT_W'(mr_take) - COUNT_W'(ar_handshake);
       aw_owed_reg <= aw_owed_reg + COUNT_W'(mw_take) - COUNT_W'(aw_handshake);
-      w_owed_reg <= w_owed_reg + COUNT_W'(aw_handshake) - COUNT_W'(w_handshake && m_axi_wlast);
+      w_placed_reg <= w_placed_reg + COUNT_W'(aw_placed) - COUNT_W'(w_handshake && m_axi_wlast);
       release_owed_reg <= release_owed_reg + COUNT_W'(w_handshake && m_axi_wlast) -
           COUNT_W'(wbb_release_valid);
       if (w_handshake) w_beat_reg <= m_axi_wlast ? '0 : w_beat_reg + 1'b1;
@@ -268,12 +274,11 @@ module bll_egress_sva #(
 
   // Write IDs as memory sees them. An ID is outstanding from its AW
   // handshake to its B handshake. A write on AW since an earlier cycle keeps
-  // its ID, and a new one takes the lowest ID that is not outstanding.
+  // its ID, and a placed one takes the lowest ID that is not outstanding.
   localparam integer NUM_IDS = 1 << `BLL_MEM_ID_W;
   localparam integer RING = 16;
 
   logic [NUM_IDS-1:0] id_out_reg;
-  logic aw_continues_reg;
   logic [`BLL_WREC_IDX_W-1:0] id_record_reg[0:NUM_IDS-1];
   logic [`BLL_WREC_IDX_W-1:0] ring_reg[0:RING-1];
   logic [3:0] ring_write_reg;
@@ -281,7 +286,12 @@ module bll_egress_sva #(
   logic [4:0] ring_count_reg;
   logic [`BLL_MEM_ID_W:0] id_lowest;
 
+  localparam integer NUM_RECORDS = 1 << `BLL_WREC_IDX_W;
+
+  logic [NUM_RECORDS-1:0] record_out_reg;
+
   wire b_handshake = m_axi_bvalid && m_axi_bready;
+  wire [NUM_IDS-1:0] id_held = aw_continues_reg ? NUM_IDS'(1) << m_axi_awid : '0;
   wire id_open = aw_continues_reg || !(&id_out_reg);
   wire [`BLL_WREC_IDX_W-1:0] aw_record = (ring_count_reg == 0) ? mw_wrec : ring_reg[ring_read_reg];
   wire [`BLL_WREC_IDX_W-1:0] b_record = id_record_reg[m_axi_bid];
@@ -296,16 +306,21 @@ module bll_egress_sva #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_out_reg <= '0;
+      record_out_reg <= '0;
       aw_continues_reg <= 1'b0;
       ring_write_reg <= '0;
       ring_read_reg <= '0;
       ring_count_reg <= '0;
     end else begin
       aw_continues_reg <= m_axi_awvalid && !m_axi_awready;
-      if (b_handshake) id_out_reg[m_axi_bid] <= 1'b0;
+      if (b_handshake) begin
+        id_out_reg[m_axi_bid] <= 1'b0;
+        record_out_reg[b_record] <= 1'b0;
+      end
       if (aw_handshake) begin
         id_out_reg[m_axi_awid] <= 1'b1;
         id_record_reg[m_axi_awid] <= aw_record;
+        record_out_reg[aw_record] <= 1'b1;
       end
       if (record_valid_reg) begin
         ring_reg[ring_write_reg] <= mw_wrec;
@@ -341,13 +356,27 @@ module bll_egress_sva #(
   a_b_outstanding :
   assert property (@(posedge clk) disable iff (!checking) b_handshake |-> id_out_reg[m_axi_bid]);
 
+  // A record goes out on one ID at a time and is answered once, by the B of
+  // that ID
+  a_record_sent_once :
+  assert property (@(posedge clk) disable iff (!checking) aw_handshake |-> !record_out_reg[aw_record]);
+
+  a_record_answered_once :
+  assert property (@(posedge clk) disable iff (!checking) b_handshake |-> record_out_reg[b_record]);
+
+  a_id_free_flag :
+  assert property (@(posedge clk) disable iff (!checking)
+      mw_id_free == ((~id_out_reg & ~id_held) != '0));
+
   a_record_ring :
   assert property (@(posedge clk) disable iff (!checking)
       ring_count_reg <= 5'(RING) && (!aw_handshake || ring_count_reg != 0 || record_valid_reg));
 
   // W beats only after their AW handshake, in order, WLAST on the last
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!checking) m_axi_wvalid |-> w_owed_reg != '0);
+  // W beats of a write only from the cycle its AWVALID rises
+  a_w_after_awvalid :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_wvalid |-> w_placed_reg != '0 || aw_placed);
 
   a_wlast_position :
   assert property (@(posedge clk) disable iff (!checking)
@@ -378,7 +407,7 @@ module bll_egress_sva #(
   assert property (@(posedge clk) disable iff (!checking) record_valid_reg |-> aw_ready);
 
   a_job_room :
-  assert property (@(posedge clk) disable iff (!checking) aw_handshake |-> job_ready);
+  assert property (@(posedge clk) disable iff (!checking) record_valid_reg |-> job_ready);
 
   a_beat_room :
   assert property (@(posedge clk) disable iff (!checking) fetch_valid_reg |-> beat_ready);
@@ -473,6 +502,7 @@ bind bll_egress bll_egress_sva #(
     .mw_wbb(mw_wbb),
     .mw_line(mw_line),
     .mw_mask(mw_mask),
+    .mw_id_free(mw_id_free),
     .wbb_rd_valid(wbb_rd_valid),
     .wbb_rd_idx(wbb_rd_idx),
     .wbb_rd_beat(wbb_rd_beat),

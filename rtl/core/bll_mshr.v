@@ -8,6 +8,7 @@
 module bll_mshr #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
+    parameter integer NUM_WREC    = `BLL_SRV_NUM_WREC,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
@@ -116,6 +117,7 @@ module bll_mshr #(
     output wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
     output wire [    `BLL_LINE_W-1:0] mw_line,
     output wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    input  wire                       mw_id_free,
 
     // W data read port for the egress (data one cycle later)
     input  wire                      wbb_rd_valid,
@@ -424,6 +426,7 @@ module bll_mshr #(
   bll_mshr_wbb #(
       .DATA_W(DATA_W),
       .PARTID_W(PARTID_W),
+      .NUM_WREC(NUM_WREC),
       .NUM_PARTIDS(NUM_PARTIDS),
       .BEATS(BEATS),
       .BEAT_W(BEAT_W),
@@ -481,6 +484,7 @@ module bll_mshr #(
       .mw_wbb(mw_wbb),
       .mw_line(mw_line),
       .mw_mask(mw_mask),
+      .mw_id_free(mw_id_free),
       .wbb_rd_valid(wbb_rd_valid),
       .wbb_rd_idx(wbb_rd_idx),
       .wbb_rd_beat(wbb_rd_beat),

@@ -4,6 +4,7 @@
 module bll_mshr_sva #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
+    parameter integer NUM_WREC    = `BLL_SRV_NUM_WREC,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1
@@ -77,8 +78,8 @@ module bll_mshr_sva #(
     input wire [                         11:0] unused_total,
     input wire                                 scanning,
     input wire [            NUM_PARTIDS*7-1:0] prior_cap,
-    input wire [                          1:0] rec_state          [0:`BLL_NUM_WREC-1],
-    input wire [              `BLL_LINE_W-1:0] rec_line           [0:`BLL_NUM_WREC-1],
+    input wire [                          1:0] rec_state          [0:NUM_WREC-1],
+    input wire [              `BLL_LINE_W-1:0] rec_line           [0:NUM_WREC-1],
     input wire [             `BLL_NUM_WBB-1:0] wbb_busy,
     input wire [             `BLL_NUM_WBB-1:0] wbb_released,
     input wire [             `BLL_NUM_WBB-1:0] pinned,
@@ -93,11 +94,14 @@ module bll_mshr_sva #(
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
   localparam integer NumFq = `BLL_NUM_FQ;
-  localparam integer NumWrec = `BLL_NUM_WREC;
+  localparam integer NumWrec = NUM_WREC;
+  localparam integer WrecW = $clog2(NUM_WREC);
   localparam [2:0] MshrFree = 3'd0;
   localparam [2:0] MshrIssued = 3'd2;
   localparam [1:0] RecFree = 2'd0;
   localparam [1:0] RecSent = 2'd3;
+
+  wire [WrecW-1:0] b_rec = mem_b_wrec[WrecW-1:0];
 
   wire alloc_read = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
   wire alloc_line = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
@@ -296,7 +300,7 @@ module bll_mshr_sva #(
   a_mr_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mr_take |-> mshr_busy[mr_mshr]);
   a_b_for_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[mem_b_wrec] == RecSent));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[b_rec] == RecSent));
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       wbb_release_valid |-> wbb_busy[wbb_release_idx] && !wbb_released[wbb_release_idx]);
@@ -311,8 +315,10 @@ module bll_mshr_sva #(
   a_entries_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (credit_grant && new_record_from_mop) |-> (credit_wbb != new_wbb));
+  a_b_record_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> 32'(mem_b_wrec) < NUM_WREC);
   a_record_freed_once :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[mem_b_wrec] != RecFree));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_b_valid |-> (rec_state[b_rec] != RecFree));
 
   // Valid/ready channels hold their payload
   a_fq_req_stable :
@@ -341,6 +347,7 @@ endmodule
 bind bll_mshr bll_mshr_sva #(
     .DATA_W(DATA_W),
     .PARTID_W(PARTID_W),
+    .NUM_WREC(NUM_WREC),
     .NUM_PARTIDS(NUM_PARTIDS),
     .BEATS(BEATS),
     .BEAT_W(BEAT_W)

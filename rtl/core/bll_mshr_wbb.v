@@ -1,6 +1,6 @@
 `include "bll_defs.vh"
 
-// The 32-entry writeback buffer and the 64 write records. A buffer entry holds
+// The 32-entry writeback buffer and the write records (96 in srv, 64 in edge). A buffer entry holds
 // line data until the egress releases it after the last W beat, and its record
 // holds the line address until memory's B. Records of one line go to memory in
 // allocation order, and a miss waits on every record of its line that was valid
@@ -8,6 +8,7 @@
 module bll_mshr_wbb #(
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
+    parameter integer NUM_WREC    = `BLL_SRV_NUM_WREC,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
@@ -79,6 +80,7 @@ module bll_mshr_wbb #(
     output wire [ `BLL_WBB_IDX_W-1:0] mw_wbb,
     output wire [    `BLL_LINE_W-1:0] mw_line,
     output wire [`BLL_LINE_BYTES-1:0] mw_mask,
+    input  wire                       mw_id_free,
     input  wire                       wbb_rd_valid,
     input  wire [ `BLL_WBB_IDX_W-1:0] wbb_rd_idx,
     input  wire [         BEAT_W-1:0] wbb_rd_beat,
@@ -116,10 +118,11 @@ module bll_mshr_wbb #(
 );
 
   localparam integer NumWbb = `BLL_NUM_WBB;
-  localparam integer NumWrec = `BLL_NUM_WREC;
+  localparam integer NumWrec = NUM_WREC;
   localparam integer NumMshr = `BLL_NUM_MSHR;
   localparam integer WbbW = `BLL_WBB_IDX_W;
-  localparam integer WrecW = `BLL_WREC_IDX_W;
+  localparam integer WrecW = $clog2(NUM_WREC);
+  localparam integer WrecPortW = `BLL_WREC_IDX_W;
   localparam integer MshrW = `BLL_MSHR_IDX_W;
   localparam integer LineW = `BLL_LINE_W;
   localparam integer LineBytes = `BLL_LINE_BYTES;
@@ -182,6 +185,19 @@ module bll_mshr_wbb #(
       end
     end
   endfunction
+
+  // Record indices between the units are `BLL_WREC_IDX_W bits wide, and
+  // only the low bits that the record count needs are used here
+  function automatic [WrecPortW-1:0] to_port;
+    input [WrecW-1:0] index;
+    begin
+      to_port = {WrecPortW{1'b0}};
+      to_port[WrecW-1:0] = index;
+    end
+  endfunction
+
+  wire [WrecW-1:0] conv_rec = conv_wrec[WrecW-1:0];
+  wire [WrecW-1:0] b_rec = mem_b_wrec[WrecW-1:0];
 
   localparam [NumWbb-1:0] OneWbb = {{(NumWbb - 1) {1'b0}}, 1'b1};
   localparam [NumWrec-1:0] OneWrec = {{(NumWrec - 1) {1'b0}}, 1'b1};
@@ -265,6 +281,10 @@ module bll_mshr_wbb #(
   reg [WbbW-1:0] cam_wbb_reg;
 
   wire wbb_full = &wbb_busy_reg;
+
+  // A full buffer waives tokens only while the egress has a write ID free.
+  // Writes that wait for IDs would not drain it any faster without tokens.
+  wire full_urgent = wbb_full && mw_id_free;
   wire release_now = wbb_release_valid;
 
   // Operation keys for the T4 record CAM
@@ -287,7 +307,7 @@ module bll_mshr_wbb #(
     for (index = 0; index < NumWrec; index = index + 1) begin
       rec_free_vec[index] = (rec_state_reg[index] == RecFree);
       rec_live_vec[index] = rec_state_reg[index][1];
-      rec_b_vec[index] = mem_b_valid && (mem_b_wrec == index[WrecW-1:0]);
+      rec_b_vec[index] = mem_b_valid && (b_rec == index[WrecW-1:0]);
       cam_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == cam_line);
       line_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
@@ -300,7 +320,7 @@ module bll_mshr_wbb #(
           && (rec_line_reg[index] == conv_line);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
           && wbb_ready_reg[rec_wbb_reg[index]];
-      urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || wbb_full ||
+      urgent_vec[index] = send_vec[index] && (rec_link_reg[index] || full_urgent ||
           rec_exempt_reg[index] || rec_wait_reg[index]);
     end
 
@@ -394,7 +414,7 @@ module bll_mshr_wbb #(
     end
   end
 
-  assign mw_wrec = out_wrec_reg;
+  assign mw_wrec = to_port(out_wrec_reg);
   assign mw_wbb  = out_wbb_reg;
   assign mw_line = out_line_reg;
   assign mw_mask = out_mask_reg;
@@ -457,10 +477,11 @@ module bll_mshr_wbb #(
   wire grant_rec_valid = new_record_from_mop ? rec_second_valid_reg : rec_first_valid_reg;
   assign credit_grant = credit_req && grant_wbb_valid && grant_rec_valid;
   assign credit_wbb   = new_record_from_mop ? wbb_second_reg : wbb_first_reg;
-  assign credit_wrec  = new_record_from_mop ? rec_second_reg : rec_first_reg;
+  wire [WrecW-1:0] credit_rec = new_record_from_mop ? rec_second_reg : rec_first_reg;
+  assign credit_wrec = to_port(credit_rec);
 
   wire [WbbW-1:0] new_wbb = evict_valid ? mop_wbb : wbb_first_reg;
-  wire [WrecW-1:0] new_rec = new_record_from_mop ? rec_first_reg : conv_wrec;
+  wire [WrecW-1:0] new_rec = new_record_from_mop ? rec_first_reg : conv_rec;
   wire new_record = new_record_from_mop || new_record_from_conv;
   wire credit_return = conv_valid && (conv_kind == ConvReturn);
 
@@ -539,7 +560,7 @@ module bll_mshr_wbb #(
       | ({(2 * WrecW + 2) {take_none}} & rec_picks_none);
 
   wire [2*WbbW+1:0] wbb_picks_next = add_wbb(wbb_picks, credit_return, conv_wbb);
-  wire [2*WrecW+1:0] rec_picks_next = add_wrec(rec_picks, credit_return, conv_wrec);
+  wire [2*WrecW+1:0] rec_picks_next = add_wrec(rec_picks, credit_return, conv_rec);
   wire [WbbW:0] wbb_first_next = wbb_picks_next[WbbW:0];
   wire [WbbW:0] wbb_second_next = wbb_picks_next[2*WbbW+1:WbbW+1];
   wire [WrecW:0] rec_first_next = rec_picks_next[WrecW:0];
@@ -587,7 +608,7 @@ module bll_mshr_wbb #(
       rec_superseded_reg <= {NumWrec{1'b0}};
     end else begin
       for (index = 0; index < NumWrec; index = index + 1) begin
-        if (rec_waits_reg[index] && mem_b_valid && (rec_older_reg[index] == mem_b_wrec)) begin
+        if (rec_waits_reg[index] && mem_b_valid && (rec_older_reg[index] == b_rec)) begin
           rec_waits_reg[index] <= 1'b0;
         end
         if (link_read && line_match_vec[index]) begin
@@ -601,21 +622,21 @@ module bll_mshr_wbb #(
         rec_state_reg[take_index] <= RecSent;
       end
       if (mem_b_valid) begin
-        rec_state_reg[mem_b_wrec] <= RecFree;
-        rec_link_reg[mem_b_wrec]  <= 1'b0;
+        rec_state_reg[b_rec] <= RecFree;
+        rec_link_reg[b_rec]  <= 1'b0;
       end
       if (release_now && (rec_wbb_reg[wbb_rec_reg[wbb_release_idx]] == wbb_release_idx)) begin
         rec_has_data_reg[wbb_rec_reg[wbb_release_idx]] <= 1'b0;
       end
       if (credit_grant) begin
-        rec_state_reg[credit_wrec] <= RecReserved;
-        rec_link_reg[credit_wrec] <= 1'b0;
-        rec_waits_reg[credit_wrec] <= 1'b0;
-        rec_superseded_reg[credit_wrec] <= 1'b0;
-        rec_has_data_reg[credit_wrec] <= 1'b0;
+        rec_state_reg[credit_rec] <= RecReserved;
+        rec_link_reg[credit_rec] <= 1'b0;
+        rec_waits_reg[credit_rec] <= 1'b0;
+        rec_superseded_reg[credit_rec] <= 1'b0;
+        rec_has_data_reg[credit_rec] <= 1'b0;
       end
       if (credit_return) begin
-        rec_state_reg[conv_wrec] <= RecFree;
+        rec_state_reg[conv_rec] <= RecFree;
       end
       if (new_record) begin
         rec_state_reg[new_rec] <= RecLive;
@@ -646,7 +667,7 @@ module bll_mshr_wbb #(
       rec_wbb_reg[new_rec] <= new_wbb;
     end
     if (credit_grant) begin
-      rec_wbb_reg[credit_wrec] <= credit_wbb;
+      rec_wbb_reg[credit_rec] <= credit_wbb;
     end
   end
 
@@ -704,7 +725,7 @@ module bll_mshr_wbb #(
     end
     if (new_record_from_conv) begin
       wbb_mask_reg[conv_wbb] <= (conv_kind == ConvMerged) ? conv_mask : {LineBytes{1'b1}};
-      wbb_rec_reg[conv_wbb]  <= conv_wrec;
+      wbb_rec_reg[conv_wbb]  <= conv_rec;
     end
   end
 
@@ -763,7 +784,7 @@ module bll_mshr_wbb #(
   always @(*) begin
     rec_wait_next = rec_wait_now & ~rec_b_vec;
     if (conv_tracked && new_record_from_conv) begin
-      rec_wait_next[conv_wrec] = 1'b1;
+      rec_wait_next[conv_rec] = 1'b1;
     end
   end
 
@@ -779,7 +800,7 @@ module bll_mshr_wbb #(
 
   // Memory B errors
   assign b_err_valid = mem_b_valid && mem_b_err;
-  assign b_err_line = rec_line_reg[mem_b_wrec];
-  assign b_err_partid = rec_partid_reg[mem_b_wrec];
+  assign b_err_line = rec_line_reg[b_rec];
+  assign b_err_partid = rec_partid_reg[b_rec];
 
 endmodule

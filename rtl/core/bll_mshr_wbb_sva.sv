@@ -1,7 +1,10 @@
 `include "bll_defs.vh"
 
 // Write take, blocked-vector and free-pick checks for bll_mshr_wbb
-module bll_mshr_wbb_sva (
+module bll_mshr_wbb_sva #(
+    parameter integer NUM_WREC = `BLL_SRV_NUM_WREC,
+    parameter integer WREC_W   = $clog2(NUM_WREC)
+) (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       evict_valid,
@@ -13,20 +16,26 @@ module bll_mshr_wbb_sva (
     input wire [`BLL_WREC_IDX_W-1:0] conv_wrec,
     input wire [   `BLL_NUM_WBB-1:0] wbb_busy,
     input wire [   `BLL_NUM_WBB-1:0] wbb_free_now,
-    input wire [  `BLL_NUM_WREC-1:0] rec_free,
+    input wire [  NUM_WREC-1:0] rec_free,
     input wire [   `BLL_WBB_IDX_W:0] wbb_first,
     input wire [   `BLL_WBB_IDX_W:0] wbb_second,
-    input wire [  `BLL_WREC_IDX_W:0] rec_first,
-    input wire [  `BLL_WREC_IDX_W:0] rec_second,
-    input wire [  `BLL_NUM_WREC-1:0] op_young,
+    input wire [          WREC_W:0] rec_first,
+    input wire [          WREC_W:0] rec_second,
+    input wire [  NUM_WREC-1:0] op_young,
     input wire                       mw_take,
     input wire                       take_any_valid,
-    input wire [  `BLL_NUM_WREC-1:0] send_now,
-    input wire [`BLL_WREC_IDX_W-1:0] take_index,
+    input wire [  NUM_WREC-1:0] send_now,
+    input wire [        WREC_W-1:0] take_index,
     input wire [  `BLL_NUM_MSHR-1:0] mshr_blocked,
-    input wire [                1:0] rec_state     [0:`BLL_NUM_WREC-1],
-    input wire [  `BLL_NUM_WREC-1:0] rec_link,
-    input wire [`BLL_MSHR_IDX_W-1:0] rec_link_mshr [0:`BLL_NUM_WREC-1]
+    input wire [                1:0] rec_state     [0:NUM_WREC-1],
+    input wire [  NUM_WREC-1:0] rec_link,
+    input wire [`BLL_MSHR_IDX_W-1:0] rec_link_mshr [0:NUM_WREC-1],
+    input wire                       mem_b_valid,
+    input wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec,
+    input wire                       credit_grant,
+    input wire [`BLL_WREC_IDX_W-1:0] credit_wrec,
+    input wire                       new_record,
+    input wire [        WREC_W-1:0] new_rec
 );
 
   wire checking = rst_n && ($time != 0);
@@ -36,7 +45,7 @@ module bll_mshr_wbb_sva (
 
   always_comb begin
     blocked_now = '0;
-    for (int index = 0; index < `BLL_NUM_WREC; index++) begin
+    for (int index = 0; index < NUM_WREC; index++) begin
       if (rec_state[index][1] && rec_link[index]) begin
         blocked_now[rec_link_mshr[index]] = 1'b1;
       end
@@ -62,11 +71,11 @@ module bll_mshr_wbb_sva (
 
   a_return_held :
   assert property (@(posedge clk) disable iff (!checking)
-      credit_return |-> (rec_state[conv_wrec] == 2'd1) && wbb_busy[conv_wbb] && !wbb_free_now[conv_wbb]);
+      credit_return |-> (32'(conv_wrec) < NUM_WREC) && (rec_state[conv_wrec[WREC_W-1:0]] == 2'd1) && wbb_busy[conv_wbb] && !wbb_free_now[conv_wbb]);
 
   // Registered picks are the two lowest free entries and records
   logic [ `BLL_WBB_IDX_W:0] wbb_low[0:1];
-  logic [`BLL_WREC_IDX_W:0] rec_low[0:1];
+  logic [WREC_W:0] rec_low[0:1];
 
   always_comb begin
     wbb_low[0] = '0;
@@ -79,10 +88,10 @@ module bll_mshr_wbb_sva (
     end
     rec_low[0] = '0;
     rec_low[1] = '0;
-    for (int index = `BLL_NUM_WREC - 1; index >= 0; index--) begin
+    for (int index = NUM_WREC - 1; index >= 0; index--) begin
       if (rec_free[index]) begin
         rec_low[1] = rec_low[0];
-        rec_low[0] = {1'b1, index[`BLL_WREC_IDX_W-1:0]};
+        rec_low[0] = {1'b1, index[WREC_W-1:0]};
       end
     end
   end
@@ -101,6 +110,17 @@ module bll_mshr_wbb_sva (
   a_one_young :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(op_young));
 
+  // Record indices stay below the record count, which need not be a power
+  // of two
+  a_b_record_exists :
+  assert property (@(posedge clk) disable iff (!checking) mem_b_valid |-> 32'(mem_b_wrec) < NUM_WREC);
+
+  a_credit_record_exists :
+  assert property (@(posedge clk) disable iff (!checking) credit_grant |-> 32'(credit_wrec) < NUM_WREC);
+
+  a_new_record_exists :
+  assert property (@(posedge clk) disable iff (!checking) new_record |-> 32'(new_rec) < NUM_WREC);
+
   // A read link matches on the operation line alone
   a_link_mop_key :
   assert property (@(posedge clk) disable iff (!checking)
@@ -108,7 +128,9 @@ module bll_mshr_wbb_sva (
 
 endmodule
 
-bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
+bind bll_mshr_wbb bll_mshr_wbb_sva #(
+    .NUM_WREC(NUM_WREC)
+) u_bll_mshr_wbb_sva (
     .clk(clk),
     .rst_n(rst_n),
     .evict_valid(evict_valid),
@@ -127,11 +149,17 @@ bind bll_mshr_wbb bll_mshr_wbb_sva u_bll_mshr_wbb_sva (
     .rec_second({rec_second_valid_reg, rec_second_reg}),
     .op_young(op_young_vec),
     .mw_take(mw_take),
-    .take_any_valid(take_any[`BLL_WREC_IDX_W]),
+    .take_any_valid(take_any[WrecW]),
     .send_now(send_vec),
     .take_index(take_index),
     .mshr_blocked(mshr_blocked),
     .rec_state(rec_state_reg),
     .rec_link(rec_link_reg),
-    .rec_link_mshr(rec_link_mshr_reg)
+    .rec_link_mshr(rec_link_mshr_reg),
+    .mem_b_valid(mem_b_valid),
+    .mem_b_wrec(mem_b_wrec),
+    .credit_grant(credit_grant),
+    .credit_wrec(credit_wrec),
+    .new_record(new_record),
+    .new_rec(new_rec)
 );

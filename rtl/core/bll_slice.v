@@ -7,6 +7,7 @@ module bll_slice #(
     parameter integer SET_W       = 11,
     parameter integer DATA_W      = 256,
     parameter integer PARTID_W    = 5,
+    parameter integer NUM_WREC    = `BLL_SRV_NUM_WREC,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = `BLL_LINE_BITS / DATA_W,
     parameter integer BEAT_W      = (BEATS > 2) ? 2 : 1,
@@ -334,6 +335,7 @@ module bll_slice #(
   wire [          NUM_PARTIDS-1:0] q_above_ceiling;
   wire [          `BLL_LINE_W-1:0] mw_line;
   wire [      `BLL_LINE_BYTES-1:0] mw_mask;
+  wire                             mw_id_free;
   wire [          NUM_PARTIDS-1:0] mw_pending;
   wire                             mw_take;
   wire [             PARTID_W-1:0] mw_take_partid;
@@ -815,7 +817,8 @@ module bll_slice #(
 
   bll_mshr #(
       .DATA_W  (DATA_W),
-      .PARTID_W(PARTID_W)
+      .PARTID_W(PARTID_W),
+      .NUM_WREC(NUM_WREC)
   ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
@@ -897,6 +900,7 @@ module bll_slice #(
       .mw_wbb(mw_wbb),
       .mw_line(mw_line),
       .mw_mask(mw_mask),
+      .mw_id_free(mw_id_free),
       .wbb_rd_valid(wbb_rd_valid),
       .wbb_rd_idx(wbb_rd_idx),
       .wbb_rd_beat(wbb_rd_beat),
@@ -1048,6 +1052,7 @@ module bll_slice #(
       .mw_wbb(mw_wbb),
       .mw_line(mw_line),
       .mw_mask(mw_mask),
+      .mw_id_free(mw_id_free),
       .wbb_rd_valid(wbb_rd_valid),
       .wbb_rd_idx(wbb_rd_idx),
       .wbb_rd_beat(wbb_rd_beat),

@@ -2,13 +2,14 @@
 
 // Banihal-LLC top level: NUM_SLICES cache slices, the register block and,
 // in srv, the partition controller.
-// The variant is chosen by the parameters (srv 8/11/256/5/1, edge 4/10/128/4/0).
+// The variant is chosen by the parameters (srv 8/11/256/5/1/96, edge 4/10/128/4/0/64).
 module bll_top #(
     parameter integer NUM_SLICES = `BLL_SRV_NUM_SLICES,
     parameter integer SET_W      = `BLL_SRV_SET_W,
     parameter integer DATA_W     = `BLL_SRV_DATA_W,
     parameter integer PARTID_W   = `BLL_SRV_PARTID_W,
     parameter integer HAS_PCTL   = `BLL_SRV_HAS_PCTL,
+    parameter integer NUM_WREC   = `BLL_SRV_NUM_WREC,
     parameter integer WORDS_BEAT = DATA_W / 64
 ) (
     input wire clk,
@@ -192,7 +193,8 @@ module bll_top #(
           .NUM_SLICES(NUM_SLICES),
           .SET_W(SET_W),
           .DATA_W(DATA_W),
-          .PARTID_W(PARTID_W)
+          .PARTID_W(PARTID_W),
+          .NUM_WREC(NUM_WREC)
       ) u_slice (
           .clk(clk),
           .rst_n(rst_n),

@@ -21,12 +21,14 @@
 `define BLL_SRV_DATA_W      256
 `define BLL_SRV_PARTID_W    5
 `define BLL_SRV_HAS_PCTL    1
+`define BLL_SRV_NUM_WREC    96
 
 `define BLL_EDGE_NUM_SLICES 4
 `define BLL_EDGE_SET_W      10
 `define BLL_EDGE_DATA_W     128
 `define BLL_EDGE_PARTID_W   4
 `define BLL_EDGE_HAS_PCTL   0
+`define BLL_EDGE_NUM_WREC   64
 
 // Port widths
 `define BLL_AXI_ID_W        8
@@ -51,7 +53,6 @@
 `define BLL_TARGET_IDX_W    3
 `define BLL_NUM_WBB         32
 `define BLL_WBB_IDX_W       5
-`define BLL_NUM_WREC        96
 `define BLL_WREC_IDX_W      7
 `define BLL_NUM_WBUF        32
 `define BLL_WBUF_IDX_W      5

@@ -62,6 +62,7 @@ class Bench:
         self.b_ident = None
         self.b_log = []
         self.w_count = 0
+        self.answerable = 0
         self.wbb_request = None
         self.r_driven = None
         self.b_driven = None
@@ -81,7 +82,7 @@ class Bench:
 
         # Regulator settings as the active PART_CFG gives them. With
         # urgent_when_full every waiting write is urgent while all writeback
-        # entries are held, as the MSHR unit marks them.
+        # entries are held and a write ID is free, as the MSHR unit marks them.
         self.fill_bw = [RESET_BW] * self.partids
         self.wb_bw = [RESET_BW] * self.partids
         self.urgent_when_full = False
@@ -158,7 +159,7 @@ class Bench:
                     pending |= 1 << partid
                     if self.writes[partid][0][4]:
                         urgent |= 1 << partid
-            if self.urgent_when_full and not self.free_wbb:
+            if self.urgent_when_full and not self.free_wbb and int(dut.mw_id_free.value):
                 urgent = pending
             dut.mw_pending.value = pending
             dut.mw_urgent.value = urgent
@@ -335,8 +336,11 @@ class Bench:
                     int(dut.m_axi_wuser.value), bool(int(dut.m_axi_wlast.value)))
             self.w_seen.append(beat)
             if beat[4]:
-                self.finished_writes.append(self.aw_seen[self.w_count][1]["id"])
                 self.w_count += 1
+        # Memory answers a write once it has both its AW and its last W beat
+        while self.answerable < min(len(self.aw_seen), self.w_count):
+            self.finished_writes.append(self.aw_seen[self.answerable][1]["id"])
+            self.answerable += 1
         self.wbb_request = None
         if int(dut.wbb_rd_valid.value):
             self.wbb_request = (int(dut.wbb_rd_idx.value), int(dut.wbb_rd_beat.value))
@@ -413,8 +417,10 @@ class Bench:
             partid, wrec, wbb, line, mask, _, rows = take
             request(fields, fields["id"], line, partid)
             beats = self.w_seen[index * self.beats:(index + 1) * self.beats]
+            placed = self.aw_placed[index][0]
             for beat_index, (w_cycle, data, strb, user, last) in enumerate(beats):
-                assert w_cycle > aw_cycle, "W beat before its AW handshake"
+                assert w_cycle >= placed, "W beat of write %d in cycle %d, before its AWVALID in cycle %d" % (
+                    index, w_cycle, placed)
                 row_data, poison = rows[beat_index]
                 assert data == row_data, "W data of write %d beat %d" % (index, beat_index)
                 assert strb == (mask >> (beat_index * self.strb_w)) & ((1 << self.strb_w) - 1)

@@ -127,7 +127,8 @@ def keep_writing(bench, partid, total):
 @cocotb.test()
 async def test_id_pool_order(dut):
     """Lowest free ID at placement, a write held on AW while no ID is free, its
-    ID kept under a low AWREADY, and an ID used again in the cycle after its B."""
+    ID kept under a low AWREADY, and an ID used again in the cycle after its B
+    by a write whose first W beat goes in that same cycle."""
     bench = await setup(dut)
     bench.b_rate = 0.0
     keep_writing(bench, 2, NUM_IDS + 3)
@@ -145,8 +146,12 @@ async def test_id_pool_order(dut):
     bench.ready_rate["aw"] = 0.0
     bench.b_script.append(40)
     await until(bench, lambda: bench.aw_placed and bench.aw_placed[-1][1] == 40, 50, "placement on ID 40")
-    assert bench.aw_placed[-1][0] == bench.b_log[-1][0] + 1, "placed in cycle %d after B in cycle %d" % (
-        bench.aw_placed[-1][0], bench.b_log[-1][0])
+    placed = bench.aw_placed[-1][0]
+    assert placed == bench.b_log[-1][0] + 1, "placed in cycle %d after B in cycle %d" % (
+        placed, bench.b_log[-1][0])
+    await FallingEdge(dut.clk)
+    assert bench.w_seen[NUM_IDS * bench.beats][0] == placed, "first W beat in cycle %d, AWVALID in %d" % (
+        bench.w_seen[NUM_IDS * bench.beats][0], placed)
     bench.b_script.append(12)
     await until(bench, lambda: not bench.b_script, 50, "B of ID 12")
     for _ in range(5):
@@ -163,6 +168,8 @@ async def test_id_pool_order(dut):
     bench.b_script.append(50)
     await until(bench, lambda: len(bench.aw_seen) == NUM_IDS + 3, 20, "the last AW handshake")
     assert bench.aw_seen[-1][1]["id"] == 50 and bench.aw_seen[-1][0] == bench.b_log[-1][0] + 1
+    await until(bench, lambda: len(bench.w_seen) > (NUM_IDS + 2) * bench.beats, 20, "the last write's W")
+    assert bench.w_seen[(NUM_IDS + 2) * bench.beats][0] == bench.aw_seen[-1][0], "W lags the AW of ID 50"
 
     bench.b_rate = 1.0
     await bench.drain()

@@ -9,7 +9,7 @@ BUILDS = [
         "only": "srv",
         "toplevel": "bll_mshr",
         "sources": SOURCES,
-        "parameters": {"DATA_W": 256, "PARTID_W": 5},
+        "parameters": {"DATA_W": 256, "PARTID_W": 5, "NUM_WREC": 96},
         "tests": TESTS,
     },
     {
@@ -17,7 +17,7 @@ BUILDS = [
         "only": "edge",
         "toplevel": "bll_mshr",
         "sources": SOURCES,
-        "parameters": {"DATA_W": 128, "PARTID_W": 4},
+        "parameters": {"DATA_W": 128, "PARTID_W": 4, "NUM_WREC": 64},
         "tests": TESTS,
     },
 ]

@@ -154,6 +154,7 @@ class MshrEnv:
         self.mw_enable = True
         self.read_latency = 60
         self.b_latency = (3, 30)
+        self.mw_id_free = True
         self.r_queue = []
         self.r_active = None
         self.w_queue = deque()
@@ -291,6 +292,7 @@ class MshrEnv:
         ]
         for name in zero_inputs:
             getattr(dut, name).value = 0
+        dut.mw_id_free.value = 1
         for name in [
             "cam_line", "mop_op", "mop_line", "mop_partid", "mop_lb", "mop_handle", "mop_rows", "mop_mask",
             "mop_wdata", "mop_copy", "mop_copy_wbb", "mop_installed", "mop_way", "mop_wbb",
@@ -879,6 +881,7 @@ class MshrEnv:
         self.drive["wbb_release_valid"] = 0
         self.drive["mem_r_valid"] = 0
         self.drive["mem_b_valid"] = 0
+        self.drive["mw_id_free"] = int(self.mw_id_free)
 
         # W data returned from the writeback buffer
         if self.wbb_rd_pending is not None:

@@ -1,4 +1,4 @@
-"""Write records against misses: youngest record decides, B and release around a match."""
+"""Write records against misses: youngest record decides, B and release around a match, every record in use."""
 
 import cocotb
 
@@ -269,4 +269,32 @@ async def test_take_as_granted(dut):
         "take order %s, the grant cycle had only B urgent" % ["0x%x" % line for line, _ in sent])
     env.mw_enable = True
     await env.drain()
+    env.check_final()
+
+
+@cocotb.test()
+async def test_every_record(dut):
+    """Write-throughs of distinct lines while memory holds every B take each
+    record once, the next one waits while all are held, and B frees them."""
+    env = await new_env(dut, 71)
+    records = int(dut.NUM_WREC.value)
+    hold = 4000
+    env.b_latency = (hold, hold)
+    lines = [0x20000 + 0x40 * k for k in range(records + 4)]
+    for line in lines:
+        env.write(line, line % 7, 0x00FF00FF00FF00FF, env.rng.getrandbits(512))
+    await env.run_until(lambda: sum(len(env.live_records(line)) for line in lines) >= records, 40 * records,
+                        "a write-through on every record")
+    await env.run(200)
+    live = sum(len(env.live_records(line)) for line in lines)
+    sent = sorted(wrec for _, _, wrec, _ in env.aw_log)
+    assert live == records, "%d write-throughs hold records, %d records" % (live, records)
+    assert sent == list(range(records)), "records sent: %s" % sent
+    assert not int(dut.mshr_wbb_ok.value), "WRITE_THRU allowed with every record held"
+
+    # The writes that waited take records freed by B
+    await env.drain(limit=3 * hold)
+    assert sum(1 for _ in env.b_log) == len(lines)
+    reused = [wrec for _, _, wrec, _ in env.aw_log[records:]]
+    assert len(reused) == 4 and len(set(reused)) == 4 and max(reused) < records
     env.check_final()
