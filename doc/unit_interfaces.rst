@@ -430,9 +430,9 @@ The egress arbitrates memory reads and writes round-robin over PARTIDs.
 now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
 ``mr_take_partid``. An MSHR handed to a waiting miss at a line's last R beat
-is pending in that cycle when the beat before came in the previous cycle
-and the hand-over was already certain then, and otherwise from the next
-cycle. ``mw_urgent[p]`` marks writes that a miss is waiting
+is pending in the cycle of that beat on ``mem_r`` when the line's previous
+beat came in the cycle before, no other MSHR waits for a fill-queue entry
+and two entries are free. Otherwise it is pending from the next cycle. ``mw_urgent[p]`` marks writes that a miss is waiting
 on, or a full writeback buffer, and these go to memory without tokens.
 
 Writes are granted a cycle ahead of the take, so that neither unit has the
