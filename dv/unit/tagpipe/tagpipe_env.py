@@ -205,7 +205,7 @@ class TagpipeEnv:
                      "cam_wrec_wbb", "mshr_wbb_free", "dt_bank_afull", "q_at_ceiling", "q_over_ceiling",
                      "q_over_guarantee", "q_alloc_blocked", "q_evict_blocked", "mt_iop_partid", "mt_cmd_busy",
                      "mt_cmd_op", "mt_cmd_scope", "mt_cmd_partid", "mt_cmd_way", "mt_cmd_lo_line",
-                     "mt_cmd_hi_line", "stash_room"):
+                     "mt_cmd_hi_line", "stash_room", "mshr_wait_ok"):
             getattr(dut, name).value = 0
         dut.mshr_alloc_ok.value = (1 << self.geometry.partids) - 1
         dut.mshr_fq_ok.value = 1
@@ -443,6 +443,8 @@ class TagpipeEnv:
         self.levels_now = {"alloc_ok": alloc, "fq_ok": 1 if self.fq_ok() else 0,
                            "wbb_ok": 1 if self.wbb_ok() else 0}
         dut.mshr_alloc_ok.value = alloc
+        # The stand-in's MSHR unit has no wait queue
+        dut.mshr_wait_ok.value = 0
         dut.mshr_fq_ok.value = self.levels_now["fq_ok"]
         dut.mshr_wbb_ok.value = self.levels_now["wbb_ok"]
         self.levels_now["wbb_free"] = self.random.randrange(NUM_WBB)
