@@ -91,6 +91,8 @@ module bll_mshr_table_formal #(
   wire mshr_fq_force;
   wire free_valid;
   wire [PARTID_W-1:0] free_partid;
+  wire free_sure;
+  wire [PARTID_W-1:0] free_sure_partid;
   wire [NUM_PARTIDS-1:0] mr_pending;
   wire [MSHR_IDX_W-1:0] mr_mshr;
   wire [LINE_W-1:0] mr_line;
@@ -189,8 +191,8 @@ module bll_mshr_table_formal #(
       .take_handle(take_handle),
       .take_rows(take_rows),
       .take_tracked(take_tracked),
-      .free_valid(free_valid),
-      .free_partid(free_partid),
+      .free_valid(free_sure),
+      .free_partid(free_sure_partid),
       .handover_valid(handover_valid),
       .handover_line(handover_line),
       .handover_handle(handover_handle),
@@ -267,6 +269,8 @@ module bll_mshr_table_formal #(
       .fd_err(fd_err),
       .free_valid(free_valid),
       .free_partid(free_partid),
+      .free_sure(free_sure),
+      .free_sure_partid(free_sure_partid),
       .mshr_blocked(mshr_blocked),
       .mr_pending(mr_pending),
       .mr_take(mr_take),

@@ -187,6 +187,8 @@ module bll_mshr #(
   wire [LbW-1:0] alloc_lb;
   wire free_valid;
   wire [PARTID_W-1:0] free_partid;
+  wire free_sure;
+  wire [PARTID_W-1:0] free_sure_partid;
   wire [NumLb-1:0] lb_tgt_full;
   wire [NumLb-1:0] lb_tgt_empty;
   wire [NumMshr-1:0] mshr_blocked;
@@ -351,8 +353,8 @@ module bll_mshr #(
       .take_handle(take_handle),
       .take_rows(take_rows),
       .take_tracked(take_tracked),
-      .free_valid(free_valid),
-      .free_partid(free_partid),
+      .free_valid(free_sure),
+      .free_partid(free_sure_partid),
       .handover_valid(handover_valid),
       .handover_line(handover_line),
       .handover_handle(handover_handle),
@@ -422,6 +424,8 @@ module bll_mshr #(
       .fd_err(fd_err),
       .free_valid(free_valid),
       .free_partid(free_partid),
+      .free_sure(free_sure),
+      .free_sure_partid(free_sure_partid),
       .mshr_blocked(mshr_blocked),
       .mr_pending(mr_pending),
       .mr_take(mr_take),

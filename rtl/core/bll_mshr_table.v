@@ -70,6 +70,8 @@ module bll_mshr_table #(
     // MSHR frees for the counters
     output wire                free_valid,
     output wire [PARTID_W-1:0] free_partid,
+    output wire                free_sure,
+    output wire [PARTID_W-1:0] free_sure_partid,
 
     // memory reads
     input  wire [   NUM_MSHR-1:0] mshr_blocked,
@@ -370,6 +372,11 @@ module bll_mshr_table #(
 
   assign free_valid  = move_valid;
   assign free_partid = move_from_data ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
+
+  // Moves that no ALLOC_LINE of the same cycle can refuse. Only these are
+  // handed over, which keeps the T4 decision off the hand-over.
+  assign free_sure = move_room_sure && (pick_valid_reg || (!waiter && r_last));
+  assign free_sure_partid = pick_valid_reg ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
 
   // MSHR state
   always @(posedge clk) begin : b_mshr
