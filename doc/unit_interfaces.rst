@@ -402,7 +402,8 @@ The egress arbitrates memory reads and writes round-robin over PARTIDs.
 now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
 ``mr_take_partid``. ``mw_urgent[p]`` marks writes that a miss is waiting
-on, or a full writeback buffer, and these go to memory without tokens.
+on, or a full writeback buffer while ``mw_id_free`` is set, and these go to
+memory without tokens.
 
 Writes are granted a cycle ahead of the take, so that neither unit has the
 other's logic in front of its own registers. The egress grants PARTID p from
@@ -427,18 +428,38 @@ regulated write never goes between two exempt writes of one PARTID.
 The egress grants only while it has room for the record. The AW queue holds
 four writes, and a grant in cycle N counts against it from cycle N, together
 with the grant of cycle N-1 whose record has not arrived yet. Granted writes
-therefore wait in the egress while AWREADY is low, at most four of them, each
-already charged to its bucket.
+therefore wait in the egress while AWREADY is low or no write ID is free, at
+most four of them, each already charged to its bucket.
 
 The buckets take ``RATE``, ``BURST`` and ``UNLIMITED`` from ``act_fill_bw``
-and ``act_wb_bw`` of the configuration stop in every cycle. After taking a
-write, the egress reads its rows through ``wbb_rd`` (data one cycle later),
-sends AW with AWID = ``mw_wrec`` and WSTRB from ``mw_mask``, and pulses
-``wbb_release`` after the last W handshake. RREADY and BREADY stay high.
-Every R beat goes to ``mem_r`` with its beat number counted per RID, and
-every B to ``mem_b``.
+and ``act_wb_bw`` of the configuration stop in every cycle. From the cycle
+its record arrives, the egress reads a write's rows through ``wbb_rd`` (data
+one cycle later) into a three-beat queue, sends AW with WSTRB from
+``mw_mask``, and pulses ``wbb_release`` after the last W handshake. A W beat
+goes no earlier than the cycle in which its write's AWVALID rises, so a
+write that waited for a write ID sends its first beat with the AW. RREADY
+and BREADY stay high. Every R beat goes to ``mem_r`` with its beat number
+counted per RID.
+
+The egress owns the 64 write IDs. A write is placed on AW (AWVALID rises
+for it) when it is at the head of the AW order and a write ID is free, and
+it takes the lowest free ID in that cycle. It keeps that ID under AWVALID
+until the AW handshake, even if a lower ID frees meanwhile. The ID is free
+again from the cycle after the write's B handshake, so an ID answered in
+cycle b can carry the waiting write in cycle b + 1. AWID is picked from the
+registered free vector. The egress writes the record index into its table
+of IDs when the write is placed, and reads it for a B in the B handshake
+cycle, before the ID can be placed again. ``mem_b`` then reports the B one
+cycle later with ``mem_b_wrec``, the record that the ID carried.
+``mw_id_free`` is a registered flag, set while at least one write ID is
+free.
+
 ``ev_writeback`` counts each memory write for its PARTID, and
 ``ev_unregulated`` pulses with it for a write that went without a token.
+
+Record indices pass between the units in ``BLL_WREC_IDX_W`` (7) bits. The
+slice has 96 records in srv and 64 in edge (bll_top parameter
+``NUM_WREC``).
 
 Configuration stop
 ~~~~~~~~~~~~~~~~~~
