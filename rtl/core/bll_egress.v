@@ -2,7 +2,8 @@
 
 // Memory master of a slice. Line reads and line writes are picked round-robin
 // over the PARTIDs that have work and a token, and writes that must not wait
-// go first without tokens. A read goes out from a holding register. A write
+// go first without tokens. A read goes out from a holding register, which a
+// staged read loads in the cycle of the last R beat of its MSHR's line. A write
 // grant is registered, and its record arrives two cycles later and goes to AW
 // at once or waits in a small queue. Each write takes the lowest free write
 // ID when it is placed on AW and gives it back with its B, which is mapped
@@ -70,6 +71,14 @@ module bll_egress #(
     input  wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
     input  wire [    `BLL_LINE_W-1:0] mr_line,
 
+    // hand-over staged at the R beat before a line's last
+    output wire                       port_r_stage,
+    output wire [`BLL_MSHR_IDX_W-1:0] port_r_mshr,
+    output wire [    NUM_PARTIDS-1:0] mr_stage_ok,
+    input  wire                       mr_stage,
+    input  wire [    `BLL_LINE_W-1:0] mr_stage_line,
+    input  wire [       PARTID_W-1:0] mr_stage_partid,
+
     // memory writes from the MSHR unit
     input  wire [    NUM_PARTIDS-1:0] mw_pending,
     input  wire [    NUM_PARTIDS-1:0] mw_urgent,
@@ -118,6 +127,8 @@ module bll_egress #(
   localparam integer USER_PAD_W = `BLL_AXI_USER_W - PARTID_W;
   localparam integer LAST_BEAT_VALUE = BEATS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_VALUE[BEAT_W-1:0];
+  localparam integer STAGE_BEAT_VALUE = BEATS - 2;
+  localparam [BEAT_W-1:0] STAGE_BEAT = STAGE_BEAT_VALUE[BEAT_W-1:0];
   localparam [7:0] BURST_LEN = LAST_BEAT_VALUE[7:0];
   localparam integer SIZE_VALUE = $clog2(STRB_W);
   localparam [2:0] BURST_SIZE = SIZE_VALUE[2:0];
@@ -144,10 +155,16 @@ module bll_egress #(
   localparam integer BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam integer W_BEAT_W = DATA_W + STRB_W + WORDS_BEAT + 1 + `BLL_WBB_IDX_W;
 
-  // Token buckets
+  // Token buckets. A stage and a take of one PARTID can meet in a cycle, so
+  // a read bucket takes two charges and a stage needs two tokens.
   wire [NUM_PARTIDS-1:0] read_tokens;
+  wire [NUM_PARTIDS-1:0] read_tokens_two;
   wire [NUM_PARTIDS-1:0] write_tokens;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PARTIDS-1:0] write_tokens_two;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PARTIDS-1:0] read_charge;
+  wire [NUM_PARTIDS-1:0] stage_charge;
   wire [NUM_PARTIDS-1:0] write_charge;
 
   genvar part;
@@ -157,8 +174,10 @@ module bll_egress #(
           .clk(clk),
           .rst_n(rst_n),
           .bw_config(act_fill_bw[part*32+:32]),
-          .charge(read_charge[part]),
-          .ready(read_tokens[part])
+          .charge(read_charge[part] || stage_charge[part]),
+          .charge_more(read_charge[part] && stage_charge[part]),
+          .ready(read_tokens[part]),
+          .ready_two(read_tokens_two[part])
       );
 
       bll_egress_bucket u_write_bucket (
@@ -166,22 +185,66 @@ module bll_egress #(
           .rst_n(rst_n),
           .bw_config(act_wb_bw[part*32+:32]),
           .charge(write_charge[part]),
-          .ready(write_tokens[part])
+          .charge_more(1'b0),
+          .ready(write_tokens[part]),
+          .ready_two(write_tokens_two[part])
       );
     end
   endgenerate
 
   // Read arbitration
+  reg [BEAT_W-1:0] rid_beat_reg[0:NUM_IDS-1];
   reg ar_valid_reg;
   reg [`BLL_MEM_ID_W-1:0] ar_id_reg;
   reg [`BLL_LINE_W-1:0] ar_line_reg;
   reg [PARTID_W-1:0] ar_partid_reg;
 
+  // Staged read. It is loaded when the MSHR unit stages a hand-over at the R
+  // beat before a line's last, and goes to the AR register with that line's
+  // last beat, or first thing once the AR register is free.
+  reg stage_valid_reg;
+  reg stage_due_reg;
+  reg [`BLL_MEM_ID_W-1:0] stage_id_reg;
+  reg [`BLL_LINE_W-1:0] stage_line_reg;
+  reg [PARTID_W-1:0] stage_partid_reg;
+
+  wire r_handshake = m_axi_rvalid && m_axi_rready;
+  wire stage_last = r_handshake && m_axi_rlast && (m_axi_rid == stage_id_reg);
+  wire stage_due = stage_valid_reg && (stage_due_reg || stage_last);
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire stage_fire = stage_due && ar_free;
+
+  assign port_r_stage = r_handshake && !m_axi_rlast && (rid_beat_reg[m_axi_rid] == STAGE_BEAT);
+  assign port_r_mshr = m_axi_rid;
+  assign mr_stage_ok = read_tokens_two & {NUM_PARTIDS{!stage_valid_reg}};
+  assign stage_charge = {{(NUM_PARTIDS - 1) {1'b0}}, mr_stage} << mr_stage_partid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+      stage_due_reg   <= 1'b0;
+    end else begin
+      if (mr_stage) begin
+        stage_valid_reg <= 1'b1;
+      end else if (stage_fire) begin
+        stage_valid_reg <= 1'b0;
+      end
+      stage_due_reg <= stage_due && !ar_free;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mr_stage) begin
+      stage_id_reg <= port_r_mshr;
+      stage_line_reg <= mr_stage_line;
+      stage_partid_reg <= mr_stage_partid;
+    end
+  end
+
   wire [NUM_PARTIDS-1:0] read_request = mr_pending & read_tokens;
   wire [NUM_PARTIDS-1:0] read_grant;
   wire [PARTID_W-1:0] read_grant_index;
-  wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire read_take = ar_free && (read_request != {NUM_PARTIDS{1'b0}});
+  wire read_take = ar_free && !stage_due && (read_request != {NUM_PARTIDS{1'b0}});
 
   bll_rr_arb #(
       .N(NUM_PARTIDS)
@@ -201,7 +264,7 @@ module bll_egress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_valid_reg <= 1'b0;
-    end else if (read_take) begin
+    end else if (read_take || stage_fire) begin
       ar_valid_reg <= 1'b1;
     end else if (m_axi_arready) begin
       ar_valid_reg <= 1'b0;
@@ -213,6 +276,10 @@ module bll_egress #(
       ar_id_reg <= mr_mshr;
       ar_line_reg <= mr_line;
       ar_partid_reg <= read_grant_index;
+    end else if (stage_fire) begin
+      ar_id_reg <= stage_id_reg;
+      ar_line_reg <= stage_line_reg;
+      ar_partid_reg <= stage_partid_reg;
     end
   end
 
@@ -556,7 +623,6 @@ module bll_egress #(
   assign wbb_release_idx   = release_idx_reg;
 
   // Responses, beats numbered per read ID
-  reg [BEAT_W-1:0] rid_beat_reg[0:NUM_IDS-1];
   reg r_valid_reg;
   reg [`BLL_MSHR_IDX_W-1:0] r_mshr_reg;
   reg [BEAT_W-1:0] r_beat_reg;

@@ -115,6 +115,14 @@ module bll_mshr #(
     output wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
     output wire [    `BLL_LINE_W-1:0] mr_line,
 
+    // hand-over staged at the memory port, and its read to the egress
+    input  wire                       port_r_stage,
+    input  wire [`BLL_MSHR_IDX_W-1:0] port_r_mshr,
+    input  wire [    NUM_PARTIDS-1:0] mr_stage_ok,
+    output wire                       mr_stage,
+    output wire [    `BLL_LINE_W-1:0] mr_stage_line,
+    output wire [       PARTID_W-1:0] mr_stage_partid,
+
     // memory writes to the egress
     output wire [    NUM_PARTIDS-1:0] mw_pending,
     output wire [    NUM_PARTIDS-1:0] mw_urgent,
@@ -171,8 +179,6 @@ module bll_mshr #(
   localparam integer NumLb = `BLL_NUM_LB;
   localparam integer NumFq = `BLL_NUM_FQ;
   localparam integer NumMshr = `BLL_NUM_MSHR;
-  localparam integer EarlyBeatValue = BEATS - 2;
-  localparam [BEAT_W-1:0] EarlyBeat = EarlyBeatValue[BEAT_W-1:0];
 
   // Operation decode
   wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
@@ -264,10 +270,10 @@ module bll_mshr #(
   wire [NUM_PARTIDS-1:0] wait_any;
   wire [NUM_PARTIDS-1:0] own_hold;
   wire [3:0] wait_free;
-  wire early_valid;
-  wire [PARTID_W-1:0] early_partid;
-  wire [MshrW-1:0] early_mshr;
-  wire [LineW-1:0] early_line;
+  wire [PARTID_W-1:0] stage_partid;
+  wire stage_room;
+  wire stage_go;
+  wire stage_done;
   wire wait_cam_hit;
   wire take_hold;
   wire take_valid;
@@ -362,15 +368,17 @@ module bll_mshr #(
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
       .handover_tracked(handover_tracked),
+      .stage_beat(port_r_stage),
+      .stage_mshr(port_r_mshr),
+      .stage_partid(stage_partid),
+      .stage_egress_ok(mr_stage_ok),
+      .stage_room(stage_room),
       .mem_r_valid(mem_r_valid),
       .mem_r_last(mem_r_last),
-      .mem_r_early(mem_r_beat == EarlyBeat),
       .mem_r_mshr(mem_r_mshr),
-      .r_partid(r_partid),
-      .early_valid(early_valid),
-      .early_partid(early_partid),
-      .early_mshr(early_mshr),
-      .early_line(early_line),
+      .stage_go(stage_go),
+      .stage_line(mr_stage_line),
+      .stage_done(stage_done),
       .mt_snap(mt_snap),
       .mt_snap_all(mt_snap_all),
       .mt_snap_partid(mt_snap_partid),
@@ -416,11 +424,12 @@ module bll_mshr #(
       .handover_line(handover_line),
       .handover_tracked(handover_tracked),
       .handover_lb(handover_lb),
-      .early_valid(early_valid),
-      .early_partid(early_partid),
-      .early_mshr(early_mshr),
-      .early_line(early_line),
       .wait_cam_hit(wait_cam_hit),
+      .stage_mshr(port_r_mshr),
+      .stage_partid(stage_partid),
+      .stage_room(stage_room),
+      .stage_go(stage_go),
+      .stage_done(stage_done),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
@@ -655,6 +664,9 @@ module bll_mshr #(
       .conv_tracked(conv_tracked),
       .mt_records_pending(mt_records_pending)
   );
+
+  assign mr_stage = stage_go;
+  assign mr_stage_partid = stage_partid;
 
   assign mt_drained = !mt_fills_pending && !mt_waits_pending && !mt_records_pending;
 

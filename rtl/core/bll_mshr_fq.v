@@ -3,7 +3,8 @@
 // The 8-entry fill queue. An entry starts from an MSHR whose data is complete
 // or from a whole-line write, takes a writeback credit, requests its fill
 // pass, closes at FILL_DONE and retires once its targets are served and its
-// data has gone to the data array or to memory.
+// data has gone to the data array or to memory. An entry can be reserved for
+// a staged MSHR, and it counts as taken until that MSHR moves in.
 module bll_mshr_fq #(
     parameter integer PARTID_W = 5,
     parameter integer NUM_FQ   = `BLL_NUM_FQ,
@@ -29,6 +30,9 @@ module bll_mshr_fq #(
     input  wire [LB_IDX_W-1:0] alloc_lb,
     output wire                move_room,
     output wire                move_room_sure,
+    output wire                stage_room,
+    input  wire                stage_reserve,
+    input  wire                move_reserved,
     input  wire                move_valid,
     input  wire [  LINE_W-1:0] move_line,
     input  wire [PARTID_W-1:0] move_partid,
@@ -127,7 +131,10 @@ module bll_mshr_fq #(
   reg [NumFq-1:0] fq_wt_started_reg;
 
   reg [NumFq-1:0] fq_busy_next;
+  reg [NumFq-1:0] reserved_reg;
+  reg [FqW-1:0] reserved_idx_reg;
   reg fq_ok_reg;
+  reg stage_room_reg;
   reg req_sel_valid_reg;
   reg [FqW-1:0] req_sel_reg;
 
@@ -172,15 +179,39 @@ module bll_mshr_fq #(
   end
 
   // Free entries. A whole-line write takes the first, so an MSHR moving in
-  // the same cycle takes the second.
-  wire [FqW:0] fq_first = first_fq(~fq_busy_reg);
+  // the same cycle takes the second. A reservation takes the last, and is
+  // made only while three are free.
+  wire [NumFq-1:0] fq_open = ~fq_busy_reg & ~reserved_reg;
+  wire [FqW:0] fq_first = first_fq(fq_open);
   wire [FqW:0] fq_second = first_fq(
-      ~fq_busy_reg & ~({{(NumFq - 1) {1'b0}}, 1'b1} << fq_first[FqW-1:0])
+      fq_open & ~({{(NumFq - 1) {1'b0}}, 1'b1} << fq_first[FqW-1:0])
   );
-  wire [FqW:0] move_slot = alloc_line_valid ? fq_second : fq_first;
+  reg [NumFq-1:0] fq_open_reversed;
+  integer open_index;
+
+  always @(*) begin
+    for (open_index = 0; open_index < NumFq; open_index = open_index + 1) begin
+      fq_open_reversed[open_index] = fq_open[NumFq-1-open_index];
+    end
+  end
+
+  // Only the index is used, a reservation is made only when entries are free
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FqW:0] fq_last_reversed = first_fq(fq_open_reversed);
+  /* verilator lint_on UNUSEDSIGNAL */
+  localparam integer LastFqValue = NUM_FQ - 1;
+  localparam [FqW-1:0] LastFq = LastFqValue[FqW-1:0];
+  wire [FqW-1:0] fq_last = LastFq - fq_last_reversed[FqW-1:0];
+  wire [FqW:0] move_slot = move_reserved ? {1'b1, reserved_idx_reg} :
+      (alloc_line_valid ? fq_second : fq_first);
 
   assign move_room = move_slot[FqW];
   assign move_room_sure = fq_second[FqW];
+  assign stage_room = stage_room_reg;
+
+  wire [NumFq-1:0] reserved_kept = move_reserved ? {NumFq{1'b0}} : reserved_reg;
+  wire [NumFq-1:0] reserved_next = reserved_kept |
+      ({{(NumFq - 1) {1'b0}}, stage_reserve} << fq_last);
 
   // Writeback credits, one entry a cycle
   wire [FqW:0] credit_pick = first_fq(fq_credit_vec);
@@ -348,18 +379,22 @@ module bll_mshr_fq #(
     end
   end
 
-  // Nearly full
+  // Nearly full. A reservation counts as a used entry. The new one is added
+  // last, because it is decided at the memory port late in the cycle.
   localparam integer FqForceLevel = NUM_FQ - 2;
+  localparam integer StageRoomLevel = NUM_FQ - 3;
   reg fq_force_reg;
-  reg [FqW:0] fq_used_next;
+  reg [FqW:0] fq_used_base;
   integer fq_entry;
 
   always @(*) begin
-    fq_used_next = {(FqW + 1) {1'b0}};
+    fq_used_base = {(FqW + 1) {1'b0}};
     for (fq_entry = 0; fq_entry < NumFq; fq_entry = fq_entry + 1) begin
-      fq_used_next = fq_used_next + {{FqW{1'b0}}, fq_busy_next[fq_entry]};
+      fq_used_base = fq_used_base + {{FqW{1'b0}}, fq_busy_next[fq_entry] | reserved_kept[fq_entry]};
     end
   end
+
+  wire [FqW:0] fq_used_next = fq_used_base + {{FqW{1'b0}}, stage_reserve};
 
   // Fill pass selection
   always @(posedge clk) begin
@@ -368,13 +403,21 @@ module bll_mshr_fq #(
       req_sel_reg <= {FqW{1'b0}};
       fq_ok_reg <= 1'b0;
       fq_force_reg <= 1'b0;
+      stage_room_reg <= 1'b0;
+      reserved_reg <= {NumFq{1'b0}};
+      reserved_idx_reg <= {FqW{1'b0}};
     end else begin
       if (!req_sel_valid_reg || fq_req_take) begin
         req_sel_valid_reg <= req_pick[FqW];
         req_sel_reg <= req_pick[FqW-1:0];
       end
-      fq_ok_reg <= !(&fq_busy_next);
+      fq_ok_reg <= (fq_used_next < NumFq[FqW:0]);
       fq_force_reg <= (fq_used_next >= FqForceLevel[FqW:0]);
+      stage_room_reg <= (fq_used_next <= StageRoomLevel[FqW:0]);
+      reserved_reg <= reserved_next;
+      if (stage_reserve) begin
+        reserved_idx_reg <= fq_last;
+      end
     end
   end
 

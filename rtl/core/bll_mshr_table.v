@@ -5,6 +5,8 @@
 // the end of a copy), then hands its line buffer to a fill-queue entry. An
 // MSHR can be reloaded in the cycle it leaves, with a waiting miss and a new
 // line buffer, and a waiting miss can take a free MSHR like an ALLOC_READ.
+// A staged MSHR moves into the fill-queue entry reserved for it and comes
+// back already issued, since its read left with its last beat.
 module bll_mshr_table #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
@@ -56,11 +58,14 @@ module bll_mshr_table #(
     input  wire [        LINE_W-1:0] handover_line,
     input  wire                      handover_tracked,
     output wire [      LB_IDX_W-1:0] handover_lb,
-    input  wire                      early_valid,
-    input  wire [      PARTID_W-1:0] early_partid,
-    input  wire [    MSHR_IDX_W-1:0] early_mshr,
-    input  wire [        LINE_W-1:0] early_line,
     input  wire                      wait_cam_hit,
+
+    // hand-over staged at the memory port
+    input  wire [    MSHR_IDX_W-1:0] stage_mshr,
+    output wire [      PARTID_W-1:0] stage_partid,
+    output wire                      stage_room,
+    input  wire                      stage_go,
+    input  wire                      stage_done,
 
     // line buffer state of mop_lb at FILL_DONE
     input wire fd_dirty,
@@ -185,8 +190,7 @@ module bll_mshr_table #(
   wire fq_cam_closed;
   wire [LbW-1:0] fq_cam_lb;
   wire fq_waiting;
-  wire early_issue;
-
+  wire fq_stage_room;
 
   // Priority encoders
   // The lowest request is isolated by one carry chain and encoded with OR
@@ -254,9 +258,6 @@ module bll_mshr_table #(
         mr_pending_vec[mshr_partid_reg[index]] = 1'b1;
       end
     end
-    if (early_issue) begin
-      mr_pending_vec[early_partid] = 1'b1;
-    end
   end
 
   // Kept apart from the pending vector, which must not depend on the take
@@ -264,9 +265,6 @@ module bll_mshr_table #(
     integer index;
     for (index = 0; index < NumMshr; index = index + 1) begin
       mshr_take_vec[index] = mshr_issue_vec[index] && (mshr_partid_reg[index] == mr_take_partid);
-    end
-    if (early_issue && (early_partid == mr_take_partid)) begin
-      mshr_take_vec[early_mshr] = 1'b1;
     end
   end
 
@@ -292,15 +290,16 @@ module bll_mshr_table #(
   wire [PARTID_W-1:0] alloc_partid_in = take_valid ? take_partid : mop_partid;
   wire alloc_copy_in = alloc_read_valid && alloc_read_copy;
 
-  // Memory read take, combinational on mr_take_partid. A staged hand-over
-  // offers its MSHR with the waiting miss's line in the cycle it is reloaded.
+  // Memory read take, combinational on mr_take_partid
   wire [MshrW:0] take_pick = first_mshr(mshr_take_vec);
   wire read_take = mr_take && take_pick[MshrW];
-  wire take_early = early_issue && (take_pick[MshrW-1:0] == early_mshr);
 
   assign mr_pending = mr_pending_vec;
   assign mr_mshr = take_pick[MshrW-1:0];
-  assign mr_line = take_early ? early_line : mshr_line_reg[take_pick[MshrW-1:0]];
+  assign mr_line = mshr_line_reg[take_pick[MshrW-1:0]];
+
+  // PARTID of the MSHR whose beat is at the memory port
+  assign stage_partid = mshr_partid_reg[stage_mshr];
 
   // R beats
   wire r_last = mem_r_valid && mem_r_last;
@@ -333,11 +332,11 @@ module bll_mshr_table #(
   wire move_room;
   wire move_room_sure;
 
-  // The staged hand-over is offered only when the move cannot be refused
-  assign early_issue = early_valid && !waiter && move_room_sure;
-  wire move_from_data = pick_valid_reg && move_room;
-  wire move_from_r = !waiter && r_last && move_room;
-  wire move_valid = move_from_data || move_from_r;
+  // The staged MSHR moves at its last beat into its reserved entry, ahead of
+  // a waiter, which moves a cycle later.
+  wire move_from_data = pick_valid_reg && move_room && !stage_done;
+  wire move_from_r = !waiter && r_last && move_room && !stage_done;
+  wire move_valid = stage_done || move_from_data || move_from_r;
   wire [MshrW-1:0] move_mshr = move_from_data ? pick_mshr_reg : mem_r_mshr;
   wire pick_load = !pick_valid_reg || move_from_data;
 
@@ -378,6 +377,10 @@ module bll_mshr_table #(
   assign free_sure = move_room_sure && (pick_valid_reg || (!waiter && r_last));
   assign free_sure_partid = pick_valid_reg ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
 
+  // A stage needs a reserved fill-queue entry and a cycle in which no free
+  // can be handed over without it, so the two never pick the same waiter.
+  assign stage_room = fq_stage_room && !pick_valid_reg && !(r_last && !stage_done);
+
   // MSHR state
   always @(posedge clk) begin : b_mshr
     integer index;
@@ -405,7 +408,7 @@ module bll_mshr_table #(
       if (move_valid) begin
         if (!handover_valid) begin
           mshr_state_reg[move_mshr] <= MshrFree;
-        end else if (read_take && take_early) begin
+        end else if (stage_done) begin
           mshr_state_reg[move_mshr] <= MshrIssued;
         end else begin
           mshr_state_reg[move_mshr] <= MshrWait;
@@ -552,6 +555,9 @@ module bll_mshr_table #(
       .alloc_lb(alloc_lb),
       .move_room(move_room),
       .move_room_sure(move_room_sure),
+      .stage_room(fq_stage_room),
+      .stage_reserve(stage_go),
+      .move_reserved(stage_done),
       .move_valid(move_valid),
       .move_line(mshr_line_reg[move_mshr]),
       .move_partid(mshr_partid_reg[move_mshr]),

@@ -6,8 +6,9 @@
 // waiting miss takes a free MSHR once its PARTID may allocate (the take). The
 // take is chosen a cycle ahead from registers and checked again in its own
 // cycle, so the flags toward the tagpipe only need that registered choice.
-// The hand-over at a line's last R beat is staged at the beat before, so the
-// egress can take the new read in the cycle of the hand-over.
+// A hand-over can also be staged when the beat before a line's last crosses
+// the memory port. The staged entry is claimed, its read goes to memory with
+// the last beat, and it takes the MSHR when that beat reaches the unit.
 module bll_mshr_wait #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
@@ -68,16 +69,18 @@ module bll_mshr_wait #(
     output wire [        BEATS-1:0] handover_rows,
     output wire                     handover_tracked,
 
-    // hand-over staged at the beat before the last
-    input  wire                  mem_r_valid,
-    input  wire                  mem_r_last,
-    input  wire                  mem_r_early,
-    input  wire [MSHR_IDX_W-1:0] mem_r_mshr,
-    input  wire [  PARTID_W-1:0] r_partid,
-    output wire                  early_valid,
-    output wire [  PARTID_W-1:0] early_partid,
-    output wire [MSHR_IDX_W-1:0] early_mshr,
-    output wire [    LINE_W-1:0] early_line,
+    // hand-over staged at the memory port
+    input  wire                   stage_beat,
+    input  wire [ MSHR_IDX_W-1:0] stage_mshr,
+    input  wire [   PARTID_W-1:0] stage_partid,
+    input  wire [NUM_PARTIDS-1:0] stage_egress_ok,
+    input  wire                   stage_room,
+    input  wire                   mem_r_valid,
+    input  wire                   mem_r_last,
+    input  wire [ MSHR_IDX_W-1:0] mem_r_mshr,
+    output wire                   stage_go,
+    output wire [     LINE_W-1:0] stage_line,
+    output wire                   stage_done,
 
     // walk-end snapshot
     input  wire                mt_snap,
@@ -111,8 +114,9 @@ module bll_mshr_wait #(
   reg [3:0] free_reg;
   reg event_reg;
   reg stage_valid_reg;
-  reg [NumWait-1:0] stage_pick_reg;
+  reg [NumWait-1:0] claim_reg;
   reg [MSHR_IDX_W-1:0] stage_mshr_reg;
+  reg [NumWait-1:0] stage_ready_reg;
 
   // Per-entry views of the PARTID flags
   reg [NumWait-1:0] entry_alloc_ok;
@@ -151,12 +155,13 @@ module bll_mshr_wait #(
   end
 
   // Take in this cycle, checked against the flags of this cycle
-  wire [NumWait-1:0] take_ready = entry_alloc_ok & ~entry_own_hold &
+  wire [NumWait-1:0] take_ready = entry_alloc_ok & ~entry_own_hold & ~claim_reg &
       (entry_under_reserve | ~entry_hold_other);
   wire [NumWait-1:0] take_check = take_pick_reg & valid_reg & take_ready;
   assign take_valid = take_hold_reg && (|take_check);
   wire [NumWait-1:0] take_sel = take_valid ? take_pick_reg : {NumWait{1'b0}};
   wire [NumWait-1:0] live = valid_reg & ~take_sel;
+  wire [NumWait-1:0] open = live & ~claim_reg;
 
   // Take for the next cycle, the oldest entry whose PARTID may allocate now
   reg [NumWait-1:0] take_pick_next;
@@ -172,7 +177,8 @@ module bll_mshr_wait #(
   end
 
   // Hand-over candidates, one per PARTID at most, formed from registers. The
-  // free and its PARTID arrive late and only pick among them.
+  // free and its PARTID arrive late and only pick among them. A claimed entry
+  // is no candidate and counts as served.
   reg [NumWait-1:0] first_of_partid;
   reg [NumWait-1:0] handover_ok;
 
@@ -181,12 +187,15 @@ module bll_mshr_wait #(
     reg older_other;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      first_of_partid[entry] = live[entry] && !(|(live & older_reg[entry] & same_partid[entry]));
-      older_other = |(live & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
+      first_of_partid[entry] = open[entry] && !(|(open & older_reg[entry] & same_partid[entry]));
+      older_other = |(open & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
       handover_ok[entry] = first_of_partid[entry] && entry_within_cap[entry] && !entry_own_hold[entry] &&
           (entry_within_reserve[entry] || (pool_fits && !older_other && !entry_hold_other[entry]));
     end
   end
+
+  // The staged MSHR's last beat hands it to the claimed entry
+  assign stage_done = stage_valid_reg && mem_r_valid && mem_r_last && (mem_r_mshr == stage_mshr_reg);
 
   reg [NumWait-1:0] handover_hit;
 
@@ -194,31 +203,30 @@ module bll_mshr_wait #(
     integer entry;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      handover_hit[entry] = free_valid && handover_ok[entry] && (partid_reg[entry] == free_partid);
+      handover_hit[entry] = stage_done ? claim_reg[entry] :
+          (free_valid && handover_ok[entry] && (partid_reg[entry] == free_partid));
     end
   end
 
   assign handover_valid = |handover_hit;
 
-  // Staged hand-over. At the beat before a line's last, the oldest waiting
-  // miss of the MSHR's PARTID is noted. When the last beat follows at once
-  // and the rules still hand that miss the MSHR, the read is offered to the
-  // egress in the cycle of the hand-over.
-  reg [NumWait-1:0] stage_pick_next;
+  // Stage. The candidates were formed a cycle earlier, so the port beat only
+  // selects by the MSHR's PARTID. An entry taken or handed over since then is
+  // no longer valid, and the entry of this cycle's take is left out.
+  reg [NumWait-1:0] stage_hit;
 
   always @(*) begin : b_stage
     integer entry;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      stage_pick_next[entry] = first_of_partid[entry] && (partid_reg[entry] == r_partid);
+      stage_hit[entry] = stage_ready_reg[entry] && valid_reg[entry] && !claim_reg[entry] &&
+          !take_pick_reg[entry] && stage_egress_ok[partid_reg[entry]] &&
+          (partid_reg[entry] == stage_partid);
     end
   end
 
-  wire stage_next = mem_r_valid && mem_r_early && !mem_r_last && (|stage_pick_next);
-
-  assign early_valid = stage_valid_reg && mem_r_valid && mem_r_last && (mem_r_mshr == stage_mshr_reg) &&
-      (|(stage_pick_reg & handover_ok));
-  assign early_mshr = stage_mshr_reg;
+  wire stage_free = !stage_valid_reg || stage_done;
+  assign stage_go = stage_beat && stage_free && stage_room && (|stage_hit);
 
   // Snapshot bits as they stand after this cycle's snapshot
   reg [NumWait-1:0] tracked_now;
@@ -240,8 +248,7 @@ module bll_mshr_wait #(
   reg [LINE_W-1:0] handover_line_mux;
   reg [HandleW-1:0] handover_handle_mux;
   reg [BEATS-1:0] handover_rows_mux;
-  reg [LINE_W-1:0] early_line_mux;
-  reg [PARTID_W-1:0] early_partid_mux;
+  reg [LINE_W-1:0] stage_line_mux;
   reg cam_hit_comb;
 
   always @(*) begin : b_fields
@@ -254,8 +261,7 @@ module bll_mshr_wait #(
     handover_line_mux = {LINE_W{1'b0}};
     handover_handle_mux = {HandleW{1'b0}};
     handover_rows_mux = {BEATS{1'b0}};
-    early_line_mux = {LINE_W{1'b0}};
-    early_partid_mux = {PARTID_W{1'b0}};
+    stage_line_mux = {LINE_W{1'b0}};
     cam_hit_comb = 1'b0;
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
       take_line_mux = take_line_mux | ({LINE_W{take_pick_reg[entry]}} & line_reg[entry]);
@@ -266,8 +272,7 @@ module bll_mshr_wait #(
       handover_handle_mux = handover_handle_mux |
           ({HandleW{handover_hit[entry]}} & handle_reg[entry]);
       handover_rows_mux = handover_rows_mux | ({BEATS{handover_hit[entry]}} & rows_reg[entry]);
-      early_line_mux = early_line_mux | ({LINE_W{stage_pick_reg[entry]}} & line_reg[entry]);
-      early_partid_mux = early_partid_mux | ({PARTID_W{stage_pick_reg[entry]}} & partid_reg[entry]);
+      stage_line_mux = stage_line_mux | ({LINE_W{stage_hit[entry]}} & line_reg[entry]);
       if (valid_reg[entry] && (line_reg[entry] == cam_line)) begin
         cam_hit_comb = 1'b1;
       end
@@ -284,8 +289,7 @@ module bll_mshr_wait #(
   assign handover_handle = handover_handle_mux;
   assign handover_rows = handover_rows_mux;
   assign handover_tracked = |(handover_hit & tracked_now);
-  assign early_line = early_line_mux;
-  assign early_partid = early_partid_mux;
+  assign stage_line = stage_line_mux;
   assign cam_hit = cam_hit_comb;
 
   // New entry in the lowest free slot
@@ -396,8 +400,9 @@ module bll_mshr_wait #(
       free_reg <= 4'd0;
       event_reg <= 1'b0;
       stage_valid_reg <= 1'b0;
-      stage_pick_reg <= {NumWait{1'b0}};
+      claim_reg <= {NumWait{1'b0}};
       stage_mshr_reg <= {MSHR_IDX_W{1'b0}};
+      stage_ready_reg <= {NumWait{1'b0}};
     end else begin
       valid_reg <= (live & ~handover_hit) | enq_bit;
       tracked_reg <= tracked_now & live & ~handover_hit & ~enq_bit;
@@ -415,9 +420,15 @@ module bll_mshr_wait #(
       if (epoch_end) begin
         epoch_reg <= !epoch_reg;
       end
-      stage_valid_reg <= stage_next;
-      stage_pick_reg <= stage_pick_next;
-      stage_mshr_reg <= mem_r_mshr;
+      stage_ready_reg <= handover_ok;
+      if (stage_go) begin
+        stage_valid_reg <= 1'b1;
+        claim_reg <= stage_hit;
+        stage_mshr_reg <= stage_mshr;
+      end else if (stage_done) begin
+        stage_valid_reg <= 1'b0;
+        claim_reg <= {NumWait{1'b0}};
+      end
     end
   end
 

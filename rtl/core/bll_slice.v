@@ -291,6 +291,12 @@ module bll_slice #(
   wire [          NUM_PARTIDS-1:0] mr_pending;
   wire                             mr_take;
   wire [             PARTID_W-1:0] mr_take_partid;
+  wire                             port_r_stage;
+  wire [      `BLL_MSHR_IDX_W-1:0] port_r_mshr;
+  wire [          NUM_PARTIDS-1:0] mr_stage_ok;
+  wire                             mr_stage;
+  wire [          `BLL_LINE_W-1:0] mr_stage_line;
+  wire [             PARTID_W-1:0] mr_stage_partid;
   wire [          `BLL_LINE_W-1:0] ms_err_line;
   wire [             PARTID_W-1:0] ms_err_partid;
   wire [                      7:0] ms_err_syndrome;
@@ -902,6 +908,12 @@ module bll_slice #(
       .mr_take_partid(mr_take_partid),
       .mr_mshr(mr_mshr),
       .mr_line(mr_line),
+      .port_r_stage(port_r_stage),
+      .port_r_mshr(port_r_mshr),
+      .mr_stage_ok(mr_stage_ok),
+      .mr_stage(mr_stage),
+      .mr_stage_line(mr_stage_line),
+      .mr_stage_partid(mr_stage_partid),
       .mw_pending(mw_pending),
       .mw_urgent(mw_urgent),
       .mw_take(mw_take),
@@ -1054,6 +1066,12 @@ module bll_slice #(
       .mr_take_partid(mr_take_partid),
       .mr_mshr(mr_mshr),
       .mr_line(mr_line),
+      .port_r_stage(port_r_stage),
+      .port_r_mshr(port_r_mshr),
+      .mr_stage_ok(mr_stage_ok),
+      .mr_stage(mr_stage),
+      .mr_stage_line(mr_stage_line),
+      .mr_stage_partid(mr_stage_partid),
       .mw_pending(mw_pending),
       .mw_urgent(mw_urgent),
       .mw_take(mw_take),
