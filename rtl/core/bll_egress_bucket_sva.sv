@@ -4,9 +4,12 @@ module bll_egress_bucket_sva (
     input wire        rst_n,
     input wire [31:0] bw_config,
     input wire        charge,
+    input wire        charge_more,
     input wire        ready,
+    input wire        ready_two,
     input wire [23:0] level_reg,
-    input wire        token_reg
+    input wire        token_reg,
+    input wire        two_reg
 );
 
   wire checking = rst_n && ($time != 0);
@@ -21,6 +24,12 @@ module bll_egress_bucket_sva (
 
   a_charge_with_token :
   assert property (@(posedge clk) disable iff (!checking) charge |-> ready);
+
+  a_second_charge :
+  assert property (@(posedge clk) disable iff (!checking) charge_more |-> charge && ready_two);
+
+  a_two_bit :
+  assert property (@(posedge clk) disable iff (!checking) two_reg == (level_reg[23:17] != 7'd0));
 
   // The level never passes the burst it was clipped at
   a_level_clipped :
@@ -46,7 +55,9 @@ module bll_egress_bucket_sva (
       !unlimited && charge && raised <= {1'b0, full} |=>
       {1'b0, level_reg} == $past(
       raised
-  ) - 25'h01_0000);
+  ) - (($past(
+      charge_more
+  )) ? 25'h02_0000 : 25'h01_0000));
 
 endmodule
 
@@ -57,5 +68,8 @@ bind bll_egress_bucket bll_egress_bucket_sva u_bll_egress_bucket_sva (
     .charge(charge),
     .ready(ready),
     .level_reg(level_reg),
-    .token_reg(token_reg)
+    .charge_more(charge_more),
+    .ready_two(ready_two),
+    .token_reg(token_reg),
+    .two_reg(two_reg)
 );

@@ -60,6 +60,16 @@ module bll_egress_sva #(
     input wire [       PARTID_W-1:0] mr_take_partid,
     input wire [`BLL_MSHR_IDX_W-1:0] mr_mshr,
     input wire [    `BLL_LINE_W-1:0] mr_line,
+    input wire                       port_r_stage,
+    input wire [    NUM_PARTIDS-1:0] mr_stage_ok,
+    input wire                       mr_stage,
+    input wire [       PARTID_W-1:0] mr_stage_partid,
+    input wire                       stage_valid_reg,
+    input wire                       stage_fire,
+    input wire [  `BLL_MEM_ID_W-1:0] stage_id_reg,
+    input wire [    `BLL_LINE_W-1:0] stage_line_reg,
+    input wire [       PARTID_W-1:0] stage_partid_reg,
+    input wire [    NUM_PARTIDS-1:0] read_tokens_two,
     input wire [    NUM_PARTIDS-1:0] mw_pending,
     input wire [    NUM_PARTIDS-1:0] mw_urgent,
     input wire                       mw_take,
@@ -259,7 +269,7 @@ module bll_egress_sva #(
       release_owed_reg <= '0;
       w_beat_reg <= '0;
     end else begin
-      ar_owed_reg <= ar_owed_reg + COUNT_W'(mr_take) - COUNT_W'(ar_handshake);
+      ar_owed_reg <= ar_owed_reg + COUNT_W'(mr_take || stage_fire) - COUNT_W'(ar_handshake);
       aw_owed_reg <= aw_owed_reg + COUNT_W'(mw_take) - COUNT_W'(aw_handshake);
       w_placed_reg <= w_placed_reg + COUNT_W'(aw_placed) - COUNT_W'(w_handshake && m_axi_wlast);
       release_owed_reg <= release_owed_reg + COUNT_W'(w_handshake && m_axi_wlast) -
@@ -267,6 +277,48 @@ module bll_egress_sva #(
       if (w_handshake) w_beat_reg <= m_axi_wlast ? '0 : w_beat_reg + 1'b1;
     end
   end
+
+  // Staged reads. A stage needs two tokens and a free staging register, and
+  // it never meets a take in the AR register.
+  a_stage_ok :
+  assert property (@(posedge clk) disable iff (!checking)
+      mr_stage |-> mr_stage_ok[mr_stage_partid] && read_tokens_two[mr_stage_partid] && !stage_valid_reg);
+
+  a_stage_apart :
+  assert property (@(posedge clk) disable iff (!checking) !(mr_take && stage_fire));
+
+  a_stage_on_beat :
+  assert property (@(posedge clk) disable iff (!checking) mr_stage |-> port_r_stage);
+
+  a_ar_from_stage :
+  assert property (@(posedge clk) disable iff (!checking)
+      stage_fire |=> m_axi_arvalid && m_axi_arid == $past(
+      stage_id_reg
+  ) && m_axi_araddr == {$past(
+      stage_line_reg
+  ), 6'b0} && m_axi_aruser == `BLL_AXI_USER_W'($past(
+      stage_partid_reg
+  )));
+
+  // A read ID is outstanding from its AR handshake to its last R handshake,
+  // and is never sent again before
+  logic [(1 << `BLL_MEM_ID_W)-1:0] read_out_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_out_reg <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) read_out_reg[m_axi_rid] <= 1'b0;
+      if (ar_handshake) read_out_reg[m_axi_arid] <= 1'b1;
+    end
+  end
+
+  a_arid_not_outstanding :
+  assert property (@(posedge clk) disable iff (!checking) ar_handshake |-> !read_out_reg[m_axi_arid]);
+
+  a_r_outstanding :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_axi_rvalid |-> read_out_reg[m_axi_rid]);
 
   a_ar_one_per_take :
   assert property (@(posedge clk) disable iff (!checking)
@@ -494,6 +546,16 @@ bind bll_egress bll_egress_sva #(
     .mr_take_partid(mr_take_partid),
     .mr_mshr(mr_mshr),
     .mr_line(mr_line),
+    .port_r_stage(port_r_stage),
+    .mr_stage_ok(mr_stage_ok),
+    .mr_stage(mr_stage),
+    .mr_stage_partid(mr_stage_partid),
+    .stage_valid_reg(stage_valid_reg),
+    .stage_fire(stage_fire),
+    .stage_id_reg(stage_id_reg),
+    .stage_line_reg(stage_line_reg),
+    .stage_partid_reg(stage_partid_reg),
+    .read_tokens_two(read_tokens_two),
     .mw_pending(mw_pending),
     .mw_urgent(mw_urgent),
     .mw_take(mw_take),

@@ -103,7 +103,17 @@ module bll_mshr_sva #(
     input wire [            `BLL_LB_IDX_W-1:0] handover_lb,
     input wire                                 free_valid,
     input wire                                 move_valid,
-    input wire [          `BLL_MSHR_IDX_W-1:0] move_mshr
+    input wire [          `BLL_MSHR_IDX_W-1:0] move_mshr,
+    input wire                                 stage_go,
+    input wire                                 stage_done,
+    input wire                                 stage_valid,
+    input wire [          `BLL_MSHR_IDX_W-1:0] stage_mshr,
+    input wire [               `BLL_NUM_WAIT-1:0] stage_hit,
+    input wire [               `BLL_NUM_WAIT-1:0] claim,
+    input wire [               `BLL_NUM_WAIT-1:0] take_sel,
+    input wire [               `BLL_NUM_WAIT-1:0] handover_hit,
+    input wire [                   `BLL_NUM_FQ-1:0] fq_reserved,
+    input wire [             `BLL_FQ_IDX_W-1:0] fq_reserved_idx
 );
 
   localparam integer NumMshr = `BLL_NUM_MSHR;
@@ -318,11 +328,36 @@ module bll_mshr_sva #(
       handover_valid |-> free_valid && move_valid && !lb_busy[handover_lb] &&
       (mshr_has_handover == '0) && (fq_has_handover == '0));
 
-  // A read taken from the MSHR that leaves in the same cycle is the
-  // staged hand-over's
-  a_early_take :
+  // No read is taken from the MSHR that leaves in the same cycle
+  a_no_take_on_move :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      (mr_take && move_valid && (mr_mshr == move_mshr)) |-> handover_valid && (mr_line == handover_line));
+      (mr_take && mr_pending[mr_take_partid] && move_valid) |-> (mr_mshr != move_mshr));
+
+  // Staged hand-overs. One entry is claimed while a stage is held, and no take
+  // or other hand-over picks it. The fill-queue entry reserved at the stage
+  // is free when the MSHR moves in, and the MSHR comes back issued.
+  a_stage_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stage_go |-> $onehot(stage_hit) && ((stage_hit & (claim | take_sel | handover_hit)) == '0) &&
+      ((stage_hit & wait_valid) == stage_hit));
+  a_stage_claim :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stage_valid |-> $onehot(claim) && ((claim & wait_valid) == claim) && ((claim & take_sel) == '0) &&
+      $onehot(fq_reserved) && fq_reserved[fq_reserved_idx] && !fq_busy[fq_reserved_idx]);
+  a_stage_plain_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (handover_valid && !stage_done) |-> ((handover_hit & claim) == '0));
+  a_stage_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !stage_valid |-> (claim == '0) && (fq_reserved == '0));
+  a_stage_move :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stage_done |-> move_valid && (move_mshr == stage_mshr) && handover_valid && (handover_hit == claim) &&
+      (mshr_state[stage_mshr] == MshrIssued));
+  a_stage_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stage_done |=> (mshr_state[$past(stage_mshr)] == MshrIssued) &&
+      (mshr_line[$past(stage_mshr)] == $past(handover_line)));
   a_handover_lb_apart :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (handover_valid && (alloc_read || alloc_line || take_valid)) |-> (handover_lb != alloc_lb));
@@ -517,5 +552,15 @@ bind bll_mshr bll_mshr_sva #(
     .handover_lb(handover_lb),
     .free_valid(free_valid),
     .move_valid(u_table.move_valid),
-    .move_mshr(u_table.move_mshr)
+    .move_mshr(u_table.move_mshr),
+    .stage_go(stage_go),
+    .stage_done(stage_done),
+    .stage_valid(u_wait.stage_valid_reg),
+    .stage_mshr(u_wait.stage_mshr_reg),
+    .stage_hit(u_wait.stage_hit),
+    .claim(u_wait.claim_reg),
+    .take_sel(u_wait.take_sel),
+    .handover_hit(u_wait.handover_hit),
+    .fq_reserved(u_table.u_fq.reserved_reg),
+    .fq_reserved_idx(u_table.u_fq.reserved_idx_reg)
 );
