@@ -68,7 +68,12 @@ module bll_mshr_table_formal #(
     input wire                       flag_pool_fits,
     input wire                       refuse_valid,
     input wire                       refuse_record,
-    input wire                       mem_r_early
+
+    // R beats at the memory port, a cycle ahead of mem_r, and the egress
+    input wire                       port_valid,
+    input wire [     MSHR_IDX_W-1:0] port_mshr,
+    input wire                       port_last,
+    input wire [    NUM_PARTIDS-1:0] stage_egress_ok
 );
 
   localparam [2:0] MshrFree = 3'd0;
@@ -145,10 +150,11 @@ module bll_mshr_table_formal #(
   wire [1:0] handover_rows;
   wire handover_tracked;
   wire [LB_IDX_W-1:0] handover_lb;
-  wire early_valid;
-  wire [PARTID_W-1:0] early_partid;
-  wire [MSHR_IDX_W-1:0] early_mshr;
-  wire [LINE_W-1:0] early_line;
+  wire [PARTID_W-1:0] stage_partid;
+  wire stage_room;
+  wire stage_go;
+  wire [LINE_W-1:0] stage_line;
+  wire stage_done;
   wire wait_pending;
   wire wait_event;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -198,15 +204,17 @@ module bll_mshr_table_formal #(
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
       .handover_tracked(handover_tracked),
+      .stage_beat(port_valid && !port_last),
+      .stage_mshr(port_mshr),
+      .stage_partid(stage_partid),
+      .stage_egress_ok(stage_egress_ok),
+      .stage_room(stage_room),
       .mem_r_valid(mem_r_valid),
       .mem_r_last(mem_r_last),
-      .mem_r_early(mem_r_early),
       .mem_r_mshr(mem_r_mshr),
-      .r_partid(r_partid),
-      .early_valid(early_valid),
-      .early_partid(early_partid),
-      .early_mshr(early_mshr),
-      .early_line(early_line),
+      .stage_go(stage_go),
+      .stage_line(stage_line),
+      .stage_done(stage_done),
       .mt_snap(mt_snap),
       .mt_snap_all(mt_snap_all),
       .mt_snap_partid(mt_snap_partid),
@@ -259,11 +267,12 @@ module bll_mshr_table_formal #(
       .handover_line(handover_line),
       .handover_tracked(handover_tracked),
       .handover_lb(handover_lb),
-      .early_valid(early_valid),
-      .early_partid(early_partid),
-      .early_mshr(early_mshr),
-      .early_line(early_line),
       .wait_cam_hit(wait_cam_hit),
+      .stage_mshr(port_mshr),
+      .stage_partid(stage_partid),
+      .stage_room(stage_room),
+      .stage_go(stage_go),
+      .stage_done(stage_done),
       .fd_dirty(fd_dirty),
       .fd_full(fd_full),
       .fd_err(fd_err),
@@ -362,6 +371,8 @@ module bll_mshr_table_formal #(
       alloc_one_reg <= allocating;
       alloc_two_reg <= alloc_one_reg;
     end
+    port_mshr_reg <= port_mshr;
+    port_last_reg <= port_last;
     t3_line_reg <= cam_line;
     t4_line_reg <= t3_line_reg;
     t4_miss_reg <= !cam_lb_hit;
@@ -377,6 +388,15 @@ module bll_mshr_table_formal #(
   reg [NUM_LB-1:0] pass_open_reg;
   reg [NUM_FQ-1:0] wt_started_reg;
   reg [NUM_LB-1:0] data_owed_reg;
+
+  // The memory port: a read is outstanding there from its take, or from the
+  // hand-over of a staged MSHR, to its last beat, and mem_r repeats the port
+  // a cycle later
+  reg [NUM_MSHR-1:0] port_out_reg;
+  reg [NUM_MSHR-1:0] port_first_reg;
+  reg port_valid_reg;
+  reg [MSHR_IDX_W-1:0] port_mshr_reg;
+  reg port_last_reg;
 
   // Line buffers as the harness sees them: taken at an allocation, closed at
   // FILL_DONE and freed at retirement
@@ -403,11 +423,22 @@ module bll_mshr_table_formal #(
       data_owed_reg <= '0;
       lb_busy_reg <= '0;
       lb_closed_reg <= '0;
+      port_out_reg <= '0;
+      port_first_reg <= '0;
+      port_valid_reg <= 1'b0;
     end else begin
+      port_valid_reg <= port_valid;
+      if (port_valid) begin
+        port_first_reg[port_mshr] <= !port_last;
+        if (port_last) port_out_reg[port_mshr] <= 1'b0;
+      end
+      if (read_take_valid) port_out_reg[mr_mshr] <= 1'b1;
+      if (stage_done) port_out_reg[mem_r_mshr] <= 1'b1;
       mshr_count_reg <= mshr_count_reg + ((alloc_read_valid || take_valid) ? 4'd1 : 4'd0) -
           ((free_valid && !handover_valid) ? 4'd1 : 4'd0);
       if (mem_r_valid && mem_r_last) issued_reg[mem_r_mshr] <= 1'b0;
       if (read_take_valid) issued_reg[mr_mshr] <= 1'b1;
+      if (stage_done) issued_reg[mem_r_mshr] <= 1'b1;
       if (copy_req_valid && copy_req_ready) copying_reg[copy_req_mshr] <= 1'b1;
       if (copy_done_valid) copying_reg[copy_done_mshr] <= 1'b0;
       if (fq_req_valid && fq_req_ready) pass_open_reg[fq_req_lb] <= 1'b1;
@@ -447,6 +478,9 @@ module bll_mshr_table_formal #(
     end
     if (mr_take) assume (mr_pending[mr_take_partid]);
     if (mem_r_valid) assume (issued_reg[mem_r_mshr]);
+    if (port_valid) assume (port_out_reg[port_mshr] && (port_last == port_first_reg[port_mshr]));
+    assume (mem_r_valid == port_valid_reg);
+    if (mem_r_valid) assume ((mem_r_mshr == port_mshr_reg) && (mem_r_last == port_last_reg));
     if (copy_done_valid) assume (copying_reg[copy_done_mshr]);
     if (credit_grant) assume (credit_req);
     if (wt_done_valid) assume (wt_started_reg[wt_done_fq]);
@@ -500,6 +534,26 @@ module bll_mshr_table_formal #(
     end
   end
 
+  // Staged hand-overs: the claimed entry is taken by nothing else, the
+  // reserved fill-queue entry is free until the staged MSHR moves into it,
+  // and the move and hand-over happen at its last beat
+  always @(*) begin
+    if (rst_n) begin
+      if (waitq.stage_valid_reg) begin
+        assert (waitq.claim_reg != '0 && (waitq.claim_reg & (waitq.claim_reg - 1'b1)) == '0);
+        assert ((waitq.claim_reg & ~waitq.valid_reg) == '0);
+        assert (dut.u_fq.reserved_reg == (1 << dut.u_fq.reserved_idx_reg));
+        assert (!dut.u_fq.fq_busy_reg[dut.u_fq.reserved_idx_reg]);
+      end else begin
+        assert (waitq.claim_reg == '0 && dut.u_fq.reserved_reg == '0);
+      end
+      if (take_valid) assert ((waitq.take_sel & waitq.claim_reg) == '0);
+      if (handover_valid && !stage_done) assert ((waitq.handover_hit & waitq.claim_reg) == '0);
+      if (stage_go) assert ((waitq.stage_hit & (waitq.take_sel | waitq.handover_hit)) == '0);
+      if (stage_done) assert (handover_valid && dut.move_valid && dut.move_mshr == mem_r_mshr);
+    end
+  end
+
   // Exactly one retirement per fill. FILL_DONE finds exactly one entry, only
   // a busy closed entry retires, a busy entry leaves only by retiring, and
   // a line buffer is retired once after its FILL_DONE and not reused before.
@@ -534,6 +588,8 @@ module bll_mshr_table_formal #(
     if (rst_n) begin
       cover (retire_event && allocating);
       cover (handover_valid);
+      cover (stage_done);
+      cover (stage_go && stage_done);
       cover (take_valid && handover_valid);
       cover (mshr_count_reg == NUM_MSHR && busy_vec == '1);
       cover (retire_vec != '0 && !dut.u_fq.fq_installed_reg[0] && dut.u_fq.fq_wt_started_reg[0]);
