@@ -220,6 +220,21 @@ class MshrEnv:
         self.mw_granted = None
         self.mw_grant = None
 
+        # Staged reads as the egress keeps them. stage_tokens is the set of
+        # PARTIDs with two read tokens, ar_busy the cycles the AR register
+        # stays busy after a staged read falls due, r_interleave the chance
+        # that the port switches to another line between two beats.
+        self.port_beat = None
+        self.stage = None
+        self.stage_tokens = (1 << self.num_partids) - 1
+        self.ar_busy = 0
+        self.r_interleave = 0.0
+        self.r_open = []
+        self.stage_log = []
+        self.fire_log = []
+        self.read_log = []
+        self.port_log = []
+
     # ------------------------------------------------------------------
     # Helpers
 
@@ -293,11 +308,15 @@ class MshrEnv:
     # Start and main loop
 
     async def start(self):
+        Clock(self.dut.clk, 10, unit="ns").start(start_high=False)
+        await self.reset()
+
+    async def reset(self):
         dut = self.dut
         zero_inputs = [
             "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid", "mshr_refuse_valid",
             "dt_fill_done_valid", "wbb_wr_valid", "mr_take", "mw_take", "wbb_rd_valid",
-            "wbb_release_valid", "mem_r_valid", "mem_b_valid", "cfg_apply",
+            "wbb_release_valid", "mem_r_valid", "mem_b_valid", "cfg_apply", "port_r_stage", "mr_stage_ok",
         ]
         for name in zero_inputs:
             getattr(dut, name).value = 0
@@ -309,12 +328,11 @@ class MshrEnv:
             "dt_fill_done_lb", "wbb_wr_idx", "wbb_wr_beat", "wbb_wr_data", "wbb_wr_poison",
             "wbb_wr_last", "mr_take_partid", "mw_take_partid", "wbb_rd_idx", "wbb_rd_beat",
             "wbb_release_idx", "mem_r_mshr", "mem_r_beat", "mem_r_data", "mem_r_poison",
-            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "mshr_refuse_record",
+            "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "mshr_refuse_record", "port_r_mshr",
         ]:
             getattr(dut, name).value = 0
         self.write_cfg()
         dut.rst_n.value = 0
-        Clock(dut.clk, 10, unit="ns").start(start_high=False)
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -409,7 +427,7 @@ class MshrEnv:
             self.t2["t2_records"] = list(self.live_records(self.t2["line"]))
         for name, value in self.drive.items():
             getattr(dut, name).value = value
-        if self.drive.get("mr_take") or self.drive.get("mw_take"):
+        if self.drive.get("mr_take") or self.drive.get("mw_take") or self.drive.get("port_r_stage"):
             await Timer(1, unit="ns")
             self.takes_after_drive()
 
@@ -947,8 +965,11 @@ class MshrEnv:
             if beat == self.beats - 1:
                 self.finish_write(write)
 
+        # R beats at the port, and a staged read that falls due
+        fire = self.port_cycle()
+
         # Memory reads
-        if self.mr_enable and self.mr_pending:
+        if self.mr_enable and self.mr_pending and not fire:
             choices = [p for p in range(self.num_partids) if (self.mr_pending >> p) & 1]
             self.drive["mr_take"] = 1
             self.drive["mr_take_partid"] = self.rng.choice(choices)
@@ -1008,68 +1029,144 @@ class MshrEnv:
             if rec.b_err:
                 self.expected_errors.append((ERR_MEM_WRITE, rec.line, rec.partid))
 
-        # R beats
-        if self.r_active is None:
-            ready = [read for read in self.r_queue if read["due"] <= self.cycle]
-            if ready:
-                self.r_active = min(ready, key=lambda read: read["due"])
-                self.r_queue.remove(self.r_active)
-                self.r_active["beat"] = 0
-        if self.r_active is not None:
+    def port_cycle(self):
+        """Drives mem_r with last cycle's port beat and the port with this
+        cycle's, and issues a staged read whose line's last beat is at the port
+        now or has passed. Returns whether the AR register is used this cycle."""
+        self.drive["port_r_stage"] = 0
+        self.drive["mr_stage_ok"] = 0 if self.stage is not None else self.stage_tokens
+        if self.port_beat is not None:
+            self.beat_to_unit(*self.port_beat)
+            self.port_beat = None
+
+        # A line keeps the port unless the memory interleaves another
+        ready = sorted((read for read in self.r_queue if read["due"] <= self.cycle + 1), key=lambda read: read["due"])
+        read = None
+        if self.r_active is not None and self.r_interleave and self.rng.random() < self.r_interleave:
+            others = [other for other in self.r_open if other is not self.r_active] + ready[:1]
+            if others:
+                read = self.rng.choice(others)
+        if read is None:
             read = self.r_active
+        if read is None and self.r_open:
+            read = self.r_open[0]
+        if read is None and ready:
+            read = ready[0]
+        beat = None
+        if read is not None:
+            if read in self.r_queue:
+                self.r_queue.remove(read)
+                read["beat"] = 0
+                self.r_open.append(read)
             beat = read["beat"]
-            self.drive["mem_r_valid"] = 1
-            self.drive["mem_r_mshr"] = read["mshr"]
-            self.drive["mem_r_beat"] = beat
-            self.drive["mem_r_data"] = self.beat_of(read["data"], beat)
-            poison = 0
-            if read["kind"] == "poison" and beat == self.beats - 1:
-                poison = 1
-            if read["kind"] == "stored":
-                poison = (self.mem_poison[read["line"]] >> (beat * self.words_beat)) & ((1 << self.words_beat) - 1)
-            self.drive["mem_r_poison"] = poison
-            self.drive["mem_r_err"] = int(read["kind"] == "err" and beat == 0)
-            self.drive["mem_r_last"] = int(beat == self.beats - 1)
             read["beat"] += 1
+            self.r_active = read
+            self.port_log.append((self.cycle, read["mshr"], beat))
             if read["beat"] == self.beats:
-                read["last_cycle"] = self.cycle
+                read["port_last"] = self.cycle
+                self.r_open.remove(read)
                 self.r_active = None
-                if self.on_last_beat is not None:
-                    self.on_last_beat(read)
+            self.port_beat = (read, beat)
+            self.drive["port_r_mshr"] = read["mshr"]
+            self.drive["port_r_stage"] = int(beat == self.beats - 2)
+
+        # The staged read goes with its line's last beat, or once the AR
+        # register is free
+        if self.stage is None:
+            return False
+        if self.stage["due"] is None and read is not None and read["mshr"] == self.stage["mshr"] \
+                and beat == self.beats - 1:
+            self.stage["due"] = self.cycle + self.ar_busy
+        if self.stage["due"] is None or self.stage["due"] > self.cycle:
+            return self.stage["due"] is not None
+        stage = self.stage
+        self.stage = None
+        self.fire_log.append((self.cycle, stage["line"], stage["mshr"]))
+        if stage["line"] in self.waiting:
+            self.promote(stage["line"])
+        self.issue_read(stage["mshr"], stage["line"], stage["partid"])
+        return True
+
+    def beat_to_unit(self, read, beat):
+        self.drive["mem_r_valid"] = 1
+        self.drive["mem_r_mshr"] = read["mshr"]
+        self.drive["mem_r_beat"] = beat
+        self.drive["mem_r_data"] = self.beat_of(read["data"], beat)
+        poison = 0
+        if read["kind"] == "poison" and beat == self.beats - 1:
+            poison = 1
+        if read["kind"] == "stored":
+            poison = (self.mem_poison[read["line"]] >> (beat * self.words_beat)) & ((1 << self.words_beat) - 1)
+        self.drive["mem_r_poison"] = poison
+        self.drive["mem_r_err"] = int(read["kind"] == "err" and beat == 0)
+        self.drive["mem_r_last"] = int(beat == self.beats - 1)
+        if beat == self.beats - 1:
+            read["last_cycle"] = self.cycle
+            if self.on_last_beat is not None:
+                self.on_last_beat(read)
 
     on_last_beat = None
 
     def takes_after_drive(self):
         dut = self.dut
+        if int(dut.mr_stage.value):
+            self.take_stage()
         if self.drive.get("mr_take"):
             partid = self.drive["mr_take_partid"]
             mshr = int(dut.mr_mshr.value)
             line = int(dut.mr_line.value)
             if line in self.waiting:
                 self.promote(line)
-            entry = self.entries.get(line)
-            if entry is None or entry.kind != "read" or entry.issued:
-                self.fail("memory read of line 0x%x that needs none" % line)
-            if entry.partid != partid:
-                self.fail("memory read of line 0x%x under PARTID %d, owner %d" % (line, partid, entry.partid))
-            if self.live_records(line):
-                self.fail("memory read of line 0x%x while one of its write records is valid" % line)
-            if self.writes_outstanding.get(line, 0):
-                self.fail("memory read of line 0x%x while a write to it is in memory" % line)
-            entry.issued = True
-            kind = self.inject.pop(line, None)
-            if kind is None and self.mem_poison.get(line, 0):
-                kind = "stored"
-            if kind is not None:
-                entry.err = True
-                entry.poison = kind != "err"
-                self.expected_errors.append((ERR_MEM_READ if kind == "err" else ERR_MEM_POISON, line, partid))
-            read = {"mshr": mshr, "line": line, "data": self.mem[line], "kind": kind,
-                    "due": self.cycle + self.read_latency - (self.beats - 1), "ar_cycle": self.cycle}
-            self.r_queue.append(read)
-            self.ar_log.append((self.cycle, line, mshr))
+            self.issue_read(mshr, line, partid)
         if self.drive.get("mw_take"):
             self.mw_granted = self.drive["mw_take_partid"]
+
+    def take_stage(self):
+        """The unit staged a hand-over at this port beat: the line must be the
+        oldest waiting miss of the PARTID of the MSHR whose beat it is."""
+        dut = self.dut
+        line = int(dut.mr_stage_line.value)
+        partid = int(dut.mr_stage_partid.value)
+        mshr = self.drive.get("port_r_mshr")
+        if not self.drive.get("port_r_stage"):
+            self.fail("staged hand-over without the beat before a line's last at the port")
+        if self.stage is not None or not (self.stage_tokens >> partid) & 1:
+            self.fail("staged hand-over while the egress had no room or no tokens for PARTID %d" % partid)
+        port_read = self.port_beat[0] if self.port_beat is not None else None
+        owner = self.entries.get(port_read["line"]) if port_read is not None else None
+        if owner is None or port_read["mshr"] != mshr or owner.partid != partid:
+            self.fail("staged hand-over of MSHR %d under PARTID %d, its line's owner %s" % (
+                mshr, partid, owner.partid if owner is not None else None))
+        oldest = [e.line for e in self.waiting.values() if e.partid == partid]
+        if not oldest or oldest[0] != line:
+            self.fail("staged hand-over to line 0x%x, oldest waiting miss of PARTID %d is %s" % (
+                line, partid, hex(oldest[0]) if oldest else None))
+        self.stage = {"mshr": mshr, "line": line, "partid": partid, "due": None, "cycle": self.cycle}
+        self.stage_log.append((self.cycle, line, mshr, partid, int(dut.mshr_fq_force.value)))
+
+    def issue_read(self, mshr, line, partid):
+        entry = self.entries.get(line)
+        if entry is None or entry.kind != "read" or entry.issued:
+            self.fail("memory read of line 0x%x that needs none" % line)
+        if entry.partid != partid:
+            self.fail("memory read of line 0x%x under PARTID %d, owner %d" % (line, partid, entry.partid))
+        if self.live_records(line):
+            self.fail("memory read of line 0x%x while one of its write records is valid" % line)
+        if self.writes_outstanding.get(line, 0):
+            self.fail("memory read of line 0x%x while a write to it is in memory" % line)
+        entry.issued = True
+        kind = self.inject.pop(line, None)
+        if kind is None and self.mem_poison.get(line, 0):
+            kind = "stored"
+        if kind is not None:
+            entry.err = True
+            entry.poison = kind != "err"
+            self.expected_errors.append((ERR_MEM_READ if kind == "err" else ERR_MEM_POISON, line, partid))
+        read = {"mshr": mshr, "line": line, "data": self.mem[line], "kind": kind,
+                "due": self.cycle + self.read_latency - (self.beats - 1), "ar_cycle": self.cycle}
+        self.r_queue.append(read)
+        self.read_log.append(read)
+        self.ar_log.append((self.cycle, line, mshr))
 
     def write_record(self, partid):
         """The record of the write taken in the cycle before, from registers."""

@@ -283,7 +283,8 @@ async def test_reservation_arithmetic(dut):
 
 
 async def measure_bandwidth(env, latency, cycles, warmup, partids=4):
-    """Return lines a cycle, the mean cycles from a last R beat to the next AR of its MSHR, and the worst."""
+    """Return lines a cycle, and the mean and worst cycles from the last R beat
+    of an MSHR's read (as the unit sees it) to the take of its next read."""
     env.read_latency = latency
     env.unlimited_ways = True
     env.p_install = 1.0
@@ -292,26 +293,26 @@ async def measure_bandwidth(env, latency, cycles, warmup, partids=4):
     env.data_stall = 0.0
     line = 0x10000 + latency * 0x1000 + partids * 0x100000
     start = env.cycle
-    last_beats = {}
-    turnarounds = []
-    env.on_last_beat = lambda read: last_beats.__setitem__(read["mshr"], env.cycle)
-    ar_seen = len(env.ar_log)
+    first_read = len(env.read_log)
     while env.cycle < start + warmup + cycles:
         if len(env.pending) < 2:
             env.read(line, line % partids)
             line += 1
         await env.step()
-        for cycle, _, mshr in env.ar_log[ar_seen:]:
-            if mshr in last_beats and cycle >= start + warmup:
-                turnarounds.append(cycle - last_beats.pop(mshr))
-        ar_seen = len(env.ar_log)
     first = start + warmup
     last = start + warmup + cycles
     lines = sum(1 for cycle, _, _ in env.ar_log if first <= cycle < last)
-    env.on_last_beat = None
     # Refused reads stay for their retry, as the ingress keeps them
     env.pending.clear()
     await env.drain(6000)
+    # A staged read is taken before its MSHR's last beat reaches the unit
+    turnarounds = []
+    before = {}
+    for read in env.read_log[first_read:]:
+        previous = before.get(read["mshr"])
+        if previous is not None and first <= read["ar_cycle"] < last:
+            turnarounds.append(read["ar_cycle"] - previous["last_cycle"])
+        before[read["mshr"]] = read
     return lines / cycles, sum(turnarounds) / len(turnarounds), max(turnarounds)
 
 
@@ -325,19 +326,13 @@ async def test_miss_bandwidth_unit(dut):
             "miss bandwidth with the last R beat %d cycles after AR, %d PARTIDs: %.4f lines a cycle "
             "(target 0.32), an MSHR carries its next read %.2f cycles after its last R beat (worst %d)",
             latency, partids, rate, overhead, worst)
-        # With one PARTID every free passes to a waiting miss, whose read the
-        # egress may take in the cycle after the last R beat. Several PARTIDs
-        # without reservations share frees by age, through takes, which cost
-        # more. One R channel carries one beat a cycle, which bounds the
-        # narrow variant.
-        # A free not handed over also waits for a refused read's retry, which
-        # the stand-in makes after a random delay, so the shared case keeps
-        # a wider margin below the bound.
+        # With one PARTID every free passes to a waiting miss, most of them
+        # staged, so the read goes with the last beat at the port. Several
+        # PARTIDs share frees by age, and the budget allows the slice 3 cycles
+        # of every round trip. One R channel carries one beat a cycle, which
+        # bounds the narrow variant.
         bound = min(64.0 / (latency + overhead), 1.0 / env.beats)
-        if partids == 1:
-            assert overhead <= 1.0, "an MSHR carries its next read %.2f cycles after its last beat" % overhead
-            assert rate >= 0.97 * bound, "miss bandwidth %.4f below %.4f" % (rate, bound)
-        else:
-            assert overhead <= 4.0, "an MSHR carries its next read %.2f cycles after its last beat" % overhead
-            assert rate >= 0.95 * bound, "miss bandwidth %.4f below %.4f" % (rate, bound)
+        limit = 1.0 if partids == 1 else 3.0
+        assert overhead <= limit, "an MSHR carries its next read %.2f cycles after its last beat" % overhead
+        assert rate >= 0.97 * bound, "miss bandwidth %.4f below %.4f" % (rate, bound)
     env.check_final()

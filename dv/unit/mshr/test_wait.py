@@ -48,8 +48,10 @@ async def hold_reads(env, lines, partid, limit=200):
 
 @cocotb.test()
 async def test_handover(dut):
-    """A PARTID at its cap: its waiting miss gets the MSHR freed at the last R beat, AR one cycle later."""
+    """A PARTID at its cap: its waiting miss gets the MSHR freed at the last R beat, AR one cycle later.
+    The egress has no room to stage, so the hand-over is the one in the cycle of the free."""
     env = await new_env(dut, 51)
+    env.stage_tokens = 0
     await configure(env, cap={1: 1})
     env.read_latency = 150
     last = track_last_beats(env)
@@ -130,6 +132,7 @@ async def test_refused_read_first(dut):
 async def test_lowered_cap(dut):
     """After a cap is lowered below the count, waiters get MSHRs only once the count is within it."""
     env = await new_env(dut, 54)
+    env.stage_tokens = 0
     await configure(env, cap={1: 4})
     env.read_latency = 300
     last = track_last_beats(env)
