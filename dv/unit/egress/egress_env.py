@@ -94,6 +94,16 @@ class Bench:
         self.before = None
         self.before_inputs = {}
 
+        # Staged reads. At the beat before a line's last the stand-in stages a
+        # read on that ID with chance stage_rate, when mr_stage_ok allows. The
+        # AR register must load it in the cycle of the ID's last beat, or in
+        # the first cycle after in which it is free, ahead of any take.
+        self.stage_rate = 0.0
+        self.stage = None
+        self.stage_log = []
+        self.ar_expected = []
+        self.stage_ok_seen = []
+
     # MSHR-side requests. IDs and buffer entries come from free pools and
     # return when memory is done with them, as in the MSHR unit.
     def add_read(self, partid):
@@ -129,7 +139,7 @@ class Bench:
                      "m_axi_arready", "m_axi_rvalid", "m_axi_rid", "m_axi_rdata", "m_axi_rresp",
                      "m_axi_ruser", "m_axi_rlast", "mr_pending", "mr_mshr", "mr_line", "mw_pending",
                      "mw_urgent", "mw_wrec", "mw_wbb", "mw_line", "mw_mask", "wbb_rd_data",
-                     "wbb_rd_poison"):
+                     "wbb_rd_poison", "mr_stage", "mr_stage_line", "mr_stage_partid"):
             getattr(dut, name).value = 0
         for _ in range(4):
             await FallingEdge(dut.clk)
@@ -196,8 +206,37 @@ class Bench:
                 mshr, line = self.reads[partid][0]
                 dut.mr_mshr.value = mshr
                 dut.mr_line.value = line
+            self.drive_stage()
             await Timer(1, unit="ns")
             self.sample(ready)
+
+    def drive_stage(self):
+        """The stage signal at the beat before a line's last, and the stage
+        the MSHR unit may make there."""
+        dut = self.dut
+        dut.mr_stage.value = 0
+        expected = self.r_driven is not None and self.r_driven[1] == self.beats - 2 and not self.r_driven[5]
+        assert int(dut.port_r_stage.value) == int(expected), "cycle %d: port_r_stage %d, R beat %s" % (
+            self.cycle, int(dut.port_r_stage.value), self.r_driven and self.r_driven[:2])
+        if expected:
+            assert int(dut.port_r_mshr.value) == self.r_driven[0]
+        ok = int(dut.mr_stage_ok.value)
+        self.stage_ok_seen.append(ok)
+        if self.stage is not None:
+            assert ok == 0, "cycle %d: mr_stage_ok 0x%x while a staged read is held" % (self.cycle, ok)
+        if not expected or not self.stage_rate or random.random() >= self.stage_rate:
+            return
+        choices = [p for p in range(self.partids) if (ok >> p) & 1]
+        if not choices:
+            return
+        partid = random.choice(choices)
+        line = random.getrandbits(34)
+        dut.mr_stage.value = 1
+        dut.mr_stage_line.value = line
+        dut.mr_stage_partid.value = partid
+        self.stage = {"id": self.r_driven[0], "line": line, "partid": partid, "cycle": self.cycle,
+                      "last": None, "fired": None}
+        self.stage_log.append(self.stage)
 
     def drive_config(self):
         fill = 0
@@ -237,7 +276,10 @@ class Bench:
             if last:
                 self.active_reads.remove(entry)
                 self.used_rids.discard(entry["id"])
-                self.free_mshr.append(entry["id"])
+                if self.stage is not None and self.stage["id"] == entry["id"] and self.stage["last"] is None:
+                    self.stage["last"] = self.cycle
+                else:
+                    self.free_mshr.append(entry["id"])
 
     def drive_b(self):
         dut = self.dut
@@ -297,11 +339,21 @@ class Bench:
                 hook(*self.before, write_take)
         self.before = (cycle, self.inputs, ar_free, aw_free, read_take)
 
+        # A staged read whose last beat has passed loads the AR register
+        # once it is free, and no take does in that cycle
+        stage = self.stage
+        if stage is not None and stage["last"] is not None and ar_free:
+            assert not int(dut.mr_take.value), "cycle %d: read take while a staged read is due" % cycle
+            stage["fired"] = cycle
+            self.ar_expected.append((stage["partid"], stage["id"], stage["line"]))
+            self.stage = None
+
         # Takes pop the MSHR queues
         if int(dut.mr_take.value):
             partid = int(dut.mr_take_partid.value)
             mshr, line = self.reads[partid].popleft()
             self.read_takes.append((partid, mshr, line))
+            self.ar_expected.append((partid, mshr, line))
         if int(dut.mw_take.value):
             partid = int(dut.mw_take_partid.value)
             assert self.writes[partid], "write take of PARTID %d with nothing pending" % partid
@@ -313,6 +365,10 @@ class Bench:
         self.before_inputs = self.inputs
 
         # Handshakes at the coming edge
+        fired = [s for s in self.stage_log if s["fired"] == cycle - 1]
+        if fired:
+            assert int(dut.m_axi_arvalid.value) and int(dut.m_axi_arid.value) == fired[0]["id"], (
+                "cycle %d: staged read of ID %d not on AR" % (cycle, fired[0]["id"]))
         if int(dut.m_axi_arvalid.value) and ready["ar"]:
             ar = self.channel("ar")
             self.ar_seen.append((cycle, ar))
@@ -380,7 +436,7 @@ class Bench:
                     or self.finished_writes or self.b_script or len(self.w_seen) < self.beats * len(self.write_takes)
                     or len(self.releases) < len(self.write_takes)
                     or len(self.mem_b) < len(self.expect_b) or len(self.mem_r) < len(self.expect_r)
-                    or len(self.ar_seen) < len(self.read_takes)
+                    or self.stage is not None or len(self.ar_seen) < len(self.ar_expected)
                     or len(self.aw_seen) < len(self.write_takes))
             if not busy:
                 break
@@ -402,9 +458,9 @@ class Bench:
             assert fields["cache"] == CACHE_ATTR
             assert fields["user"] == partid
 
-        # One AR per read take, in take order
-        assert len(self.ar_seen) == len(self.read_takes)
-        for (_, fields), (partid, mshr, line) in zip(self.ar_seen, self.read_takes):
+        # One AR per read take or staged read, in the order they were loaded
+        assert len(self.ar_seen) == len(self.ar_expected)
+        for (_, fields), (partid, mshr, line) in zip(self.ar_seen, self.ar_expected):
             request(fields, mshr, line, partid)
 
         # One AW per write take, W beats in AW order after their AW

@@ -219,3 +219,43 @@ async def test_id_pool_random(dut):
                   bench.id_waits, len(used))
     assert bench.id_waits > 100, "the IDs never ran out"
     assert max(used) >= NUM_IDS and len(used) > NUM_IDS
+
+
+@cocotb.test()
+async def test_staged_reads(dut):
+    """Reads staged at the beat before a line's last go to AR with that
+    line's last beat, whatever beats of other IDs come between, or first once
+    the AR register is free, and never reuse an ID before its last beat."""
+    bench = await setup(dut)
+    bench.stage_rate = 0.6
+    bench.r_rate = 0.8
+    bench.ready_rate = {"ar": 0.6, "aw": 1.0, "w": 1.0}
+    for _ in range(200):
+        bench.add_read(random.randrange(bench.partids))
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+    await bench.drain()
+    bench.check()
+    fired = [s for s in bench.stage_log if s["fired"] is not None]
+    assert len(fired) == len(bench.stage_log) and fired, "staged reads %d, fired %d" % (
+        len(bench.stage_log), len(fired))
+    at_last = sum(1 for s in fired if s["fired"] == s["last"])
+    later = sum(1 for s in fired if s["fired"] > s["last"])
+    spread = sum(1 for s in fired if s["last"] - s["cycle"] > 1)
+    assert at_last and later and spread, "staged reads fired at the last beat %d, later %d, interleaved %d" % (
+        at_last, later, spread)
+    dut._log.info("%d staged reads: %d at the last beat, %d once AR was free, %d with other beats between",
+                  len(fired), at_last, later, spread)
+
+
+@cocotb.test()
+async def test_stage_needs_two_tokens(dut):
+    """A PARTID whose bucket holds at most one token is never offered a stage."""
+    bench = await setup(dut)
+    bench.fill_bw[2] = 1 << 16
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    seen = bench.stage_ok_seen[-20:]
+    assert all(not (ok >> 2) & 1 for ok in seen), "stage offered to PARTID 2 with one token"
+    others = ((1 << bench.partids) - 1) & ~(1 << 2)
+    assert all(ok == others for ok in seen), "stage flags %s" % [hex(ok) for ok in seen[:4]]
