@@ -371,8 +371,6 @@ module bll_mshr_table_formal #(
       alloc_one_reg <= allocating;
       alloc_two_reg <= alloc_one_reg;
     end
-    port_mshr_reg <= port_mshr;
-    port_last_reg <= port_last;
     t3_line_reg <= cam_line;
     t4_line_reg <= t3_line_reg;
     t4_miss_reg <= !cam_lb_hit;
@@ -412,6 +410,11 @@ module bll_mshr_table_formal #(
   end
 
   wire read_take_valid = mr_take && mr_pending[mr_take_partid];
+
+  always @(posedge clk) begin
+    port_mshr_reg <= port_mshr;
+    port_last_reg <= port_last;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
