@@ -7,10 +7,10 @@ module bll_mshr_table_formal #(
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer NUM_MSHR    = 2,
     parameter integer MSHR_IDX_W  = 1,
-    parameter integer NUM_FQ      = 2,
-    parameter integer FQ_IDX_W    = 1,
-    parameter integer NUM_LB      = 4,
-    parameter integer LB_IDX_W    = 2,
+    parameter integer NUM_FQ      = 4,
+    parameter integer FQ_IDX_W    = 2,
+    parameter integer NUM_LB      = 8,
+    parameter integer LB_IDX_W    = 3,
     parameter integer LINE_W      = 2,
     parameter integer NUM_WAIT    = 2
 ) (
