@@ -382,6 +382,7 @@ module bll_mshr_fq #(
   // Nearly full. A reservation counts as a used entry. The new one is added
   // last, because it is decided at the memory port late in the cycle.
   localparam integer FqForceLevel = NUM_FQ - 2;
+  localparam integer StageRoomLevel = NUM_FQ - 3;
   reg fq_force_reg;
   reg [FqW:0] fq_used_base;
   integer fq_entry;
@@ -412,7 +413,7 @@ module bll_mshr_fq #(
       end
       fq_ok_reg <= (fq_used_next < NumFq[FqW:0]);
       fq_force_reg <= (fq_used_next >= FqForceLevel[FqW:0]);
-      stage_room_reg <= ({{(31 - FqW) {1'b0}}, fq_used_next} + 32'd3 <= NUM_FQ);
+      stage_room_reg <= (fq_used_next <= StageRoomLevel[FqW:0]);
       reserved_reg <= reserved_next;
       if (stage_reserve) begin
         reserved_idx_reg <= fq_last;
