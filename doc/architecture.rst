@@ -2052,6 +2052,43 @@ is formed from the counts after the held free and before the allocation of
 the same cycle, so it still trails ``mshr_alloc_ok`` by one allocation and
 no free.
 
+Staged hand-overs
+~~~~~~~~~~~~~~~~~
+
+At the target set-up a memory ID carries one line every 199 cycles only if
+the next read of an MSHR leaves the egress in the cycle after the MSHR's last
+R handshake at the port. The free reaches ``bll_mshr`` a cycle after that
+handshake, through the egress R register, so the hand-over is prepared one
+beat earlier. When the second-to-last beat of a line crosses the port, the
+egress raises ``port_r_stage`` with the RID, and ``bll_mshr`` decides the
+stage in that cycle. The MSHR's PARTID is a 64-way read by the RID. Everything
+else comes from registers: each waiting entry keeps a bit that says it is the
+oldest unclaimed miss of its PARTID and passes the hand-over rules, formed in
+the cycle before, and the egress gives a registered flag per PARTID. The
+decision is therefore the PARTID read, eight compares and an AND, which keeps
+the raw port inputs off the deeper wait-queue logic.
+
+A stage claims its waiting entry and reserves the highest free fill-queue
+entry, which every count of free entries then treats as taken. It needs three
+free entries, so that a whole-line write and another MSHR's move in the same
+cycle still find theirs. It is not made in a cycle in which another MSHR
+moves, because that move could be handed over to the same entry.
+
+The egress keeps the staged line, ID and PARTID in a staging register and
+loads the AR register from it when the RID's last beat crosses the port. That
+compare is six bits of raw input, and the load only steers the AR register's
+existing enable, so the read take path into the AR register keeps the single
+mux it had. The bucket is charged at the stage. A normal take of the same
+PARTID can be charged in the same cycle, so a stage asks for two tokens and
+the bucket can take two charges at once.
+
+When the last beat reaches ``bll_mshr`` the MSHR moves into its reserved
+entry ahead of any MSHR waiting for one, which then moves a cycle later, and
+is reloaded already issued. A stage is never withdrawn, because its read has
+already gone to memory. The rules it was decided on may have changed by then
+(a hold set by a refused read, for example), and the hand-over still follows
+them as they stood one cycle before the stage.
+
 Outstanding limits
 ~~~~~~~~~~~~~~~~~~
 
@@ -2941,9 +2978,9 @@ Budgets
      - one line every 2 cycles in srv
      - One lookup a cycle, four data banks, ROB head bypass
    * - Miss bandwidth
-     - 64 / 200 = 0.32 lines a cycle
-     - MSHR handed to a waiting miss at the last R beat, its next AR two
-       cycles after the last R handshake
+     - 64 / 199 = 0.3216 lines a cycle
+     - Hand-over to a waiting miss staged at the second-to-last R beat, its
+       ARVALID in the cycle after the last R handshake
    * - Writeback bandwidth
      - 0.32 lines a cycle
      - 32 data entries freed at the last W beat, 96 records held until B, 64

@@ -984,11 +984,16 @@ free and no other tenant has the stronger claim. That is, all of these hold:
   accepted since.
 
 The miss's memory read can then go out in cycle N + 1, two cycles after the
-last R handshake at the memory port. Otherwise the free counts as above, and
+last R handshake at the memory port. When the hand-over was decided at the
+line's second-to-last R handshake (it needs three free fill-queue entries, no
+other hand-over being prepared and two fill tokens of ``p``), ARVALID for the
+miss's read rises in the cycle after the last R handshake. Otherwise the free
+counts as above, and
 the oldest waiting miss whose PARTID may take an MSHR takes it as a new miss
 would, in a cycle in which no new miss allocates. For example, when PARTID 1
 is at a cap of 1 with a waiting miss and its MSHR leaves at the last R beat in
-cycle N, the waiting miss has the MSHR in cycle N and its AR is valid in N + 1.
+cycle N, the waiting miss has the MSHR in cycle N and its AR is valid in N + 1,
+or in N if the hand-over was decided at the line's second-to-last beat.
 Without a waiting miss, its next read miss can take an MSHR at T4 in cycle N +
 2 at the earliest.
 

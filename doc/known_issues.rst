@@ -88,15 +88,18 @@ Targets missed
        would not fit the 20,000-cycle budget with the others. The 40 mixes
        of the target all pass (``TESTS=test_mix_quality``). The extra mixes
        were a probe on the model and are not a test.
-   * - ``bll_mshr`` alone reaches 0.3070 lines a cycle at a 200-cycle memory
-       and 0.3095 at 197 with four PARTIDs without reservations
-       (``TESTS=test_miss_bandwidth_unit``), short of 0.32. With one PARTID
-       it reaches 0.3250 at 197. The whole srv slice is in the next row.
-     - With one PARTID every free passes to a waiting miss and the MSHR
-       carries its next read one cycle after its last R beat. With four, a
-       free goes to the oldest waiting miss of any PARTID, mostly through a
-       take, and an MSHR carries its next read 3.34 cycles after its last R
-       beat on average (worst 19).
+   * - ``bll_mshr`` alone reaches 0.3080 lines a cycle at a 200-cycle memory
+       and 0.3135 at 197 with four PARTIDs without reservations
+       (``make test VARIANT=srv TESTS=test_miss_bandwidth_unit``), short of
+       0.32. With one PARTID it reaches 0.3260 at 197. The test passes, as
+       its limits are relative to the round trip. The whole srv slice is in
+       the next row.
+     - With one PARTID nearly every free is staged at the beat before the
+       last, and the next read of an MSHR is taken 0.51 cycles before its
+       last R beat reaches the unit on average (worst one cycle after).
+       With four, a free goes to the oldest waiting miss of any PARTID,
+       mostly through a take, 2.66 cycles after the last beat on average
+       (worst 14).
    * - The srv slice sustains 0.294 lines a cycle of writebacks (``make
        test VARIANT=srv TESTS=test_writeback_bandwidth``) against 0.32. Read
        misses reach 0.321 (``TESTS=test_miss_bandwidth``), which passes. Both
@@ -116,11 +119,27 @@ Targets missed
        last R beat.
 
        Reads use the 64 memory IDs, each busy for 198 cycles at memory. A
-       read miss that finds no MSHR waits in ``bll_mshr``, and the MSHR
-       freed at a last R beat passes to it in the cycle of the beat, so an
-       ID carries its next read two cycles after its last R handshake when
-       the hand-over was staged at the beat before (period 200 cycles), and
-       three cycles after otherwise.
+       read miss that finds no MSHR waits in ``bll_mshr``. When the
+       hand-over is staged at the line's second-to-last beat, the ID carries
+       its next AR one cycle after its last R handshake (period 199 cycles),
+       and three cycles after when the MSHR is handed over in the cycle of
+       the free.
+   * - The srv slice carries 0.317 lines a cycle of line misses and 0.318 of
+       line writebacks at the target set-up, against 0.32 (``make test
+       VARIANT=srv TESTS=test_line_miss_bandwidth,test_line_writeback_bandwidth``,
+       571 AR and 573 AW handshakes in the 1,800-cycle window, 576 needed).
+       The single-beat tests pass at 0.322 and 0.320 (``TESTS=test_miss_bandwidth,test_writeback_bandwidth``).
+     - In the line miss test, 290 of the IDs in the window carry their next
+       AR one cycle after their last R handshake, 115 three cycles after and
+       166 five to eleven cycles after. A stage is not made when no miss of
+       the PARTID waits, in a cycle in which another MSHR's free could be
+       handed over, or with fewer than three free fill-queue entries. One
+       free that is not staged therefore blocks the stage of a line whose
+       beats follow at once, and the loss repeats along a run of
+       back-to-back lines. The single PARTID also holds at most six of the
+       eight wait-queue entries, and an entry freed by a hand-over is
+       refilled only by a retry from the ingress. Writebacks follow the reads, since
+       every fill writes one victim back.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before

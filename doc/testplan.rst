@@ -1416,6 +1416,53 @@ the slot is in flight, as the ingress may.
        The model's list must reach nine entries, and the ten writes must be
        accepted in sequence order.
 
+Unit tests of staged hand-overs
+-------------------------------
+
+The MSHR and egress unit testbenches check the hand-over staged at the
+second-to-last R beat (unit interfaces, Egress). The MSHR stand-in plays the
+memory port a cycle ahead of ``mem_r`` and stages by default in every MSHR
+test. The egress stand-in stages only in the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_stage_fire_at_last_beat`` (``dv/unit/mshr/test_stage.py``)
+     - PARTID 1 at a cap of 1 with one waiting miss. Exactly one stage, to
+       that miss and on the holder's MSHR, and its read goes in the cycle of
+       the holder's last beat at the port. PARTID 1 never shows in
+       ``mr_pending``.
+   * - ``test_stage_interleaved``
+     - 64 misses of PARTID 1 at a cap of 4, the memory switching lines between
+       beats. Every staged read goes exactly with the last beat of its MSHR,
+       at least one with other lines' beats in between, and every line's data
+       is right.
+   * - ``test_stage_ar_busy``
+     - The AR register stays busy for 3 cycles after the staged MSHR's last
+       beat. The staged read goes 3 cycles later and no take goes before it.
+   * - ``test_stage_no_token``
+     - PARTID 1 lacks two tokens, PARTID 2 has them. Only PARTID 2 stages,
+       and PARTID 1's waiting miss is handed over in the cycle of the free,
+       with its read taken in the next.
+   * - ``test_stage_fill_queue_full``
+     - Fill passes are held back until the fill queue is full, then let
+       through slowly. No stage is made while the queue holds six or more
+       entries, and the checker finds the reservation at every staged move.
+   * - ``test_stage_reset``
+     - Reset between a stage and its last beat. Nothing is in flight after
+       the reset, and a new stage works from the reset state.
+   * - ``test_staged_reads`` (``dv/unit/egress/test_bll_egress.py``)
+     - Stages at random second-to-last beats with interleaved R and ARREADY
+       low 40% of the time. Each staged read is on AR in the cycle after its
+       ID's last beat, or first once AR is free, never with a take in the
+       same cycle, and no ARID is sent while outstanding.
+   * - ``test_stage_needs_two_tokens``
+     - A PARTID whose bucket holds one token is never offered a stage, and
+       every other PARTID is.
+
 Unit tests of the target service
 --------------------------------
 

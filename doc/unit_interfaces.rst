@@ -429,10 +429,41 @@ The egress arbitrates memory reads and writes round-robin over PARTIDs.
 ``mr_pending[p]`` says that PARTID p has an MSHR whose read may go to memory
 now. ``mr_take`` (with ``mr_take_partid``) takes one of them, and
 ``mr_mshr`` and ``mr_line`` are valid in that same cycle as a function of
-``mr_take_partid``. An MSHR handed to a waiting miss at a line's last R beat
-is pending in the cycle of that beat on ``mem_r`` when the line's previous
-beat came in the cycle before, no other MSHR waits for a fill-queue entry
-and two entries are free. Otherwise it is pending from the next cycle.
+``mr_take_partid``. An MSHR handed to a waiting miss in the cycle of its free
+is pending from the next cycle.
+
+A hand-over can instead be staged at the memory port, so that the waiting
+miss's read goes out with the last R beat of the line before it.
+``port_r_stage`` is set in a cycle whose R handshake at the port
+(``m_axi_rvalid`` and ``m_axi_rready``) is the second-to-last beat of its
+burst, counted per RID, and ``port_r_mshr`` is that beat's RID. The MSHR unit
+answers in the same cycle with ``mr_stage``, ``mr_stage_line`` and
+``mr_stage_partid`` when all of these hold:
+
+* the oldest waiting miss of MSHR k's PARTID (k = ``port_r_mshr``) is eligible
+  for a hand-over by the rules of the interface specification, MSHR
+  reservations, as registered in the cycle before, and no take of this
+  cycle picks it,
+* no other stage is held, except one whose MSHR is handed over in this cycle,
+* the fill queue has three free entries, one of which is reserved for k,
+* no MSHR moves to the fill queue in this cycle other than a staged one,
+* ``mr_stage_ok`` of the PARTID is set.
+
+``mr_stage_ok[p]`` is set by the egress while its staging register is empty
+and p's read bucket holds two tokens, so that a stage and a take of p in one
+cycle can both be charged. The egress charges the stage to p's read bucket in
+the stage cycle. It loads its AR register from the staging register (line,
+ID k, PARTID) in the cycle of the last R handshake of RID k at the port, so
+ARVALID rises in the next cycle. If the AR register is busy then, the staged
+read is loaded in the first cycle in which it is free, and no take is made in
+that cycle. Beats of other RIDs may come between the two beats of k.
+
+The MSHR unit holds the stage until the last beat of k reaches it on
+``mem_r``. In that cycle MSHR k moves into the reserved fill-queue entry,
+ahead of an MSHR waiting for an entry, and is reloaded with the staged miss's
+line, PARTID, snapshot bit, a line buffer and its read target, already issued.
+No count changes. The staged miss is claimed from the stage on, so no take or
+other hand-over picks it, and reset clears the stage and the reservation.
 ``mw_urgent[p]`` marks writes that a miss is waiting on, or a full writeback
 buffer while ``mw_id_free`` is set, and these go to memory without tokens.
 

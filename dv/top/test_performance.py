@@ -183,6 +183,20 @@ def late_answers(reads, writes):
     return text
 
 
+def reuse_gaps(reads, start, end):
+    """Cycles from the last R handshake of a memory read to the next AR
+    handshake of its ID, for the ARs in the window, as gap:count pairs."""
+    last = {}
+    gaps = {}
+    for q in sorted(reads, key=lambda q: q["cycle"]):
+        before = last.get(q["id"])
+        if before is not None and before.get("last_r_cycle") is not None and start <= q["cycle"] < end:
+            gap = q["cycle"] - before["last_r_cycle"]
+            gaps[gap] = gaps.get(gap, 0) + 1
+        last[q["id"]] = q
+    return " ".join(f"{gap}:{count}" for gap, count in sorted(gaps.items()))
+
+
 def window_steps(cycles, start, step=200):
     counts = [0] * (WINDOW // step)
     for cycle in cycles:
@@ -212,6 +226,8 @@ async def line_miss_bandwidth(bench):
                   f"in cycles {start} to {end} ({bench.variant.name} needs at least {target})")
     report(bench, f"AR handshakes per 200 cycles of the window {window_steps(handshakes, start)}, "
                   f"{late_answers(fills, [])}")
+    report(bench, f"cycles from the last R handshake of an ID to its next AR handshake (gap:count) "
+                  f"{reuse_gaps(bench.memory_read_log, start, end)}")
     bench.check_target("miss_bandwidth", rate >= target, f"line miss bandwidth {rate:.3f} below {target}")
 
 
