@@ -140,6 +140,13 @@ Targets missed
        eight wait-queue entries, and an entry freed by a hand-over is
        refilled only by a retry from the ingress. Writebacks follow the reads, since
        every fill writes one victim back.
+   * - ``test_handover_timing`` (srv) finds 2 of 160 misses of PARTID 1
+       reaching memory 5 and 6 cycles after the last R beat that freed their
+       MSHR, against 3 (``make test VARIANT=srv TESTS=test_handover_timing``).
+       157 go one cycle after it and one three cycles after.
+     - Not yet traced. A free that is neither staged nor handed over in its
+       cycle counts a cycle late and leaves the miss to a take, which
+       matches the 5 and 6 cycle gaps.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
