@@ -140,6 +140,15 @@ Targets missed
        eight wait-queue entries, and an entry freed by a hand-over is
        refilled only by a retry from the ingress. Writebacks follow the reads, since
        every fill writes one victim back.
+   * - The srv slice misses 384 MHz by 102 ps (``make synth VARIANT=srv
+       SYNTH_TOPS=bll_slice``, TNS -23,677 ps over 173,903 endpoints). The
+       worst path runs from a T3 compare flop in ``u_tagpipe/u_compare`` into
+       a record flop of ``u_mshr/u_wbb``. The staged hand-over paths meet
+       the clock: +37 ps into the egress AR register, +108 ps in the MSHR
+       table and fill queue, +790 ps in the wait queue and +326 ps or more
+       from ``m_axi_rid`` into the read buckets.
+     - The record compares sit behind the T4 decision, as on the edge path
+       in the row above. Not yet fixed.
    * - ``test_handover_timing`` (srv) finds 2 of 160 misses of PARTID 1
        reaching memory 5 and 6 cycles after the last R beat that freed their
        MSHR, against 3 (``make test VARIANT=srv TESTS=test_handover_timing``).
