@@ -637,7 +637,10 @@ from the AR.
        sent after the apply, must each reach memory within one MSHR lifetime
        of the later of the AR and the (``NUM_PARTIDS`` + 1)th cycle after
        the apply. PARTID 1 must go on being served, with at most 60 reads at
-       memory once its MSHRs from before the apply have freed
+       memory once its MSHRs from before the apply have freed. Once PARTID 7
+       fills, it can take the waiver and leave PARTID 1 with the ordinary
+       upward slack, so each line missed must end installed or counted in
+       ``BYPASS``
    * - ``test_own_waiters_crowded_sets``
      - PARTID 1 sends 90 read misses at once from 30 IDs, 30 lines in each of
        three sets, so that 26 wait beyond the pool among fills of their own
@@ -684,7 +687,9 @@ hand-over in the cycle of the free, and the AR two cycles later.
      - PARTID 1 at a cap of 8 keeps 24 read misses open on 12 IDs, with the
        reset regulators. Each free in the steady window makes room for the
        next memory read of PARTID 1, which must come 1 to 3 cycles after
-       that free's last R beat. Prints the distribution of the gaps
+       that free's last R beat. The freed MSHR itself passes to the waiting
+       miss, so its ARID must carry a read again within 3 cycles of that
+       beat. Prints the distribution of the gaps
    * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
      - PARTID 1 keeps 84 or 68 read misses open at the reset configuration,
        so it holds every MSHR and keeps as many misses waiting as the queue

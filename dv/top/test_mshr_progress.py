@@ -84,6 +84,28 @@ async def wait_memory_read(bench, addr, partid, limit, what):
     return first_memory_read(bench, addr, partid)
 
 
+async def check_bypasses(bench, partids):
+    """Lines of each PARTID installed or bypassed, against the lines it missed.
+
+    A PARTID that fills one slice at full rate can use up its upward slack once
+    another PARTID takes the waiver, and a fill then bypasses, which the exact
+    occupancy check at the end does not follow. So each miss is counted here as
+    a line or a BYPASS instead."""
+    await bench.wait_quiet()
+    await bench.wait_idle((0,))
+    allocated = bench.model.ownership.exact_occupancy(0, bench.model.config)
+    if allocated is None:
+        raise TestFailure("the model cannot count the lines allocated on slice 0")
+    installed = bench.model.ownership.model_counts(0, bench.backdoor.slice_entries(0))
+    bypassed = {partid: await bench.apb.counter(0, partid, "BYPASS") for partid in partids}
+    for partid in partids:
+        bench.expect(installed.get(partid, 0) + bypassed[partid] == allocated.get(partid, 0),
+                     f"PARTID {partid}: {installed.get(partid, 0)} lines installed and {bypassed[partid]} fills "
+                     f"bypassed for {allocated.get(partid, 0)} lines missed")
+    bench.model.ownership.disturb(0)
+    return bypassed
+
+
 # A foreign miss waits for the first free MSHR
 async def foreign_waiting_miss(bench):
     port = bench.ports[0]
@@ -211,13 +233,14 @@ async def reservation_under_stream(bench):
     stop.append(True)
     for task in tasks:
         await task
+    bypassed = await check_bypasses(bench, (HOLDER, RESERVED))
     bound = lifetime(bench)
     report(bench, f"reservation under a stream ({v.name}): PARTID {HOLDER} had {wanted_at_apply} reads open and "
                   f"{held_at_apply} at memory when the apply was seen; PARTID {RESERVED}'s reads reached memory "
                   f"{min(issued, default=0) - start} to {max(issued, default=0) - start} cycles after it sent "
                   f"them, the bound is {ready + bound - start} ({bound} after the later of that and the "
                   f"reservation governing); PARTID {HOLDER} issued {len(after)} reads later, at most {most} "
-                  f"outstanding, {served[0] - served_then} served after the reserved reads")
+                  f"outstanding, {served[0] - served_then} served after the reserved reads; BYPASS {bypassed}")
     late = max(issued, default=ready) - ready
     bench.expect(late <= bound, f"a read of PARTID {RESERVED} reached memory {late} cycles after the later of its "
                                 f"request and the reservation governing, more than one MSHR lifetime ({bound})")

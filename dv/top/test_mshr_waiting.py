@@ -11,9 +11,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.env import maintenance as mt  # noqa: E402
 from dv.env.bench import TestFailure, run  # noqa: E402
 from dv.model import axi  # noqa: E402
-from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, first_free,  # noqa: E402
-                                first_memory_read, hold_every_mshr, lifetime, memory_reads_of, memory_writes_to,
-                                reads_at_memory, report, steady_misses, upstream_reads_of, wait_memory_read)
+from test_mshr_progress import (HOLDER, MEMORY_LATENCY, MSHRS, RESERVED, WAITER, check_bypasses,  # noqa: E402
+                                first_free, first_memory_read, hold_every_mshr, lifetime, memory_reads_of,
+                                memory_writes_to, reads_at_memory, report, steady_misses, upstream_reads_of,
+                                wait_memory_read)
 from test_reservations import CapWatch, mshr_field, set_config  # noqa: E402
 
 OTHER = 3
@@ -53,27 +54,6 @@ def accepted_at(bench, first, addr):
     return next(t.ar_cycle for t in bench.read_log[first:] if t.addr == addr)
 
 
-async def check_bypasses(bench, partids):
-    """Lines of each PARTID installed or bypassed, against the lines it missed.
-
-    Two PARTIDs filling one slice at full rate can use up their upward slack,
-    and a fill then bypasses, which the exact occupancy check at the end does
-    not follow. So each miss is counted here as a line or a BYPASS instead."""
-    await bench.wait_quiet()
-    await bench.wait_idle((0,))
-    allocated = bench.model.ownership.exact_occupancy(0, bench.model.config)
-    if allocated is None:
-        raise TestFailure("the model cannot count the lines allocated on slice 0")
-    installed = bench.model.ownership.model_counts(0, bench.backdoor.slice_entries(0))
-    bypassed = {partid: await bench.apb.counter(0, partid, "BYPASS") for partid in partids}
-    for partid in partids:
-        bench.expect(installed.get(partid, 0) + bypassed[partid] == allocated.get(partid, 0),
-                     f"PARTID {partid}: {installed.get(partid, 0)} lines installed and {bypassed[partid]} fills "
-                     f"bypassed for {allocated.get(partid, 0)} lines missed")
-    bench.model.ownership.disturb(0)
-    return bypassed
-
-
 def distribution(values):
     counts = Counter(values)
     return ", ".join(f"{gap}: {counts[gap]}" for gap in sorted(counts))
@@ -102,18 +82,21 @@ async def handover_timing(bench, cap=8, frees=160):
     issued = sorted(q["cycle"] for q in memory_reads_of(bench, HOLDER, start))
     freed = frees_of(bench, HOLDER, start, steady)
     gaps = [issued[k + cap] - free for k, free in enumerate(freed) if k + cap < len(issued)]
-    same_id = 0
-    reads = sorted(memory_reads_of(bench, HOLDER, start), key=lambda q: q["cycle"])
-    by_free = sorted((q for q in reads if q.get("last_r_cycle", steady + 1) <= steady),
-                     key=lambda q: q["last_r_cycle"])
-    for k, done in enumerate(by_free):
-        if k + cap < len(reads) and reads[k + cap]["id"] == done["id"]:
-            same_id += 1
+
+    # A hand-over passes the freed MSHR itself, so the waiting miss goes to
+    # memory on the ARID of the read that freed it.
+    reads = memory_reads_of(bench, HOLDER, start)
+    reuse = []
+    for done in (q for q in reads if q.get("last_r_cycle", steady + 1) <= steady):
+        later = [q["cycle"] for q in reads if q["id"] == done["id"] and q["cycle"] > done["last_r_cycle"]]
+        reuse.append(min(later) - done["last_r_cycle"] if later else None)
+    not_reused = [gap for gap in reuse if gap is None or gap > HANDOVER_GAP]
     round_trips = [q["last_r_cycle"] - q["cycle"] for q in reads if "last_r_cycle" in q]
     report(bench, f"hand-over timing ({v.name}, cap {cap}, {open_reads} reads open at the end): AR of the next "
-                  f"miss after each last R beat, cycles: {distribution(gaps)}; {same_id} of {len(gaps)} on the "
-                  f"freed MSHR's ID; bound {HANDOVER_GAP}; AR to last R beat {distribution(round_trips)}; "
-                  f"highest outstanding {watch.highest.get(HOLDER)}")
+                  f"miss after each last R beat, cycles: {distribution(gaps)}; next AR on the freed MSHR's ID, "
+                  f"cycles: {distribution(gap for gap in reuse if gap is not None)}, "
+                  f"{reuse.count(None)} IDs not reused; bound {HANDOVER_GAP}; AR to last R beat "
+                  f"{distribution(round_trips)}; highest outstanding {watch.highest.get(HOLDER)}")
     bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so no miss had to "
                                            f"wait beyond the queue")
     bench.expect(len(gaps) == len(freed) and len(gaps) >= frees - cap,
@@ -122,6 +105,9 @@ async def handover_timing(bench, cap=8, frees=160):
     bench.expect(not late, f"{len(late)} of {len(gaps)} misses of PARTID {HOLDER} reached memory more than "
                            f"{HANDOVER_GAP} cycles after the last R beat that freed their MSHR "
                            f"(worst {max(late, default=0)})")
+    bench.expect(not not_reused, f"{len(not_reused)} of {len(reuse)} MSHRs of PARTID {HOLDER} freed in the steady "
+                                 f"window carried no read on their own ARID within {HANDOVER_GAP} cycles of their "
+                                 f"last R beat, so they were not handed over")
     early = [gap for gap in gaps if gap < 1]
     bench.expect(not early, f"{len(early)} ARs of PARTID {HOLDER} at or before the free that made room for them "
                             f"under its cap of {cap}")
