@@ -689,7 +689,10 @@ hand-over in the cycle of the free, and the AR two cycles later.
        next memory read of PARTID 1, which must come 1 to 3 cycles after
        that free's last R beat. The freed MSHR itself passes to the waiting
        miss, so its ARID must carry a read again within 3 cycles of that
-       beat. Prints the distribution of the gaps
+       beat. Only six misses of PARTID 1 can wait when the first 8 reads
+       free one line apart, so the seventh and eighth frees of that first
+       burst may count as usual and are left out. Prints the distribution
+       of the gaps
    * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
      - PARTID 1 keeps 84 or 68 read misses open at the reset configuration,
        so it holds every MSHR and keeps as many misses waiting as the queue

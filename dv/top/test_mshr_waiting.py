@@ -19,6 +19,8 @@ from test_reservations import CapWatch, mshr_field, set_config  # noqa: E402
 
 OTHER = 3
 QUEUE = 8
+# One PARTID may take a second entry only while three are free
+OWN_WAITING = QUEUE - 2
 
 # From the last R beat at the memory port to the AR of the miss that takes
 # the MSHR: one cycle in the egress R register, the hand-over in the cycle of
@@ -86,14 +88,23 @@ async def handover_timing(bench, cap=8, frees=160):
     # A hand-over passes the freed MSHR itself, so the waiting miss goes to
     # memory on the ARID of the read that freed it.
     reads = memory_reads_of(bench, HOLDER, start)
+    done = sorted((q for q in reads if q.get("last_r_cycle", steady + 1) <= steady), key=lambda q: q["last_r_cycle"])
     reuse = []
-    for done in (q for q in reads if q.get("last_r_cycle", steady + 1) <= steady):
-        later = [q["cycle"] for q in reads if q["id"] == done["id"] and q["cycle"] > done["last_r_cycle"]]
-        reuse.append(min(later) - done["last_r_cycle"] if later else None)
-    not_reused = [gap for gap in reuse if gap is None or gap > HANDOVER_GAP]
+    for request in done:
+        later = [q["cycle"] for q in reads if q["id"] == request["id"] and q["cycle"] > request["last_r_cycle"]]
+        reuse.append(min(later) - request["last_r_cycle"] if later else None)
+
+    # The first cap reads free one line apart (two cycles in srv), and only
+    # OWN_WAITING misses of PARTID 1 can wait then. The reads refused at the
+    # start are retried only as entries free, so the last frees of that first
+    # burst may find no waiting miss and count as usual.
+    excused = range(OWN_WAITING, cap)
+    late = [gap for k, gap in enumerate(gaps) if gap > HANDOVER_GAP and k not in excused]
+    not_reused = [gap for k, gap in enumerate(reuse) if (gap is None or gap > HANDOVER_GAP) and k not in excused]
     round_trips = [q["last_r_cycle"] - q["cycle"] for q in reads if "last_r_cycle" in q]
     report(bench, f"hand-over timing ({v.name}, cap {cap}, {open_reads} reads open at the end): AR of the next "
-                  f"miss after each last R beat, cycles: {distribution(gaps)}; next AR on the freed MSHR's ID, "
+                  f"miss after each last R beat, cycles: {distribution(gaps)}, of which frees {OWN_WAITING} to "
+                  f"{cap - 1} of the first burst {gaps[OWN_WAITING:cap]}; next AR on the freed MSHR's ID, "
                   f"cycles: {distribution(gap for gap in reuse if gap is not None)}, "
                   f"{reuse.count(None)} IDs not reused; bound {HANDOVER_GAP}; AR to last R beat "
                   f"{distribution(round_trips)}; highest outstanding {watch.highest.get(HOLDER)}")
@@ -101,7 +112,6 @@ async def handover_timing(bench, cap=8, frees=160):
                                            f"wait beyond the queue")
     bench.expect(len(gaps) == len(freed) and len(gaps) >= frees - cap,
                  f"{len(freed)} frees of PARTID {HOLDER} in the steady window and only {len(gaps)} later ARs")
-    late = [gap for gap in gaps if gap > HANDOVER_GAP]
     bench.expect(not late, f"{len(late)} of {len(gaps)} misses of PARTID {HOLDER} reached memory more than "
                            f"{HANDOVER_GAP} cycles after the last R beat that freed their MSHR "
                            f"(worst {max(late, default=0)})")
