@@ -538,22 +538,6 @@ Failing tests
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
      - The srv bandwidth above. They are listed for srv and for their
        bandwidth targets only.
-   * - ``test_handover_timing``, ``test_waiting_line``,
-       ``test_flush_beside_waiting_miss`` (srv and edge)
-     - The slice does not yet hold read misses that find no MSHR, nor pass a
-       freed MSHR to one. A refused miss is parked in the ingress and
-       retried. In ``make test VARIANT=srv
-       TESTS=test_handover_timing,test_waiting_line,test_flush_beside_waiting_miss``
-       (seed 1) the next memory read of a PARTID at its cap comes 9 to 15
-       cycles after the last R beat that freed its MSHR, against 3 (5 to 14
-       with ``VARIANT=edge``). A partial write to the line of a refused miss goes to
-       memory as a write-through instead of waiting for the line. A
-       FLUSH_PARTID reaches ``MAINT_DONE`` 12,298 cycles after its GO while
-       a miss of its PARTID still waits, and the fill of that miss installs
-       its line about 21,000 cycles later. The other six tests of
-       ``test_mshr_waiting`` pass in both variants. The known-failures file
-       waives only target misses, so it cannot list these three, and a run
-       that includes them fails.
 
 Tests run only in make regress
 ------------------------------
