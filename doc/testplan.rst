@@ -693,6 +693,10 @@ hand-over in the cycle of the free, and the AR two cycles later.
        free one line apart, so the seventh and eighth frees of that first
        burst may count as usual and are left out. Prints the distribution
        of the gaps
+   * - ``test_handover_cap_one``
+     - The same at a cap of 1 over 24 frees, as in the example of MSHR
+       reservations in the interface specification. Every free finds a
+       waiting miss and must be handed over within 3 cycles on its own ARID
    * - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``
      - PARTID 1 keeps 84 or 68 read misses open at the reset configuration,
        so it holds every MSHR and keeps as many misses waiting as the queue

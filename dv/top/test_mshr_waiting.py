@@ -102,10 +102,10 @@ async def handover_timing(bench, cap=8, frees=160):
     late = [gap for k, gap in enumerate(gaps) if gap > HANDOVER_GAP and k not in excused]
     not_reused = [gap for k, gap in enumerate(reuse) if (gap is None or gap > HANDOVER_GAP) and k not in excused]
     round_trips = [q["last_r_cycle"] - q["cycle"] for q in reads if "last_r_cycle" in q]
+    first_burst = f", frees {OWN_WAITING} to {cap - 1} of the first burst {gaps[OWN_WAITING:cap]}" if excused else ""
     report(bench, f"hand-over timing ({v.name}, cap {cap}, {open_reads} reads open at the end): AR of the next "
-                  f"miss after each last R beat, cycles: {distribution(gaps)}, of which frees {OWN_WAITING} to "
-                  f"{cap - 1} of the first burst {gaps[OWN_WAITING:cap]}; next AR on the freed MSHR's ID, "
-                  f"cycles: {distribution(gap for gap in reuse if gap is not None)}, "
+                  f"miss after each last R beat, cycles: {distribution(gaps)}{first_burst}; next AR on the freed "
+                  f"MSHR's ID, cycles: {distribution(gap for gap in reuse if gap is not None)}, "
                   f"{reuse.count(None)} IDs not reused; bound {HANDOVER_GAP}; AR to last R beat "
                   f"{distribution(round_trips)}; highest outstanding {watch.highest.get(HOLDER)}")
     bench.expect(open_reads > cap + QUEUE, f"only {open_reads} reads of PARTID {HOLDER} open, so no miss had to "
@@ -126,6 +126,12 @@ async def handover_timing(bench, cap=8, frees=160):
 @cocotb.test()
 async def test_handover_timing(dut):
     await run(dut, handover_timing, budget=60000)
+
+
+# At a cap of one every free finds a waiting miss of its own PARTID
+@cocotb.test()
+async def test_handover_cap_one(dut):
+    await run(dut, lambda bench: handover_timing(bench, cap=1, frees=24), budget=20000, name="handover_cap_one")
 
 
 # A miss of another PARTID is not passed over for the holder's waiting misses
