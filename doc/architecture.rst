@@ -1750,12 +1750,16 @@ write ID is free, because a buffer that fills while writes wait for IDs drains
 no faster without tokens.
 
 The records are compared with three lines side by side: the operation's own
-line, the victim line of an EVICT and the line of a fill conversion. The
-victim line comes out of the T4 victim choice and the conversion line out of
-the fill queue, both late, so EVICT and the fill queue's decode only select
-between the results at the end. A read link uses the match with the
-operation's own line alone, because an ALLOC_READ is never an EVICT or a
-FILL_DONE. The victim choice therefore does not reach the blocked MSHRs.
+line, the victim line and the line of the fill queue entry that a FILL_DONE
+closes. An EVICT and a conversion of kind ConvVictim both write back the
+victim line, so the fill queue gives its own line for every kind and the
+writeback buffer takes the victim line itself. Each of the three match
+vectors is reduced to its own valid bit and record index before EVICT and the
+conversion's kind pick one of them. Both settle late in T4, after the victim
+choice, so they only reach the last select in front of the record flops and
+never the 96-way OR trees. A read link uses the match with the operation's
+own line alone, because an ALLOC_READ is never an EVICT or a FILL_DONE. The
+victim choice therefore does not reach the blocked MSHRs.
 
 Data banks
 ~~~~~~~~~~

@@ -40,7 +40,9 @@ module bll_mshr_fq #(
     input wire [LB_IDX_W-1:0] mop_lb,
     input wire                mop_installed,
     input wire                mop_victim_dirty,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  LINE_W-1:0] mop_victim_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [PARTID_W-1:0] mop_victim_partid,
     input wire                fd_dirty,
     input wire                fd_full,
@@ -229,7 +231,10 @@ module bll_mshr_fq #(
   assign conv_kind = conv_kind_comb;
   assign conv_wbb = done_wbb;
   assign conv_wrec = done_wrec;
-  assign conv_line = (conv_kind_comb == ConvVictim) ? mop_victim_line : done_line;
+  // The writeback buffer takes the victim line of a ConvVictim itself, after
+  // its record compare, because the kind settles late in T4. The victim line
+  // input is left unread here.
+  assign conv_line = done_line;
   assign conv_partid = (conv_kind_comb == ConvVictim) ? mop_victim_partid : done_partid;
   wire conv_write_through = conv_kind_comb[1];
 

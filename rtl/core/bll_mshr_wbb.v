@@ -261,8 +261,7 @@ module bll_mshr_wbb #(
   reg [NumWrec-1:0] cam_match_vec;
   reg [NumWrec-1:0] line_match_vec;
   reg [NumWrec-1:0] victim_match_vec;
-  reg [NumWrec-1:0] mop_match_vec;
-  reg [NumWrec-1:0] conv_match_vec;
+  reg [NumWrec-1:0] fill_match_vec;
   reg [NumWrec-1:0] send_vec;
   reg [NumWrec-1:0] urgent_vec;
   reg [NumWrec-1:0] take_vec;
@@ -288,17 +287,22 @@ module bll_mshr_wbb #(
   wire release_now = wbb_release_valid;
 
   // Operation keys for the T4 record CAM
-  // The victim line and the fill conversion's line arrive late, so we
-  // compare the records against each of them and against the early operation
-  // line side by side and let EVICT and the conversion pick at the end. A
-  // read link uses the operation line match alone, because ALLOC_READ is
-  // neither an EVICT nor a FILL_DONE, which keeps the victim line out of the
-  // blocked level.
+  // The records are compared with the operation line, the victim line and
+  // the fill queue's own line (conv_line) side by side. EVICT and the
+  // conversion's kind settle late in T4, so they only pick among the results
+  // at the end, and a ConvVictim takes the victim line here rather than in
+  // the fill queue. A read link uses the operation line match alone, because
+  // ALLOC_READ is neither an EVICT nor a FILL_DONE, which keeps the victim
+  // line out of the blocked level.
   wire new_record_from_mop = write_thru_valid || evict_valid;
   wire new_record_from_conv = conv_valid && (conv_kind != ConvReturn);
-  wire [LineW-1:0] mop_key = evict_valid ? mop_victim_line : mop_line;
   wire use_conv_key = conv_valid && !evict_valid;
-  wire [LineW-1:0] op_key = use_conv_key ? conv_line : mop_key;
+  wire conv_victim = (conv_kind == ConvVictim);
+  wire key_victim = evict_valid || (use_conv_key && conv_victim);
+  wire key_fill = use_conv_key && !conv_victim;
+  wire key_line = !evict_valid && !use_conv_key;
+  wire [LineW-1:0] op_key = ({LineW{key_line}} & mop_line)
+      | ({LineW{key_victim}} & mop_victim_line) | ({LineW{key_fill}} & conv_line);
   wire link_read = alloc_read_valid && !alloc_read_copy;
 
   always @(*) begin : b_vectors
@@ -314,9 +318,7 @@ module bll_mshr_wbb #(
           && (rec_line_reg[index] == mop_line);
       victim_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == mop_victim_line);
-      mop_match_vec[index] = (evict_valid && victim_match_vec[index])
-          || (!evict_valid && line_match_vec[index]);
-      conv_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
+      fill_match_vec[index] = rec_live_vec[index] && !rec_b_vec[index]
           && (rec_line_reg[index] == conv_line);
       send_vec[index] = (rec_state_reg[index] == RecLive) && !rec_waits_reg[index]
           && wbb_ready_reg[rec_wbb_reg[index]];
@@ -487,31 +489,40 @@ module bll_mshr_wbb #(
 
   // The new record waits for the youngest live record of its line
   // Every record but the youngest of a line is superseded, so at most one bit
-  // of each vector is set and its index is an OR of the set positions. A
-  // priority pick here would sit behind the late operation key.
-  wire [NumWrec-1:0] mop_young_vec = mop_match_vec & ~rec_superseded_reg;
-  wire [NumWrec-1:0] conv_young_vec = conv_match_vec & ~rec_superseded_reg;
-  reg [WrecW-1:0] mop_young_index;
-  reg [WrecW-1:0] conv_young_index;
+  // of each vector is set and its index is an OR of the set positions. Each
+  // key's vector is reduced to its own valid and index before the keys pick,
+  // so that no late select sits in front of the 96-way OR trees.
+  wire [NumWrec-1:0] line_young_vec = line_match_vec & ~rec_superseded_reg;
+  wire [NumWrec-1:0] victim_young_vec = victim_match_vec & ~rec_superseded_reg;
+  wire [NumWrec-1:0] fill_young_vec = fill_match_vec & ~rec_superseded_reg;
+  reg [WrecW-1:0] line_young_index;
+  reg [WrecW-1:0] victim_young_index;
+  reg [WrecW-1:0] fill_young_index;
 
   always @(*) begin : b_op_young
     integer index;
 
-    mop_young_index  = {WrecW{1'b0}};
-    conv_young_index = {WrecW{1'b0}};
+    line_young_index   = {WrecW{1'b0}};
+    victim_young_index = {WrecW{1'b0}};
+    fill_young_index   = {WrecW{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
-      mop_young_index  = mop_young_index | ({WrecW{mop_young_vec[index]}} & index[WrecW-1:0]);
-      conv_young_index = conv_young_index | ({WrecW{conv_young_vec[index]}} & index[WrecW-1:0]);
+      line_young_index = line_young_index
+          | ({WrecW{line_young_vec[index]}} & index[WrecW-1:0]);
+      victim_young_index = victim_young_index
+          | ({WrecW{victim_young_vec[index]}} & index[WrecW-1:0]);
+      fill_young_index = fill_young_index
+          | ({WrecW{fill_young_vec[index]}} & index[WrecW-1:0]);
     end
   end
 
-  // AND-OR again, so that opt_share does not move the late select in front
-  // of the OR trees
-  wire [NumWrec-1:0] op_young_vec = ({NumWrec{use_conv_key}} & conv_young_vec)
-      | ({NumWrec{!use_conv_key}} & mop_young_vec);
-  wire op_young_valid = (use_conv_key && (|conv_young_vec)) || (!use_conv_key && (|mop_young_vec));
-  wire [WrecW-1:0] op_young_index = ({WrecW{use_conv_key}} & conv_young_index)
-      | ({WrecW{!use_conv_key}} & mop_young_index);
+  // The picks are AND-OR rather than muxes, so that opt_share does not move
+  // the late keys in front of the OR trees
+  wire [NumWrec-1:0] op_young_vec = ({NumWrec{key_line}} & line_young_vec)
+      | ({NumWrec{key_victim}} & victim_young_vec) | ({NumWrec{key_fill}} & fill_young_vec);
+  wire op_young_valid = (key_line && (|line_young_vec)) || (key_victim && (|victim_young_vec))
+      || (key_fill && (|fill_young_vec));
+  wire [WrecW-1:0] op_young_index = ({WrecW{key_line}} & line_young_index)
+      | ({WrecW{key_victim}} & victim_young_index) | ({WrecW{key_fill}} & fill_young_index);
 
   always @(*) begin
     wbb_busy_next = (wbb_busy_reg & ~wbb_free_now_vec);
