@@ -2069,10 +2069,23 @@ decision is therefore the PARTID read, eight compares and an AND, which keeps
 the raw port inputs off the deeper wait-queue logic.
 
 A stage claims its waiting entry and reserves the highest free fill-queue
-entry, which every count of free entries then treats as taken. It needs three
-free entries, so that a whole-line write and another MSHR's move in the same
-cycle still find theirs. It is not made in a cycle in which another MSHR
-moves, because that move could be handed over to the same entry.
+entry, which every count of free entries then treats as taken. A whole-line
+write is let into the fill queue only while two entries are free, so one free
+entry is enough for the reservation or for an MSHR's move, and a free is
+handed over whenever the queue has room for it. In a cycle in which another
+MSHR may move (its last beat reaches ``bll_mshr``, or it waits for an entry)
+the stage needs three free entries, one each for the write, the move and the
+reservation.
+
+When lines follow back to back at the port, the stage beat of a line meets
+the free of the line before. If that free is handed over to the oldest
+waiting miss of the same PARTID, the stage goes to the second oldest. Each
+entry therefore also keeps a registered bit that says it is the second
+unclaimed miss of its PARTID and passes the same rules, and the cycle's
+hand-over picks between the two bits. The hand-over comes from registers
+and the MSHR at ``mem_r``, never from the port, so the port inputs still see
+only the PARTID read and the compares. Without this, one free that is not
+staged would block the stage of every line in a run of back-to-back lines.
 
 The egress keeps the staged line, ID and PARTID in a staging register and
 loads the AR register from it when the RID's last beat crosses the port. That

@@ -962,8 +962,10 @@ up to the cycle after the one in which it leaves.
 
 A read miss that may not take an MSHR waits in the slice, in a queue of eight
 misses kept in age order, when its PARTID is not above its cap (``used(p)`` <=
-``CAP(p)``). A PARTID with no waiting miss may take any free place, and one that
-already has a waiting miss only while three or more are free. A miss whose
+``CAP(p)``). A PARTID with no waiting miss may take any free place. One that
+already has a waiting miss may take a further place while three or more are
+free, or any free place while no other PARTID has a waiting miss or a read
+refused as in the third rule below. A miss whose
 line has a write record outstanding never waits there. Its refusal stops the
 hand-overs below of its own PARTID for 64 to 128 cycles, so that the next free
 counts and the miss can take that MSHR. A miss that finds no place is refused
@@ -985,8 +987,9 @@ free and no other tenant has the stronger claim. That is, all of these hold:
 
 The miss's memory read can then go out in cycle N + 1, two cycles after the
 last R handshake at the memory port. When the hand-over was decided at the
-line's second-to-last R handshake (it needs three free fill-queue entries, no
-other hand-over being prepared and two fill tokens of ``p``), ARVALID for the
+line's second-to-last R handshake (it needs a free fill-queue entry, or three
+when another MSHR leaves in that cycle, no other hand-over being prepared and
+two fill tokens of ``p``), ARVALID for the
 miss's read rises in the cycle after the last R handshake. Otherwise the free
 counts as above, and
 the oldest waiting miss whose PARTID may take an MSHR takes it as a new miss

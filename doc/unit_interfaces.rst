@@ -284,9 +284,11 @@ queue behind it, unless p holds its own hand-overs after a refusal for a
 write record (see below). ``mshr_wait_ok[p]`` says the same for
 ALLOC_WAIT: ``used(p)`` <= ``CAP(p)`` with the cap in force during a
 rebuild, and a free wait-queue entry, or three free entries if p already
-has a waiting miss. In a cycle in which a waiting miss takes an MSHR,
-``mshr_alloc_ok`` and ``mshr_fq_ok`` are low for every PARTID. ``mshr_fq_ok`` says the same for ALLOC_LINE (a fill-queue entry
-and a line buffer), ``mshr_wbb_ok`` for WRITE_THRU and EVICT (a
+has a waiting miss and another PARTID waits or holds after a refusal. In a
+cycle in which a waiting miss takes an MSHR, ``mshr_alloc_ok`` and
+``mshr_fq_ok`` are low for every PARTID. ``mshr_fq_ok`` says the same for
+ALLOC_LINE (two free fill-queue entries, one of which stays for an MSHR's
+move, and a line buffer), ``mshr_wbb_ok`` for WRITE_THRU and EVICT (a
 writeback-buffer entry and a write record beyond those reserved for fills).
 ``mshr_wbb_free`` is the entry that EVICT will use. All of them account for
 every ``mop`` of earlier cycles, except that a wait-queue entry freed by a
@@ -443,10 +445,12 @@ answers in the same cycle with ``mr_stage``, ``mr_stage_line`` and
 * the oldest waiting miss of MSHR k's PARTID (k = ``port_r_mshr``) is eligible
   for a hand-over by the rules of the interface specification, MSHR
   reservations, as registered in the cycle before, and no take of this
-  cycle picks it,
+  cycle picks it. When another MSHR of that PARTID is handed over in this
+  cycle (not a staged one), the second oldest waiting miss takes its place,
+  eligible by the same rules,
 * no other stage is held, except one whose MSHR is handed over in this cycle,
-* the fill queue has three free entries, one of which is reserved for k,
-* no MSHR moves to the fill queue in this cycle other than a staged one,
+* the fill queue has a free entry, which is reserved for k, or three free
+  entries when another MSHR may move to the fill queue in this cycle,
 * ``mr_stage_ok`` of the PARTID is set.
 
 ``mr_stage_ok[p]`` is set by the egress while its staging register is empty

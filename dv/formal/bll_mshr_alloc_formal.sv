@@ -170,7 +170,7 @@ module bll_mshr_alloc_formal #(
       .alloc_ok(alloc_ok),
       .alloc_avail(alloc_avail),
       .wait_free(4'd0),
-      .wait_any({NUM_PARTIDS{1'b0}}),
+      .wait_limit({NUM_PARTIDS{1'b0}}),
       .under_cap(under_cap),
       .within_cap(within_cap),
       .under_reserve(under_reserve),

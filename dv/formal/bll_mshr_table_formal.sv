@@ -188,6 +188,7 @@ module bll_mshr_table_formal #(
       .mop_partid(mop_partid),
       .wait_ok(wait_ok),
       .wait_any(wait_any),
+      .wait_limit(),
       .own_hold(own_hold),
       .wait_free(wait_free),
       .take_hold(take_hold),

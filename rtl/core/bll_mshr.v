@@ -268,6 +268,7 @@ module bll_mshr #(
   wire pool_fits;
   wire fq_ok_raw;
   wire [NUM_PARTIDS-1:0] wait_any;
+  wire [NUM_PARTIDS-1:0] wait_limit;
   wire [NUM_PARTIDS-1:0] own_hold;
   wire [3:0] wait_free;
   wire [PARTID_W-1:0] stage_partid;
@@ -318,7 +319,7 @@ module bll_mshr #(
       .alloc_ok(alloc_ok_raw),
       .alloc_avail(mshr_alloc_avail),
       .wait_free(wait_free),
-      .wait_any(wait_any),
+      .wait_limit(wait_limit),
       .under_cap(under_cap),
       .within_cap(within_cap),
       .under_reserve(under_reserve),
@@ -352,6 +353,7 @@ module bll_mshr #(
       .mop_partid(mop_partid),
       .wait_ok(mshr_wait_ok),
       .wait_any(wait_any),
+      .wait_limit(wait_limit),
       .own_hold(own_hold),
       .wait_free(wait_free),
       .take_hold(take_hold),

@@ -29,7 +29,7 @@ module bll_mshr_alloc #(
 
     // cap and reservation compares of this cycle's counts, for the wait queue
     input  wire [              3:0] wait_free,
-    input  wire [  NUM_PARTIDS-1:0] wait_any,
+    input  wire [  NUM_PARTIDS-1:0] wait_limit,
     output wire [  NUM_PARTIDS-1:0] under_cap,
     output wire [  NUM_PARTIDS-1:0] within_cap,
     output wire [  NUM_PARTIDS-1:0] under_reserve,
@@ -349,7 +349,8 @@ module bll_mshr_alloc #(
   // MSHRs each PARTID may still take, saturating at 7: the least of its cap
   // room, its unused reservation plus the pool beyond all unused
   // reservations, and the free MSHRs, plus the wait-queue entries the
-  // PARTID may still take (all free ones, or those beyond two once it waits). It is taken from the counts before this cycle's
+  // PARTID may still take (all free ones, or those beyond two once it waits
+  // beside another PARTID). It is taken from the counts before this cycle's
   // allocation, so it trails alloc_ok by a cycle.
   localparam [2:0] AvailMax = 3'd7;
   reg [NUM_PARTIDS*3-1:0] alloc_avail_reg;
@@ -424,7 +425,7 @@ module bll_mshr_alloc #(
           avail_of(own_room, pool_sat_hold, cap_room, free_sat);
       if (!within_hold[partid]) begin
         wait_room = 4'd0;
-      end else if (!wait_any[partid]) begin
+      end else if (!wait_limit[partid]) begin
         wait_room = wait_free;
       end else begin
         wait_room = (wait_free > 4'd2) ? wait_free - 4'd2 : 4'd0;

@@ -31,6 +31,7 @@ module bll_mshr_fq #(
     output wire                move_room,
     output wire                move_room_sure,
     output wire                stage_room,
+    output wire                stage_room_move,
     input  wire                stage_reserve,
     input  wire                move_reserved,
     input  wire                move_valid,
@@ -135,6 +136,7 @@ module bll_mshr_fq #(
   reg [FqW-1:0] reserved_idx_reg;
   reg fq_ok_reg;
   reg stage_room_reg;
+  reg stage_room_move_reg;
   reg req_sel_valid_reg;
   reg [FqW-1:0] req_sel_reg;
 
@@ -179,8 +181,9 @@ module bll_mshr_fq #(
   end
 
   // Free entries. A whole-line write takes the first, so an MSHR moving in
-  // the same cycle takes the second. A reservation takes the last, and is
-  // made only while three are free.
+  // the same cycle takes the second. A reservation takes the last. A
+  // whole-line write is let in only while two entries are free, so one free
+  // entry is always enough for a move or a reservation.
   wire [NumFq-1:0] fq_open = ~fq_busy_reg & ~reserved_reg;
   wire [FqW:0] fq_first = first_fq(fq_open);
   wire [FqW:0] fq_second = first_fq(
@@ -206,8 +209,9 @@ module bll_mshr_fq #(
       (alloc_line_valid ? fq_second : fq_first);
 
   assign move_room = move_slot[FqW];
-  assign move_room_sure = fq_second[FqW];
+  assign move_room_sure = fq_first[FqW];
   assign stage_room = stage_room_reg;
+  assign stage_room_move = stage_room_move_reg;
 
   wire [NumFq-1:0] reserved_kept = move_reserved ? {NumFq{1'b0}} : reserved_reg;
   wire [NumFq-1:0] reserved_next = reserved_kept |
@@ -382,7 +386,8 @@ module bll_mshr_fq #(
   // Nearly full. A reservation counts as a used entry. The new one is added
   // last, because it is decided at the memory port late in the cycle.
   localparam integer FqForceLevel = NUM_FQ - 2;
-  localparam integer StageRoomLevel = NUM_FQ - 3;
+  localparam integer LineRoomLevel = NUM_FQ - 1;
+  localparam integer MoveRoomLevel = NUM_FQ - 2;
   reg fq_force_reg;
   reg [FqW:0] fq_used_base;
   integer fq_entry;
@@ -404,6 +409,7 @@ module bll_mshr_fq #(
       fq_ok_reg <= 1'b0;
       fq_force_reg <= 1'b0;
       stage_room_reg <= 1'b0;
+      stage_room_move_reg <= 1'b0;
       reserved_reg <= {NumFq{1'b0}};
       reserved_idx_reg <= {FqW{1'b0}};
     end else begin
@@ -411,9 +417,10 @@ module bll_mshr_fq #(
         req_sel_valid_reg <= req_pick[FqW];
         req_sel_reg <= req_pick[FqW-1:0];
       end
-      fq_ok_reg <= (fq_used_next < NumFq[FqW:0]);
+      fq_ok_reg <= (fq_used_next < LineRoomLevel[FqW:0]);
       fq_force_reg <= (fq_used_next >= FqForceLevel[FqW:0]);
-      stage_room_reg <= (fq_used_next <= StageRoomLevel[FqW:0]);
+      stage_room_reg <= (fq_used_next < NumFq[FqW:0]);
+      stage_room_move_reg <= (fq_used_next < MoveRoomLevel[FqW:0]);
       reserved_reg <= reserved_next;
       if (stage_reserve) begin
         reserved_idx_reg <= fq_last;

@@ -103,6 +103,7 @@ module bll_mshr_sva #(
     input wire [            `BLL_LB_IDX_W-1:0] handover_lb,
     input wire                                 free_valid,
     input wire                                 move_valid,
+    input wire                                 move_room,
     input wire [          `BLL_MSHR_IDX_W-1:0] move_mshr,
     input wire                                 stage_go,
     input wire                                 stage_done,
@@ -379,6 +380,15 @@ module bll_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_read |-> mshr_alloc_ok[mop_partid]);
   a_fq_ok :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) alloc_line |-> mshr_fq_ok);
+
+  // A whole-line write leaves an entry for a move, so a move or a stage
+  // needs only its own entry
+  a_fq_ok_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mshr_fq_ok |-> ($countones(~fq_busy & ~fq_reserved) >= 2));
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ((~fq_busy & ~fq_reserved) != '0) |-> move_room);
   a_wbb_ok :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (write_thru || evict) |-> mshr_wbb_ok);
   a_evict_entry :
@@ -552,6 +562,7 @@ bind bll_mshr bll_mshr_sva #(
     .handover_lb(handover_lb),
     .free_valid(free_valid),
     .move_valid(u_table.move_valid),
+    .move_room(u_table.move_room),
     .move_mshr(u_table.move_mshr),
     .stage_go(stage_go),
     .stage_done(stage_done),

@@ -191,6 +191,7 @@ module bll_mshr_table #(
   wire [LbW-1:0] fq_cam_lb;
   wire fq_waiting;
   wire fq_stage_room;
+  wire fq_stage_room_move;
 
   // Priority encoders
   // The lowest request is isolated by one carry chain and encoded with OR
@@ -377,9 +378,9 @@ module bll_mshr_table #(
   assign free_sure = move_room_sure && (pick_valid_reg || (!waiter && r_last));
   assign free_sure_partid = pick_valid_reg ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
 
-  // A stage needs a reserved fill-queue entry and a cycle in which no free
-  // can be handed over without it, so the two never pick the same waiter.
-  assign stage_room = fq_stage_room && !pick_valid_reg && !(r_last && !stage_done);
+  // A stage needs one free fill-queue entry for its reservation, or three
+  // when another MSHR may move in the same cycle beside a whole-line write.
+  assign stage_room = fq_stage_room_move || (fq_stage_room && !pick_valid_reg && !(r_last && !stage_done));
 
   // MSHR state
   always @(posedge clk) begin : b_mshr
@@ -556,6 +557,7 @@ module bll_mshr_table #(
       .move_room(move_room),
       .move_room_sure(move_room_sure),
       .stage_room(fq_stage_room),
+      .stage_room_move(fq_stage_room_move),
       .stage_reserve(stage_go),
       .move_reserved(stage_done),
       .move_valid(move_valid),

@@ -48,6 +48,7 @@ module bll_mshr_wait #(
     // admission and the PARTIDs that wait, registered
     output wire [NUM_PARTIDS-1:0] wait_ok,
     output wire [NUM_PARTIDS-1:0] wait_any,
+    output wire [NUM_PARTIDS-1:0] wait_limit,
     output wire [NUM_PARTIDS-1:0] own_hold,
     output wire [            3:0] wait_free,
 
@@ -111,12 +112,14 @@ module bll_mshr_wait #(
   reg room_one_reg;
   reg room_three_reg;
   reg [NUM_PARTIDS-1:0] wait_any_reg;
+  reg [NUM_PARTIDS-1:0] wait_alone_reg;
   reg [3:0] free_reg;
   reg event_reg;
   reg stage_valid_reg;
   reg [NumWait-1:0] claim_reg;
   reg [MSHR_IDX_W-1:0] stage_mshr_reg;
   reg [NumWait-1:0] stage_ready_reg;
+  reg [NumWait-1:0] stage_second_reg;
 
   // Per-entry views of the PARTID flags
   reg [NumWait-1:0] entry_alloc_ok;
@@ -178,19 +181,28 @@ module bll_mshr_wait #(
 
   // Hand-over candidates, one per PARTID at most, formed from registers. The
   // free and its PARTID arrive late and only pick among them. A claimed entry
-  // is no candidate and counts as served.
+  // is no candidate and counts as served. The second entry of each PARTID is
+  // kept for a stage in a cycle whose free is handed to the first.
   reg [NumWait-1:0] first_of_partid;
+  reg [NumWait-1:0] second_of_partid;
   reg [NumWait-1:0] handover_ok;
+  reg [NumWait-1:0] second_ok;
 
   always @(*) begin : b_handover
     integer entry;
     reg older_other;
+    reg [NumWait-1:0] older_same;
+    reg rules_ok;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      first_of_partid[entry] = open[entry] && !(|(open & older_reg[entry] & same_partid[entry]));
+      older_same = open & older_reg[entry] & same_partid[entry];
+      first_of_partid[entry] = open[entry] && !(|older_same);
+      second_of_partid[entry] = open[entry] && (|older_same) && !(|(older_same & (older_same - 1'b1)));
       older_other = |(open & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
-      handover_ok[entry] = first_of_partid[entry] && entry_within_cap[entry] && !entry_own_hold[entry] &&
+      rules_ok = entry_within_cap[entry] && !entry_own_hold[entry] &&
           (entry_within_reserve[entry] || (pool_fits && !older_other && !entry_hold_other[entry]));
+      handover_ok[entry] = first_of_partid[entry] && rules_ok;
+      second_ok[entry] = second_of_partid[entry] && rules_ok;
     end
   end
 
@@ -212,16 +224,20 @@ module bll_mshr_wait #(
 
   // Stage. The candidates were formed a cycle earlier, so the port beat only
   // selects by the MSHR's PARTID. An entry taken or handed over since then is
-  // no longer valid, and the entry of this cycle's take is left out.
+  // no longer valid, and the entry of this cycle's take is left out. When
+  // another MSHR of the PARTID frees and is handed over in this cycle, the
+  // stage goes to the second entry instead.
   reg [NumWait-1:0] stage_hit;
 
   always @(*) begin : b_stage
     integer entry;
+    reg same_free;
 
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      stage_hit[entry] = stage_ready_reg[entry] && valid_reg[entry] && !claim_reg[entry] &&
-          !take_pick_reg[entry] && stage_egress_ok[partid_reg[entry]] &&
-          (partid_reg[entry] == stage_partid);
+      same_free = !stage_done && (|(handover_hit & same_partid[entry]));
+      stage_hit[entry] = (same_free ? stage_second_reg[entry] : stage_ready_reg[entry]) &&
+          valid_reg[entry] && !claim_reg[entry] && !take_pick_reg[entry] && !handover_hit[entry] &&
+          stage_egress_ok[partid_reg[entry]] && (partid_reg[entry] == stage_partid);
     end
   end
 
@@ -346,9 +362,13 @@ module bll_mshr_wait #(
   end
 
   // A PARTID that already waits takes a further entry only while three are
-  // free, so one PARTID cannot hold the whole queue
-  assign wait_ok = within_cap & ((wait_any_reg & {NUM_PARTIDS{room_three_reg}}) |
-      (~wait_any_reg & {NUM_PARTIDS{room_one_reg}}));
+  // free, so that another PARTID still finds room. With no other PARTID
+  // waiting or holding it may fill the queue.
+  wire [NUM_PARTIDS-1:0] wait_limit_now = wait_any_reg & ~wait_alone_reg;
+
+  assign wait_ok = within_cap & ((wait_limit_now & {NUM_PARTIDS{room_three_reg}}) |
+      (~wait_limit_now & {NUM_PARTIDS{room_one_reg}}));
+  assign wait_limit = wait_limit_now;
 
   // Holds. A read refused an MSHR while its PARTID is below its cap holds
   // the hand-overs and takes of other PARTIDs above their reservations. One
@@ -383,6 +403,20 @@ module bll_mshr_wait #(
     end
   end
 
+  // PARTIDs alone after this cycle, with no other PARTID waiting or holding
+  reg [NUM_PARTIDS-1:0] wait_alone_next;
+
+  always @(*) begin : b_alone
+    integer partid;
+    reg [NUM_PARTIDS-1:0] others;
+
+    for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
+      others = wait_any_next | hold_next;
+      others[partid] = 1'b0;
+      wait_alone_next[partid] = !(|others);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {NumWait{1'b0}};
@@ -397,12 +431,14 @@ module bll_mshr_wait #(
       room_one_reg <= 1'b0;
       room_three_reg <= 1'b0;
       wait_any_reg <= {NUM_PARTIDS{1'b0}};
+      wait_alone_reg <= {NUM_PARTIDS{1'b0}};
       free_reg <= 4'd0;
       event_reg <= 1'b0;
       stage_valid_reg <= 1'b0;
       claim_reg <= {NumWait{1'b0}};
       stage_mshr_reg <= {MSHR_IDX_W{1'b0}};
       stage_ready_reg <= {NumWait{1'b0}};
+      stage_second_reg <= {NumWait{1'b0}};
     end else begin
       valid_reg <= (live & ~handover_hit) | enq_bit;
       tracked_reg <= tracked_now & live & ~handover_hit & ~enq_bit;
@@ -411,6 +447,7 @@ module bll_mshr_wait #(
       room_one_reg <= room_one_next;
       room_three_reg <= room_three_next;
       wait_any_reg <= wait_any_next;
+      wait_alone_reg <= wait_alone_next;
       free_reg <= free_next;
       event_reg <= take_valid || handover_valid;
       hold_reg <= hold_next;
@@ -421,6 +458,7 @@ module bll_mshr_wait #(
         epoch_reg <= !epoch_reg;
       end
       stage_ready_reg <= handover_ok;
+      stage_second_reg <= second_ok;
       if (stage_go) begin
         stage_valid_reg <= 1'b1;
         claim_reg <= stage_hit;

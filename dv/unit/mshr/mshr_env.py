@@ -231,6 +231,8 @@ class MshrEnv:
         self.r_interleave = 0.0
         self.r_open = []
         self.stage_log = []
+        self.stage_skips = []
+        self.stage_seconds = 0
         self.fire_log = []
         self.read_log = []
         self.port_log = []
@@ -430,6 +432,10 @@ class MshrEnv:
         if self.drive.get("mr_take") or self.drive.get("mw_take") or self.drive.get("port_r_stage"):
             await Timer(1, unit="ns")
             self.takes_after_drive()
+        for cycle, skipped, staged in self.stage_skips:
+            if self.cycle > cycle + self.ar_busy + 8:
+                self.fail("stage to line 0x%x in cycle %d passed over 0x%x, which got no MSHR in that cycle" % (
+                    staged, cycle, skipped))
 
     def sample_outputs(self):
         dut = self.dut
@@ -595,6 +601,7 @@ class MshrEnv:
 
     def promote(self, line):
         """A waiting miss of line has been given an MSHR."""
+        self.stage_skips = [skip for skip in self.stage_skips if skip[1] != line]
         entry = self.waiting.pop(line)
         entry.waiting = False
         self.entries[line] = entry
@@ -1137,8 +1144,14 @@ class MshrEnv:
         if owner is None or port_read["mshr"] != mshr or owner.partid != partid:
             self.fail("staged hand-over of MSHR %d under PARTID %d, its line's owner %s" % (
                 mshr, partid, owner.partid if owner is not None else None))
+        # The second oldest only when the oldest has the MSHR of another free
+        # of this cycle. Its read is then pending in the next cycle and goes
+        # out right after the staged one.
         oldest = [e.line for e in self.waiting.values() if e.partid == partid]
-        if not oldest or oldest[0] != line:
+        if len(oldest) >= 2 and oldest[1] == line:
+            self.stage_skips.append((self.cycle, oldest[0], line))
+            self.stage_seconds += 1
+        elif not oldest or oldest[0] != line:
             self.fail("staged hand-over to line 0x%x, oldest waiting miss of PARTID %d is %s" % (
                 line, partid, hex(oldest[0]) if oldest else None))
         self.stage = {"mshr": mshr, "line": line, "partid": partid, "due": None, "cycle": self.cycle}

@@ -122,8 +122,9 @@ async def test_stage_no_token(dut):
 @cocotb.test()
 async def test_stage_fill_queue_full(dut):
     """Fill passes are held back until the fill queue fills. A stage needs
-    three free fill-queue entries, so none is made while the queue is nearly
-    full, and every reservation is there when its MSHR moves."""
+    only the fill-queue entry it reserves, so stages are also made while the
+    queue holds six or more entries, and every reservation is there when its
+    MSHR moves."""
     env = await new_env(dut, 65)
     await configure(env, cap={1: 6})
     env.read_latency = 60
@@ -138,8 +139,9 @@ async def test_stage_fill_queue_full(dut):
     env.check_final()
     assert env.stage_log, "no hand-over was staged"
     crowded = [entry for entry in env.stage_log if entry[4]]
-    assert not crowded, "stages while the fill queue held 6 or more entries: %s" % crowded
-    dut._log.info("%d staged hand-overs", len(env.stage_log))
+    assert crowded, "no stage while the fill queue held 6 or more entries: %s" % env.stage_log
+    dut._log.info("%d staged hand-overs, %d with 6 or more fill-queue entries used", len(env.stage_log),
+                  len(crowded))
 
 
 @cocotb.test()
@@ -166,3 +168,31 @@ async def test_stage_reset(dut):
     await fresh.drain(3000)
     fresh.check_final()
     assert [entry[1] for entry in fresh.stage_log] == [0xD01], "stages after the reset %s" % fresh.stage_log
+
+
+@cocotb.test()
+async def test_stage_beside_free(dut):
+    """Lines of one PARTID back to back at the port, with the egress refusing
+    about half the stages. A line that is not staged frees in the cycle of the
+    next line's stage beat and is handed over to the oldest waiting miss, and
+    that stage then goes to the second oldest."""
+    env = await new_env(dut, 68)
+    await configure(env, cap={1: 8})
+    env.read_latency = 80
+    if env.beats > 2:
+        # Four-beat lines meet the free of the line before only when beats interleave
+        env.r_interleave = 0.5
+    tokens = env.stage_tokens
+    lines = list(range(0xE40, 0xEC0))
+    for line in lines:
+        env.read(line, 1)
+    for _ in range(2500):
+        env.stage_tokens = tokens if env.rng.random() < 0.5 else 0
+        await env.step()
+    env.stage_tokens = tokens
+    await env.drain(20000)
+    env.check_final()
+    assert env.stage_seconds > 0, "no stage went to the second waiting miss beside a hand-over (%d stages)" % (
+        len(env.stage_log))
+    dut._log.info("%d staged hand-overs, %d of them to the second waiting miss", len(env.stage_log),
+                  env.stage_seconds)

@@ -107,7 +107,7 @@ async def test_refused_read_first(dut):
     await hold_reads(env, [0xA00], 1)
     await hold_reads(env, [0xA80], 2)
     env.read_latency = 600
-    # One PARTID may hold six entries, and two more PARTIDs fill the queue
+    # Six entries of PARTID 1 and one each of two more PARTIDs fill the queue
     waiters = list(range(0xA01, 0xA07))
     await hold_reads(env, waiters, 1, limit=400)
     await hold_reads(env, [0xA40], 4)
@@ -125,6 +125,51 @@ async def test_refused_read_first(dut):
     assert ar_cycle(env, 0xA81) < first_waiter, "a waiting miss went before the refused read of PARTID 2"
     assert refused["handle"] is not None
     await env.drain(6000)
+    env.check_final()
+
+
+@cocotb.test()
+async def test_alone_fills_queue(dut):
+    """A PARTID with no other PARTID waiting or refused may take all eight entries."""
+    env = await new_env(dut, 56)
+    await configure(env, cap={1: 1})
+    env.read_latency = 600
+    await hold_reads(env, [0xE00], 1)
+    waiters = list(range(0xE01, 0xE09))
+    await hold_reads(env, waiters, 1, limit=400)
+    assert all(waited(env, line) for line in waiters)
+    await env.run(2)
+    assert not (int(dut.mshr_wait_ok.value) >> 1) & 1, "the wait queue is full and still offers room"
+    refusals = env.nack_reasons.get("mshr", 0)
+    late = env.read(0xE09, 1)
+    await env.run_until(lambda: env.nack_reasons.get("mshr", 0) > refusals, 100, "the refusal of a ninth waiter")
+    assert not waited(env, 0xE09) and late["handle"] is None
+    env.read_latency = 100
+    await env.drain(6000)
+    env.check_final()
+
+
+@cocotb.test()
+async def test_shared_queue_keeps_two(dut):
+    """Beside a waiting miss of another PARTID, a PARTID that waits takes a
+    further entry only while three are free, so two stay free."""
+    env = await new_env(dut, 57)
+    await configure(env, cap={1: 1, 2: 1})
+    env.read_latency = 600
+    await hold_reads(env, [0xF80], 2)
+    await hold_reads(env, [0xF81], 2)
+    await hold_reads(env, [0xF00], 1)
+    assert waited(env, 0xF81)
+    lines = list(range(0xF01, 0xF08))
+    for line in lines:
+        env.read(line, 1)
+    await env.run(300)
+    queued = [line for line in lines if waited(env, line)]
+    assert len(queued) == 5, "PARTID 1 waits with %d entries beside PARTID 2, expected 5" % len(queued)
+    flags = int(dut.mshr_wait_ok.value)
+    assert not (flags >> 1) & 1 and (flags >> 3) & 1, "wait_ok 0x%x with two entries free" % flags
+    env.read_latency = 100
+    await env.drain(8000)
     env.check_final()
 
 
