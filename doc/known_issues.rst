@@ -124,22 +124,6 @@ Targets missed
        its next AR one cycle after its last R handshake (period 199 cycles),
        and three cycles after when the MSHR is handed over in the cycle of
        the free.
-   * - The srv slice carries 0.317 lines a cycle of line misses and 0.318 of
-       line writebacks at the target set-up, against 0.32 (``make test
-       VARIANT=srv TESTS=test_line_miss_bandwidth,test_line_writeback_bandwidth``,
-       571 AR and 573 AW handshakes in the 1,800-cycle window, 576 needed).
-       The single-beat tests pass at 0.322 and 0.320 (``TESTS=test_miss_bandwidth,test_writeback_bandwidth``).
-     - In the line miss test, 290 of the IDs in the window carry their next
-       AR one cycle after their last R handshake, 115 three cycles after and
-       166 five to eleven cycles after. A stage is not made when no miss of
-       the PARTID waits, in a cycle in which another MSHR's free could be
-       handed over, or with fewer than three free fill-queue entries. One
-       free that is not staged therefore blocks the stage of a line whose
-       beats follow at once, and the loss repeats along a run of
-       back-to-back lines. The single PARTID also holds at most six of the
-       eight wait-queue entries, and an entry freed by a hand-over is
-       refilled only by a retry from the ingress. Writebacks follow the reads, since
-       every fill writes one victim back.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
@@ -554,6 +538,14 @@ Failing tests
        the tenant's latency (+15.3%). The known-failures file lists each
        test for these variants and targets only, so an edge failure of
        ``test_isolation_other_sets`` or any other failure fails the run.
+   * - ``test_reservation_under_stream`` (srv)
+     - The final occupancy check finds 406 lines of PARTID 1 in the tag RAM
+       of slice 0 where the model allocated exactly 407 (PARTID 7 matches
+       at 4). The reservation checks of the test pass (``make test
+       VARIANT=srv TESTS=test_reservation_under_stream``, seed 1). The run
+       was made on a copy of the tree whose testbench also reads internal
+       MSHR signals, and the cause has not been found. The same check has
+       failed by one line before, with an older MSHR unit.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
      - The srv bandwidth above. They are listed for srv and for their
        bandwidth targets only.
