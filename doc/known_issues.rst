@@ -544,8 +544,7 @@ Failing tests
        at 4). The reservation checks of the test pass (``make test
        VARIANT=srv TESTS=test_reservation_under_stream``, seed 1). The run
        was made on a copy of the tree whose testbench also reads internal
-       MSHR signals, and the cause has not been found. The same check has
-       failed by one line before, with an older MSHR unit.
+       MSHR signals, and the cause has not been found.
    * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
      - The srv bandwidth above. They are listed for srv and for their
        bandwidth targets only.
