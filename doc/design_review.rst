@@ -22,7 +22,9 @@ reviewed before their RTL, listed as L1 onwards. The target service that
 sends each fill target only the rows its burst reads was reviewed before its
 RTL, listed as F1 to F4. A queue of misses waiting for an MSHR, with a
 hand-over of each MSHR at its last R beat, was reviewed before its RTL and
-not taken, listed as M1 to M5.
+not taken, listed as M1 to M5. The queue as built, with the memory write IDs
+apart from the write records, was reviewed before its RTL, listed as H1 to
+H12 and E1 to E6.
 
 The registered maintenance broadcast was reviewed before its RTL and had no
 finding.
@@ -1131,18 +1133,163 @@ part was not built, so B1 and B2 stand as findings on a proposal.
 MSHR hand-over to waiting misses
 --------------------------------
 
-To reach 0.32 line reads a cycle per srv slice, a proposal let read misses
-that find no MSHR wait in an eight-entry queue in ``bll_mshr``, and handed
-an MSHR whose last R beat arrives straight to the oldest waiting miss of its
-PARTID, with that miss's AR on the same ID in the next cycle. The review
-worked it from the documents alone. The fixes below were built, and the
-change reached 0.323 read misses a cycle, but the writeback rate stayed at
-0.293, bound by the write records and not by the MSHRs, so the change was
-not taken (known issues, Targets missed). None of the queue's own tests
-below exists. The top-level tests of ``test_mshr_progress`` check the
-progress rules that M1, M3 and M5 break (a foreign PARTID's miss after the
-first free, a new reservation under a stream, a miss beside a hit stream)
-on the design as it is, and the findings stand for the next attempt.
+To reach 0.32 line read misses and writebacks a cycle per srv slice, read
+misses that find no MSHR wait in an eight-entry queue in ``bll_mshr``, and an
+MSHR that frees passes straight to the oldest waiting miss of its PARTID
+(interface specification, MSHR reservations). The memory write IDs moved to
+the egress and the write records grew to 96 in srv (architecture document,
+Write records and the writeback buffer). An earlier form of the queue was
+reviewed and not taken, because the write records, each held from the fill's
+credit to the write's B, bounded writebacks at 0.294 lines a cycle whatever
+the MSHRs did (M1 to M5 below). The change as built was reviewed before its
+RTL from the documents alone, and its findings are H1 to H12 and E1 to E6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - At the target set-up an MSHR freed at its last R beat in cycle h
+       reaches the slice in h + 1 through the egress R register, and a
+       hand-over in that cycle puts the next AR on the same ID in h + 3. An
+       ID then carries one line every 201 cycles, 0.318 lines a cycle.
+     - target missed
+     - Stage the hand-over at the second-to-last R beat at the memory port
+       and load the egress AR register from the stage at the last R
+       handshake, so the next AR is valid in h + 1 (199 cycles a line).
+     - ``test_line_miss_bandwidth``, ``test_handover_timing``, unit
+       ``test_staged_reads``
+   * - H2
+     - A take decided from registers and a hand-over in the same cycle pick
+       the same waiting miss, giving two MSHRs for one line.
+     - rule broken at the ports
+     - The hand-over skips the entry the take picks, and falls back to a
+       normal free when it was the only one.
+     - ``make formal`` (``mshr_table``, one MSHR, fill-queue entry or
+       waiting miss per line), checker of ``bll_mshr``
+   * - H3
+     - A read of P2 refused for want of an MSHR later ends as a hit. A
+       refused-read state that nothing clears stops P1's hand-overs and
+       takes for ever, and P1's waiting reads hang.
+     - hang
+     - The tagpipe reports each refusal of a read for want of an MSHR. The
+       hold it sets clears at the PARTID's next ALLOC_READ or ALLOC_WAIT, or
+       after two 64-cycle epochs.
+     - ``test_refused_reads_hit``, unit ``test_refused_read_first``
+   * - H4
+     - P1's new misses take freed MSHRs at T4 ahead of P1's own waiting
+       misses and of another PARTID's retry.
+     - unfair
+     - A PARTID with a waiting miss takes no MSHR at T4 for a newer miss,
+       and a hold of another PARTID stops hand-overs above a reservation.
+     - ``test_waiting_fairness_refused``, ``test_waiting_fairness_queued``,
+       unit ``test_take_older_waiter``
+   * - H5
+     - A throttled PARTID at its cap fills all eight entries, and other
+       PARTIDs gain nothing from the queue.
+     - unfair
+     - A PARTID that already waits takes a further entry only while three
+       are free.
+     - ``test_waiting_fairness_queued``
+   * - H6
+     - A read miss whose line has a write record may not wait, and while its
+       PARTID's frees are all handed over it is refused for ever.
+     - hang
+     - A refusal for a write record holds its own PARTID's hand-overs and
+       takes for up to two epochs, so the next free counts and the read
+       takes the MSHR with its record link.
+     - ``test_record_miss_at_cap``
+   * - H7
+     - A waiting miss holds its line against other PARTIDs, whose requests
+       of that line are refused with NACK_LINE until it has its MSHR.
+     - cost
+     - Accepted and listed (known issues).
+     - ``test_waiting_line`` (data and one memory read of the line)
+   * - H8
+     - A take holds ``mshr_alloc_ok`` and ``mshr_fq_ok`` low for every
+       PARTID for a cycle, so a reserved PARTID's miss may wait or be
+       refused with its MSHR free.
+     - cost
+     - Accepted and listed (known issues).
+     - ``test_reserved_beside_waiters``
+   * - H9
+     - The walk-end snapshot has no rule for the cycle of a hand-over or for
+       ALLOC_WAIT, so ``MAINT_DONE`` can come before a tracked fill.
+     - rule broken at the ports
+     - At a hand-over the MSHR's bit is replaced by the waiting miss's bit
+       and the fill-queue entry takes the old bit. Waiting misses are part
+       of the ``MAINT_DONE`` conditions.
+     - ``test_flush_beside_waiting_miss``, unit ``test_snapshot_waiter``
+   * - H10
+     - A hand-over and a T4 allocation in the same cycle both need a line
+       buffer.
+     - rule broken inside
+     - The hand-over takes the highest free buffer and the T4 allocation
+       the lowest.
+     - checker of ``bll_mshr`` (buffers apart)
+   * - H11
+     - The ingress credit counts every free queue entry for every PARTID,
+       so several PARTIDs retry into the last entries and all but one are
+       refused again.
+     - cost
+     - The credit counts only the entries the PARTID may take (H5).
+     - none beyond R5
+   * - H12
+     - ``CAP(p)`` >= 1 in the admission rule always holds, and the rules
+       did not say which cap applies during the rebuild after a COMMIT.
+     - text
+     - Dropped, and the rules use the cap and reservations that
+       ``mshr_alloc_ok`` uses.
+     - ``test_lowered_cap_waiters``, unit ``test_lowered_cap``
+   * - E1
+     - With the write's rows read only after it goes on AW, an ID is held 3
+       cycles longer than its memory time, which leaves no margin at 0.32.
+     - target at risk
+     - The egress reads a write's rows while it waits for an ID, and an ID
+       freed by a B can go on AW in the next cycle.
+     - ``test_line_writeback_bandwidth``, unit ``test_id_pool_order``
+   * - E2
+     - A B whose ID is reused at once is reported for the new write's
+       record if the table is read a cycle late.
+     - data lost
+     - The record is read in the B handshake cycle, and the table is written
+       only when a write is placed on AW.
+     - unit ``test_b_to_record``, ``test_id_pool_random``, checker of
+       ``bll_egress`` (each record answered once, by its own ID)
+   * - E3
+     - 96 records lengthen the record compares that already missed the
+       clock in edge.
+     - timing
+     - 96 records in srv and 64 in edge, which needs about 55 at 0.25 lines
+       a cycle.
+     - ``make synth VARIANT=edge SYNTH_TOPS=bll_slice``
+   * - E4
+     - Writes that wait for IDs fill the writeback buffer, and a full
+       buffer sends writes without tokens although tokens are not the
+       limit.
+     - unfair
+     - A full buffer makes writes urgent only while a write ID is free.
+     - none at top level (listed)
+   * - E5
+     - Of two records of one line, the older is not urgent when a miss
+       links to the younger, so a throttled PARTID's write can hold another
+       PARTID's miss.
+     - unfair
+     - Not fixed in this change (known issues).
+     - none
+   * - E6
+     - The specification still gave the record as the write ID.
+     - text
+     - Memory port, Write records and the writeback buffer, Walk-end
+       snapshot, Memories and Budgets updated.
+     - none
+
+The earlier form of the queue, reviewed before its RTL and not taken:
 
 .. list-table::
    :header-rows: 1

@@ -538,16 +538,6 @@ Failing tests
        the tenant's latency (+15.3%). The known-failures file lists each
        test for these variants and targets only, so an edge failure of
        ``test_isolation_other_sets`` or any other failure fails the run.
-   * - ``test_reservation_under_stream`` (srv)
-     - The final occupancy check finds 406 lines of PARTID 1 in the tag RAM
-       of slice 0 where the model allocated exactly 407 (PARTID 7 matches
-       at 4). The reservation checks of the test pass (``make test
-       VARIANT=srv TESTS=test_reservation_under_stream``, seed 1). The run
-       was made on a copy of the tree whose testbench also reads internal
-       MSHR signals, and the cause has not been found.
-   * - ``test_miss_bandwidth``, ``test_writeback_bandwidth`` (srv)
-     - The srv bandwidth above. They are listed for srv and for their
-       bandwidth targets only.
 
 Tests run only in make regress
 ------------------------------

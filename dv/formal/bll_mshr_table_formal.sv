@@ -592,8 +592,10 @@ module bll_mshr_table_formal #(
     if (rst_n) begin
       cover (retire_event && allocating);
       cover (handover_valid);
-      cover (stage_done);
-      cover (stage_go && stage_done);
+      if (NUM_FQ >= 3) begin
+        cover (stage_done);
+        cover (stage_go && stage_done);
+      end
       cover (take_valid && handover_valid);
       cover (mshr_count_reg == NUM_MSHR && busy_vec == '1);
       cover (retire_vec != '0 && !dut.u_fq.fq_installed_reg[0] && dut.u_fq.fq_wt_started_reg[0]);

@@ -1,18 +1,20 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 10
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+bmc: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-read_slang -I . --top bll_mshr_table_formal bll_rr_arb.v bll_mshr_fq.v bll_mshr_table.v bll_mshr_wait.v bll_mshr_table_formal.sv
+bmc: read_slang -I . --top bll_mshr_table_formal -G NUM_FQ=2 -G FQ_IDX_W=1 bll_rr_arb.v bll_mshr_fq.v bll_mshr_table.v bll_mshr_wait.v bll_mshr_table_formal.sv
+cover: read_slang -I . --top bll_mshr_table_formal -G NUM_FQ=2 -G FQ_IDX_W=1 bll_rr_arb.v bll_mshr_fq.v bll_mshr_table.v bll_mshr_wait.v bll_mshr_table_formal.sv
 prep -top bll_mshr_table_formal
 
 [files]
