@@ -5,7 +5,8 @@ module bll_mshr_alloc_formal #(
     parameter integer PARTID_W    = 1,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer NUM_MSHR    = 4,
-    parameter integer LIFETIME    = 2
+    parameter integer LIFETIME    = 2,
+    parameter integer CHECK_FLAGS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -231,7 +232,7 @@ module bll_mshr_alloc_formal #(
             $signed({5'd0, budget_used[partid]});
       end
     end
-    if (rst_n && flags_live_reg && settled) begin
+    if (CHECK_FLAGS && rst_n && flags_live_reg && settled) begin
       assert (pool_fits == (pool_value >= 0));
       for (partid = 0; partid < NUM_PARTIDS; partid = partid + 1) begin
         assert (under_cap[partid] == ({4'd0, budget_used[partid]} < cfg_mshr_cap[partid*7+:7]));
