@@ -965,13 +965,12 @@ misses kept in age order, when its PARTID is not above its cap (``used(p)`` <=
 ``CAP(p)``). A PARTID with no waiting miss may take any free place. One that
 already has a waiting miss may take a further place while three or more are
 free, or any free place while no other PARTID has a waiting miss or a read
-refused as in the third rule below. A miss whose
-line has a write record outstanding never waits there. Its refusal stops the
-hand-overs below of its own PARTID for 64 to 128 cycles, so that the next free
-counts and the miss can take that MSHR. A miss that finds no place is refused
-and retried as before. Waiting misses are not counted in
-``used(p)``, and a PARTID with a waiting miss takes no MSHR for a newer miss,
-which waits behind it.
+refused as in the third rule below. A miss whose line has a write record
+outstanding never waits there. Its refusal stops the hand-overs below of its
+own PARTID for 64 to 128 cycles, so that the next free counts and the miss can
+take that MSHR. A miss that finds no place is refused and retried as before.
+Waiting misses are not counted in ``used(p)``, and a PARTID with a waiting miss
+takes no MSHR for a newer miss, which waits behind it.
 
 When an MSHR of PARTID ``p`` leaves in cycle N (at its last R beat, or later if
 the fill queue was full), it passes in the same cycle to ``p``'s oldest waiting
@@ -987,13 +986,13 @@ free and no other tenant has the stronger claim. That is, all of these hold:
 
 The miss's memory read can then go out in cycle N + 1, two cycles after the
 last R handshake at the memory port. When the hand-over was decided at the
-line's second-to-last R handshake (it needs a free fill-queue entry, or three
-when another MSHR leaves in that cycle, no other hand-over being prepared and
-two fill tokens of ``p``), ARVALID for the
-miss's read rises in the cycle after the last R handshake. Otherwise the free
-counts as above, and
-the oldest waiting miss whose PARTID may take an MSHR takes it as a new miss
-would, in a cycle in which no new miss allocates. For example, when PARTID 1
+line's second-to-last R handshake, ARVALID for the miss's read rises in the
+cycle after the last R handshake. Such a staged hand-over needs a free
+fill-queue entry (three when another MSHR leaves in that cycle), no other
+hand-over being prepared and two fill tokens of ``p``. When the conditions
+above do not hold, the free counts as above, and the oldest waiting miss whose
+PARTID may take an MSHR takes it as a new miss would, in a cycle in which no
+new miss allocates. For example, when PARTID 1
 is at a cap of 1 with a waiting miss and its MSHR leaves at the last R beat in
 cycle N, the waiting miss has the MSHR in cycle N and its AR is valid in N + 1,
 or in N if the hand-over was decided at the line's second-to-last beat.

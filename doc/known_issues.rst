@@ -598,6 +598,51 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - A read miss that waits for an MSHR holds its line against every
+       other PARTID. A read or write of that line by another tenant is
+       refused with NACK_LINE until the waiting miss has its MSHR, and it is
+       retried on each line event in the meantime (design review, H7).
+     - Accepted as a cost of the waiting misses. The line is one the
+       waiting PARTID already fetches. ``test_waiting_line`` checks the data
+       and the single memory read of such a line, not the other tenant's
+       wait.
+   * - In a cycle in which a waiting miss takes an MSHR, ``mshr_alloc_ok``
+       and ``mshr_fq_ok`` are low for every PARTID, so a reserved PARTID's
+       miss or a whole-line write miss of that cycle waits or is refused
+       although its resource is free (design review, H8).
+     - Accepted, so that the MSHR budget never takes two allocations in one
+       cycle. Takes happen only for frees that are not handed over.
+       ``test_reserved_beside_waiters`` passes with the reservation bound.
+   * - A full writeback buffer makes writes urgent only while a write ID is
+       free (design review, E4). No top-level test runs a regulated
+       writeback stream at the write-ID limit.
+     - The rule is checked by reading and by the egress and record unit
+       tests only.
+   * - Of two write records of one line, the older is not urgent when a
+       miss links to the younger, so a throttled PARTID's write can hold
+       another PARTID's miss until its token comes (design review, E5).
+     - Found by the design review of the write IDs and not changed with
+       them. No test covers it.
+   * - The MSHR table property (one MSHR, fill-queue entry or waiting miss
+       per line, one retirement per fill, line buffers held once) is
+       checked by ``make formal`` as a bounded check to 10 cycles with 2
+       MSHRs, 2 fill-queue entries and 2 waiting misses, not proved. With
+       the wait queue the unbounded proof did not finish in 12 minutes, and
+       at 4 fill-queue entries, where a staged hand-over can happen, it
+       timed out at 40 minutes. A stage needs three free fill-queue
+       entries, so neither the bounded check nor its cover task reaches a
+       stage.
+     - The staged hand-over is checked by the unit tests of
+       ``dv/unit/mshr`` and ``dv/unit/egress`` and by the checkers of
+       ``bll_mshr`` and ``bll_egress`` in every simulation. The budget
+       proof (``mshr_alloc``) proves the wait queue's cap, reservation and
+       pool compares at 2 MSHRs, and the progress bound at 4 MSHRs without
+       them.
+   * - A COMMIT that lowers a cap between a staged hand-over and its last R
+       beat does not withdraw the stage, so that one hand-over follows the
+       cap of the cycle of the stage.
+     - Found by reasoning. The stage is made one beat before the free, and
+       no test places a COMMIT in that cycle.
    * - The data banks' give-way (architecture document, Data banks, rules 5
        and 6) has unit tests, top-level tests of the review's cases and
        bound assertions, but the tag pipeline's protocol model does not
