@@ -902,10 +902,11 @@ Verification and implementation not done
             - margin 0 ps at 50% utilization, repaired with 1,714 buffers,
               routed
           * - ``bll_egress``
-            - 3,073 at 20 ps, -165 ps
-            - margin 20 ps, -124 ps after 5,360 buffers (TNS -101.8 ns)
-            - margin 0 ps at 50% utilization, -65 ps after 5,334 buffers
-              (TNS -30.3 ns)
+            - 2,970 at 0 ps, -162 ps (50% utilization)
+            - margin 0 ps at 50% utilization, -86 ps after 6,149 buffers
+              (TNS -55.3 ns)
+            - margin 0 ps at 60% utilization, -66 ps after 6,124 buffers
+              (TNS -20.1 ns)
           * - ``bll_regs``
             - 3,684 at 20 ps, -162 ps
             - margin 20 ps, -42 ps after 4,702 buffers (TNS -11.1 ns)
@@ -923,8 +924,10 @@ Verification and implementation not done
        T3 entry row of ``bll_tagpipe_compare`` (from the row inputs through
        the ECC correction). In ``bll_egress`` the worst were the write beat
        queue, which takes ``wbb_rd_data`` from its inputs, and the token
-       bucket levels. ``bll_egress`` ran with 16 PARTIDs on the trees of
-       commits 3ab6b40 and b4219a9. The first run of ``bll_tagpipe_admit``
+       bucket levels. ``bll_egress`` ran with 16 PARTIDs, both runs on the
+       tree of commit 0e683a1, whose egress (memory write IDs, staged read)
+       is the one of this tree. Its earlier egress stopped at -124 and -65
+       ps. The first run of ``bll_tagpipe_admit``
        ran on the tree of commit 22752a6 with the SDC of commit f51f00f and
        the second on the tree of commit 9ddb794. ``bll_tagpipe_wq`` ran on the
        trees of commits 9ddb794 and a58059d, and ``bll_tagpipe_compare`` on

@@ -89,9 +89,14 @@ export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
 # bll_tagpipe_wq at -86 ps after 3,056 buffers and in bll_tagpipe_compare at
 # -39 ps after 1,915 buffers, in bll_regs at -42 ps after 4,702 buffers and
 # in bll_egress at -124 ps after 5,360 buffers (all three at margin 20 ps).
-# At 50% global routing of bll_regs stopped on congestion.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs bll_egress),)
+# At 50% global routing of bll_regs stopped on congestion. bll_egress with
+# the memory write IDs and the staged read ran out at -86 ps after 6,149
+# buffers at 50% and at -66 ps after 6,124 at 60%, where it now runs.
+ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs),)
 export CORE_UTILIZATION = 50
+endif
+ifeq ($(PNR_BLOCK),bll_egress)
+export CORE_UTILIZATION = 60
 endif
 
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)

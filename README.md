@@ -473,7 +473,7 @@ route to read for these runs.
 | `bll_tagpipe_admit` | margin 0, stopped at -79 ps after 3,774 buffers | margin 0 at 50% utilization, stopped at -70 ps after 3,730 buffers |
 | `bll_tagpipe_wq` | margin 0, stopped at -86 ps after 3,056 buffers | margin 0 at 50% utilization, stopped at -15 ps after 3,033 buffers |
 | `bll_tagpipe_compare` | margin 20 ps, stopped at -39 ps after 1,915 buffers | margin 0 at 50% utilization, routed (table above) |
-| `bll_egress` | margin 20 ps, stopped at -124 ps after 5,360 buffers | margin 0 at 50% utilization, stopped at -65 ps after 5,334 buffers |
+| `bll_egress` | margin 0 at 50% utilization, stopped at -86 ps after 6,149 buffers | margin 0 at 60% utilization, stopped at -66 ps after 6,124 buffers |
 | `bll_regs` | margin 20 ps, stopped at -42 ps after 4,702 buffers | margin 0 at 50% utilization, hold repaired after 3,538 buffers, stopped in global routing on congestion (GRT-0116, 29 overflows) |
 
 `bll_occring`, `bll_pctl_update`, `bll_tagpipe_admit`, `bll_tagpipe_wq`,
@@ -483,7 +483,9 @@ operations wait at T0 for room in their data bank) with the `syn/bll.sdc`
 of commit f51f00f, in a copy of that tree outside this checkout, and its
 second run on 9ddb794. `bll_tagpipe_wq` ran on 9ddb794 and a58059d,
 `bll_tagpipe_compare` first on 9ddb794, `bll_regs` on 0e8d525 and
-5f10bde, and `bll_egress` on 3ab6b40 and b4219a9.
+5f10bde, and `bll_egress` on 0e683a1, whose egress is the one of this tree
+(with the memory write IDs and the staged read; on the earlier egress the
+runs stopped at -124 and -65 ps).
 
 `make pnr_cts PNR_BLOCKS=bll_regs` times the second run of `bll_regs`
 after clock tree synthesis, with parasitics estimated from placement:
