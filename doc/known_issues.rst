@@ -88,66 +88,33 @@ Targets missed
        would not fit the 20,000-cycle budget with the others. The 40 mixes
        of the target all pass (``TESTS=test_mix_quality``). The extra mixes
        were a probe on the model and are not a test.
-   * - ``bll_mshr`` alone reaches 0.3080 lines a cycle at a 200-cycle memory
-       and 0.3135 at 197 with four PARTIDs without reservations
-       (``make test VARIANT=srv TESTS=test_miss_bandwidth_unit``), short of
-       0.32. With one PARTID it reaches 0.3260 at 197. The test passes, as
-       its limits are relative to the round trip. The whole srv slice is in
-       the next row.
+   * - ``bll_mshr`` alone reaches 0.3135 lines a cycle with the last R beat
+       197 cycles after AR and 0.3085 at 200, with four PARTIDs without
+       reservations (``make test VARIANT=srv
+       TESTS=test_miss_bandwidth_unit``), short of 0.32. With one PARTID it
+       reaches 0.3250. The test passes, as its limits are relative to the
+       round trip. The srv slice meets the target (README, Results).
      - With one PARTID nearly every free is staged at the beat before the
-       last, and the next read of an MSHR is taken 0.51 cycles before its
-       last R beat reaches the unit on average (worst one cycle after).
-       With four, a free goes to the oldest waiting miss of any PARTID,
-       mostly through a take, 2.66 cycles after the last beat on average
-       (worst 14).
-   * - The srv slice sustains 0.294 lines a cycle of writebacks (``make
-       test VARIANT=srv TESTS=test_writeback_bandwidth``) against 0.32. Read
-       misses reach 0.321 (``TESTS=test_miss_bandwidth``), which passes. Both
-       tests keep 120 single-beat reads of distinct lines open over 32
-       ARIDs with memory at 197 cycles, and take the rate from the 129th
-       fill (writeback) to the 120th from last, over about 3,000 cycles.
-       Edge keeps its port busy at 0.250 and 0.249 (``VARIANT=edge``),
-       against 0.24.
-     - The 64 write records are the limit. A fill with a dirty victim
-       takes its record with its writeback credit, before the fill pass,
-       and holds it until the write's B: 6.1 cycles to the fill pass, 8.0
-       more until the egress takes the write, one to the AW and 202 at
-       memory to the B, 217 to 218 cycles in all, so 64 / 218 = 0.294 at
-       most. In the writeback test every credit wait found no free record
-       while at most 10 of the 32 buffer entries were busy. Fills then wait
-       10.6 cycles for a record, and the fill queue is full at nearly every
-       last R beat.
-
-       Reads use the 64 memory IDs, each busy for 198 cycles at memory. A
-       read miss that finds no MSHR waits in ``bll_mshr``. When the
-       hand-over is staged at the line's second-to-last beat, the ID carries
-       its next AR one cycle after its last R handshake (period 199 cycles),
-       and three cycles after when the MSHR is handed over in the cycle of
-       the free.
+       last. With four, a free goes to the oldest waiting miss of any
+       PARTID, often through a take, and an MSHR carries its next read 2.09
+       cycles after its last R beat on average (worst 15). The unit test
+       drives four PARTIDs at their full rate, which the slice tests do
+       not.
    * - Edge hit latency is 14 cycles, exactly at the target
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The edge slice misses 384 MHz by 21 ps. ``make synth VARIANT=edge
-       SYNTH_TOPS=bll_slice`` gives -21 ps (TNS -820 ps over 148,138
-       endpoints): a T3 compare flop through the T4 victim choice, the
-       fill queue's conversion line and the 64 record compares into a
-       record's wait bit. ``make synth VARIANT=srv SYNTH_TOPS=bll_slice``
-       on the same tree gives +37 ps (TNS 0), with +51 ps on the same
-       path. ``bll_regs`` (+40 ps srv, +9 ps edge) and ``bll_pctl`` (+357
-       ps) meet the clock.
-     - The fill queue picks the conversion line between its own line and
-       the victim line by the conversion kind, which waits for
-       ``mop_installed`` and ``mop_victim_dirty``, so the record compares
-       sit behind that choice. One attempt compared the records with the
-       fill queue's line and the victim line apart and let the kind pick
-       the match afterwards. ``bll_mshr`` alone gained about 120 ps on
-       that path, but both slices then ran slower from the T4 line buffer
-       index through the fill flags and the kind (srv -128 ps, edge -102
-       ps), so it was reverted. The edge egress path is at 0 ps in the
-       same run (+242 ps in the run before), which is synthesis variation
-       on an unchanged path. The figures of each run are in the README
-       (Synthesis and timing).
+   * - The edge slice misses 384 MHz by 6 ps. ``make synth VARIANT=edge
+       SYNTH_TOPS=bll_slice`` gives -6 ps (TNS -6 ps over 149,545
+       endpoints), from a data bank's slot flop into the ingress read side.
+       The record compares now meet the clock in edge.
+     - The path runs through the ingress read side only, which this
+       release's last changes did not touch beyond the MSHR credit, and it
+       was at +71 ps in the run before. It was not worked on. The write
+       records are compared with the operation line, the victim line and
+       the fill queue's own line apart, and each match is reduced to its
+       own valid and index before EVICT and the conversion kind pick
+       (architecture document, Write records and the writeback buffer).
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
        took 72 minutes after set-up on this release's tree (README, CI
        time), inside the 100 minutes that a two-core CI machine allows.

@@ -135,7 +135,7 @@ export VERILOG_TOP_PARAMS = NUM_SLICES 8 PARTID_W 2
 endif
 
 # bll_egress keeps a read and a write token bucket per PARTID, and the flow's
-# synthesis gives 38,240 cells at 32 PARTIDs. It runs with 16 PARTIDs (24,798
+# synthesis gave 38,240 cells at 32 PARTIDs. It runs with 16 PARTIDs (28,985
 # cells) and the other parameters of the srv slice.
 ifeq ($(PNR_BLOCK),bll_egress)
 export VERILOG_TOP_PARAMS = PARTID_W 4

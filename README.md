@@ -187,9 +187,11 @@ VARIANT=... TESTS=...`).
 | R channel busy, all-hit reads over 16 IDs | at least 90% per srv slice | 97.2% | 98.8% | `test_r_busy_all_hits` |
 | R turns: stream bursts that a read hit of another PARTID waits for behind a stalled R, besides the one on the channel | at most one | 0 in each of 4 rounds (`make test`, not in the CI share) | 0 in each of 4 rounds | `test_r_partid_round_robin` |
 | R turns with RREADY dropped on a burst's last beat, 12 rounds, counted from the hit's first row | at most one | worst 1 | worst 1 | `test_r_stall_last_beat` |
-| Miss bandwidth, steady window after the first 128 fills, memory answering 197 cycles after AR | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.302 (missed) | 0.250 | `test_miss_bandwidth` |
-| Miss bandwidth of `bll_mshr` alone | 0.32 | 0.310 at 200 cycles (missed) | | `test_miss_bandwidth_unit` |
-| Writeback bandwidth, the same window | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.294 (missed) | 0.249 | `test_writeback_bandwidth` |
+| Miss bandwidth at the target set-up: whole-line reads over 64 sets, 120 open over 32 ARIDs, memory answering 197 cycles after AR, AR handshakes in 1,800 cycles after a 700-cycle ramp | 0.32 lines a cycle per srv slice (edge: port kept busy, 0.24) | 0.321 | 0.250 | `test_line_miss_bandwidth` |
+| Miss bandwidth, single-beat reads over 1,152 sets, steady window after the first 128 fills | as above | 0.322 | 0.250 | `test_miss_bandwidth` |
+| Miss bandwidth of `bll_mshr` alone, four PARTIDs without reservations (one PARTID: 0.3250) | 0.32 | 0.3135 at a 197-cycle and 0.3085 at a 200-cycle last R beat (missed) | | `test_miss_bandwidth_unit` |
+| Writeback bandwidth at the target set-up, every miss evicting a dirty line, B 195 cycles after the last W beat, AW handshakes in the same window | 0.32 lines a cycle per srv slice (edge: 0.24) | 0.321 | 0.249 | `test_line_writeback_bandwidth` |
+| Writeback bandwidth, single-beat reads, the same window as `test_miss_bandwidth` | as above | 0.321 | 0.250 | `test_writeback_bandwidth` |
 | Isolation, the Targets table's set-up (16,384-line reuse set over every slice): hit rate solo and mixed | within 2 points of solo | 100% and 100%, set-up not met (aggressor 0.282 to 0.283 against 0.29) | 100% and 100% | `test_isolation_target` (`make regress` only) |
 | Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.68, +5.2% | 17.00 to 19.20, +13.0% | `test_isolation_target` (`make regress` only) |
 | Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 14.9, +14.7% | 17.0 to 19.6, +15.3% (missed) | `test_isolation_stream` |
@@ -269,7 +271,7 @@ write records, which the known issues list.
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
 | srv `bll_slice` | 968,885 | 139,248 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,796 | 37 (TNS 0 over 168,367 endpoints) | an R channel flop of `bll_ingress_rchan` into the R channel |
-| edge `bll_slice` | 863,717 | 130,538 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 594,256 | -21 (TNS -820 over 148,138 endpoints) | a T3 compare flop through the T4 victim choice, the fill queue's conversion line and the record compare into a record's wait bit |
+| edge `bll_slice` | 881,665 | 131,561 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 596,439 | -6 (TNS -6 over 149,545 endpoints) | a data bank's slot flop into the ingress read side |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
 | `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
@@ -378,7 +380,7 @@ alone as the flow's `synth` target in the same build folder.
 |---|---|---|
 | `bll_maint` | `SET_W` 8 | 1,495 |
 | `bll_tagpipe_scope` | `SET_W` 8 | 3,327 |
-| `bll_mshr_fq` | srv | 5,345 |
+| `bll_mshr_fq` | srv | 6,085 |
 | `bll_pctl_score` | srv | 6,384 |
 | `bll_tagpipe_compare` | `SET_W` 8 | 7,325 |
 | `bll_pctl_regs` | srv | 8,898 |
@@ -389,12 +391,12 @@ alone as the flow's `synth` target in the same build folder.
 | `bll_regs` | `NUM_SLICES` 8, `PARTID_W` 2 | 22,787 |
 | `bll_pctl_curve` | srv | 23,976 |
 | `bll_tagpipe_decide` | `SET_W` 8 | 24,598 |
-| `bll_egress` | `PARTID_W` 4 | 24,798 |
+| `bll_egress` | `PARTID_W` 4 | 28,985 |
 | `bll_occring` | `NUM_SLICES` 4, `PARTID_W` 4 | 32,209 |
 | `bll_regs` | `NUM_SLICES` 4, `PARTID_W` 3 | 33,091 |
 | `bll_regs` | `NUM_SLICES` 8, `PARTID_W` 3 | 34,337 |
 | `bll_cfgstop` | `SET_W` 8, `PARTID_W` 3 | 35,818 |
-| `bll_egress` | srv | 38,240 |
+| `bll_egress` | srv, before the write IDs and the staged read | 38,240 |
 | `bll_tagpipe_rows` | `SET_W` 8 | 59,772 |
 | `bll_cfgstop` | `SET_W` 8, `PARTID_W` 4 | 66,260 |
 | `bll_umon` | `SET_W` 8 | 67,701 |
@@ -426,7 +428,8 @@ FLOW_HOME=/opt/orfs/flow` with `NUM_CORES=2` per block. `bll_maint` and
 `bll_pctl_score` ran on the tree of commit f51f00f, `bll_pctl_mul` on
 8109133, `bll_pctl_regs` and `bll_pctl_div` on 4be78ee, `bll_pctl_curve` on
 ecd523d, `bll_tagpipe_scope` on 9ddb794, `bll_tagpipe_compare` on
-0046a75, `bll_mshr_fq` on 0e8d525 and `bll_stash` on 5f10bde. The RTL of
+0046a75, `bll_mshr_fq` on 6ec7f97 (with the waiting misses, the staged
+hand-over and the write IDs) and `bll_stash` on 5f10bde. The RTL of
 each block and `syn/bll.sdc` are the same on its tree and on this one, and
 the commits in between change only the settings of other blocks, the hold margin or the
 utilization of blocks that were run a second time, and the scripts. The
@@ -447,7 +450,7 @@ test builds.
 | `bll_pctl_curve` | 28,237 | 5 | 4,249 | 144 | 317 | 49 | -2 | 0 | 0 | 60 | 8.1 |
 | `bll_tagpipe_scope` | 3,812 | 0 | 425 | 234 | 649 | 98 | 45 | 0 | 0 | 5 | 1.3 |
 | `bll_tagpipe_compare` | 10,687 | 0 | 1,422 | 393 | 728 | 9 | -2 | 0 | 0 | 27 | 3.2 |
-| `bll_mshr_fq` | 6,455 | 0 | 786 | 48 | 280 | 26 | 16 | 0 | 0 | 34 | 2.5 |
+| `bll_mshr_fq` | 6,769 | 0 | 819 | 54 | 282 | 28 | 20 | 0 | 0 | 84 | 3.8 |
 | `bll_stash` | 11,071 | 0 | 1,297 | 1156 | 1507 | 52 | 18 | 0 | 0 | 20 | 3.4 |
 
 `bll_maint` misses setup only on paths that run straight from its `mt_*`
