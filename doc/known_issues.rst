@@ -22,16 +22,17 @@ Targets missed
        and 64 reads, testbench interconnect holding it at its limits).
        ``make test VARIANT=srv
        TESTS=test_isolation_stream,test_isolation_other_sets`` (seed 1): the
-       tenant's mean read latency goes from 13.0 cycles solo to 14.9
-       (+14.7%) beside the aggressor in its sets and to 14.2 (+8.8%) in
-       other sets, within 15%, but the aggressor reaches only 0.274 and
-       0.276 line reads a cycle against 0.29. ``VARIANT=edge``: the
+       tenant's mean read latency goes from 13.0 cycles solo to 15.0
+       (+15.3%) beside the aggressor in its sets, against 15%, and to 14.1
+       (+8.3%) in other sets, and the aggressor reaches only 0.277 and
+       0.278 line reads a cycle against 0.29. ``VARIANT=edge``: the
        aggressor reaches 0.249 in both against 0.22, and the tenant goes
-       from 17.0 to 19.6 (+15.3%) in its sets, against 15%, and to 19.3
-       (+13.3%) in other sets. The hit rate is 100% in all four runs. So
-       ``test_isolation_other_sets`` passes in edge and the other three
-       runs fail. These are the best figures of two attempts at the
-       isolation targets in this release. A plain ``make test`` build and
+       from 17.0 to 19.4 (+13.9%) in its sets and to 19.3 (+13.3%) in
+       other sets. The hit rate is 100% in all four runs. So both edge
+       runs pass and the two srv
+       runs fail. Before the waiting misses the srv tenant was at +14.7%
+       and the edge tenant at +15.3%. The srv figure is from the coverage
+       build of ``bash .ci/run`` on this tree and was not worked on. A plain ``make test`` build and
        the coverage build that CI runs give the same cycles at one seed.
      - The srv aggressor is held by the testbench's 64 outstanding reads,
        not by the MSHRs. A trace of slice 0 with the isolation probe
@@ -498,13 +499,12 @@ Failing tests
        srv and ``isolation_aggressor_rate`` only. Edge passes with the
        aggressor at 0.249 to 0.250 against 0.22, a hit rate of 100% in both
        runs and a latency of 17.00 to 19.20 cycles (+13.0%).
-   * - ``test_isolation_stream`` (srv and edge),
-       ``test_isolation_other_sets`` (srv)
+   * - ``test_isolation_stream``, ``test_isolation_other_sets`` (srv)
      - The missed target above. In srv both fail on the aggressor's miss
-       rate (0.274 and 0.276). In edge ``test_isolation_stream`` fails on
-       the tenant's latency (+15.3%). The known-failures file lists each
-       test for these variants and targets only, so an edge failure of
-       ``test_isolation_other_sets`` or any other failure fails the run.
+       rate (0.277 and 0.278), and ``test_isolation_stream`` also on the
+       tenant's latency (+15.3%). Both pass in edge. The known-failures file
+       lists each test for srv and these targets only, so an edge failure
+       or any other failure fails the run.
 
 Tests run only in make regress
 ------------------------------

@@ -194,9 +194,9 @@ VARIANT=... TESTS=...`).
 | Writeback bandwidth, single-beat reads, the same window as `test_miss_bandwidth` | as above | 0.321 | 0.250 | `test_writeback_bandwidth` |
 | Isolation, the Targets table's set-up (16,384-line reuse set over every slice): hit rate solo and mixed | within 2 points of solo | 100% and 100%, set-up not met (aggressor 0.282 to 0.283 against 0.29) | 100% and 100% | `test_isolation_target` (`make regress` only) |
 | Isolation, the Targets table's set-up: mean read latency | within 15% of solo | 13.00 to 13.68, +5.2% | 17.00 to 19.20, +13.0% | `test_isolation_target` (`make regress` only) |
-| Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 14.9, +14.7% | 17.0 to 19.6, +15.3% (missed) | `test_isolation_stream` |
-| The same, aggressor in other sets | within 15% of solo | 13.0 to 14.2, +8.8% | 17.0 to 19.3, +13.3% | `test_isolation_other_sets` |
-| The same: aggressor line reads a cycle, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.274 and 0.276 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
+| Isolation regression check (128 tenant lines of slice 0, the test plan's hypervisor set-up): mean read latency, aggressor in the same sets | within 15% of solo | 13.0 to 15.0, +15.3% (missed) | 17.0 to 19.4, +13.9% | `test_isolation_stream` |
+| The same, aggressor in other sets | within 15% of solo | 13.0 to 14.1, +8.3% | 17.0 to 19.3, +13.3% | `test_isolation_other_sets` |
+| The same: aggressor line reads a cycle, same and other sets | full miss bandwidth, at least 0.29 (edge 0.22) | 0.277 and 0.278 (missed) | 0.249 and 0.249 | `test_isolation_stream`, `test_isolation_other_sets` |
 | Isolation stress, aggressor unconfigured with 96 reads outstanding: mean read latency, same and other sets | reported only | 13.0 to 19.9 and 18.3 | 17.1 to 26.2 and 25.8 | `test_isolation_stress_same_sets`, `test_isolation_stress_other_sets` |
 | Quotas: worst whole-cache overshoot of a ceiling, evenly spread addresses | at most 8 lines per slice (64 srv, 32 edge) | 6 lines | 1 line | `test_quota_even` |
 | Quotas: the same, skewed addresses | as above | 5 lines | none (1 under) | `test_quota_skewed` |
