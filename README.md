@@ -113,11 +113,15 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite of this release | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside `make regress` and the netlist checks on the other six | 403 passed, 0 failed: 360 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,336 s (72 min) | `bash .ci/run` |
+| CI suite on the tree with the waiting misses and write IDs (commit 73873ac) | the build machine without `taskset` (`JOBS=4`), shared with two slice syntheses and a layout | 450 passed, 1 failed: the srv `test_isolation_stream` on the tenant's latency, since listed (Measured results); 42 mutant rows, lint, elab, coverage (99.6% lines, 98.3% branches, 74 of 74 bins) and formal passed | 3,514 s (59 min) | `bash .ci/run` |
+| CI suite of an earlier tree of this release | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside `make regress` and the netlist checks on the other six | 403 passed, 0 failed: 360 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,336 s (72 min) | `bash .ci/run` |
 | `make regress` of this release | six cores of the build machine (`taskset -c 2-7`, `JOBS=4`), beside the CI run above | 620 passed, 0 failed, 6 known failures | 3,336 s (56 min) | `make regress SEED=1` |
 
-The CI run was made on a fresh clone of commit 7dbdea0, and `make regress`
-on the same tree. The later commits change documents, the reason texts of
+The first run was made on a fresh clone of commit 73873ac. Its later commits
+change documents and `dv/known_failures.txt` only. Neither the two-core run
+nor `make regress` was repeated on it, so the two-core time of this tree is
+not measured. The second and third runs were made on a fresh clone of
+commit 7dbdea0, and `make regress` on the same tree. The later commits change documents, the reason texts of
 `dv/known_failures.txt` and two test checks (the scrub test beside bank
 traffic and the tenant's read count in `test_isolation_target`). After
 them the edge CI share passed again on plain builds (`scripts/run_tests.py
@@ -175,8 +179,8 @@ after the start of CI at which it finished.
 
 ## Measured results
 
-Seed 1, from the two-core run of `bash .ci/run` given under CI time
-(coverage builds), both variants unless noted. Figures of tests that CI does
+Seed 1, from the run of `bash .ci/run` on commit 73873ac given under CI
+time (coverage builds), both variants unless noted. Figures of tests that CI does
 not run come from `make test` on this release's tree, which runs the same
 cycles as the coverage build at one seed. Each figure names the test that measured it (`make test
 VARIANT=... TESTS=...`).
