@@ -120,8 +120,8 @@ empty `HOME`.
 The first run was made on a fresh clone of commit 73873ac. Its later commits
 change documents and `dv/known_failures.txt` only. Neither the two-core run
 nor `make regress` was repeated on it, so the two-core time of this tree is
-not measured. The second and third runs were made on a fresh clone of
-commit 7dbdea0, and `make regress` on the same tree. The later commits change documents, the reason texts of
+not measured. The earlier CI run was made on a fresh clone of commit
+7dbdea0, and `make regress` on the same tree. The later commits change documents, the reason texts of
 `dv/known_failures.txt` and two test checks (the scrub test beside bank
 traffic and the tenant's read count in `test_isolation_target`). After
 them the edge CI share passed again on plain builds (`scripts/run_tests.py
