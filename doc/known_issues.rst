@@ -117,8 +117,12 @@ Targets missed
        own valid and index before EVICT and the conversion kind pick
        (architecture document, Write records and the writeback buffer).
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
-       took 72 minutes after set-up on this release's tree (README, CI
-       time), inside the 100 minutes that a two-core CI machine allows.
+       took 72 minutes after set-up on an earlier tree of this release
+       (README, CI time), inside the 100 minutes that a two-core CI machine
+       allows. The tree with the waiting misses adds the line bandwidth
+       tests and the waiting-miss tests to the share, and its two-core time
+       was not measured (59 minutes with four jobs on the shared 8-core
+       build machine).
      - The two top builds alone took 1,495 CPU seconds to compile in that
        run, and the edge run of ``test_epoch_apply_wait`` took 722 in an
        earlier one. The srv run of that
