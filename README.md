@@ -268,13 +268,13 @@ Both slices were synthesized on the current tree, with `make synth
 VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
 SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
 VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
-later changes do not touch them. The srv slice meets 384 MHz with 37 ps to
-spare. The edge slice misses it by 21 ps on the conversion line into the
-write records, which the known issues list.
+later changes do not touch them. The srv slice meets 384 MHz with 28 ps to
+spare. The edge slice misses it by 6 ps from a data bank into the ingress
+read side, which the known issues list.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice` | 968,885 | 139,248 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,066,796 | 37 (TNS 0 over 168,367 endpoints) | an R channel flop of `bll_ingress_rchan` into the R channel |
+| srv `bll_slice` | 1,029,071 | 144,091 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,074,274 | 28 (TNS 0 over 173,948 endpoints) | an R channel flop of `bll_ingress_rchan` into the R channel |
 | edge `bll_slice` | 881,665 | 131,561 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 596,439 | -6 (TNS -6 over 149,545 endpoints) | a data bank's slot flop into the ingress read side |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
@@ -284,16 +284,16 @@ The units of the two slices, from the same runs:
 
 | Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
 |---|---|---|---|---|---|
-| `u_mshr` | 220,805 | 25,713 | 51 | -21 | a T3 compare flop through the T4 victim choice, the fill queue's conversion line and the record compare into a record's wait bit |
-| `u_data` | 207,604 | 36,006 | 344 | 360 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
-| `u_ingress` | 200,679 | 24,628 | 37 | 71 | an R channel flop of `bll_ingress_rchan` into the R channel |
-| `u_tagpipe` | 119,100 | 20,480 | 436 | 396 | a T3 compare flop into a `bll_tagpipe` flop |
-| `u_umon` | 69,251 | 10,167 | 535 | 677 | a configuration read address into the monitors |
-| `u_occring` | 60,410 | 6,567 | 420 | 378 | `ring_in_base` into the ring stop |
+| `u_mshr` | 272,065 | 30,192 | 85 | 121 | a `bll_tagpipe` flop through the fill queue's own line into the record compare |
+| `u_data` | 207,599 | 36,006 | 344 | 360 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
+| `u_ingress` | 200,072 | 24,628 | 28 | -6 | an R channel flop of `bll_ingress_rchan` into the R channel |
+| `u_tagpipe` | 119,133 | 20,480 | 411 | 357 | a T3 compare flop into a `bll_tagpipe` flop |
+| `u_umon` | 69,274 | 10,167 | 546 | 691 | a configuration read address into the monitors |
+| `u_occring` | 60,542 | 6,567 | 436 | 424 | `ring_in_base` into the ring stop |
 | `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
-| `u_egress` | 30,244 | 3,916 | 58 | 0 | a `bll_mshr_table` flop through the read arbiter and the table into the egress |
-| `u_stash` | 8,197 | 672 | 286 | 350 | a T3 compare flop into the stash counts |
-| `u_maint` | 1,488 | 244 | 605 | 782 | `scrub_interval` into the scrubber |
+| `u_egress` | 39,594 | 4,280 | 102 | 49 | a `bll_mshr_table` flop into the egress |
+| `u_stash` | 8,197 | 672 | 209 | 324 | a T3 compare flop into the stash counts |
+| `u_maint` | 1,488 | 244 | 596 | 781 | `scrub_interval` into the scrubber |
 
 The worst slack of the slices moved as follows over this release's runs of
 the same targets:
@@ -309,6 +309,7 @@ the same targets:
 | Each data bank's own copy of `dop_way` and `dop_op` | -1, into the blocked MSHRs | not run |
 | Read links matched on the operation line alone, and EVICT's victim line compared beside it | 37, in the R channel | -21, through the conversion line into a write record |
 | The same, with the conversion picking between the fill queue's line match and the victim line match by its kind (reverted) | -128, from the T4 line buffer index through the fill flags and the conversion kind into a write record | -102, the same |
+| Read misses waiting for an MSHR with the staged hand-over, write IDs in the egress, 96 records in srv compared with the operation, victim and fill queue lines apart, each match reduced before the pick | 28, in the R channel | -6, from a data bank into the ingress read side |
 
 The step that put the ingress entry level back on the MSHR levels changed
 only the ingress issue side, so the smaller figures of the other units in
