@@ -569,6 +569,12 @@ Verification and implementation not done
 
    * - Item
      - Reason
+   * - The netlist checks (``make synth SYNTH_TOPS=bll_top``, ``make gate
+       GATE_TOP=bll_top``, ``make gate_test``) were not run on the RTL with
+       the waiting misses, the staged hand-over and the write IDs. Their
+       figures in the README are from the tree before.
+     - Machine time. The three runs take about an hour with 11 GB, and the
+       slice syntheses and layouts of the change ran first.
    * - A read miss that waits for an MSHR holds its line against every
        other PARTID. A read or write of that line by another tenant is
        refused with NACK_LINE until the waiting miss has its MSHR, and it is

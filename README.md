@@ -615,9 +615,10 @@ simulate.
 The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
 fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
 fakeregfile_32x46. The worst path runs from a T3 compare flop through the
-victim choice into the write records, the path that the edge slice misses
-by 21 ps (Synthesis and timing). The netlist and every result below come
-from the current RTL.
+victim choice into the write records. The netlist and every result below
+come from the RTL of commit 33ef061, before the waiting misses, the staged
+hand-over and the write IDs. They were not run again on this tree (known
+issues).
 
 ### Reset from X
 
