@@ -2025,6 +2025,37 @@ the holder has a clear of its set, wherever that clear is in the holder. A
 fill that evicts the line after its read therefore finds the mark cleared
 and counts no ``STASH_UNREAD``.
 
+Lines of waiting misses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A waiting miss has no MSHR, so its line is open to every other request
+(interface specification, MSHR reservations). The MSHR CAM reports a waiting
+miss only while its hand-over is staged, as a closed entry. Otherwise
+``bll_mshr_wait`` compares the T2 line with its eight entries itself and
+carries the one-hot result through T3 to T4 in two registers, clearing the
+bit of an entry that leaves meanwhile. The requests of one line never share
+T1 to T4, so the entry found at T2 is still the miss of that line at T4.
+
+While its bit is set in any of the three stages the entry is locked: it is
+left out of the take, the hand-over and the stage candidates. The lock
+comes from the compare and from registers, never from the late free or port
+inputs, so it only adds a term beside them. The T4 operation then needs no
+new decision in the tagpipe. An ALLOC_READ of the line takes the locked
+entry as its line buffer's second target, an ALLOC_LINE as its first, and
+the entry leaves the queue in that cycle. A WRITE_THRU marks the entry with
+the index of the record it allocates (the writeback unit's registered next
+record). A marked entry is left out of the take, hand-over and stage
+candidates until that record's B. The records of one line go to memory one
+after the other, so the B of the youngest is the last. The tagpipe's copy of
+``mshr_wait_ok`` is low while the T4 line has an entry, so a read that may
+not allocate is refused rather than queued a second time.
+
+A staged entry stays reported through the CAM as closed, because its read
+leaves with the last beat of the line before and cannot be withdrawn at the
+egress. The walk-end bit of an entry that joins an ALLOC_READ goes to the
+new MSHR, and that of an entry that joins an ALLOC_LINE is kept per line
+buffer until the buffer's fill-queue entry retires.
+
 MSHR reservations
 ~~~~~~~~~~~~~~~~~
 

@@ -666,6 +666,10 @@ resource.
    * - Reset during traffic
      - All outstanding transactions are dropped. See `Reset and
        initialization`_.
+   * - A miss of a line for which another read waits for an MSHR
+     - Decided as if no read were waiting. The waiting read joins the new
+       MSHR or whole-line write, or waits for the write-through's memory B
+       (see `MSHR reservations`_).
    * - A resource is full (MSHRs, target slots, writeback buffer, write
        records)
      - The request waits inside the slice and is retried when the resource is
@@ -998,6 +1002,40 @@ cycle N, the waiting miss has the MSHR in cycle N and its AR is valid in N + 1,
 or in N if the hand-over was decided at the line's second-to-last beat.
 Without a waiting miss, its next read miss can take an MSHR at T4 in cycle N +
 2 at the earliest.
+
+A waiting miss holds no MSHR, and its line is not being filled. A request of
+that line, of any PARTID, is decided as if the miss were not waiting, and the
+waiting miss joins the outcome in the same cycle:
+
+* A read that may take an MSHR takes one under its own PARTID's budget, as
+  any read miss. The waiting miss leaves the queue and becomes the second
+  read target of that MSHR, and is served from its fill. The MSHR counts
+  against the reader's PARTID only, its memory read needs that PARTID's fill
+  token only, and the fetched line is owned by that PARTID.
+* A whole-line write that installs takes a fill-queue entry as any such
+  write. The waiting miss leaves the queue and becomes the read target of
+  that entry, and is served from the written line.
+* A write that goes to memory as a write-through (a partial write, or a
+  stash write that finds no stash room) is accepted as any such write. The
+  waiting miss stays in the queue, with its age, and takes no MSHR until that
+  write has its memory B. A later write-through of the line moves that point
+  to its own B.
+* A read that may not take an MSHR is refused for want of an MSHR, because
+  the line already has its waiting miss. Its refusal counts as in the third
+  rule above. Once the waiting miss has its MSHR, the retried read joins it.
+
+So each line has at most one MSHR, fill-queue entry or waiting miss, and a
+request of another PARTID never waits for the waiting PARTID's MSHRs, cap or
+fill tokens. A waiting miss whose hand-over has been staged is being fetched:
+its memory read goes out with the last beat of the line before. A tag miss of
+its line is refused and retried (``NACK_LINE``) from the stage until that
+beat, as for a fill that is decided but not installed. A waiting miss that
+joins an MSHR or fill-queue entry counts for ``MAINT_DONE`` (see
+`Maintenance`_) until it is served.
+While a request of its line is between T2 and T4 of the tag pipeline (three
+cycles), a waiting miss takes no MSHR and is passed over by hand-overs and
+stages, which go to the next waiting miss of the PARTID as if it were the
+oldest.
 
 A lowered cap governs every allocation decided after the apply cycle. The
 MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,

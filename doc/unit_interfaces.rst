@@ -260,11 +260,11 @@ MSHR unit answers from registers in the next cycle (T3), reflecting every
 ============== ============================================================
 result         meaning
 ============== ============================================================
-lb_hit         an MSHR, fill-queue entry or waiting miss holds the line,
-               ``lb_idx`` for the first two
+lb_hit         an MSHR or fill-queue entry holds the line (``lb_idx``), or
+               a waiting miss whose hand-over is staged
 lb_closed      that entry is a fill-queue entry whose fill pass has been
-               decided, or a waiting miss. It accepts no merge and no
-               target
+               decided, or a staged waiting miss. It accepts no merge and
+               no target
 tgt_full       that entry's read-target list is full
 wrec_hit       a write record of the line is valid
 wrec_full      the youngest such record still holds full-line data in its
@@ -275,6 +275,13 @@ wrec_full      the youngest such record still holds full-line data in its
 A tag hit takes precedence over the CAM. A tag miss that finds a closed entry
 is answered NACK_LINE.
 
+A waiting miss that is not staged is not reported. The MSHR unit keeps its
+own T2 compare of the line against the waiting misses and takes the result
+to T4 itself, so that an ALLOC_READ or ALLOC_LINE of that line takes the
+waiting miss along and a WRITE_THRU of it holds the waiting miss until the
+write's B (see MSHR operations). From T2 to T4 that waiting miss takes no
+MSHR, hand-over or stage.
+
 MSHR levels
 ~~~~~~~~~~~
 
@@ -284,7 +291,9 @@ queue behind it, unless p holds its own hand-overs after a refusal for a
 write record (see below). ``mshr_wait_ok[p]`` says the same for
 ALLOC_WAIT: ``used(p)`` <= ``CAP(p)`` with the cap in force during a
 rebuild, and a free wait-queue entry, or three free entries if p already
-has a waiting miss and another PARTID waits or holds after a refusal. In a
+has a waiting miss and another PARTID waits or holds after a refusal. The
+tagpipe's copy is low for every PARTID while the line at T4 has a waiting
+miss, because a line has at most one. The ingress credit takes the other. In a
 cycle in which a waiting miss takes an MSHR, ``mshr_alloc_ok`` and
 ``mshr_fq_ok`` are low for every PARTID. ``mshr_fq_ok`` says the same for
 ALLOC_LINE (two free fill-queue entries, one of which stays for an MSHR's
@@ -328,18 +337,22 @@ MSHR operations
 op           effect
 ============ ==============================================================
 ALLOC_READ   New MSHR and line buffer for ``line`` and ``partid`` with read
-             target ``handle`` and its ``rows``. With ``copy`` the line is
+             target ``handle`` and its ``rows``. A waiting miss of the line
+             leaves the queue and becomes the second read target. With ``copy`` the line is
              copied from writeback-buffer entry ``copy_wbb`` and no memory
              read is sent.
              Otherwise the memory read is sent once no write record of the
              line is valid.
 ALLOC_LINE   Full-line write miss. A line buffer takes ``wdata`` and goes
-             straight to the fill queue, dirty and full.
+             straight to the fill queue, dirty and full. A waiting miss of
+             the line leaves the queue and becomes its read target.
 ADD_READ     Add read target ``handle`` with its ``rows`` to entry ``lb``.
 MERGE_WRITE  Merge ``wdata`` under ``mask`` into entry ``lb``. Merged bytes
              take precedence over memory data arriving later.
 WRITE_THRU   Partial write miss. A writeback-buffer entry and a write record
-             take the line, ``wdata`` and ``mask`` for memory.
+             take the line, ``wdata`` and ``mask`` for memory. A
+             waiting miss of the line takes no MSHR until that record's
+             B.
 FILL_DONE    The fill pass of entry ``lb`` is decided and the entry closes.
              ``installed`` with ``way``. With ``victim_dirty`` the fill's
              credit ``wbb`` becomes the writeback of ``victim_line`` owned by
