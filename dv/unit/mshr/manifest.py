@@ -1,7 +1,7 @@
 # MSHR unit builds, one per variant
 
 SOURCES = ["dv/unit/mshr/mshr.f"]
-TESTS = ["test_bll_mshr", "test_records", "test_service", "test_wait", "test_stage"]
+TESTS = ["test_bll_mshr", "test_records", "test_service", "test_wait", "test_stage", "test_wait_line"]
 
 BUILDS = [
     {

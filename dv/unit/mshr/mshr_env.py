@@ -140,6 +140,9 @@ class MshrEnv:
         self.allow_wait = True
         self.wait_log = []
         self.promote_log = []
+        self.adopt_log = []
+        self.decide_log = []
+        self.refuse_log = []
         self.closed_entries = {}  # lb -> closed Entry
         self.by_lb = {}
         self.p_install = 0.7
@@ -187,6 +190,8 @@ class MshrEnv:
         self.handle_rows = {}
         self.serving = None
         self.row_log = []
+        self.rows_got = {}
+        self.served_log = []
         self.p_rd_ready = 0.8
         self.served = 0
 
@@ -236,6 +241,14 @@ class MshrEnv:
         self.fire_log = []
         self.read_log = []
         self.port_log = []
+        self.last_beat_delay = 0
+
+        # Walk-end snapshot: handles in scope at mt_snap that are not served yet
+        self.snap_request = None
+        self.snap_driven = False
+        self.snap_scope = None
+        self.snap_handles = set()
+        self.snap_cycle = None
 
     # ------------------------------------------------------------------
     # Helpers
@@ -296,6 +309,10 @@ class MshrEnv:
         self.pending.append(op)
         return op
 
+    def snapshot(self, partid=None):
+        """Pulse mt_snap in the next cycle, for partid or with every busy entry in scope."""
+        self.snap_request = "all" if partid is None else partid
+
     def preload(self, line, owner, dirty, value=None, poison=0):
         """Put a line into the stand-in cache, optionally dirty with a new value.
 
@@ -319,6 +336,7 @@ class MshrEnv:
             "cam_valid", "mop_valid", "fq_req_ready", "fq_rd_ready", "lb_rd_valid", "mshr_refuse_valid",
             "dt_fill_done_valid", "wbb_wr_valid", "mr_take", "mw_take", "wbb_rd_valid",
             "wbb_release_valid", "mem_r_valid", "mem_b_valid", "cfg_apply", "port_r_stage", "mr_stage_ok",
+            "mt_snap", "mt_snap_all",
         ]
         for name in zero_inputs:
             getattr(dut, name).value = 0
@@ -331,6 +349,7 @@ class MshrEnv:
             "wbb_wr_last", "mr_take_partid", "mw_take_partid", "wbb_rd_idx", "wbb_rd_beat",
             "wbb_release_idx", "mem_r_mshr", "mem_r_beat", "mem_r_data", "mem_r_poison",
             "mem_r_err", "mem_r_last", "mem_b_wrec", "mem_b_err", "mshr_refuse_record", "port_r_mshr",
+            "mt_snap_partid",
         ]:
             getattr(dut, name).value = 0
         self.write_cfg()
@@ -419,6 +438,7 @@ class MshrEnv:
         if self.mw_granted is not None:
             self.write_record(self.mw_granted)
             self.mw_granted = None
+        self.snapshot_cycle()
         self.tagpipe_cycle()
         self.ingress_cycle()
         self.data_unit_cycle()
@@ -442,6 +462,7 @@ class MshrEnv:
         self.flags = {
             "alloc_ok": int(dut.mshr_alloc_ok.value),
             "wait_ok": int(dut.mshr_wait_ok.value),
+            "wait_ok_t4": int(dut.mshr_wait_ok_t4.value),
             "fq_ok": int(dut.mshr_fq_ok.value),
             "wbb_ok": int(dut.mshr_wbb_ok.value),
             "wbb_free": int(dut.mshr_wbb_free.value),
@@ -465,6 +486,38 @@ class MshrEnv:
         self.mr_pending = int(dut.mr_pending.value)
         self.mw_pending = int(dut.mw_pending.value)
         self.mw_urgent = int(dut.mw_urgent.value)
+        self.drained = int(dut.mt_drained.value)
+        if self.snap_handles and self.drained and self.cycle > self.snap_cycle:
+            self.fail("mt_drained set while handles %s in scope of the snapshot in cycle %d are not served" % (
+                sorted(self.snap_handles), self.snap_cycle))
+
+    # ------------------------------------------------------------------
+    # Walk-end snapshot
+
+    def in_snap_scope(self, partid):
+        return self.snap_scope == "all" or self.snap_scope == partid
+
+    def snapshot_cycle(self):
+        """Drive a requested mt_snap and note the handles it must wait for, those
+        of every waiting miss, MSHR and fill-queue entry in scope."""
+        if self.snap_request is None:
+            if self.snap_driven:
+                self.drive["mt_snap"] = 0
+                self.snap_driven = False
+            return
+        scope = self.snap_request
+        self.snap_request = None
+        self.snap_driven = True
+        self.drive["mt_snap"] = 1
+        self.drive["mt_snap_all"] = int(scope == "all")
+        self.drive["mt_snap_partid"] = 0 if scope == "all" else scope
+        self.snap_scope = scope
+        self.snap_cycle = self.cycle
+        self.snap_handles = set()
+        busy = list(self.waiting.values()) + list(self.entries.values()) + list(self.closed_entries.values())
+        for entry in busy:
+            if self.in_snap_scope(entry.partid):
+                self.snap_handles.update(entry.handles)
 
     # ------------------------------------------------------------------
     # Tagpipe stand-in
@@ -535,6 +588,22 @@ class MshrEnv:
         self.drive["mshr_refuse_valid"] = 0
         if self.t4 is not None:
             self.decide(self.t4)
+        self.check_wait_t4(self.t4)
+
+    def check_wait_t4(self, op):
+        """mshr_wait_ok_t4 is mshr_wait_ok, except that it is low for every
+        PARTID while the T4 line has a waiting miss. A staged miss answers
+        NACK_LINE through the CAM, so the flag does not matter then."""
+        seen = self.flags["wait_ok_t4"]
+        state = op.get("wait_state") if op is not None else None
+        if state == "staged":
+            return
+        if state == "waiting":
+            if seen:
+                self.fail("mshr_wait_ok_t4 0x%x with a waiting miss of the T4 line 0x%x" % (seen, op["line"]))
+        elif seen != self.flags["wait_ok"]:
+            self.fail("mshr_wait_ok_t4 0x%x, mshr_wait_ok 0x%x, no waiting miss of the T4 line" % (
+                seen, self.flags["wait_ok"]))
 
     def fill_payload(self):
         dut = self.dut
@@ -598,15 +667,32 @@ class MshrEnv:
             self.drive["mshr_refuse_valid"] = 1
             self.drive["mshr_refuse_record"] = int(record)
             self.drive["mop_partid"] = op["partid"]
+            self.refuse_log.append((self.cycle, op["line"], op["partid"], int(record)))
 
     def promote(self, line):
         """A waiting miss of line has been given an MSHR."""
+        if self.live_records(line):
+            self.fail("waiting miss of line 0x%x has an MSHR before the B of its line's write-through" % line)
         self.stage_skips = [skip for skip in self.stage_skips if skip[1] != line]
         entry = self.waiting.pop(line)
         entry.waiting = False
         self.entries[line] = entry
         self.promote_log.append((self.cycle, line))
         return entry
+
+    def adopt(self, line, entry, op):
+        """The waiting miss of line joins the ALLOC_READ or ALLOC_LINE at T4
+        as its next read target."""
+        waiter = self.waiting.pop(line)
+        self.stage_skips = [skip for skip in self.stage_skips if skip[1] != line]
+        for handle in waiter.handles:
+            entry.handles.append(handle)
+            self.handle_entry[handle] = entry
+        self.adopt_log.append((self.cycle, line, op["kind"], entry.partid, waiter.partid, list(waiter.handles)))
+
+    def locked_lines(self):
+        """Lines of the requests in T2 to T4, whose waiting misses take no MSHR."""
+        return {op["line"] for op in (self.t2, self.t3, self.t4) if op is not None}
 
     def nack(self, op, reason, wait_event=False, record=False):
         self.answer_read(op, {"mshr": RSP_NACK_MSHR, "line": RSP_NACK_LINE}.get(reason, 3), record)
@@ -624,11 +710,22 @@ class MshrEnv:
     def check_cam(self, op):
         cam = op["cam"]
         line = op["line"]
+        op["wait_state"] = None
         if line in self.waiting:
-            if not cam["hit"]:
-                self.fail("CAM misses the waiting miss of line 0x%x" % line)
-            if not cam["closed"]:
+            # Only a staged waiting miss shows, as a closed entry. An open hit
+            # is the MSHR that the miss took before T2.
+            staged = self.stage is not None and self.stage["line"] == line and self.stage["cycle"] < op["t2_cycle"]
+            if staged:
+                op["wait_state"] = "staged"
+                if not (cam["hit"] and cam["closed"]):
+                    self.fail("CAM answers hit %d closed %d for the staged waiting miss of line 0x%x" % (
+                        cam["hit"], cam["closed"], line))
+            elif cam["hit"] and cam["closed"]:
+                self.fail("CAM reports the waiting miss of line 0x%x, which is not staged" % line)
+            elif cam["hit"]:
                 self.promote(line)
+            else:
+                op["wait_state"] = "waiting"
         entry = self.entries.get(line)
         if cam["hit"] and not cam["closed"]:
             if entry is None:
@@ -706,8 +803,11 @@ class MshrEnv:
                 self.answer_read(op, RSP_ACCEPT)
                 self.mop(ADD_READ, line=line, partid=partid, lb=cam["lb"], handle=handle, rows=op["rows"])
                 return
+            self.decide_log.append((self.cycle, line, partid, self.flags["alloc_ok"], self.flags["wait_ok"],
+                                    self.flags["wait_ok_t4"]))
             if not (self.flags["alloc_ok"] >> partid) & 1:
-                if self.allow_wait and (self.flags["wait_ok"] >> partid) & 1 and not cam["wrec_hit"]:
+                wait_ok = (self.flags["wait_ok_t4"] >> partid) & 1
+                if self.allow_wait and wait_ok and not cam["wrec_hit"]:
                     handle = op["handle"] if op["handle"] is not None else self.new_handle()
                     if handle is None:
                         self.nack(op, "handle")
@@ -720,11 +820,12 @@ class MshrEnv:
                     self.handle_entry[handle] = entry
                     self.handle_rows[handle] = op["rows"]
                     self.wait_log.append((self.cycle, line, partid))
+                    if self.snap_cycle == self.cycle and self.in_snap_scope(partid):
+                        self.snap_handles.add(handle)
                     self.answer_read(op, RSP_ACCEPT)
                     self.mop(ALLOC_WAIT, line=line, partid=partid, handle=handle, rows=op["rows"])
                     return
-                record = self.allow_wait and bool((self.flags["wait_ok"] >> partid) & 1)
-                self.nack(op, "mshr", record=record)
+                self.nack(op, "mshr", record=self.allow_wait and bool(wait_ok))
                 return
             handle = op["handle"] if op["handle"] is not None else self.new_handle()
             if handle is None:
@@ -752,6 +853,8 @@ class MshrEnv:
                 if youngest.wbb != cam["wrec_wbb"]:
                     self.fail("copy from entry %d, youngest record is in %d" % (cam["wrec_wbb"], youngest.wbb))
             self.copies += copy
+            if line in self.waiting:
+                self.adopt(line, entry, op)
             self.answer_read(op, RSP_ACCEPT)
             self.mop(ALLOC_READ, line=line, partid=partid, handle=handle, rows=op["rows"], copy=copy,
                      copy_wbb=cam["wrec_wbb"])
@@ -772,7 +875,10 @@ class MshrEnv:
                 self.nack(op, "fq")
                 return
             self.golden[line] = op["data"]
-            self.entries[line] = Entry(line, partid, "line")
+            entry = Entry(line, partid, "line")
+            self.entries[line] = entry
+            if line in self.waiting:
+                self.adopt(line, entry, op)
             self.mop(ALLOC_LINE, line=line, partid=partid, mask=FULL_MASK, wdata=op["data"])
             return
         if not self.flags["wbb_ok"]:
@@ -866,6 +972,7 @@ class MshrEnv:
         seen.add(beat)
         self.serving = handle
         self.row_log.append((self.cycle, handle, beat))
+        self.rows_got.setdefault(handle, {})[beat] = data
         if err != int(entry.slverr):
             self.fail("handle %d beat %d err %d, model %d" % (handle, beat, err, entry.slverr))
         if not entry.slverr and data != self.beat_of(entry.expected, beat):
@@ -878,6 +985,8 @@ class MshrEnv:
             entry.handles.remove(handle)
             self.handles_free.append(handle)
             self.served += 1
+            self.served_log.append((self.cycle, handle, entry.line, self.rows_got.pop(handle)))
+            self.snap_handles.discard(handle)
             self.retire_if_done(entry)
 
     def retire_if_done(self, entry):
@@ -1059,6 +1168,9 @@ class MshrEnv:
             read = self.r_open[0]
         if read is None and ready:
             read = ready[0]
+        if read is not None and self.last_beat_delay and read.get("beat") == self.beats - 1:
+            if read.setdefault("hold_until", self.cycle + self.last_beat_delay) > self.cycle:
+                read = None
         beat = None
         if read is not None:
             if read in self.r_queue:
@@ -1146,8 +1258,16 @@ class MshrEnv:
                 mshr, partid, owner.partid if owner is not None else None))
         # The second oldest only when the oldest has the MSHR of another free
         # of this cycle. Its read is then pending in the next cycle and goes
-        # out right after the staged one.
-        oldest = [e.line for e in self.waiting.values() if e.partid == partid]
+        # out right after the staged one. Misses of lines in T2 to T4 and
+        # misses behind a write-through are passed over. The stage candidates
+        # are formed a cycle ahead, so a miss whose B came in the last two
+        # cycles may be passed over or staged.
+        locked = self.locked_lines()
+        if line in locked or self.live_records(line):
+            self.fail("staged hand-over to line 0x%x, which is in T2 to T4 or waits for a write-through's B" % line)
+        oldest = [e.line for e in self.waiting.values()
+                  if e.partid == partid and e.line not in locked and not self.live_records(e.line)
+                  and (e.line == line or not self.recent_b(e.line, self.cycle))]
         if len(oldest) >= 2 and oldest[1] == line:
             self.stage_skips.append((self.cycle, oldest[0], line))
             self.stage_seconds += 1
@@ -1175,7 +1295,7 @@ class MshrEnv:
             entry.err = True
             entry.poison = kind != "err"
             self.expected_errors.append((ERR_MEM_READ if kind == "err" else ERR_MEM_POISON, line, partid))
-        read = {"mshr": mshr, "line": line, "data": self.mem[line], "kind": kind,
+        read = {"mshr": mshr, "line": line, "partid": partid, "data": self.mem[line], "kind": kind,
                 "due": self.cycle + self.read_latency - (self.beats - 1), "ar_cycle": self.cycle}
         self.r_queue.append(read)
         self.read_log.append(read)

@@ -1,0 +1,315 @@
+"""Requests of a line that has a read miss waiting for an MSHR."""
+
+import cocotb
+
+from mshr_env import ADD_READ, ALLOC_LINE, ALLOC_READ, FULL_MASK, WRITE_THRU, initial_line, merge
+from test_wait import ar_cycle, configure, hold_reads, new_env, track_last_beats, waited
+
+
+def reads_of_line(env, line):
+    return [read for read in env.read_log if read["line"] == line]
+
+
+def served(env, handle, line):
+    rows = [entry for entry in env.served_log if entry[1] == handle and entry[2] == line]
+    return rows[0] if rows else None
+
+
+def ops_of(env, op, line):
+    return [fields for _, code, fields in env.mop_log if code == op and fields.get("line") == line]
+
+
+def alloc_ok(env, partid):
+    return (env.flags["alloc_ok"] >> partid) & 1
+
+
+def check_rows(env, entry, rows, value):
+    _, handle, line, got = entry
+    expected = {beat: env.beat_of(value, beat) for beat in range(env.beats) if (rows >> beat) & 1}
+    assert got == expected, "handle %d of line 0x%x got rows %s, expected %s" % (
+        handle, line, {beat: hex(data) for beat, data in got.items()},
+        {beat: hex(data) for beat, data in expected.items()})
+
+
+async def wait_for(env, line, partid):
+    """A read of line for partid that must queue as a waiting miss."""
+    op = env.read(line, partid)
+    await env.run_until(lambda: waited(env, line), 200, "the read of 0x%x to wait" % line)
+    return op
+
+
+@cocotb.test()
+async def test_adopt_by_read(dut):
+    """A read of another PARTID allocates for the line of a waiting miss. The
+    waiting handle becomes the MSHR's second target, both are served from one
+    memory read under the reader's PARTID, and the MSHR counts for it alone."""
+    env = await new_env(dut, 71)
+    await configure(env, cap={1: 1, 2: 2})
+    env.read_latency = 300
+    last = track_last_beats(env)
+    await hold_reads(env, [0x1100], 1)
+    waiter = await wait_for(env, 0x1101, 1)
+
+    env.read_latency = 700
+    reader = env.read(0x1101, 2)
+    await env.run_until(lambda: ops_of(env, ALLOC_READ, 0x1101), 100, "the ALLOC_READ of the waiting line")
+    assert ops_of(env, ALLOC_READ, 0x1101)[0]["partid"] == 2
+    assert 0x1101 not in env.waiting
+
+    # One MSHR of PARTID 2, so one more fits under its cap of 2
+    await env.run(3)
+    assert alloc_ok(env, 2), "PARTID 2 at its cap after one ALLOC_READ that took a waiting miss along"
+    env.read(0x1180, 2)
+    await env.run_until(lambda: 0x1180 in env.entries, 100, "the second read of PARTID 2")
+    await env.run(3)
+    assert not alloc_ok(env, 2), "PARTID 2 below its cap of 2 with two MSHRs"
+
+    # PARTID 1 has nothing left once its holder frees
+    await env.run_until(lambda: 0x1100 in last, 600, "the holder's last beat")
+    await env.run(3)
+    assert 0x1101 not in last, "set-up: the joined read ended before the holder"
+    assert alloc_ok(env, 1), "PARTID 1 still charged after its waiting miss joined PARTID 2's MSHR"
+
+    await env.run_until(lambda: served(env, waiter["handle"], 0x1101) and served(env, reader["handle"], 0x1101),
+                        2000, "both targets of the line")
+    reads = reads_of_line(env, 0x1101)
+    assert len(reads) == 1 and reads[0]["partid"] == 2, "memory reads of the line: %s" % [
+        (read["ar_cycle"], read["partid"]) for read in reads]
+    value = initial_line(0x1101)
+    check_rows(env, served(env, waiter["handle"], 0x1101), waiter["rows"], value)
+    check_rows(env, served(env, reader["handle"], 0x1101), reader["rows"], value)
+    await env.drain(3000)
+    env.check_final()
+
+
+@cocotb.test()
+async def test_adopt_by_line(dut):
+    """A whole-line write of another PARTID takes the waiting miss as the read
+    target of its fill-queue entry. The miss is served the written data and
+    the line is never read from memory."""
+    env = await new_env(dut, 72)
+    await configure(env, cap={1: 1})
+    env.read_latency = 300
+    last = track_last_beats(env)
+    await hold_reads(env, [0x1200], 1)
+    waiter = await wait_for(env, 0x1201, 1)
+
+    data = env.rng.getrandbits(512)
+    env.write(0x1201, 2, FULL_MASK, data)
+    await env.run_until(lambda: served(env, waiter["handle"], 0x1201), 400, "the waiting handle's rows")
+    assert ops_of(env, ALLOC_LINE, 0x1201) and ops_of(env, ALLOC_LINE, 0x1201)[0]["partid"] == 2
+    assert 0x1200 not in last, "set-up: the holder freed before the write"
+    check_rows(env, served(env, waiter["handle"], 0x1201), waiter["rows"], data)
+
+    await env.run_until(lambda: 0x1200 in last, 600, "the holder's last beat")
+    await env.run(3)
+    assert alloc_ok(env, 1), "PARTID 1 may not allocate after its only waiting miss was served"
+    await env.drain(3000)
+    env.check_final()
+    assert not reads_of_line(env, 0x1201), "the line of the whole-line write was read from memory"
+
+
+@cocotb.test()
+async def test_write_through_holds(dut):
+    """Partial writes of the waiting line go to memory as write-throughs. The
+    waiting miss takes no MSHR until the B of the youngest of them, although
+    its PARTID's MSHR frees long before, and then reads the written line."""
+    env = await new_env(dut, 73)
+    await configure(env, cap={1: 1})
+    env.stage_tokens = 0
+    env.read_latency = 150
+    last = track_last_beats(env)
+    await hold_reads(env, [0x1300], 1)
+    waiter = await wait_for(env, 0x1301, 1)
+
+    env.mw_enable = False
+    writes = [(0x00000000FFFF0000, env.rng.getrandbits(512), 2), (0xFF000000000000FF, env.rng.getrandbits(512), 3)]
+    for number, (mask, data, partid) in enumerate(writes):
+        env.write(0x1301, partid, mask, data)
+        await env.run_until(lambda: len(ops_of(env, WRITE_THRU, 0x1301)) > number, 100, "the write-through")
+    await env.run_until(lambda: 0x1300 in last, 400, "the holder's last beat")
+    await env.run(200)
+    assert ar_cycle(env, 0x1301) is None, "the waiting miss read its line while two write-throughs waited for B"
+
+    env.mw_enable = True
+    await env.run_until(lambda: ar_cycle(env, 0x1301) is not None, 1000, "the waiting miss's read")
+    b_cycles = [cycle for cycle, line in env.b_log if line == 0x1301]
+    assert len(b_cycles) == 2, "B responses of the line %s" % b_cycles
+    assert ar_cycle(env, 0x1301) > b_cycles[-1], "read of the line in cycle %d, last B in %d" % (
+        ar_cycle(env, 0x1301), b_cycles[-1])
+
+    await env.run_until(lambda: served(env, waiter["handle"], 0x1301), 1000, "the waiting handle's rows")
+    value = initial_line(0x1301)
+    for mask, data, _ in writes:
+        value = merge(value, data, mask)
+    check_rows(env, served(env, waiter["handle"], 0x1301), waiter["rows"], value)
+    await env.drain(3000)
+    env.check_final()
+
+
+@cocotb.test()
+async def test_lock_t2_to_t4(dut):
+    """The MSHR of a PARTID at its cap frees while a read of its oldest
+    waiting miss's line is at T2, T3 or T4. The free goes to the next waiting
+    miss, or counts as a free when there is none, and the oldest joins the
+    read's ALLOC_READ at T4."""
+    env = await new_env(dut, 74)
+    await configure(env, cap={1: 1})
+    env.stage_tokens = 0
+    last = track_last_beats(env)
+    index = 0
+    for second in (True, False):
+        for stage in (2, 3, 4):
+            base = 0x1400 + 0x40 * index
+            index += 1
+            holder, first, next_line = base, base + 1, base + 2
+            env.read_latency = 5000
+            await hold_reads(env, [holder], 1)
+            await wait_for(env, first, 1)
+            if second:
+                await wait_for(env, next_line, 1)
+            env.read_latency = 200
+
+            # The holder's last beat reaches the unit in cycle free
+            read = next(read for read in env.r_queue if read["line"] == holder)
+            read["due"] = env.cycle + 20
+            free = read["due"] + env.beats - 1
+            t2 = free - (stage - 2)
+            request = env.read(first, 2, not_before=t2)
+            await env.run_until(lambda: holder in last, 100, "the holder's last beat")
+            await env.run(5)
+            where = "free at T%d%s" % (stage, " with a second waiting miss" if second else "")
+            assert last[holder] == free and request.get("t2_cycle") == t2, \
+                "set-up (%s): free in cycle %d for %d, T2 in %s for %d" % (
+                    where, last[holder], free, request.get("t2_cycle"), t2)
+            joined = [entry for entry in env.adopt_log if entry[1] == first]
+            assert joined and joined[0][0] == t2 + 2, "%s: the oldest waiting miss did not join the ALLOC_READ" % where
+            if second:
+                assert ar_cycle(env, next_line) == free + 1, "%s: read of the next waiting miss in %s" % (
+                    where, ar_cycle(env, next_line))
+            else:
+                assert alloc_ok(env, 1), "%s: the free did not count" % where
+            await env.drain(3000)
+            assert len(reads_of_line(env, first)) == 1, "%s: memory reads of the joined line %s" % (
+                where, [read["ar_cycle"] for read in reads_of_line(env, first)])
+    env.check_final()
+
+
+@cocotb.test()
+async def test_staged_line_closed(dut):
+    """Between the stage of a waiting miss and its line's last beat, a read of
+    its line finds a closed entry (NACK_LINE). After the beat the retried read
+    joins the miss's MSHR."""
+    env = await new_env(dut, 75)
+    await configure(env, cap={1: 1})
+    env.read_latency = 150
+    env.last_beat_delay = 12
+    await hold_reads(env, [0x1500], 1)
+    await wait_for(env, 0x1501, 1)
+    env.read_latency = 400
+    await env.run_until(lambda: env.stage is not None, 400, "the stage")
+    assert env.stage["line"] == 0x1501
+    request = env.read(0x1501, 2)
+    await env.run_until(lambda: env.nack_reasons.get("line", 0) > 0, 20, "the refusal of the read")
+    first_cam = request["cams"][0][1]
+    assert first_cam["hit"] and first_cam["closed"], "CAM %s for a staged waiting miss" % first_cam
+    assert env.stage is not None, "set-up: the staged read went out before the answer"
+
+    await env.run_until(lambda: ops_of(env, ADD_READ, 0x1501), 300, "the retried read to join")
+    assert ops_of(env, ADD_READ, 0x1501)[0]["partid"] == 2
+    assert not ops_of(env, ALLOC_READ, 0x1501), "the read of a staged line allocated an MSHR"
+    await env.drain(3000)
+    env.check_final()
+    assert len(reads_of_line(env, 0x1501)) == 1
+
+
+@cocotb.test()
+async def test_wait_ok_t4(dut):
+    """A read that may not allocate finds a waiting miss of its line. The T4
+    copy of wait_ok is low for every PARTID, so the read is refused for want
+    of an MSHR, not for a write record, and does not wait a second time. A
+    read of another line waits in the same state."""
+    env = await new_env(dut, 76)
+    await configure(env, cap={1: 1, 2: 1})
+    env.read_latency = 300
+    await hold_reads(env, [0x1600], 1)
+    await hold_reads(env, [0x1680], 2)
+    await wait_for(env, 0x1601, 1)
+
+    env.read(0x1601, 2)
+    await env.run_until(lambda: any(entry[1] == 0x1601 for entry in env.refuse_log), 50, "the refusal")
+    cycle, _, partid, alloc, wait, wait_t4 = next(entry for entry in env.decide_log if entry[1] == 0x1601)
+    assert not (alloc >> 2) & 1 and (wait >> 2) & 1, "set-up: alloc_ok 0x%x, wait_ok 0x%x" % (alloc, wait)
+    assert wait_t4 == 0, "mshr_wait_ok_t4 0x%x in cycle %d with a waiting miss of the T4 line" % (wait_t4, cycle)
+    refusal = next(entry for entry in env.refuse_log if entry[1] == 0x1601)
+    assert refusal[3] == 0, "the refusal was reported as one for a write record"
+    assert [entry[1] for entry in env.wait_log].count(0x1601) == 1
+
+    env.read(0x1681, 2)
+    await env.run_until(lambda: waited(env, 0x1681), 100, "the read of another line to wait")
+    _, _, _, _, wait, wait_t4 = next(entry for entry in env.decide_log if entry[1] == 0x1681)
+    assert wait_t4 == wait and (wait_t4 >> 2) & 1, "wait_ok 0x%x, T4 copy 0x%x" % (wait, wait_t4)
+
+    await env.drain(3000)
+    env.check_final()
+    joined = ops_of(env, ADD_READ, 0x1601)
+    assert joined and joined[0]["partid"] == 2, "the refused read did not join the miss's MSHR"
+    assert len(reads_of_line(env, 0x1601)) == 1
+
+
+@cocotb.test()
+async def test_snapshot_keeps_joined(dut):
+    """A waiting miss in scope of a PARTID snapshot joins an MSHR and then a
+    fill-queue entry of another PARTID. mt_drained stays low until the miss
+    is served, and not for the MSHRs of PARTIDs out of scope."""
+    env = await new_env(dut, 77)
+    # PARTID 4 holds the whole shared pool, so PARTID 1 waits below its cap
+    await configure(env, reserve={3: 60, 2: 2})
+    env.read_latency = 4000
+    await hold_reads(env, [0x1700, 0x1701], 4)
+    drained = []
+
+    async def run_logged(condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await env.step()
+            drained.append((env.cycle, env.drained))
+        assert condition(), "timed out waiting for %s" % what
+
+    for kind, line in (("read", 0x1710), ("line", 0x1711)):
+        await env.run(3)
+        assert not alloc_ok(env, 1), "set-up: PARTID 1 may allocate"
+        waiter = await wait_for(env, line, 1)
+        env.snapshot(1)
+        await env.run(3)
+        assert not env.drained, "the snapshot of PARTID 1 found nothing to wait for"
+        snap = env.snap_cycle
+        drained.clear()
+        if kind == "read":
+            env.read_latency = 300
+            env.read(line, 2)
+        else:
+            # The fill pass is held back, so the entry stays in the fill queue
+            env.p_fq_ready = 0.0
+            env.write(line, 2, FULL_MASK, env.rng.getrandbits(512))
+        await run_logged(lambda: any(entry[1] == line for entry in env.adopt_log), 100, "the join")
+        if kind == "line":
+            for _ in range(150):
+                await env.step()
+                drained.append((env.cycle, env.drained))
+            env.p_fq_ready = 1.0
+        await run_logged(lambda: served(env, waiter["handle"], line), 1500, "the waiting handle's rows")
+        done = served(env, waiter["handle"], line)[0]
+        early = [cycle for cycle, value in drained if value and snap < cycle <= done]
+        assert not early, "%s: mt_drained set in cycles %s before the joined miss was served in %d" % (
+            kind, early[:4], done)
+        await run_logged(lambda: env.drained, 200, "mt_drained")
+        assert [read["line"] for read in env.r_queue if read["line"] in (0x1700, 0x1701)], \
+            "set-up: PARTID 4's reads ended"
+
+    for read in env.r_queue:
+        read["due"] = env.cycle + 5
+    env.read_latency = 100
+    await env.drain(3000)
+    env.check_final()
