@@ -247,7 +247,8 @@ async def test_wait_ok_t4(dut):
 
     env.read(0x1681, 2)
     await env.run_until(lambda: waited(env, 0x1681), 100, "the read of another line to wait")
-    _, _, _, _, wait, wait_t4 = next(entry for entry in env.decide_log if entry[1] == 0x1681)
+    queued = next(entry[0] for entry in env.wait_log if entry[1] == 0x1681)
+    _, _, _, _, wait, wait_t4 = next(entry for entry in env.decide_log if entry[:2] == (queued, 0x1681))
     assert wait_t4 == wait and (wait_t4 >> 2) & 1, "wait_ok 0x%x, T4 copy 0x%x" % (wait, wait_t4)
 
     await env.drain(3000)
