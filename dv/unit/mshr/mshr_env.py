@@ -141,6 +141,7 @@ class MshrEnv:
         self.wait_log = []
         self.promote_log = []
         self.adopt_log = []
+        self.hold_log = []
         self.decide_log = []
         self.refuse_log = []
         self.closed_entries = {}  # lb -> closed Entry
@@ -887,6 +888,8 @@ class MshrEnv:
         self.golden[line] = merge(self.golden[line], op["data"], op["mask"])
         rec = self.add_record(line, partid, op["mask"], op["data"], "wt")
         rec.wbb = self.flags["wbb_free"]
+        if line in self.waiting:
+            self.hold_log.append((self.cycle, line))
         self.mop(WRITE_THRU, line=line, partid=partid, mask=op["mask"], wdata=op["data"])
 
     def decide_fill(self, fill):

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mshr_env import ADD_READ, ALLOC_LINE, ALLOC_READ, FULL_MASK, WRITE_THRU, initial_line, merge
+from mshr_env import ADD_READ, ALLOC_LINE, ALLOC_READ, FULL_MASK, WRITE_THRU, initial_line, merge, random_traffic
 from test_wait import ar_cycle, configure, hold_reads, new_env, track_last_beats, waited
 
 
@@ -314,3 +314,22 @@ async def test_snapshot_keeps_joined(dut):
     env.read_latency = 100
     await env.drain(3000)
     env.check_final()
+
+
+@cocotb.test()
+async def test_random_waiting_lines(dut):
+    """Reads and writes of four PARTIDs at a cap of one over a few lines, so
+    that most lines meet a waiting miss of another PARTID."""
+    env = await new_env(dut, 78)
+    await configure(env, cap={1: 1, 2: 1, 3: 1, 4: 1})
+    env.read_latency = 120
+    env.b_latency = (10, 60)
+    lines = list(range(0x1800, 0x1810))
+    await random_traffic(env, 5000, lines, [1, 2, 3, 4], {"issue": 0.6, "read": 0.7, "full": 0.1})
+    await env.drain(20000)
+    env.check_final()
+    kinds = [entry[2] for entry in env.adopt_log]
+    dut._log.info("waiting misses %d, joined a read %d, joined a whole-line write %d, held by a write-through %d, "
+                  "stages %d", len(env.wait_log), kinds.count("read"), kinds.count("write"), len(env.hold_log),
+                  len(env.stage_log))
+    assert kinds.count("read") and kinds.count("write") and env.hold_log, "a case of a waiting line never came up"
