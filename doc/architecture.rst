@@ -2032,23 +2032,36 @@ A waiting miss has no MSHR, so its line is open to every other request
 (interface specification, MSHR reservations). The MSHR CAM reports a waiting
 miss only while its hand-over is staged, as a closed entry. Otherwise
 ``bll_mshr_wait`` compares the T2 line with its eight entries itself and
-carries the one-hot result through T3 to T4 in two registers, clearing the
-bit of an entry that leaves meanwhile. The requests of one line never share
-T1 to T4, so the entry found at T2 is still the miss of that line at T4.
+carries the one-hot result through T3 to T4 in two registers. The requests of
+one line never share T1 to T4, so the entry found at T2 is still the miss of
+that line at T4.
 
-While its bit is set in any of the three stages the entry is locked: it is
-left out of the take, the hand-over and the stage candidates. The lock
-comes from the compare and from registers, never from the late free or port
-inputs, so it only adds a term beside them. The T4 operation then needs no
-new decision in the tagpipe. An ALLOC_READ of the line takes the locked
-entry as its line buffer's second target, an ALLOC_LINE as its first, and
-the entry leaves the queue in that cycle. A WRITE_THRU marks the entry with
-the index of the record it allocates (the writeback unit's registered next
-record). A marked entry is left out of the take, hand-over and stage
-candidates until that record's B. The records of one line go to memory one
-after the other, so the B of the youngest is the last. The tagpipe's copy of
-``mshr_wait_ok`` is low while the T4 line has an entry, so a read that may
-not allocate is refused rather than queued a second time.
+While its bit is set in any of the three stages the entry is locked. It is
+left out of the take, and of the hand-over and stage candidates, but it still
+counts as the oldest entry of its PARTID, so no younger entry takes its
+place. A free in such a cycle is counted, and the entry takes it once the
+lock ends, unless the T4 request has taken the entry along. The lock comes
+from the compare and from registers, never from the late free or port
+inputs. Every candidate bit registered a cycle earlier is checked again
+against the entry's valid bit, claim, lock and mark of its own cycle, so an
+entry that left or was marked at T4 is never staged a cycle later.
+
+The T4 operation needs no new decision in the tagpipe. An ALLOC_READ of the
+line takes the locked entry as its line buffer's second target, an ALLOC_LINE
+as its first, and the entry leaves the queue in that cycle. The tagpipe's
+copy of ``mshr_wait_ok`` is low while the T4 line has an entry, so a read
+that may not allocate is refused rather than queued a second time, and the
+MSHR unit counts that refusal as one for a write record.
+
+A WRITE_THRU marks the entry with the record it allocates (the writeback
+unit's registered next record), and that record is exempt from tokens. The
+records of one line go to memory one after the other, so a later
+write-through replaces the mark and the B of the youngest is the last. A
+marked entry is never staged, because a staged read leaves with the last
+beat of another line and cannot wait. It takes or is handed an MSHR as any
+entry, and the MSHR keeps the record index and leaves ``MshrWait`` for memory
+only after that record's B. Each MSHR has its own record register for this,
+compared with every B.
 
 A staged entry stays reported through the CAM as closed, because its read
 leaves with the last beat of the line before and cannot be withdrawn at the
@@ -2326,7 +2339,10 @@ bit:
    * - Waiting misses (8)
      - Waiting misses in scope, and an ALLOC_WAIT in scope of the same cycle
      - The miss gets its MSHR. The MSHR's bit is replaced by the miss's bit,
-       and the MSHR's old bit goes with its line into the fill queue
+       and the MSHR's old bit goes with its line into the fill queue. A miss
+       that joins an ALLOC_READ sets the new MSHR's bit, and one that joins
+       an ALLOC_LINE a bit of its line buffer, cleared when the buffer
+       retires
    * - Write records (96 in srv, 64 in edge)
      - Live records (allocated and not yet answered by B)
      - Memory's B for the record

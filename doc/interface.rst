@@ -667,9 +667,11 @@ resource.
      - All outstanding transactions are dropped. See `Reset and
        initialization`_.
    * - A miss of a line for which another read waits for an MSHR
-     - Decided as if no read were waiting. The waiting read joins the new
-       MSHR or whole-line write, or waits for the write-through's memory B
-       (see `MSHR reservations`_).
+     - Decided as if no read were waiting, except that a read that may not
+       take an MSHR is refused and retried. The waiting read joins the new
+       MSHR or whole-line write. After a write-through it keeps waiting, and
+       its memory read follows that write's memory B (see `MSHR
+       reservations`_).
    * - A resource is full (MSHRs, target slots, writeback buffer, write
        records)
      - The request waits inside the slice and is retried when the resource is
@@ -1009,33 +1011,41 @@ waiting miss joins the outcome in the same cycle:
 
 * A read that may take an MSHR takes one under its own PARTID's budget, as
   any read miss. The waiting miss leaves the queue and becomes the second
-  read target of that MSHR, and is served from its fill. The MSHR counts
-  against the reader's PARTID only, its memory read needs that PARTID's fill
-  token only, and the fetched line is owned by that PARTID.
+  read target of that MSHR. The MSHR counts against the reader's PARTID
+  only, its memory read needs that PARTID's fill token, and the fetched line
+  is owned by that PARTID. The waiting miss is then served from that fill,
+  as any read that joins a fetch.
 * A whole-line write that installs takes a fill-queue entry as any such
   write. The waiting miss leaves the queue and becomes the read target of
   that entry, and is served from the written line.
 * A write that goes to memory as a write-through (a partial write, or a
-  stash write that finds no stash room) is accepted as any such write. The
-  waiting miss stays in the queue, with its age, and takes no MSHR until that
-  write has its memory B. A later write-through of the line moves that point
-  to its own B.
+  stash write that finds no stash room) is accepted as any such write, and
+  its memory write needs no token (see `Partition configuration`_). The
+  waiting miss stays in the queue with its age and gets its MSHR as before,
+  but it is no longer staged, and its memory read goes out only after the B
+  of that write (of the last such write, when there are several).
 * A read that may not take an MSHR is refused for want of an MSHR, because
-  the line already has its waiting miss. Its refusal counts as in the third
-  rule above. Once the waiting miss has its MSHR, the retried read joins it.
+  the line already has its waiting miss. Its refusal holds its own PARTID's
+  hand-overs as the refusal of a miss with a write record does, so that the
+  PARTID's next free counts and the retried read can take that MSHR.
 
 So each line has at most one MSHR, fill-queue entry or waiting miss, and a
 request of another PARTID never waits for the waiting PARTID's MSHRs, cap or
 fill tokens. A waiting miss whose hand-over has been staged is being fetched:
 its memory read goes out with the last beat of the line before. A tag miss of
 its line is refused and retried (``NACK_LINE``) from the stage until that
-beat, as for a fill that is decided but not installed. A waiting miss that
-joins an MSHR or fill-queue entry counts for ``MAINT_DONE`` (see
-`Maintenance`_) until it is served.
+beat, as for a fill that is decided but not installed.
+
 While a request of its line is between T2 and T4 of the tag pipeline (three
-cycles), a waiting miss takes no MSHR and is passed over by hand-overs and
-stages, which go to the next waiting miss of the PARTID as if it were the
-oldest.
+cycles), a waiting miss takes no MSHR. It still counts as its PARTID's oldest
+waiting miss, so a free of that PARTID in those cycles is neither handed over
+nor staged to a younger miss. The free counts as described above.
+
+A waiting miss in the walk-end snapshot of a maintenance command (see
+`Maintenance`_), one that joins an MSHR or fill-queue entry in the snapshot
+cycle included, counts for ``MAINT_DONE`` until it is served. One that joined
+before the walk ended counts as part of the MSHR or entry it joined, in the
+scope of that entry's PARTID.
 
 A lowered cap governs every allocation decided after the apply cycle. The
 MSHR unit then rebuilds its total of unused reservations one PARTID a cycle,
@@ -2283,7 +2293,8 @@ writes, with its own position.
 A write goes to memory without a token, and takes none, in three cases:
 
 * the writeback buffer is full,
-* a later miss of the same line waits for it,
+* a miss of the same line waits for it (a read miss waiting for an MSHR
+  included),
 * a maintenance command waits for its B.
 
 While any PARTID has such a write ready, the AW arbiter goes round-robin over

@@ -278,9 +278,9 @@ is answered NACK_LINE.
 A waiting miss that is not staged is not reported. The MSHR unit keeps its
 own T2 compare of the line against the waiting misses and takes the result
 to T4 itself, so that an ALLOC_READ or ALLOC_LINE of that line takes the
-waiting miss along and a WRITE_THRU of it holds the waiting miss until the
-write's B (see MSHR operations). From T2 to T4 that waiting miss takes no
-MSHR, hand-over or stage.
+waiting miss along and a WRITE_THRU of it marks the waiting miss with its
+record (see MSHR operations). From T2 to T4 that waiting miss takes no MSHR,
+and no younger miss of its PARTID is handed or staged a free in its place.
 
 MSHR levels
 ~~~~~~~~~~~
@@ -292,8 +292,9 @@ write record (see below). ``mshr_wait_ok[p]`` says the same for
 ALLOC_WAIT: ``used(p)`` <= ``CAP(p)`` with the cap in force during a
 rebuild, and a free wait-queue entry, or three free entries if p already
 has a waiting miss and another PARTID waits or holds after a refusal. The
-tagpipe's copy is low for every PARTID while the line at T4 has a waiting
-miss, because a line has at most one. The ingress credit takes the other. In a
+copy that goes to the tagpipe (``mshr_wait_ok_t4``) is low for every PARTID
+while the line at T4 has a waiting miss, because a line has at most one.
+The ingress credit takes ``mshr_wait_ok`` itself. In a
 cycle in which a waiting miss takes an MSHR, ``mshr_alloc_ok`` and
 ``mshr_fq_ok`` are low for every PARTID. ``mshr_fq_ok`` says the same for
 ALLOC_LINE (two free fill-queue entries, one of which stays for an MSHR's
@@ -320,8 +321,9 @@ counts of the previous cycle, so it trails ``mshr_alloc_ok`` by one cycle.
 
 ``mshr_refuse_valid`` pulses at T4 for every read answered NACK_MSHR, with
 the PARTID on ``mop_partid``. ``mshr_refuse_record`` is set with it when
-``mshr_wait_ok`` of the PARTID was set, so a write record of the line was the
-only reason. A refusal of a PARTID below its cap holds the hand-overs and
+``mshr_wait_ok_t4`` of the PARTID was set, so a write record of the line was
+the only reason. The MSHR unit treats a refusal whose line has a waiting miss
+in the same way when ``mshr_wait_ok`` of the PARTID was set. A refusal of a PARTID below its cap holds the hand-overs and
 takes of every other PARTID above its reservation, and one for a record also
 holds the PARTID's own. A hold ends when a read of the PARTID is accepted
 with ALLOC_READ or ALLOC_WAIT, or at the end of the 64-cycle epoch after the
@@ -350,9 +352,10 @@ ADD_READ     Add read target ``handle`` with its ``rows`` to entry ``lb``.
 MERGE_WRITE  Merge ``wdata`` under ``mask`` into entry ``lb``. Merged bytes
              take precedence over memory data arriving later.
 WRITE_THRU   Partial write miss. A writeback-buffer entry and a write record
-             take the line, ``wdata`` and ``mask`` for memory. A
-             waiting miss of the line takes no MSHR until that record's
-             B.
+             take the line, ``wdata`` and ``mask`` for memory. A waiting
+             miss of the line is marked with the record, which then goes
+             to memory without a token. A marked miss is not staged, and
+             the MSHR it gets sends its read after that record's B.
 FILL_DONE    The fill pass of entry ``lb`` is decided and the entry closes.
              ``installed`` with ``way``. With ``victim_dirty`` the fill's
              credit ``wbb`` becomes the writeback of ``victim_line`` owned by
