@@ -73,7 +73,12 @@ module bll_mshr_table_formal #(
     input wire                       port_valid,
     input wire [     MSHR_IDX_W-1:0] port_mshr,
     input wire                       port_last,
-    input wire [    NUM_PARTIDS-1:0] stage_egress_ok
+    input wire [    NUM_PARTIDS-1:0] stage_egress_ok,
+
+    // write-through records and their B
+    input wire [`BLL_WREC_IDX_W-1:0] write_thru_wrec,
+    input wire                       mem_b_valid,
+    input wire [`BLL_WREC_IDX_W-1:0] mem_b_wrec
 );
 
   localparam [2:0] MshrFree = 3'd0;
@@ -81,9 +86,11 @@ module bll_mshr_table_formal #(
   wire alloc_read_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_READ);
   wire alloc_wait_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_WAIT);
   wire alloc_line_valid = mop_valid && (mop_op == `BLL_MOP_ALLOC_LINE);
+  wire write_thru_valid = mop_valid && (mop_op == `BLL_MOP_WRITE_THRU);
   wire fill_done_valid = mop_valid && (mop_op == `BLL_MOP_FILL_DONE);
   wire allocating = alloc_read_valid || alloc_line_valid || alloc_wait_valid;
   wire takes_lb = alloc_read_valid || alloc_line_valid;
+  wire line_op = allocating || write_thru_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire cam_lb_hit;
@@ -132,7 +139,15 @@ module bll_mshr_table_formal #(
   wire retire_event;
   wire mt_fills_pending;
   wire conv_tracked;
-  wire wait_cam_hit;
+  wire wait_cam_staged;
+  wire line_wait;
+  wire [`BLL_HANDLE_W-1:0] adopt_handle;
+  wire [1:0] adopt_rows;
+  wire adopt_tracked;
+  wire take_record_valid;
+  wire [`BLL_WREC_IDX_W-1:0] take_record;
+  wire handover_record_valid;
+  wire [`BLL_WREC_IDX_W-1:0] handover_record;
   wire [NUM_PARTIDS-1:0] wait_ok;
   wire [NUM_PARTIDS-1:0] wait_any;
   wire [NUM_PARTIDS-1:0] own_hold;
@@ -159,6 +174,9 @@ module bll_mshr_table_formal #(
   wire wait_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire adopt_valid = (alloc_read_valid || alloc_line_valid) && line_wait;
+  wire mark_valid = write_thru_valid && line_wait;
+
   bll_mshr_wait #(
       .PARTID_W(PARTID_W),
       .NUM_PARTIDS(NUM_PARTIDS),
@@ -174,8 +192,18 @@ module bll_mshr_table_formal #(
       .enq_partid(mop_partid),
       .enq_handle({`BLL_HANDLE_W{1'b0}}),
       .enq_rows(2'b01),
+      .cam_valid(cam_valid),
       .cam_line(cam_line),
-      .cam_hit(wait_cam_hit),
+      .cam_staged(wait_cam_staged),
+      .line_wait(line_wait),
+      .adopt_valid(adopt_valid),
+      .adopt_handle(adopt_handle),
+      .adopt_rows(adopt_rows),
+      .adopt_tracked(adopt_tracked),
+      .mark_valid(mark_valid),
+      .mark_wrec(write_thru_wrec),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_wrec(mem_b_wrec),
       .alloc_ok(flag_alloc_ok),
       .under_cap(flag_under_cap),
       .within_cap(flag_within_cap),
@@ -198,6 +226,8 @@ module bll_mshr_table_formal #(
       .take_handle(take_handle),
       .take_rows(take_rows),
       .take_tracked(take_tracked),
+      .take_record_valid(take_record_valid),
+      .take_record(take_record),
       .free_valid(free_sure),
       .free_partid(free_sure_partid),
       .handover_valid(handover_valid),
@@ -205,6 +235,8 @@ module bll_mshr_table_formal #(
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
       .handover_tracked(handover_tracked),
+      .handover_record_valid(handover_record_valid),
+      .handover_record(handover_record),
       .stage_beat(port_valid && !port_last),
       .stage_mshr(port_mshr),
       .stage_partid(stage_partid),
@@ -264,11 +296,17 @@ module bll_mshr_table_formal #(
       .take_line(take_line),
       .take_partid(take_partid),
       .take_tracked(take_tracked),
+      .take_record_valid(take_record_valid),
+      .take_record(take_record),
       .handover_valid(handover_valid),
       .handover_line(handover_line),
       .handover_tracked(handover_tracked),
+      .handover_record_valid(handover_record_valid),
+      .handover_record(handover_record),
       .handover_lb(handover_lb),
-      .wait_cam_hit(wait_cam_hit),
+      .wait_cam_staged(wait_cam_staged),
+      .adopt_valid(adopt_valid),
+      .adopt_tracked(adopt_tracked),
       .stage_mshr(port_mshr),
       .stage_partid(stage_partid),
       .stage_room(stage_room),
@@ -290,6 +328,8 @@ module bll_mshr_table_formal #(
       .mem_r_valid(mem_r_valid),
       .mem_r_mshr(mem_r_mshr),
       .mem_r_last(mem_r_last),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_wrec(mem_b_wrec),
       .r_lb(r_lb),
       .r_line(r_line),
       .r_partid(r_partid),
@@ -369,7 +409,7 @@ module bll_mshr_table_formal #(
     end else begin
       t3_valid_reg  <= cam_valid;
       t4_valid_reg  <= t3_valid_reg;
-      alloc_one_reg <= allocating;
+      alloc_one_reg <= line_op;
       alloc_two_reg <= alloc_one_reg;
     end
     t3_line_reg <= cam_line;
@@ -463,7 +503,7 @@ module bll_mshr_table_formal #(
       assume (!cam_valid && !mop_valid && !mr_take && !mem_r_valid && !copy_done_valid);
       assume (!credit_grant && !wt_done_valid && !dt_fill_done_valid && !mt_snap);
     end
-    if (allocating) begin
+    if (line_op) begin
       assume (t4_valid_reg && t4_miss_reg && (t4_line_reg == mop_line));
       assume (!(alloc_one_reg && alloc_one_line_reg == mop_line));
       assume (!(alloc_two_reg && alloc_two_line_reg == mop_line));
@@ -473,7 +513,7 @@ module bll_mshr_table_formal #(
     // while a take is chosen
     if (take_valid) assume (mshr_count_reg < NUM_MSHR);
     if (take_hold) assume (!alloc_read_valid && !alloc_line_valid);
-    if (alloc_wait_valid) assume (wait_ok[mop_partid]);
+    if (alloc_wait_valid) assume (wait_ok[mop_partid] && !line_wait);
     if (alloc_line_valid) assume (mshr_fq_ok);
     if (fill_done_valid) begin
       assume (mop_lb < NUM_LB);
@@ -506,8 +546,9 @@ module bll_mshr_table_formal #(
     if (rst_n && allocating) assert (!line_taken);
   end
 
-  // The waiting misses join the rule: an allocation finds no waiting miss of
-  // its line, and a take or hand-over finds no MSHR or fill-queue entry
+  // The waiting misses join the rule: a waiting miss of an allocation's line
+  // is the one carried from T2 and leaves with the allocation, and a take or
+  // hand-over finds no MSHR or fill-queue entry
   reg wait_taken;
   reg take_taken;
   reg handover_taken;
@@ -529,12 +570,46 @@ module bll_mshr_table_formal #(
       if (dut.u_fq.fq_busy_reg[index] && dut.u_fq.fq_line_reg[index] == handover_line) handover_taken = 1'b1;
     end
     if (rst_n) begin
-      if (allocating) assert (!wait_taken);
+      if (alloc_wait_valid) assert (!wait_taken);
+      if (alloc_read_valid || alloc_line_valid || write_thru_valid) assert (wait_taken == line_wait);
       if (take_valid) assert (!take_taken);
       if (handover_valid) assert (!handover_taken && free_valid);
       if (take_valid && handover_valid) assert (take_line != handover_line);
       if (handover_valid) assert (!lb_busy_reg[handover_lb]);
       if (handover_valid && (takes_lb || take_valid)) assert (handover_lb != alloc_lb);
+    end
+  end
+
+  // Every cycle, a waiting miss shares its line with no other waiting miss,
+  // MSHR or fill-queue entry, and a held entry gets no MSHR
+  reg wait_shared;
+  integer other;
+  always @(*) begin
+    wait_shared = 1'b0;
+    for (index = 0; index < NUM_WAIT; index = index + 1) begin
+      if (waitq.valid_reg[index]) begin
+        for (other = 0; other < NUM_WAIT; other = other + 1) begin
+          if (other != index && waitq.valid_reg[other] && waitq.line_reg[other] == waitq.line_reg[index]) begin
+            wait_shared = 1'b1;
+          end
+        end
+        for (other = 0; other < NUM_MSHR; other = other + 1) begin
+          if (dut.mshr_state_reg[other] != MshrFree && dut.mshr_line_reg[other] == waitq.line_reg[index]) begin
+            wait_shared = 1'b1;
+          end
+        end
+        for (other = 0; other < NUM_FQ; other = other + 1) begin
+          if (dut.u_fq.fq_busy_reg[other] && dut.u_fq.fq_line_reg[other] == waitq.line_reg[index]) begin
+            wait_shared = 1'b1;
+          end
+        end
+      end
+    end
+    if (rst_n) begin
+      assert (!wait_shared);
+      assert ((waitq.take_sel & waitq.locked) == '0);
+      if (!stage_done) assert ((waitq.handover_hit & waitq.locked) == '0);
+      if (stage_go) assert ((waitq.stage_hit & (waitq.locked | waitq.record_hold_reg)) == '0);
     end
   end
 
@@ -597,6 +672,10 @@ module bll_mshr_table_formal #(
         cover (stage_go && stage_done);
       end
       cover (take_valid && handover_valid);
+      cover (adopt_valid && alloc_read_valid);
+      cover (adopt_valid && alloc_line_valid);
+      cover (mark_valid);
+      cover (handover_valid && handover_record_valid);
       cover (mshr_count_reg == NUM_MSHR && busy_vec == '1);
       cover (retire_vec != '0 && !dut.u_fq.fq_installed_reg[0] && dut.u_fq.fq_wt_started_reg[0]);
     end

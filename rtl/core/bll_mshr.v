@@ -38,6 +38,7 @@ module bll_mshr #(
     // resource levels
     output wire [   NUM_PARTIDS-1:0] mshr_alloc_ok,
     output wire [   NUM_PARTIDS-1:0] mshr_wait_ok,
+    output wire [   NUM_PARTIDS-1:0] mshr_wait_ok_t4,
     output wire [ NUM_PARTIDS*3-1:0] mshr_alloc_avail,
     output wire                      mshr_fq_ok,
     output wire                      mshr_fq_force,
@@ -275,7 +276,16 @@ module bll_mshr #(
   wire stage_room;
   wire stage_go;
   wire stage_done;
-  wire wait_cam_hit;
+  wire wait_cam_staged;
+  wire line_wait;
+  wire [`BLL_HANDLE_W-1:0] adopt_handle;
+  wire [BEATS-1:0] adopt_rows;
+  wire adopt_tracked;
+  wire [WrecW-1:0] write_thru_wrec;
+  wire take_record_valid;
+  wire [WrecW-1:0] take_record;
+  wire handover_record_valid;
+  wire [WrecW-1:0] handover_record;
   wire take_hold;
   wire take_valid;
   wire [LineW-1:0] take_line;
@@ -302,6 +312,18 @@ module bll_mshr #(
 
   assign mshr_alloc_ok = take_hold ? {NUM_PARTIDS{1'b0}} : (alloc_ok_raw & (~wait_any | own_hold));
   assign mshr_fq_ok = fq_ok_raw && !take_hold;
+
+  // A line has one waiting miss at most. One found at T2 joins an allocation
+  // of its line at T4 or waits for a write-through's B.
+  wire adopt_valid = (alloc_read_valid || alloc_line_valid) && line_wait;
+  wire mark_valid = write_thru_valid && line_wait;
+
+  // A read refused because its line already waits is refused for want of its
+  // own MSHR only. Like a refusal for a write record it holds its PARTID's
+  // own hand-overs, so that its next free counts and the read allocates.
+  wire refuse_record = mshr_refuse_record || (line_wait && mshr_wait_ok[mop_partid]);
+
+  assign mshr_wait_ok_t4 = line_wait ? {NUM_PARTIDS{1'b0}} : mshr_wait_ok;
 
   bll_mshr_alloc #(
       .PARTID_W(PARTID_W),
@@ -339,8 +361,18 @@ module bll_mshr #(
       .enq_partid(mop_partid),
       .enq_handle(mop_handle),
       .enq_rows(mop_rows),
+      .cam_valid(cam_valid),
       .cam_line(cam_line),
-      .cam_hit(wait_cam_hit),
+      .cam_staged(wait_cam_staged),
+      .line_wait(line_wait),
+      .adopt_valid(adopt_valid),
+      .adopt_handle(adopt_handle),
+      .adopt_rows(adopt_rows),
+      .adopt_tracked(adopt_tracked),
+      .mark_valid(mark_valid),
+      .mark_wrec(write_thru_wrec),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_wrec(mem_b_wrec),
       .alloc_ok(alloc_ok_raw),
       .under_cap(under_cap),
       .within_cap(within_cap),
@@ -348,7 +380,7 @@ module bll_mshr #(
       .within_reserve(within_reserve),
       .pool_fits(pool_fits),
       .refuse_valid(mshr_refuse_valid),
-      .refuse_record(mshr_refuse_record),
+      .refuse_record(refuse_record),
       .accept_valid(alloc_read_valid || alloc_wait_valid),
       .mop_partid(mop_partid),
       .wait_ok(mshr_wait_ok),
@@ -363,6 +395,8 @@ module bll_mshr #(
       .take_handle(take_handle),
       .take_rows(take_rows),
       .take_tracked(take_tracked),
+      .take_record_valid(take_record_valid),
+      .take_record(take_record),
       .free_valid(free_sure),
       .free_partid(free_sure_partid),
       .handover_valid(handover_valid),
@@ -370,6 +404,8 @@ module bll_mshr #(
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
       .handover_tracked(handover_tracked),
+      .handover_record_valid(handover_record_valid),
+      .handover_record(handover_record),
       .stage_beat(port_r_stage),
       .stage_mshr(port_r_mshr),
       .stage_partid(stage_partid),
@@ -422,11 +458,17 @@ module bll_mshr #(
       .take_line(take_line),
       .take_partid(take_partid),
       .take_tracked(take_tracked),
+      .take_record_valid(take_record_valid),
+      .take_record(take_record),
       .handover_valid(handover_valid),
       .handover_line(handover_line),
       .handover_tracked(handover_tracked),
+      .handover_record_valid(handover_record_valid),
+      .handover_record(handover_record),
       .handover_lb(handover_lb),
-      .wait_cam_hit(wait_cam_hit),
+      .wait_cam_staged(wait_cam_staged),
+      .adopt_valid(adopt_valid),
+      .adopt_tracked(adopt_tracked),
       .stage_mshr(port_r_mshr),
       .stage_partid(stage_partid),
       .stage_room(stage_room),
@@ -448,6 +490,8 @@ module bll_mshr #(
       .mem_r_valid(mem_r_valid),
       .mem_r_mshr(mem_r_mshr),
       .mem_r_last(mem_r_last),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_wrec(mem_b_wrec),
       .r_lb(r_lb),
       .r_line(r_line),
       .r_partid(r_partid),
@@ -514,6 +558,9 @@ module bll_mshr #(
       .handover_lb(handover_lb),
       .handover_handle(handover_handle),
       .handover_rows(handover_rows),
+      .adopt_valid(adopt_valid),
+      .adopt_handle(adopt_handle),
+      .adopt_rows(adopt_rows),
       .add_read_valid(add_read_valid),
       .merge_valid(merge_valid),
       .mop_lb(mop_lb),
@@ -590,6 +637,7 @@ module bll_mshr #(
       .cam_wrec_full(cam_wrec_full),
       .cam_wrec_wbb(cam_wrec_wbb),
       .write_thru_valid(write_thru_valid),
+      .write_thru_mark(mark_valid),
       .evict_valid(evict_valid),
       .alloc_read_valid(alloc_read_valid),
       .alloc_read_copy(mop_copy),
@@ -605,6 +653,7 @@ module bll_mshr #(
       .mshr_wbb_ok(mshr_wbb_ok),
       .mshr_wbb_free(mshr_wbb_free),
       .mshr_blocked(mshr_blocked),
+      .write_thru_wrec(write_thru_wrec),
       .credit_req(credit_req),
       .credit_grant(credit_grant),
       .credit_wbb(credit_wbb),

@@ -6,6 +6,7 @@
 // kept three times so that the merge read-modify-write, the data unit port and
 // the target and write-through port each own a read port. Each target keeps
 // the rows its burst reads, and the target service sends only those rows.
+// A waiting miss that joins an allocation is written beside its first target.
 module bll_mshr_lb #(
     parameter integer DATA_W     = 256,
     parameter integer BEATS      = `BLL_LINE_BITS / DATA_W,
@@ -25,6 +26,9 @@ module bll_mshr_lb #(
     input wire [  `BLL_LB_IDX_W-1:0] handover_lb,
     input wire [  `BLL_HANDLE_W-1:0] handover_handle,
     input wire [          BEATS-1:0] handover_rows,
+    input wire                       adopt_valid,
+    input wire [  `BLL_HANDLE_W-1:0] adopt_handle,
+    input wire [          BEATS-1:0] adopt_rows,
     input wire                       add_read_valid,
     input wire                       merge_valid,
     input wire [  `BLL_LB_IDX_W-1:0] mop_lb,
@@ -249,13 +253,13 @@ module bll_mshr_lb #(
       end
     end else begin
       if (alloc_read_valid) begin
-        count_reg[alloc_lb] <= {{(CountW - 1) {1'b0}}, 1'b1};
+        count_reg[alloc_lb] <= {{(CountW - 2) {1'b0}}, adopt_valid, !adopt_valid};
       end
       if (handover_valid) begin
         count_reg[handover_lb] <= {{(CountW - 1) {1'b0}}, 1'b1};
       end
       if (alloc_line_valid) begin
-        count_reg[alloc_lb] <= {CountW{1'b0}};
+        count_reg[alloc_lb] <= {{(CountW - 1) {1'b0}}, adopt_valid};
       end
       if (add_read_valid) begin
         count_reg[mop_lb] <= count_reg[mop_lb] + 1'b1;
@@ -265,6 +269,10 @@ module bll_mshr_lb #(
       end
     end
   end
+
+  // A joining waiting miss is the second target of a read and the first of a
+  // whole-line write
+  wire [`BLL_TARGET_IDX_W-1:0] adopt_slot = {{(`BLL_TARGET_IDX_W - 1) {1'b0}}, !alloc_line_valid};
 
   // The dirty and full flags follow the mask, so that FILL_DONE reads two
   // bits instead of reducing 64.
@@ -293,14 +301,18 @@ module bll_mshr_lb #(
       read_err_reg[alloc_lb] <= 1'b0;
       poison_reg[alloc_lb]   <= 1'b0;
     end
+    if (adopt_valid) begin
+      target_reg[{alloc_lb, adopt_slot}] <= adopt_handle;
+      target_rows_reg[{alloc_lb, adopt_slot}] <= adopt_rows;
+    end
     if (add_read_valid) begin
       target_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_handle;
       target_rows_reg[{mop_lb, count_reg[mop_lb][`BLL_TARGET_IDX_W-1:0]}] <= mop_rows;
     end
     if (merge_s1_reg) begin
-      mask_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg ? {LineBytes{1'b1}} : merge_s1_new_mask;
+      mask_reg[merge_s1_lb_reg]  <= merge_s1_alloc_reg ? {LineBytes{1'b1}} : merge_s1_new_mask;
       dirty_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (|merge_s1_new_mask);
-      full_reg[merge_s1_lb_reg] <= merge_s1_alloc_reg || (&merge_s1_new_mask);
+      full_reg[merge_s1_lb_reg]  <= merge_s1_alloc_reg || (&merge_s1_new_mask);
     end
     if (mem_r_valid) begin
       read_err_reg[r_lb] <= r_read_err;
@@ -455,7 +467,7 @@ module bll_mshr_lb #(
     end
   end
 
-  assign pick_count = count_reg[serve_pick_lb];
+  assign pick_count   = count_reg[serve_pick_lb];
   assign service_load = (|serve_request) && (!service_valid_reg || service_last);
   wire [`BLL_TARGET_IDX_W-1:0] pick_slot = pick_count[`BLL_TARGET_IDX_W-1:0] - 1'b1;
 

@@ -113,6 +113,12 @@ module bll_mshr_sva #(
     input wire [               `BLL_NUM_WAIT-1:0] claim,
     input wire [               `BLL_NUM_WAIT-1:0] take_sel,
     input wire [               `BLL_NUM_WAIT-1:0] handover_hit,
+    input wire [               `BLL_NUM_WAIT-1:0] wait_t4_hit,
+    input wire [               `BLL_NUM_WAIT-1:0] wait_locked,
+    input wire [               `BLL_NUM_WAIT-1:0] wait_record_hold,
+    input wire [          `BLL_WREC_IDX_W-1:0] wait_record        [0:`BLL_NUM_WAIT-1],
+    input wire [              `BLL_NUM_MSHR-1:0] mshr_record_hold,
+    input wire [          `BLL_WREC_IDX_W-1:0] mshr_record        [0:`BLL_NUM_MSHR-1],
     input wire [                   `BLL_NUM_FQ-1:0] fq_reserved,
     input wire [             `BLL_FQ_IDX_W-1:0] fq_reserved_idx
 );
@@ -367,7 +373,52 @@ module bll_mshr_sva #(
       alloc_wait |-> mshr_wait_ok[mop_partid] && !mshr_alloc_ok[mop_partid] && (wait_valid != '1));
   a_wait_line_alone :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      (alloc_read || alloc_line || alloc_wait) |-> (wait_has_line == '0));
+      alloc_wait |-> (wait_has_line == '0));
+
+  // A waiting miss found at T2 is the one of the T4 line, and an allocation
+  // of the line takes it along
+  a_wait_line_carried :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (alloc_read || alloc_line || alloc_wait || write_thru) |-> (wait_has_line == wait_t4_hit));
+  a_wait_line_adopted :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ((alloc_read || alloc_line) && (wait_t4_hit != '0)) |=> ((wait_valid & $past(wait_t4_hit)) == '0));
+
+  // A locked entry gets no MSHR, a marked one is never staged, and a mark
+  // outlasts no record
+  a_wait_locked_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ((take_sel | (stage_done ? '0 : handover_hit) | (stage_go ? stage_hit : '0)) & wait_locked) == '0);
+  a_wait_marked_unstaged :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stage_go |-> ((stage_hit & wait_record_hold) == '0));
+  reg hold_without_record;
+
+  always @(*) begin
+    hold_without_record = 1'b0;
+    for (index = 0; index < `BLL_NUM_WAIT; index = index + 1) begin
+      if (wait_valid[index] && wait_record_hold[index] && !rec_state[wait_record[index][WrecW-1:0]][1]) begin
+        hold_without_record = 1'b1;
+      end
+    end
+  end
+
+  a_wait_hold_record :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !hold_without_record);
+
+  reg mshr_hold_without_record;
+
+  always @(*) begin
+    mshr_hold_without_record = 1'b0;
+    for (index = 0; index < NumMshr; index = index + 1) begin
+      if (mshr_busy[index] && mshr_record_hold[index] && !rec_state[mshr_record[index][WrecW-1:0]][1]) begin
+        mshr_hold_without_record = 1'b1;
+      end
+    end
+  end
+
+  a_mshr_hold_record :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !mshr_hold_without_record);
   a_wait_line_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       alloc_wait |-> (mshr_has_line == '0) && (fq_has_line == '0) && (rec_has_mop_line == '0));
@@ -572,6 +623,12 @@ bind bll_mshr bll_mshr_sva #(
     .claim(u_wait.claim_reg),
     .take_sel(u_wait.take_sel),
     .handover_hit(u_wait.handover_hit),
+    .wait_t4_hit(u_wait.t4_hit_reg),
+    .wait_locked(u_wait.locked),
+    .wait_record_hold(u_wait.record_hold_reg),
+    .wait_record(u_wait.record_reg),
+    .mshr_record_hold(u_table.mshr_record_hold_reg),
+    .mshr_record(u_table.mshr_record_reg),
     .fq_reserved(u_table.u_fq.reserved_reg),
     .fq_reserved_idx(u_table.u_fq.reserved_idx_reg)
 );

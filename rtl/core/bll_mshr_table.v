@@ -4,7 +4,8 @@
 // them. An MSHR tracks one line read from allocation to its last R beat (or to
 // the end of a copy), then hands its line buffer to a fill-queue entry. An
 // MSHR can be reloaded in the cycle it leaves, with a waiting miss and a new
-// line buffer, and a waiting miss can take a free MSHR like an ALLOC_READ.
+// line buffer, and a waiting miss can take a free MSHR like an ALLOC_READ or
+// join a T4 allocation of its line.
 // A staged MSHR moves into the fill-queue entry reserved for it and comes
 // back already issued, since its read left with its last beat.
 module bll_mshr_table #(
@@ -16,7 +17,8 @@ module bll_mshr_table #(
     parameter integer FQ_IDX_W    = `BLL_FQ_IDX_W,
     parameter integer NUM_LB      = `BLL_NUM_LB,
     parameter integer LB_IDX_W    = `BLL_LB_IDX_W,
-    parameter integer LINE_W      = `BLL_LINE_W
+    parameter integer LINE_W      = `BLL_LINE_W,
+    parameter integer WREC_W      = `BLL_WREC_IDX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,22 +52,28 @@ module bll_mshr_table #(
     output wire                      mshr_fq_force,
 
     // waiting misses: take, hand-over and their CAM hit
-    input  wire                      take_valid,
-    input  wire [        LINE_W-1:0] take_line,
-    input  wire [      PARTID_W-1:0] take_partid,
-    input  wire                      take_tracked,
-    input  wire                      handover_valid,
-    input  wire [        LINE_W-1:0] handover_line,
-    input  wire                      handover_tracked,
-    output wire [      LB_IDX_W-1:0] handover_lb,
-    input  wire                      wait_cam_hit,
+    input  wire                take_valid,
+    input  wire [  LINE_W-1:0] take_line,
+    input  wire [PARTID_W-1:0] take_partid,
+    input  wire                take_tracked,
+    input  wire                take_record_valid,
+    input  wire [  WREC_W-1:0] take_record,
+    input  wire                handover_valid,
+    input  wire [  LINE_W-1:0] handover_line,
+    input  wire                handover_tracked,
+    input  wire                handover_record_valid,
+    input  wire [  WREC_W-1:0] handover_record,
+    output wire [LB_IDX_W-1:0] handover_lb,
+    input  wire                wait_cam_staged,
+    input  wire                adopt_valid,
+    input  wire                adopt_tracked,
 
     // hand-over staged at the memory port
-    input  wire [    MSHR_IDX_W-1:0] stage_mshr,
-    output wire [      PARTID_W-1:0] stage_partid,
-    output wire                      stage_room,
-    input  wire                      stage_go,
-    input  wire                      stage_done,
+    input  wire [MSHR_IDX_W-1:0] stage_mshr,
+    output wire [  PARTID_W-1:0] stage_partid,
+    output wire                  stage_room,
+    input  wire                  stage_go,
+    input  wire                  stage_done,
 
     // line buffer state of mop_lb at FILL_DONE
     input wire fd_dirty,
@@ -88,6 +96,8 @@ module bll_mshr_table #(
     input  wire                   mem_r_valid,
     input  wire [ MSHR_IDX_W-1:0] mem_r_mshr,
     input  wire                   mem_r_last,
+    input  wire                   mem_b_valid,
+    input  wire [     WREC_W-1:0] mem_b_wrec,
     output wire [   LB_IDX_W-1:0] r_lb,
     output wire [     LINE_W-1:0] r_line,
     output wire [   PARTID_W-1:0] r_partid,
@@ -173,6 +183,10 @@ module bll_mshr_table #(
 
   reg [NumLb-1:0] lb_busy_reg;
 
+  // Records whose B an MSHR from a marked waiting miss waits for
+  reg [NumMshr-1:0] mshr_record_hold_reg;
+  reg [WREC_W-1:0] mshr_record_reg[0:NumMshr-1];
+
   reg cam_hit_reg;
   reg [LbW-1:0] cam_lb_reg;
   reg cam_closed_reg;
@@ -251,7 +265,8 @@ module bll_mshr_table #(
       mshr_free_vec[index] = (mshr_state_reg[index] == MshrFree);
       mshr_data_vec[index] = (mshr_state_reg[index] == MshrData);
       mshr_copy_wait_vec[index] = (mshr_state_reg[index] == MshrCopyWait);
-      mshr_issue_vec[index] = (mshr_state_reg[index] == MshrWait) && !mshr_blocked[index];
+      mshr_issue_vec[index] = (mshr_state_reg[index] == MshrWait) && !mshr_blocked[index] &&
+          !mshr_record_hold_reg[index];
     end
     mr_pending_vec = {NUM_PARTIDS{1'b0}};
     for (index = 0; index < NumMshr; index = index + 1) begin
@@ -370,7 +385,7 @@ module bll_mshr_table #(
     end
   end
 
-  assign free_valid  = move_valid;
+  assign free_valid = move_valid;
   assign free_partid = move_from_data ? pick_partid_reg : mshr_partid_reg[mem_r_mshr];
 
   // Moves that no ALLOC_LINE of the same cycle can refuse. Only these are
@@ -428,7 +443,39 @@ module bll_mshr_table #(
     end
     if (handover_valid) begin
       mshr_line_reg[move_mshr] <= handover_line;
-      mshr_lb_reg[move_mshr] <= handover_lb;
+      mshr_lb_reg[move_mshr]   <= handover_lb;
+    end
+  end
+
+  // A waiting miss marked by a write-through brings its record along. The
+  // memory read waits for that record's B, as a T4 allocation waits for the
+  // records it links to.
+  always @(posedge clk) begin : b_record_hold
+    integer index;
+
+    if (!rst_n) begin
+      mshr_record_hold_reg <= {NumMshr{1'b0}};
+    end else begin
+      for (index = 0; index < NumMshr; index = index + 1) begin
+        if (mem_b_valid && (mem_b_wrec == mshr_record_reg[index])) begin
+          mshr_record_hold_reg[index] <= 1'b0;
+        end
+      end
+      if (alloc_any) begin
+        mshr_record_hold_reg[alloc_mshr] <= take_valid && take_record_valid;
+      end
+      if (handover_valid) begin
+        mshr_record_hold_reg[move_mshr] <= handover_record_valid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_valid) begin
+      mshr_record_reg[alloc_mshr] <= take_record;
+    end
+    if (handover_valid) begin
+      mshr_record_reg[move_mshr] <= handover_record;
     end
   end
 
@@ -454,8 +501,8 @@ module bll_mshr_table #(
   end
 
   // Fill-queue control
-  // CAM over MSHRs, joined with the fill queue's own. A waiting miss shows as
-  // a closed entry, which refuses a tag miss of its line.
+  // CAM over MSHRs, joined with the fill queue's own. A staged waiting miss
+  // shows as a closed entry, which refuses a tag miss of its line.
   reg cam_hit_comb;
   reg cam_closed_comb;
   reg [LbW-1:0] cam_lb_comb;
@@ -477,7 +524,7 @@ module bll_mshr_table #(
       cam_closed_comb = fq_cam_closed;
       cam_lb_comb = cam_lb_comb | fq_cam_lb;
     end
-    if (wait_cam_hit) begin
+    if (wait_cam_staged) begin
       cam_hit_comb = 1'b1;
       cam_closed_comb = 1'b1;
     end
@@ -492,7 +539,7 @@ module bll_mshr_table #(
     end else begin
       cam_hit_reg <= cam_valid && cam_hit_comb;
       cam_closed_reg <= cam_valid && cam_closed_comb;
-      cam_tgt_full_reg <= cam_valid && cam_hit_comb && !wait_cam_hit && lb_tgt_full[cam_lb_comb];
+      cam_tgt_full_reg <= cam_valid && cam_hit_comb && !wait_cam_staged && lb_tgt_full[cam_lb_comb];
       cam_lb_reg <= cam_lb_comb;
     end
   end
@@ -503,7 +550,8 @@ module bll_mshr_table #(
   assign cam_tgt_full = cam_tgt_full_reg;
 
   // Walk-end snapshot. An MSHR's bit follows it into the fill queue, and a
-  // waiting miss brings its own bit into the MSHR it gets.
+  // waiting miss brings its own bit into the MSHR it gets. One that joins a
+  // whole-line write keeps its bit by line buffer until the buffer retires.
   reg [NumMshr-1:0] mshr_snap_reg;
   reg [NumMshr-1:0] mshr_snap_now;
   reg [NumMshr-1:0] mshr_snap_next;
@@ -522,6 +570,32 @@ module bll_mshr_table #(
     if (take_valid) begin
       mshr_snap_next[alloc_mshr] = take_tracked;
     end
+    if (alloc_read_valid) begin
+      mshr_snap_next[alloc_mshr] = adopt_valid && adopt_tracked;
+    end
+  end
+
+  reg [NumLb-1:0] lb_snap_reg;
+  reg [NumLb-1:0] lb_retire_vec;
+
+  always @(*) begin : b_lb_retire
+    integer index;
+
+    lb_retire_vec = {NumLb{1'b0}};
+    for (index = 0; index < NumFq; index = index + 1) begin
+      if (fq_retire[index]) begin
+        lb_retire_vec[fq_lb_flat[index*LbW+:LbW]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lb_snap_reg <= {NumLb{1'b0}};
+    end else begin
+      lb_snap_reg <= (mt_snap ? {NumLb{1'b0}} : lb_snap_reg & ~lb_retire_vec) |
+          ({{(NumLb - 1) {1'b0}}, alloc_line_valid && adopt_valid && adopt_tracked} << alloc_lb);
+    end
   end
 
   always @(posedge clk) begin
@@ -532,7 +606,7 @@ module bll_mshr_table #(
     end
   end
 
-  assign mt_fills_pending = (|mshr_snap_reg) || fq_waiting;
+  assign mt_fills_pending = (|mshr_snap_reg) || (|lb_snap_reg) || fq_waiting;
 
   // Fill queue
   bll_mshr_fq #(

@@ -9,13 +9,18 @@
 // A hand-over can also be staged when the beat before a line's last crosses
 // the memory port. The staged entry is claimed, its read goes to memory with
 // the last beat, and it takes the MSHR when that beat reaches the unit.
+// A waiting miss does not close its line. The T2 line is compared here and
+// carried to T4, where an allocation of the line takes the entry along. A
+// write-through of the line marks the entry with its record, and the MSHR the
+// entry gets later reads memory only after that record's B.
 module bll_mshr_wait #(
     parameter integer PARTID_W    = 5,
     parameter integer NUM_PARTIDS = 1 << PARTID_W,
     parameter integer BEATS       = 2,
     parameter integer MSHR_IDX_W  = `BLL_MSHR_IDX_W,
     parameter integer NUM_WAIT    = `BLL_NUM_WAIT,
-    parameter integer LINE_W      = `BLL_LINE_W
+    parameter integer LINE_W      = `BLL_LINE_W,
+    parameter integer WREC_W      = `BLL_WREC_IDX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,9 +32,21 @@ module bll_mshr_wait #(
     input wire [`BLL_HANDLE_W-1:0] enq_handle,
     input wire [        BEATS-1:0] enq_rows,
 
-    // CAM, combinational on the T2 line
+    // T2 line, and a staged entry of it for the CAM
+    input  wire              cam_valid,
     input  wire [LINE_W-1:0] cam_line,
-    output wire              cam_hit,
+    output wire              cam_staged,
+
+    // T4 operations on the line of a waiting miss
+    output wire                     line_wait,
+    input  wire                     adopt_valid,
+    output wire [`BLL_HANDLE_W-1:0] adopt_handle,
+    output wire [        BEATS-1:0] adopt_rows,
+    output wire                     adopt_tracked,
+    input  wire                     mark_valid,
+    input  wire [       WREC_W-1:0] mark_wrec,
+    input  wire                     mem_b_valid,
+    input  wire [       WREC_W-1:0] mem_b_wrec,
 
     // budget compares of this cycle
     input wire [NUM_PARTIDS-1:0] alloc_ok,
@@ -61,6 +78,10 @@ module bll_mshr_wait #(
     output wire [        BEATS-1:0] take_rows,
     output wire                     take_tracked,
 
+    // record held over to the MSHR at a take
+    output wire              take_record_valid,
+    output wire [WREC_W-1:0] take_record,
+
     // hand-over on a free
     input  wire                     free_valid,
     input  wire [     PARTID_W-1:0] free_partid,
@@ -69,6 +90,8 @@ module bll_mshr_wait #(
     output wire [`BLL_HANDLE_W-1:0] handover_handle,
     output wire [        BEATS-1:0] handover_rows,
     output wire                     handover_tracked,
+    output wire                     handover_record_valid,
+    output wire [       WREC_W-1:0] handover_record,
 
     // hand-over staged at the memory port
     input  wire                   stage_beat,
@@ -120,6 +143,10 @@ module bll_mshr_wait #(
   reg [MSHR_IDX_W-1:0] stage_mshr_reg;
   reg [NumWait-1:0] stage_ready_reg;
   reg [NumWait-1:0] stage_second_reg;
+  reg [NumWait-1:0] t3_hit_reg;
+  reg [NumWait-1:0] t4_hit_reg;
+  reg [NumWait-1:0] record_hold_reg;
+  reg [WREC_W-1:0] record_reg[0:NumWait-1];
 
   // Per-entry views of the PARTID flags
   reg [NumWait-1:0] entry_alloc_ok;
@@ -157,36 +184,59 @@ module bll_mshr_wait #(
     end
   end
 
+  // Lines at T2 to T4
+  // An entry whose line is in the tagpipe gets no MSHR until T4 has passed,
+  // so that the T4 operation still finds it. The lock comes from the compare
+  // and registers only, beside the late free and port inputs. A locked entry
+  // still counts as its PARTID's oldest, so a free meanwhile is not passed to
+  // a younger miss.
+  reg [NumWait-1:0] t2_hit;
+
+  always @(*) begin : b_t2_hit
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      t2_hit[entry] = cam_valid && valid_reg[entry] && (line_reg[entry] == cam_line);
+    end
+  end
+
+  wire [NumWait-1:0] t2_lock = t2_hit & ~claim_reg;
+  wire [NumWait-1:0] locked = t2_lock | t3_hit_reg | t4_hit_reg;
+
+  assign cam_staged = |(t2_hit & claim_reg);
+  assign line_wait  = |t4_hit_reg;
+
+  // Write-through marks, and the marks that a B ends in this cycle
+  reg [NumWait-1:0] record_live;
+
+  always @(*) begin : b_record_live
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      record_live[entry] = record_hold_reg[entry] && !(mem_b_valid && (mem_b_wrec == record_reg[entry]));
+    end
+  end
+
+  wire [NumWait-1:0] adopt_sel = adopt_valid ? t4_hit_reg : {NumWait{1'b0}};
+  wire [NumWait-1:0] mark_sel = mark_valid ? t4_hit_reg : {NumWait{1'b0}};
+
   // Take in this cycle, checked against the flags of this cycle
-  wire [NumWait-1:0] take_ready = entry_alloc_ok & ~entry_own_hold & ~claim_reg &
+  wire [NumWait-1:0] take_ready = entry_alloc_ok & ~entry_own_hold & ~claim_reg & ~locked &
       (entry_under_reserve | ~entry_hold_other);
   wire [NumWait-1:0] take_check = take_pick_reg & valid_reg & take_ready;
   assign take_valid = take_hold_reg && (|take_check);
   wire [NumWait-1:0] take_sel = take_valid ? take_pick_reg : {NumWait{1'b0}};
-  wire [NumWait-1:0] live = valid_reg & ~take_sel;
+  wire [NumWait-1:0] live = valid_reg & ~take_sel & ~adopt_sel;
   wire [NumWait-1:0] open = live & ~claim_reg;
-
-  // Take for the next cycle, the oldest entry whose PARTID may allocate now
-  reg [NumWait-1:0] take_pick_next;
-
-  always @(*) begin : b_take_next
-    integer entry;
-    reg [NumWait-1:0] ready;
-
-    ready = live & take_ready;
-    for (entry = 0; entry < NumWait; entry = entry + 1) begin
-      take_pick_next[entry] = ready[entry] && !(|(ready & older_reg[entry]));
-    end
-  end
 
   // Hand-over candidates, one per PARTID at most, formed from registers. The
   // free and its PARTID arrive late and only pick among them. A claimed entry
   // is no candidate and counts as served. The second entry of each PARTID is
   // kept for a stage in a cycle whose free is handed to the first.
-  reg [NumWait-1:0] first_of_partid;
-  reg [NumWait-1:0] second_of_partid;
-  reg [NumWait-1:0] handover_ok;
-  reg [NumWait-1:0] second_ok;
+  reg  [NumWait-1:0] first_of_partid;
+  reg  [NumWait-1:0] second_of_partid;
+  reg  [NumWait-1:0] handover_ok;
+  reg  [NumWait-1:0] second_ok;
 
   always @(*) begin : b_handover
     integer entry;
@@ -201,8 +251,21 @@ module bll_mshr_wait #(
       older_other = |(open & older_reg[entry] & ~same_partid[entry] & entry_under_cap);
       rules_ok = entry_within_cap[entry] && !entry_own_hold[entry] &&
           (entry_within_reserve[entry] || (pool_fits && !older_other && !entry_hold_other[entry]));
-      handover_ok[entry] = first_of_partid[entry] && rules_ok;
-      second_ok[entry] = second_of_partid[entry] && rules_ok;
+      handover_ok[entry] = first_of_partid[entry] && !locked[entry] && rules_ok;
+      second_ok[entry] = second_of_partid[entry] && !locked[entry] && rules_ok;
+    end
+  end
+
+  // Take for the next cycle, the oldest first entry whose PARTID may allocate
+  reg [NumWait-1:0] take_pick_next;
+
+  always @(*) begin : b_take_next
+    integer entry;
+    reg [NumWait-1:0] ready;
+
+    ready = first_of_partid & take_ready;
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      take_pick_next[entry] = ready[entry] && !(|(ready & older_reg[entry]));
     end
   end
 
@@ -236,7 +299,8 @@ module bll_mshr_wait #(
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
       same_free = !stage_done && (|(handover_hit & same_partid[entry]));
       stage_hit[entry] = (same_free ? stage_second_reg[entry] : stage_ready_reg[entry]) &&
-          valid_reg[entry] && !claim_reg[entry] && !take_pick_reg[entry] && !handover_hit[entry] &&
+          valid_reg[entry] && !claim_reg[entry] && !locked[entry] && !record_hold_reg[entry] &&
+          !take_pick_reg[entry] && !handover_hit[entry] &&
           stage_egress_ok[partid_reg[entry]] && (partid_reg[entry] == stage_partid);
     end
   end
@@ -265,7 +329,10 @@ module bll_mshr_wait #(
   reg [HandleW-1:0] handover_handle_mux;
   reg [BEATS-1:0] handover_rows_mux;
   reg [LINE_W-1:0] stage_line_mux;
-  reg cam_hit_comb;
+  reg [HandleW-1:0] adopt_handle_mux;
+  reg [BEATS-1:0] adopt_rows_mux;
+  reg [WREC_W-1:0] take_record_mux;
+  reg [WREC_W-1:0] handover_record_mux;
 
   always @(*) begin : b_fields
     integer entry;
@@ -278,7 +345,10 @@ module bll_mshr_wait #(
     handover_handle_mux = {HandleW{1'b0}};
     handover_rows_mux = {BEATS{1'b0}};
     stage_line_mux = {LINE_W{1'b0}};
-    cam_hit_comb = 1'b0;
+    adopt_handle_mux = {HandleW{1'b0}};
+    adopt_rows_mux = {BEATS{1'b0}};
+    take_record_mux = {WREC_W{1'b0}};
+    handover_record_mux = {WREC_W{1'b0}};
     for (entry = 0; entry < NumWait; entry = entry + 1) begin
       take_line_mux = take_line_mux | ({LINE_W{take_pick_reg[entry]}} & line_reg[entry]);
       take_partid_mux = take_partid_mux | ({PARTID_W{take_pick_reg[entry]}} & partid_reg[entry]);
@@ -289,9 +359,10 @@ module bll_mshr_wait #(
           ({HandleW{handover_hit[entry]}} & handle_reg[entry]);
       handover_rows_mux = handover_rows_mux | ({BEATS{handover_hit[entry]}} & rows_reg[entry]);
       stage_line_mux = stage_line_mux | ({LINE_W{stage_hit[entry]}} & line_reg[entry]);
-      if (valid_reg[entry] && (line_reg[entry] == cam_line)) begin
-        cam_hit_comb = 1'b1;
-      end
+      adopt_handle_mux = adopt_handle_mux | ({HandleW{t4_hit_reg[entry]}} & handle_reg[entry]);
+      adopt_rows_mux = adopt_rows_mux | ({BEATS{t4_hit_reg[entry]}} & rows_reg[entry]);
+      take_record_mux = take_record_mux | ({WREC_W{take_pick_reg[entry]}} & record_reg[entry]);
+      handover_record_mux = handover_record_mux | ({WREC_W{handover_hit[entry]}} & record_reg[entry]);
     end
   end
 
@@ -306,7 +377,13 @@ module bll_mshr_wait #(
   assign handover_rows = handover_rows_mux;
   assign handover_tracked = |(handover_hit & tracked_now);
   assign stage_line = stage_line_mux;
-  assign cam_hit = cam_hit_comb;
+  assign adopt_handle = adopt_handle_mux;
+  assign adopt_rows = adopt_rows_mux;
+  assign adopt_tracked = |(adopt_sel & tracked_now);
+  assign take_record_valid = |(take_sel & record_live);
+  assign take_record = take_record_mux;
+  assign handover_record_valid = |(handover_hit & record_live);
+  assign handover_record = handover_record_mux;
 
   // New entry in the lowest free slot
   reg [NumWait-1:0] enq_slot;
@@ -439,6 +516,8 @@ module bll_mshr_wait #(
       stage_mshr_reg <= {MSHR_IDX_W{1'b0}};
       stage_ready_reg <= {NumWait{1'b0}};
       stage_second_reg <= {NumWait{1'b0}};
+      t3_hit_reg <= {NumWait{1'b0}};
+      t4_hit_reg <= {NumWait{1'b0}};
     end else begin
       valid_reg <= (live & ~handover_hit) | enq_bit;
       tracked_reg <= tracked_now & live & ~handover_hit & ~enq_bit;
@@ -458,6 +537,8 @@ module bll_mshr_wait #(
         epoch_reg <= !epoch_reg;
       end
       stage_ready_reg <= handover_ok;
+      t3_hit_reg <= t2_lock & live & ~handover_hit;
+      t4_hit_reg <= t3_hit_reg & live & ~handover_hit;
       stage_second_reg <= second_ok;
       if (stage_go) begin
         stage_valid_reg <= 1'b1;
@@ -466,6 +547,27 @@ module bll_mshr_wait #(
       end else if (stage_done) begin
         stage_valid_reg <= 1'b0;
         claim_reg <= {NumWait{1'b0}};
+      end
+    end
+  end
+
+  // Write-through marks. The records of one line reach memory in order, so
+  // the youngest one is kept and its B ends the mark. A new mark wins over a
+  // B in the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_hold_reg <= {NumWait{1'b0}};
+    end else begin
+      record_hold_reg <= (record_live & ~enq_bit) | mark_sel;
+    end
+  end
+
+  always @(posedge clk) begin : b_record_store
+    integer entry;
+
+    for (entry = 0; entry < NumWait; entry = entry + 1) begin
+      if (mark_sel[entry]) begin
+        record_reg[entry] <= mark_wrec;
       end
     end
   end

@@ -26,6 +26,7 @@ module bll_mshr_wbb #(
 
     // T4 operations
     input wire                       write_thru_valid,
+    input wire                       write_thru_mark,
     input wire                       evict_valid,
     input wire                       alloc_read_valid,
     input wire                       alloc_read_copy,
@@ -40,9 +41,10 @@ module bll_mshr_wbb #(
     input wire [       PARTID_W-1:0] mop_victim_partid,
 
     // levels
-    output wire                      mshr_wbb_ok,
-    output wire [`BLL_WBB_IDX_W-1:0] mshr_wbb_free,
-    output wire [ `BLL_NUM_MSHR-1:0] mshr_blocked,
+    output wire                       mshr_wbb_ok,
+    output wire [ `BLL_WBB_IDX_W-1:0] mshr_wbb_free,
+    output wire [  `BLL_NUM_MSHR-1:0] mshr_blocked,
+    output wire [`BLL_WREC_IDX_W-1:0] write_thru_wrec,
 
     // fill credits
     input  wire                       credit_req,
@@ -481,6 +483,7 @@ module bll_mshr_wbb #(
   assign credit_wbb   = new_record_from_mop ? wbb_second_reg : wbb_first_reg;
   wire [WrecW-1:0] credit_rec = new_record_from_mop ? rec_second_reg : rec_first_reg;
   assign credit_wrec = to_port(credit_rec);
+  assign write_thru_wrec = to_port(rec_first_reg);
 
   wire [WbbW-1:0] new_wbb = evict_valid ? mop_wbb : wbb_first_reg;
   wire [WrecW-1:0] new_rec = new_record_from_mop ? rec_first_reg : conv_rec;
@@ -506,12 +509,10 @@ module bll_mshr_wbb #(
     victim_young_index = {WrecW{1'b0}};
     fill_young_index   = {WrecW{1'b0}};
     for (index = 0; index < NumWrec; index = index + 1) begin
-      line_young_index = line_young_index
-          | ({WrecW{line_young_vec[index]}} & index[WrecW-1:0]);
+      line_young_index = line_young_index | ({WrecW{line_young_vec[index]}} & index[WrecW-1:0]);
       victim_young_index = victim_young_index
           | ({WrecW{victim_young_vec[index]}} & index[WrecW-1:0]);
-      fill_young_index = fill_young_index
-          | ({WrecW{fill_young_vec[index]}} & index[WrecW-1:0]);
+      fill_young_index = fill_young_index | ({WrecW{fill_young_vec[index]}} & index[WrecW-1:0]);
     end
   end
 
@@ -652,7 +653,7 @@ module bll_mshr_wbb #(
       if (new_record) begin
         rec_state_reg[new_rec] <= RecLive;
         rec_link_reg[new_rec] <= 1'b0;
-        rec_exempt_reg[new_rec] <= evict_valid;
+        rec_exempt_reg[new_rec] <= evict_valid || write_thru_mark;
         rec_waits_reg[new_rec] <= op_young_valid;
         rec_superseded_reg[new_rec] <= 1'b0;
         rec_has_data_reg[new_rec] <= 1'b1;

@@ -305,6 +305,7 @@ module bll_slice #(
   wire [           `BLL_WAY_W-1:0] ms_err_way;
   wire [          NUM_PARTIDS-1:0] mshr_alloc_ok;
   wire [          NUM_PARTIDS-1:0] mshr_wait_ok;
+  wire [          NUM_PARTIDS-1:0] mshr_wait_ok_t4;
   wire                             mshr_refuse_valid;
   wire                             mshr_refuse_record;
   wire [        NUM_PARTIDS*3-1:0] mshr_alloc_avail;
@@ -762,7 +763,7 @@ module bll_slice #(
       .cam_wrec_full(cam_wrec_full),
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
-      .mshr_wait_ok(mshr_wait_ok),
+      .mshr_wait_ok(mshr_wait_ok_t4),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_fq_force(mshr_fq_force),
       .mshr_wbb_ok(mshr_wbb_ok),
@@ -849,6 +850,7 @@ module bll_slice #(
       .cam_wrec_wbb(cam_wrec_wbb),
       .mshr_alloc_ok(mshr_alloc_ok),
       .mshr_wait_ok(mshr_wait_ok),
+      .mshr_wait_ok_t4(mshr_wait_ok_t4),
       .mshr_alloc_avail(mshr_alloc_avail),
       .mshr_fq_ok(mshr_fq_ok),
       .mshr_fq_force(mshr_fq_force),
