@@ -716,10 +716,12 @@ hand-over in the cycle of the free, and the AR two cycles later.
        outstanding
    * - ``test_waiting_line``
      - PARTID 1 holds all 64 MSHRs with 600-cycle reads. A read miss of a
-       line by PARTID 2 waits, and 60 cycles later a read of the line and a
-       partial write to it are sent on other IDs. Memory must see exactly
-       one read of the line and no write of it, and both reads must return
-       the written bytes, because the write merges into the fetch
+       line by PARTID 2 waits, and 60 cycles later PARTID 3 reads the line
+       and writes part of it on other IDs. The write goes to memory as a
+       write-through, since the waiting miss holds no fetch, and PARTID 3's
+       read is refused until an MSHR is free. Memory must see exactly one
+       read of the line, after the B of that write, and both reads must
+       return the written bytes
    * - ``test_flush_beside_waiting_miss``
      - PARTID 1 holds all 64 MSHRs for longer than the walk bound, a read
        miss of PARTID 2 waits, and a FLUSH_PARTID of PARTID 2 starts.

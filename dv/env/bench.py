@@ -226,7 +226,7 @@ class BllScoreboard(uvm_component):
         self.bench.memory_writes.append(dict(slice=slice_index, addr=request["addr"], partid=partid,
                                              full=full, wuser=wuser, strobes=strobes,
                                              data=[beat[0] for beat in request["beats"]],
-                                             cycle=request["cycle"]))
+                                             cycle=request["cycle"], port_request=request))
 
     def on_reset_end(self, cycle):
         self.model.on_reset(self.bench.store.snapshot())

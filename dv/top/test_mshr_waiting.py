@@ -272,7 +272,7 @@ async def waiting_line(bench):
         await event.wait()
     await bench.wait_quiet()
 
-    # the line is dirty in the cache, so a later read returns the bytes from there
+    # the line is in the cache, so a later read returns the bytes from there
     again = await port.read(line, 64, arid=30, partid=WAITER)
     bench.expect(again.data[16:24] == data, f"read of {line:#x} after the write's B lacks the written bytes")
     reads = [q for q in bench.memory_read_log if q["addr"] == line]
@@ -281,10 +281,15 @@ async def waiting_line(bench):
     report(bench, f"line of a waiting miss ({v.name}): {len(reads)} memory reads of the line at "
                   f"{[q['cycle'] - freed for q in reads] if freed else None} cycles after the first free, "
                   f"{len(writes)} memory writes of it")
-    bench.expect(len(reads) == 1, f"memory saw {len(reads)} reads of {line:#x}, expected one for the waiting "
-                                  f"miss that the second read joins")
-    bench.expect(not writes, f"the partial write of {line:#x} went to memory at {[w['cycle'] for w in writes]}, "
-                             f"though the line was in flight and the write must merge into its fetch")
+    bench.expect(len(reads) == 1, f"memory saw {len(reads)} reads of {line:#x}, expected one that both reads "
+                                  f"share")
+    bench.expect(len(writes) == 1, f"memory saw {len(writes)} writes of {line:#x}, expected the partial write "
+                                   f"as a write-through, since the waiting miss holds no fetch to merge into")
+    if reads and len(writes) == 1:
+        b_cycle = writes[0]["port_request"].get("b_cycle")
+        bench.expect(b_cycle is not None and reads[0]["cycle"] > b_cycle,
+                     f"the read of {line:#x} went to memory at {reads[0]['cycle']}, before the B of the "
+                     f"write-through at {b_cycle}")
 
 
 @cocotb.test()
