@@ -672,8 +672,6 @@ class MshrEnv:
 
     def promote(self, line):
         """A waiting miss of line has been given an MSHR."""
-        if self.live_records(line):
-            self.fail("waiting miss of line 0x%x has an MSHR before the B of its line's write-through" % line)
         self.stage_skips = [skip for skip in self.stage_skips if skip[1] != line]
         entry = self.waiting.pop(line)
         entry.waiting = False
@@ -1261,18 +1259,20 @@ class MshrEnv:
                 mshr, partid, owner.partid if owner is not None else None))
         # The second oldest only when the oldest has the MSHR of another free
         # of this cycle. Its read is then pending in the next cycle and goes
-        # out right after the staged one. Misses of lines in T2 to T4 and
-        # misses behind a write-through are passed over. The stage candidates
-        # are formed a cycle ahead, so a miss whose B came in the last two
-        # cycles may be passed over or staged.
+        # out right after the staged one. A miss of a line in T2 to T4 keeps
+        # its place, so nothing is staged in front of it. A miss marked by a
+        # write-through is never staged, and its read waits for the B, so its
+        # hand-over beside the stage cannot be seen.
         locked = self.locked_lines()
         if line in locked or self.live_records(line):
             self.fail("staged hand-over to line 0x%x, which is in T2 to T4 or waits for a write-through's B" % line)
-        oldest = [e.line for e in self.waiting.values()
-                  if e.partid == partid and e.line not in locked and not self.live_records(e.line)
-                  and (e.line == line or not self.recent_b(e.line, self.cycle))]
+        oldest = [e.line for e in self.waiting.values() if e.partid == partid]
         if len(oldest) >= 2 and oldest[1] == line:
-            self.stage_skips.append((self.cycle, oldest[0], line))
+            if oldest[0] in locked:
+                self.fail("staged hand-over to line 0x%x in place of 0x%x, whose line is in T2 to T4" % (
+                    line, oldest[0]))
+            if not self.live_records(oldest[0]):
+                self.stage_skips.append((self.cycle, oldest[0], line))
             self.stage_seconds += 1
         elif not oldest or oldest[0] != line:
             self.fail("staged hand-over to line 0x%x, oldest waiting miss of PARTID %d is %s" % (

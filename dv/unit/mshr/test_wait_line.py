@@ -111,12 +111,12 @@ async def test_adopt_by_line(dut):
 
 @cocotb.test()
 async def test_write_through_holds(dut):
-    """Partial writes of the waiting line go to memory as write-throughs. The
-    waiting miss takes no MSHR until the B of the youngest of them, although
-    its PARTID's MSHR frees long before, and then reads the written line."""
+    """Partial writes of the waiting line go to memory as write-throughs, the
+    one it waits on without a token. The waiting miss is handed its PARTID's
+    free as before, but its memory read follows the B of the youngest
+    write-through, and it returns the written bytes."""
     env = await new_env(dut, 73)
     await configure(env, cap={1: 1})
-    env.stage_tokens = 0
     env.read_latency = 150
     last = track_last_beats(env)
     await hold_reads(env, [0x1300], 1)
@@ -124,75 +124,108 @@ async def test_write_through_holds(dut):
 
     env.mw_enable = False
     writes = [(0x00000000FFFF0000, env.rng.getrandbits(512), 2), (0xFF000000000000FF, env.rng.getrandbits(512), 3)]
-    for number, (mask, data, partid) in enumerate(writes):
-        env.write(0x1301, partid, mask, data)
-        await env.run_until(lambda: len(ops_of(env, WRITE_THRU, 0x1301)) > number, 100, "the write-through")
+    mask, data, partid = writes[0]
+    env.write(0x1301, partid, mask, data)
+    await env.run_until(lambda: ops_of(env, WRITE_THRU, 0x1301), 100, "the first write-through")
+    await env.run(10)
+    assert (env.mw_urgent >> partid) & 1, "mw_urgent 0x%x: the record a waiting miss waits on needs a token" % (
+        env.mw_urgent)
+    mask, data, partid = writes[1]
+    env.write(0x1301, partid, mask, data)
+    await env.run_until(lambda: len(ops_of(env, WRITE_THRU, 0x1301)) == 2, 100, "the second write-through")
+
+    # The holder's free goes to the marked miss, so a read of its line joins that MSHR
     await env.run_until(lambda: 0x1300 in last, 400, "the holder's last beat")
+    await env.run(20)
+    joining = env.read(0x1301, 4)
+    await env.run_until(lambda: joining["handle"] is not None, 100, "the read of the marked line")
+    assert ops_of(env, ADD_READ, 0x1301) and not ops_of(env, ALLOC_READ, 0x1301), \
+        "the marked waiting miss had no MSHR after its PARTID's free"
     await env.run(200)
-    assert ar_cycle(env, 0x1301) is None, "the waiting miss read its line while two write-throughs waited for B"
+    assert ar_cycle(env, 0x1301) is None, "the line was read while two write-throughs waited for B"
 
     env.mw_enable = True
-    await env.run_until(lambda: ar_cycle(env, 0x1301) is not None, 1000, "the waiting miss's read")
+    await env.run_until(lambda: ar_cycle(env, 0x1301) is not None, 1000, "the read of the line")
     b_cycles = [cycle for cycle, line in env.b_log if line == 0x1301]
     assert len(b_cycles) == 2, "B responses of the line %s" % b_cycles
     assert ar_cycle(env, 0x1301) > b_cycles[-1], "read of the line in cycle %d, last B in %d" % (
         ar_cycle(env, 0x1301), b_cycles[-1])
 
-    await env.run_until(lambda: served(env, waiter["handle"], 0x1301), 1000, "the waiting handle's rows")
+    await env.run_until(lambda: served(env, waiter["handle"], 0x1301) and served(env, joining["handle"], 0x1301),
+                        1000, "the rows of both handles")
     value = initial_line(0x1301)
     for mask, data, _ in writes:
         value = merge(value, data, mask)
     check_rows(env, served(env, waiter["handle"], 0x1301), waiter["rows"], value)
+    check_rows(env, served(env, joining["handle"], 0x1301), joining["rows"], value)
     await env.drain(3000)
     env.check_final()
+    assert not [entry for entry in env.stage_log if entry[1] == 0x1301], "the marked miss was staged"
 
 
 @cocotb.test()
 async def test_lock_t2_to_t4(dut):
     """The MSHR of a PARTID at its cap frees while a read of its oldest
-    waiting miss's line is at T2, T3 or T4. The free goes to the next waiting
-    miss, or counts as a free when there is none, and the oldest joins the
-    read's ALLOC_READ at T4."""
+    waiting miss's line is at T2, T3 or T4. The free is counted and goes to no
+    younger miss. The oldest joins the read's ALLOC_READ at T4, or takes the
+    free after T4 when the read is refused."""
     env = await new_env(dut, 74)
-    await configure(env, cap={1: 1})
+    # PARTID 3 may never allocate, so its reads of a waiting line are refused
+    await configure(env, cap={1: 1, 3: 0})
     env.stage_tokens = 0
     last = track_last_beats(env)
     index = 0
-    for second in (True, False):
-        for stage in (2, 3, 4):
-            base = 0x1400 + 0x40 * index
-            index += 1
-            holder, first, next_line = base, base + 1, base + 2
-            env.read_latency = 5000
-            await hold_reads(env, [holder], 1)
-            await wait_for(env, first, 1)
-            if second:
-                await wait_for(env, next_line, 1)
-            env.read_latency = 200
+    problems = []
+    for reader in (2, 3):
+        for second in (True, False):
+            for stage in (2, 3, 4):
+                base = 0x1400 + 0x40 * index
+                index += 1
+                holder, first, next_line = base, base + 1, base + 2
+                env.read_latency = 5000
+                await hold_reads(env, [holder], 1)
+                await wait_for(env, first, 1)
+                if second:
+                    await wait_for(env, next_line, 1)
+                env.read_latency = 200
 
-            # The holder's last beat reaches the unit in cycle free
-            read = next(read for read in env.r_queue if read["line"] == holder)
-            read["due"] = env.cycle + 20
-            free = read["due"] + env.beats - 1
-            t2 = free - (stage - 2)
-            request = env.read(first, 2, not_before=t2)
-            await env.run_until(lambda: holder in last, 100, "the holder's last beat")
-            await env.run(5)
-            where = "free at T%d%s" % (stage, " with a second waiting miss" if second else "")
-            assert last[holder] == free and request.get("t2_cycle") == t2, \
-                "set-up (%s): free in cycle %d for %d, T2 in %s for %d" % (
-                    where, last[holder], free, request.get("t2_cycle"), t2)
-            joined = [entry for entry in env.adopt_log if entry[1] == first]
-            assert joined and joined[0][0] == t2 + 2, "%s: the oldest waiting miss did not join the ALLOC_READ" % where
-            if second:
-                assert ar_cycle(env, next_line) == free + 1, "%s: read of the next waiting miss in %s" % (
-                    where, ar_cycle(env, next_line))
-            else:
-                assert alloc_ok(env, 1), "%s: the free did not count" % where
-            await env.drain(3000)
-            assert len(reads_of_line(env, first)) == 1, "%s: memory reads of the joined line %s" % (
-                where, [read["ar_cycle"] for read in reads_of_line(env, first)])
+                # The holder's last beat reaches the unit in cycle free
+                read = next(read for read in env.r_queue if read["line"] == holder)
+                read["due"] = env.cycle + 20
+                free = read["due"] + env.beats - 1
+                t2 = free - (stage - 2)
+                request = env.read(first, reader, not_before=t2)
+                await env.run_until(lambda: holder in last, 100, "the holder's last beat")
+                await env.run(5)
+                where = "PARTID %d reads, free at T%d%s" % (
+                    reader, stage, " with a second waiting miss" if second else "")
+                # A refused read is retried, so its first T2 is the cycle before its first CAM answer
+                first_t2 = request["cams"][0][0] - 1 if request.get("cams") else None
+                assert last[holder] == free and first_t2 == t2, \
+                    "set-up (%s): free in cycle %d for %d, T2 in %s for %d" % (where, last[holder], free, first_t2, t2)
+                if ar_cycle(env, next_line) is not None and ar_cycle(env, next_line) <= free + 1:
+                    problems.append("%s: the free was handed to the younger waiting miss" % where)
+                joined = [entry for entry in env.adopt_log if entry[1] == first]
+                if reader == 2:
+                    if not joined or joined[0][0] != t2 + 2:
+                        problems.append("%s: the oldest waiting miss did not join the ALLOC_READ" % where)
+                    if second:
+                        await env.run_until(lambda: ar_cycle(env, next_line) is not None, 100,
+                                            "the younger miss to take the counted free")
+                    elif not alloc_ok(env, 1):
+                        problems.append("%s: the free did not count" % where)
+                else:
+                    assert not joined and env.refuse_log[-1][1] == first, "set-up (%s): no refusal" % where
+                    await env.run_until(lambda: ar_cycle(env, first) is not None, 200,
+                                        "the oldest miss to take the counted free")
+                    if ar_cycle(env, next_line) is not None:
+                        problems.append("%s: the younger miss went first" % where)
+                await env.drain(3000)
+                if len(reads_of_line(env, first)) != 1:
+                    problems.append("%s: memory reads of the line in cycles %s" % (
+                        where, [read["ar_cycle"] for read in reads_of_line(env, first)]))
     env.check_final()
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
@@ -226,9 +259,9 @@ async def test_staged_line_closed(dut):
 @cocotb.test()
 async def test_wait_ok_t4(dut):
     """A read that may not allocate finds a waiting miss of its line. The T4
-    copy of wait_ok is low for every PARTID, so the read is refused for want
-    of an MSHR, not for a write record, and does not wait a second time. A
-    read of another line waits in the same state."""
+    copy of wait_ok is low for every PARTID, so the read is refused with the
+    record flag clear and does not wait a second time. A read of another line
+    waits in the same state, and the refused read later joins the miss."""
     env = await new_env(dut, 76)
     await configure(env, cap={1: 1, 2: 1})
     env.read_latency = 300
@@ -238,7 +271,7 @@ async def test_wait_ok_t4(dut):
 
     env.read(0x1601, 2)
     await env.run_until(lambda: any(entry[1] == 0x1601 for entry in env.refuse_log), 50, "the refusal")
-    cycle, _, partid, alloc, wait, wait_t4 = next(entry for entry in env.decide_log if entry[1] == 0x1601)
+    cycle, _, _, alloc, wait, wait_t4 = next(entry for entry in env.decide_log if entry[1:3] == (0x1601, 2))
     assert not (alloc >> 2) & 1 and (wait >> 2) & 1, "set-up: alloc_ok 0x%x, wait_ok 0x%x" % (alloc, wait)
     assert wait_t4 == 0, "mshr_wait_ok_t4 0x%x in cycle %d with a waiting miss of the T4 line" % (wait_t4, cycle)
     refusal = next(entry for entry in env.refuse_log if entry[1] == 0x1601)
@@ -253,8 +286,8 @@ async def test_wait_ok_t4(dut):
 
     await env.drain(3000)
     env.check_final()
-    joined = ops_of(env, ADD_READ, 0x1601)
-    assert joined and joined[0]["partid"] == 2, "the refused read did not join the miss's MSHR"
+    joined = ops_of(env, ADD_READ, 0x1601) + ops_of(env, ALLOC_READ, 0x1601)
+    assert [fields["partid"] for fields in joined] == [2], "the refused read was accepted as %s" % joined
     assert len(reads_of_line(env, 0x1601)) == 1
 
 
