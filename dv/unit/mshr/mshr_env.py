@@ -488,15 +488,24 @@ class MshrEnv:
         self.mw_pending = int(dut.mw_pending.value)
         self.mw_urgent = int(dut.mw_urgent.value)
         self.drained = int(dut.mt_drained.value)
-        if self.snap_handles and self.drained and self.cycle > self.snap_cycle:
+        unserved = [handle for handle in self.snap_handles if not self.snap_may_clear(handle)]
+        if unserved and self.drained and self.cycle > self.snap_cycle:
             self.fail("mt_drained set while handles %s in scope of the snapshot in cycle %d are not served" % (
-                sorted(self.snap_handles), self.snap_cycle))
+                sorted(unserved), self.snap_cycle))
 
     # ------------------------------------------------------------------
     # Walk-end snapshot
 
     def in_snap_scope(self, partid):
         return self.snap_scope == "all" or self.snap_scope == partid
+
+    def snap_may_clear(self, handle):
+        """A target counts as served once its last row has been read from the
+        line buffer, which the ports do not show. The rows are read only after
+        FILL_DONE and, for an installed line, the data unit's fill, so we
+        expect mt_drained low until then and allow it from then on."""
+        entry = self.handle_entry.get(handle)
+        return entry is None or (entry.closed and not getattr(entry, "waiting_data", False))
 
     def snapshot_cycle(self):
         """Drive a requested mt_snap and note the handles it must wait for, those

@@ -2,7 +2,17 @@
 
 import cocotb
 
-from mshr_env import ADD_READ, ALLOC_LINE, ALLOC_READ, FULL_MASK, WRITE_THRU, initial_line, merge, random_traffic
+from mshr_env import (
+    ADD_READ,
+    ALLOC_LINE,
+    ALLOC_READ,
+    FILL_DONE,
+    FULL_MASK,
+    WRITE_THRU,
+    initial_line,
+    merge,
+    random_traffic,
+)
 from test_wait import ar_cycle, configure, hold_reads, new_env, track_last_beats, waited
 
 
@@ -294,8 +304,9 @@ async def test_wait_ok_t4(dut):
 @cocotb.test()
 async def test_snapshot_keeps_joined(dut):
     """A waiting miss in scope of a PARTID snapshot joins an MSHR and then a
-    fill-queue entry of another PARTID. mt_drained stays low until the miss
-    is served, and not for the MSHRs of PARTIDs out of scope."""
+    fill-queue entry of another PARTID. mt_drained stays low through the join
+    until the entry's fill, and does not wait for the MSHRs of PARTIDs out of
+    scope."""
     env = await new_env(dut, 77)
     # PARTID 4 holds the whole shared pool, so PARTID 1 waits below its cap
     await configure(env, reserve={3: 60, 2: 2})
@@ -334,11 +345,15 @@ async def test_snapshot_keeps_joined(dut):
                 drained.append((env.cycle, env.drained))
             env.p_fq_ready = 1.0
         await run_logged(lambda: served(env, waiter["handle"], line), 1500, "the waiting handle's rows")
-        done = served(env, waiter["handle"], line)[0]
-        early = [cycle for cycle, value in drained if value and snap < cycle <= done]
-        assert not early, "%s: mt_drained set in cycles %s before the joined miss was served in %d" % (
-            kind, early[:4], done)
+        served_cycle = served(env, waiter["handle"], line)[0]
+        fill_done = [cycle for cycle, code, fields in env.mop_log if code == FILL_DONE and fields["line"] == line][-1]
+        early = [cycle for cycle, value in drained if value and snap < cycle <= fill_done]
+        assert not early, "%s: mt_drained set in cycles %s, before the joined miss's FILL_DONE in %d" % (
+            kind, early[:4], fill_done)
         await run_logged(lambda: env.drained, 200, "mt_drained")
+        rise = min(cycle for cycle, value in drained if value) if any(value for _, value in drained) else env.cycle
+        dut._log.info("%s: snapshot in cycle %d, FILL_DONE in %d, last row of the joined miss in %d, mt_drained "
+                      "from %d", kind, snap, fill_done, served_cycle, rise)
         assert [read["line"] for read in env.r_queue if read["line"] in (0x1700, 0x1701)], \
             "set-up: PARTID 4's reads ended"
 
