@@ -214,7 +214,8 @@ async def test_lock_t2_to_t4(dut):
                 assert last[holder] == free and first_t2 == t2, \
                     "set-up (%s): free in cycle %d for %d, T2 in %s for %d" % (where, last[holder], free, first_t2, t2)
                 if ar_cycle(env, next_line) is not None and ar_cycle(env, next_line) <= free + 1:
-                    problems.append("%s: the free was handed to the younger waiting miss" % where)
+                    problems.append("%s: the free in cycle %d (T2 in %d) was handed to the younger waiting miss, "
+                                    "its read in %d" % (where, free, t2, ar_cycle(env, next_line)))
                 joined = [entry for entry in env.adopt_log if entry[1] == first]
                 if reader == 2:
                     if not joined or joined[0][0] != t2 + 2:
