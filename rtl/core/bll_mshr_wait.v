@@ -227,7 +227,11 @@ module bll_mshr_wait #(
   assign take_valid = take_hold_reg && (|take_check);
   wire [NumWait-1:0] take_sel = take_valid ? take_pick_reg : {NumWait{1'b0}};
   wire [NumWait-1:0] live = valid_reg & ~take_sel & ~adopt_sel;
-  wire [NumWait-1:0] open = live & ~claim_reg;
+
+  // An entry that a T4 allocation takes along is still the oldest of its
+  // PARTID for the hand-over of this cycle, which also keeps the late T4
+  // decision off the hand-over path
+  wire [NumWait-1:0] open = valid_reg & ~take_sel & ~claim_reg;
 
   // Hand-over candidates, one per PARTID at most, formed from registers. The
   // free and its PARTID arrive late and only pick among them. A claimed entry
