@@ -519,3 +519,324 @@ async def refused_reads_hit(bench):
 @cocotb.test()
 async def test_refused_reads_hit(dut):
     await run(dut, refused_reads_hit, budget=20000)
+
+
+# Requests of another PARTID to the line of a waiting miss. CAPPED reads a
+# held line that answers late and then the line, so the second miss waits for
+# its one MSHR, and READER takes the line meanwhile.
+CAPPED, READER, REFUSED = HOLDER, RESERVED, WAITER
+LINE_LATENCY = 20
+HELD_LATENCY = 300
+
+# READER's request needs only its own MSHR or fill-queue entry. A hit takes at
+# most 14 cycles and memory 20 more plus the beats, about 50 cycles in all, so
+# 120 leaves margin and is still far ahead of the held line's data.
+SERVED_BOUND = 120
+
+# From the resource a waiting request needs becoming free to its next step
+FREED_BOUND = 64
+
+# FILL_BW RATE 16 (one line every 4,096 cycles) with BURST 1, regulated
+SLOW_FILLS = (1 << 16) | 16
+FILL_TOKEN_CYCLES = 4096
+
+
+async def waiting_line_config(bench, capped=None, refused=None):
+    partids = {f"p{CAPPED}": dict(mshr=mshr_field(0, 1), **(capped or {})),
+               f"p{READER}": dict(mshr=mshr_field(4, MSHRS))}
+    if refused:
+        partids[f"p{REFUSED}"] = refused
+    await set_config(bench, **partids)
+    bench.memory[0].set_latency(read=(LINE_LATENCY, LINE_LATENCY), write=(20, 20))
+
+
+def line_reads(bench, addr):
+    return [q for q in bench.memory_read_log if q["addr"] == addr]
+
+
+def upstream_read(bench, first, addr, partid):
+    return next(t for t in bench.read_log[first:] if t.addr == addr and t.user & 0x1F == partid)
+
+
+def upstream_write(bench, addr, partid):
+    return next(t for t in reversed(bench.monitor.aw_log) if t.addr == addr and t.user & 0x1F == partid)
+
+
+async def accepted(bench, first, addr):
+    await bench.until(lambda: any(t.addr == addr for t in bench.read_log[first:]), limit=200,
+                      what=f"AR of the read of {addr:#x}")
+
+
+async def park_miss(bench, held, line, token=True):
+    """CAPPED's read of held takes its one MSHR, and its read of line waits."""
+    port = bench.ports[0]
+    bench.memory[0].line_latency[held // 64] = HELD_LATENCY
+    first = len(bench.read_log)
+    holder = cocotb.start_soon(port.read(held, 64, arid=1, partid=CAPPED))
+    if token:
+        await wait_memory_read(bench, held, CAPPED, 200, f"memory read of {held:#x}")
+    else:
+        await accepted(bench, first, held)
+    await bench.cycles(10)
+    waiter = cocotb.start_soon(port.read(line, 64, arid=2, partid=CAPPED))
+    await accepted(bench, first, line)
+    await bench.cycles(30)
+    if line_reads(bench, line):
+        raise TestFailure(f"the read of {line:#x} reached memory while PARTID {CAPPED} held its one MSHR")
+    return first, holder, waiter
+
+
+def check_owner(bench, addr, partid, dirty=None):
+    entry = bench.backdoor.find(addr)
+    if entry is None:
+        bench.expect(False, f"line {addr:#x} is not in the cache")
+        return
+    bench.expect(entry.owner == partid, f"line {addr:#x} is owned by PARTID {entry.owner}, expected {partid}")
+    if dirty is not None:
+        bench.expect(entry.dirty == dirty, f"line {addr:#x} dirty {entry.dirty}, expected {dirty}")
+
+
+# Another PARTID's read takes its own MSHR, and the waiting miss joins it
+async def waiting_line_other_read(bench, rounds=8):
+    port = bench.ports[0]
+    await waiting_line_config(bench)
+    CapWatch(bench, 0)
+    rows = []
+    lines = []
+    for index in range(rounds):
+        held = bench.address(0, 300 + index, 5)
+        line = bench.address(0, 600 + index, 5)
+        lines.append(line)
+        first, holder, waiter = await park_miss(bench, held, line)
+        other = await port.read(line, 64, arid=3, partid=READER)
+        for name, result in (("other", other), ("waiting", await waiter), ("held", await holder)):
+            bench.expect(result.resp == axi.OKAY, f"round {index}: {name} read got {result.resp}")
+
+        reader = upstream_read(bench, first, line, READER)
+        waiting = upstream_read(bench, first, line, CAPPED)
+        data_at = line_reads(bench, held)[0]["first_r_cycle"]
+        fetches = line_reads(bench, line)
+        rows.append((reader.done_cycle - reader.ar_cycle, data_at - reader.ar_cycle,
+                     waiting.done_cycle - reader.ar_cycle, [q["user"] & 0x1F for q in fetches]))
+        bench.expect(reader.done_cycle - reader.ar_cycle <= SERVED_BOUND,
+                     f"round {index}: PARTID {READER}'s read of {line:#x} took "
+                     f"{reader.done_cycle - reader.ar_cycle} cycles, bound {SERVED_BOUND}")
+        bench.expect(reader.done_cycle < data_at and waiting.done_cycle < data_at,
+                     f"round {index}: reads of {line:#x} done {reader.done_cycle - data_at} and "
+                     f"{waiting.done_cycle - data_at} cycles after the held line's data")
+        bench.expect([q["user"] & 0x1F for q in fetches] == [READER],
+                     f"round {index}: memory reads of {line:#x} by PARTIDs {[q['user'] & 0x1F for q in fetches]}, "
+                     f"expected one by {READER}")
+
+    await bench.wait_quiet()
+    for line in lines:
+        check_owner(bench, line, READER)
+    report(bench, f"waiting line, other read ({bench.variant.name}): per round PARTID {READER}'s read done, the "
+                  f"held line's data and the waiting read done, cycles after the AR, and the PARTIDs that read "
+                  f"the line from memory: {rows}; bound {SERVED_BOUND}")
+
+
+@cocotb.test()
+async def test_waiting_line_other_read(dut):
+    await run(dut, waiting_line_other_read, budget=12000)
+
+
+# A whole-line write installs at once, and the waiting miss reads its bytes
+async def waiting_line_other_write(bench, rounds=4):
+    port = bench.ports[0]
+    await waiting_line_config(bench)
+    rows = []
+    lines = []
+    for index in range(rounds):
+        held = bench.address(0, 300 + index, 5)
+        line = bench.address(0, 600 + index, 5)
+        lines.append(line)
+        data = bench.random_bytes(64)
+        first, holder, waiter = await park_miss(bench, held, line)
+        written = await port.write(line, data, awid=3, partid=READER)
+        result = await waiter
+        await holder
+        bench.expect(written.resp == axi.OKAY, f"round {index}: whole-line write got {written.resp}")
+        bench.expect(result.resp == axi.OKAY and result.data == data,
+                     f"round {index}: waiting read of {line:#x} got {result.resp}, "
+                     f"{sum(a != b for a, b in zip(result.data, data))} bytes differ from the write")
+
+        write = upstream_write(bench, line, READER)
+        waiting = upstream_read(bench, first, line, CAPPED)
+        data_at = line_reads(bench, held)[0]["first_r_cycle"]
+        fetches = len(line_reads(bench, line))
+        rows.append((write.b_cycle - write.aw_cycle, data_at - write.aw_cycle,
+                     waiting.done_cycle - write.aw_cycle, fetches))
+        bench.expect(write.b_cycle - write.aw_cycle <= SERVED_BOUND,
+                     f"round {index}: whole-line write of {line:#x} got its B "
+                     f"{write.b_cycle - write.aw_cycle} cycles after its AW, bound {SERVED_BOUND}")
+        bench.expect(write.b_cycle < data_at and waiting.done_cycle < data_at,
+                     f"round {index}: B and waiting read of {line:#x} {write.b_cycle - data_at} and "
+                     f"{waiting.done_cycle - data_at} cycles after the held line's data")
+        bench.expect(fetches == 0, f"round {index}: {fetches} memory reads of {line:#x}, which a whole-line "
+                                   f"write installs")
+
+    await bench.wait_quiet()
+    for line in lines:
+        check_owner(bench, line, READER, dirty=True)
+    report(bench, f"waiting line, whole-line write ({bench.variant.name}): per round the B, the held line's data "
+                  f"and the waiting read done, cycles after the AW, and the memory reads of the line: {rows}; "
+                  f"bound {SERVED_BOUND}")
+
+
+@cocotb.test()
+async def test_waiting_line_other_write(dut):
+    await run(dut, waiting_line_other_write, budget=8000)
+
+
+# A write-through holds the waiting miss until its memory B
+async def waiting_line_partial_write(bench, rounds=3):
+    port = bench.ports[0]
+    await waiting_line_config(bench)
+
+    # The memory B comes after the held line's data, so that only the write
+    # can keep the waiting miss from CAPPED's freed MSHR.
+    write_latency = HELD_LATENCY + 100
+    bench.memory[0].set_latency(read=(LINE_LATENCY, LINE_LATENCY), write=(write_latency, write_latency))
+    rows = []
+    for index in range(rounds):
+        held = bench.address(0, 300 + index, 5)
+        line = bench.address(0, 600 + index, 5)
+        data = bench.random_bytes(8)
+        first, holder, waiter = await park_miss(bench, held, line)
+        written = await port.write(line + 16, data, awid=3, partid=READER)
+        result = await waiter
+        await holder
+        bench.expect(written.resp == axi.OKAY, f"round {index}: partial write got {written.resp}")
+        bench.expect(result.resp == axi.OKAY and result.data[16:24] == data,
+                     f"round {index}: waiting read of {line:#x} got {result.resp}, written bytes "
+                     f"{'present' if result.data[16:24] == data else 'missing'}")
+
+        write = upstream_write(bench, line + 16, READER)
+        freed = line_reads(bench, held)[0]["last_r_cycle"]
+        through = [w for w in bench.memory_write_log if w["addr"] == line]
+        fetches = line_reads(bench, line)
+        answered = through[0].get("b_cycle") if through else None
+        fetched = fetches[0]["cycle"] if fetches else None
+        rows.append((write.b_cycle - write.aw_cycle, freed - write.aw_cycle,
+                     answered - write.aw_cycle if answered else None,
+                     [q["cycle"] - write.aw_cycle for q in fetches]))
+        bench.expect(write.b_cycle - write.aw_cycle <= SERVED_BOUND,
+                     f"round {index}: partial write of {line:#x} got its B {write.b_cycle - write.aw_cycle} "
+                     f"cycles after its AW, bound {SERVED_BOUND}")
+        bench.expect([w["user"] & 0x1F for w in through] == [READER],
+                     f"round {index}: memory writes of {line:#x} by PARTIDs {[w['user'] & 0x1F for w in through]}, "
+                     f"expected one write-through by {READER}")
+        bench.expect([q["user"] & 0x1F for q in fetches] == [CAPPED],
+                     f"round {index}: memory reads of {line:#x} by PARTIDs {[q['user'] & 0x1F for q in fetches]}, "
+                     f"expected one by {CAPPED}")
+        if answered is None or fetched is None:
+            continue
+        if answered <= freed:
+            raise TestFailure(f"round {index}: the write-through's memory B at {answered} came before the held "
+                              f"line freed the MSHR at {freed}")
+        bench.expect(answered < fetched <= answered + FREED_BOUND,
+                     f"round {index}: memory read of {line:#x} {fetched - answered} cycles after the "
+                     f"write-through's memory B, expected after it and within {FREED_BOUND}")
+
+    report(bench, f"waiting line, partial write ({bench.variant.name}): per round the B, the held line's last R "
+                  f"beat, the write-through's memory B and the memory reads of the line, cycles after the AW: "
+                  f"{rows}; bounds {SERVED_BOUND} for the B and {FREED_BOUND} from the memory B to the read")
+
+
+@cocotb.test()
+async def test_waiting_line_partial_write(dut):
+    await run(dut, waiting_line_partial_write, budget=8000)
+
+
+# Another PARTID's read needs none of the waiting PARTID's fill tokens
+async def waiting_line_regulated(bench):
+    port = bench.ports[0]
+    await waiting_line_config(bench, capped=dict(fill_bw=SLOW_FILLS))
+
+    # the one token goes to a first line, so the held line waits for the next
+    spent = bench.address(0, 299, 5)
+    result = await port.read(spent, 64, arid=1, partid=CAPPED)
+    bench.expect(result.resp == axi.OKAY, f"read of {spent:#x} got {result.resp}")
+    spent_at = line_reads(bench, spent)[0]["cycle"]
+    held = bench.address(0, 300, 5)
+    line = bench.address(0, 600, 5)
+    first, holder, waiter = await park_miss(bench, held, line, token=False)
+    if line_reads(bench, held):
+        raise TestFailure(f"the read of {held:#x} reached memory with no token of PARTID {CAPPED}")
+    other = await port.read(line, 64, arid=3, partid=READER)
+    result = await waiter
+    bench.expect(other.resp == axi.OKAY and result.resp == axi.OKAY,
+                 f"reads of {line:#x} got {other.resp} and {result.resp}")
+    await holder
+
+    reader = upstream_read(bench, first, line, READER)
+    waiting = upstream_read(bench, first, line, CAPPED)
+    fetches = [q["user"] & 0x1F for q in line_reads(bench, line)]
+    issued = line_reads(bench, held)[0]["cycle"]
+    report(bench, f"waiting line, regulated ({bench.variant.name}): PARTID {READER}'s read done "
+                  f"{reader.done_cycle - reader.ar_cycle} cycles after its AR (bound {SERVED_BOUND}), the waiting "
+                  f"read {waiting.done_cycle - reader.ar_cycle}, the held line at memory "
+                  f"{issued - reader.ar_cycle} and {issued - spent_at} after the token was spent; memory reads of "
+                  f"the line by PARTIDs {fetches}")
+    bench.expect(reader.done_cycle - reader.ar_cycle <= SERVED_BOUND,
+                 f"PARTID {READER}'s read of {line:#x} took {reader.done_cycle - reader.ar_cycle} cycles, bound "
+                 f"{SERVED_BOUND}")
+    bench.expect(waiting.done_cycle < issued, f"the waiting read of {line:#x} done {waiting.done_cycle - issued} "
+                                              f"cycles after the held line went to memory on PARTID {CAPPED}'s "
+                                              f"next token")
+    bench.expect(fetches == [READER], f"memory reads of {line:#x} by PARTIDs {fetches}, expected one by {READER}")
+    bench.expect(issued - spent_at >= FILL_TOKEN_CYCLES - 8,
+                 f"the held line reached memory {issued - spent_at} cycles after PARTID {CAPPED} spent its one "
+                 f"token, so it did not wait {FILL_TOKEN_CYCLES} cycles for the next")
+
+
+@cocotb.test()
+async def test_waiting_line_regulated(dut):
+    await run(dut, waiting_line_regulated, budget=20000)
+
+
+# A read that may not take an MSHR is refused and joins the waiting miss later
+async def waiting_line_refused_reader(bench, rounds=2):
+    port = bench.ports[0]
+    own_latency = 3 * HELD_LATENCY
+    await waiting_line_config(bench, refused=dict(mshr=mshr_field(0, 1)))
+    rows = []
+    for index in range(rounds):
+        own = bench.address(0, 900 + index, 5)
+        held = bench.address(0, 300 + index, 5)
+        line = bench.address(0, 600 + index, 5)
+        bench.memory[0].line_latency[own // 64] = own_latency
+        busy = cocotb.start_soon(port.read(own, 64, arid=4, partid=REFUSED))
+        await wait_memory_read(bench, own, REFUSED, 200, f"memory read of {own:#x}")
+        first, holder, waiter = await park_miss(bench, held, line)
+        refused = cocotb.start_soon(port.read(line, 64, arid=5, partid=REFUSED))
+        for name, task in (("waiting", waiter), ("refused", refused), ("held", holder), ("own", busy)):
+            result = await task
+            bench.expect(result.resp == axi.OKAY, f"round {index}: {name} read got {result.resp}")
+
+        reader = upstream_read(bench, first, line, REFUSED)
+        fetches = line_reads(bench, line)
+        own_data = line_reads(bench, own)[0]["first_r_cycle"]
+        filled = fetches[0]["last_r_cycle"] if fetches else None
+        rows.append((reader.done_cycle - reader.ar_cycle, own_data - reader.ar_cycle,
+                     [q["last_r_cycle"] - reader.ar_cycle for q in fetches]))
+        bench.expect([q["user"] & 0x1F for q in fetches] == [CAPPED],
+                     f"round {index}: memory reads of {line:#x} by PARTIDs {[q['user'] & 0x1F for q in fetches]}, "
+                     f"expected one by {CAPPED}")
+        bench.expect(reader.done_cycle < own_data,
+                     f"round {index}: PARTID {REFUSED}'s read of {line:#x} done {reader.done_cycle - own_data} "
+                     f"cycles after the data of its own outstanding miss, so it waited for its own MSHR")
+        if filled is not None:
+            bench.expect(reader.done_cycle <= filled + FREED_BOUND,
+                         f"round {index}: PARTID {REFUSED}'s read of {line:#x} done {reader.done_cycle - filled} "
+                         f"cycles after the line's last R beat at memory, bound {FREED_BOUND}")
+
+    report(bench, f"waiting line, refused reader ({bench.variant.name}): per round PARTID {REFUSED}'s read done, "
+                  f"its own miss's data and the line's last R beats at memory, cycles after its AR: {rows}; "
+                  f"bound {FREED_BOUND} after the line's last R beat")
+
+
+@cocotb.test()
+async def test_waiting_line_refused_reader(dut):
+    await run(dut, waiting_line_refused_reader, budget=10000)
