@@ -700,58 +700,70 @@ async def waiting_line_partial_write(bench, rounds=3):
     await waiting_line_config(bench)
 
     # The memory B comes after the held line's data, so that only the write
-    # can keep the waiting miss from CAPPED's freed MSHR.
+    # holds the waiting miss's memory read once CAPPED's MSHR is free.
     write_latency = HELD_LATENCY + 100
     bench.memory[0].set_latency(read=(LINE_LATENCY, LINE_LATENCY), write=(write_latency, write_latency))
     rows = []
     for index in range(rounds):
         held = bench.address(0, 300 + index, 5)
         line = bench.address(0, 600 + index, 5)
-        data = bench.random_bytes(8)
+
+        # The last round writes the line again once the first write-through has
+        # left, so the read must follow the second B.
+        offsets = (16, 40) if index == rounds - 1 else (16,)
+        data = {offset: bench.random_bytes(8) for offset in offsets}
         first, holder, waiter = await park_miss(bench, held, line)
-        written = await port.write(line + 16, data, awid=3, partid=READER)
+        for count, offset in enumerate(offsets):
+            if count:
+                await bench.until(lambda: len([w for w in bench.memory_write_log if w["addr"] == line]) == count,
+                                  limit=100, what=f"write-through {count} of {line:#x}")
+            written = await port.write(line + offset, data[offset], awid=3, partid=READER)
+            bench.expect(written.resp == axi.OKAY, f"round {index}: partial write got {written.resp}")
         result = await waiter
         await holder
-        bench.expect(written.resp == axi.OKAY, f"round {index}: partial write got {written.resp}")
-        bench.expect(result.resp == axi.OKAY and result.data[16:24] == data,
-                     f"round {index}: waiting read of {line:#x} got {result.resp}, written bytes "
-                     f"{'present' if result.data[16:24] == data else 'missing'}")
+        for offset, value in data.items():
+            bench.expect(result.resp == axi.OKAY and result.data[offset:offset + 8] == value,
+                         f"round {index}: waiting read of {line:#x} got {result.resp}, bytes written at "
+                         f"{offset} {'present' if result.data[offset:offset + 8] == value else 'missing'}")
 
-        write = upstream_write(bench, line + 16, READER)
+        writes = [upstream_write(bench, line + offset, READER) for offset in offsets]
+        start = writes[0].aw_cycle
         freed = line_reads(bench, held)[0]["last_r_cycle"]
         through = [w for w in bench.memory_write_log if w["addr"] == line]
         fetches = line_reads(bench, line)
-        answered = through[0].get("b_cycle") if through else None
+        answered = [w.get("b_cycle") for w in through]
         fetched = fetches[0]["cycle"] if fetches else None
-        rows.append((write.b_cycle - write.aw_cycle, freed - write.aw_cycle,
-                     answered - write.aw_cycle if answered else None,
-                     [q["cycle"] - write.aw_cycle for q in fetches]))
-        bench.expect(write.b_cycle - write.aw_cycle <= SERVED_BOUND,
-                     f"round {index}: partial write of {line:#x} got its B {write.b_cycle - write.aw_cycle} "
-                     f"cycles after its AW, bound {SERVED_BOUND}")
-        bench.expect([w["user"] & 0x1F for w in through] == [READER],
+        rows.append(([w.b_cycle - w.aw_cycle for w in writes], freed - start,
+                     [cycle - start if cycle else None for cycle in answered],
+                     [q["cycle"] - start for q in fetches]))
+        for write in writes:
+            bench.expect(write.b_cycle - write.aw_cycle <= SERVED_BOUND,
+                         f"round {index}: partial write of {write.addr:#x} got its B "
+                         f"{write.b_cycle - write.aw_cycle} cycles after its AW, bound {SERVED_BOUND}")
+        bench.expect([w["user"] & 0x1F for w in through] == [READER] * len(offsets),
                      f"round {index}: memory writes of {line:#x} by PARTIDs {[w['user'] & 0x1F for w in through]}, "
-                     f"expected one write-through by {READER}")
+                     f"expected {len(offsets)} write-throughs by {READER}")
         bench.expect([q["user"] & 0x1F for q in fetches] == [CAPPED],
                      f"round {index}: memory reads of {line:#x} by PARTIDs {[q['user'] & 0x1F for q in fetches]}, "
                      f"expected one by {CAPPED}")
-        if answered is None or fetched is None:
+        if not answered or None in answered or fetched is None:
             continue
-        if answered <= freed:
-            raise TestFailure(f"round {index}: the write-through's memory B at {answered} came before the held "
+        last = max(answered)
+        if answered[0] <= freed:
+            raise TestFailure(f"round {index}: the write-through's memory B at {answered[0]} came before the held "
                               f"line freed the MSHR at {freed}")
-        bench.expect(answered < fetched <= answered + FREED_BOUND,
-                     f"round {index}: memory read of {line:#x} {fetched - answered} cycles after the "
+        bench.expect(last < fetched <= last + FREED_BOUND,
+                     f"round {index}: memory read of {line:#x} {fetched - last} cycles after the last "
                      f"write-through's memory B, expected after it and within {FREED_BOUND}")
 
-    report(bench, f"waiting line, partial write ({bench.variant.name}): per round the B, the held line's last R "
-                  f"beat, the write-through's memory B and the memory reads of the line, cycles after the AW: "
-                  f"{rows}; bounds {SERVED_BOUND} for the B and {FREED_BOUND} from the memory B to the read")
+    report(bench, f"waiting line, partial write ({bench.variant.name}): per round the Bs, the held line's last R "
+                  f"beat, the write-throughs' memory Bs and the memory reads of the line, cycles after the first "
+                  f"AW: {rows}; bounds {SERVED_BOUND} for a B and {FREED_BOUND} from the last memory B to the read")
 
 
 @cocotb.test()
 async def test_waiting_line_partial_write(dut):
-    await run(dut, waiting_line_partial_write, budget=8000)
+    await run(dut, waiting_line_partial_write, budget=10000)
 
 
 # Another PARTID's read needs none of the waiting PARTID's fill tokens
