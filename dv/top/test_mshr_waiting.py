@@ -742,7 +742,7 @@ async def waiting_line_partial_write(bench, rounds=3):
                          f"{write.b_cycle - write.aw_cycle} cycles after its AW, bound {SERVED_BOUND}")
         bench.expect([w["user"] & 0x1F for w in through] == [READER] * len(offsets),
                      f"round {index}: memory writes of {line:#x} by PARTIDs {[w['user'] & 0x1F for w in through]}, "
-                     f"expected {len(offsets)} write-throughs by {READER}")
+                     f"expected {len(offsets)} by {READER}, one for each partial write")
         bench.expect([q["user"] & 0x1F for q in fetches] == [CAPPED],
                      f"round {index}: memory reads of {line:#x} by PARTIDs {[q['user'] & 0x1F for q in fetches]}, "
                      f"expected one by {CAPPED}")
