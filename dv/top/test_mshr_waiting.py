@@ -857,3 +857,60 @@ async def waiting_line_refused_reader(bench, rounds=2):
 @cocotb.test()
 async def test_waiting_line_refused_reader(dut):
     await run(dut, waiting_line_refused_reader, budget=10000)
+
+
+# A reader with a waiting miss of its own takes the next free of its PARTID
+# for a refused read of the line, rather than waiting for the line's miss
+async def waiting_line_reader_waits(bench):
+    port = bench.ports[0]
+    own_latency = HELD_LATENCY
+    await waiting_line_config(bench, capped=dict(fill_bw=SLOW_FILLS), refused=dict(mshr=mshr_field(0, 1)))
+
+    # CAPPED spends its one token, so its held line waits for the next
+    spent = bench.address(0, 299, 5)
+    result = await port.read(spent, 64, arid=1, partid=CAPPED)
+    bench.expect(result.resp == axi.OKAY, f"read of {spent:#x} got {result.resp}")
+
+    # REFUSED holds its one MSHR and has a miss of another line waiting
+    own = bench.address(0, 900, 5)
+    queued = bench.address(0, 901, 5)
+    bench.memory[0].line_latency[own // 64] = own_latency
+    busy = cocotb.start_soon(port.read(own, 64, arid=4, partid=REFUSED))
+    await wait_memory_read(bench, own, REFUSED, 200, f"memory read of {own:#x}")
+    held = bench.address(0, 300, 5)
+    line = bench.address(0, 600, 5)
+    first, holder, waiter = await park_miss(bench, held, line, token=False)
+    behind = cocotb.start_soon(port.read(queued, 64, arid=6, partid=REFUSED))
+    await accepted(bench, first, queued)
+    await bench.cycles(20)
+    if line_reads(bench, queued):
+        raise TestFailure(f"the read of {queued:#x} reached memory while PARTID {REFUSED} held its one MSHR")
+
+    refused = await port.read(line, 64, arid=5, partid=REFUSED)
+    bench.expect(refused.resp == axi.OKAY, f"PARTID {REFUSED}'s read of {line:#x} got {refused.resp}")
+    for name, task in (("waiting", waiter), ("queued", behind), ("own", busy)):
+        result = await task
+        bench.expect(result.resp == axi.OKAY, f"{name} read got {result.resp}")
+
+    reader = upstream_read(bench, first, line, REFUSED)
+    waiting = upstream_read(bench, first, line, CAPPED)
+    freed = line_reads(bench, own)[0]["last_r_cycle"]
+    fetches = [q["user"] & 0x1F for q in line_reads(bench, line)]
+    issued = line_reads(bench, held)
+    report(bench, f"waiting line, reader with a waiting miss ({bench.variant.name}): PARTID {REFUSED}'s read of the "
+                  f"line done {reader.done_cycle - freed} cycles after its own MSHR freed (bound {SERVED_BOUND}), "
+                  f"the waiting read {waiting.done_cycle - freed}; memory reads of the line by PARTIDs {fetches}; "
+                  f"the held line at memory {issued[0]['cycle'] - freed if issued else None}")
+    bench.expect(reader.done_cycle <= freed + SERVED_BOUND,
+                 f"PARTID {REFUSED}'s read of {line:#x} done {reader.done_cycle - freed} cycles after its own MSHR "
+                 f"freed, bound {SERVED_BOUND}, so it waited for PARTID {CAPPED}'s miss of the line")
+    bench.expect(fetches == [REFUSED], f"memory reads of {line:#x} by PARTIDs {fetches}, expected one by {REFUSED}")
+    bench.expect(not issued or waiting.done_cycle < issued[0]["cycle"],
+                 f"the waiting read of {line:#x} done after the held line went to memory on PARTID {CAPPED}'s "
+                 f"next token")
+    await holder
+
+
+@cocotb.test()
+async def test_waiting_line_reader_waits(dut):
+    await run(dut, waiting_line_reader_waits, budget=20000)
