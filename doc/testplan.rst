@@ -753,6 +753,48 @@ hand-over in the cycle of the free, and the AR two cycles later.
        lifetime of the first free, so a refusal answered by a hit may not
        hold up another PARTID
 
+``test_waiting_lines`` mixes every kind of request on a few lines whose read
+misses keep waiting for MSHRs, so that reads and writes of other PARTIDs meet
+those waiting misses at random. Its bound on a request counts steps of one
+MSHR lifetime at the slowest memory of the test plus the way of a
+write-through to its memory B, because a read may wait for both.
+
+.. list-table:: ``test_waiting_lines``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_waiting_lines_random``
+     - Slice 0. PARTID 6 keeps 64 reads open at a cap of 56, 58 or 60 in
+       other sets, with memory answering in 450 to 650 cycles, so the shared
+       pool runs short and its misses take places in the queue. PARTIDs 1 to
+       5 have caps of 1 or 2 and drawn stash quotas. Two of them have a
+       reservation, and one other has a ``FILL_BW`` of ``RATE`` 0x100, 0x200
+       or 0x400 with ``BURST`` 2. Three IDs of each send 40 requests one at a
+       time to 32 lines (24 in one set and 8 in the next) whose reads take
+       150 to 400 cycles: whole-line and partial reads, whole-line and
+       partial writes, whole-line and partial stash writes, and reads of
+       fresh lines of those sets. Half of the seeds run a FLUSH_PARTID of one
+       of PARTIDs 1 to 5 in mid-traffic, with the checks of a clean and
+       invalidate at ``MAINT_DONE``. A request must end within
+       ceil(n / cap) + 1 + s steps plus 6 token intervals of the regulated
+       PARTID, where n is the requests of its PARTID open when it starts and
+       s is 2 more than the largest ceil(3 / cap) + 1 of the five. No two
+       memory reads of one line may overlap. A line read must go out after
+       the memory B of every partial write-through of the line, traced by its
+       bytes, whose write had its B before that line read. The caps must hold
+       at every memory AR, and the regulated reads must keep the ``FILL_BW``
+       upper bound in every window. After a flush, ``MAINT_DONE`` must follow
+       the last R beat of each line read of the flushed PARTID issued before
+       the GO, and of each that its reads accepted before the GO went on to
+       issue. At least one line read must have followed a write-through while
+       a read of the line waited, and one must have served reads of two
+       PARTIDs. The pool is read back at the end. Prints how often reads
+       waited across a whole-line write and how often a read saw two line
+       reads of its line, which is not checked because the retry of a refused
+       read has no specified time
+
 .. list-table:: ``test_regulation``
    :header-rows: 1
    :widths: 32 68

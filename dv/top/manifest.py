@@ -31,6 +31,7 @@ BUILDS = [
             "test_fill_giveway",
             "test_mshr_progress",
             "test_mshr_waiting",
+            "test_waiting_lines",
         ],
         # Rough CPU seconds of a test in srv, so the longest start first
         "seconds": {
@@ -62,6 +63,7 @@ BUILDS = [
             "test_hit_and_fill_same_line": 15,
             "test_fill_grant_cycle_hits": 17,
             "test_flush_beside_waiting_miss": 130,
+            "test_waiting_lines_random": 60,
         },
     },
 ]
