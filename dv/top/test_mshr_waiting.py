@@ -871,10 +871,13 @@ async def waiting_line_reader_waits(bench):
     result = await port.read(spent, 64, arid=1, partid=CAPPED)
     bench.expect(result.resp == axi.OKAY, f"read of {spent:#x} got {result.resp}")
 
-    # REFUSED holds its one MSHR and has a miss of another line waiting
+    # REFUSED holds its one MSHR and has a miss of another line waiting. The
+    # queued line answers late, so a free handed to it would keep the MSHR
+    # from the read of the line for that long.
     own = bench.address(0, 900, 5)
     queued = bench.address(0, 901, 5)
     bench.memory[0].line_latency[own // 64] = own_latency
+    bench.memory[0].line_latency[queued // 64] = 3 * HELD_LATENCY
     busy = cocotb.start_soon(port.read(own, 64, arid=4, partid=REFUSED))
     await wait_memory_read(bench, own, REFUSED, 200, f"memory read of {own:#x}")
     held = bench.address(0, 300, 5)
