@@ -1208,8 +1208,10 @@ RTL from the documents alone, and its findings are H1 to H12 and E1 to E6.
      - A waiting miss holds its line against other PARTIDs, whose requests
        of that line are refused with NACK_LINE until it has its MSHR.
      - cost
-     - Accepted and listed (known issues).
-     - ``test_waiting_line`` (data and one memory read of the line)
+     - First accepted. Mended since: the line stays open to other requests
+       and the waiting miss joins their outcome (Open lines of waiting
+       misses, below).
+     - ``test_waiting_line`` and the tests of W1 to W10
    * - H8
      - A take holds ``mshr_alloc_ok`` and ``mshr_fq_ok`` low for every
        PARTID for a cycle, so a reserved PARTID's miss may wait or be
@@ -1352,3 +1354,113 @@ The review also checked the budget. A handed-over round trip is 199 cycles
 back to a take lasts at least 203 cycles, so no more than a quarter may fall
 back, and the proposal did not budget the fallbacks caused by a fill queue
 above half full or by a take that blocks the next hand-over.
+
+Open lines of waiting misses
+----------------------------
+
+A waiting miss first closed its line, so another tenant's read or write of
+that line waited for the waiting PARTID's MSHR cap and fill tokens (H7). The
+line now stays open: a request of it is decided as if no miss were waiting,
+and the waiting miss joins the outcome (interface specification, MSHR
+reservations; architecture document, Lines of waiting misses). The change
+was reviewed before its RTL from the documents alone, and its findings are
+W1 to W10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - A waiting miss marked by a write-through waits for the write's B
+       before it may take an MSHR. A tenant that writes part of the line
+       every 200 cycles moves the mark to each new write, and the miss (and
+       a flush that tracks it) never finishes.
+     - hang
+     - A marked miss takes or is handed an MSHR as any waiting miss, but is
+       never staged. Its MSHR keeps the record and sends the memory read
+       after that record's B. Later writes of the line merge into the MSHR
+       and make no record.
+     - ``test_waiting_line_partial_write`` (a second write-through),
+       ``test_waiting_line``, unit ``test_write_through_holds``, checker of
+       ``bll_mshr`` (a mark or an MSHR's record outlasts no record)
+   * - W2
+     - A stage bit registered in the cycle of a join or a mark could stage
+       the entry one cycle later, giving a second MSHR for the line or a
+       read beside an outstanding write.
+     - rule broken at the ports
+     - Every registered candidate bit is checked again against the entry's
+       valid bit, lock and mark of its own cycle.
+     - ``make formal`` (``mshr_table``: one waiting miss, MSHR or
+       fill-queue entry per line in every cycle, no MSHR or stage for a
+       locked or marked entry)
+   * - W3
+     - A miss that joined another PARTID's MSHR before the walk ended is not
+       in the snapshot, and a join in the snapshot cycle was undefined.
+     - rule broken at the ports
+     - A miss that joined before the walk end counts as part of the entry it
+       joined, in that entry's scope. A miss in the snapshot, one joining in
+       the snapshot cycle included, keeps its bit on the new MSHR or line
+       buffer until it is served.
+     - ``test_flush_beside_waiting_miss``, ``test_waiting_lines_random``
+       (flushes in mid-traffic), unit ``test_snapshot_keeps_joined``
+   * - W4
+     - The record that marks a waiting miss is not linked to a miss, so it
+       waits for the writer's write tokens, and the waiting miss with it.
+     - unfair
+     - A write-through that marks a waiting miss goes to memory without a
+       token, like a write that a later miss waits for.
+     - unit ``test_write_through_holds`` (the record is urgent)
+   * - W5
+     - A waiting miss that joins a regulated tenant's read waits for that
+       tenant's fill tokens.
+     - unfair
+     - Not changed, listed (known issues). A read that joins another
+       tenant's fetch waits for that fetch in the same way.
+     - none
+   * - W6
+     - A reader that has its own waiting misses may not allocate, is refused
+       for as long as the line's miss waits, and so waits on the other
+       tenant after all.
+     - unfair
+     - Such a refusal counts as one for a write record. It holds the
+       reader's own hand-overs, so its next free counts and the retried read
+       allocates and takes the waiting miss along.
+     - ``test_waiting_line_reader_waits``, which failed on a copy with this
+       hold removed (958 cycles against a bound of 120)
+   * - W7
+     - Refused retries lock the oldest waiting miss for three cycles each,
+       and a free in a locked cycle went to a younger miss of the PARTID, as
+       often as the timing allowed.
+     - unfair
+     - A locked entry still counts as its PARTID's oldest. A free in a
+       locked cycle is neither handed over nor staged to a younger miss and
+       counts, and the oldest takes it after the lock.
+     - unit ``test_lock_t2_to_t4``, which also found that a free at T4 went
+       to a younger miss when the T4 request took the locked one along
+       (mended), ``make formal`` (``mshr_table``)
+   * - W8
+     - A marked miss, excluded from hand-overs, stays older than another
+       PARTID's waiting misses and blocks their hand-overs for as long as
+       the mark lasts.
+     - target missed during the mark
+     - Ended by W1, since a marked miss takes MSHRs like any other.
+     - ``test_waiting_lines_random``
+   * - W9
+     - The specification passed a free to "the next waiting miss", which
+       could be the third oldest, while the design keeps bits for the two
+       oldest only.
+     - text
+     - Ended by W7, since a free is never passed over a locked miss.
+     - none
+   * - W10
+     - The outcome table left out the refused read, the rule that such a
+       refusal follows was misnamed, the regulation text still said "a
+       later miss", and the ingress copy of ``mshr_wait_ok`` was not named.
+     - text
+     - Corrected.
+     - none

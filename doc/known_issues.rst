@@ -575,14 +575,13 @@ Verification and implementation not done
        figures in the README are from the tree before.
      - Machine time. The three runs take about an hour with 11 GB, and the
        slice syntheses and layouts of the change ran first.
-   * - A read miss that waits for an MSHR holds its line against every
-       other PARTID. A read or write of that line by another tenant is
-       refused with NACK_LINE until the waiting miss has its MSHR, and it is
-       retried on each line event in the meantime (design review, H7).
-     - Accepted as a cost of the waiting misses. The line is one the
-       waiting PARTID already fetches. ``test_waiting_line`` checks the data
-       and the single memory read of such a line, not the other tenant's
-       wait.
+   * - A waiting miss that joins another PARTID's read of its line waits for
+       that PARTID's fill token, because the joined MSHR is charged to the
+       reader (design review, W5). A heavily regulated reader thus delays
+       the joined miss, as it delays any read that joins its fetch.
+     - Accepted. Sharing one fetch between tenants couples them in the same
+       way whichever request comes first, and the reader pays for the line.
+       No test measures the delay.
    * - In a cycle in which a waiting miss takes an MSHR, ``mshr_alloc_ok``
        and ``mshr_fq_ok`` are low for every PARTID, so a reserved PARTID's
        miss or a whole-line write miss of that cycle waits or is refused
@@ -601,9 +600,11 @@ Verification and implementation not done
      - Found by the design review of the write IDs and not changed with
        them. No test covers it.
    * - The MSHR table property (one MSHR, fill-queue entry or waiting miss
-       per line, one retirement per fill, line buffers held once) is
-       checked by ``make formal`` as a bounded check to 10 cycles with 2
-       MSHRs, 2 fill-queue entries and 2 waiting misses, not proved. With
+       per line in every cycle, no MSHR for a locked or marked waiting miss
+       where the rules forbid it, one retirement per fill, line buffers held
+       once) is checked by ``make formal`` as a bounded check to 10 cycles
+       with 2 MSHRs, 2 fill-queue entries and 2 waiting misses, not
+       proved. With
        the wait queue the unbounded proof did not finish in 12 minutes, and
        at 4 fill-queue entries, where a staged hand-over can happen, it
        timed out at 40 minutes. A stage needs three free fill-queue
@@ -615,6 +616,24 @@ Verification and implementation not done
        proof (``mshr_alloc``) proves the wait queue's cap, reservation and
        pool compares at 2 MSHRs, and the progress bound at 4 MSHRs without
        them.
+   * - ``test_waiting_lines_random`` leaves some outcomes unchecked. A
+       whole-line stash write that falls back to a write-through is not
+       traced by its write-through-first check, because its memory write
+       looks like a bypassed fill with a merged whole-line write. A waiting
+       miss that fails to join and fetches its line again later is only
+       reported, and its completion bound is loose (the slowest request
+       used at most 15% of it). Its checks were not run against a planted
+       fault.
+     - The stash fallback and the join are checked at the MSHR unit
+       (``test_wait_line``) and by the checkers of ``bll_mshr``. The
+       specification leaves the retry time of a refused read open.
+   * - The unit test of the walk-end bit of a joined waiting miss
+       (``test_snapshot_keeps_joined``) expects ``mt_drained`` low only
+       until FILL_DONE and the data unit's fill of the entry that holds the
+       miss, not until its last row is served, because no port of the unit
+       shows that row being read from the line buffer.
+     - ``mt_drained`` rose in the cycle the last row's handshake began in
+       one run, which the specification allows if rows are read ahead.
    * - A COMMIT that lowers a cap between a staged hand-over and its last R
        beat does not withdraw the stage, so that one hand-over follows the
        cap of the cycle of the stage.

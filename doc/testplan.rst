@@ -752,6 +752,42 @@ hand-over in the cycle of the free, and the AR two cycles later.
        8 waiting misses of PARTID 1 must each reach memory within one MSHR
        lifetime of the first free, so a refusal answered by a hit may not
        hold up another PARTID
+   * - ``test_waiting_line_other_read``
+     - PARTID 1 (cap 1) holds its MSHR on a line that answers after 300
+       cycles, and its read of a second line waits. 30 cycles later PARTID 7
+       (reservation 4) reads that line. In each of 8 rounds PARTID 7's read
+       must complete within 120 cycles of its AR and both reads before the
+       held line's data, memory must see one read of the line, by PARTID 7,
+       and the line must end owned by PARTID 7
+   * - ``test_waiting_line_other_write``
+     - The same with a whole-line write of PARTID 7 in 4 rounds. Its B must
+       come within 120 cycles, memory must see no read of the line, the
+       waiting read must return the written bytes before the held line's
+       data, and the line must end owned by PARTID 7 and dirty
+   * - ``test_waiting_line_partial_write``
+     - The same with a partial write of PARTID 7 and memory B 400 cycles
+       after the last W beat, in 3 rounds, the last with a second partial
+       write once the first has gone to memory. Each B must come within 120
+       cycles, each write must reach memory once, and the one read of the
+       line, by PARTID 1, must follow the last write-through's memory B
+       within 64 cycles and return every written byte
+   * - ``test_waiting_line_regulated``
+     - PARTID 1 has ``FILL_BW`` ``RATE`` 16 and ``BURST`` 1 and spends its
+       token first, so its held line waits about 4,096 cycles for the next.
+       PARTID 7's read of the waiting line must complete within 120 cycles,
+       memory must see one read of the line, by PARTID 7, and the waiting
+       read must complete before the held line goes to memory
+   * - ``test_waiting_line_refused_reader``
+     - PARTID 2 (cap 1) has a 900-cycle miss outstanding and reads the
+       waiting line. It is refused, and must complete before its own miss's
+       data and within 64 cycles of the line's last R beat at memory, with
+       one memory read of the line, by PARTID 1
+   * - ``test_waiting_line_reader_waits``
+     - As in ``test_waiting_line_regulated``, and PARTID 2 (cap 1) holds its
+       MSHR for 300 cycles with a 900-cycle miss of its own waiting behind
+       it when it reads the waiting line. Its read must complete within 120
+       cycles of its own MSHR's free, because the refusal holds its own
+       hand-overs, and memory must see one read of the line, by PARTID 2
 
 ``test_waiting_lines`` mixes every kind of request on a few lines whose read
 misses keep waiting for MSHRs, so that reads and writes of other PARTIDs meet
@@ -1471,6 +1507,50 @@ the slot is in flight, as the ingress may.
        order, and the fill queue has room again once all eight have failed.
        The model's list must reach nine entries, and the ten writes must be
        accepted in sequence order.
+
+Unit tests of the lines of waiting misses
+-----------------------------------------
+
+``dv/unit/mshr/test_wait_line.py`` plays the tagpipe against ``bll_mshr`` as
+the other MSHR unit tests do, and its model takes the decisions of the unit
+interfaces (MSHR CAM, MSHR levels, MSHR operations) for a line with a waiting
+miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and specific checks
+   * - ``test_adopt_by_read``
+     - An ALLOC_READ of PARTID 2 on the line of PARTID 1's waiting miss. One
+       memory read, both handles served with the line, the MSHR counted for
+       PARTID 2 only
+   * - ``test_adopt_by_line``
+     - An ALLOC_LINE on the waiting line. No memory read, and the waiting
+       handle is served the written line
+   * - ``test_write_through_holds``
+     - Two WRITE_THRUs of the waiting line. The record is urgent, the marked
+       miss still gets the freed MSHR and is never staged, and its memory
+       read follows the second B
+   * - ``test_lock_t2_to_t4``
+     - A free of the waiting PARTID at T2, T3 or T4 of a request of the
+       line, with and without a younger waiting miss, for a reader that
+       allocates and one that is refused. No younger miss is handed or
+       staged the free, and the locked miss takes it after T4 when it is not
+       taken along
+   * - ``test_staged_line_closed``
+     - A read of a staged miss's line is answered NACK_LINE until the last
+       beat and then joins the MSHR
+   * - ``test_wait_ok_t4``
+     - ``mshr_wait_ok_t4`` is low while the T4 line waits and equals
+       ``mshr_wait_ok`` otherwise
+   * - ``test_snapshot_keeps_joined``
+     - A waiting miss in the walk-end snapshot joins an ALLOC_READ and an
+       ALLOC_LINE. ``mt_drained`` stays low until FILL_DONE and the data
+       unit's fill of the entry that holds it
+   * - ``test_random_waiting_lines``
+     - Random requests over 16 lines with waiting misses, against the model
 
 Unit tests of staged hand-overs
 -------------------------------
