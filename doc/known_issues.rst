@@ -105,17 +105,6 @@ Targets missed
        (``TESTS=test_hit_latency``). Srv measures 12.
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
-   * - The edge slice misses 384 MHz by 6 ps. ``make synth VARIANT=edge
-       SYNTH_TOPS=bll_slice`` gives -6 ps (TNS -6 ps over 149,545
-       endpoints), from a data bank's slot flop into the ingress read side.
-       The record compares now meet the clock in edge.
-     - The path runs through the ingress read side only, which this
-       release's last changes did not touch beyond the MSHR credit, and it
-       was at +71 ps in the run before. It was not worked on. The write
-       records are compared with the operation line, the victim line and
-       the fill queue's own line apart, and each match is reduced to its
-       own valid and index before EVICT and the conversion kind pick
-       (architecture document, Write records and the writeback buffer).
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
        took 72 minutes after set-up on an earlier tree of this release
        (README, CI time), inside the 100 minutes that a two-core CI machine

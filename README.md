@@ -268,14 +268,13 @@ Both slices were synthesized on the current tree, with `make synth
 VARIANT=srv SYNTH_TOPS=bll_slice` and `make synth VARIANT=edge
 SYNTH_TOPS=bll_slice`. `bll_regs` and `bll_pctl` come from `make synth
 VARIANT=srv` and `VARIANT=edge` of an earlier tree of this release, whose
-later changes do not touch them. The srv slice meets 384 MHz with 28 ps to
-spare. The edge slice misses it by 6 ps from a data bank into the ingress
-read side, which the known issues list.
+later changes do not touch them. Both slices meet 384 MHz, the srv slice
+with 37 ps to spare and the edge slice with 22 ps.
 
 | Block | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|---|
-| srv `bll_slice` | 1,029,071 | 144,091 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,074,274 | 28 (TNS 0 over 173,948 endpoints) | an R channel flop of `bll_ingress_rchan` into the R channel |
-| edge `bll_slice` | 881,665 | 131,561 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 596,439 | -6 (TNS -6 over 149,545 endpoints) | a data bank's slot flop into the ingress read side |
+| srv `bll_slice` | 1,037,229 | 144,755 | 256 x fakeram7_2048x39, 8 x fakeram7_256x32, 144 x fakeram7_256x34, 39 x fakeregfile_128x64, 36 x fakeregfile_32x46, 29 x fakeregfile_64x64 | 1,075,172 | 37 (TNS 0 over 174,611 endpoints) | a data bank's slot flop into the ingress read side |
+| edge `bll_slice` | 891,851 | 132,225 | 128 x fakeram7_2048x39, 4 x fakeram7_256x32, 72 x fakeram7_256x34, 42 x fakeregfile_128x64, 24 x fakeregfile_32x46, 20 x fakeregfile_64x64 | 597,548 | 22 (TNS 0 over 150,227 endpoints) | an ingress read side flop into the ingress PARTID level |
 | srv `bll_regs` | 86,997 | 16,813 | none | 13,204 | 40 | `slice_partid_err` into the PARTID error count |
 | edge `bll_regs` | 48,188 | 9,149 | none | 7,245 | 9 | an APB address bit into the epoch pulse |
 | `bll_pctl` | 76,139 | 8,637 | 5 x fakeregfile_32x46 | 10,013 | 357 | a `bll_pctl_plan` sequencer flop into `bll_pctl_mul` |
@@ -284,14 +283,14 @@ The units of the two slices, from the same runs:
 
 | Unit | srv cells | srv flops | srv worst slack (ps) | edge worst slack (ps) | Worst path (srv) |
 |---|---|---|---|---|---|
-| `u_mshr` | 272,065 | 30,192 | 85 | 121 | a `bll_tagpipe` flop through the fill queue's own line into the record compare |
-| `u_data` | 207,599 | 36,006 | 344 | 360 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
-| `u_ingress` | 200,072 | 24,628 | 28 | -6 | an R channel flop of `bll_ingress_rchan` into the R channel |
-| `u_tagpipe` | 119,133 | 20,480 | 411 | 357 | a T3 compare flop into a `bll_tagpipe` flop |
+| `u_mshr` | 280,559 | 30,856 | 99 | 121 | a `bll_tagpipe` flop into the write records |
+| `u_data` | 207,602 | 36,006 | 344 | 360 | an update queue head through the queue choice, the sequencer and the ECC encoder into the issue stage |
+| `u_ingress` | 199,804 | 24,628 | 37 | 22 | a data bank's slot flop into the ingress read side |
+| `u_tagpipe` | 118,993 | 20,480 | 411 | 357 | a T3 compare flop into a `bll_tagpipe` flop |
 | `u_umon` | 69,274 | 10,167 | 546 | 691 | a configuration read address into the monitors |
-| `u_occring` | 60,542 | 6,567 | 436 | 424 | `ring_in_base` into the ring stop |
+| `u_occring` | 60,611 | 6,567 | 454 | 386 | `ring_in_base` into the ring stop |
 | `u_cfgstop` | 50,660 | 10,729 | 607 | 579 | `err_ready` into the configuration stop |
-| `u_egress` | 39,594 | 4,280 | 102 | 49 | a `bll_mshr_table` flop into the egress |
+| `u_egress` | 39,594 | 4,280 | 132 | 309 | a `bll_mshr_table` flop into the egress |
 | `u_stash` | 8,197 | 672 | 209 | 324 | a T3 compare flop into the stash counts |
 | `u_maint` | 1,488 | 244 | 596 | 781 | `scrub_interval` into the scrubber |
 
@@ -310,6 +309,7 @@ the same targets:
 | Read links matched on the operation line alone, and EVICT's victim line compared beside it | 37, in the R channel | -21, through the conversion line into a write record |
 | The same, with the conversion picking between the fill queue's line match and the victim line match by its kind (reverted) | -128, from the T4 line buffer index through the fill flags and the conversion kind into a write record | -102, the same |
 | Read misses waiting for an MSHR with the staged hand-over, write IDs in the egress, 96 records in srv compared with the operation, victim and fill queue lines apart, each match reduced before the pick | 28, in the R channel | -6, from a data bank into the ingress read side |
+| A waiting miss leaves its line open: the T2 compare carried to T4 in the wait queue, marks and MSHR records for write-throughs | 37, from a data bank into the ingress read side | 22, from the ingress read side into its PARTID level |
 
 The step that put the ingress entry level back on the MSHR levels changed
 only the ingress issue side, so the smaller figures of the other units in
@@ -321,7 +321,10 @@ srv R channel path that now leads (+88 ps before, +37 ps) and the edge egress
 path (+242 ps before, 0 ps) run through neither, so their change is synthesis
 variation. The reverted step gained in `bll_mshr` alone (below), but in both
 slices the T4 line buffer index then took about 300 ps to drive its load, and
-the fill flags behind it reached the records late.
+the fill flags behind it reached the records late. The last step changed only `bll_mshr`
+and one connection in the slice. The ingress paths that now lead (in edge
+the data bank path that missed by 6 ps before has 47 ps) run through
+neither, so their change is synthesis variation.
 
 Units timed alone show the same changes with their ports at the unit
 budget. `make synth VARIANT=srv SYNTH_TOPS=bll_ingress` goes from -1,074 ps
@@ -438,6 +441,10 @@ hand-over and the write IDs) and `bll_stash` on 5f10bde. The RTL of
 each block and `syn/bll.sdc` are the same on its tree and on this one, and
 the commits in between change only the settings of other blocks, the hold margin or the
 utilization of blocks that were run a second time, and the scripts. The
+open lines of waiting misses changed the wait queue, table, line buffers and
+write records of `bll_mshr` and one connection in `bll_slice`. None of these
+is laid out, so no layout was run again for that change. Its timing is that
+of the slice syntheses (Synthesis and timing). The
 script ends on a miss for `bll_maint`, `bll_pctl_curve` and
 `bll_tagpipe_compare`. Cells leave out fill, tap and decap cells, and
 slacks are the worst over all paths at each corner after routing and
