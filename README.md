@@ -209,7 +209,7 @@ VARIANT=... TESTS=...`).
 | Controller QoS no worse than -5% | on at least 95% of mixes | 40 of 40 mixes | no controller | `test_mix_quality` |
 | Controller decision time | at most 20,000 cycles | worst 12,539, median 8,586 | no controller | `test_mix_decisions` |
 | Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
-| Formal checks on `bll_mshr` (one MSHR, fill-queue entry or waiting miss per line, one retirement per fill, reservation progress, the wait queue's budget compares) | every task PASS, unbounded | 5 of 5 tasks PASS: budget proved (`abc pdr`) at 4 MSHRs and, with the wait queue's compares, at 2; table checked to 10 cycles only (`smtbmc`, 2 MSHRs, 2 fill-queue entries, 2 waiting misses), not proved (known issues) | | `make formal` |
+| Formal checks on `bll_mshr` (one MSHR, fill-queue entry or waiting miss per line in every cycle, no MSHR for a locked waiting miss, one retirement per fill, reservation progress, the wait queue's budget compares) | every task PASS, unbounded | 5 of 5 tasks PASS: budget proved (`abc pdr`) at 4 MSHRs and, with the wait queue's compares, at 2; table checked to 10 cycles only (`smtbmc`, 2 MSHRs, 2 fill-queue entries, 2 waiting misses), not proved (known issues) | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
 | Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the `bash .ci/run` under CI time (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
 | Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.6% of lines, 98.3% of branches, 74 of 74 cover bins, from the test runs of the CI suite in the `bash .ci/run` under CI time | | `make coverage`, from the test runs of `bash .ci/run` |
