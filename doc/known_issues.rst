@@ -558,12 +558,6 @@ Verification and implementation not done
 
    * - Item
      - Reason
-   * - The netlist checks (``make synth SYNTH_TOPS=bll_top``, ``make gate
-       GATE_TOP=bll_top``, ``make gate_test``) were not run on the RTL with
-       the waiting misses, the staged hand-over and the write IDs. Their
-       figures in the README are from the tree before.
-     - Machine time. The three runs take about an hour with 11 GB, and the
-       slice syntheses and layouts of the change ran first.
    * - A waiting miss that joins another PARTID's read of its line waits for
        that PARTID's fill token, because the joined MSHR is charged to the
        reader (design review, W5). A heavily regulated reader thus delays

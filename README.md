@@ -617,15 +617,13 @@ simulate.
 
 | Netlist | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Run |
 |---|---|---|---|---|---|---|
-| `bll_top` at the netlist size | 916,201 | 139,510 | 290 | 601,746 | 14 (TNS 0 over 157,366 endpoints) | Yosys 1,058 s (614 s CPU, 2.8 GB), flattening 159 s (10.8 GB), 1,358 s for all of `make synth` |
+| `bll_top` at the netlist size | 945,032 | 141,197 | 290 | 605,105 | 111 (TNS 0 over 159,457 endpoints) | Yosys 922 s (564 s CPU, 2.9 GB), flattening 176 s (11.4 GB), 1,235 s for all of `make synth` |
 
 The macros are 128 fakeram7_2048x39, 72 fakeram7_256x34, 4
 fakeram7_256x32, 42 fakeregfile_128x64, 20 fakeregfile_64x64 and 24
-fakeregfile_32x46. The worst path runs from a T3 compare flop through the
-victim choice into the write records. The netlist and every result below
-come from the RTL of commit 33ef061, before the waiting misses, the staged
-hand-over and the write IDs. They were not run again on this tree (known
-issues).
+fakeregfile_32x46. The worst path runs from an ingress read side flop into
+the ingress PARTID level. The netlist and every result below come from the
+RTL of commit fe1b37b, with the waiting misses and their open lines.
 
 ### Reset from X
 
@@ -685,14 +683,12 @@ the test.
 
 | Check | Result | Cycles | Wall time | Speed | Measured by |
 |---|---|---|---|---|---|
-| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257, `STATUS` 0x00000001 | 644 | build 93 s, run 120 s | | `make gate GATE_TOP=bll_top` |
-| The same without reset | FAIL in the first cycle, as required | 1 | 40 s, nearly all of it loading | | `make gate GATE_TOP=bll_top` |
-| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 774 (3,096 ns at 4 ns) | build 99 s, test 209 s of which 164 s simulating | 4.7 cycles a second | `make gate_test` |
-| `test_netlist_hit_miss`, RTL | PASS, the same 3,096 ns | 774 | build 2 s, test 6 s | | `make gate_test GATE_RTL=1` |
+| Reset from X, `bll_top` netlist | PASS, outputs known in all 640 cycles, upstream READY from cycle 257 | 644 | build 101 s, run 121 s | | `make gate GATE_TOP=bll_top` |
+| The same without reset | FAIL in the first cycle, as required | 1 | 52 s, nearly all of it loading | | `make gate GATE_TOP=bll_top` |
+| `test_netlist_hit_miss`, netlist | PASS, 5 reads and 320 bytes compared with the model | 774 (3,096 ns at 4 ns) | build 98 s, test 189 s of which 134 s simulating | 5.8 cycles a second | `make gate_test` |
+| `test_netlist_hit_miss`, RTL | PASS, the same 3,096 ns | 774 | build 2 s, test 3 s | | `make gate_test GATE_RTL=1` |
 | Reset from X, `bll_pctl` netlist (srv) | PASS, control outputs (`pctl_reg_err`, `umon_rd_valid`, `upd_req`, `upd_wr_valid`, `upd_go`, `pctl_enable`, `pctl_done`) known in the 200 cycles after reset, 76,139 cells | 204 | build 6 s, run 4 s | | `make gate VARIANT=srv GATE_TOP=bll_pctl`, on an earlier tree of this release, not run again |
 
 The netlist and the RTL leave reset and run the test in the same number of
-cycles. A simulation of the netlist top and its Icarus build each take
-about 9.7 GB. The machine was shared with CI and `make regress`, so the
-times are only a guide. What the checks do not
+cycles. The machine was shared with CI, so the times are only a guide. What the checks do not
 cover is listed in [doc/known_issues.rst](doc/known_issues.rst).
