@@ -106,13 +106,9 @@ Targets missed
      - An edge line is four 128-bit rows, and all of them are checked before
        the first beat returns.
    * - CI runs past its half-hour aim. On two cores ``bash .ci/run``
-       took 72 minutes after set-up on an earlier tree of this release
-       (README, CI time), inside the 100 minutes that a two-core CI machine
-       allows. The tree with the waiting misses adds the line bandwidth
-       tests and the waiting-miss tests to the share, and its two-core time
-       was not measured (59 minutes with four jobs on the shared 8-core
-       build machine).
-     - The two top builds alone took 1,495 CPU seconds to compile in that
+       took 79 minutes after set-up on this tree (README, CI time), inside
+       the 100 minutes that a two-core CI machine allows.
+     - The two top builds alone took 1,483 CPU seconds to compile in that
        run, and the edge run of ``test_epoch_apply_wait`` took 722 in an
        earlier one. The srv run of that
        test and the other runs listed under `Tests run only in make
@@ -128,9 +124,9 @@ coverage report. The mutant rows build without them. The runs that CI
 leaves out are listed under `Tests run only in make regress`_.
 
 The two-core run of the README (``taskset -c 0,1 bash .ci/run`` on a fresh
-clone, so ``JOBS=2``) took 4,336 s after set-up. Its test stage ended after
-3,926 s, and the mutant rows, which run at a lower priority, took the last
-seven minutes. An earlier cut of the share took 3,843 s, with 5,251 CPU
+clone, so ``JOBS=2``) took 4,743 s after set-up. Its test stage ended after
+4,159 s, and the mutant rows, which run at a lower priority, took the last
+ten minutes. An earlier cut of the share took 3,843 s, with 5,251 CPU
 seconds of tests and 1,467 of mutant rows, so with lint, elab and formal
 the two cores are busy throughout.
 

@@ -113,37 +113,26 @@ empty `HOME`.
 
 | Run | Machine | Result | Time | Measured by |
 |---|---|---|---|---|
-| CI suite on the tree with the waiting misses and write IDs (commit 73873ac) | the build machine without `taskset` (`JOBS=4`), shared with two slice syntheses and a layout | 450 passed, 1 failed: the srv `test_isolation_stream` on the tenant's latency, since listed (Measured results); 42 mutant rows, lint, elab, coverage (99.6% lines, 98.3% branches, 74 of 74 bins) and formal passed | 3,514 s (59 min) | `bash .ci/run` |
-| CI suite of an earlier tree of this release | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside `make regress` and the netlist checks on the other six | 403 passed, 0 failed: 360 test runs with 5 known failures, 42 mutant rows, lint and elab of both variants, coverage and formal | 4,336 s (72 min) | `bash .ci/run` |
-| `make regress` of this release | six cores of the build machine (`taskset -c 2-7`, `JOBS=4`), beside the CI run above | 620 passed, 0 failed, 6 known failures | 3,336 s (56 min) | `make regress SEED=1` |
+| CI suite on the tree with the open lines of waiting misses (commit fe1b37b) | two cores of the build machine (`taskset -c 0,1`, so `JOBS=2`), beside the netlist checks on the other six for its first 45 minutes | 476 passed, 0 failed: 426 test runs with 2 known failures (the srv `test_isolation_stream` and `test_isolation_other_sets`, listed in Measured results), 46 mutant rows (43 killed, row 16 proved equivalent, rows 22 and 26 waived), lint and elab of both variants, coverage (99.6% lines, 98.3% branches, 74 of 74 bins) and formal | 4,743 s (79 min) | `bash .ci/run` |
+| `make regress` of an earlier tree of this release | six cores of the build machine (`taskset -c 2-7`, `JOBS=4`) | 620 passed, 0 failed, 6 known failures | 3,336 s (56 min) | `make regress SEED=1` |
 
-The first run was made on a fresh clone of commit 73873ac. Its later commits
-change documents and `dv/known_failures.txt` only. Neither the two-core run
-nor `make regress` was repeated on it, so the two-core time of this tree is
-not measured. The earlier CI run was made on a fresh clone of commit
-7dbdea0, and `make regress` on the same tree. The later commits change documents, the reason texts of
-`dv/known_failures.txt` and two test checks (the scrub test beside bank
-traffic and the tenant's read count in `test_isolation_target`). After
-them the edge CI share passed again on plain builds (`scripts/run_tests.py
---variant edge --suite ci`: 136 passed, 0 failed, one known failure), and
-the two changed tests passed in srv (`test_isolation_target` as a known
-failure on its listed aggressor rate only). The run's compiler cache started empty (34% hits
-within the run), and the two top builds took 492 (edge) and 1,003 (srv) CPU
-seconds to compile. The CI share holds 360 test runs.
+The run was made on a fresh clone of commit fe1b37b. Its later commits
+change documents only. `make regress` was not run on this tree. The run's
+compiler cache started empty (36% hits within the run).
 
 The stages of the run overlap, so each has its own wall time and the time
 after the start of CI at which it finished.
 
 | Stage | Own wall time | Finished after the start of CI |
 |---|---|---|
-| `make lint VARIANT=edge` | 464 s | 464 s |
-| `make elab VARIANT=edge` | 478 s | 478 s |
-| `make formal` (seven tasks) | 688 s | 688 s |
-| `make elab VARIANT=srv` | 953 s | 953 s |
-| `make lint VARIANT=srv` | 1,317 s | 1,317 s |
-| tests of both variants on coverage builds | 3,926 s | 3,926 s |
-| coverage merge | 6 s | 3,932 s |
-| mutant rows | 4,336 s | 4,336 s |
+| `make elab VARIANT=edge` | 494 s | 494 s |
+| `make lint VARIANT=edge` | 560 s | 560 s |
+| `make formal` (seven tasks) | 589 s | 589 s |
+| `make elab VARIANT=srv` | 1,113 s | 1,113 s |
+| `make lint VARIANT=srv` | 1,664 s | 1,664 s |
+| tests of both variants on coverage builds | 4,159 s | 4,159 s |
+| coverage merge | 10 s | 4,169 s |
+| mutant rows | 4,743 s | 4,743 s |
 
 ## What works on main
 
@@ -211,7 +200,7 @@ VARIANT=... TESTS=...`).
 | Protocol models | no error | no error at the reduced size, and the one-number blocked bit fails as it must | | `make model` |
 | Formal checks on `bll_mshr` (one MSHR, fill-queue entry or waiting miss per line in every cycle, no MSHR for a locked waiting miss, one retirement per fill, reservation progress, the wait queue's budget compares) | every task PASS, unbounded | 5 of 5 tasks PASS: budget proved (`abc pdr`) at 4 MSHRs and, with the wait queue's compares, at 2; table checked to 10 cycles only (`smtbmc`, 2 MSHRs, 2 fill-queue entries, 2 waiting misses), not proved (known issues) | | `make formal` |
 | Formal proof of per-ID write order at T4 (refusal lists and their bound) | every task PASS, unbounded | prove and cover PASS (`abc pdr`), 2 ID slots, 3-bit sequence numbers, 2 locks | | `make formal` |
-| Planted faults, rows run in CI | all killed or settled | 42 of 42 killed or settled in the `bash .ci/run` under CI time (39 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
+| Planted faults, rows run in CI | all killed or settled | 46 of 46 killed or settled in the `bash .ci/run` under CI time (43 killed, row 16 proved equivalent, rows 22 and 26 waived, argued equivalent) | | `make mutants` |
 | Line and branch coverage of `rtl/`, CI suite of both variants merged | at least 90% each, and every cover point bin hit | 99.6% of lines, 98.3% of branches, 74 of 74 cover bins, from the test runs of the CI suite in the `bash .ci/run` under CI time | | `make coverage`, from the test runs of `bash .ci/run` |
 
 The last two rows come from the same run. The missed targets and the failing tests are
