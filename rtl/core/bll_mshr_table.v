@@ -480,17 +480,24 @@ module bll_mshr_table #(
   end
 
   // Line buffer pool
-  always @(posedge clk) begin : b_lb_pool
+  reg [NumLb-1:0] lb_retire_vec;
+
+  always @(*) begin : b_lb_retire
     integer index;
 
+    lb_retire_vec = {NumLb{1'b0}};
+    for (index = 0; index < NumFq; index = index + 1) begin
+      if (fq_retire[index]) begin
+        lb_retire_vec[fq_lb_flat[index*LbW+:LbW]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       lb_busy_reg <= {NumLb{1'b0}};
     end else begin
-      for (index = 0; index < NumFq; index = index + 1) begin
-        if (fq_retire[index]) begin
-          lb_busy_reg[fq_lb_flat[index*LbW+:LbW]] <= 1'b0;
-        end
-      end
+      lb_busy_reg <= lb_busy_reg & ~lb_retire_vec;
       if (alloc_any || alloc_line_valid) begin
         lb_busy_reg[alloc_lb] <= 1'b1;
       end
@@ -576,19 +583,6 @@ module bll_mshr_table #(
   end
 
   reg [NumLb-1:0] lb_snap_reg;
-  reg [NumLb-1:0] lb_retire_vec;
-
-  always @(*) begin : b_lb_retire
-    integer index;
-
-    lb_retire_vec = {NumLb{1'b0}};
-    for (index = 0; index < NumFq; index = index + 1) begin
-      if (fq_retire[index]) begin
-        lb_retire_vec[fq_lb_flat[index*LbW+:LbW]] = 1'b1;
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       lb_snap_reg <= {NumLb{1'b0}};
