@@ -279,26 +279,49 @@ synth:
 	$(PYTHON) syn/summary.py $$outputs
 
 # Layout with the OpenROAD flow on ASAP7, outside CI. One config and the
-# synthesis SDC serve every block. bll_pctl runs unit by unit and bll_occring
-# at edge sizes, because both are past 40,000 cells at srv sizes. The 256 KiB
-# slice has its own settings in the config (make pnr PNR_BLOCKS=bll_slice).
-PNR_BLOCKS ?= bll_pctl_curve bll_pctl_plan bll_pctl_score bll_pctl_regs \
-	bll_pctl_update bll_pctl_mul bll_pctl_div bll_occring
+# synthesis SDC serve every block, and the config gives each block that runs
+# at reduced size or as a unit its parameters and the reason. PNR_BLOCKS_LARGE
+# run one at a time, beside PNR_JOBS - 1 runs of PNR_BLOCKS_SMALL, so that the
+# machine holds them (24 GB). Every block is run, even after one has failed
+# (a block's target does not fail), and the report then fails on every block
+# without a clean routed layout.
+PNR_BLOCKS_LARGE ?= bll_cfgstop bll_occring bll_egress bll_tagpipe_decide bll_pctl_curve bll_regs
+PNR_BLOCKS_SMALL ?= bll_tagpipe_admit bll_tagpipe_wq bll_pctl_plan bll_stash bll_tagpipe_compare \
+	bll_pctl_regs bll_pctl_score bll_mshr_fq bll_pctl_update bll_tagpipe_scope bll_pctl_mul \
+	bll_pctl_div bll_maint
+PNR_BLOCKS ?= $(PNR_BLOCKS_LARGE) $(PNR_BLOCKS_SMALL)
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); [ $$n -ge 1 ] && echo $$n || echo 1)
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
+PNR_SERIAL = $(filter $(PNR_BLOCKS_LARGE),$(PNR_BLOCKS))
+PNR_FLOW = TMPDIR=/tmp NUM_CORES=$(PNR_CORES) env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$(1) \
+	-f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+	BLL_ROOT=$(CURDIR) PNR_BLOCK=$(1)
 
-.PHONY: pnr
+.PHONY: pnr pnr_blocks
 pnr:
-	@set -e; \
-	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "ERROR: FLOW_HOME must point to the OpenROAD flow"; exit 1; }; \
-	for block in $(PNR_BLOCKS); do \
-	  mkdir -p $(PNR_DIR)/$$block; \
-	  echo "pnr $$block"; \
-	  TMPDIR=/tmp env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$$block -f $(FLOW_HOME)/Makefile \
-	    FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) BLL_ROOT=$(CURDIR) PNR_BLOCK=$$block \
-	    > $(PNR_DIR)/$$block/flow.log 2>&1 || { echo "ERROR: the flow stopped on $$block, see $(PNR_DIR)/$$block/flow.log"; exit 1; }; \
-	done; \
-	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "ERROR: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr_blocks || status=1; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
+	exit $$status
+
+pnr_blocks: $(addprefix pnr-,$(PNR_BLOCKS))
+
+# Each large block waits for the one before it
+PNR_SERIAL_PAIRS = $(join $(addsuffix :,$(wordlist 2,$(words $(PNR_SERIAL)),$(PNR_SERIAL))), \
+	$(filter-out $(lastword $(PNR_SERIAL)),$(PNR_SERIAL)))
+$(foreach pair,$(PNR_SERIAL_PAIRS),$(eval \
+pnr-$(firstword $(subst :, ,$(pair))): | pnr-$(lastword $(subst :, ,$(pair)))))
+
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $* started $$(date +%H:%M)"
+	@$(call PNR_FLOW,$*) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  && echo "pnr $* finished $$(date +%H:%M)" \
+	  || echo "ERROR: the flow stopped on $*, see $(PNR_DIR)/$*/flow.log"
 
 # Cells, area and slack per corner after global routing, from the folders of
 # make pnr, for a run that was stopped later in the flow

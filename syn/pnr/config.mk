@@ -37,14 +37,23 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold buffers
+# The platform leaves out every cell of less than unit drive, and with them
+# its hold buffers HB1xp67 to HB4xp67. The hook lets these four through for
+# clock tree synthesis and global routing, where hold is repaired, and raises
+# the count of buffers at which repair stops (the hook gives the reason).
+export BLL_HOLD_BUFFER_PERCENT = 60
+export PRE_CTS_TCL = $(BLL_ROOT)/syn/pnr/hold_cells.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BLL_ROOT)/syn/pnr/hold_cells.tcl
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export NUM_CORES ?= 3
 # Hold repair aims 20 ps above zero, because the fast corner is only timed
-# after detailed routing and a routed block came out at -2 ps. Some blocks
-# aim lower (below), and a value from the environment wins over all of them.
-HOLD_MARGIN = 20
+# after detailed routing and a routed block came out at -2 ps. A value from
+# the environment wins.
+export HOLD_SLACK_MARGIN ?= 20
 
 # Per-corner slack and open nets, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(BLL_ROOT)/syn/pnr/corners.tcl
@@ -54,49 +63,6 @@ export POST_FINAL_REPORT_TCL = $(BLL_ROOT)/syn/pnr/corners.tcl
 # they are past 40,000 cells at srv sizes
 ifeq ($(PNR_BLOCK),bll_occring)
 export VERILOG_TOP_PARAMS = NUM_SLICES 4 PARTID_W 4
-endif
-
-# These blocks aim hold repair at zero. Most of their flop-to-flop paths
-# without logic sit just above zero hold slack at the fast corner, because a
-# flop's clock to output there only just covers the 50 ps clock uncertainty
-# (with the earlier 391 ps input minimum, make pnr_hold counted 4,093
-# endpoints below 20 ps in bll_pctl_curve, 3,414 in bll_tagpipe_wq and 2,843
-# in bll_tagpipe_admit). With the 20 ps margin, repair after clock tree
-# synthesis runs out of hold buffers on each of them (RSZ-0060 at 20% of the
-# instances), on bll_tagpipe_compare at -39 ps after 1,915 buffers, on
-# bll_regs at -42 ps after 4,702 buffers and on bll_egress at -124 ps after
-# 5,360 buffers. bll_pctl_update has 517 endpoints
-# fed straight from its inputs, which start at the 102 ps hand-over, and runs
-# out at 20 ps and at zero.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_wq bll_tagpipe_admit bll_tagpipe_compare bll_regs bll_egress bll_pctl_update),)
-HOLD_MARGIN = 0
-endif
-
-# These blocks aim hold repair at 10 ps. At 20 ps, repair after clock tree
-# synthesis stalls on one endpoint fed from the inputs (busy_reg, -13 ps, and
-# an over_guarantee_limit_reg, -150 ps) and runs out of hold buffers
-# (RSZ-0060). At 10 ps bll_pctl_regs is repaired, while bll_occring still
-# runs out.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_regs bll_occring),)
-HOLD_MARGIN = 10
-endif
-export HOLD_SLACK_MARGIN ?= $(HOLD_MARGIN)
-
-# These blocks are placed at 50% utilization for a shorter clock tree. At 40%
-# repair after clock tree synthesis ran out of hold buffers (RSZ-0060), in
-# bll_pctl_curve at -52 ps on the slice words it takes straight from its
-# inputs, in bll_tagpipe_admit at -79 ps after 3,774 buffers, in
-# bll_tagpipe_wq at -86 ps after 3,056 buffers and in bll_tagpipe_compare at
-# -39 ps after 1,915 buffers, in bll_regs at -42 ps after 4,702 buffers and
-# in bll_egress at -124 ps after 5,360 buffers (all three at margin 20 ps).
-# At 50% global routing of bll_regs stopped on congestion. bll_egress with
-# the memory write IDs and the staged read ran out at -86 ps after 6,149
-# buffers at 50% and at -66 ps after 6,124 at 60%, where it now runs.
-ifneq ($(filter $(PNR_BLOCK),bll_pctl_curve bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_wq bll_regs),)
-export CORE_UTILIZATION = 50
-endif
-ifeq ($(PNR_BLOCK),bll_egress)
-export CORE_UTILIZATION = 60
 endif
 
 # One srv slice reduced to 256 KiB (256 sets of 16 ways)
