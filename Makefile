@@ -303,17 +303,19 @@ PNR_FLOW = TMPDIR=/tmp NUM_CORES=$(PNR_CORES) env -u MAKEFLAGS -u MAKELEVEL make
 pnr:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "ERROR: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	@status=0; \
-	$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr_blocks || status=1; \
+	$(MAKE) --no-print-directory -j$(PNR_JOBS) PNR_CHAIN=1 pnr_blocks || status=1; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
 	exit $$status
 
 pnr_blocks: $(addprefix pnr-,$(PNR_BLOCKS))
 
-# Each large block waits for the one before it
+# Within make pnr, each large block waits for the one before it
+ifeq ($(PNR_CHAIN),1)
 PNR_SERIAL_PAIRS = $(join $(addsuffix :,$(wordlist 2,$(words $(PNR_SERIAL)),$(PNR_SERIAL))), \
 	$(filter-out $(lastword $(PNR_SERIAL)),$(PNR_SERIAL)))
 $(foreach pair,$(PNR_SERIAL_PAIRS),$(eval \
 pnr-$(firstword $(subst :, ,$(pair))): | pnr-$(lastword $(subst :, ,$(pair)))))
+endif
 
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
