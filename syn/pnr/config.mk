@@ -114,3 +114,18 @@ endif
 ifeq ($(PNR_BLOCK),bll_cfgstop)
 export VERILOG_TOP_PARAMS = NUM_SLICES 8 SET_W 8 PARTID_W 3
 endif
+
+# Ingress and data units of the slice. bll_ingress_idtab, bll_ingress_decode,
+# bll_ingress_step, bll_ingress_cap, bll_ingress_pick, bll_ingress_partids,
+# bll_ingress_write, bll_data_slots, bll_data_codec and bll_data_seq run at
+# their defaults, which are what the slice gives them. Where a unit has
+# several instances, the widest one is run.
+ifeq ($(PNR_BLOCK),bll_data_merge)
+export VERILOG_TOP_PARAMS = WIDTH 55
+endif
+ifeq ($(PNR_BLOCK),bll_data_keys)
+export VERILOG_TOP_PARAMS = KEY_W 10
+endif
+ifeq ($(PNR_BLOCK),bll_data_results)
+export VERILOG_TOP_PARAMS = ERR_W 55 IOP_W 46 WRES_W 23
+endif
