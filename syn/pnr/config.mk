@@ -76,6 +76,10 @@ ifneq ($(filter $(PNR_BLOCK),bll_maint bll_umon bll_tagpipe),)
 export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
 endif
 
+# The slice builds bll_mshr_alloc, bll_mshr_wait, bll_mshr_wbb_data,
+# bll_mshr_fq and bll_occring_pick with their defaults, so they run without
+# parameters
+
 # bll_tagpipe comes to 155,639 cells, so its units are run one by one
 ifneq ($(filter $(PNR_BLOCK),bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_scope bll_tagpipe_decide),)
 export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
