@@ -80,6 +80,29 @@ endif
 # bll_mshr_fq and bll_occring_pick with their defaults, so they run without
 # parameters
 
+# bll_mshr_table comes to 52,480 cells with its 64 MSHRs. It runs with 32
+# MSHRs (33,887 cells) beside the full pool of 72 line buffers and the fill
+# queue.
+ifeq ($(PNR_BLOCK),bll_mshr_table)
+export VERILOG_TOP_PARAMS = NUM_MSHR 32
+endif
+
+# bll_mshr_wbb keeps the line address of each of its 96 write records in
+# flops, and the flow's synthesis builds that array as 128 rows of 34 bits,
+# past its limit of 4,096 bits for a memory. With the limit raised it comes to
+# 119,714 cells, and with 64 records to 81,865. It runs with 16 records
+# (36,323 cells) and all 32 buffer entries.
+ifeq ($(PNR_BLOCK),bll_mshr_wbb)
+export VERILOG_TOP_PARAMS = NUM_WREC 16
+endif
+
+# No parameter brings bll_mshr_lb or bll_umon below 40,000 cells. The 72 line
+# buffers of bll_mshr_lb and their 8 targets each are fixed in the RTL, and
+# the flow refuses its byte masks (72 rows of 64 bits) at any DATA_W. With the
+# memory limit raised it comes to 104,190 cells, and to 110,201 at DATA_W 128.
+# bll_umon has eight monitors of 18 counters whatever its parameters, and
+# comes to 67,701 cells, and to 71,634 at SET_W 5 PARTID_W 2.
+
 # bll_tagpipe comes to 155,639 cells, so its units are run one by one
 ifneq ($(filter $(PNR_BLOCK),bll_tagpipe_admit bll_tagpipe_compare bll_tagpipe_scope bll_tagpipe_decide),)
 export VERILOG_TOP_PARAMS = SET_W 8 PARTID_W 5
@@ -89,7 +112,8 @@ export VERILOG_TOP_PARAMS = SET_W 8
 endif
 
 # bll_tagpipe_rows comes to 59,772 cells, most of them in its four bank write
-# queues, so one write queue is run for all four
+# queues, so one write queue is run for all four. A smaller SET_W leaves the
+# queues' rows as wide as before (59,260 cells at SET_W 4).
 ifeq ($(PNR_BLOCK),bll_tagpipe_wq)
 export VERILOG_TOP_PARAMS = SET_W 8
 endif
