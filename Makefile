@@ -285,10 +285,14 @@ synth:
 # machine holds them (24 GB). Every block is run, even after one has failed
 # (a block's target does not fail), and the report then fails on every block
 # without a clean routed layout.
-PNR_BLOCKS_LARGE ?= bll_cfgstop bll_occring bll_egress bll_tagpipe_decide bll_pctl_curve bll_regs
+PNR_BLOCKS_LARGE ?= bll_cfgstop bll_occring bll_egress bll_tagpipe_decide bll_pctl_curve bll_regs \
+	bll_ingress_write bll_mshr_table bll_mshr_wbb
 PNR_BLOCKS_SMALL ?= bll_tagpipe_admit bll_tagpipe_wq bll_pctl_plan bll_stash bll_tagpipe_compare \
 	bll_pctl_regs bll_pctl_score bll_mshr_fq bll_pctl_update bll_tagpipe_scope bll_pctl_mul \
-	bll_pctl_div bll_maint
+	bll_pctl_div bll_maint bll_mshr_alloc bll_ingress_partids bll_mshr_wait bll_ingress_idtab \
+	bll_ingress_cap bll_data_slots bll_mshr_wbb_data bll_data_codec bll_data_results \
+	bll_occring_pick bll_ingress_pick bll_data_keys bll_data_merge bll_data_seq \
+	bll_ingress_decode bll_ingress_step
 PNR_BLOCKS ?= $(PNR_BLOCKS_LARGE) $(PNR_BLOCKS_SMALL)
 PNR_JOBS ?= 2
 PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); [ $$n -ge 1 ] && echo $$n || echo 1)
